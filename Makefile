@@ -1,0 +1,123 @@
+# Laomedeia-PMC build, lint, elaboration and tests.
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+# SIZE POINTS
+SIZE ?= default
+SIZE_DEFS_default :=
+SIZE_DEFS_min := -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 -DLM_SENSOR_W=6 -DLM_NUM_EVENTS=8 -DLM_ACT_W=8
+SIZE_DEFS_max := -DLM_NUM_CORES=64 -DLM_NUM_RAILS=8 -DLM_SENSOR_W=10 -DLM_NUM_EVENTS=16 -DLM_ACT_W=16
+SIZE_DEFS_wide1 := -DLM_NUM_CORES=64 -DLM_NUM_RAILS=1 -DLM_SENSOR_W=8 -DLM_NUM_EVENTS=16 -DLM_ACT_W=16
+SIZE_DEFS_odd := -DLM_NUM_CORES=40 -DLM_NUM_RAILS=8 -DLM_SENSOR_W=8 -DLM_NUM_EVENTS=16 -DLM_ACT_W=16
+LINT_SIZES := default min max
+
+RTL_F := rtl/lm_top.f
+CHK_F := rtl/lm_checkers.f
+
+# Common Verilator options for every simulation build
+VL_SIM_FLAGS := -Werror-USERFATAL --assert --x-assign unique --x-initial unique -Wno-fatal \
+  -Wno-lint -Wno-style --timescale 1ns/1ps -O2 -CFLAGS -O1
+
+.PHONY: all lint elab test clean help
+
+all: lint elab test
+
+help:
+	@echo "make lint | elab | test | clean"
+
+# LINT
+lint:
+	@set -e; $(foreach s,$(LINT_SIZES), \
+	  echo "verilator lint, size $(s)"; \
+	  $(VERILATOR) --lint-only -Wall --top-module lm_top rtl/lint/verilator.vlt \
+	    $(SIZE_DEFS_$(s)) -f $(RTL_F); \
+	  echo "slang, size $(s)"; \
+	  $(SLANG) --top lm_top -Weverything -Werror $$(sed 's/#.*//' rtl/lint/slang.waivers) \
+	    $(SIZE_DEFS_$(s)) -f $(RTL_F) -q;)
+	@echo "lint passed"
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; $(foreach s,$(LINT_SIZES), \
+	  echo "yosys elaboration, size $(s)"; \
+	  DEFS="$(SIZE_DEFS_$(s))" RTL_F=$(RTL_F) TMPDIR=/tmp $(YOSYS) -q \
+	    -l $(BUILD)/elab/elab_$(s).log -c syn/elab.tcl;)
+	@echo "elab passed"
+
+# TESTS
+# Each fragment appends names to TESTS and gives a rule for $(BUILD)/results/NAME.res
+# written by $(call run_test,NAME,COMMAND).
+TESTS :=
+RESULTS = $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TESTS)))
+
+define run_test
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@if ( $(2) ) > $(BUILD)/logs/$(1).log 2>&1; then \
+	  echo PASS > $(BUILD)/results/$(1).res; echo "PASS $(1)"; \
+	else \
+	  echo FAIL > $(BUILD)/results/$(1).res; echo "FAIL $(1) (log: $(BUILD)/logs/$(1).log)"; \
+	fi
+endef
+
+-include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/tests/top.mk
+-include dv/tests/model.mk
+
+test:
+	@rm -rf $(BUILD)/results
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS)
+	@python3 dv/summarize.py $(BUILD)/results dv/known_failing.txt $(TESTS)
+
+clean:
+	rm -rf $(BUILD)
+
+# MUTANTS
+# Each mutant is applied to a copy under $(BUILD)/mutants and never to the
+# product RTL. UNITS selects rows by unit, and an empty UNITS on the command
+# line is refused so CI cannot fall back to every row by accident.
+MUTANT_JOBS ?= 2
+
+.PHONY: mutants mutants-draw
+
+mutants:
+	@$(if $(filter command line environment,$(origin UNITS)),$(if $(strip $(UNITS)),,\
+	  echo "mutants: UNITS is empty" && exit 1))
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --units "$(UNITS)"
+
+mutants-draw:
+	python3 dv/mutants/draw.py $(UNIT) $(addprefix --test ,$(MUTANT_TEST))
+
+# SWEEP
+# Lint and elaborate lm_top at every size point. A point is a SIZE_DEFS_ name.
+# The simulation sweep at the corners is the separate sweep target.
+SIZE_DEFS_c8r8 := -DLM_NUM_CORES=8 -DLM_NUM_RAILS=8 -DLM_SENSOR_W=7 -DLM_NUM_EVENTS=12 -DLM_ACT_W=9
+SIZE_DEFS_c16r2 := -DLM_NUM_CORES=16 -DLM_NUM_RAILS=2 -DLM_SENSOR_W=9 -DLM_NUM_EVENTS=10 -DLM_ACT_W=12
+SWEEP_POINTS := min default max wide1 odd c8r8 c16r2
+
+.PHONY: sweep-lint
+
+sweep-lint:
+	@rm -rf $(BUILD)/sweep-lint
+	@$(MAKE) --no-print-directory -k $(addprefix sweep-lint-,$(SWEEP_POINTS))
+	@echo "sweep-lint passed: $(SWEEP_POINTS)"
+
+sweep-lint-%:
+	@mkdir -p $(BUILD)/sweep-lint
+	@$(if $(filter $*,$(SWEEP_POINTS)),true,echo "sweep-lint: unknown point $*" && exit 1)
+	@echo "sweep-lint $*: $(or $(SIZE_DEFS_$*),default sizes)"
+	@$(VERILATOR) --lint-only -Wall --top-module lm_top rtl/lint/verilator.vlt \
+	  $(SIZE_DEFS_$*) -f $(RTL_F) > $(BUILD)/sweep-lint/lint_$*.log 2>&1 \
+	  || { cat $(BUILD)/sweep-lint/lint_$*.log; echo "sweep-lint $*: verilator lint failed"; exit 1; }
+	@$(SLANG) --top lm_top -Weverything -Werror $$(sed 's/#.*//' rtl/lint/slang.waivers) \
+	  $(SIZE_DEFS_$*) -f $(RTL_F) -q > $(BUILD)/sweep-lint/slang_$*.log 2>&1 \
+	  || { cat $(BUILD)/sweep-lint/slang_$*.log; echo "sweep-lint $*: slang failed"; exit 1; }
+	@DEFS="$(SIZE_DEFS_$*)" RTL_F=$(RTL_F) TMPDIR=/tmp $(YOSYS) -q \
+	  -l $(BUILD)/sweep-lint/elab_$*.log -c syn/elab.tcl \
+	  || { echo "sweep-lint $*: yosys elaboration failed"; exit 1; }

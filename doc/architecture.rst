@@ -1,0 +1,352 @@
+Architecture
+============
+
+Laomedeia-PMC is one synchronous block on a single 533 MHz clock with one
+active-low asynchronous reset. The fast path turns droop-sensor codes into
+clock-stretch and throttle outputs every cycle. Everything else runs once per
+control interval of ``INTERVAL_CYCLES`` cycles (533 by default, 1 us), works
+for a few hundred cycles behind its own clock gate, and publishes its results
+at the next interval boundary.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rate
+     - Job
+   * - ``lm_regs``
+     - cycle
+     - APB4 slave, timebase and tick, shadow and active configuration,
+       status, energy and residency counters, interrupts
+   * - ``lm_snsif``
+     - cycle
+     - sensor input flops, baselines and thresholds, range and stuck checks,
+       per-rail vote
+   * - ``lm_droop``
+     - cycle
+     - per-core droop state, staged release ramp, event counters, output stage
+   * - ``lm_therm``
+     - interval
+     - thermal filter, trip points, critical-temperature emergency
+   * - ``lm_pmeter``
+     - interval
+     - activity MACs, V² scaling, leakage, gain correction, power per interval
+   * - ``lm_limit``
+     - interval
+     - sustained, burst, current and thermal loops, min-select
+   * - ``lm_alloc``
+     - interval
+     - water-filling of the package budget onto per-core targets
+   * - ``lm_vfseq``
+     - cycle
+     - V-F tables, rail targets, ordering, regulator and clock handshakes,
+       modelled voltage
+   * - ``lm_agb``
+     - interval
+     - adaptive guardband (not in this release)
+   * - ``lm_didt``
+     - cycle
+     - wake token buckets (not in this release)
+   * - ``lm_safe``
+     - cycle
+     - watchdogs, fail-safe forcing, fault log (not in this release)
+
+Sizes and formats
+-----------------
+
+The size parameters live in ``lm_pkg`` and are set for a whole build by the
+macros ``LM_NUM_CORES``, ``LM_NUM_RAILS``, ``LM_SENSOR_W``, ``LM_NUM_EVENTS``
+and ``LM_ACT_W``. ``lm_top`` stops elaboration when a value is outside its
+range or ``NUM_CORES`` is not a multiple of ``NUM_RAILS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+   * - ``NUM_CORES``
+     - 32
+     - 4 to 64
+   * - ``NUM_RAILS``
+     - 4
+     - 1 to 8
+   * - ``SENSOR_W``
+     - 8
+     - 6 to 10
+   * - ``NUM_EVENTS``
+     - 16
+     - 8 to 16
+   * - ``ACT_W``
+     - 16
+     - 8 to 16
+
+Core ``c`` sits on rail ``c / (NUM_CORES / NUM_RAILS)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Unit
+   * - voltage code
+     - 8
+     - 5 mV
+   * - modelled voltage (Vmodel, interval mean)
+     - 12, u8.4
+     - 5/16 mV
+   * - frequency ratio
+     - 8
+     - 25 MHz
+   * - thermal code
+     - 10
+     - 0.125 C
+   * - filtered temperature
+     - 14, u10.4
+     - 0.125/16 C
+   * - telemetry voltage
+     - 16
+     - 1/32 mV
+   * - telemetry current
+     - 16
+     - 1/128 A
+   * - power and energy per interval
+     - 24
+     - 1 nJ per interval (1 mW at 1 us)
+   * - budget
+     - 16
+     - sum of ratio codes
+   * - throttle level
+     - 3
+     - 0 is unthrottled, 7 the deepest
+
+Naming
+------
+
+Signals are named ``source_destination_meaning_stage``. The source and
+destination are unit names without the prefix (``regs``, ``snsif``, ``droop``
+and so on), ``units`` where a signal goes to several units, and ``lm`` for the
+block seen from a port. The stage suffix is ``_sN`` on the fast path, where N
+is the clock edge after the sensor input flop, ``_q`` for any other flop output
+and ``_d`` for its next value. Every inter-unit signal is a flop output.
+
+Fast path
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Unit
+     - Registered
+   * - 0
+     - ``lm_snsif``
+     - sensor code at the input flop
+   * - 1
+     - ``lm_snsif``
+     - per sensor and level, the set and hold flags; per rail and level, the
+       vote flags
+   * - 2
+     - ``lm_droop``
+     - per-core droop state and the stretch outputs, per-rail droop state
+   * - 3
+     - ``lm_droop``
+     - throttle outputs, the largest of the droop, thermal emergency and
+       fail-safe levels
+
+A sensor's set flag for a level means that the sensor is healthy, warm, its
+sample is in range and below the level's assert threshold. Its hold flag
+means the same against the release threshold, so a sensor has released a
+level when its hold flag is low. A rail's set flag means that at least
+``VOTE`` sensors of the rail have their set flag, and its hold flag that at
+least ``VOTE`` have their hold flag, where ``VOTE`` is clamped to the number of
+healthy sensors on the rail.
+
+A core's droop level is set by its own set flag or its rail's set flag and is
+released only when its own hold flag and its rail's hold flag are both low.
+The per-rail droop state follows the rail flags alone.
+
+Interval pipeline
+-----------------
+
+``lm_regs`` raises ``regs_units_tick_q`` for one cycle, in the last cycle of
+every interval. At that tick the committed configuration is applied, the
+activity snapshot strobe goes out, and every interval-rate unit loads its
+published registers from the work it did during the interval that ends. Each
+interval-rate unit starts in the cycle after the tick from values published at
+that tick and nothing else, raises its busy flag until it is done, and sits
+behind its own clock gate, open while it is busy and in the tick cycle. A unit
+still busy at a tick has overrun.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Activity of interval
+     - Snapshot at tick
+     - Metered by tick
+     - Limited by tick
+     - Allocated by tick
+     - Taken by ``lm_vfseq`` at tick
+   * - k-1
+     - k
+     - k+1
+     - k+2
+     - k+3
+     - k+3
+
+``lm_therm`` samples thermal codes at tick k and publishes filtered values at
+tick k+1. ``lm_pmeter`` uses the interval-mean modelled voltage that
+``lm_vfseq`` publishes at tick k (the mean over the interval that ends there)
+for the activity snapshotted at tick k, and the temperature published at tick
+k. ``lm_limit`` uses power, temperature and targets published at tick k.
+
+Unit boundaries
+---------------
+
+Every signal in this table is registered in its source unit. Records are the
+packed structs of ``lm_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``regs_units_tick_q``
+     - 1
+     - last cycle of the interval
+   * - ``regs_units_applied_q``
+     - 1
+     - first cycle in which a newly applied configuration is active
+   * - ``regs_units_stamp_q``
+     - 32
+     - interval count since reset
+   * - ``regs_units_ctrl_q``
+     - ``lm_ctrl_cfg_t``
+     - active block and feature enables, interval length
+   * - ``regs_<unit>_cfg_q``
+     - ``lm_<unit>_cfg_t``
+     - active configuration of one unit
+   * - ``regs_units_safe_cfg_q``
+     - ``lm_safe_cfg_t``
+     - fail-safe ratio, code and throttle level
+   * - ``regs_snsif_cmd_q``, ``regs_therm_cmd_q``
+     - command records
+     - one-cycle clear pulses written by firmware
+   * - ``snsif_droop_set_s1``, ``snsif_droop_hold_s1``
+     - cores x levels
+     - per-sensor set and hold flags
+   * - ``snsif_droop_rail_set_s1``, ``snsif_droop_rail_hold_s1``
+     - rails x levels
+     - per-rail vote flags
+   * - ``snsif_droop_ready_q``
+     - 1
+     - no enabled sensor is in warm-up
+   * - ``snsif_vfseq_need_q``
+     - rails x 8
+     - the need code that every threshold of the rail has been refreshed with
+   * - ``droop_units_rail_droop_q``
+     - rails
+     - rail droop state from the vote alone
+   * - ``droop_agb_mitig_q``
+     - rails
+     - one-cycle pulse when any core of the rail starts a stretch
+   * - ``droop_agb_stretch_q``
+     - rails
+     - any core of the rail is stretching
+   * - ``therm_units_pub_q``
+     - ``lm_therm_pub_t``
+     - filtered temperatures and trip state
+   * - ``therm_droop_level_q``
+     - cores x 3
+     - emergency throttle level, zero when not critical
+   * - ``therm_vfseq_force_q``
+     - cores
+     - force the core no higher than the fail-safe ratio
+   * - ``pmeter_units_pub_q``
+     - ``lm_pmeter_pub_t``
+     - power per core, rail and package, telemetry current, gains
+   * - ``limit_units_pub_q``
+     - ``lm_limit_pub_t``
+     - package budget, per-core caps and loop states
+   * - ``alloc_units_pub_q``
+     - ``lm_alloc_pub_t``
+     - per-core targets, level, sum, infeasible flag
+   * - ``vfseq_snsif_vmodel_q``
+     - rails x 12
+     - modelled voltage, every cycle
+   * - ``vfseq_snsif_valid_q``
+     - rails
+     - the rail's modelled voltage is known, set by the acknowledge of the
+       boot code in reset bring-up and low from reset until then
+   * - ``vfseq_snsif_need_q``
+     - rails x 8
+     - need of the highest ratio the rail may run or is about to request
+   * - ``vfseq_pmeter_vmean_q``
+     - rails x 12
+     - interval-mean modelled voltage, published at the tick
+   * - ``vfseq_droop_ready_q``
+     - 1
+     - reset bring-up finished, every core acknowledged at the lowest ratio
+   * - ``agb_vfseq_offset_q``
+     - rails x 8, signed
+     - adaptive guardband offset (held at the fused maximum in this release)
+   * - ``safe_droop_level_q``, ``safe_vfseq_force_q``
+     - cores
+     - fail-safe throttle and ratio force (zero in this release)
+   * - ``<unit>_regs_busy_q``
+     - 1
+     - interval-rate unit is working
+
+Protection across a reset
+-------------------------
+
+A block reset leaves the regulators and clock generators where they were, so
+the cores can be running close to their need with nothing watching the
+sensors. The stretch outputs therefore reset to asserted and the throttle
+outputs to the deepest level. ``lm_droop`` holds both until
+``vfseq_droop_ready_q`` and ``snsif_droop_ready_q`` are high, that is until
+every core has acknowledged the lowest table ratio and no sensor is in
+warm-up.
+
+The modelled voltage means nothing until the regulator has acknowledged a
+code after reset, so ``lm_snsif`` admits a sensor only while
+``vfseq_snsif_valid_q`` is high for its rail. Baselines are therefore taken
+against a known voltage. The ports still accept no transfer while the block is in reset.
+
+Frequency increases and thresholds
+----------------------------------
+
+The shared threshold datapath of ``lm_snsif`` refreshes one sensor at a time,
+so a rail's thresholds lag a change of its need. ``lm_vfseq`` raises
+``vfseq_snsif_need_q`` to the need of the ratio it is about to request and
+issues a frequency increase only once ``snsif_vfseq_need_q`` for the rail has
+reached that need. A decrease of the need takes effect in the thresholds
+whenever the datapath gets to it, which is safe because the old thresholds
+are higher.
+
+Units planned for a later release
+---------------------------------
+
+The adaptive guardband, the di/dt scheduler and the supervisor are not in
+this release. Their outputs sit at the values the units hold when disabled
+(guardband offset at the fused maximum, wake grants low, no fail-safe force
+or throttle). The rules below are fixed now so that the interfaces already
+carry what they need.
+
+- ``lm_agb`` counts a mitigation whenever any core of the rail starts a
+  stretch (``droop_agb_mitig_q``), not only rail-vote events, so a droop seen
+  by one core counts. A rail whose ``droop_agb_stretch_q`` stays high for a
+  whole window is treated as over the high target, since it has no rising
+  edge to count.
+- ``lm_agb`` steps the offset within the fused bounds, never so far that the
+  total guardband goes negative, and holds it at the fused maximum while the
+  rail is blind or faulted and while the feature is disabled.
+- ``lm_didt`` rejects a configuration at apply unless refill >= 1, capacity
+  >= the larger cost + refill - 1, B - L >= N and (B - L) x refill >= N x the
+  larger cost, where N is the number of requesters on a rail and L the grant
+  latency. The capacity term keeps the bucket from losing tokens to
+  saturation while a request waits, which would otherwise break the bound.

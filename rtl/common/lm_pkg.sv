@@ -1,0 +1,324 @@
+// Sizes, fixed widths and the records that cross unit boundaries.
+
+`ifndef LM_NUM_CORES
+`define LM_NUM_CORES 32
+`endif
+`ifndef LM_NUM_RAILS
+`define LM_NUM_RAILS 4
+`endif
+`ifndef LM_SENSOR_W
+`define LM_SENSOR_W 8
+`endif
+`ifndef LM_NUM_EVENTS
+`define LM_NUM_EVENTS 16
+`endif
+`ifndef LM_ACT_W
+`define LM_ACT_W 16
+`endif
+
+package lm_pkg;
+
+  // SIZE PARAMETERS
+  localparam int unsigned NUM_CORES = `LM_NUM_CORES;
+  localparam int unsigned NUM_RAILS = `LM_NUM_RAILS;
+  localparam int unsigned SENSOR_W = `LM_SENSOR_W;
+  localparam int unsigned NUM_EVENTS = `LM_NUM_EVENTS;
+  localparam int unsigned ACT_W = `LM_ACT_W;
+
+  localparam int unsigned NUM_CORES_MIN = 4;
+  localparam int unsigned NUM_CORES_MAX = 64;
+  localparam int unsigned NUM_RAILS_MIN = 1;
+  localparam int unsigned NUM_RAILS_MAX = 8;
+  localparam int unsigned SENSOR_W_MIN = 6;
+  localparam int unsigned SENSOR_W_MAX = 10;
+  localparam int unsigned NUM_EVENTS_MIN = 8;
+  localparam int unsigned NUM_EVENTS_MAX = 16;
+  localparam int unsigned ACT_W_MIN = 8;
+  localparam int unsigned ACT_W_MAX = 16;
+
+  // DERIVED SIZES
+  localparam int unsigned CORES_PER_RAIL = NUM_CORES / NUM_RAILS;
+  localparam int unsigned CORE_IDX_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam int unsigned RAIL_IDX_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
+  localparam int unsigned EVENT_IDX_W = $clog2(NUM_EVENTS);
+  localparam int unsigned CORES_PER_MAC_PASS = 256 / NUM_EVENTS;
+  localparam int unsigned NUM_MACS_RAW =
+      (NUM_CORES + CORES_PER_MAC_PASS - 1) / CORES_PER_MAC_PASS;
+  localparam int unsigned NUM_MACS = (NUM_MACS_RAW > 2) ? NUM_MACS_RAW : 2;
+  localparam int unsigned VOTE_W = $clog2(NUM_CORES_MAX + 1);
+
+  // FIXED WIDTHS
+  localparam int unsigned THERM_W = 10;  // 0.125 C per LSB
+  localparam int unsigned TEMP_FRAC = 4;
+  localparam int unsigned TEMP_W = THERM_W + TEMP_FRAC;  // filtered temperature, u10.4
+  localparam int unsigned VCODE_W = 8;  // 5 mV per LSB
+  localparam int unsigned VMODEL_FRAC = 4;
+  localparam int unsigned VMODEL_W = VCODE_W + VMODEL_FRAC;  // modelled voltage, u8.4
+  localparam int unsigned RATIO_W = 8;  // 25 MHz per LSB
+  localparam int unsigned COEF_W = 12;
+  localparam int unsigned TEL_W = 16;  // volt 1/32 mV, current 1/128 A per LSB
+  localparam int unsigned THROTTLE_W = 3;
+  localparam int unsigned SLEW_W = 3;
+  localparam int unsigned POWER_W = 24;  // 1 nJ per interval per LSB
+  localparam int unsigned ENERGY_W = 64;
+  localparam int unsigned BUDGET_W = 16;  // sum of ratio codes
+  localparam int unsigned LEVEL_W = 16;  // water-filling level
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned GAIN_W = 16;  // meter gain, u2.14
+  localparam int unsigned KGAIN_W = 10;  // sensor codes per voltage code, u2.8
+  localparam int unsigned IRGAIN_W = 12;
+  localparam int unsigned GAIN_CTRL_W = 16;  // PI gains, value x 2^-16
+  localparam int unsigned OFFSET_W = 8;  // signed voltage-code offset
+  localparam int unsigned CYCLE_W = 16;
+  localparam int unsigned STAMP_W = 32;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned LEAK_W = 16;
+  localparam int unsigned LEAK_POINTS = 8;
+  localparam int unsigned VF_POINTS = 32;
+  localparam int unsigned VF_IDX_W = 5;
+  localparam int unsigned NUM_LEVELS = 2;  // droop levels, index 0 is the shallow level 1
+  localparam int unsigned NUM_WAKE = 2;  // wake units per core, index 0 vector, 1 matrix
+
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // TIMEBASE
+  localparam int unsigned INTERVAL_CYCLES_RESET = 533;
+  localparam int unsigned INTERVAL_CYCLES_MIN = 384;
+
+  localparam logic [THROTTLE_W-1:0] THROTTLE_MAX = '1;
+
+  // ELABORATION CHECK
+  function automatic bit params_legal();
+    return NUM_CORES >= NUM_CORES_MIN && NUM_CORES <= NUM_CORES_MAX
+        && NUM_RAILS >= NUM_RAILS_MIN && NUM_RAILS <= NUM_RAILS_MAX
+        && (NUM_CORES % NUM_RAILS) == 0
+        && SENSOR_W >= SENSOR_W_MIN && SENSOR_W <= SENSOR_W_MAX
+        && NUM_EVENTS >= NUM_EVENTS_MIN && NUM_EVENTS <= NUM_EVENTS_MAX
+        && ACT_W >= ACT_W_MIN && ACT_W <= ACT_W_MAX;
+  endfunction
+
+  function automatic int unsigned rail_of_core(int unsigned core);
+    return core / CORES_PER_RAIL;
+  endfunction
+
+  // GLOBAL CONTROL
+  typedef struct packed {
+    logic en_block;
+    logic en_droop;
+    logic en_therm;
+    logic en_pmeter;
+    logic en_cal;
+    logic en_limit;
+    logic en_alloc;
+    logic en_vfseq;
+    logic en_agb;
+    logic en_didt;
+    logic en_safe;
+    logic [CYCLE_W-1:0] interval_cycles;
+  } lm_ctrl_cfg_t;
+
+  // SENSOR INTAKE
+  typedef struct packed {
+    logic [VOTE_W-1:0] vote;
+    logic [3:0] base_shift;
+    logic [CYCLE_W-1:0] freeze_max;
+    logic [CYCLE_W-1:0] warmup;
+    logic [SENSOR_W-1:0] range_lo;
+    logic [SENSOR_W-1:0] range_hi;
+    logic [7:0] range_limit;
+    logic [CYCLE_W-1:0] stuck_window;
+    logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_set;
+    logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_rel;
+    logic [NUM_CORES-1:0] sensor_off;
+    logic [NUM_RAILS-1:0][KGAIN_W-1:0] k_gain;
+    logic [NUM_RAILS-1:0][IRGAIN_W-1:0] ir_gain;
+  } lm_snsif_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0] bad_clr;  // one-cycle pulse per sensor
+  } lm_snsif_cmd_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0] bad;
+    logic [NUM_CORES-1:0] warm;
+    logic [NUM_RAILS-1:0] blind;
+    logic [NUM_CORES-1:0][SENSOR_W+8:0] baseline;  // signed, 8 fraction bits
+  } lm_snsif_stat_t;
+
+  // FAST RESPONSE
+  typedef struct packed {
+    logic [THROTTLE_W-1:0] throttle_l1;
+    logic [THROTTLE_W-1:0] throttle_l2;
+    logic [7:0] stretch_hold;
+    logic [CYCLE_W-1:0] ramp_dwell;
+  } lm_droop_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_RAILS-1:0][COUNT_W-1:0] l1_events;
+    logic [NUM_RAILS-1:0][COUNT_W-1:0] l2_events;
+    logic [NUM_RAILS-1:0][COUNT_W-1:0] stretch_cycles;
+    logic [NUM_RAILS-1:0] rail_droop;
+  } lm_droop_stat_t;
+
+  // THERMAL INTAKE
+  typedef struct packed {
+    logic [2:0] filt_shift;
+    logic [THERM_W-1:0] warn_set;
+    logic [THERM_W-1:0] warn_clr;
+    logic [THERM_W-1:0] high_set;
+    logic [THERM_W-1:0] high_clr;
+    logic [THERM_W-1:0] crit_set;
+    logic [THERM_W-1:0] crit_clr;
+    logic [THERM_W-1:0] range_lo;
+    logic [THERM_W-1:0] range_hi;
+    logic [CYCLE_W-1:0] stuck_intervals;
+    logic [THROTTLE_W-1:0] emerg_throttle;
+  } lm_therm_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0] fault_clr;  // one-cycle pulse per core
+  } lm_therm_cmd_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0][TEMP_W-1:0] temp;
+    logic [NUM_CORES-1:0] warn;
+    logic [NUM_CORES-1:0] high;
+    logic [NUM_CORES-1:0] crit;
+    logic [NUM_CORES-1:0] fault;  // range or stuck, sticky
+  } lm_therm_pub_t;
+
+  // POWER METER
+  typedef struct packed {
+    logic [NUM_EVENTS-1:0][COEF_W-1:0] coef;
+    logic [LEAK_POINTS*LEAK_POINTS-1:0][LEAK_W-1:0] leak;  // index temp * 8 + volt
+    logic [4:0] dyn_shift;
+    logic [NUM_RAILS-1:0][GAIN_W-1:0] gain_init;
+    logic [3:0] cal_log2;
+    logic [3:0] cal_step_shift;
+    logic [7:0] tel_timeout;
+  } lm_pmeter_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0][POWER_W-1:0] core_power;
+    logic [NUM_RAILS-1:0][POWER_W-1:0] rail_power;
+    logic [POWER_W-1:0] pkg_power;
+    logic [NUM_RAILS-1:0][TEL_W-1:0] rail_curr;  // last telemetry current
+    logic [NUM_RAILS-1:0] tel_stale;
+    logic [NUM_RAILS-1:0][GAIN_W-1:0] gain;
+  } lm_pmeter_pub_t;
+
+  // LIMIT LOOPS
+  typedef struct packed {
+    logic [POWER_W-1:0] sust_limit;
+    logic [POWER_W-1:0] burst_limit;
+    logic [4:0] sust_shift;
+    logic [3:0] burst_shift;
+    logic [GAIN_CTRL_W-1:0] sust_kp;
+    logic [GAIN_CTRL_W-1:0] sust_ki;
+    logic [GAIN_CTRL_W-1:0] trim_ki;
+    logic [POWER_W-1:0] trim_range;
+    logic [GAIN_CTRL_W-1:0] burst_kp;
+    logic [GAIN_CTRL_W-1:0] burst_ki;
+    logic [NUM_RAILS-1:0][TEL_W-1:0] curr_limit;
+    logic [GAIN_CTRL_W-1:0] curr_kp;
+    logic [GAIN_CTRL_W-1:0] curr_ki;
+    logic [NUM_CORES-1:0][THERM_W-1:0] temp_limit;
+    logic [GAIN_CTRL_W-1:0] therm_kp;
+    logic [GAIN_CTRL_W-1:0] therm_ki;
+    logic [BUDGET_W-1:0] aw_margin;
+    logic [BUDGET_W-1:0] pkg_max;
+    logic [NUM_CORES-1:0][RATIO_W-1:0] core_max;
+    logic [NUM_CORES-1:0][RATIO_W-1:0] request;
+  } lm_limit_cfg_t;
+
+  typedef struct packed {
+    logic [BUDGET_W-1:0] budget;
+    logic [NUM_CORES-1:0][RATIO_W-1:0] cap;
+    logic [BUDGET_W-1:0] sust_budget;
+    logic [BUDGET_W-1:0] burst_budget;
+    logic [POWER_W:0] trim;  // signed
+    logic [POWER_W-1:0] sust_ewma;
+    logic [POWER_W-1:0] burst_ewma;
+    logic [NUM_RAILS-1:0][RATIO_W-1:0] rail_ceil;
+    logic [NUM_CORES-1:0][RATIO_W-1:0] therm_ceil;
+  } lm_limit_pub_t;
+
+  // ALLOCATOR
+  typedef struct packed {
+    logic [NUM_CORES-1:0][WEIGHT_W-1:0] weight;
+    logic [NUM_CORES-1:0][RATIO_W-1:0] floor;
+  } lm_alloc_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0][RATIO_W-1:0] target;
+    logic [LEVEL_W-1:0] level;
+    logic [BUDGET_W-1:0] sum;
+    logic infeasible;
+  } lm_alloc_pub_t;
+
+  // V-F SEQUENCER
+  typedef struct packed {
+    logic [NUM_RAILS-1:0][VF_POINTS-1:0][RATIO_W-1:0] vf_ratio;
+    logic [NUM_RAILS-1:0][VF_POINTS-1:0][VCODE_W-1:0] vf_vcode;
+    logic [NUM_RAILS-1:0][VCODE_W-1:0] guardband;
+    logic [VCODE_W-1:0] vmin;
+    logic [VCODE_W-1:0] vmax;
+    logic [VCODE_W-1:0] boot_vcode;
+    logic [SLEW_W-1:0] slew;
+    logic [CYCLE_W-1:0] slew_step;  // Vmodel step per cycle, 2^-16 code per LSB
+    logic [CYCLE_W-1:0] vr_timeout;
+    logic [CYCLE_W-1:0] clk_timeout;
+    logic [3:0] vmean_log2;
+    logic [CYCLE_W-1:0] vmean_spacing;
+  } lm_vfseq_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0][RATIO_W-1:0] ratio;  // ratio the core is known to run at
+    logic [NUM_CORES-1:0] clk_busy;
+    logic [NUM_CORES-1:0] clk_fault;
+    logic [NUM_RAILS-1:0][VCODE_W-1:0] vcode_ack;
+    logic [NUM_RAILS-1:0][VCODE_W-1:0] vcode_req;
+    logic [NUM_RAILS-1:0][VCODE_W-1:0] vcode_safe;
+    logic [NUM_RAILS-1:0][VCODE_W-1:0] vcode_target;
+    logic [NUM_RAILS-1:0][VCODE_W-1:0] need;
+    logic [NUM_RAILS-1:0][VMODEL_W-1:0] vmodel;
+    logic [NUM_RAILS-1:0][VMODEL_W-1:0] vmean;
+    logic [NUM_RAILS-1:0] vr_busy;
+    logic [NUM_RAILS-1:0] vr_fault;
+    logic [NUM_RAILS-1:0] table_pending;
+    logic boot_done;
+  } lm_vfseq_stat_t;
+
+  // ADAPTIVE GUARDBAND
+  typedef struct packed {
+    logic [7:0] window;  // intervals
+    logic [15:0] low_target;
+    logic [15:0] high_target;
+    logic [3:0] step;
+  } lm_agb_cfg_t;
+
+  // DI/DT SCHEDULER
+  typedef struct packed {
+    logic [7:0] capacity;
+    logic [7:0] refill;
+    logic [NUM_WAKE-1:0][7:0] cost;
+    logic [9:0] wait_bound;
+  } lm_didt_cfg_t;
+
+  // SUPERVISION
+  typedef struct packed {
+    logic [RATIO_W-1:0] failsafe_ratio;
+    logic [VCODE_W-1:0] failsafe_vcode;
+    logic [THROTTLE_W-1:0] failsafe_throttle;
+  } lm_safe_cfg_t;
+
+  // Events reported to the fault log and interrupt logic, one-cycle pulses
+  typedef struct packed {
+    logic [NUM_RAILS-1:0] vr_timeout;
+    logic [NUM_CORES-1:0] clk_timeout;
+    logic [NUM_RAILS-1:0] vr_unexpected_ack;
+    logic [NUM_CORES-1:0] clk_unexpected_ack;
+  } lm_vfseq_evt_t;
+
+endpackage

@@ -1,0 +1,23 @@
+// Reset synchronizer, asynchronous assertion and two-flop synchronized release.
+
+module lm_rst_sync (
+  input  logic clk,
+  input  logic rst_n,
+  input  logic test_mode,
+  output logic rst_sync_n
+);
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  // Scan shifts with the block reset held off by the tester.
+  assign rst_sync_n = test_mode ? rst_n : sync_q[1];
+
+endmodule

@@ -1,0 +1,40 @@
+`verilator_config
+
+// lm_pkg holds the sizes and records of every size point and unit, and a
+// single build does not use all of them.
+lint_off -rule UNUSEDPARAM -file "*lm_pkg.sv"
+
+// Published records and shared configuration records go to several units,
+// and each unit reads only the fields it needs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: '*_pub_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_ctrl_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_safe_cfg_q'*"
+
+// Inputs of the adaptive guardband and di/dt scheduler, which are not in this
+// release. The ports are final, so they stay.
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'core_lm_wake_req'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'fuse_lm_agb_min'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'droop_agb_mitig_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'droop_agb_stretch_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_units_stamp_q'*"
+
+// The apply checks read only the constrained fields of the configuration set.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_check.sv" -match "Bits of signal are not used: 'cfg'*"
+
+// The bound lm_vfseq_chk disables its assertions on the block reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/vfseq/lm_vfseq.sv" -match "*'rst_n'*"
+
+// The bound lm_limit_chk and lm_alloc_chk disable their assertions on the block reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/limit/lm_limit.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/alloc/lm_alloc.sv" -match "*'rst_n'*"
+
+// The APB slave starts a transfer on psel alone and has no use for pprot.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs.sv" -match "*'apb_penable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs.sv" -match "*'apb_pprot'*"
+
+// The bound lm_therm_chk and lm_pmeter_chk disable their assertions on the block reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/therm/lm_therm.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/pmeter/lm_pmeter.sv" -match "*'rst_n'*"
+
+// The bound lm_regs_chk disables its assertions on the block reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/regs/lm_regs.sv" -match "*'rst_n'*"

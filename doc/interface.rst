@@ -1,0 +1,885 @@
+Interface
+=========
+
+``lm_top`` has one clock, ``clk`` at 533 MHz, and every port is synchronous to
+it. The agents outside the block are assumed to be synchronized to ``clk``
+before they reach these ports. Vectors indexed by core run from core 0 in the
+least significant element, and likewise for rails.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - block clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released through a two-flop
+       synchronizer
+   * - ``test_mode``
+     - in
+     - 1
+     - opens every clock gate and bypasses the reset synchronizer
+   * - ``apb_paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - write strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - protection type, ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready``
+     - out
+     - 1
+     - transfer done
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - transfer error
+   * - ``lm_irq``
+     - out
+     - 1
+     - interrupt, level, high while any enabled status bit is set
+   * - ``sns_lm_code``
+     - in
+     - cores x ``SENSOR_W``
+     - droop-sensor code, a new sample every cycle, smaller is lower voltage
+   * - ``lm_core_throttle``
+     - out
+     - cores x 3
+     - issue-throttle level, 0 is unthrottled
+   * - ``lm_core_stretch``
+     - out
+     - cores
+     - clock-stretch request
+   * - ``core_lm_wake_req``
+     - in
+     - cores x 2
+     - wake request, element 0 the vector unit and 1 the matrix unit
+   * - ``lm_core_wake_gnt``
+     - out
+     - cores x 2
+     - wake grant (held low in this release)
+   * - ``lm_core_act_snap``
+     - out
+     - 1
+     - activity snapshot strobe, high in the last cycle of every interval
+   * - ``lm_core_act_idx``
+     - out
+     - log2 ``NUM_EVENTS``
+     - activity count index, broadcast to every core
+   * - ``core_lm_act_count``
+     - in
+     - cores x ``ACT_W``
+     - snapshot count selected by the index of the previous cycle
+   * - ``lm_clk_ratio``
+     - out
+     - cores x 8
+     - clock-generator ratio, held while the request is high
+   * - ``lm_clk_req``
+     - out
+     - cores
+     - clock-generator request
+   * - ``clk_lm_ack``
+     - in
+     - cores
+     - clock-generator acknowledge, a one-cycle pulse once the new ratio runs
+   * - ``therm_lm_code``
+     - in
+     - cores x 10
+     - thermal code, held by the sensor between its updates
+   * - ``lm_vr_code``
+     - out
+     - rails x 8
+     - regulator voltage code, held while the request is high
+   * - ``lm_vr_slew``
+     - out
+     - rails x 3
+     - regulator slew field, held while the request is high
+   * - ``lm_vr_req``
+     - out
+     - rails
+     - regulator request
+   * - ``vr_lm_ack``
+     - in
+     - rails
+     - regulator acknowledge, a one-cycle pulse once the output has reached
+       the code
+   * - ``vr_lm_tel_valid``
+     - in
+     - rails
+     - telemetry valid, one cycle, about once per interval
+   * - ``vr_lm_tel_volt``
+     - in
+     - rails x 16
+     - telemetry voltage, 1/32 mV per LSB, read when valid
+   * - ``vr_lm_tel_curr``
+     - in
+     - rails x 16
+     - telemetry current, 1/128 A per LSB, read when valid
+   * - ``fuse_lm_vf_offset``
+     - in
+     - rails x 8
+     - signed voltage-code offset added to every V-F table point, static
+       after reset
+   * - ``fuse_lm_agb_min``, ``fuse_lm_agb_max``
+     - in
+     - rails x 8
+     - signed bounds of the adaptive guardband offset, static after reset
+
+Handshakes
+----------
+
+The regulator and clock-generator ports use request and acknowledge with one
+transfer in flight per agent. The block raises the request with the code (or
+ratio) and slew and holds all of them until the acknowledge, a one-cycle pulse
+that may come in the cycle after the request at the earliest. The request
+falls in the cycle after the acknowledge. An acknowledge with no request in
+flight is ignored and reported as an unexpected acknowledge. While a clock
+generator changes ratio it runs at no more than the larger of the old and new
+ratios.
+
+Activity counts are kept by the cores. In the cycle in which
+``lm_core_act_snap`` is high the cores copy their running counts into a
+snapshot and clear the running counts. During the interval the block drives an
+event number on ``lm_core_act_idx`` and each core returns that snapshot count
+on ``core_lm_act_count`` in the next cycle.
+
+Registers
+---------
+
+``lm_regs`` is an APB4 slave with 32-bit data and a 16-bit byte address. Every
+transfer takes exactly one wait state. A transfer has its setup cycle, a first
+access cycle with ``apb_pready`` low and a second access cycle with
+``apb_pready`` high. A read returns the contents of the register as they are
+in the first access cycle. A write takes effect at the end of the second
+access cycle, which is the cycle in which the write completes, and is visible
+from the next cycle. ``apb_pprot`` is ignored.
+
+The slave starts a transfer in any idle cycle in which ``apb_psel`` is high,
+whatever ``apb_penable`` is. A master that was left waiting in the access
+phase by a reset therefore sees its transfer served in full after the reset.
+
+A transfer completes with ``apb_pslverr`` high, and changes nothing, when:
+
+- the address is not a register of the map below, including a misaligned
+  address, a per-core register at or above ``NUM_CORES``, a per-rail register
+  at or above ``NUM_RAILS``, an event coefficient at or above ``NUM_EVENTS``
+  and a bit-map word at or above ``NUM_CORES / 32`` rounded up;
+- a write goes to a read-only register, which includes every active copy;
+- a write has ``apb_pstrb`` other than ``4'b1111``;
+- a write goes to a register made read-only by ``LOCK``.
+
+An errored read returns zero. A read of a write-only command register returns
+zero and is not an error. Bits of a register that are not part of a field read
+as zero and ignore writes. Fields whose width follows a size parameter (the
+sensor range) are that wide, and the bits above read as zero.
+
+Register map
+~~~~~~~~~~~~
+
+Access types are RO (read only), RW, RWL (read and write until ``LOCK`` is
+set), W1C (write 1 to clear), WO (write 1 to pulse, reads zero), W1S (write
+once, then read only) and RWC (read, any write clears). Arrays are per core
+``c``, rail ``r``, event ``e``, leakage entry ``i``, unit ``u`` or bit-map word
+``w`` at the given base plus four times the index. The register header
+``sw/lm_regs.h`` gives every address, field, reset value and access type in
+this table.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4C4D0001
+     - block identifier
+   * - 0x0004
+     - ``PARAM``
+     - RO
+     - build
+     - ``NUM_CORES`` [7:0], ``NUM_RAILS`` [11:8], ``SENSOR_W`` [15:12],
+       ``NUM_EVENTS`` [20:16], ``ACT_W`` [28:24]
+   * - 0x0008
+     - ``COMMIT``
+     - RW
+     - 0
+     - ``GO`` [0], write 1 to request an apply, reads 1 while the request is
+       pending
+   * - 0x000C
+     - ``APPLY_STATUS``
+     - RO
+     - 0
+     - ``CHECK`` [7:0], ``INDEX`` [15:8], ``COUNT`` [31:16]
+   * - 0x0010
+     - ``LOCK``
+     - W1S
+     - 0
+     - ``LOCK`` [0]
+   * - 0x0014
+     - ``CYCLE``
+     - RO
+     - 0
+     - cycle in the interval [15:0]
+   * - 0x0018
+     - ``STAMP``
+     - RO
+     - 0
+     - ticks since reset [31:0]
+   * - 0x0020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt sources [13:0], see Interrupts
+   * - 0x0024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per source [13:0]
+   * - 0x0028
+     - ``OVERRUN``
+     - W1C
+     - 0
+     - ``THERM`` [0], ``PMETER`` [1], ``LIMIT`` [2], ``ALLOC`` [3]
+   * - 0x0030 + 4u
+     - ``DONE_CYCLE(u)``
+     - RWC
+     - 0
+     - worst done cycle [15:0], u is 0 therm, 1 pmeter, 2 limit, 3 alloc
+   * - 0x0040 + 4w
+     - ``SNS_BAD_CLR(w)``
+     - WO
+     - 0
+     - bit i clears the bad mark of sensor 32w + i
+   * - 0x0048 + 4w
+     - ``THERM_FAULT_CLR(w)``
+     - WO
+     - 0
+     - bit i clears the thermal fault of core 32w + i
+
+Every configuration register has a shadow copy at the address below and an
+active copy, read only, at the address plus 0x4000. The fields are those of
+the ``lm_pkg`` records driven on ``regs_<unit>_cfg_q``, ``regs_units_ctrl_q``
+and ``regs_units_safe_cfg_q``.
+
+.. list-table:: Configuration registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0100
+     - ``CTRL``
+     - RW
+     - 0
+     - ``en_block`` [0], ``en_droop`` [1], ``en_therm`` [2], ``en_pmeter``
+       [3], ``en_cal`` [4], ``en_limit`` [5], ``en_alloc`` [6], ``en_vfseq``
+       [7], ``en_agb`` [8], ``en_didt`` [9], ``en_safe`` [10]
+   * - 0x0104
+     - ``INTERVAL``
+     - RW
+     - 0x00000215
+     - ``interval_cycles`` [15:0]
+   * - 0x0110
+     - ``SNS_CTRL``
+     - RW
+     - 0x00100602
+     - ``vote`` [6:0], ``base_shift`` [11:8], ``range_limit`` [23:16]
+   * - 0x0114
+     - ``SNS_TIME``
+     - RW
+     - 0x01000400
+     - ``freeze_max`` [15:0], ``warmup`` [31:16]
+   * - 0x0118
+     - ``SNS_RANGE``
+     - RW
+     - ``range_hi`` all ones
+     - ``range_lo`` [SENSOR_W-1:0], ``range_hi`` [SENSOR_W+15:16]
+   * - 0x011C
+     - ``SNS_STUCK``
+     - RW
+     - 0x00001000
+     - ``stuck_window`` [15:0]
+   * - 0x0120
+     - ``SNS_MARGIN``
+     - RW
+     - 0x060A0408
+     - ``margin_set[0]`` [7:0], ``margin_set[1]`` [15:8], ``margin_rel[0]``
+       [23:16], ``margin_rel[1]`` [31:24]
+   * - 0x0128 + 4w
+     - ``SNS_OFF(w)``
+     - RW
+     - 0
+     - bit i is ``sensor_off[32w + i]``
+   * - 0x0140 + 4r
+     - ``SNS_RAIL(r)``
+     - RW
+     - 0x00000100
+     - ``k_gain[r]`` [9:0], ``ir_gain[r]`` [27:16]
+   * - 0x0180
+     - ``DROOP_CTRL``
+     - RW
+     - 0x00400872
+     - ``throttle_l1`` [2:0], ``throttle_l2`` [6:4], ``stretch_hold``
+       [15:8], ``ramp_dwell`` [31:16]
+   * - 0x01C0
+     - ``THERM_CTRL``
+     - RW
+     - 0x20000062
+     - ``filt_shift`` [2:0], ``emerg_throttle`` [6:4], ``stuck_intervals``
+       [31:16]
+   * - 0x01C4
+     - ``THERM_WARN``
+     - RW
+     - 0x029402A8
+     - ``warn_set`` [9:0], ``warn_clr`` [25:16]
+   * - 0x01C8
+     - ``THERM_HIGH``
+     - RW
+     - 0x02E402F8
+     - ``high_set`` [9:0], ``high_clr`` [25:16]
+   * - 0x01CC
+     - ``THERM_CRIT``
+     - RW
+     - 0x03200348
+     - ``crit_set`` [9:0], ``crit_clr`` [25:16]
+   * - 0x01D0
+     - ``THERM_RANGE``
+     - RW
+     - 0x03E80008
+     - ``range_lo`` [9:0], ``range_hi`` [25:16]
+   * - 0x0200
+     - ``PM_CTRL``
+     - RW
+     - 0x00044408
+     - ``dyn_shift`` [4:0], ``cal_log2`` [11:8], ``cal_step_shift`` [15:12],
+       ``tel_timeout`` [23:16]
+   * - 0x0220 + 4r
+     - ``PM_GAIN_INIT(r)``
+     - RW
+     - 0x00004000
+     - ``gain_init[r]`` [15:0]
+   * - 0x0240 + 4e
+     - ``PM_COEF(e)``
+     - RW
+     - 0x00000100
+     - ``coef[e]`` [11:0]
+   * - 0x0300 + 4i
+     - ``PM_LEAK(i)``
+     - RW
+     - 16 (i + 1)
+     - ``leak[i]`` [15:0], i is temperature point x 8 + voltage point
+   * - 0x0400
+     - ``LIM_SUST_LIMIT``
+     - RW
+     - 0x000186A0
+     - ``sust_limit`` [23:0]
+   * - 0x0404
+     - ``LIM_BURST_LIMIT``
+     - RW
+     - 0x0001D4C0
+     - ``burst_limit`` [23:0]
+   * - 0x0408
+     - ``LIM_SHIFT``
+     - RW
+     - 0x0000050A
+     - ``sust_shift`` [4:0], ``burst_shift`` [11:8]
+   * - 0x040C
+     - ``LIM_SUST_GAIN``
+     - RW
+     - 0x00100040
+     - ``sust_kp`` [15:0], ``sust_ki`` [31:16]
+   * - 0x0410
+     - ``LIM_TRIM_KI``
+     - RW
+     - 0x00000004
+     - ``trim_ki`` [15:0]
+   * - 0x0414
+     - ``LIM_TRIM_RANGE``
+     - RW
+     - 0x00002710
+     - ``trim_range`` [23:0]
+   * - 0x0418
+     - ``LIM_BURST_GAIN``
+     - RW
+     - 0x00100040
+     - ``burst_kp`` [15:0], ``burst_ki`` [31:16]
+   * - 0x041C
+     - ``LIM_CURR_GAIN``
+     - RW
+     - 0x00100040
+     - ``curr_kp`` [15:0], ``curr_ki`` [31:16]
+   * - 0x0420
+     - ``LIM_THERM_GAIN``
+     - RW
+     - 0x00100040
+     - ``therm_kp`` [15:0], ``therm_ki`` [31:16]
+   * - 0x0424
+     - ``LIM_PKG``
+     - RW
+     - 0xFFFF0040
+     - ``aw_margin`` [15:0], ``pkg_max`` [31:16]
+   * - 0x0440 + 4r
+     - ``LIM_CURR_LIMIT(r)``
+     - RW
+     - 0x00002000
+     - ``curr_limit[r]`` [15:0]
+   * - 0x0500 + 4c
+     - ``LIM_CORE(c)``
+     - RW
+     - 0xE1E102D0
+     - ``temp_limit[c]`` [9:0], ``core_max[c]`` [23:16], ``request[c]``
+       [31:24]
+   * - 0x0600 + 4c
+     - ``ALLOC_CORE(c)``
+     - RW
+     - 0x00000810
+     - ``weight[c]`` [7:0], ``floor[c]`` [15:8]
+   * - 0x0700 + 4r
+     - ``VF_GUARD(r)``
+     - RWL
+     - 0x0000000C
+     - ``guardband[r]`` [7:0]
+   * - 0x0720
+     - ``VF_VRANGE``
+     - RWL
+     - 0x00A0E664
+     - ``vmin`` [7:0], ``vmax`` [15:8], ``boot_vcode`` [23:16]
+   * - 0x0724
+     - ``VF_SLEW``
+     - RW
+     - 0x01000002
+     - ``slew`` [2:0], ``slew_step`` [31:16]
+   * - 0x0728
+     - ``VF_TIMEOUT``
+     - RW
+     - 0x10004000
+     - ``vr_timeout`` [15:0], ``clk_timeout`` [31:16]
+   * - 0x072C
+     - ``VF_VMEAN``
+     - RW
+     - 0x00040020
+     - ``vmean_spacing`` [15:0], ``vmean_log2`` [19:16]
+   * - 0x0780
+     - ``SAFE``
+     - RWL
+     - 0x0004B428
+     - ``failsafe_ratio`` [7:0], ``failsafe_vcode`` [15:8],
+       ``failsafe_throttle`` [18:16]
+   * - 0x0800 + 0x80r + 4p
+     - ``VF_TABLE(r, p)``
+     - RWL
+     - ratio 8 + 7p, code 120 + 3p
+     - ``vf_ratio[r][p]`` [7:0], ``vf_vcode[r][p]`` [15:8], p from 0 to 31
+
+Status registers are read only unless noted. A read returns the value present
+on the status input of ``lm_regs`` in the first access cycle. Narrow fields
+are zero-extended, and the signed baseline and trim are sign-extended to 32
+bits.
+
+.. list-table:: Status registers
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields and source
+   * - 0x8000
+     - ``PM_PKG_POWER``
+     - RO
+     - ``pkg_power`` [23:0]
+   * - 0x8004
+     - ``LIM_BUDGET``
+     - RO
+     - ``budget`` [15:0]
+   * - 0x8008
+     - ``LIM_SUB_BUDGET``
+     - RO
+     - ``sust_budget`` [15:0], ``burst_budget`` [31:16]
+   * - 0x800C
+     - ``LIM_TRIM``
+     - RO
+     - ``trim``, signed
+   * - 0x8010
+     - ``LIM_SUST_EWMA``
+     - RO
+     - ``sust_ewma`` [23:0]
+   * - 0x8014
+     - ``LIM_BURST_EWMA``
+     - RO
+     - ``burst_ewma`` [23:0]
+   * - 0x8018
+     - ``ALLOC_LEVEL``
+     - RO
+     - ``level`` [15:0], ``sum`` [31:16]
+   * - 0x801C
+     - ``PKG_FLAGS``
+     - RO
+     - ``alloc infeasible`` [0], ``vfseq boot_done`` [1]
+   * - 0x8020, 0x8024
+     - ``ENERGY_PKG_LO``, ``ENERGY_PKG_HI``
+     - RO
+     - package energy [31:0] and [63:32]
+   * - 0x8100 + 4c
+     - ``CORE_FLAGS(c)``
+     - RO
+     - snsif ``bad`` [0], ``warm`` [1], therm ``warn`` [2], ``high`` [3],
+       ``crit`` [4], ``fault`` [5], vfseq ``clk_busy`` [6], ``clk_fault`` [7]
+   * - 0x8200 + 4c
+     - ``SNS_BASELINE(c)``
+     - RO
+     - ``baseline[c]``, signed, 8 fraction bits
+   * - 0x8300 + 4c
+     - ``THERM_TEMP(c)``
+     - RO
+     - ``temp[c]`` [13:0]
+   * - 0x8400 + 4c
+     - ``PM_CORE_POWER(c)``
+     - RO
+     - ``core_power[c]`` [23:0]
+   * - 0x8500 + 4c
+     - ``CORE_RATIO(c)``
+     - RO
+     - limit ``cap`` [7:0], limit ``therm_ceil`` [15:8], alloc ``target``
+       [23:16], vfseq ``ratio`` [31:24]
+   * - 0x8600 + 4c
+     - ``RESID(c)``
+     - RWC
+     - throttle residency [31:0]
+   * - 0x8800 + 4r
+     - ``RAIL_FLAGS(r)``
+     - RO
+     - snsif ``blind`` [0], droop ``rail_droop`` [1], pmeter ``tel_stale``
+       [2], vfseq ``vr_busy`` [3], ``vr_fault`` [4], ``table_pending`` [5]
+   * - 0x8820 + 4r
+     - ``DROOP_L1_EVENTS(r)``
+     - RO
+     - ``l1_events[r]``
+   * - 0x8840 + 4r
+     - ``DROOP_L2_EVENTS(r)``
+     - RO
+     - ``l2_events[r]``
+   * - 0x8860 + 4r
+     - ``DROOP_STRETCH_CYCLES(r)``
+     - RO
+     - ``stretch_cycles[r]``
+   * - 0x8880 + 4r
+     - ``PM_RAIL_POWER(r)``
+     - RO
+     - ``rail_power[r]`` [23:0]
+   * - 0x88A0 + 4r
+     - ``PM_RAIL_TEL(r)``
+     - RO
+     - ``rail_curr[r]`` [15:0], ``gain[r]`` [31:16]
+   * - 0x88C0 + 4r
+     - ``VF_RAIL_VCODE(r)``
+     - RO
+     - ``vcode_ack`` [7:0], ``vcode_req`` [15:8], ``vcode_safe`` [23:16],
+       ``vcode_target`` [31:24]
+   * - 0x88E0 + 4r
+     - ``VF_RAIL_NEED(r)``
+     - RO
+     - vfseq ``need[r]`` [7:0]
+   * - 0x8900 + 4r
+     - ``LIM_RAIL_CEIL(r)``
+     - RO
+     - ``rail_ceil[r]`` [7:0]
+   * - 0x8920 + 4r
+     - ``VF_RAIL_VMODEL(r)``
+     - RO
+     - ``vmodel[r]`` [11:0], ``vmean[r]`` [27:16]
+   * - 0x8940 + 4r
+     - ``ENERGY_RAIL_LO(r)``
+     - RO
+     - rail energy [31:0]
+   * - 0x8960 + 4r
+     - ``ENERGY_RAIL_HI(r)``
+     - RO
+     - rail energy [63:32]
+
+The reset values are chosen for a working block at the default size with
+every feature off. Each V-F table is monotonic with point p at ratio 8 + 7p
+and code 120 + 3p, and the fail-safe point (ratio 40, code 180) lies inside
+the voltage range of 100 to 230. The guardband of 12 codes is above both
+droop release margins (10 and 6), so a rail that holds its target voltage
+sits above its thresholds. The status registers hold whatever their source
+drives.
+
+Timebase
+~~~~~~~~
+
+``CYCLE`` counts from 0 in the first cycle after reset and after each tick.
+``regs_units_tick_q`` is high in the cycle in which ``CYCLE`` equals the active
+``interval_cycles`` minus one, and ``CYCLE`` returns to 0 in the next cycle.
+The tick runs from reset whether the block is enabled or not, so the first
+tick after reset comes in cycle 532. ``STAMP`` and ``regs_units_stamp_q``
+count the ticks since reset and step at the end of each tick cycle. A new
+``interval_cycles`` applied at a tick sets the length of the interval that
+starts after that tick.
+
+Apply and COMMIT
+~~~~~~~~~~~~~~~~
+
+Firmware writes the shadow copy, and reads return the shadow value. Writing 1
+to ``COMMIT.GO`` sets the pending flag. At the next tick the whole shadow set,
+including every write that completed in or before the tick cycle and a
+``COMMIT`` written in the tick cycle itself, is checked against the list
+below.
+
+- If every check passes, every active register takes its shadow value at the
+  end of the tick cycle, ``APPLY_STATUS.CHECK`` and ``INDEX`` become 0,
+  ``APPLY_STATUS.COUNT`` steps by one (wrapping), ``IRQ_STATUS.APPLY_DONE`` is
+  set and ``regs_units_applied_q`` is high in the next cycle.
+- If any check fails, no active register changes. ``CHECK`` names the first
+  failing check (the lowest number), ``INDEX`` its element where the check is
+  per element and 0 otherwise, ``COUNT`` holds, and
+  ``IRQ_STATUS.APPLY_REJECT`` is set.
+
+The pending flag clears at that tick either way. A write of 0 to ``COMMIT``
+does nothing, and a write of 1 while pending leaves it pending. A write that
+completes in the cycle after a tick waits for the next ``COMMIT``. Writes are
+never checked when they are made.
+
+.. list-table:: Apply checks
+   :header-rows: 1
+
+   * - Check
+     - Name
+     - The apply is rejected unless
+   * - 1
+     - ``INTERVAL``
+     - ``interval_cycles`` >= 384
+   * - 2
+     - ``SNS_VOTE``
+     - ``vote`` >= 1
+   * - 3
+     - ``SNS_RANGE``
+     - snsif ``range_lo`` < ``range_hi``
+   * - 4
+     - ``SNS_MARGIN_REL``
+     - ``margin_rel[l]`` >= ``margin_set[l]`` for l = 0 and 1, INDEX = l
+   * - 5
+     - ``SNS_MARGIN_ORDER``
+     - ``margin_set[0]`` >= ``margin_set[1]``
+   * - 6
+     - ``DROOP_L1``
+     - ``throttle_l1`` >= 1
+   * - 7
+     - ``DROOP_ORDER``
+     - ``throttle_l2`` >= ``throttle_l1``
+   * - 8
+     - ``THERM_WARN_HYST``
+     - ``warn_clr`` <= ``warn_set``
+   * - 9
+     - ``THERM_HIGH_HYST``
+     - ``high_clr`` <= ``high_set``
+   * - 10
+     - ``THERM_CRIT_HYST``
+     - ``crit_clr`` <= ``crit_set``
+   * - 11
+     - ``THERM_TRIP_ORDER``
+     - ``warn_set`` <= ``high_set`` <= ``crit_set``
+   * - 12
+     - ``THERM_RANGE``
+     - therm ``range_lo`` < ``range_hi``
+   * - 13
+     - ``PM_GAIN_INIT``
+     - 0x2000 <= ``gain_init[r]`` <= 0x7FFF for every rail, INDEX = r
+   * - 14
+     - ``LIM_SUST_SHIFT``
+     - ``sust_shift`` <= 20
+   * - 15
+     - ``LIM_BURST_SHIFT``
+     - ``burst_shift`` <= 12
+   * - 16
+     - ``VF_BOOT``
+     - ``vmin`` <= ``boot_vcode`` <= ``vmax``
+   * - 17
+     - ``VF_TABLE``
+     - every rail's table is non-decreasing in ratio and in code from point
+       0 to 31, INDEX = 32 r + p for the first point p that is below point
+       p - 1 (rails in order, then points)
+   * - 18
+     - ``VF_VMEAN``
+     - ``vmean_spacing`` >= 1 and ``vmean_spacing`` x 2^``vmean_log2`` <=
+       ``interval_cycles``
+   * - 19
+     - ``SAFE_VCODE``
+     - ``vmin`` <= ``failsafe_vcode`` <= ``vmax``
+
+The limits ``base_shift`` <= 15 and ``filt_shift`` <= 7 hold by the width of
+their fields and need no check. Every check uses the shadow values, so
+``VF_VMEAN`` compares against the new ``interval_cycles``.
+
+LOCK
+~~~~
+
+Writing 1 to ``LOCK`` sets it until reset, and a write of 0 while it is clear
+does nothing. Once it is set, every write to ``LOCK``, ``SAFE``,
+``VF_TABLE``, ``VF_GUARD`` and ``VF_VRANGE`` completes with
+``apb_pslverr`` and changes nothing. ``LOCK`` only blocks APB writes, so shadow
+values written before it was set are still applied by the next ``COMMIT``.
+
+Commands
+~~~~~~~~
+
+A write of 1 to bit i of ``SNS_BAD_CLR(w)`` drives
+``regs_snsif_cmd_q.bad_clr[32w + i]`` high for one cycle, the cycle after the
+write completes. ``THERM_FAULT_CLR(w)`` drives
+``regs_therm_cmd_q.fault_clr`` in the same way. Bits at or above
+``NUM_CORES`` are ignored.
+
+Counters
+~~~~~~~~
+
+Energy is accumulated in 64 bits per rail and for the package. In the cycle
+after each tick (``CYCLE`` = 0) the ``rail_power`` and ``pkg_power`` values on
+``pmeter_regs_pub_q``, which are the energies of one interval, are added, and
+both halves of each accumulator change together at the end of the cycle with
+``CYCLE`` = 1. The accumulators wrap and are cleared only by reset. Reading a
+``LO`` word copies the high word of the same accumulator into its own
+snapshot, and the matching ``HI`` address returns that snapshot, so reading LO
+then HI gives one consistent 64-bit value. ``HI`` returns 0 until its ``LO``
+has been read.
+
+``RESID(c)`` counts the cycles in which ``lm_core_throttle`` of core c is not
+zero, wraps at 2^32, and is cleared by any write.
+
+For each of therm, pmeter, limit and alloc, a busy flag still high in a tick
+cycle sets that unit's ``OVERRUN`` bit and ``IRQ_STATUS.OVERRUN``. The done
+cycle of a unit is the value of ``CYCLE`` in the first cycle in which its busy
+flag is low after being high. ``DONE_CYCLE(u)`` holds the largest done cycle
+since reset or since it was last written, and any write clears it.
+
+Interrupts
+~~~~~~~~~~
+
+A source sets its ``IRQ_STATUS`` bit in the cycle after the event is seen at
+the input of ``lm_regs``. ``lm_irq`` is a flop of the OR of ``IRQ_STATUS`` and
+``IRQ_ENABLE``, so it follows both by one cycle. Edge sources compare each
+input bit with its value in the previous cycle, and the previous value is 0
+after reset.
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``APPLY_REJECT``
+     - an apply is rejected
+   * - 1
+     - ``APPLY_DONE``
+     - an apply is taken
+   * - 2
+     - ``OVERRUN``
+     - any ``OVERRUN`` bit is set
+   * - 3
+     - ``THERM_WARN``
+     - ``warn`` rises on any core
+   * - 4
+     - ``THERM_HIGH``
+     - ``high`` rises on any core
+   * - 5
+     - ``THERM_CRIT``
+     - ``crit`` rises on any core
+   * - 6
+     - ``THERM_FAULT``
+     - ``fault`` rises on any core
+   * - 7
+     - ``SNS_BAD``
+     - ``bad`` rises on any sensor
+   * - 8
+     - ``SNS_BLIND``
+     - ``blind`` rises on any rail
+   * - 9
+     - ``VR_TIMEOUT``
+     - ``vfseq_regs_evt_q.vr_timeout`` is high on any rail
+   * - 10
+     - ``CLK_TIMEOUT``
+     - ``vfseq_regs_evt_q.clk_timeout`` is high on any core
+   * - 11
+     - ``UNEXPECTED_ACK``
+     - ``vr_unexpected_ack`` or ``clk_unexpected_ack`` is high on any element
+   * - 12
+     - ``ALLOC_INFEASIBLE``
+     - alloc ``infeasible`` rises
+   * - 13
+     - ``TEL_STALE``
+     - ``tel_stale`` rises on any rail
+
+Reset
+~~~~~
+
+While ``rst_n`` of ``lm_regs`` is low, ``apb_pready``, ``apb_pslverr``,
+``lm_irq``, the tick, the applied flag and every command pulse are low and no
+transfer is accepted. Reset returns every shadow and active register to the
+reset value in the map, clears ``LOCK``, the pending flag, ``APPLY_STATUS``,
+``IRQ_STATUS``, ``IRQ_ENABLE``, ``OVERRUN``, ``DONE_CYCLE``, the energy
+accumulators and snapshots, the residency counters, ``CYCLE`` and ``STAMP``. A
+transfer cut off by reset has no effect. A transfer whose setup cycle is the
+first cycle after reset completes normally, and so does a transfer whose
+``apb_psel`` the master still holds after the reset, which the slave takes as
+a new transfer and completes two cycles later.
+
+Collisions
+~~~~~~~~~~
+
+Only one APB transfer is in flight, so the cases below are the only ones in
+which firmware and hardware meet on one register in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``IRQ_STATUS`` or ``OVERRUN`` write of 1 completing in the cycle in
+       which that source fires
+     - the bit stays set
+   * - ``RESID(c)`` write completing in a cycle in which core c is throttled
+     - the counter becomes 1, otherwise 0
+   * - ``DONE_CYCLE(u)`` write completing in the done cycle of unit u
+     - the register becomes that done cycle
+   * - shadow write completing in the tick cycle of an apply
+     - taken by that apply
+   * - ``COMMIT`` written in a tick cycle
+     - applied at that tick
+   * - shadow write or ``COMMIT`` completing in the cycle after a tick
+     - waits for the next tick
+   * - ``LOCK`` set while an apply is pending
+     - the apply goes ahead with the shadow values
+   * - energy ``LO`` read in the cycle in which the accumulator changes
+     - the read and its snapshot both see the old 64-bit value

@@ -1,0 +1,746 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+
+#include "Vlm_regs.h"
+#include "regs_model.h"
+#include "verilated.h"
+
+// PORT COPY
+template <typename T>
+static typename std::enable_if<std::is_integral<T>::value>::type put_port(T& port, const Bits& b) {
+  port = (T)b.get(0, b.n);
+}
+template <std::size_t N>
+static void put_port(VlWide<N>& port, const Bits& b) {
+  for (std::size_t i = 0; i < N; i++) port[i] = i < b.w.size() ? b.w[i] : 0;
+}
+template <typename T>
+static typename std::enable_if<std::is_integral<T>::value, uint64_t>::type port_bits(
+    const T& port, unsigned i) {
+  return (uint64_t)(port >> i) & 1u;
+}
+template <std::size_t N>
+static uint64_t port_bits(const VlWide<N>& port, unsigned i) {
+  return (port[i / 32] >> (i % 32)) & 1u;
+}
+
+// TESTBENCH
+class Tb {
+ public:
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vlm_regs> top;
+  RegsModel model;
+  Inputs in;
+  std::mt19937 rng;
+  uint64_t checks = 0, errors = 0, cycles = 0;
+  bool in_reset = false;
+
+  // Transfer events of the current cycle
+  bool wr_now = false, rd_now = false;
+  uint32_t wr_addr = 0, wr_data = 0, rd_addr = 0;
+
+  // Per-cycle input hook, run after each clock edge for the next cycle
+  std::function<void()> on_cycle;
+
+  Tb(int argc, char** argv, uint32_t seed) : rng(seed) {
+    ctx.reset(new VerilatedContext);
+    ctx->commandArgs(argc, argv);
+    top.reset(new Vlm_regs{ctx.get()});
+  }
+
+  void check(bool ok, const char* what) {
+    checks++;
+    if (!ok) {
+      errors++;
+      if (errors < 20)
+        std::printf("ERROR cycle %llu (CYCLE %u): %s\n", (unsigned long long)cycles,
+                    model.cycle_count(), what);
+    }
+  }
+
+  void drive() {
+    put_port(top->snsif_regs_stat_q, in.sns.bits);
+    put_port(top->droop_regs_stat_q, in.droop.bits);
+    put_port(top->therm_regs_pub_q, in.therm.bits);
+    put_port(top->pmeter_regs_pub_q, in.pm.bits);
+    put_port(top->limit_regs_pub_q, in.lim.bits);
+    put_port(top->alloc_regs_pub_q, in.alloc.bits);
+    put_port(top->vfseq_regs_stat_q, in.vf.bits);
+    put_port(top->vfseq_regs_evt_q, in.evt.bits);
+    Bits thr(3 * NC);
+    for (unsigned c = 0; c < NC; c++) thr.set(3 * c, 3, in.throttle[c]);
+    put_port(top->droop_regs_throttle_s3, thr);
+    top->therm_regs_busy_q = in.busy[LM_UNIT_THERM];
+    top->pmeter_regs_busy_q = in.busy[LM_UNIT_PMETER];
+    top->limit_regs_busy_q = in.busy[LM_UNIT_LIMIT];
+    top->alloc_regs_busy_q = in.busy[LM_UNIT_ALLOC];
+    top->apb_pprot = rng() & 7u;
+  }
+
+  // Compare the outputs of the current cycle with the model, then advance
+  void step() {
+    drive();
+    top->clk = 0;
+    top->eval();
+    if (!in_reset) {
+      check(top->regs_units_tick_q == model.tick(), "tick");
+      check(top->regs_units_applied_q == model.applied(), "applied");
+      check(top->lm_irq == model.irq(), "lm_irq");
+      check(top->regs_units_stamp_q == model.stamp(), "stamp");
+      bool cmd_ok = true;
+      for (unsigned c = 0; c < NC; c++) {
+        cmd_ok &= port_bits(top->regs_snsif_cmd_q, c) == model.bad_clr()[c];
+        cmd_ok &= port_bits(top->regs_therm_cmd_q, c) == model.fault_clr()[c];
+      }
+      check(cmd_ok, "command pulses");
+      model.cycle(in, wr_now, wr_addr, wr_data, rd_now, rd_addr);
+    } else {
+      check(!top->apb_pready && !top->apb_pslverr && !top->regs_units_tick_q && !top->lm_irq,
+            "outputs low in reset");
+    }
+    top->clk = 1;
+    top->eval();
+    ctx->timeInc(1);
+    cycles++;
+    if (on_cycle) on_cycle();
+  }
+
+  void idle(unsigned n) {
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    for (unsigned i = 0; i < n; i++) step();
+  }
+
+  void reset_assert() {
+    top->rst_n = 0;
+    top->eval();
+    in_reset = true;
+    model.reset();
+  }
+
+  void reset_release() {
+    top->rst_n = 1;
+    top->eval();
+    in_reset = false;
+  }
+
+  void power_on() {
+    top->clk = 0;
+    top->rst_n = 1;
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    top->eval();
+    reset_assert();
+    for (int i = 0; i < 4; i++) step();
+    reset_release();
+  }
+
+  // One APB transfer with the model deciding the response
+  struct Result {
+    uint32_t data;
+    bool err;
+  };
+  Result apb(bool write, uint32_t addr, uint32_t data, unsigned strb = 0xFu) {
+    top->apb_psel = 1;
+    top->apb_penable = 0;
+    top->apb_pwrite = write;
+    top->apb_paddr = addr;
+    top->apb_pwdata = data;
+    top->apb_pstrb = write ? strb : 0;
+    step();
+    top->apb_penable = 1;
+    check(!top->apb_pready, "pready low in the first access cycle");
+    Access exp = model.access(write, addr, data, strb, in);
+    rd_now = !write && !exp.err;
+    rd_addr = addr;
+    step();
+    rd_now = false;
+    check(top->apb_pready, "pready high in the second access cycle");
+    check(top->apb_pslverr == exp.err, "pslverr");
+    Result res{top->apb_prdata, (bool)top->apb_pslverr};
+    if (!write) {
+      checks++;
+      if (res.data != exp.rdata) {
+        errors++;
+        if (errors < 20)
+          std::printf("ERROR read 0x%04x: got 0x%08x expected 0x%08x\n", addr, res.data, exp.rdata);
+      }
+    }
+    wr_now = write && !exp.err;
+    wr_addr = addr;
+    wr_data = data;
+    step();
+    wr_now = false;
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    return res;
+  }
+  uint32_t read(uint32_t a) { return apb(false, a, 0).data; }
+  bool write(uint32_t a, uint32_t d, unsigned strb = 0xFu) { return !apb(true, a, d, strb).err; }
+
+  // Idle until the setup cycle is n cycles before a tick cycle
+  void align_to_tick(unsigned setup_before_tick) {
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    unsigned want = model.interval() - 1 - setup_before_tick;
+    unsigned guard = 0;
+    while (model.cycle_count() != want && guard++ < 70000) step();
+  }
+
+  void wait_ticks(unsigned n) {
+    for (unsigned i = 0; i < n; i++) {
+      idle(1);
+      while (!model.tick()) idle(1);
+    }
+    idle(1);
+  }
+
+  void randomize_status() {
+    for (auto* r : {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf})
+      for (auto& w : r->bits.w) w = rng();
+    // Keep only the declared bits
+    for (auto* r : {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf}) {
+      unsigned n = r->bits.n;
+      if (n % 32) r->bits.w.back() &= (1u << (n % 32)) - 1u;
+    }
+  }
+
+  int finish(const char* name) {
+    top->final();
+    if (errors == 0 && checks > 0) {
+      std::printf("PASS %s: %llu checks, %llu cycles\n", name, (unsigned long long)checks,
+                  (unsigned long long)cycles);
+      return 0;
+    }
+    std::printf("FAIL %s: %llu errors in %llu checks\n", name, (unsigned long long)errors,
+                (unsigned long long)checks);
+    return 1;
+  }
+};
+
+// TESTS
+// Reset values and access rules of every register, and every PSLVERR case
+static void test_access(Tb& tb) {
+  tb.check(tb.read(LM_PARAM) == LM_PARAM_VALUE(NC, NR, SW, NE, AW), "PARAM matches the build");
+  tb.check(tb.read(LM_ID) == LM_ID_RESET, "ID");
+  std::vector<uint32_t> mapped = tb.model.mapped_addresses();
+  tb.check(!mapped.empty(), "map not empty");
+
+  // Reset value of every register
+  for (uint32_t a : mapped) tb.read(a);
+  for (auto& m : tb.model.cfg_map()) {
+    tb.check(tb.read(m.first) == m.second.reset, "shadow reset value");
+    tb.check(tb.read(LM_ACTIVE(m.first)) == m.second.reset, "active reset value");
+  }
+
+  // Every configuration register: all ones, zero, a random value, then restore
+  for (auto& m : tb.model.cfg_map()) {
+    uint32_t a = m.first;
+    tb.check(tb.write(a, 0xFFFFFFFFu), "write accepted");
+    tb.check(tb.read(a) == m.second.mask, "write all ones reads the field mask");
+    tb.write(a, 0);
+    tb.check(tb.read(a) == 0, "write zero");
+    tb.write(a, tb.rng());
+    tb.read(a);
+    tb.check(!tb.write(a, 0x5A5A5A5Au, 0x7u), "partial strobe rejected");
+    tb.check(!tb.write(a, 0x5A5A5A5Au, 0x0u), "empty strobe rejected");
+    tb.read(a);
+    tb.write(a, m.second.reset);
+    tb.check(!tb.write(LM_ACTIVE(a), 0xFFFFFFFFu), "active copy is read only");
+    tb.check(tb.read(LM_ACTIVE(a)) == m.second.reset, "active copy unchanged by shadow writes");
+  }
+
+  // Writes to every other register, read back through the model
+  for (uint32_t a : mapped) {
+    if (tb.model.cfg_map().count(a) || a == LM_LOCK || a == LM_COMMIT) continue;
+    tb.write(a, tb.rng());
+    tb.read(a);
+    tb.write(a, 0xFFFFFFFFu, 0x3u);
+  }
+
+  // Every word address of the used windows and a sample of the rest
+  for (uint32_t a = 0; a < 0x0C00u; a += 4) tb.read(a);
+  for (uint32_t a = 0x4000; a < 0x4C00u; a += 4) tb.read(a);
+  for (uint32_t a = 0x8000; a < 0x8A00u; a += 4) {
+    tb.read(a);
+    tb.write(a, 0);
+  }
+  for (int i = 0; i < 400; i++) {
+    uint32_t a = tb.rng() & 0xFFFFu;
+    if (i & 1) tb.read(a);
+    else tb.write(a, tb.rng(), (i & 2) ? 0xFu : tb.rng() & 0xFu);
+  }
+
+  // Misaligned addresses, per-element slots past the build's size
+  for (uint32_t base : {LM_CTRL, LM_LIM_CORE(0), LM_VF_TABLE(0, 0), LM_ID, LM_CORE_FLAGS(0)})
+    for (uint32_t off = 1; off < 4; off++) {
+      tb.check(tb.apb(false, base + off, 0).err, "misaligned read errors");
+      tb.check(tb.apb(true, base + off, 0).err, "misaligned write errors");
+    }
+  if (NC < LM_MAX_CORES) {
+    tb.check(tb.apb(false, LM_LIM_CORE(NC), 0).err, "core slot at NUM_CORES errors");
+    tb.check(tb.apb(true, LM_ALLOC_CORE(NC), 0).err, "core slot write at NUM_CORES errors");
+    tb.check(tb.apb(false, LM_CORE_RATIO(NC), 0).err, "status slot at NUM_CORES errors");
+  }
+  tb.check(tb.apb(false, LM_RESID(NC), 0).err, "residency slot at NUM_CORES errors");
+  tb.check(tb.apb(false, LM_PM_COEF(NE), 0).err, "event slot at NUM_EVENTS errors");
+  if (NR < LM_MAX_RAILS) {
+    tb.check(tb.apb(false, LM_VF_TABLE(NR, 0), 0).err, "table of a missing rail errors");
+    tb.check(tb.apb(true, LM_VF_GUARD(NR), 0).err, "guard of a missing rail errors");
+    tb.check(tb.apb(false, LM_ENERGY_RAIL_LO(NR), 0).err, "energy of a missing rail errors");
+  }
+  if (WORDS < LM_BITMAP_WORDS) tb.check(tb.apb(true, LM_SNS_OFF(1), 0).err, "bit map word errors");
+
+  // Read-only registers keep their value after a refused write
+  for (uint32_t a : {LM_ID, LM_PARAM, LM_APPLY_STATUS, LM_CYCLE, LM_STAMP, LM_PM_PKG_POWER}) {
+    tb.check(tb.apb(true, a, 0xFFFFFFFFu).err, "read-only write errors");
+  }
+  tb.check(tb.read(LM_ID) == LM_ID_RESET, "ID unchanged");
+
+  // A write-only command reads zero without an error
+  tb.check(!tb.apb(false, LM_SNS_BAD_CLR(0), 0).err, "command read is not an error");
+}
+
+// A shadow write in the tick cycle, COMMIT in the tick cycle, rejection of each check
+static void test_apply(Tb& tb) {
+  // Shadow write completing in the tick cycle, COMMIT already pending
+  tb.write(LM_COMMIT, 1);
+  tb.align_to_tick(2);
+  tb.write(LM_DROOP_CTRL, 0x00100433u);
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00100433u, "write in the tick cycle applied");
+  tb.check(tb.read(LM_COMMIT) == 0, "pending cleared by the apply");
+
+  // Write completing in the cycle after the tick waits for the next COMMIT
+  tb.write(LM_COMMIT, 1);
+  tb.align_to_tick(1);
+  tb.write(LM_DROOP_CTRL, 0x00200555u);
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00100433u, "write after the tick not applied");
+  tb.wait_ticks(1);
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00100433u, "no apply without COMMIT");
+
+  // COMMIT completing in the tick cycle is applied at that tick
+  uint32_t count = tb.read(LM_APPLY_STATUS) >> 16;
+  tb.align_to_tick(2);
+  tb.write(LM_COMMIT, 1);
+  tb.idle(1);
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00200555u, "COMMIT in the tick cycle applied");
+  tb.check((tb.read(LM_APPLY_STATUS) >> 16) == count + 1, "apply count");
+
+  // COMMIT completing one cycle before the tick
+  tb.write(LM_DROOP_CTRL, 0x00300666u);
+  tb.align_to_tick(3);
+  tb.write(LM_COMMIT, 1);
+  tb.idle(2);
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00300666u, "COMMIT before the tick applied");
+
+  // COMMIT completing in the cycle after the tick
+  tb.write(LM_DROOP_CTRL, LM_DROOP_CTRL_RESET);
+  tb.align_to_tick(1);
+  tb.write(LM_COMMIT, 1);
+  tb.check(tb.read(LM_COMMIT) == 1, "COMMIT after the tick stays pending");
+  tb.wait_ticks(1);
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == LM_DROOP_CTRL_RESET, "applied at the next tick");
+
+  // Each check: an illegal value is rejected whole and the active copy holds
+  struct Bad {
+    uint32_t addr, value;
+    unsigned check, index;
+  };
+  uint32_t last = LM_VF_TABLE(NR - 1, 31);
+  std::vector<Bad> cases = {
+      {LM_INTERVAL, 383, LM_CHECK_INTERVAL, 0},
+      {LM_SNS_CTRL, 0x00100600u, LM_CHECK_SNS_VOTE, 0},
+      {LM_SNS_RANGE, 0x00050005u, LM_CHECK_SNS_RANGE, 0},
+      {LM_SNS_MARGIN, 0x060A0C08u, LM_CHECK_SNS_MARGIN_REL, 1},
+      {LM_SNS_MARGIN, 0x06070408u, LM_CHECK_SNS_MARGIN_REL, 0},
+      {LM_SNS_MARGIN, 0x0A0A0908u, LM_CHECK_SNS_MARGIN_ORDER, 0},
+      {LM_DROOP_CTRL, 0x00400870u, LM_CHECK_DROOP_L1, 0},
+      {LM_DROOP_CTRL, 0x00400823u, LM_CHECK_DROOP_ORDER, 0},
+      {LM_THERM_WARN, 0x02A902A8u, LM_CHECK_THERM_WARN_HYST, 0},
+      {LM_THERM_HIGH, 0x02F902F8u, LM_CHECK_THERM_HIGH_HYST, 0},
+      {LM_THERM_CRIT, 0x03490348u, LM_CHECK_THERM_CRIT_HYST, 0},
+      {LM_THERM_WARN, 0x029402F9u, LM_CHECK_THERM_TRIP_ORDER, 0},
+      {LM_THERM_HIGH, 0x02E40349u, LM_CHECK_THERM_TRIP_ORDER, 0},
+      {LM_THERM_RANGE, 0x00080008u, LM_CHECK_THERM_RANGE, 0},
+      {LM_PM_GAIN_INIT(NR - 1), 0x1FFFu, LM_CHECK_PM_GAIN_INIT, NR - 1},
+      {LM_PM_GAIN_INIT(0), 0x8000u, LM_CHECK_PM_GAIN_INIT, 0},
+      {LM_LIM_SHIFT, 0x00000515u, LM_CHECK_LIM_SUST_SHIFT, 0},
+      {LM_LIM_SHIFT, 0x00000D0Au, LM_CHECK_LIM_BURST_SHIFT, 0},
+      {LM_VF_VRANGE, 0x0063E664u, LM_CHECK_VF_BOOT, 0},
+      {LM_VF_VRANGE, 0x00E7E664u, LM_CHECK_VF_BOOT, 0},
+      {LM_VF_TABLE(0, 5), (LM_VF_TABLE_RESET(5) & 0xFF00u) | 0x0Eu, LM_CHECK_VF_TABLE, 5},
+      {LM_VF_TABLE(0, 5), (LM_VF_TABLE_RESET(5) & 0x00FFu) | 0x7700u, LM_CHECK_VF_TABLE, 5},
+      {last, 0, LM_CHECK_VF_TABLE, (NR - 1) * 32 + 31},
+      {LM_VF_VMEAN, 0x00000020u, LM_CHECK_NONE, 0},
+      {LM_VF_VMEAN, 0x00050011u, LM_CHECK_VF_VMEAN, 0},
+      {LM_VF_VMEAN, 0x00040000u, LM_CHECK_VF_VMEAN, 0},
+      {LM_SAFE, 0x0004E728u, LM_CHECK_SAFE_VCODE, 0},
+      {LM_SAFE, 0x00046328u, LM_CHECK_SAFE_VCODE, 0},
+  };
+  // vmean_log2 of 0 with spacing 32 is legal, so that row must be accepted
+  for (auto& bad : cases) {
+    uint32_t before = tb.read(LM_ACTIVE(bad.addr));
+    uint32_t probe = tb.read(LM_ACTIVE(LM_SNS_TIME));
+    tb.write(LM_SNS_TIME, probe ^ 0x00010001u);
+    tb.write(bad.addr, bad.value);
+    tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+    tb.write(LM_COMMIT, 1);
+    tb.wait_ticks(1);
+    uint32_t status = tb.read(LM_APPLY_STATUS);
+    bool legal = bad.addr == LM_VF_VMEAN && bad.value == 0x00000020u;
+    if (legal) {
+      tb.check((status & 0xFFu) == 0, "legal row accepted");
+      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == (probe ^ 0x00010001u), "legal apply taken");
+    } else {
+      tb.check((status & 0xFFu) == bad.check, "CHECK names the failing check");
+      tb.check(((status >> 8) & 0xFFu) == bad.index, "INDEX names the element");
+      tb.check(tb.read(LM_ACTIVE(bad.addr)) == before, "active copy unchanged");
+      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == probe, "whole apply rejected");
+      tb.check(tb.read(LM_IRQ_STATUS) & (1u << LM_IRQ_APPLY_REJECT_SHIFT), "reject interrupt");
+    }
+    tb.write(bad.addr, tb.model.cfg_map().at(bad.addr).reset);
+    tb.write(LM_SNS_TIME, probe);
+    tb.write(LM_COMMIT, 1);
+    tb.wait_ticks(1);
+    tb.check((tb.read(LM_APPLY_STATUS) & 0xFFu) == 0, "legal again after restore");
+  }
+
+  // A new interval length takes effect after the tick that applies it
+  tb.write(LM_INTERVAL, 400);
+  tb.write(LM_VF_VMEAN, 0x00040019u);
+  tb.write(LM_COMMIT, 1);
+  tb.wait_ticks(3);
+  tb.check(tb.model.interval() == 400, "interval applied");
+  tb.write(LM_INTERVAL, LM_INTERVAL_RESET);
+  tb.write(LM_VF_VMEAN, LM_VF_VMEAN_RESET);
+  tb.write(LM_COMMIT, 1);
+  tb.wait_ticks(2);
+
+  // LOCK: locked registers refuse writes, a pending apply still takes the shadow
+  tb.write(LM_SAFE, 0x0003B030u);
+  tb.write(LM_COMMIT, 1);
+  tb.check(tb.write(LM_LOCK, 1), "LOCK set");
+  tb.check(!tb.write(LM_SAFE, 0x0004B428u), "SAFE locked");
+  tb.check(!tb.write(LM_VF_TABLE(0, 0), 0), "table locked");
+  tb.check(!tb.write(LM_VF_GUARD(0), 0), "guard locked");
+  tb.check(!tb.write(LM_VF_VRANGE, 0), "range locked");
+  tb.check(!tb.write(LM_LOCK, 0), "LOCK read only once set");
+  tb.check(tb.write(LM_VF_SLEW, 0x01000003u), "unlocked register still writable");
+  tb.wait_ticks(1);
+  tb.check(tb.read(LM_ACTIVE(LM_SAFE)) == 0x0003B030u, "pending apply taken after LOCK");
+
+  // Refused writes carrying illegal values, the last writes before the tick
+  tb.check(tb.write(LM_COMMIT, 0), "COMMIT of zero accepted");
+  tb.check(tb.read(LM_COMMIT) == 0, "COMMIT of zero requests nothing");
+  for (unsigned round = 0; round < 2; round++) {
+    uint32_t stuck = 0x1234u + round;
+    tb.write(LM_SNS_STUCK, stuck);
+    tb.write(LM_COMMIT, 1);
+    if (round == 0)
+      tb.check(!tb.write(LM_VF_VRANGE, 0x00FFE664u), "locked write refused");
+    else
+      tb.check(!tb.write(LM_INTERVAL, 10, 0x3u), "partial strobe refused");
+    tb.wait_ticks(1);
+    tb.check((tb.read(LM_APPLY_STATUS) & 0xFFu) == 0, "refused write does not reach the check");
+    tb.check(tb.read(LM_ACTIVE(LM_SNS_STUCK)) == stuck, "apply after a refused write");
+  }
+}
+
+// Reset in mid-traffic and an access in the first cycle after reset
+static void test_reset(Tb& tb) {
+  for (int round = 0; round < 3; round++) {
+    tb.write(LM_LIM_SUST_LIMIT, 0x123456u);
+    tb.write(LM_LOCK, 1);
+    tb.write(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK);
+    tb.idle(37 * round);
+
+    // Cut a write off in its first access cycle
+    tb.top->apb_psel = 1;
+    tb.top->apb_penable = 0;
+    tb.top->apb_pwrite = 1;
+    tb.top->apb_paddr = LM_LIM_BURST_LIMIT;
+    tb.top->apb_pwdata = 0x00ABCDEFu;
+    tb.top->apb_pstrb = 0xFu;
+    tb.step();
+    tb.top->apb_penable = 1;
+    tb.top->eval();
+    tb.reset_assert();
+    tb.check(!tb.top->apb_pready, "pready low at once in reset");
+    for (int i = 0; i < 3; i++) tb.step();
+
+    if (round == 1) {
+      // The master holds the transfer through the reset, so it is served anew
+      tb.reset_release();
+      tb.check(!tb.top->apb_pready, "no ready in the first cycle after reset");
+      Access exp = tb.model.access(true, LM_LIM_BURST_LIMIT, 0x00ABCDEFu, 0xFu, tb.in);
+      tb.step();
+      tb.check(!tb.top->apb_pready, "one wait state for the held transfer");
+      tb.step();
+      tb.check(tb.top->apb_pready && !tb.top->apb_pslverr && !exp.err, "held transfer served");
+      tb.wr_now = true;
+      tb.wr_addr = LM_LIM_BURST_LIMIT;
+      tb.wr_data = 0x00ABCDEFu;
+      tb.step();
+      tb.wr_now = false;
+      tb.top->apb_psel = 0;
+      tb.top->apb_penable = 0;
+      tb.check(tb.read(LM_LIM_BURST_LIMIT) == 0x00ABCDEFu, "held write done after reset");
+    } else {
+      // The master abandons the transfer, and a read starts in the first cycle
+      tb.top->apb_psel = 0;
+      tb.top->apb_penable = 0;
+      tb.reset_release();
+      uint32_t first = round == 0 ? LM_LIM_BURST_LIMIT : LM_LIM_SUST_LIMIT;
+      tb.check(tb.read(first) == tb.model.cfg_map().at(first).reset, "reset value after reset");
+    }
+    tb.check(tb.read(LM_LOCK) == 0, "LOCK cleared by reset");
+    tb.check(tb.read(LM_IRQ_ENABLE) == 0, "IRQ_ENABLE cleared by reset");
+    tb.check(tb.read(LM_LIM_SUST_LIMIT) == LM_LIM_SUST_LIMIT_RESET, "shadow reset");
+    tb.check(tb.read(LM_CYCLE) < 20, "timebase restarted");
+    tb.check(tb.write(LM_SAFE, 0x0004B429u), "write after reset");
+  }
+  for (auto& m : tb.model.cfg_map()) tb.read(LM_ACTIVE(m.first));
+}
+
+// Interrupt sources, enables and the W1C collision
+static void test_irq(Tb& tb) {
+  tb.write(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK);
+  struct Source {
+    const char* field;
+    Record* rec;
+    unsigned count;
+    unsigned bit;
+    bool pulse;
+  };
+  std::vector<Source> sources = {
+      {"warn", &tb.in.therm, NC, LM_IRQ_THERM_WARN_SHIFT, false},
+      {"high", &tb.in.therm, NC, LM_IRQ_THERM_HIGH_SHIFT, false},
+      {"crit", &tb.in.therm, NC, LM_IRQ_THERM_CRIT_SHIFT, false},
+      {"fault", &tb.in.therm, NC, LM_IRQ_THERM_FAULT_SHIFT, false},
+      {"bad", &tb.in.sns, NC, LM_IRQ_SNS_BAD_SHIFT, false},
+      {"blind", &tb.in.sns, NR, LM_IRQ_SNS_BLIND_SHIFT, false},
+      {"vr_timeout", &tb.in.evt, NR, LM_IRQ_VR_TIMEOUT_SHIFT, true},
+      {"clk_timeout", &tb.in.evt, NC, LM_IRQ_CLK_TIMEOUT_SHIFT, true},
+      {"vr_unexpected_ack", &tb.in.evt, NR, LM_IRQ_UNEXPECTED_ACK_SHIFT, true},
+      {"clk_unexpected_ack", &tb.in.evt, NC, LM_IRQ_UNEXPECTED_ACK_SHIFT, true},
+      {"infeasible", &tb.in.alloc, 1, LM_IRQ_ALLOC_INFEASIBLE_SHIFT, false},
+      {"tel_stale", &tb.in.pm, NR, LM_IRQ_TEL_STALE_SHIFT, false},
+  };
+  for (auto& s : sources) {
+    unsigned element = s.count - 1;
+    tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+    tb.check(tb.read(LM_IRQ_STATUS) == 0, "status clear");
+    tb.idle(2);
+    tb.check(!tb.top->lm_irq, "irq low with no status");
+    s.rec->set(s.field, element, 1);
+    tb.idle(1);
+    if (s.pulse) s.rec->set(s.field, element, 0);
+    tb.idle(2);
+    tb.check(tb.top->lm_irq, "irq raised by the source");
+    tb.check(tb.read(LM_IRQ_STATUS) == (1u << s.bit), "status names the source");
+
+    // Disabled source keeps its status but not the interrupt
+    tb.write(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK & ~(1u << s.bit));
+    tb.idle(2);
+    tb.check(!tb.top->lm_irq, "irq masked by the enable");
+    tb.write(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK);
+
+    // A level source held high does not raise the status again after a clear
+    tb.write(LM_IRQ_STATUS, 1u << s.bit);
+    tb.check(tb.read(LM_IRQ_STATUS) == 0, "edge source held high does not refire");
+
+    // W1C completing in the cycle the source fires keeps the bit
+    if (!s.pulse) s.rec->set(s.field, element, 0);
+    tb.idle(3);
+    bool fired = false;
+    tb.on_cycle = [&]() {
+      if (!fired && tb.top->apb_pready && tb.top->apb_pwrite) {
+        s.rec->set(s.field, element, 1);
+        fired = true;
+      } else if (fired && s.pulse) {
+        s.rec->set(s.field, element, 0);
+      }
+    };
+    tb.write(LM_IRQ_STATUS, 1u << s.bit);
+    tb.on_cycle = nullptr;
+    if (s.pulse) s.rec->set(s.field, element, 0);
+    tb.check(tb.read(LM_IRQ_STATUS) & (1u << s.bit), "event wins over W1C in the same cycle");
+    s.rec->set(s.field, element, 0);
+    tb.idle(2);
+  }
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+
+  // Apply interrupts
+  tb.write(LM_COMMIT, 1);
+  tb.wait_ticks(1);
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_APPLY_DONE_SHIFT), "apply done interrupt");
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+}
+
+// Energy accumulation, atomic read, residency, overrun and done cycle
+static void test_counters(Tb& tb) {
+  // Energy, with values near the top so the low word carries. The shortest
+  // legal interval keeps the run short.
+  uint64_t expect[LM_MAX_RAILS + 1] = {};
+  for (unsigned r = 0; r < NR; r++) tb.in.pm.set("rail_power", r, 0xFFFFFFu - r);
+  tb.in.pm.set("pkg_power", 0, 0xFFFFF0u);
+  tb.write(LM_INTERVAL, LM_INTERVAL_CYCLES_MIN);
+  tb.write(LM_VF_VMEAN, 0x00040018u);
+  tb.write(LM_COMMIT, 1);
+  unsigned intervals = 262;
+  for (unsigned k = 0; k < intervals; k++) {
+    tb.wait_ticks(1);
+  }
+  // The tick just before the loop started may also have been counted, so the
+  // expected total comes from the ticks seen by the harness.
+  for (unsigned r = 0; r < NR; r++) {
+    uint32_t lo = tb.read(LM_ENERGY_RAIL_LO(r));
+    uint32_t hi = tb.read(LM_ENERGY_RAIL_HI(r));
+    uint64_t value = (uint64_t)hi << 32 | lo;
+    expect[r] = (uint64_t)(0xFFFFFFu - r) * (tb.model.stamp());
+    tb.check(value == expect[r] || value + (0xFFFFFFu - r) == expect[r], "rail energy");
+    tb.check(hi >= 1, "energy carried into the high word");
+  }
+  uint32_t lo = tb.read(LM_ENERGY_PKG_LO);
+  uint32_t hi = tb.read(LM_ENERGY_PKG_HI);
+  uint64_t pkg = (uint64_t)hi << 32 | lo;
+  tb.check(pkg % 0xFFFFF0u == 0 && pkg >= (uint64_t)0xFFFFF0u * (intervals - 1), "package energy");
+
+  // Low-word reads whose first access cycle is the commit cycle and its neighbours
+  for (unsigned setup = 0; setup < 6; setup++) {
+    tb.align_to_tick(1);
+    tb.idle(1 + setup);
+    tb.read(LM_ENERGY_PKG_LO);
+    tb.read(LM_ENERGY_PKG_HI);
+  }
+
+  // Residency with random throttle, and a clear in a throttled cycle
+  tb.on_cycle = [&]() {
+    for (unsigned c = 0; c < NC; c++) tb.in.throttle[c] = (tb.rng() % 3 == 0) ? tb.rng() & 7u : 0;
+  };
+  tb.idle(200);
+  for (unsigned c = 0; c < NC; c++) tb.read(LM_RESID(c));
+  tb.on_cycle = [&]() {
+    for (unsigned c = 0; c < NC; c++) tb.in.throttle[c] = 5;
+  };
+  tb.write(LM_RESID(0), 0);
+  tb.on_cycle = nullptr;
+  for (unsigned c = 0; c < NC; c++) tb.in.throttle[c] = 0;
+  tb.check(tb.read(LM_RESID(0)) == 1, "clear in a throttled cycle restarts at one");
+  tb.write(LM_RESID(NC - 1), 0);
+  tb.check(tb.read(LM_RESID(NC - 1)) == 0, "clear in an idle cycle");
+
+  // Done cycle: busy falls at chosen cycles of the interval
+  for (unsigned u = 0; u < LM_NUM_UNITS_TIMED; u++) {
+    tb.write(LM_DONE_CYCLE(u), 0);
+    unsigned fall_at = 100 + 50 * u;
+    tb.wait_ticks(1);
+    tb.on_cycle = [&]() { tb.in.busy[u] = tb.model.cycle_count() < fall_at; };
+    tb.wait_ticks(1);
+    tb.on_cycle = nullptr;
+    tb.in.busy[u] = false;
+    tb.check(tb.read(LM_DONE_CYCLE(u)) == fall_at, "done cycle recorded");
+    tb.check(tb.read(LM_OVERRUN) == 0, "no overrun");
+  }
+
+  // Done-cycle clear in the done cycle keeps that cycle
+  tb.check(tb.read(LM_DONE_CYCLE(LM_UNIT_LIMIT)) == 200, "done cycle held before the clear");
+  tb.on_cycle = [&]() { tb.in.busy[LM_UNIT_LIMIT] = tb.model.cycle_count() < 40; };
+  tb.wait_ticks(1);
+  tb.align_to_tick(tb.model.interval() - 1 - 38);
+  tb.write(LM_DONE_CYCLE(LM_UNIT_LIMIT), 0);
+  tb.on_cycle = nullptr;
+  tb.in.busy[LM_UNIT_LIMIT] = false;
+  tb.check(tb.read(LM_DONE_CYCLE(LM_UNIT_LIMIT)) == 40, "clear in the done cycle keeps it");
+
+  // Overrun: busy high in a tick cycle, and W1C against a new overrun
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  tb.in.busy[LM_UNIT_PMETER] = true;
+  tb.wait_ticks(1);
+  tb.check(tb.read(LM_OVERRUN) == (1u << LM_OVERRUN_PMETER_SHIFT), "overrun recorded");
+  tb.check(tb.read(LM_IRQ_STATUS) & (1u << LM_IRQ_OVERRUN_SHIFT), "overrun interrupt");
+  tb.align_to_tick(2);
+  tb.write(LM_OVERRUN, LM_OVERRUN_MASK);
+  tb.check(tb.read(LM_OVERRUN) == (1u << LM_OVERRUN_PMETER_SHIFT), "overrun wins over W1C");
+  tb.in.busy[LM_UNIT_PMETER] = false;
+  tb.idle(3);
+  tb.write(LM_OVERRUN, LM_OVERRUN_MASK);
+  tb.check(tb.read(LM_OVERRUN) == 0, "overrun cleared");
+}
+
+// Random traffic against the register image of the model
+static void test_random(Tb& tb, unsigned transfers) {
+  std::vector<uint32_t> mapped = tb.model.mapped_addresses();
+  std::vector<uint32_t> cfg;
+  for (auto& m : tb.model.cfg_map()) cfg.push_back(m.first);
+  tb.on_cycle = [&]() {
+    unsigned pick = tb.rng() % 64;
+    if (pick == 0) tb.randomize_status();
+    if (pick < 8) {
+      for (unsigned c = 0; c < NC; c++) tb.in.throttle[c] = tb.rng() % 4 == 0 ? tb.rng() & 7u : 0;
+    }
+    for (auto& w : tb.in.evt.bits.w) w = 0;
+    if (pick == 9) tb.in.evt.set("clk_timeout", tb.rng() % NC, 1);
+    if (pick == 10) tb.in.evt.set("vr_unexpected_ack", tb.rng() % NR, 1);
+    if (pick == 11) tb.in.busy[tb.rng() % 4] ^= true;
+  };
+  for (unsigned i = 0; i < transfers; i++) {
+    unsigned kind = tb.rng() % 100;
+    uint32_t a;
+    if (kind < 45) a = cfg[tb.rng() % cfg.size()];
+    else if (kind < 80) a = mapped[tb.rng() % mapped.size()];
+    else if (kind < 85) a = LM_ACTIVE(cfg[tb.rng() % cfg.size()]);
+    else if (kind < 90) a = tb.rng() & 0xFFFFu;
+    else if (kind < 96) a = LM_COMMIT;
+    else a = LM_IRQ_STATUS;
+    bool write = tb.rng() % 2;
+    uint32_t data = tb.rng();
+    // Mostly small legal-looking values so that some applies are accepted
+    if (tb.rng() % 2 && tb.model.cfg_map().count(a)) data = tb.model.shadow(a) ^ (1u << (tb.rng() % 32));
+    if (a == LM_LOCK && i < transfers * 3 / 4) write = false;
+    unsigned strb = tb.rng() % 8 == 0 ? tb.rng() & 0xFu : 0xFu;
+    if (a == LM_COMMIT) data |= 1u;
+    tb.apb(write, a, data, strb);
+    if (tb.rng() % 4 == 0) tb.idle(tb.rng() % 200);
+    if (tb.rng() % 64 == 0) tb.idle(tb.rng() % 1200);
+  }
+  tb.on_cycle = nullptr;
+  for (auto& m : tb.model.cfg_map()) {
+    tb.read(m.first);
+    tb.read(LM_ACTIVE(m.first));
+  }
+  for (uint32_t a : mapped) tb.read(a);
+}
+
+int main(int argc, char** argv) {
+  std::string test = "random";
+  uint32_t seed = 1;
+  unsigned transfers = 4000;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strcmp(argv[i], "--test") && i + 1 < argc) test = argv[++i];
+    else if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) seed = std::strtoul(argv[++i], nullptr, 0);
+    else if (!std::strcmp(argv[i], "--transfers") && i + 1 < argc)
+      transfers = std::strtoul(argv[++i], nullptr, 0);
+  }
+  Tb tb(argc, argv, seed);
+  tb.power_on();
+  std::string name = "regs_" + test;
+  if (test == "access") test_access(tb);
+  else if (test == "apply") test_apply(tb);
+  else if (test == "reset") test_reset(tb);
+  else if (test == "irq") test_irq(tb);
+  else if (test == "counters") test_counters(tb);
+  else if (test == "random") test_random(tb, transfers);
+  else {
+    std::printf("FAIL unknown test %s\n", test.c_str());
+    return 1;
+  }
+  tb.idle(10);
+  return tb.finish(name.c_str());
+}

@@ -1,0 +1,216 @@
+// Shadow and active configuration, COMMIT, LOCK and firmware commands.
+
+module lm_regs_cfg
+  import lm_pkg::*;
+  import lm_regs_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  lm_regs_req_t  apb_regs_req_q,
+    input  logic          apb_regs_write_try,
+    input  logic          apb_regs_write_q,
+    input  logic          time_regs_tick_q,
+    output lm_regs_rsp_t  cfg_apb_rsp,
+    output lm_regs_cfg_t  cfg_units_active_q,
+    output logic          cfg_units_applied_q,
+    output logic          cfg_count_apply_done,
+    output logic          cfg_count_apply_reject,
+    output lm_snsif_cmd_t cfg_snsif_cmd_q,
+    output lm_therm_cmd_t cfg_therm_cmd_q
+);
+
+  localparam lm_regs_cfg_t CFG_RESET = cfg_reset_value();
+  localparam int unsigned COUNT_APPLY_W = 16;
+
+  lm_addr_t                             addr;
+  lm_data_t                             wdata;
+  lm_regs_cfg_t                         shadow_q;
+  lm_regs_cfg_t                         shadow_d;
+  lm_regs_cfg_t                         active_q;
+  lm_regs_cfg_t                         merged;
+  lm_regs_cfg_t                         check_view;
+  lm_regs_cfg_t                         read_view;
+  lm_addr_t                             read_addr;
+  logic                                 read_hit;
+  logic                                 read_lockable;
+  lm_data_t                             read_data;
+  logic                                 check_ok_q;
+  lm_check_result_t                     check_result_q;
+  logic                                 commit_write;
+  logic                                 lock_write;
+  logic                                 apply_request;
+  logic                                 apply_ok;
+  logic                                 apply_reject;
+  logic                                 pending_q;
+  logic                                 lock_q;
+  logic                                 applied_q;
+  lm_check_result_t                     status_result_q;
+  logic             [COUNT_APPLY_W-1:0] apply_count_q;
+  logic             [    NUM_CORES-1:0] bad_clr_d;
+  logic             [    NUM_CORES-1:0] fault_clr_d;
+  lm_snsif_cmd_t                        snsif_cmd_q;
+  lm_therm_cmd_t                        therm_cmd_q;
+
+  assign addr  = apb_regs_req_q.addr;
+  assign wdata = apb_regs_req_q.wdata;
+
+  // WRITE MERGE
+  lm_regs_cfg_write u_write (
+      .cfg_write_addr(addr),
+      .cfg_write_data(wdata),
+      .cfg_write_old (shadow_q),
+      .cfg_write_lock(lock_q),
+      .cfg_write_new (merged)
+  );
+
+  assign shadow_d = apb_regs_write_q ? merged : shadow_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= CFG_RESET;
+    end else if (apb_regs_write_q) begin
+      shadow_q <= merged;
+    end
+  end
+
+  // LEGALITY CHECK
+  // The check sees the shadow set with the write of the transfer in flight
+  // merged in its first access cycle. Its registered result then covers a
+  // write that completes in the tick cycle, and the apply enable that fans
+  // out to every active flop starts from flops.
+  assign check_view = merged;
+
+  lm_regs_check u_check (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_check_en      (apb_regs_write_try),
+      .cfg_check_view    (check_view),
+      .check_cfg_ok_q    (check_ok_q),
+      .check_cfg_result_q(check_result_q)
+  );
+
+  // APPLY
+  assign commit_write  = apb_regs_write_q && (addr == ADDR_COMMIT) && wdata[0];
+  assign apply_request = time_regs_tick_q && (pending_q || commit_write);
+  assign apply_ok      = apply_request && check_ok_q;
+  assign apply_reject  = apply_request && !check_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= CFG_RESET;
+    end else if (apply_ok) begin
+      active_q <= shadow_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      applied_q <= 1'b0;
+    end else begin
+      pending_q <= !time_regs_tick_q && (pending_q || commit_write);
+      applied_q <= apply_ok;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_result_q <= '{check: CHECK_NONE, index: '0};
+      apply_count_q   <= '0;
+    end else if (apply_request) begin
+      status_result_q <= apply_ok ? '{check: CHECK_NONE, index: '0} : check_result_q;
+      apply_count_q   <= apply_count_q + COUNT_APPLY_W'(apply_ok);
+    end
+  end
+
+  // LOCK
+  assign lock_write = apb_regs_write_q && (addr == ADDR_LOCK) && wdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q <= 1'b0;
+    end else if (lock_write) begin
+      lock_q <= 1'b1;
+    end
+  end
+
+  // COMMANDS
+  always_comb begin
+    bad_clr_d   = '0;
+    fault_clr_d = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (apb_regs_write_q && addr == ADDR_SNS_BAD_CLR + ADDR_W'(4 * (c / 32))) begin
+        bad_clr_d[c] = wdata[c%32];
+      end
+      if (apb_regs_write_q && addr == ADDR_THERM_FAULT_CLR + ADDR_W'(4 * (c / 32))) begin
+        fault_clr_d[c] = wdata[c%32];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snsif_cmd_q <= '0;
+      therm_cmd_q <= '0;
+    end else begin
+      snsif_cmd_q.bad_clr   <= bad_clr_d;
+      therm_cmd_q.fault_clr <= fault_clr_d;
+    end
+  end
+
+  // READ AND DECODE
+  // Bit 14 of the address selects the active copy, which is read only.
+  assign read_addr = addr & ~ACTIVE_OFFSET;
+  assign read_view = addr[14] ? active_q : shadow_q;
+
+  lm_regs_cfg_read u_read (
+      .cfg_read_addr    (read_addr),
+      .cfg_read_view    (read_view),
+      .cfg_read_hit     (read_hit),
+      .cfg_read_lockable(read_lockable),
+      .cfg_read_data    (read_data)
+  );
+
+  always_comb begin
+    cfg_apb_rsp = '{hit: 1'b0, writable: 1'b0, rdata: '0};
+    if (!addr[15] && read_hit) begin
+      cfg_apb_rsp.hit      = 1'b1;
+      cfg_apb_rsp.writable = !addr[14] && !(read_lockable && lock_q);
+      cfg_apb_rsp.rdata    = read_data;
+    end
+    case (addr)
+      ADDR_COMMIT: begin
+        cfg_apb_rsp.hit      = 1'b1;
+        cfg_apb_rsp.writable = 1'b1;
+        cfg_apb_rsp.rdata    = {31'd0, pending_q};
+      end
+      ADDR_APPLY_STATUS: begin
+        cfg_apb_rsp.hit   = 1'b1;
+        cfg_apb_rsp.rdata = {apply_count_q, status_result_q.index, status_result_q.check};
+      end
+      ADDR_LOCK: begin
+        cfg_apb_rsp.hit      = 1'b1;
+        cfg_apb_rsp.writable = !lock_q;
+        cfg_apb_rsp.rdata    = {31'd0, lock_q};
+      end
+      default: begin
+        for (int unsigned w = 0; w < BITMAP_WORDS; w++) begin
+          if (addr == ADDR_SNS_BAD_CLR + ADDR_W'(4 * w)
+              || addr == ADDR_THERM_FAULT_CLR + ADDR_W'(4 * w)) begin
+            cfg_apb_rsp.hit      = 1'b1;
+            cfg_apb_rsp.writable = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  // OUTPUTS
+  assign cfg_units_active_q     = active_q;
+  assign cfg_units_applied_q    = applied_q;
+  assign cfg_count_apply_done   = apply_ok;
+  assign cfg_count_apply_reject = apply_reject;
+  assign cfg_snsif_cmd_q        = snsif_cmd_q;
+  assign cfg_therm_cmd_q        = therm_cmd_q;
+
+endmodule

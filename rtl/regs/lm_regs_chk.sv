@@ -1,0 +1,94 @@
+// Protocol and invariant assertions of the register file.
+
+module lm_regs_chk
+  import lm_pkg::*;
+  import lm_regs_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic         [APB_ADDR_W-1:0] apb_paddr,
+    input logic                          apb_psel,
+    input logic                          apb_penable,
+    input logic                          apb_pwrite,
+    input logic         [APB_DATA_W-1:0] apb_pwdata,
+    input logic                          apb_pready,
+    input logic                          apb_pslverr,
+    input logic         [APB_DATA_W-1:0] apb_prdata,
+    input logic                          lm_irq,
+    input logic                          regs_units_tick_q,
+    input logic                          regs_units_applied_q,
+    input lm_regs_cfg_t                  active_q,
+    input logic         [ NUM_CORES-1:0] bad_clr_q,
+    input logic         [ NUM_CORES-1:0] fault_clr_q,
+    input logic                          lock_q,
+    input logic                          pending_q,
+    input logic         [   NUM_IRQ-1:0] irq_status_q,
+    input logic         [   NUM_IRQ-1:0] irq_enable_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // RESET
+  a_reset_no_ready :
+  assert property (!rst_n |-> !apb_pready);
+
+  // APB SLAVE
+  a_error_with_ready :
+  assert property (disable iff (!rst_n) apb_pslverr |-> apb_pready);
+
+  a_ready_in_access :
+  assert property (disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable);
+
+  a_one_wait_state :
+  assert property (disable iff (!rst_n) apb_psel && !apb_penable |=> !apb_pready ##1 apb_pready);
+
+  a_read_data_zero_when_idle :
+  assert property (disable iff (!rst_n) !apb_pready |-> apb_prdata == '0);
+
+  // APB MASTER
+  a_setup_then_access :
+  assert property (disable iff (!rst_n) apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  a_master_holds_transfer :
+  assert property (disable iff (!rst_n)
+    apb_psel && apb_penable && !apb_pready
+    |=> apb_psel && apb_penable && $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && $stable(
+      apb_pwdata
+  ));
+
+  // TIMEBASE AND APPLY
+  a_tick_one_cycle :
+  assert property (disable iff (!rst_n) regs_units_tick_q |=> !regs_units_tick_q);
+
+  a_applied_after_tick :
+  assert property (disable iff (!rst_n) regs_units_applied_q |-> $past(regs_units_tick_q));
+
+  a_active_changes_on_apply :
+  assert property (disable iff (!rst_n) $changed(active_q) |-> regs_units_applied_q);
+
+  a_pending_cleared_at_tick :
+  assert property (disable iff (!rst_n) regs_units_tick_q |=> !pending_q);
+
+  a_lock_holds :
+  assert property (disable iff (!rst_n) lock_q |=> lock_q);
+
+  // COMMANDS
+  a_bad_clr_pulse :
+  assert property (disable iff (!rst_n) bad_clr_q != '0 |=> bad_clr_q == '0);
+
+  a_fault_clr_pulse :
+  assert property (disable iff (!rst_n) fault_clr_q != '0 |=> fault_clr_q == '0);
+
+  // INTERRUPT
+  a_irq_follows_status :
+  assert property (disable iff (!rst_n) |(irq_status_q & irq_enable_q) |=> lm_irq);
+
+  a_irq_low_without_status :
+  assert property (disable iff (!rst_n) !(|(irq_status_q & irq_enable_q)) |=> !lm_irq);
+
+endmodule

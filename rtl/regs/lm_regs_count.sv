@@ -1,0 +1,341 @@
+// Energy accumulators, throttle residency, overrun capture and interrupts.
+
+module lm_regs_count
+  import lm_pkg::*;
+  import lm_regs_pkg::*;
+(
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  lm_addr_t                                            apb_regs_addr_q,
+    input  logic          [        NUM_IRQ-1:0]                 apb_regs_wdata_q,
+    input  logic                                                apb_regs_read_ok,
+    input  logic                                                apb_regs_write_q,
+    input  logic                                                time_regs_tick_q,
+    input  logic          [        CYCLE_W-1:0]                 time_regs_cycle_q,
+    input  logic                                                cfg_count_apply_done,
+    input  logic                                                cfg_count_apply_reject,
+    input  logic          [      NUM_CORES-1:0][THROTTLE_W-1:0] droop_regs_throttle_s3,
+    input  logic          [NUM_TIMED_UNITS-1:0]                 units_regs_busy_q,
+    input  logic          [      NUM_CORES-1:0]                 snsif_regs_bad_q,
+    input  logic          [      NUM_RAILS-1:0]                 snsif_regs_blind_q,
+    input  logic          [      NUM_CORES-1:0]                 therm_regs_warn_q,
+    input  logic          [      NUM_CORES-1:0]                 therm_regs_high_q,
+    input  logic          [      NUM_CORES-1:0]                 therm_regs_crit_q,
+    input  logic          [      NUM_CORES-1:0]                 therm_regs_fault_q,
+    input  logic          [      NUM_RAILS-1:0][   POWER_W-1:0] pmeter_regs_rail_power_q,
+    input  logic          [        POWER_W-1:0]                 pmeter_regs_pkg_power_q,
+    input  logic          [      NUM_RAILS-1:0]                 pmeter_regs_tel_stale_q,
+    input  logic                                                alloc_regs_infeasible_q,
+    input  lm_vfseq_evt_t                                       vfseq_regs_evt_q,
+    output lm_regs_rsp_t                                        count_apb_rsp,
+    output logic                                                lm_irq
+);
+
+  localparam int unsigned NUM_ACC = NUM_RAILS + 1;  // rails, then the package
+  localparam int unsigned HALF_W = ENERGY_W / 2;
+
+  lm_addr_t                                    addr;
+  logic     [        NUM_IRQ-1:0]              wdata;
+  logic                                        write_here;
+  logic                                        aligned;
+  logic     [                2:0]              rail_index;
+  logic     [                5:0]              core_index;
+
+  logic                                        add_stage_q;
+  logic                                        commit_stage_q;
+  logic     [        NUM_ACC-1:0][POWER_W-1:0] energy_in;
+  logic     [        NUM_ACC-1:0][ HALF_W-1:0] energy_lo_q;
+  logic     [        NUM_ACC-1:0][ HALF_W-1:0] energy_hi_q;
+  logic     [        NUM_ACC-1:0][ HALF_W-1:0] sum_lo_q;
+  logic     [        NUM_ACC-1:0]              carry_q;
+  logic     [        NUM_ACC-1:0][ HALF_W-1:0] snap_hi_q;
+  logic     [        NUM_ACC-1:0]              snap_en;
+  logic     [        NUM_ACC-1:0]              lo_sel;
+  logic     [        NUM_ACC-1:0]              hi_sel;
+
+  lm_data_t                                    resid_q           [64];
+  logic                                        resid_hit;
+
+  logic     [NUM_TIMED_UNITS-1:0]              busy_prev_q;
+  logic     [NUM_TIMED_UNITS-1:0]              busy_fall;
+  logic     [NUM_TIMED_UNITS-1:0]              overrun_event;
+  logic     [NUM_TIMED_UNITS-1:0]              overrun_q;
+  logic     [NUM_TIMED_UNITS-1:0]              done_sel;
+  logic     [NUM_TIMED_UNITS-1:0][CYCLE_W-1:0] done_q;
+
+  logic     [      NUM_CORES-1:0]              warn_prev_q;
+  logic     [      NUM_CORES-1:0]              high_prev_q;
+  logic     [      NUM_CORES-1:0]              crit_prev_q;
+  logic     [      NUM_CORES-1:0]              fault_prev_q;
+  logic     [      NUM_CORES-1:0]              bad_prev_q;
+  logic     [      NUM_RAILS-1:0]              blind_prev_q;
+  logic     [      NUM_RAILS-1:0]              stale_prev_q;
+  logic                                        infeasible_prev_q;
+  logic     [        NUM_IRQ-1:0]              irq_event;
+  logic     [        NUM_IRQ-1:0]              irq_clear;
+  logic     [        NUM_IRQ-1:0]              irq_status_q;
+  logic     [        NUM_IRQ-1:0]              irq_enable_q;
+  logic                                        irq_q;
+
+  assign addr       = apb_regs_addr_q;
+  assign wdata      = apb_regs_wdata_q;
+  assign write_here = apb_regs_write_q;
+  assign aligned    = addr[1:0] == 2'b00;
+  assign rail_index = addr[4:2];
+  assign core_index = addr[7:2];
+
+  // ENERGY ACCUMULATORS
+  // The 64-bit add is split over the two cycles after the tick, and both
+  // halves are written together so a read never sees a half-carried value.
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      energy_in[r] = pmeter_regs_rail_power_q[r];
+    end
+    energy_in[NUM_RAILS] = pmeter_regs_pkg_power_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_stage_q    <= 1'b0;
+      commit_stage_q <= 1'b0;
+    end else begin
+      add_stage_q    <= time_regs_tick_q;
+      commit_stage_q <= add_stage_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_lo_q <= '0;
+      carry_q  <= '0;
+    end else if (add_stage_q) begin
+      for (int unsigned a = 0; a < NUM_ACC; a++) begin
+        {carry_q[a], sum_lo_q[a]} <= {1'b0, energy_lo_q[a]} + (HALF_W + 1)'(energy_in[a]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_lo_q <= '0;
+      energy_hi_q <= '0;
+    end else if (commit_stage_q) begin
+      for (int unsigned a = 0; a < NUM_ACC; a++) begin
+        energy_lo_q[a] <= sum_lo_q[a];
+        energy_hi_q[a] <= energy_hi_q[a] + HALF_W'(carry_q[a]);
+      end
+    end
+  end
+
+  // Energy snapshot on a low-word read
+  always_comb begin
+    lo_sel = '0;
+    hi_sel = '0;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      lo_sel[r] = aligned && addr[15:5] == ADDR_ENERGY_RAIL_LO[15:5] && 32'(rail_index) == r;
+      hi_sel[r] = aligned && addr[15:5] == ADDR_ENERGY_RAIL_HI[15:5] && 32'(rail_index) == r;
+    end
+    lo_sel[NUM_RAILS] = addr == ADDR_ENERGY_PKG_LO;
+    hi_sel[NUM_RAILS] = addr == ADDR_ENERGY_PKG_HI;
+  end
+
+  assign snap_en = apb_regs_read_ok ? lo_sel : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_hi_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NUM_ACC; a++) begin
+        if (snap_en[a]) begin
+          snap_hi_q[a] <= energy_hi_q[a];
+        end
+      end
+    end
+  end
+
+  // THROTTLE RESIDENCY
+  // A clear restarts the count from the clear cycle itself.
+  assign resid_hit = aligned && addr[15:8] == ADDR_RESID[15:8] && 32'(core_index) < NUM_CORES;
+
+  for (genvar c = 0; c < 64; c++) begin : g_resid
+    if (c < int'(NUM_CORES)) begin : g_used
+      logic throttled;
+      logic clear;
+      assign throttled = droop_regs_throttle_s3[c] != '0;
+      assign clear     = write_here && resid_hit && int'(core_index) == c;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          resid_q[c] <= '0;
+        end else if (clear) begin
+          resid_q[c] <= COUNT_W'(throttled);
+        end else if (throttled) begin
+          resid_q[c] <= resid_q[c] + COUNT_W'(1'b1);
+        end
+      end
+    end else begin : g_unused
+      assign resid_q[c] = '0;
+    end
+  end
+
+  // OVERRUN AND DONE CYCLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_prev_q <= '0;
+    end else begin
+      busy_prev_q <= units_regs_busy_q;
+    end
+  end
+
+  assign busy_fall     = busy_prev_q & ~units_regs_busy_q;
+  assign overrun_event = time_regs_tick_q ? units_regs_busy_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_q <= '0;
+    end else if (|overrun_event || (write_here && addr == ADDR_OVERRUN)) begin
+      overrun_q <= (overrun_q & ~((write_here && addr == ADDR_OVERRUN)
+          ? wdata[NUM_TIMED_UNITS-1:0] : '0)) | overrun_event;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned u = 0; u < NUM_TIMED_UNITS; u++) begin
+      done_sel[u] = write_here && addr == ADDR_DONE_CYCLE + ADDR_W'(4 * u);
+    end
+  end
+
+  // A clear in the done cycle keeps that done cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else begin
+      for (int unsigned u = 0; u < NUM_TIMED_UNITS; u++) begin
+        if (done_sel[u]) begin
+          done_q[u] <= busy_fall[u] ? time_regs_cycle_q : '0;
+        end else if (busy_fall[u] && time_regs_cycle_q > done_q[u]) begin
+          done_q[u] <= time_regs_cycle_q;
+        end
+      end
+    end
+  end
+
+  // INTERRUPT SOURCES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warn_prev_q       <= '0;
+      high_prev_q       <= '0;
+      crit_prev_q       <= '0;
+      fault_prev_q      <= '0;
+      bad_prev_q        <= '0;
+      blind_prev_q      <= '0;
+      stale_prev_q      <= '0;
+      infeasible_prev_q <= 1'b0;
+    end else begin
+      warn_prev_q       <= therm_regs_warn_q;
+      high_prev_q       <= therm_regs_high_q;
+      crit_prev_q       <= therm_regs_crit_q;
+      fault_prev_q      <= therm_regs_fault_q;
+      bad_prev_q        <= snsif_regs_bad_q;
+      blind_prev_q      <= snsif_regs_blind_q;
+      stale_prev_q      <= pmeter_regs_tel_stale_q;
+      infeasible_prev_q <= alloc_regs_infeasible_q;
+    end
+  end
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_APPLY_REJECT] = cfg_count_apply_reject;
+    irq_event[IRQ_APPLY_DONE] = cfg_count_apply_done;
+    irq_event[IRQ_OVERRUN] = |overrun_event;
+    irq_event[IRQ_THERM_WARN] = |(therm_regs_warn_q & ~warn_prev_q);
+    irq_event[IRQ_THERM_HIGH] = |(therm_regs_high_q & ~high_prev_q);
+    irq_event[IRQ_THERM_CRIT] = |(therm_regs_crit_q & ~crit_prev_q);
+    irq_event[IRQ_THERM_FAULT] = |(therm_regs_fault_q & ~fault_prev_q);
+    irq_event[IRQ_SNS_BAD] = |(snsif_regs_bad_q & ~bad_prev_q);
+    irq_event[IRQ_SNS_BLIND] = |(snsif_regs_blind_q & ~blind_prev_q);
+    irq_event[IRQ_VR_TIMEOUT] = |vfseq_regs_evt_q.vr_timeout;
+    irq_event[IRQ_CLK_TIMEOUT] = |vfseq_regs_evt_q.clk_timeout;
+    irq_event[IRQ_UNEXPECTED_ACK]   = |vfseq_regs_evt_q.vr_unexpected_ack
+        || |vfseq_regs_evt_q.clk_unexpected_ack;
+    irq_event[IRQ_ALLOC_INFEASIBLE] = alloc_regs_infeasible_q && !infeasible_prev_q;
+    irq_event[IRQ_TEL_STALE] = |(pmeter_regs_tel_stale_q & ~stale_prev_q);
+  end
+
+  // INTERRUPT STATUS
+  // A source firing in the cycle of a write-1-to-clear keeps its bit set.
+  assign irq_clear = (write_here && addr == ADDR_IRQ_STATUS) ? wdata[NUM_IRQ-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if (|irq_event || |irq_clear) begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (write_here && addr == ADDR_IRQ_ENABLE) begin
+      irq_enable_q <= wdata[NUM_IRQ-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign lm_irq = irq_q;
+
+  // READ AND DECODE
+  always_comb begin
+    count_apb_rsp = '{hit: 1'b0, writable: 1'b0, rdata: '0};
+    case (addr)
+      ADDR_IRQ_STATUS: begin
+        count_apb_rsp.hit      = 1'b1;
+        count_apb_rsp.writable = 1'b1;
+        count_apb_rsp.rdata    = DATA_W'(irq_status_q);
+      end
+      ADDR_IRQ_ENABLE: begin
+        count_apb_rsp.hit      = 1'b1;
+        count_apb_rsp.writable = 1'b1;
+        count_apb_rsp.rdata    = DATA_W'(irq_enable_q);
+      end
+      ADDR_OVERRUN: begin
+        count_apb_rsp.hit      = 1'b1;
+        count_apb_rsp.writable = 1'b1;
+        count_apb_rsp.rdata    = DATA_W'(overrun_q);
+      end
+      default: begin
+        for (int unsigned u = 0; u < NUM_TIMED_UNITS; u++) begin
+          if (addr == ADDR_DONE_CYCLE + ADDR_W'(4 * u)) begin
+            count_apb_rsp.hit      = 1'b1;
+            count_apb_rsp.writable = 1'b1;
+            count_apb_rsp.rdata    = DATA_W'(done_q[u]);
+          end
+        end
+        if (resid_hit) begin
+          count_apb_rsp.hit      = 1'b1;
+          count_apb_rsp.writable = 1'b1;
+          count_apb_rsp.rdata    = resid_q[core_index];
+        end
+        for (int unsigned a = 0; a < NUM_ACC; a++) begin
+          if (lo_sel[a]) begin
+            count_apb_rsp.hit   = 1'b1;
+            count_apb_rsp.rdata = energy_lo_q[a];
+          end
+          if (hi_sel[a]) begin
+            count_apb_rsp.hit   = 1'b1;
+            count_apb_rsp.rdata = snap_hi_q[a];
+          end
+        end
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,296 @@
+// Register map, apply check codes and the access records of lm_regs.
+
+package lm_regs_pkg;
+
+  import lm_pkg::*;
+
+  // ADDRESSES
+  localparam int unsigned ADDR_W = APB_ADDR_W;
+  localparam int unsigned DATA_W = APB_DATA_W;
+
+  typedef logic [ADDR_W-1:0] lm_addr_t;
+  typedef logic [DATA_W-1:0] lm_data_t;
+
+  localparam lm_addr_t ADDR_ID = 16'h0000;
+  localparam lm_addr_t ADDR_PARAM = 16'h0004;
+  localparam lm_addr_t ADDR_COMMIT = 16'h0008;
+  localparam lm_addr_t ADDR_APPLY_STATUS = 16'h000C;
+  localparam lm_addr_t ADDR_LOCK = 16'h0010;
+  localparam lm_addr_t ADDR_CYCLE = 16'h0014;
+  localparam lm_addr_t ADDR_STAMP = 16'h0018;
+  localparam lm_addr_t ADDR_IRQ_STATUS = 16'h0020;
+  localparam lm_addr_t ADDR_IRQ_ENABLE = 16'h0024;
+  localparam lm_addr_t ADDR_OVERRUN = 16'h0028;
+  localparam lm_addr_t ADDR_DONE_CYCLE = 16'h0030;
+  localparam lm_addr_t ADDR_SNS_BAD_CLR = 16'h0040;
+  localparam lm_addr_t ADDR_THERM_FAULT_CLR = 16'h0048;
+
+  localparam lm_addr_t ADDR_CTRL = 16'h0100;
+  localparam lm_addr_t ADDR_INTERVAL = 16'h0104;
+  localparam lm_addr_t ADDR_SNS_CTRL = 16'h0110;
+  localparam lm_addr_t ADDR_SNS_TIME = 16'h0114;
+  localparam lm_addr_t ADDR_SNS_RANGE = 16'h0118;
+  localparam lm_addr_t ADDR_SNS_STUCK = 16'h011C;
+  localparam lm_addr_t ADDR_SNS_MARGIN = 16'h0120;
+  localparam lm_addr_t ADDR_SNS_OFF = 16'h0128;
+  localparam lm_addr_t ADDR_SNS_RAIL = 16'h0140;
+  localparam lm_addr_t ADDR_DROOP_CTRL = 16'h0180;
+  localparam lm_addr_t ADDR_THERM_CTRL = 16'h01C0;
+  localparam lm_addr_t ADDR_THERM_WARN = 16'h01C4;
+  localparam lm_addr_t ADDR_THERM_HIGH = 16'h01C8;
+  localparam lm_addr_t ADDR_THERM_CRIT = 16'h01CC;
+  localparam lm_addr_t ADDR_THERM_RANGE = 16'h01D0;
+  localparam lm_addr_t ADDR_PM_CTRL = 16'h0200;
+  localparam lm_addr_t ADDR_PM_GAIN_INIT = 16'h0220;
+  localparam lm_addr_t ADDR_PM_COEF = 16'h0240;
+  localparam lm_addr_t ADDR_PM_LEAK = 16'h0300;
+  localparam lm_addr_t ADDR_LIM_SUST_LIMIT = 16'h0400;
+  localparam lm_addr_t ADDR_LIM_BURST_LIMIT = 16'h0404;
+  localparam lm_addr_t ADDR_LIM_SHIFT = 16'h0408;
+  localparam lm_addr_t ADDR_LIM_SUST_GAIN = 16'h040C;
+  localparam lm_addr_t ADDR_LIM_TRIM_KI = 16'h0410;
+  localparam lm_addr_t ADDR_LIM_TRIM_RANGE = 16'h0414;
+  localparam lm_addr_t ADDR_LIM_BURST_GAIN = 16'h0418;
+  localparam lm_addr_t ADDR_LIM_CURR_GAIN = 16'h041C;
+  localparam lm_addr_t ADDR_LIM_THERM_GAIN = 16'h0420;
+  localparam lm_addr_t ADDR_LIM_PKG = 16'h0424;
+  localparam lm_addr_t ADDR_LIM_CURR_LIMIT = 16'h0440;
+  localparam lm_addr_t ADDR_LIM_CORE = 16'h0500;
+  localparam lm_addr_t ADDR_ALLOC_CORE = 16'h0600;
+  localparam lm_addr_t ADDR_VF_GUARD = 16'h0700;
+  localparam lm_addr_t ADDR_VF_VRANGE = 16'h0720;
+  localparam lm_addr_t ADDR_VF_SLEW = 16'h0724;
+  localparam lm_addr_t ADDR_VF_TIMEOUT = 16'h0728;
+  localparam lm_addr_t ADDR_VF_VMEAN = 16'h072C;
+  localparam lm_addr_t ADDR_SAFE = 16'h0780;
+  localparam lm_addr_t ADDR_VF_TABLE = 16'h0800;
+
+  localparam lm_addr_t ACTIVE_OFFSET = 16'h4000;
+
+  localparam lm_addr_t ADDR_PM_PKG_POWER = 16'h8000;
+  localparam lm_addr_t ADDR_LIM_BUDGET = 16'h8004;
+  localparam lm_addr_t ADDR_LIM_SUB_BUDGET = 16'h8008;
+  localparam lm_addr_t ADDR_LIM_TRIM = 16'h800C;
+  localparam lm_addr_t ADDR_LIM_SUST_EWMA = 16'h8010;
+  localparam lm_addr_t ADDR_LIM_BURST_EWMA = 16'h8014;
+  localparam lm_addr_t ADDR_ALLOC_LEVEL = 16'h8018;
+  localparam lm_addr_t ADDR_PKG_FLAGS = 16'h801C;
+  localparam lm_addr_t ADDR_ENERGY_PKG_LO = 16'h8020;
+  localparam lm_addr_t ADDR_ENERGY_PKG_HI = 16'h8024;
+  localparam lm_addr_t ADDR_CORE_FLAGS = 16'h8100;
+  localparam lm_addr_t ADDR_SNS_BASELINE = 16'h8200;
+  localparam lm_addr_t ADDR_THERM_TEMP = 16'h8300;
+  localparam lm_addr_t ADDR_PM_CORE_POWER = 16'h8400;
+  localparam lm_addr_t ADDR_CORE_RATIO = 16'h8500;
+  localparam lm_addr_t ADDR_RESID = 16'h8600;
+  localparam lm_addr_t ADDR_RAIL_FLAGS = 16'h8800;
+  localparam lm_addr_t ADDR_DROOP_L1_EVENTS = 16'h8820;
+  localparam lm_addr_t ADDR_DROOP_L2_EVENTS = 16'h8840;
+  localparam lm_addr_t ADDR_DROOP_STRETCH_CYCLES = 16'h8860;
+  localparam lm_addr_t ADDR_PM_RAIL_POWER = 16'h8880;
+  localparam lm_addr_t ADDR_PM_RAIL_TEL = 16'h88A0;
+  localparam lm_addr_t ADDR_VF_RAIL_VCODE = 16'h88C0;
+  localparam lm_addr_t ADDR_VF_RAIL_NEED = 16'h88E0;
+  localparam lm_addr_t ADDR_LIM_RAIL_CEIL = 16'h8900;
+  localparam lm_addr_t ADDR_VF_RAIL_VMODEL = 16'h8920;
+  localparam lm_addr_t ADDR_ENERGY_RAIL_LO = 16'h8940;
+  localparam lm_addr_t ADDR_ENERGY_RAIL_HI = 16'h8960;
+
+  localparam lm_data_t ID_VALUE = 32'h4C4D_0001;
+
+  // ADDRESS MAP SIZES
+  localparam int unsigned BITMAP_WORDS = (NUM_CORES + 31) / 32;
+  localparam int unsigned LEAK_ENTRIES = LEAK_POINTS * LEAK_POINTS;
+  localparam int unsigned NUM_TIMED_UNITS = 4;  // therm, pmeter, limit, alloc
+
+  // INTERRUPT SOURCES
+  typedef enum int unsigned {
+    IRQ_APPLY_REJECT = 0,
+    IRQ_APPLY_DONE = 1,
+    IRQ_OVERRUN = 2,
+    IRQ_THERM_WARN = 3,
+    IRQ_THERM_HIGH = 4,
+    IRQ_THERM_CRIT = 5,
+    IRQ_THERM_FAULT = 6,
+    IRQ_SNS_BAD = 7,
+    IRQ_SNS_BLIND = 8,
+    IRQ_VR_TIMEOUT = 9,
+    IRQ_CLK_TIMEOUT = 10,
+    IRQ_UNEXPECTED_ACK = 11,
+    IRQ_ALLOC_INFEASIBLE = 12,
+    IRQ_TEL_STALE = 13
+  } lm_irq_source_e;
+
+  localparam int unsigned NUM_IRQ = 14;
+
+  // APPLY CHECKS
+  localparam int unsigned CHECK_W = 8;
+  localparam int unsigned CHECK_INDEX_W = 8;
+
+  typedef enum logic [CHECK_W-1:0] {
+    CHECK_NONE = 8'd0,
+    CHECK_INTERVAL = 8'd1,
+    CHECK_SNS_VOTE = 8'd2,
+    CHECK_SNS_RANGE = 8'd3,
+    CHECK_SNS_MARGIN_REL = 8'd4,
+    CHECK_SNS_MARGIN_ORDER = 8'd5,
+    CHECK_DROOP_L1 = 8'd6,
+    CHECK_DROOP_ORDER = 8'd7,
+    CHECK_THERM_WARN_HYST = 8'd8,
+    CHECK_THERM_HIGH_HYST = 8'd9,
+    CHECK_THERM_CRIT_HYST = 8'd10,
+    CHECK_THERM_TRIP_ORDER = 8'd11,
+    CHECK_THERM_RANGE = 8'd12,
+    CHECK_PM_GAIN_INIT = 8'd13,
+    CHECK_LIM_SUST_SHIFT = 8'd14,
+    CHECK_LIM_BURST_SHIFT = 8'd15,
+    CHECK_VF_BOOT = 8'd16,
+    CHECK_VF_TABLE = 8'd17,
+    CHECK_VF_VMEAN = 8'd18,
+    CHECK_SAFE_VCODE = 8'd19
+  } lm_check_e;
+
+  typedef struct packed {
+    lm_check_e check;
+    logic [CHECK_INDEX_W-1:0] index;
+  } lm_check_result_t;
+
+  // CONFIGURATION SET
+  typedef struct packed {
+    lm_ctrl_cfg_t   ctrl;
+    lm_snsif_cfg_t  snsif;
+    lm_droop_cfg_t  droop;
+    lm_therm_cfg_t  therm;
+    lm_pmeter_cfg_t pmeter;
+    lm_limit_cfg_t  limit;
+    lm_alloc_cfg_t  alloc;
+    lm_vfseq_cfg_t  vfseq;
+    lm_safe_cfg_t   safe;
+  } lm_regs_cfg_t;
+
+  // ACCESS RECORDS
+  // Address and data of the transfer in flight
+  typedef struct packed {
+    lm_addr_t addr;
+    lm_data_t wdata;
+  } lm_regs_req_t;
+
+  // Answer of one register group, zero when the address is not its own
+  typedef struct packed {
+    logic hit;
+    logic writable;
+    lm_data_t rdata;
+  } lm_regs_rsp_t;
+
+  // RESET VALUES
+  function automatic lm_regs_cfg_t cfg_reset_value();
+    lm_regs_cfg_t cfg;
+    cfg.ctrl = '0;
+    cfg.snsif = '0;
+    cfg.droop = '0;
+    cfg.therm = '0;
+    cfg.pmeter = '0;
+    cfg.limit = '0;
+    cfg.alloc = '0;
+    cfg.vfseq = '0;
+    cfg.safe = '0;
+    cfg.ctrl.interval_cycles = CYCLE_W'(INTERVAL_CYCLES_RESET);
+
+    cfg.snsif.vote = VOTE_W'(2);
+    cfg.snsif.base_shift = 4'd6;
+    cfg.snsif.freeze_max = CYCLE_W'(1024);
+    cfg.snsif.warmup = CYCLE_W'(256);
+    cfg.snsif.range_lo = '0;
+    cfg.snsif.range_hi = '1;
+    cfg.snsif.range_limit = 8'd16;
+    cfg.snsif.stuck_window = CYCLE_W'(4096);
+    cfg.snsif.margin_set[0] = VCODE_W'(8);
+    cfg.snsif.margin_set[1] = VCODE_W'(4);
+    cfg.snsif.margin_rel[0] = VCODE_W'(10);
+    cfg.snsif.margin_rel[1] = VCODE_W'(6);
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      cfg.snsif.k_gain[r] = KGAIN_W'(256);
+    end
+
+    cfg.droop.throttle_l1 = THROTTLE_W'(2);
+    cfg.droop.throttle_l2 = THROTTLE_W'(7);
+    cfg.droop.stretch_hold = 8'd8;
+    cfg.droop.ramp_dwell = CYCLE_W'(64);
+
+    cfg.therm.filt_shift = 3'd2;
+    cfg.therm.warn_set = THERM_W'(680);
+    cfg.therm.warn_clr = THERM_W'(660);
+    cfg.therm.high_set = THERM_W'(760);
+    cfg.therm.high_clr = THERM_W'(740);
+    cfg.therm.crit_set = THERM_W'(840);
+    cfg.therm.crit_clr = THERM_W'(800);
+    cfg.therm.range_lo = THERM_W'(8);
+    cfg.therm.range_hi = THERM_W'(1000);
+    cfg.therm.stuck_intervals = CYCLE_W'(8192);
+    cfg.therm.emerg_throttle = THROTTLE_W'(6);
+
+    for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
+      cfg.pmeter.coef[e] = COEF_W'(256);
+    end
+    for (int unsigned i = 0; i < LEAK_ENTRIES; i++) begin
+      cfg.pmeter.leak[i] = LEAK_W'(16 * (i + 1));
+    end
+    cfg.pmeter.dyn_shift = 5'd8;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      cfg.pmeter.gain_init[r] = 16'h4000;
+    end
+    cfg.pmeter.cal_log2 = 4'd4;
+    cfg.pmeter.cal_step_shift = 4'd4;
+    cfg.pmeter.tel_timeout = 8'd4;
+
+    cfg.limit.sust_limit = POWER_W'(100000);
+    cfg.limit.burst_limit = POWER_W'(120000);
+    cfg.limit.sust_shift = 5'd10;
+    cfg.limit.burst_shift = 4'd5;
+    cfg.limit.sust_kp = 16'h0040;
+    cfg.limit.sust_ki = 16'h0010;
+    cfg.limit.trim_ki = 16'h0004;
+    cfg.limit.trim_range = POWER_W'(10000);
+    cfg.limit.burst_kp = 16'h0040;
+    cfg.limit.burst_ki = 16'h0010;
+    cfg.limit.curr_kp = 16'h0040;
+    cfg.limit.curr_ki = 16'h0010;
+    cfg.limit.therm_kp = 16'h0040;
+    cfg.limit.therm_ki = 16'h0010;
+    cfg.limit.aw_margin = BUDGET_W'(64);
+    cfg.limit.pkg_max = '1;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      cfg.limit.curr_limit[r] = 16'h2000;
+    end
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      cfg.limit.temp_limit[c] = THERM_W'(720);
+      cfg.limit.core_max[c] = RATIO_W'(225);
+      cfg.limit.request[c] = RATIO_W'(225);
+      cfg.alloc.weight[c] = WEIGHT_W'(16);
+      cfg.alloc.floor[c] = RATIO_W'(8);
+    end
+
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      for (int unsigned p = 0; p < VF_POINTS; p++) begin
+        cfg.vfseq.vf_ratio[r][p] = RATIO_W'(8 + 7 * p);
+        cfg.vfseq.vf_vcode[r][p] = VCODE_W'(120 + 3 * p);
+      end
+      cfg.vfseq.guardband[r] = VCODE_W'(12);
+    end
+    cfg.vfseq.vmin = VCODE_W'(100);
+    cfg.vfseq.vmax = VCODE_W'(230);
+    cfg.vfseq.boot_vcode = VCODE_W'(160);
+    cfg.vfseq.slew = SLEW_W'(2);
+    cfg.vfseq.slew_step = CYCLE_W'(256);
+    cfg.vfseq.vr_timeout = CYCLE_W'(16384);
+    cfg.vfseq.clk_timeout = CYCLE_W'(4096);
+    cfg.vfseq.vmean_log2 = 4'd4;
+    cfg.vfseq.vmean_spacing = CYCLE_W'(32);
+
+    cfg.safe.failsafe_ratio = RATIO_W'(40);
+    cfg.safe.failsafe_vcode = VCODE_W'(180);
+    cfg.safe.failsafe_throttle = THROTTLE_W'(4);
+    return cfg;
+  endfunction
+
+endpackage

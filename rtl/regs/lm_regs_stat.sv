@@ -1,0 +1,217 @@
+// Read mux of the identification, timebase and published status registers.
+
+module lm_regs_stat
+  import lm_pkg::*;
+  import lm_regs_pkg::*;
+(
+    input  lm_addr_t                     apb_regs_addr_q,
+    input  logic           [CYCLE_W-1:0] time_regs_cycle_q,
+    input  logic           [STAMP_W-1:0] time_regs_stamp_q,
+    input  lm_snsif_stat_t               snsif_regs_stat_q,
+    input  lm_droop_stat_t               droop_regs_stat_q,
+    input  lm_therm_pub_t                therm_regs_pub_q,
+    input  lm_pmeter_pub_t               pmeter_regs_pub_q,
+    input  lm_limit_pub_t                limit_regs_pub_q,
+    input  lm_alloc_pub_t                alloc_regs_pub_q,
+    input  lm_vfseq_stat_t               vfseq_regs_stat_q,
+    output lm_regs_rsp_t                 stat_apb_rsp
+);
+
+  localparam int unsigned BASELINE_W = SENSOR_W + 9;
+  localparam int unsigned TRIM_W = POWER_W + 1;
+
+  lm_addr_t       addr;
+  logic           aligned;
+  logic     [5:0] core_index;
+  logic     [2:0] rail_index;
+  lm_data_t       core_data;
+  logic           core_hit;
+  lm_data_t       rail_data;
+  logic           rail_hit;
+  lm_data_t       scalar_data;
+  lm_data_t       core_flags_word[64];
+  lm_data_t       baseline_word  [64];
+  lm_data_t       temp_word      [64];
+  lm_data_t       core_power_word[64];
+  lm_data_t       core_ratio_word[64];
+  lm_data_t       rail_flags_word[ 8];
+  lm_data_t       l1_word        [ 8];
+  lm_data_t       l2_word        [ 8];
+  lm_data_t       stretch_word   [ 8];
+  lm_data_t       rail_power_word[ 8];
+  lm_data_t       rail_tel_word  [ 8];
+  lm_data_t       vcode_word     [ 8];
+  lm_data_t       need_word      [ 8];
+  lm_data_t       rail_ceil_word [ 8];
+  lm_data_t       vmodel_word    [ 8];
+  logic           core_valid;
+  logic           rail_valid;
+  logic           scalar_hit;
+
+  assign addr = apb_regs_addr_q;
+
+  // REGIONS
+  // Per-core arrays are 0x100-byte blocks and per-rail arrays 0x20-byte blocks.
+  assign aligned    = addr[1:0] == 2'b00;
+  assign core_index = addr[7:2];
+  assign rail_index = addr[4:2];
+
+  // SCALAR REGISTERS
+  always_comb begin
+    scalar_hit  = 1'b1;
+    scalar_data = '0;
+    case (addr)
+      ADDR_ID: scalar_data = ID_VALUE;
+      ADDR_PARAM: begin
+        scalar_data[7:0]   = 8'(NUM_CORES);
+        scalar_data[11:8]  = 4'(NUM_RAILS);
+        scalar_data[15:12] = 4'(SENSOR_W);
+        scalar_data[20:16] = 5'(NUM_EVENTS);
+        scalar_data[28:24] = 5'(ACT_W);
+      end
+      ADDR_CYCLE: scalar_data = {16'd0, time_regs_cycle_q};
+      ADDR_STAMP: scalar_data = time_regs_stamp_q;
+      ADDR_PM_PKG_POWER: scalar_data = {8'd0, pmeter_regs_pub_q.pkg_power};
+      ADDR_LIM_BUDGET: scalar_data = {16'd0, limit_regs_pub_q.budget};
+      ADDR_LIM_SUB_BUDGET: begin
+        scalar_data = {limit_regs_pub_q.burst_budget, limit_regs_pub_q.sust_budget};
+      end
+      ADDR_LIM_TRIM: begin
+        scalar_data = {
+          {(DATA_W - TRIM_W) {limit_regs_pub_q.trim[TRIM_W-1]}}, limit_regs_pub_q.trim
+        };
+      end
+      ADDR_LIM_SUST_EWMA: scalar_data = {8'd0, limit_regs_pub_q.sust_ewma};
+      ADDR_LIM_BURST_EWMA: scalar_data = {8'd0, limit_regs_pub_q.burst_ewma};
+      ADDR_ALLOC_LEVEL: scalar_data = {alloc_regs_pub_q.sum, alloc_regs_pub_q.level};
+      ADDR_PKG_FLAGS: begin
+        scalar_data[0] = alloc_regs_pub_q.infeasible;
+        scalar_data[1] = vfseq_regs_stat_q.boot_done;
+      end
+      default: scalar_hit = 1'b0;
+    endcase
+  end
+
+  // PER-CORE WORDS
+  // Arrays are laid out for the largest build, and slots past the size
+  // parameters read zero and are not decoded.
+  for (genvar c = 0; c < 64; c++) begin : g_core
+    if (c < int'(NUM_CORES)) begin : g_used
+      assign core_flags_word[c] = {
+        24'd0,
+        vfseq_regs_stat_q.clk_fault[c],
+        vfseq_regs_stat_q.clk_busy[c],
+        therm_regs_pub_q.fault[c],
+        therm_regs_pub_q.crit[c],
+        therm_regs_pub_q.high[c],
+        therm_regs_pub_q.warn[c],
+        snsif_regs_stat_q.warm[c],
+        snsif_regs_stat_q.bad[c]
+      };
+      assign baseline_word[c] = {
+        {(DATA_W - BASELINE_W) {snsif_regs_stat_q.baseline[c][BASELINE_W-1]}},
+        snsif_regs_stat_q.baseline[c]
+      };
+      assign temp_word[c] = {18'd0, therm_regs_pub_q.temp[c]};
+      assign core_power_word[c] = {8'd0, pmeter_regs_pub_q.core_power[c]};
+      assign core_ratio_word[c] = {
+        vfseq_regs_stat_q.ratio[c],
+        alloc_regs_pub_q.target[c],
+        limit_regs_pub_q.therm_ceil[c],
+        limit_regs_pub_q.cap[c]
+      };
+    end else begin : g_unused
+      assign core_flags_word[c] = '0;
+      assign baseline_word[c]   = '0;
+      assign temp_word[c]       = '0;
+      assign core_power_word[c] = '0;
+      assign core_ratio_word[c] = '0;
+    end
+  end
+
+  // PER-RAIL WORDS
+  for (genvar r = 0; r < 8; r++) begin : g_rail
+    if (r < int'(NUM_RAILS)) begin : g_used
+      assign rail_flags_word[r] = {
+        26'd0,
+        vfseq_regs_stat_q.table_pending[r],
+        vfseq_regs_stat_q.vr_fault[r],
+        vfseq_regs_stat_q.vr_busy[r],
+        pmeter_regs_pub_q.tel_stale[r],
+        droop_regs_stat_q.rail_droop[r],
+        snsif_regs_stat_q.blind[r]
+      };
+      assign l1_word[r] = droop_regs_stat_q.l1_events[r];
+      assign l2_word[r] = droop_regs_stat_q.l2_events[r];
+      assign stretch_word[r] = droop_regs_stat_q.stretch_cycles[r];
+      assign rail_power_word[r] = {8'd0, pmeter_regs_pub_q.rail_power[r]};
+      assign rail_tel_word[r] = {pmeter_regs_pub_q.gain[r], pmeter_regs_pub_q.rail_curr[r]};
+      assign vcode_word[r] = {
+        vfseq_regs_stat_q.vcode_target[r],
+        vfseq_regs_stat_q.vcode_safe[r],
+        vfseq_regs_stat_q.vcode_req[r],
+        vfseq_regs_stat_q.vcode_ack[r]
+      };
+      assign need_word[r] = {24'd0, vfseq_regs_stat_q.need[r]};
+      assign rail_ceil_word[r] = {24'd0, limit_regs_pub_q.rail_ceil[r]};
+      assign vmodel_word[r] = {4'd0, vfseq_regs_stat_q.vmean[r], 4'd0, vfseq_regs_stat_q.vmodel[r]};
+    end else begin : g_unused
+      assign rail_flags_word[r] = '0;
+      assign l1_word[r]         = '0;
+      assign l2_word[r]         = '0;
+      assign stretch_word[r]    = '0;
+      assign rail_power_word[r] = '0;
+      assign rail_tel_word[r]   = '0;
+      assign vcode_word[r]      = '0;
+      assign need_word[r]       = '0;
+      assign rail_ceil_word[r]  = '0;
+      assign vmodel_word[r]     = '0;
+    end
+  end
+
+  // ARRAY MUX
+  assign core_valid = aligned && 32'(core_index) < NUM_CORES;
+  assign rail_valid = aligned && 32'(rail_index) < NUM_RAILS;
+
+  always_comb begin
+    core_hit  = core_valid;
+    core_data = '0;
+    case (addr[15:8])
+      ADDR_CORE_FLAGS[15:8]:    core_data = core_flags_word[core_index];
+      ADDR_SNS_BASELINE[15:8]:  core_data = baseline_word[core_index];
+      ADDR_THERM_TEMP[15:8]:    core_data = temp_word[core_index];
+      ADDR_PM_CORE_POWER[15:8]: core_data = core_power_word[core_index];
+      ADDR_CORE_RATIO[15:8]:    core_data = core_ratio_word[core_index];
+      default:                  core_hit = 1'b0;
+    endcase
+    if (!core_valid) begin
+      core_data = '0;
+    end
+  end
+
+  always_comb begin
+    rail_hit  = rail_valid;
+    rail_data = '0;
+    case (addr[15:5])
+      ADDR_RAIL_FLAGS[15:5]:           rail_data = rail_flags_word[rail_index];
+      ADDR_DROOP_L1_EVENTS[15:5]:      rail_data = l1_word[rail_index];
+      ADDR_DROOP_L2_EVENTS[15:5]:      rail_data = l2_word[rail_index];
+      ADDR_DROOP_STRETCH_CYCLES[15:5]: rail_data = stretch_word[rail_index];
+      ADDR_PM_RAIL_POWER[15:5]:        rail_data = rail_power_word[rail_index];
+      ADDR_PM_RAIL_TEL[15:5]:          rail_data = rail_tel_word[rail_index];
+      ADDR_VF_RAIL_VCODE[15:5]:        rail_data = vcode_word[rail_index];
+      ADDR_VF_RAIL_NEED[15:5]:         rail_data = need_word[rail_index];
+      ADDR_LIM_RAIL_CEIL[15:5]:        rail_data = rail_ceil_word[rail_index];
+      ADDR_VF_RAIL_VMODEL[15:5]:       rail_data = vmodel_word[rail_index];
+      default:                         rail_hit = 1'b0;
+    endcase
+    if (!rail_valid) begin
+      rail_data = '0;
+    end
+  end
+
+  assign stat_apb_rsp.hit      = scalar_hit || core_hit || rail_hit;
+  assign stat_apb_rsp.writable = 1'b0;
+  assign stat_apb_rsp.rdata    = scalar_data | core_data | rail_data;
+
+endmodule

@@ -1,0 +1,937 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_snsif_top.h"
+#include "verilated.h"
+#include "tb_port_bits.h"
+
+#ifndef LM_NUM_CORES
+#define LM_NUM_CORES 32
+#endif
+#ifndef LM_NUM_RAILS
+#define LM_NUM_RAILS 4
+#endif
+#ifndef LM_SENSOR_W
+#define LM_SENSOR_W 8
+#endif
+
+namespace {
+
+constexpr int kCores = LM_NUM_CORES;
+constexpr int kRails = LM_NUM_RAILS;
+constexpr int kPerRail = kCores / kRails;
+constexpr int kSensorW = LM_SENSOR_W;
+constexpr int kBaseW = kSensorW + 9;
+constexpr int kLevels = 2;
+constexpr int kVisitCycles = 6;
+constexpr int64_t kCodeMax = (1 << kSensorW) - 1;
+
+enum State { kAcquire = 0, kWarmup = 1, kActive = 3 };
+
+int64_t floor_shift(int64_t x, unsigned n) {
+  // floor(x / 2^n) for either sign
+  if (x >= 0) return x >> n;
+  return -((-x + (int64_t(1) << n) - 1) >> n);
+}
+
+int64_t clamp64(int64_t x, int64_t lo, int64_t hi) { return std::min(std::max(x, lo), hi); }
+
+struct Config {
+  bool en_block = true;
+  bool en_droop = true;
+  unsigned vote = 2;
+  unsigned base_shift = 3;
+  unsigned freeze_max = 200;
+  unsigned warmup = 4;
+  unsigned range_lo = 4;
+  unsigned range_hi = kCodeMax - 4;
+  unsigned range_limit = 4;
+  unsigned stuck_window = 0;
+  unsigned margin_set[kLevels] = {6, 3};
+  unsigned margin_rel[kLevels] = {8, 5};
+  std::vector<bool> sensor_off = std::vector<bool>(kCores, false);
+  std::vector<unsigned> k_gain = std::vector<unsigned>(kRails, 0);
+  std::vector<unsigned> ir_gain = std::vector<unsigned>(kRails, 0);
+  bool intake_en() const { return en_block && en_droop; }
+};
+
+struct Inputs {
+  std::vector<unsigned> code = std::vector<unsigned>(kCores, 0);
+  Config cfg;
+  std::vector<bool> bad_clr = std::vector<bool>(kCores, false);
+  std::vector<unsigned> vmodel = std::vector<unsigned>(kRails, 0);
+  std::vector<bool> valid = std::vector<bool>(kRails, true);
+  std::vector<unsigned> need = std::vector<unsigned>(kRails, 0);
+  std::vector<unsigned> curr = std::vector<unsigned>(kRails, 0);
+  std::vector<bool> rail_droop = std::vector<bool>(kRails, false);
+};
+
+struct Outputs {
+  bool set[kCores][kLevels] = {};
+  bool hold[kCores][kLevels] = {};
+  bool rail_set[kRails][kLevels] = {};
+  bool rail_hold[kRails][kLevels] = {};
+  bool ready = false;
+  unsigned need[kRails] = {};
+  bool bad[kCores] = {};
+  bool warm[kCores] = {};
+  bool blind[kRails] = {};
+  int64_t baseline[kCores] = {};
+};
+
+// One visit of the shared datapath, from its start cycle to its write.
+struct Visit {
+  int sensor = 0;
+  int64_t start = 0;
+  unsigned vmodel = 0, curr = 0, need = 0, k = 0, g = 0;
+  unsigned mset[kLevels] = {}, mrel[kLevels] = {};
+  bool valid = false;
+  int64_t base = 0;
+  unsigned warm = 0;
+  int state = kAcquire;
+  unsigned tset[kLevels] = {}, trel[kLevels] = {};
+};
+
+class Model {
+ public:
+  // Values in the current cycle
+  std::vector<unsigned> code_s0 = std::vector<unsigned>(kCores, 0);
+  std::vector<unsigned> code_prev = std::vector<unsigned>(kCores, 0);
+  std::vector<bool> bad, changed;
+  std::vector<int> state;
+  std::vector<bool> active_prev;
+  std::vector<int64_t> base;
+  std::vector<unsigned> warm, used_need, range_count;
+  std::vector<std::vector<unsigned>> tset, trel;
+  unsigned window = 0;
+  std::vector<unsigned> freeze;
+  Outputs out;
+  std::vector<unsigned> vote_eff;
+  std::vector<unsigned> need_stage;
+  std::deque<Visit> visits;
+  bool sched_on = false;
+  int64_t sched_start = 0;
+  int64_t cycle = 0;
+
+  Model() { reset(); }
+
+  void reset() {
+    bad.assign(kCores, false);
+    changed.assign(kCores, true);
+    state.assign(kCores, kAcquire);
+    active_prev.assign(kCores, false);
+    base.assign(kCores, 0);
+    warm.assign(kCores, 0);
+    used_need.assign(kCores, 0);
+    range_count.assign(kCores, 0);
+    tset.assign(kCores, std::vector<unsigned>(kLevels, 0));
+    trel.assign(kCores, std::vector<unsigned>(kLevels, 0));
+    window = 0;
+    freeze.assign(kRails, 0);
+    out = Outputs();
+    vote_eff.assign(kRails, 1);
+    need_stage.assign(kRails, 0);
+    visits.clear();
+    sched_on = false;
+  }
+
+  // Input flop only, for cycles spent in reset
+  void reset_edge(const Inputs& in) {
+    code_prev = code_s0;
+    code_s0 = in.code;
+    cycle++;
+  }
+
+  void edge(const Inputs& in) {
+    const Config& c = in.cfg;
+    const bool en = c.intake_en();
+    std::vector<bool> admitted(kCores), enabled(kCores), in_range(kCores);
+    for (int s = 0; s < kCores; ++s) {
+      admitted[s] = en && !c.sensor_off[s] && in.valid[s / kPerRail];
+      enabled[s] = admitted[s] && !bad[s];
+      in_range[s] = code_s0[s] >= c.range_lo && code_s0[s] <= c.range_hi;
+    }
+
+    // Range and stuck checks
+    const bool window_on = en && c.stuck_window != 0;
+    const bool window_end = window_on && window >= c.stuck_window - 1;
+    std::vector<bool> bad_next(kCores), changed_next(kCores);
+    std::vector<unsigned> range_next(kCores);
+    for (int s = 0; s < kCores; ++s) {
+      bool range_fault = enabled[s] && !in_range[s] && range_count[s] + 1 >= c.range_limit;
+      bool changed_now = changed[s] || code_s0[s] != code_prev[s];
+      bool stuck_fault = enabled[s] && window_end && !changed_now;
+      bad_next[s] = in.bad_clr[s] ? false : (bad[s] || range_fault || stuck_fault);
+      changed_next[s] = !enabled[s] ? true : (window_end ? false : changed_now);
+      range_next[s] = (!enabled[s] || in_range[s]) ? 0 : std::min(range_count[s] + 1, 255u);
+    }
+    unsigned window_next = (!window_on || window_end) ? 0 : window + 1;
+
+    // Freeze
+    std::vector<bool> frozen(kRails);
+    std::vector<unsigned> freeze_next(kRails);
+    for (int r = 0; r < kRails; ++r) {
+      frozen[r] = in.rail_droop[r] && freeze[r] < c.freeze_max;
+      freeze_next[r] = in.rail_droop[r] ? std::min(freeze[r] + 1, 65535u) : 0;
+    }
+
+    // Visit schedule
+    if (!en) {
+      visits.clear();
+      sched_on = false;
+    } else {
+      if (!sched_on) {
+        sched_on = true;
+        sched_start = cycle;
+      }
+      int64_t since = cycle - sched_start;
+      if (since % kVisitCycles == 0) {
+        Visit v;
+        v.sensor = int((since / kVisitCycles) % kCores);
+        v.start = cycle;
+        int r = v.sensor / kPerRail;
+        v.vmodel = in.vmodel[r];
+        v.curr = in.curr[r];
+        v.need = in.need[r];
+        v.k = c.k_gain[r];
+        v.g = c.ir_gain[r];
+        for (int l = 0; l < kLevels; ++l) {
+          v.mset[l] = c.margin_set[l];
+          v.mrel[l] = c.margin_rel[l];
+        }
+        visits.push_back(v);
+      }
+    }
+    int write_sensor = -1;
+    Visit written;
+    for (auto& v : visits) {
+      int s = v.sensor;
+      if (cycle == v.start + 5) {
+        v.valid = enabled[s];
+        compute(v, c, code_s0[s], frozen[s / kPerRail]);
+      } else if (cycle > v.start + 5) {
+        v.valid = v.valid && enabled[s];
+      }
+      if (cycle == v.start + 11 && v.valid) {
+        write_sensor = s;
+        written = v;
+      }
+    }
+    while (!visits.empty() && visits.front().start + 11 <= cycle) visits.pop_front();
+
+    // Sensor state
+    std::vector<int> state_next = state;
+    for (int s = 0; s < kCores; ++s) {
+      if (!admitted[s] || bad_next[s]) {
+        state_next[s] = kAcquire;
+      } else if (s == write_sensor) {
+        state_next[s] = written.state;
+      }
+    }
+
+    // Flags and votes from this cycle's code
+    Outputs next;
+    for (int s = 0; s < kCores; ++s) {
+      bool counted = state[s] == kActive && active_prev[s];
+      for (int l = 0; l < kLevels; ++l) {
+        next.set[s][l] = counted && in_range[s] && code_s0[s] < tset[s][l];
+        next.hold[s][l] = counted && in_range[s] && code_s0[s] < trel[s][l];
+      }
+    }
+    std::vector<unsigned> vote_next(kRails);
+    for (int r = 0; r < kRails; ++r) {
+      unsigned healthy = 0;
+      for (int i = 0; i < kPerRail; ++i) healthy += state[r * kPerRail + i] == kActive;
+      vote_next[r] = std::max(1u, std::min(c.vote, healthy));
+      for (int l = 0; l < kLevels; ++l) {
+        unsigned nset = 0, nhold = 0;
+        for (int i = 0; i < kPerRail; ++i) {
+          nset += next.set[r * kPerRail + i][l];
+          nhold += next.hold[r * kPerRail + i][l];
+        }
+        next.rail_set[r][l] = nset >= vote_eff[r];
+        next.rail_hold[r][l] = nhold >= vote_eff[r];
+      }
+      bool all_gone = true;
+      for (int i = 0; i < kPerRail; ++i) {
+        int s = r * kPerRail + i;
+        if (!c.sensor_off[s] && !bad[s]) all_gone = false;
+      }
+      next.blind[r] = en && all_gone;
+    }
+    bool warming = false;
+    for (int s = 0; s < kCores; ++s) warming = warming || (enabled[s] && state[s] != kActive);
+    bool all_valid = true;
+    for (int r = 0; r < kRails; ++r) all_valid = all_valid && in.valid[r];
+    next.ready = !warming && all_valid;
+
+    // Need report, two stages
+    std::vector<unsigned> stage_next(kRails);
+    for (int r = 0; r < kRails; ++r) {
+      bool any = false;
+      unsigned low = 255;
+      for (int i = 0; i < kPerRail; ++i) {
+        int s = r * kPerRail + i;
+        if (enabled[s]) {
+          any = true;
+          low = std::min(low, used_need[s]);
+        }
+      }
+      stage_next[r] = any ? low : in.need[r];
+      next.need[r] = need_stage[r];
+    }
+
+    // Commit
+    if (write_sensor >= 0) {
+      int s = write_sensor;
+      base[s] = written.base;
+      warm[s] = written.warm;
+      used_need[s] = written.need;
+      for (int l = 0; l < kLevels; ++l) {
+        tset[s][l] = written.tset[l];
+        trel[s][l] = written.trel[l];
+      }
+    }
+    for (int s = 0; s < kCores; ++s) active_prev[s] = state[s] == kActive;
+    bad = bad_next;
+    changed = changed_next;
+    range_count = range_next;
+    window = window_next;
+    freeze = freeze_next;
+    state = state_next;
+    vote_eff = vote_next;
+    need_stage = stage_next;
+    for (int s = 0; s < kCores; ++s) {
+      next.bad[s] = bad[s];
+      next.warm[s] = state[s] == kActive;
+      next.baseline[s] = base[s];
+    }
+    out = next;
+    code_prev = code_s0;
+    code_s0 = in.code;
+    cycle++;
+  }
+
+ private:
+  void compute(Visit& v, const Config& c, unsigned code, bool frozen) {
+    int s = v.sensor;
+    int64_t ir = (int64_t(v.g) * v.curr) >> 16;
+    int64_t vnet = v.vmodel >= ir ? v.vmodel - ir : 0;
+    int64_t kv = (int64_t(v.k) * vnet + 8) >> 4;
+    int64_t res = clamp64(int64_t(code) * 256 - kv, -(int64_t(1) << (kSensorW + 8)),
+                          (int64_t(1) << (kSensorW + 8)) - 1);
+    bool in_range = code >= c.range_lo && code <= c.range_hi;
+    bool upd = in_range && !frozen;
+    int64_t b = base[s];
+    unsigned w = warm[s];
+    int st = state[s];
+    auto ewma = [&](int64_t old) {
+      int64_t d = res - old;
+      int64_t h = c.base_shift ? (int64_t(1) << (c.base_shift - 1)) : 0;
+      return old + floor_shift(d + h, c.base_shift);
+    };
+    v.base = b;
+    v.warm = w;
+    v.state = st;
+    if (upd) {
+      if (st == kAcquire) {
+        v.base = res;
+        v.warm = c.warmup;
+        v.state = c.warmup == 0 ? kActive : kWarmup;
+      } else if (st == kWarmup) {
+        v.base = ewma(b);
+        v.warm = w ? w - 1 : 0;
+        v.state = w <= 1 ? kActive : kWarmup;
+      } else {
+        v.base = ewma(b);
+      }
+    }
+    for (int l = 0; l < kLevels; ++l) {
+      int64_t oset = int64_t(v.k) * (v.need + v.mset[l]);
+      int64_t orel = int64_t(v.k) * (v.need + v.mrel[l]);
+      v.tset[l] = unsigned(clamp64(floor_shift(v.base + oset, 8), 0, int64_t(1) << kSensorW));
+      v.trel[l] = unsigned(clamp64(floor_shift(v.base + orel, 8), 0, int64_t(1) << kSensorW));
+    }
+  }
+};
+
+// SENSOR PLANT
+
+struct Sensor {
+  double offset = 0.0;  // codes
+  double noise = 0.8;
+  int fault = 0;  // 0 none, 1 stuck, 2 high, 3 low
+  unsigned stuck_code = 0;
+  double dip = 0.0;  // own droop in voltage codes
+};
+
+class Bench {
+ public:
+  Vtb_snsif_top* dut;
+  Model model;
+  Inputs in;
+  std::mt19937 rng;
+  std::vector<Sensor> sensor = std::vector<Sensor>(kCores);
+  std::vector<double> rail_dip = std::vector<double>(kRails, 0.0);
+  int64_t checks = 0;
+  int64_t errors = 0;
+  int64_t cycle = 0;
+  bool in_reset = false;
+  bool loop_droop = true;
+  // event counts, to show that the stimulus reached each behaviour
+  int64_t n_set = 0, n_rail_set = 0, n_bad = 0, n_ready = 0;
+  std::vector<int64_t> n_rail = std::vector<int64_t>(kRails, 0);
+
+  explicit Bench(Vtb_snsif_top* d, unsigned seed) : dut(d), rng(seed) {
+    for (int r = 0; r < kRails; ++r) {
+      in.cfg.k_gain[r] = default_k();
+      in.cfg.ir_gain[r] = 0;
+      in.vmodel[r] = 160 * 16;
+      in.need[r] = 150;
+    }
+    for (auto& s : sensor) s.offset = uniform(-0.05, 0.05) * kCodeMax;
+  }
+
+  static unsigned default_k() {
+    // about 0.6 of the code range at 160 voltage codes
+    return unsigned(std::lround(0.6 * double(1 << kSensorW) / 160.0 * 256.0));
+  }
+
+  double uniform(double a, double b) { return std::uniform_real_distribution<double>(a, b)(rng); }
+  int irand(int a, int b) { return std::uniform_int_distribution<int>(a, b)(rng); }
+  bool chance(double p) { return uniform(0.0, 1.0) < p; }
+
+  unsigned sensor_code(int s) {
+    const Sensor& sn = sensor[s];
+    if (sn.fault == 1) return sn.stuck_code;
+    if (sn.fault == 2) return kCodeMax;
+    if (sn.fault == 3) return 0;
+    int r = s / kPerRail;
+    double k = in.cfg.k_gain[r] / 256.0;
+    double ir = double((int64_t(in.cfg.ir_gain[r]) * in.curr[r]) >> 16) / 16.0;
+    double v = in.vmodel[r] / 16.0 - ir - rail_dip[r] - sn.dip;
+    double code = k * v + sn.offset + uniform(-sn.noise, sn.noise);
+    return unsigned(clamp64(std::llround(code), 0, kCodeMax));
+  }
+
+  void drive() {
+    for (int s = 0; s < kCores; ++s) in.code[s] = sensor_code(s);
+    const Config& c = in.cfg;
+    dut->en_block = c.en_block;
+    dut->en_droop = c.en_droop;
+    dut->vote = c.vote;
+    dut->base_shift = c.base_shift;
+    dut->freeze_max = c.freeze_max;
+    dut->warmup = c.warmup;
+    dut->range_lo = c.range_lo;
+    dut->range_hi = c.range_hi;
+    dut->range_limit = c.range_limit;
+    dut->stuck_window = c.stuck_window;
+    dut->margin_set = c.margin_set[0] | (c.margin_set[1] << 8);
+    dut->margin_rel = c.margin_rel[0] | (c.margin_rel[1] << 8);
+    for (int s = 0; s < kCores; ++s) {
+      put_bits(dut->code, s * kSensorW, kSensorW, in.code[s]);
+      put_bits(dut->sensor_off, s, 1, c.sensor_off[s]);
+      put_bits(dut->bad_clr, s, 1, in.bad_clr[s]);
+    }
+    for (int r = 0; r < kRails; ++r) {
+      put_bits(dut->k_gain, r * 10, 10, c.k_gain[r]);
+      put_bits(dut->ir_gain, r * 12, 12, c.ir_gain[r]);
+      put_bits(dut->vmodel, r * 12, 12, in.vmodel[r]);
+      put_bits(dut->vmodel_valid, r, 1, in.valid[r]);
+      put_bits(dut->need, r * 8, 8, in.need[r]);
+      put_bits(dut->rail_curr, r * 16, 16, in.curr[r]);
+      put_bits(dut->rail_droop, r, 1, in.rail_droop[r]);
+    }
+  }
+
+  void fail(const char* what, int index, int64_t expect, int64_t seen) {
+    if (errors < 20) {
+      std::printf("MISMATCH cycle %lld %s[%d]: expected %lld, seen %lld\n", (long long)cycle, what,
+                  index, (long long)expect, (long long)seen);
+    }
+    errors++;
+  }
+
+  void check(bool cond, const char* what, int index, int64_t expect, int64_t seen) {
+    checks++;
+    if (!cond) fail(what, index, expect, seen);
+  }
+
+  void compare() {
+    const Outputs& o = model.out;
+    for (int s = 0; s < kCores; ++s) {
+      for (int l = 0; l < kLevels; ++l) {
+        bool set = get_bits(dut->set_s1, s * 2 + l, 1);
+        bool hold = get_bits(dut->hold_s1, s * 2 + l, 1);
+        check(set == o.set[s][l], l ? "set_l2" : "set_l1", s, o.set[s][l], set);
+        check(hold == o.hold[s][l], l ? "hold_l2" : "hold_l1", s, o.hold[s][l], hold);
+        n_set += set;
+      }
+      bool bad = get_bits(dut->stat_bad, s, 1);
+      bool warm = get_bits(dut->stat_warm, s, 1);
+      uint64_t raw = get_bits(dut->stat_baseline, s * kBaseW, kBaseW);
+      int64_t b = int64_t(raw << (64 - kBaseW)) >> (64 - kBaseW);
+      check(bad == o.bad[s], "bad", s, o.bad[s], bad);
+      check(warm == o.warm[s], "warm", s, o.warm[s], warm);
+      check(b == o.baseline[s], "baseline", s, o.baseline[s], b);
+      n_bad += bad;
+    }
+    for (int r = 0; r < kRails; ++r) {
+      for (int l = 0; l < kLevels; ++l) {
+        bool rs = get_bits(dut->rail_set_s1, r * 2 + l, 1);
+        bool rh = get_bits(dut->rail_hold_s1, r * 2 + l, 1);
+        check(rs == o.rail_set[r][l], l ? "rail_set_l2" : "rail_set_l1", r, o.rail_set[r][l], rs);
+        check(rh == o.rail_hold[r][l], l ? "rail_hold_l2" : "rail_hold_l1", r, o.rail_hold[r][l],
+              rh);
+        n_rail_set += rs;
+        n_rail[r] += rs;
+      }
+      unsigned need = get_bits(dut->need_out, r * 8, 8);
+      bool blind = get_bits(dut->stat_blind, r, 1);
+      check(need == o.need[r], "need_out", r, o.need[r], need);
+      check(blind == o.blind[r], "blind", r, o.blind[r], blind);
+    }
+    check(bool(dut->ready) == o.ready, "ready", 0, o.ready, dut->ready);
+    n_ready += dut->ready;
+  }
+
+  // One cycle: drive, compare the registered outputs, clock both sides.
+  void step() {
+    drive();
+    dut->clk = 0;
+    dut->eval();
+    if (!in_reset) compare();
+    if (in_reset) {
+      model.reset_edge(in);
+    } else {
+      model.edge(in);
+    }
+    // rail droop as lm_droop would form it from the vote flags
+    std::vector<bool> droop_next(kRails);
+    for (int r = 0; r < kRails; ++r) {
+      bool set = false, hold = false;
+      for (int l = 0; l < kLevels; ++l) {
+        set = set || get_bits(dut->rail_set_s1, r * 2 + l, 1);
+        hold = hold || get_bits(dut->rail_hold_s1, r * 2 + l, 1);
+      }
+      droop_next[r] = loop_droop && in.cfg.intake_en() && (set || (in.rail_droop[r] && hold));
+    }
+    dut->clk = 1;
+    dut->eval();
+    in.rail_droop = droop_next;
+    std::fill(in.bad_clr.begin(), in.bad_clr.end(), false);
+    cycle++;
+  }
+
+  void run(int n) {
+    for (int i = 0; i < n; ++i) step();
+  }
+
+  // Plant and configuration back to their defaults, then a reset
+  void restart(int n) {
+    Config fresh;
+    for (int r = 0; r < kRails; ++r) {
+      fresh.k_gain[r] = default_k();
+      in.valid[r] = true;
+      in.vmodel[r] = 160 * 16;
+      in.need[r] = 150;
+      in.curr[r] = 0;
+      rail_dip[r] = 0.0;
+    }
+    in.cfg = fresh;
+    for (auto& s : sensor) {
+      double offset = s.offset;
+      s = Sensor();
+      s.offset = offset;
+    }
+    reset(n);
+  }
+
+  void reset(int n) {
+    in_reset = true;
+    dut->rst_n = 1;
+    dut->eval();
+    dut->rst_n = 0;
+    dut->eval();
+    model.reset();
+    run(n);
+    dut->rst_n = 1;
+    in_reset = false;
+    std::fill(in.rail_droop.begin(), in.rail_droop.end(), false);
+  }
+
+  int64_t sweep() const { return int64_t(kVisitCycles) * kCores; }
+
+  bool warm(int s) { return get_bits(dut->stat_warm, s, 1); }
+  bool bad(int s) { return get_bits(dut->stat_bad, s, 1); }
+  int64_t baseline(int s) {
+    uint64_t raw = get_bits(dut->stat_baseline, s * kBaseW, kBaseW);
+    return int64_t(raw << (64 - kBaseW)) >> (64 - kBaseW);
+  }
+
+  void expect(bool cond, const char* what) {
+    checks++;
+    if (!cond) {
+      std::printf("FAILED cycle %lld: %s\n", (long long)cycle, what);
+      errors++;
+    }
+  }
+
+  // Runs until every enabled sensor is warm, within a bound from the spec.
+  void wait_warm() {
+    int64_t bound = (int64_t(in.cfg.warmup) + 2) * sweep() + 20;
+    for (int64_t i = 0; i < bound && !dut->ready; ++i) step();
+    expect(dut->ready, "sensors warm within (warmup + 2) sweeps");
+  }
+};
+
+// DIRECTED SCENARIOS
+
+void scenario_convergence(Bench& b) {
+  b.restart(4);
+  b.in.cfg.warmup = 6;
+  b.in.cfg.base_shift = 2;
+  for (auto& s : b.sensor) s.noise = 0.0;
+  b.wait_warm();
+  b.run(int(8 * b.sweep()));
+  // The baseline settles on the offset of code - K x Vmodel, within a code
+  for (int s = 0; s < kCores; ++s) {
+    int r = s / kPerRail;
+    double k = b.in.cfg.k_gain[r] / 256.0;
+    double truth = double(b.in.code[s]) - k * (b.in.vmodel[r] / 16.0);
+    double seen = b.baseline(s) / 256.0;
+    b.expect(std::fabs(seen - truth) <= 1.0, "baseline converges to the sensor offset");
+  }
+  // A slow commanded rise of Vmodel is tracked, not seen as a droop
+  for (int step = 0; step < 40; ++step) {
+    for (int r = 0; r < kRails; ++r) b.in.vmodel[r] += 4;
+    b.run(int(b.sweep() / 4));
+  }
+  b.run(int(2 * b.sweep()));
+  int64_t before = b.n_rail_set;
+  for (int step = 0; step < 40; ++step) {
+    for (int r = 0; r < kRails; ++r) b.in.vmodel[r] -= 4;
+    b.run(int(b.sweep() / 4));
+  }
+  b.expect(b.n_rail_set == before, "a commanded voltage decrease raises no rail flag");
+}
+
+void scenario_thresholds(Bench& b) {
+  b.restart(3);
+  b.in.cfg.vote = 2;
+  b.in.cfg.warmup = 2;
+  for (auto& s : b.sensor) s.noise = 0.3;
+  b.wait_warm();
+  b.run(int(3 * b.sweep()));
+  // Single-sensor dips reach the sensor flag but not the vote
+  int64_t rail_before = b.n_rail_set;
+  int64_t set_before = b.n_set;
+  for (int s = 0; s < kCores; s += 3) {
+    b.sensor[s].dip = 14.0;
+    b.run(3);
+    b.sensor[s].dip = 0.0;
+    b.run(20);
+  }
+  b.expect(b.n_set > set_before, "single dips raise sensor flags");
+  if (kPerRail >= 2) b.expect(b.n_rail_set == rail_before, "a single sensor never meets VOTE = 2");
+  // A rail-wide dip raises the vote
+  for (int r = 0; r < kRails; ++r) {
+    b.rail_dip[r] = 14.0;
+    b.run(4);
+    b.rail_dip[r] = 0.0;
+    b.run(30);
+  }
+  b.expect(b.n_rail_set > rail_before, "a rail-wide dip raises the rail flags");
+  // A long rail droop freezes tracking for freeze_max cycles, then tracking resumes
+  b.in.cfg.freeze_max = 50;
+  b.rail_dip[0] = 10.0;
+  b.run(int(4 * b.sweep()));
+  b.rail_dip[0] = 0.0;
+  b.run(int(4 * b.sweep()));
+}
+
+void scenario_need(Bench& b) {
+  b.restart(2);
+  b.in.cfg.warmup = 1;
+  b.wait_warm();
+  b.run(int(2 * b.sweep()));
+  for (int round = 0; round < 4; ++round) {
+    int r = round % kRails;
+    unsigned target = b.in.need[r] + 7;
+    b.in.need[r] = target;
+    int64_t t0 = b.cycle;
+    int64_t bound = t0 + b.sweep() + 13;
+    int64_t reached = -1;
+    while (b.cycle <= bound + 2) {
+      if (reached < 0 && get_bits(b.dut->need_out, r * 8, 8) == target) reached = b.cycle;
+      b.step();
+    }
+    b.expect(reached >= 0 && reached <= bound, "need change reported within 6N + 13 cycles");
+    // A need decrease is reported as soon as the first sensor is rewritten
+    b.in.need[r] = target - 12;
+    b.run(int(b.sweep() + 16));
+    b.expect(get_bits(b.dut->need_out, r * 8, 8) == target - 12, "need decrease reported");
+  }
+  // With every sensor of rail 0 off, the need passes straight through
+  for (int i = 0; i < kPerRail; ++i) b.in.cfg.sensor_off[i] = true;
+  b.in.need[0] = 99;
+  b.run(4);
+  b.expect(get_bits(b.dut->need_out, 0, 8) == 99, "need passes through a rail with no sensor");
+  for (int i = 0; i < kPerRail; ++i) b.in.cfg.sensor_off[i] = false;
+  b.run(int(b.sweep()));
+}
+
+void scenario_range(Bench& b) {
+  b.restart(3);
+  b.in.cfg.range_limit = 5;
+  b.in.cfg.warmup = 2;
+  b.wait_warm();
+  // range_limit - 1 out-of-range codes are tolerated
+  int s = 1 % kCores;
+  b.sensor[s].fault = 2;
+  b.run(4);
+  b.sensor[s].fault = 0;
+  b.run(10);
+  b.expect(!b.bad(s), "four out-of-range codes below range_limit = 5 do not mark bad");
+  // The fifth consecutive one does, in the cycle after it reaches the input flop
+  b.sensor[s].fault = 3;
+  b.step();  // code at the port
+  int64_t t_first = b.cycle;  // code at the input flop in this cycle
+  while (!b.bad(s) && b.cycle < t_first + 20) b.step();
+  b.expect(b.cycle == t_first + 5, "bad rises range_limit cycles after the first bad code");
+  b.sensor[s].fault = 0;
+  b.run(int(b.sweep()));
+  b.expect(b.bad(s) && !b.warm(s), "bad is sticky and the sensor is not counted");
+  // Re-admission by clear, then a new warm-up
+  b.in.bad_clr[s] = true;
+  b.step();
+  b.step();
+  b.expect(!b.bad(s) && !b.warm(s), "clear readmits into acquisition");
+  b.wait_warm();
+  b.expect(b.warm(s), "readmitted sensor warms up again");
+  // A range fault while the clear is pending: the clear wins
+  b.sensor[s].fault = 2;
+  b.run(8);
+  b.in.bad_clr[s] = true;
+  b.run(1);
+  b.sensor[s].fault = 0;
+  b.run(int(2 * b.sweep()));
+}
+
+void scenario_stuck(Bench& b) {
+  b.restart(3);
+  b.in.cfg.stuck_window = 64;
+  b.in.cfg.warmup = 2;
+  b.wait_warm();
+  b.run(200);
+  int s = kCores - 1;
+  b.sensor[s].fault = 1;
+  b.sensor[s].stuck_code = b.in.code[s];
+  b.run(2 * 64 + 2);
+  b.expect(b.bad(s), "a constant code is marked bad within two windows");
+  for (int o = 0; o < kCores - 1; ++o) {
+    if (b.bad(o)) b.expect(false, "a noisy sensor is never marked stuck");
+  }
+  b.sensor[s].fault = 0;
+  b.in.bad_clr[s] = true;
+  b.run(int(3 * b.sweep()));
+  b.in.cfg.stuck_window = 0;
+  b.sensor[s].fault = 1;
+  b.run(500);
+  b.expect(!b.bad(s), "stuck_window = 0 disables the stuck check");
+  b.sensor[s].fault = 0;
+}
+
+void scenario_vote(Bench& b) {
+  b.restart(2);
+  b.in.cfg.vote = 2;
+  b.in.cfg.warmup = 1;
+  b.in.cfg.range_limit = 1;
+  b.wait_warm();
+  b.run(int(2 * b.sweep()));
+  // Leave one healthy sensor on rail 0: VOTE clamps to 1
+  for (int i = 1; i < kPerRail; ++i) b.sensor[i].fault = 2;
+  b.run(4);
+  for (int i = 1; i < kPerRail; ++i) b.sensor[i].fault = 0;
+  b.run(int(b.sweep()));
+  int64_t before = b.n_rail[0];
+  b.sensor[0].dip = 14.0;
+  b.run(4);
+  b.sensor[0].dip = 0.0;
+  b.run(20);
+  b.expect(b.n_rail[0] > before, "with one healthy sensor left, its crossing raises the rail");
+  // Last sensor bad: the rail is blind and never votes
+  b.sensor[0].fault = 3;
+  b.run(4);
+  b.sensor[0].fault = 0;
+  b.run(4);
+  b.expect(get_bits(b.dut->stat_blind, 0, 1), "rail with every sensor bad is blind");
+  before = b.n_rail[0];
+  b.rail_dip[0] = 14.0;
+  b.run(40);
+  b.rail_dip[0] = 0.0;
+  b.expect(b.n_rail[0] == before, "blind rail raises no rail flag");
+  for (int i = 0; i < kPerRail; ++i) b.in.bad_clr[i] = true;
+  b.run(int(4 * b.sweep()));
+}
+
+void scenario_ir(Bench& b) {
+  b.restart(2);
+  b.in.cfg.warmup = 2;
+  b.in.cfg.base_shift = 1;
+  for (int r = 0; r < kRails; ++r) {
+    b.in.cfg.ir_gain[r] = 400;
+    b.in.vmodel[r] = 175 * 16;
+  }
+  for (auto& s : b.sensor) s.noise = 0.0;
+  b.wait_warm();
+  b.run(int(4 * b.sweep()));
+  std::vector<int64_t> before(kCores);
+  for (int s = 0; s < kCores; ++s) before[s] = b.baseline(s);
+  // Current steps lower the die voltage and the codes follow, so the residual
+  // moves only by the code rounding on either side (up to a code and a half).
+  for (int step = 0; step < 6; ++step) {
+    for (int r = 0; r < kRails; ++r) b.in.curr[r] = 4000 * step;
+    b.run(int(b.sweep() / 2));
+  }
+  b.run(int(3 * b.sweep()));
+  for (int s = 0; s < kCores; ++s) {
+    b.expect(std::llabs(b.baseline(s) - before[s]) <= 384, "IR drop is compensated in the residual");
+  }
+}
+
+void scenario_valid(Bench& b) {
+  b.restart(2);
+  b.in.cfg.warmup = 1;
+  b.in.valid[kRails - 1] = false;
+  b.run(int(3 * b.sweep()));
+  bool none = true;
+  for (int i = 0; i < kPerRail; ++i) none = none && !b.warm((kRails - 1) * kPerRail + i);
+  b.expect(none, "no sensor is admitted while its rail's modelled voltage is not valid");
+  b.expect(!b.dut->ready, "ready stays low while a rail is not valid");
+  b.in.valid[kRails - 1] = true;
+  b.wait_warm();
+}
+
+void scenario_random(Bench& b, int cycles) {
+  b.restart(3);
+  for (int r = 0; r < kRails; ++r) b.in.valid[r] = false;
+  b.in.cfg.stuck_window = 300;
+  for (int i = 0; i < cycles; ++i) {
+    // configuration changes, as the register file would apply them
+    if (b.chance(1.0 / 600)) {
+      Config& c = b.in.cfg;
+      c.vote = unsigned(b.irand(0, std::min(kPerRail, 4)));
+      c.base_shift = unsigned(b.irand(0, 6));
+      c.freeze_max = unsigned(b.irand(0, 300));
+      c.warmup = unsigned(b.irand(0, 5));
+      c.range_lo = unsigned(b.irand(0, 6));
+      c.range_hi = unsigned(kCodeMax - b.irand(0, 6));
+      c.range_limit = unsigned(b.irand(0, 6));
+      c.stuck_window = b.chance(0.3) ? 0 : unsigned(b.irand(40, 400));
+      c.margin_set[1] = unsigned(b.irand(0, 8));
+      c.margin_set[0] = c.margin_set[1] + unsigned(b.irand(0, 6));
+      c.margin_rel[0] = c.margin_set[0] + unsigned(b.irand(0, 4));
+      c.margin_rel[1] = c.margin_set[1] + unsigned(b.irand(0, 4));
+      for (int r = 0; r < kRails; ++r) {
+        c.k_gain[r] = unsigned(std::max(1, int(Bench::default_k()) + b.irand(-20, 20)));
+        c.ir_gain[r] = unsigned(b.irand(0, 800));
+      }
+      for (int s = 0; s < kCores; ++s) c.sensor_off[s] = b.chance(0.05);
+    }
+    if (b.chance(1.0 / 3000)) b.in.cfg.en_droop = !b.in.cfg.en_droop;
+    if (!b.in.cfg.en_droop && b.chance(1.0 / 200)) b.in.cfg.en_droop = true;
+    // plant
+    for (int r = 0; r < kRails; ++r) {
+      if (b.chance(1.0 / 400)) b.in.need[r] = unsigned(b.irand(140, 158));
+      if (b.chance(1.0 / 700)) b.in.curr[r] = unsigned(b.irand(0, 30000));
+      if (b.chance(1.0 / 50)) {
+        int v = int(b.in.vmodel[r]) + b.irand(-8, 8);
+        b.in.vmodel[r] = unsigned(std::min(std::max(v, 150 * 16), 175 * 16));
+      }
+      if (b.chance(1.0 / 300)) b.rail_dip[r] = b.uniform(2.0, 16.0);
+      if (b.rail_dip[r] > 0 && b.chance(1.0 / 6)) b.rail_dip[r] = 0.0;
+    }
+    for (int s = 0; s < kCores; ++s) {
+      Sensor& sn = b.sensor[s];
+      if (b.chance(1.0 / 500)) sn.dip = b.uniform(2.0, 16.0);
+      if (sn.dip > 0 && b.chance(1.0 / 5)) sn.dip = 0.0;
+      if (b.chance(1.0 / 20000)) {
+        sn.fault = b.irand(1, 3);
+        sn.stuck_code = b.in.code[s];
+      }
+      if (sn.fault && b.chance(1.0 / 300)) sn.fault = 0;
+      if (b.chance(1.0 / 5000)) sn.offset = b.uniform(-0.05, 0.05) * kCodeMax;
+      if (b.chance(1.0 / 4000)) b.in.bad_clr[s] = true;
+    }
+    if (b.chance(1.0 / 40000)) {
+      b.reset(b.irand(1, 4));
+      for (int r = 0; r < kRails; ++r) b.in.valid[r] = false;
+    }
+    for (int r = 0; r < kRails; ++r) {
+      if (!b.in.valid[r] && b.chance(1.0 / 400)) b.in.valid[r] = true;
+    }
+    b.step();
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  if (std::getenv("TB_NO_FATAL")) Verilated::fatalOnError(false);
+  const char* arg = Verilated::commandArgsPlusMatch("seed=");
+  unsigned seed = 1;
+  if (arg && std::strlen(arg) > 6) seed = unsigned(std::atoi(arg + 6));
+  const char* len_arg = Verilated::commandArgsPlusMatch("cycles=");
+  int cycles = 120000;
+  if (len_arg && std::strlen(len_arg) > 8) cycles = std::atoi(len_arg + 8);
+
+  auto* dut = new Vtb_snsif_top;
+  Bench b(dut, seed);
+  dut->clk = 0;
+  dut->rst_n = 0;
+  dut->eval();
+
+  struct Named {
+    const char* name;
+    void (*fn)(Bench&);
+  } directed[] = {
+      {"convergence", scenario_convergence}, {"thresholds", scenario_thresholds},
+      {"need", scenario_need},               {"range", scenario_range},
+      {"stuck", scenario_stuck},             {"vote", scenario_vote},
+      {"ir", scenario_ir},                   {"valid", scenario_valid},
+  };
+  for (auto& d : directed) {
+    int64_t errors = b.errors;
+    d.fn(b);
+    std::printf("scenario %-12s %s at cycle %lld\n", d.name, b.errors == errors ? "ok" : "FAILED",
+                (long long)b.cycle);
+  }
+  int64_t errors = b.errors;
+  scenario_random(b, cycles);
+  std::printf("scenario %-12s %s at cycle %lld\n", "random", b.errors == errors ? "ok" : "FAILED",
+              (long long)b.cycle);
+  std::printf("activity: %lld sensor flags, %lld rail flags, %lld bad-sensor cycles, %lld ready cycles\n",
+              (long long)b.n_set, (long long)b.n_rail_set, (long long)b.n_bad, (long long)b.n_ready);
+  bool exercised = b.n_set > 0 && b.n_rail_set > 0 && b.n_bad > 0 && b.n_ready > 0;
+  if (!exercised) std::printf("stimulus did not reach every behaviour\n");
+  dut->final();
+  delete dut;
+  if (b.errors == 0 && exercised && b.checks > 0) {
+    std::printf("PASS: %lld checks, %lld cycles, seed %u\n", (long long)b.checks, (long long)b.cycle,
+                seed);
+    return 0;
+  }
+  std::printf("FAIL: %lld errors in %lld checks, seed %u\n", (long long)b.errors, (long long)b.checks,
+              seed);
+  return 1;
+}

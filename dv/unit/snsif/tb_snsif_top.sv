@@ -1,0 +1,96 @@
+// Flat-port harness around the sensor intake for the C++ testbench.
+
+module tb_snsif_top
+  import lm_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic [ NUM_CORES-1:0][  SENSOR_W-1:0] code,
+    input  logic                                  en_block,
+    input  logic                                  en_droop,
+    input  logic [    VOTE_W-1:0]                 vote,
+    input  logic [           3:0]                 base_shift,
+    input  logic [   CYCLE_W-1:0]                 freeze_max,
+    input  logic [   CYCLE_W-1:0]                 warmup,
+    input  logic [  SENSOR_W-1:0]                 range_lo,
+    input  logic [  SENSOR_W-1:0]                 range_hi,
+    input  logic [           7:0]                 range_limit,
+    input  logic [   CYCLE_W-1:0]                 stuck_window,
+    input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0] margin_set,
+    input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0] margin_rel,
+    input  logic [ NUM_CORES-1:0]                 sensor_off,
+    input  logic [ NUM_RAILS-1:0][   KGAIN_W-1:0] k_gain,
+    input  logic [ NUM_RAILS-1:0][  IRGAIN_W-1:0] ir_gain,
+    input  logic [ NUM_CORES-1:0]                 bad_clr,
+    input  logic [ NUM_RAILS-1:0][  VMODEL_W-1:0] vmodel,
+    input  logic [ NUM_RAILS-1:0]                 vmodel_valid,
+    input  logic [ NUM_RAILS-1:0][   VCODE_W-1:0] need,
+    input  logic [ NUM_RAILS-1:0][     TEL_W-1:0] rail_curr,
+    input  logic [ NUM_RAILS-1:0]                 rail_droop,
+    output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0] set_s1,
+    output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0] hold_s1,
+    output logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_set_s1,
+    output logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_hold_s1,
+    output logic                                  ready,
+    output logic [ NUM_RAILS-1:0][   VCODE_W-1:0] need_out,
+    output logic [ NUM_CORES-1:0]                 stat_bad,
+    output logic [ NUM_CORES-1:0]                 stat_warm,
+    output logic [ NUM_RAILS-1:0]                 stat_blind,
+    output logic [ NUM_CORES-1:0][  SENSOR_W+8:0] stat_baseline
+);
+
+  lm_ctrl_cfg_t   ctrl;
+  lm_snsif_cfg_t  cfg;
+  lm_snsif_cmd_t  cmd;
+  lm_pmeter_pub_t pub;
+  lm_snsif_stat_t stat;
+
+  always_comb begin
+    ctrl             = '0;
+    ctrl.en_block    = en_block;
+    ctrl.en_droop    = en_droop;
+    cfg.vote         = vote;
+    cfg.base_shift   = base_shift;
+    cfg.freeze_max   = freeze_max;
+    cfg.warmup       = warmup;
+    cfg.range_lo     = range_lo;
+    cfg.range_hi     = range_hi;
+    cfg.range_limit  = range_limit;
+    cfg.stuck_window = stuck_window;
+    cfg.margin_set   = margin_set;
+    cfg.margin_rel   = margin_rel;
+    cfg.sensor_off   = sensor_off;
+    cfg.k_gain       = k_gain;
+    cfg.ir_gain      = ir_gain;
+    cmd.bad_clr      = bad_clr;
+    pub              = '0;
+    pub.rail_curr    = rail_curr;
+  end
+
+  assign stat_bad      = stat.bad;
+  assign stat_warm     = stat.warm;
+  assign stat_blind    = stat.blind;
+  assign stat_baseline = stat.baseline;
+
+  lm_snsif u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sns_lm_code             (code),
+      .regs_units_ctrl_q       (ctrl),
+      .regs_snsif_cfg_q        (cfg),
+      .regs_snsif_cmd_q        (cmd),
+      .vfseq_snsif_vmodel_q    (vmodel),
+      .vfseq_snsif_valid_q     (vmodel_valid),
+      .vfseq_snsif_need_q      (need),
+      .pmeter_snsif_pub_q      (pub),
+      .droop_snsif_rail_droop_q(rail_droop),
+      .snsif_droop_set_s1      (set_s1),
+      .snsif_droop_hold_s1     (hold_s1),
+      .snsif_droop_rail_set_s1 (rail_set_s1),
+      .snsif_droop_rail_hold_s1(rail_hold_s1),
+      .snsif_droop_ready_q     (ready),
+      .snsif_vfseq_need_q      (need_out),
+      .snsif_regs_stat_q       (stat)
+  );
+
+endmodule

@@ -1,0 +1,22 @@
+SNSIF_SIZES := default min wide1 max
+SNSIF_CYCLES_default := 120000
+SNSIF_CYCLES_min := 120000
+SNSIF_CYCLES_wide1 := 25000
+SNSIF_CYCLES_max := 25000
+SNSIF_RTL := rtl/common/lm_pkg.sv rtl/snsif/lm_snsif_track.sv rtl/snsif/lm_snsif.sv \
+  rtl/snsif/lm_snsif_chk.sv rtl/snsif/lm_snsif_bind.sv dv/unit/snsif/tb_snsif_top.sv
+SNSIF_TB := dv/unit/snsif/tb_snsif.cpp dv/unit/snsif/tb_port_bits.h
+
+TESTS += $(addprefix snsif_,$(SNSIF_SIZES))
+
+.PRECIOUS: $(BUILD)/unit/snsif/%/Vtb_snsif_top
+
+$(BUILD)/unit/snsif/%/Vtb_snsif_top: $(SNSIF_RTL) $(SNSIF_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_snsif_top --Mdir $(@D) \
+	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(SNSIF_RTL) $(abspath dv/unit/snsif/tb_snsif.cpp) \
+	  > $(@D)/build.log 2>&1
+
+$(BUILD)/results/snsif_%.res: $(BUILD)/unit/snsif/%/Vtb_snsif_top
+	$(call run_test,snsif_$*,$< +verilator+rand+reset+2 +verilator+seed+7 +seed=7 +cycles=$(SNSIF_CYCLES_$*))

@@ -1,0 +1,457 @@
+// Droop-sensor intake with health checks, crossing flags and per-rail votes.
+
+module lm_snsif
+  import lm_pkg::*;
+(
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic           [NUM_CORES-1:0][  SENSOR_W-1:0] sns_lm_code,
+    input  lm_ctrl_cfg_t                                   regs_units_ctrl_q,
+    input  lm_snsif_cfg_t                                  regs_snsif_cfg_q,
+    input  lm_snsif_cmd_t                                  regs_snsif_cmd_q,
+    input  logic           [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_snsif_vmodel_q,
+    input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_valid_q,
+    input  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_need_q,
+    input  lm_pmeter_pub_t                                 pmeter_snsif_pub_q,
+    input  logic           [NUM_RAILS-1:0]                 droop_snsif_rail_droop_q,
+    output logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_set_s1,
+    output logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_hold_s1,
+    output logic           [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_set_s1,
+    output logic           [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_hold_s1,
+    output logic                                           snsif_droop_ready_q,
+    output logic           [NUM_RAILS-1:0][   VCODE_W-1:0] snsif_vfseq_need_q,
+    output lm_snsif_stat_t                                 snsif_regs_stat_q
+);
+
+  localparam int unsigned BASE_W = SENSOR_W + 9;
+  localparam int unsigned THR_W = SENSOR_W + 1;
+  localparam int unsigned RANGE_CNT_W = 8;
+  localparam int unsigned WINDOW_W = CYCLE_W;
+  localparam int unsigned NEED_GROUP = 8;
+  localparam int unsigned POP_LEVELS = (CORES_PER_RAIL > 2) ? $clog2(CORES_PER_RAIL) : 1;
+  localparam int unsigned POP_N = 1 << POP_LEVELS;
+  localparam int unsigned NEED_GROUPS = (CORES_PER_RAIL + NEED_GROUP - 1) / NEED_GROUP;
+
+  typedef enum logic [1:0] {
+    ST_ACQUIRE = 2'b00,
+    ST_WARMUP  = 2'b01,
+    ST_ACTIVE  = 2'b11
+  } sensor_state_e;
+
+  // Balanced adder tree, so the vote compare at edge 1 waits on log2 levels of
+  // narrow adds instead of a chain.
+  function automatic logic [VOTE_W-1:0] count_ones(input logic [CORES_PER_RAIL-1:0] bits);
+    logic [POP_N-1:0][VOTE_W-1:0] sum;
+    for (int unsigned i = 0; i < POP_N; i++) begin
+      sum[i] = '0;
+      if (i < CORES_PER_RAIL) begin
+        sum[i][0] = bits[i];
+      end
+    end
+    for (int unsigned level = 0; level < POP_LEVELS; level++) begin
+      for (int unsigned i = 0; i < (POP_N >> (level + 1)); i++) begin
+        sum[i] = sum[2*i] + sum[2*i+1];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  lm_snsif_cfg_t cfg;
+  logic          intake_en;
+
+  assign cfg       = regs_snsif_cfg_q;
+  assign intake_en = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_droop;
+
+  // INPUT FLOPS
+  // The input flop samples every cycle because it defines edge 0 of the
+  // crossing latency. Its previous value feeds the stuck check.
+  logic [NUM_CORES-1:0][SENSOR_W-1:0] code_s0;
+  logic [NUM_CORES-1:0][SENSOR_W-1:0] code_prev_q;
+
+  always_ff @(posedge clk) begin
+    code_s0     <= sns_lm_code;
+    code_prev_q <= code_s0;
+  end
+
+  // ADMISSION
+  logic [NUM_CORES-1:0] admitted;
+  logic [NUM_CORES-1:0] enabled;
+  logic [NUM_CORES-1:0] in_range;
+  logic [NUM_CORES-1:0] bad_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      admitted[s] = intake_en && !cfg.sensor_off[s] && vfseq_snsif_valid_q[s/CORES_PER_RAIL];
+      enabled[s]  = admitted[s] && !bad_q[s];
+      in_range[s] = (code_s0[s] >= cfg.range_lo) && (code_s0[s] <= cfg.range_hi);
+    end
+  end
+
+  // RANGE CHECK
+  logic [NUM_CORES-1:0][RANGE_CNT_W-1:0] range_count_q;
+  logic [NUM_CORES-1:0]                  range_fault;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      range_fault[s] = enabled[s] && !in_range[s]
+          && ((RANGE_CNT_W + 1)'(range_count_q[s]) + 1'b1 >= (RANGE_CNT_W + 1)'(cfg.range_limit));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_count_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_CORES; s++) begin
+        if (!enabled[s] || in_range[s]) begin
+          range_count_q[s] <= '0;
+        end else if (range_count_q[s] != '1) begin
+          range_count_q[s] <= range_count_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // STUCK CHECK
+  logic [ WINDOW_W-1:0] window_count_q;
+  logic                 window_on;
+  logic                 window_end;
+  logic [NUM_CORES-1:0] changed_q;
+  logic [NUM_CORES-1:0] changed_now;
+  logic [NUM_CORES-1:0] stuck_fault;
+
+  assign window_on  = intake_en && (cfg.stuck_window != '0);
+  assign window_end = window_on && (window_count_q >= cfg.stuck_window - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count_q <= '0;
+    end else if (!window_on || window_end) begin
+      window_count_q <= '0;
+    end else begin
+      window_count_q <= window_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      changed_now[s] = changed_q[s] || (code_s0[s] != code_prev_q[s]);
+      stuck_fault[s] = enabled[s] && window_end && !changed_now[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      changed_q <= '1;
+    end else begin
+      for (int unsigned s = 0; s < NUM_CORES; s++) begin
+        if (!enabled[s]) begin
+          changed_q[s] <= 1'b1;
+        end else if (window_end) begin
+          changed_q[s] <= 1'b0;
+        end else begin
+          changed_q[s] <= changed_now[s];
+        end
+      end
+    end
+  end
+
+  // BAD FLAGS
+  logic [NUM_CORES-1:0] bad_d;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      if (regs_snsif_cmd_q.bad_clr[s]) begin
+        bad_d[s] = 1'b0;
+      end else begin
+        bad_d[s] = bad_q[s] || range_fault[s] || stuck_fault[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_q <= '0;
+    end else begin
+      bad_q <= bad_d;
+    end
+  end
+
+  // SHARED DATAPATH
+  logic                                                      visit_write;
+  logic          [CORE_IDX_W-1:0]                            visit_sensor;
+  logic          [           1:0]                            visit_state;
+  logic          [ NUM_CORES-1:0][           1:0]            state_bits;
+  logic          [ NUM_CORES-1:0][    BASE_W-1:0]            baseline_q;
+  logic          [ NUM_CORES-1:0][NUM_LEVELS-1:0][THR_W-1:0] thr_set_q;
+  logic          [ NUM_CORES-1:0][NUM_LEVELS-1:0][THR_W-1:0] thr_rel_q;
+  logic          [ NUM_CORES-1:0][   VCODE_W-1:0]            need_used_q;
+  logic          [ NUM_RAILS-1:0][     TEL_W-1:0]            rail_curr;
+  sensor_state_e [ NUM_CORES-1:0]                            state_q;
+
+  assign rail_curr = pmeter_snsif_pub_q.rail_curr;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      state_bits[s] = state_q[s];
+    end
+  end
+
+  lm_snsif_track u_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .intake_en     (intake_en),
+      .freeze_max    (cfg.freeze_max),
+      .k_gain        (cfg.k_gain),
+      .ir_gain       (cfg.ir_gain),
+      .margin_set    (cfg.margin_set),
+      .margin_rel    (cfg.margin_rel),
+      .range_lo      (cfg.range_lo),
+      .range_hi      (cfg.range_hi),
+      .base_shift    (cfg.base_shift),
+      .warmup        (cfg.warmup),
+      .vmodel        (vfseq_snsif_vmodel_q),
+      .need          (vfseq_snsif_need_q),
+      .rail_curr     (rail_curr),
+      .rail_droop    (droop_snsif_rail_droop_q),
+      .code_s0       (code_s0),
+      .sensor_state  (state_bits),
+      .sensor_enabled(enabled),
+      .visit_write   (visit_write),
+      .visit_sensor  (visit_sensor),
+      .visit_state   (visit_state),
+      .baseline_q    (baseline_q),
+      .thr_set_q     (thr_set_q),
+      .thr_rel_q     (thr_rel_q),
+      .need_used_q   (need_used_q)
+  );
+
+  // SENSOR STATE
+  sensor_state_e [NUM_CORES-1:0] state_d;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      if (!admitted[s] || bad_d[s]) begin
+        state_d[s] = ST_ACQUIRE;
+      end else if (visit_write && visit_sensor == CORE_IDX_W'(s)) begin
+        state_d[s] = sensor_state_e'(visit_state);
+      end else begin
+        state_d[s] = state_q[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < NUM_CORES; s++) begin
+        state_q[s] <= ST_ACQUIRE;
+      end
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // COUNTED SENSORS
+  // A sensor votes from its second active cycle. The vote threshold is then
+  // registered from the active sensors of the cycle before, which always
+  // include the counted ones, so the threshold is never too low.
+  logic [NUM_CORES-1:0] active;
+  logic [NUM_CORES-1:0] active_prev_q;
+  logic [NUM_CORES-1:0] counted;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      active[s] = (state_q[s] == ST_ACTIVE);
+    end
+  end
+
+  assign counted = active & active_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_prev_q <= '0;
+    end else begin
+      active_prev_q <= active;
+    end
+  end
+
+  // CROSSING FLAGS
+  logic [NUM_CORES-1:0][NUM_LEVELS-1:0] set_d;
+  logic [NUM_CORES-1:0][NUM_LEVELS-1:0] hold_d;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+        set_d[s][l]  = counted[s] && in_range[s] && (THR_W'(code_s0[s]) < thr_set_q[s][l]);
+        hold_d[s][l] = counted[s] && in_range[s] && (THR_W'(code_s0[s]) < thr_rel_q[s][l]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snsif_droop_set_s1  <= '0;
+      snsif_droop_hold_s1 <= '0;
+    end else begin
+      snsif_droop_set_s1  <= set_d;
+      snsif_droop_hold_s1 <= hold_d;
+    end
+  end
+
+  // RAIL VOTES
+  // The vote threshold is kept as the bias 2^VOTE_W - vote, so the edge-1
+  // compare is the carry out of the popcount tree plus a ready constant.
+  logic [NUM_RAILS-1:0][    VOTE_W-1:0] vote_bias_q;
+  logic [NUM_RAILS-1:0][    VOTE_W-1:0] vote_bias_d;
+  logic [NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_set_d;
+  logic [NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_hold_d;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      logic [CORES_PER_RAIL-1:0] active_rail;
+      logic [        VOTE_W-1:0] healthy;
+      logic [        VOTE_W-1:0] vote_min;
+      logic [        VOTE_W-1:0] vote_eff;
+      active_rail    = active[r*CORES_PER_RAIL+:CORES_PER_RAIL];
+      healthy        = count_ones(active_rail);
+      vote_min       = (cfg.vote < healthy) ? cfg.vote : healthy;
+      vote_eff       = (vote_min == '0) ? VOTE_W'(1'b1) : vote_min;
+      vote_bias_d[r] = ~vote_eff + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_bias_q <= '1;
+    end else begin
+      vote_bias_q <= vote_bias_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+        logic [CORES_PER_RAIL-1:0] set_rail;
+        logic [CORES_PER_RAIL-1:0] hold_rail;
+        logic [          VOTE_W:0] set_total;
+        logic [          VOTE_W:0] hold_total;
+        for (int unsigned i = 0; i < CORES_PER_RAIL; i++) begin
+          set_rail[i]  = set_d[r*CORES_PER_RAIL+i][l];
+          hold_rail[i] = hold_d[r*CORES_PER_RAIL+i][l];
+        end
+        set_total         = {1'b0, count_ones(set_rail)} + {1'b0, vote_bias_q[r]};
+        hold_total        = {1'b0, count_ones(hold_rail)} + {1'b0, vote_bias_q[r]};
+        rail_set_d[r][l]  = set_total[VOTE_W];
+        rail_hold_d[r][l] = hold_total[VOTE_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snsif_droop_rail_set_s1  <= '0;
+      snsif_droop_rail_hold_s1 <= '0;
+    end else begin
+      snsif_droop_rail_set_s1  <= rail_set_d;
+      snsif_droop_rail_hold_s1 <= rail_hold_d;
+    end
+  end
+
+  // BLIND RAILS AND READY
+  logic [NUM_RAILS-1:0] blind_q;
+  logic [NUM_CORES-1:0] warming;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      warming[s] = enabled[s] && !active[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blind_q             <= '0;
+      snsif_droop_ready_q <= 1'b0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        blind_q[r] <= intake_en
+            && ((cfg.sensor_off[r*CORES_PER_RAIL+:CORES_PER_RAIL]
+                 | bad_q[r*CORES_PER_RAIL+:CORES_PER_RAIL]) == '1);
+      end
+      snsif_droop_ready_q <= (warming == '0) && (vfseq_snsif_valid_q == '1);
+    end
+  end
+
+  // NEED REPORT
+  // Two-stage minimum tree, groups of eight sensors first. A sensor that is
+  // not enabled enters as the largest code.
+  function automatic logic [VCODE_W-1:0] min_of_eight(
+      input logic [NEED_GROUP-1:0][VCODE_W-1:0] value);
+    logic [NEED_GROUP-1:0][VCODE_W-1:0] low;
+    low = value;
+    for (int unsigned level = 0; level < 3; level++) begin
+      for (int unsigned i = 0; i < (NEED_GROUP >> (level + 1)); i++) begin
+        low[i] = (low[2*i+1] < low[2*i]) ? low[2*i+1] : low[2*i];
+      end
+    end
+    return low[0];
+  endfunction
+
+  logic [NUM_RAILS-1:0][NEED_GROUPS-1:0][VCODE_W-1:0] group_min_q;
+  logic [NUM_RAILS-1:0][NEED_GROUPS-1:0]              group_any_q;
+  logic [NUM_RAILS-1:0][    VCODE_W-1:0]              need_in_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_min_q <= '0;
+      group_any_q <= '0;
+      need_in_q   <= '0;
+    end else begin
+      need_in_q <= vfseq_snsif_need_q;
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        for (int unsigned g = 0; g < NEED_GROUPS; g++) begin
+          logic [NEED_GROUP-1:0][VCODE_W-1:0] value;
+          logic [NEED_GROUP-1:0]              present;
+          for (int unsigned i = 0; i < NEED_GROUP; i++) begin
+            int unsigned pos;
+            pos        = g * NEED_GROUP + i;
+            value[i]   = '1;
+            present[i] = 1'b0;
+            if (pos < CORES_PER_RAIL) begin
+              present[i] = enabled[r*CORES_PER_RAIL+pos];
+              if (present[i]) begin
+                value[i] = need_used_q[r*CORES_PER_RAIL+pos];
+              end
+            end
+          end
+          group_min_q[r][g] <= min_of_eight(value);
+          group_any_q[r][g] <= (present != '0);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snsif_vfseq_need_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        logic [NEED_GROUP-1:0][VCODE_W-1:0] value;
+        for (int unsigned g = 0; g < NEED_GROUP; g++) begin
+          value[g] = (g < NEED_GROUPS) ? group_min_q[r][g] : '1;
+        end
+        snsif_vfseq_need_q[r] <= (group_any_q[r] != '0) ? min_of_eight(value) : need_in_q[r];
+      end
+    end
+  end
+
+  // STATUS
+  always_comb begin
+    snsif_regs_stat_q.bad   = bad_q;
+    snsif_regs_stat_q.blind = blind_q;
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      snsif_regs_stat_q.warm[s]     = active[s];
+      snsif_regs_stat_q.baseline[s] = baseline_q[s];
+    end
+  end
+
+endmodule

@@ -1,0 +1,205 @@
+// Assertions on the sensor intake flags, votes, health and need report.
+
+module lm_snsif_chk
+  import lm_pkg::*;
+#(
+    localparam int unsigned THR_W = SENSOR_W + 1
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             intake_en,
+    input logic [ NUM_CORES-1:0][  SENSOR_W-1:0]            code_s0,
+    input logic [ NUM_CORES-1:0][           1:0]            state_bits,
+    input logic [ NUM_CORES-1:0]                            bad_q,
+    input logic [ NUM_CORES-1:0]                            enabled,
+    input logic [  SENSOR_W-1:0]                            range_lo,
+    input logic [  SENSOR_W-1:0]                            range_hi,
+    input logic [ NUM_CORES-1:0]                            sensor_off,
+    input logic [ NUM_RAILS-1:0]                            rail_valid,
+    input logic [    VOTE_W-1:0]                            vote,
+    input logic [ NUM_CORES-1:0]                            bad_clr,
+    input logic [ NUM_CORES-1:0][NUM_LEVELS-1:0][THR_W-1:0] thr_set_q,
+    input logic [ NUM_CORES-1:0][NUM_LEVELS-1:0][THR_W-1:0] thr_rel_q,
+    input logic [ NUM_CORES-1:0][   VCODE_W-1:0]            need_used_q,
+    input logic                                             visit_write,
+    input logic [CORE_IDX_W-1:0]                            visit_sensor,
+    input logic [ NUM_RAILS-1:0]                            blind_q,
+    input logic [ NUM_CORES-1:0][NUM_LEVELS-1:0]            set_s1,
+    input logic [ NUM_CORES-1:0][NUM_LEVELS-1:0]            hold_s1,
+    input logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0]            rail_set_s1,
+    input logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0]            rail_hold_s1,
+    input logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need_q
+);
+
+  // Every history term is an explicit checker flop and every property a
+  // same-cycle implication. Verilator 5.052 mis-samples generate-local
+  // signals on the left of |=>, so the temporal operators are not used.
+
+  localparam logic [1:0] ST_ACTIVE = 2'b11;
+
+  function automatic logic [VOTE_W-1:0] count_ones(input logic [CORES_PER_RAIL-1:0] bits);
+    logic [VOTE_W-1:0] total;
+    total = '0;
+    for (int unsigned i = 0; i < CORES_PER_RAIL; i++) begin
+      total = total + {{(VOTE_W - 1) {1'b0}}, bits[i]};
+    end
+    return total;
+  endfunction
+
+  // HISTORY
+  logic [1:0] past_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid_q <= '0;
+    end else begin
+      past_valid_q <= {past_valid_q[0], 1'b1};
+    end
+  end
+
+  // PER SENSOR
+  logic [NUM_CORES-1:0] active;
+  logic [NUM_CORES-1:0] active_prev_q;
+  logic [NUM_CORES-1:0] counted;
+  logic [NUM_CORES-1:0] in_range;
+  logic [NUM_CORES-1:0] in_range_q;
+  logic [NUM_CORES-1:0] healthy_q;
+  logic [NUM_CORES-1:0] silenced_q;
+  logic [NUM_CORES-1:0] bad_kept_q;
+  logic [NUM_CORES-1:0] enabled_q;
+  logic [NUM_CORES-1:0] enabled_q2;
+  logic [NUM_CORES-1:0][VCODE_W-1:0] need_used_q1;
+  logic [NUM_CORES-1:0][VCODE_W-1:0] need_used_q2;
+  logic [NUM_CORES-1:0][NUM_LEVELS-1:0] cross_set_q;
+  logic [NUM_CORES-1:0][NUM_LEVELS-1:0] cross_rel_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      active[s]   = (state_bits[s] == ST_ACTIVE);
+      counted[s]  = active[s] && active_prev_q[s];
+      in_range[s] = (code_s0[s] >= range_lo) && (code_s0[s] <= range_hi);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_prev_q <= '0;
+    end else begin
+      active_prev_q <= active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_range_q <= in_range;
+    healthy_q  <= counted & in_range & ~bad_q;
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      silenced_q[s] <= !intake_en || sensor_off[s] || !rail_valid[s/CORES_PER_RAIL];
+    end
+    bad_kept_q   <= bad_q & ~bad_clr;
+    enabled_q    <= enabled;
+    enabled_q2   <= enabled_q;
+    need_used_q1 <= need_used_q;
+    need_used_q2 <= need_used_q1;
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+        cross_set_q[s][l] <= counted[s] && in_range[s] && (THR_W'(code_s0[s]) < thr_set_q[s][l]);
+        cross_rel_q[s][l] <= counted[s] && in_range[s] && (THR_W'(code_s0[s]) < thr_rel_q[s][l]);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_CORES; s++) begin : gen_sensor
+    localparam int unsigned RAIL = s / CORES_PER_RAIL;
+
+    a_bad_not_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) bad_q[s] |-> !active[s]);
+
+    a_bad_sticky :
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid_q[0] && bad_kept_q[s] |-> bad_q[s]);
+
+    a_off_not_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) past_valid_q[0] && silenced_q[s] |-> !active[s]);
+
+    a_out_of_range_no_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] && !in_range_q[s] |-> (set_s1[s] == '0) && (hold_s1[s] == '0));
+
+    a_flag_only_healthy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] && !healthy_q[s] |-> (set_s1[s] == '0) && (hold_s1[s] == '0));
+
+    a_set_on_crossing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] |-> set_s1[s] == cross_set_q[s]);
+
+    a_hold_on_crossing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] |-> hold_s1[s] == cross_rel_q[s]);
+
+    a_visit_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        visit_write && visit_sensor == CORE_IDX_W'($unsigned(
+        s
+    )) |-> enabled[s]);
+
+    a_need_covered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[1] && enabled_q2[s] |-> need_q[RAIL] <= need_used_q2[s]);
+  end
+
+  // PER RAIL
+  // The vote of cycle t+1 uses the vote setting and active sensors of cycle t-1.
+  logic [NUM_RAILS-1:0][VOTE_W-1:0] vote_expect;
+  logic [NUM_RAILS-1:0][VOTE_W-1:0] vote_expect_q;
+  logic [NUM_RAILS-1:0][VOTE_W-1:0] vote_expect_q2;
+  logic [NUM_RAILS-1:0]             blind_past_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      logic [VOTE_W-1:0] healthy;
+      healthy = count_ones(active[r*CORES_PER_RAIL+:CORES_PER_RAIL]);
+      if (vote < healthy) begin
+        vote_expect[r] = (vote == '0) ? VOTE_W'(1'b1) : vote;
+      end else begin
+        vote_expect[r] = (healthy == '0) ? VOTE_W'(1'b1) : healthy;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    vote_expect_q  <= vote_expect;
+    vote_expect_q2 <= vote_expect_q;
+    blind_past_q   <= blind_q;
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
+    for (genvar l = 0; l < NUM_LEVELS; l++) begin : gen_level
+      logic [CORES_PER_RAIL-1:0] set_rail;
+      logic [CORES_PER_RAIL-1:0] hold_rail;
+
+      always_comb begin
+        for (int unsigned i = 0; i < CORES_PER_RAIL; i++) begin
+          set_rail[i]  = set_s1[r*CORES_PER_RAIL+i][l];
+          hold_rail[i] = hold_s1[r*CORES_PER_RAIL+i][l];
+        end
+      end
+
+      a_rail_set_vote :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          past_valid_q[1] |-> rail_set_s1[r][l] == (count_ones(
+          set_rail
+      ) >= vote_expect_q2[r]));
+
+      a_rail_hold_vote :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          past_valid_q[1] |-> rail_hold_s1[r][l] == (count_ones(
+          hold_rail
+      ) >= vote_expect_q2[r]));
+    end
+
+    a_blind_no_vote :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[1] && blind_past_q[r] |-> (rail_set_s1[r] == '0) && (rail_hold_s1[r] == '0));
+  end
+
+endmodule

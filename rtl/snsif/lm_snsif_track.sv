@@ -1,0 +1,410 @@
+// Shared baseline and threshold datapath that visits the droop sensors in turn.
+
+module lm_snsif_track
+  import lm_pkg::*;
+#(
+    localparam int unsigned BASE_W = SENSOR_W + 9,  // signed, 8 fraction bits
+    localparam int unsigned THR_W  = SENSOR_W + 1
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             intake_en,
+    input  logic [   CYCLE_W-1:0]                            freeze_max,
+    input  logic [ NUM_RAILS-1:0][   KGAIN_W-1:0]            k_gain,
+    input  logic [ NUM_RAILS-1:0][  IRGAIN_W-1:0]            ir_gain,
+    input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0]            margin_set,
+    input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0]            margin_rel,
+    input  logic [  SENSOR_W-1:0]                            range_lo,
+    input  logic [  SENSOR_W-1:0]                            range_hi,
+    input  logic [           3:0]                            base_shift,
+    input  logic [   CYCLE_W-1:0]                            warmup,
+    input  logic [ NUM_RAILS-1:0][  VMODEL_W-1:0]            vmodel,
+    input  logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need,
+    input  logic [ NUM_RAILS-1:0][     TEL_W-1:0]            rail_curr,
+    input  logic [ NUM_RAILS-1:0]                            rail_droop,
+    input  logic [ NUM_CORES-1:0][  SENSOR_W-1:0]            code_s0,
+    input  logic [ NUM_CORES-1:0][           1:0]            sensor_state,
+    input  logic [ NUM_CORES-1:0]                            sensor_enabled,
+    output logic                                             visit_write,
+    output logic [CORE_IDX_W-1:0]                            visit_sensor,
+    output logic [           1:0]                            visit_state,
+    output logic [ NUM_CORES-1:0][    BASE_W-1:0]            baseline_q,
+    output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0][THR_W-1:0] thr_set_q,
+    output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0][THR_W-1:0] thr_rel_q,
+    output logic [ NUM_CORES-1:0][   VCODE_W-1:0]            need_used_q
+);
+
+  localparam int unsigned PHASE_W = 3;
+  localparam int unsigned MUL_W = 16;
+  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned KV_W = 18;  // u10.8
+  localparam int unsigned RES_RAW_W = 20;  // code * 2^8 - KV, signed
+  localparam int unsigned DIFF_W = BASE_W + 1;
+  localparam int unsigned STEP_W = BASE_W + 2;
+  localparam int unsigned THR_OFFSET_W = 19;  // u11.8
+  localparam int unsigned SUM_W = 22;  // baseline + offset, signed
+  localparam int unsigned WARM_W = CYCLE_W;
+  localparam int unsigned FREEZE_W = CYCLE_W;
+  localparam int unsigned POS_W = (CORES_PER_RAIL > 1) ? $clog2(CORES_PER_RAIL) : 1;
+  localparam int unsigned NUM_OFFSETS = 2 * NUM_LEVELS;
+
+  // Visit phases, named after the multiplier operands loaded in each
+  typedef enum logic [PHASE_W-1:0] {
+    PH_RAIL   = 3'd0,  // rail operands taken
+    PH_IR     = 3'd1,
+    PH_SET0   = 3'd2,
+    PH_SET1   = 3'd3,
+    PH_KV     = 3'd4,
+    PH_SENSOR = 3'd5   // sensor operands taken, write-back
+  } phase_e;
+
+  localparam logic [1:0] ST_WARMUP = 2'b01;
+  localparam logic [1:0] ST_ACTIVE = 2'b11;
+
+  localparam logic signed [BASE_W-1:0] BASE_MAX = $signed({1'b0, {(BASE_W - 1) {1'b1}}});
+  localparam logic signed [BASE_W-1:0] BASE_MIN = $signed({1'b1, {(BASE_W - 1) {1'b0}}});
+  localparam logic [PROD_W-1:0] KV_ROUND = 8;
+  localparam logic [THR_W-1:0] THR_MAX = {1'b1, {SENSOR_W{1'b0}}};
+
+  typedef logic [CORE_IDX_W-1:0] sensor_idx_t;
+  typedef logic [RAIL_IDX_W-1:0] rail_idx_t;
+
+  // Rail operands, taken in the first cycle of a visit
+  typedef struct packed {
+    logic [VMODEL_W-1:0]                vmodel;
+    logic [TEL_W-1:0]                   curr;
+    logic [VCODE_W-1:0]                 need;
+    logic [KGAIN_W-1:0]                 k_gain;
+    logic [IRGAIN_W-1:0]                ir_gain;
+    logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_set;
+    logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_rel;
+  } rail_ops_t;
+
+  // Sensor operands, taken five cycles later
+  typedef struct packed {
+    sensor_idx_t         sensor;
+    logic [SENSOR_W-1:0] code;
+    logic [1:0]          state;
+    logic [BASE_W-1:0]   baseline;
+    logic [WARM_W-1:0]   warm_left;
+    logic                update;
+    logic [3:0]          shift;
+    logic [WARM_W-1:0]   warmup;
+    logic [VCODE_W-1:0]  need;
+  } sensor_ops_t;
+
+  // New sensor values before the threshold adds
+  typedef struct packed {
+    logic [BASE_W-1:0] baseline;
+    logic [WARM_W-1:0] warm_left;
+    logic [1:0]        state;
+  } update_t;
+
+  logic        [NUM_CORES-1:0][WARM_W-1:0] warm_left_q;
+
+  // SCHEDULE
+  phase_e                                  phase_q;
+  sensor_idx_t                             sensor_q;
+  rail_idx_t                               rail_q;
+  logic        [    POS_W-1:0]             pos_q;
+  logic                                    slot_end;
+
+  logic        [  PHASE_W-1:0]             phase_bits;
+
+  assign slot_end   = (phase_q == PH_SENSOR);
+  assign phase_bits = phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q  <= PH_RAIL;
+      sensor_q <= '0;
+      rail_q   <= '0;
+      pos_q    <= '0;
+    end else if (!intake_en) begin
+      phase_q  <= PH_RAIL;
+      sensor_q <= '0;
+      rail_q   <= '0;
+      pos_q    <= '0;
+    end else if (slot_end) begin
+      phase_q <= PH_RAIL;
+      if (sensor_q == sensor_idx_t'(NUM_CORES - 1)) begin
+        sensor_q <= '0;
+        rail_q   <= '0;
+        pos_q    <= '0;
+      end else if (pos_q == POS_W'(CORES_PER_RAIL - 1)) begin
+        sensor_q <= sensor_q + 1'b1;
+        rail_q   <= rail_q + 1'b1;
+        pos_q    <= '0;
+      end else begin
+        sensor_q <= sensor_q + 1'b1;
+        pos_q    <= pos_q + 1'b1;
+      end
+    end else begin
+      phase_q <= phase_e'(phase_bits + 1'b1);
+    end
+  end
+
+  // FREEZE
+  logic [NUM_RAILS-1:0][FREEZE_W-1:0] freeze_count_q;
+  logic [NUM_RAILS-1:0]               frozen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freeze_count_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        if (!rail_droop[r]) begin
+          freeze_count_q[r] <= '0;
+        end else if (freeze_count_q[r] != '1) begin
+          freeze_count_q[r] <= freeze_count_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      frozen[r] = rail_droop[r] && (freeze_count_q[r] < freeze_max);
+    end
+  end
+
+  // RAIL OPERANDS
+  rail_ops_t rail_ops_q;
+
+  always_ff @(posedge clk) begin
+    if (intake_en && phase_q == PH_RAIL) begin
+      rail_ops_q.vmodel     <= vmodel[rail_q];
+      rail_ops_q.curr       <= rail_curr[rail_q];
+      rail_ops_q.need       <= need[rail_q];
+      rail_ops_q.k_gain     <= k_gain[rail_q];
+      rail_ops_q.ir_gain    <= ir_gain[rail_q];
+      rail_ops_q.margin_set <= margin_set;
+      rail_ops_q.margin_rel <= margin_rel;
+    end
+  end
+
+  // MULTIPLIER
+  // Six products per visit, one per cycle: IR drop, K x Vnet and the four
+  // threshold offsets K x (need + margin).
+  logic [MUL_W-1:0] mul_a;
+  logic [MUL_W-1:0] mul_b;
+  logic [MUL_W-1:0] mul_a_q;
+  logic [MUL_W-1:0] mul_b_q;
+  logic [PROD_W-1:0] mul_p_q;
+  logic [VMODEL_W-1:0] vnet_q;
+
+  always_comb begin
+    mul_a = MUL_W'(rail_ops_q.k_gain);
+    case (phase_q)
+      PH_IR: begin
+        mul_a = MUL_W'(rail_ops_q.ir_gain);
+        mul_b = rail_ops_q.curr;
+      end
+      PH_SET0: mul_b = MUL_W'(rail_ops_q.need) + MUL_W'(rail_ops_q.margin_set[0]);
+      PH_SET1: mul_b = MUL_W'(rail_ops_q.need) + MUL_W'(rail_ops_q.margin_set[1]);
+      PH_KV: mul_b = MUL_W'(vnet_q);
+      PH_SENSOR: mul_b = MUL_W'(rail_ops_q.need) + MUL_W'(rail_ops_q.margin_rel[0]);
+      PH_RAIL: mul_b = MUL_W'(rail_ops_q.need) + MUL_W'(rail_ops_q.margin_rel[1]);
+      default: mul_b = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_en) begin
+      mul_a_q <= mul_a;
+      mul_b_q <= mul_b;
+      mul_p_q <= mul_a_q * mul_b_q;
+    end
+  end
+
+  // IR DROP
+  logic [VMODEL_W-1:0] ir_drop;
+
+  assign ir_drop = mul_p_q[MUL_W+:VMODEL_W];
+
+  always_ff @(posedge clk) begin
+    if (intake_en && phase_q == PH_SET1) begin
+      vnet_q <= (rail_ops_q.vmodel >= ir_drop) ? rail_ops_q.vmodel - ir_drop : '0;
+    end
+  end
+
+  // THRESHOLD OFFSETS
+  // The next visit overwrites the level-1 assert offset before the threshold
+  // adds of this one, so that offset is copied once more.
+  logic [ NUM_OFFSETS-1:0][THR_OFFSET_W-1:0] offset_q;
+  logic [THR_OFFSET_W-1:0]                   offset_set0_q;
+
+  always_ff @(posedge clk) begin
+    if (intake_en) begin
+      case (phase_q)
+        PH_KV: offset_q[0] <= mul_p_q[THR_OFFSET_W-1:0];
+        PH_SENSOR: offset_q[1] <= mul_p_q[THR_OFFSET_W-1:0];
+        PH_IR: offset_q[2] <= mul_p_q[THR_OFFSET_W-1:0];
+        PH_SET0: offset_q[3] <= mul_p_q[THR_OFFSET_W-1:0];
+        PH_SET1: offset_set0_q <= offset_q[0];
+        PH_RAIL: ;
+        default: ;
+      endcase
+    end
+  end
+
+  // SENSOR OPERANDS
+  sensor_ops_t sensor_ops_q;
+  logic        visit_valid_q;
+  logic        code_in_range;
+
+  assign code_in_range = (code_s0[sensor_q] >= range_lo) && (code_s0[sensor_q] <= range_hi);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_valid_q <= 1'b0;
+    end else if (intake_en && slot_end) begin
+      visit_valid_q <= sensor_enabled[sensor_q];
+    end else begin
+      visit_valid_q <= visit_valid_q && sensor_enabled[sensor_ops_q.sensor];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_en && slot_end) begin
+      sensor_ops_q.sensor    <= sensor_q;
+      sensor_ops_q.code      <= code_s0[sensor_q];
+      sensor_ops_q.state     <= sensor_state[sensor_q];
+      sensor_ops_q.baseline  <= baseline_q[sensor_q];
+      sensor_ops_q.warm_left <= warm_left_q[sensor_q];
+      sensor_ops_q.update    <= code_in_range && !frozen[rail_q];
+      sensor_ops_q.shift     <= base_shift;
+      sensor_ops_q.warmup    <= warmup;
+      sensor_ops_q.need      <= rail_ops_q.need;
+    end
+  end
+
+  // RESIDUAL
+  logic        [     KV_W-1:0] kv_q;
+  logic signed [RES_RAW_W-1:0] residual_raw;
+  logic signed [   BASE_W-1:0] residual_q;
+
+  always_ff @(posedge clk) begin
+    if (intake_en && phase_q == PH_RAIL) begin
+      kv_q <= KV_W'((mul_p_q + KV_ROUND) >> 4);
+    end
+  end
+
+  assign residual_raw = $signed(RES_RAW_W'({sensor_ops_q.code, 8'h00})) - $signed(RES_RAW_W'(kv_q));
+
+  always_ff @(posedge clk) begin
+    if (intake_en && phase_q == PH_IR) begin
+      if (residual_raw < RES_RAW_W'(BASE_MIN)) begin
+        residual_q <= BASE_MIN;
+      end else if (residual_raw > RES_RAW_W'(BASE_MAX)) begin
+        residual_q <= BASE_MAX;
+      end else begin
+        residual_q <= BASE_W'(residual_raw);
+      end
+    end
+  end
+
+  // EWMA STEP
+  logic signed [DIFF_W-1:0] diff_q;
+  logic signed [STEP_W-1:0] step_round;
+  logic signed [STEP_W-1:0] step_q;
+
+  always_ff @(posedge clk) begin
+    if (intake_en && phase_q == PH_SET0) begin
+      diff_q <= DIFF_W'(residual_q) - DIFF_W'($signed(sensor_ops_q.baseline));
+    end
+  end
+
+  always_comb begin
+    step_round = STEP_W'(diff_q);
+    if (sensor_ops_q.shift != '0) begin
+      step_round = step_round + (STEP_W'(1) <<< (sensor_ops_q.shift - 1'b1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_en && phase_q == PH_SET1) begin
+      step_q <= step_round >>> sensor_ops_q.shift;
+    end
+  end
+
+  // NEW BASELINE AND STATE
+  update_t update_d;
+  update_t update_q;
+
+  always_comb begin
+    update_d.baseline  = sensor_ops_q.baseline;
+    update_d.warm_left = sensor_ops_q.warm_left;
+    update_d.state     = sensor_ops_q.state;
+    if (sensor_ops_q.update) begin
+      case (sensor_ops_q.state)
+        ST_WARMUP: begin
+          update_d.baseline = $unsigned(BASE_W'(STEP_W'($signed(sensor_ops_q.baseline)) + step_q));
+          update_d.warm_left = (sensor_ops_q.warm_left != '0) ? sensor_ops_q.warm_left - 1'b1 : '0;
+          update_d.state = (sensor_ops_q.warm_left <= WARM_W'(1'b1)) ? ST_ACTIVE : ST_WARMUP;
+        end
+        ST_ACTIVE: begin
+          update_d.baseline = $unsigned(BASE_W'(STEP_W'($signed(sensor_ops_q.baseline)) + step_q));
+        end
+        default: begin
+          update_d.baseline  = $unsigned(residual_q);
+          update_d.warm_left = sensor_ops_q.warmup;
+          update_d.state     = (sensor_ops_q.warmup == '0) ? ST_ACTIVE : ST_WARMUP;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_en && phase_q == PH_KV) begin
+      update_q <= update_d;
+    end
+  end
+
+  // THRESHOLDS
+  logic [NUM_OFFSETS-1:0][THR_OFFSET_W-1:0] offset_use;
+  logic [NUM_OFFSETS-1:0][THR_W-1:0]    thr_new;
+
+  assign offset_use = {offset_q[3], offset_q[2], offset_q[1], offset_set0_q};
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_OFFSETS; i++) begin
+      logic signed [SUM_W-1:0] sum;
+      logic signed [SUM_W-9:0] whole;
+      sum   = SUM_W'($signed(update_q.baseline)) + SUM_W'($signed({1'b0, offset_use[i]}));
+      whole = (SUM_W - 8)'(sum >>> 8);
+      if (whole < 0) begin
+        thr_new[i] = '0;
+      end else if (whole > $signed((SUM_W - 8)'(THR_MAX))) begin
+        thr_new[i] = THR_MAX;
+      end else begin
+        thr_new[i] = $unsigned(THR_W'(whole));
+      end
+    end
+  end
+
+  // WRITE-BACK
+  assign visit_write  = intake_en && slot_end && visit_valid_q
+      && sensor_enabled[sensor_ops_q.sensor];
+  assign visit_sensor = sensor_ops_q.sensor;
+  assign visit_state = update_q.state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      baseline_q  <= '0;
+      warm_left_q <= '0;
+      thr_set_q   <= '0;
+      thr_rel_q   <= '0;
+      need_used_q <= '0;
+    end else if (visit_write) begin
+      baseline_q[visit_sensor]   <= update_q.baseline;
+      warm_left_q[visit_sensor]  <= update_q.warm_left;
+      thr_set_q[visit_sensor][0] <= thr_new[0];
+      thr_set_q[visit_sensor][1] <= thr_new[1];
+      thr_rel_q[visit_sensor][0] <= thr_new[2];
+      thr_rel_q[visit_sensor][1] <= thr_new[3];
+      need_used_q[visit_sensor]  <= sensor_ops_q.need;
+    end
+  end
+
+endmodule

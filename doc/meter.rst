@@ -1,0 +1,515 @@
+Thermal intake and power meter
+==============================
+
+``lm_therm`` and ``lm_pmeter`` are the two interval-rate units that turn
+sensor readings into per-interval records. Each one runs a pass once per
+interval behind its own clock gate and loads its published record at the next
+tick. The parts that must react within cycles (telemetry capture, the
+critical-temperature compare and the activity snapshot strobe) run on the
+ungated clock.
+
+Every value in this document is exact. Integer division is written
+``floor(x / 2^n)`` and rounds toward minus infinity, which is an arithmetic
+right shift. ``sat24(x)`` is ``min(x, 2^24 - 1)`` for a non-negative ``x``.
+Widths and formats are those of ``lm_pkg``.
+
+Timing conventions
+------------------
+
+We call the cycle in which ``regs_units_tick_q`` is high ``T``. The active
+configuration and the enables change at the clock edge that ends ``T``, so the
+values seen in cycle ``T+1`` hold for the whole interval. A pass always begins
+in cycle ``T+1`` and uses the configuration seen in that cycle. The records
+that other units publish at the tick (``therm_pmeter_pub_q`` and
+``vfseq_pmeter_vmean_q``) are likewise read as they stand from ``T+1`` to the
+next tick.
+
+The record published at tick ``k+1`` is the result of the pass that began
+after tick ``k``. A published record changes only at the edge that ends a tick
+cycle. After reset every record and output is zero, so the first tick after
+reset publishes an all-zero record except where stated.
+
+Both units raise their busy flag (``therm_regs_busy_q``,
+``pmeter_regs_busy_q``) in cycle ``T+1`` at every tick, enabled or not, and
+lower it after the last cycle of the pass. The done cycle of a pass is its
+last busy cycle, counted from ``T``. A disabled unit runs an empty pass that is
+done in cycle ``T+1``. Busy is low in every tick cycle as long as
+``interval_cycles`` is above the worst done cycle.
+
+The worst done cycle must stay below ``INTERVAL_CYCLES_MIN`` (384) at every
+size. The measured values are listed under Results.
+
+A unit is enabled when ``en_block`` and its own enable (``en_therm``,
+``en_pmeter``) are both set in ``regs_units_ctrl_q``.
+
+Thermal intake
+--------------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``therm_lm_code``
+     - in
+     - cores x 10
+     - thermal code, registered every cycle
+   * - ``regs_units_tick_q``
+     - in
+     - 1
+     - tick
+   * - ``regs_units_ctrl_q``
+     - in
+     - ``lm_ctrl_cfg_t``
+     - ``en_block``, ``en_therm``
+   * - ``regs_therm_cfg_q``
+     - in
+     - ``lm_therm_cfg_t``
+     - filter, trip, range and stuck settings
+   * - ``regs_therm_cmd_q``
+     - in
+     - ``lm_therm_cmd_t``
+     - ``fault_clr``, a one-cycle pulse per core
+   * - ``test_mode``
+     - in
+     - 1
+     - opens the clock gate
+   * - ``therm_units_pub_q``
+     - out
+     - ``lm_therm_pub_t``
+     - published record
+   * - ``therm_droop_level_q``
+     - out
+     - cores x 3
+     - emergency throttle level
+   * - ``therm_vfseq_force_q``
+     - out
+     - cores
+     - fail-safe ratio force
+   * - ``therm_regs_busy_q``
+     - out
+     - 1
+     - pass in progress
+
+Sampling and filter
+~~~~~~~~~~~~~~~~~~~
+
+The unit samples every core's code as it stands on ``therm_lm_code`` in the
+tick cycle ``T``. The pass visits the cores in ascending order on one shared
+datapath, one core per cycle, and each core's result depends only on its own
+state.
+
+Each core keeps a filtered temperature ``f`` (u10.4, 14 bits) and an
+initialized flag. With ``x = code * 16`` and ``s = filt_shift``:
+
+- If the core is not initialized, ``f = x`` and the core becomes initialized.
+- Otherwise, with ``d = x - f`` (signed) and ``r = 2^(s-1)`` for ``s > 0`` and
+  ``r = 0`` for ``s = 0``, the new value is ``f + floor((d + r) / 2^s)``.
+
+The result always lies between the old ``f`` and ``x``, so it needs no
+saturation. Every sample is filtered, including one that raises a fault.
+The published ``temp`` is the new ``f``.
+
+Trip points
+~~~~~~~~~~~
+
+The warn and high flags are updated in the pass from the new ``f``. For each
+level, with ``set`` and ``clr`` the 10-bit codes ``warn_set``/``warn_clr`` or
+``high_set``/``high_clr``:
+
+- if ``f >= set * 16`` the flag is set;
+- otherwise, if ``f < clr * 16`` the flag is cleared;
+- otherwise it holds.
+
+The published ``warn`` and ``high`` bits are the new flags.
+
+Critical temperature
+~~~~~~~~~~~~~~~~~~~~
+
+The critical compare runs every cycle on the registered raw code, without the
+filter. A code presented on ``therm_lm_code`` in cycle ``t`` is in the input
+flop in cycle ``t+1``. The critical flag then updates at the edge that ends
+``t+1``:
+
+- set if ``code >= crit_set``;
+- otherwise cleared if ``code < crit_clr``;
+- otherwise held.
+
+``therm_droop_level_q`` for a core is ``emerg_throttle`` while its critical
+flag is set and zero otherwise. It changes in the same cycle as the flag, so
+the latency from the code port to ``therm_droop_level_q`` is exactly two
+cycles, for both raise and release. The published ``crit`` bit is the critical
+flag as it stands in the tick cycle.
+
+Faults
+~~~~~~
+
+A core's sample raises its fault flag when either holds:
+
+- the code is outside ``[range_lo, range_hi]``;
+- ``stuck_intervals`` is not zero and the core's stuck count is at least
+  ``stuck_intervals``.
+
+The stuck count is the number of consecutive samples equal to the sample
+before them. It is zero for the first sample after initialization, one more
+(saturating at 65535) for a sample equal to the previous one, and zero for a
+different one. So ``stuck_intervals = N`` raises the fault on the (N+1)th
+identical sample in a row.
+
+The pass evaluates core ``c`` in cycle ``T+4+c``, so a new fault of that core
+is seen on the flag and on ``therm_vfseq_force_q`` from cycle ``T+5+c``. The
+flag is sticky.
+A ``fault_clr`` pulse clears it from the following cycle, unless the pass sets
+it in the same cycle, in which case the set wins. A cleared fault whose cause is
+still present is raised again by the next pass. The published ``fault`` bit is
+the flag as it stands in the tick cycle.
+
+``therm_vfseq_force_q`` for a core is high while its critical flag or its
+fault flag is set. It follows the critical flag with the same two-cycle
+latency and follows the fault flag in the same cycle.
+
+Disabled
+~~~~~~~~
+
+While the unit is disabled the critical and fault flags, the emergency level
+and the force are held at zero in every cycle. The empty pass clears every
+core's initialized flag, stuck count and trip flags, so the first pass after
+enabling starts from the first sample again. A tick that follows an empty pass
+publishes an all-zero record.
+
+Power meter
+-----------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``regs_units_tick_q``
+     - in
+     - 1
+     - tick
+   * - ``regs_units_ctrl_q``
+     - in
+     - ``lm_ctrl_cfg_t``
+     - ``en_block``, ``en_pmeter``, ``en_cal``
+   * - ``regs_pmeter_cfg_q``
+     - in
+     - ``lm_pmeter_cfg_t``
+     - coefficients, leakage table, shifts, gains, calibration
+   * - ``lm_core_act_snap``
+     - out
+     - 1
+     - snapshot strobe, the tick itself
+   * - ``lm_core_act_idx``
+     - out
+     - ``EVENT_IDX_W``
+     - event index, broadcast
+   * - ``core_lm_act_count``
+     - in
+     - cores x ``ACT_W``
+     - snapshot count for the previous cycle's index
+   * - ``vr_lm_tel_valid``
+     - in
+     - rails
+     - telemetry valid
+   * - ``vr_lm_tel_volt``, ``vr_lm_tel_curr``
+     - in
+     - rails x 16
+     - telemetry voltage (1/32 mV) and current (1/128 A)
+   * - ``vfseq_pmeter_vmean_q``
+     - in
+     - rails x 12
+     - interval-mean modelled voltage, u8.4
+   * - ``therm_pmeter_pub_q``
+     - in
+     - ``lm_therm_pub_t``
+     - filtered temperature per core
+   * - ``test_mode``
+     - in
+     - 1
+     - opens the clock gate
+   * - ``pmeter_units_pub_q``
+     - out
+     - ``lm_pmeter_pub_t``
+     - published record
+   * - ``pmeter_regs_busy_q``
+     - out
+     - 1
+     - pass in progress
+
+Activity read
+~~~~~~~~~~~~~
+
+``lm_core_act_snap`` is ``regs_units_tick_q`` passed straight through, so it
+is a flop output that is high in the tick cycle. The meter uses
+``NUM_MACS`` MACs (``lm_pkg::NUM_MACS``) and reads the cores in
+``G = ceil(NUM_CORES / NUM_MACS)`` groups. Group ``g`` holds the cores
+``g * NUM_MACS + m`` for ``m = 0 .. NUM_MACS-1`` that exist.
+
+When the meter is enabled, ``lm_core_act_idx`` is ``n mod NUM_EVENTS`` in
+cycle ``T+1+n`` for ``n = 0 .. G * NUM_EVENTS - 1``, so it walks the events
+0 to ``NUM_EVENTS-1`` once per group. It is zero in every other cycle. The
+count that MAC ``m`` uses for event ``e`` of group ``g`` is core
+``g * NUM_MACS + m``'s ``core_lm_act_count`` in the cycle after the index
+showed ``e`` for that group.
+
+.. list-table:: Read pass length
+   :header-rows: 1
+
+   * - Size (cores, events)
+     - ``NUM_MACS``
+     - Groups
+     - Index cycles
+   * - 4, 8
+     - 2
+     - 2
+     - 16
+   * - 32, 16
+     - 2
+     - 16
+     - 256
+   * - 40, 16
+     - 3
+     - 14
+     - 224
+   * - 64, 16
+     - 4
+     - 16
+     - 256
+
+Dynamic energy
+~~~~~~~~~~~~~~
+
+Each MAC multiplies the 12-bit coefficient ``coef[e]`` by the count and adds
+the products of one core's events in the order ``e = 0 .. NUM_EVENTS-1``. The
+sum
+
+``A_c = sum over e of coef[e] * count_c[e]``
+
+fits in 32 bits at every size, so it is exact and needs no saturation.
+
+The rail's voltage factor comes from its interval mean ``v`` (u8.4) as
+``vsq = floor(v * v / 2^8)``, a 16-bit integer in squared voltage codes. The
+core's dynamic energy is
+
+``dyn_c = sat24(floor(A_c * vsq / 2^dyn_shift))``
+
+where ``A_c * vsq`` is the full 48-bit product.
+
+Leakage
+~~~~~~~
+
+Leakage is interpolated in the 8 x 8 table ``leak``, where ``L[t][u]`` is entry
+``t * 8 + u``. Voltage point ``u`` sits at code ``32 * u`` and temperature point
+``t`` at thermal code ``128 * t``. The voltage is the rail's ``v`` (12 bits,
+u8.4) and the temperature is the core's ``temp`` (14 bits, u10.4) from
+``therm_pmeter_pub_q``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Bits
+     - Range
+   * - voltage index ``u0``
+     - ``v[11:9]``
+     - 0 to 7
+   * - voltage fraction ``fv``
+     - ``v[8:0]``
+     - 0 to 511
+   * - temperature index ``t0``
+     - ``temp[13:11]``
+     - 0 to 7
+   * - temperature fraction ``ft``
+     - ``temp[10:0]``
+     - 0 to 2047
+
+With ``u1 = min(u0 + 1, 7)`` and ``t1 = min(t0 + 1, 7)``, so the top point
+holds flat:
+
+- ``a0 = L[t0][u0] + floor((L[t0][u1] - L[t0][u0]) * fv / 2^9)``
+- ``a1 = L[t1][u0] + floor((L[t1][u1] - L[t1][u0]) * fv / 2^9)``
+- ``leak_c = a0 + floor((a1 - a0) * ft / 2^11)``
+
+Every intermediate lies between its two table points, so ``leak_c`` fits in
+16 bits. The differences are signed.
+
+Core, rail and package power
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core's estimate before gain is ``e_c = sat24(dyn_c + leak_c)``. With ``g``
+the gain applied to the core's rail (u2.14):
+
+- ``core_power_c = sat24(floor(e_c * g / 2^14))``
+- ``rail_power_r = sat24(sum of core_power_c over the cores of rail r)``
+- ``pkg_power = sat24(sum of core_power_c over all cores)``
+
+The rail and package figures are sums of the gained core figures, so without
+saturation the package equals the sum of the rails and each rail the sum of its
+cores. The unit of every power field is 1 nJ per interval (1 mW at 1 us).
+
+Telemetry
+~~~~~~~~~
+
+Telemetry is captured on the ungated clock. Each rail keeps the voltage and
+current of its latest ``vr_lm_tel_valid`` cycle, zero after reset. At tick
+``k`` the meter samples, per rail:
+
+- the latest captured voltage and current, including a valid in the tick
+  cycle itself;
+- whether any valid arrived in the interval that ends at the tick, that is
+  in cycles ``T_(k-1)+1`` to ``T_k``.
+
+A per-rail miss count, zero after reset, becomes zero after an interval with a
+valid and one more (saturating at 255) after one without. The rail is stale for the pass after
+tick ``k`` when ``tel_timeout`` is not zero and the miss count is at least
+``tel_timeout``. So with ``tel_timeout = N`` the rail goes stale after N whole
+intervals without a valid.
+
+The record published at tick ``k+1`` carries the current sampled at tick ``k``
+in ``rail_curr`` and the stale flag of that pass in ``tel_stale``, whether or
+not the meter is enabled.
+
+Telemetry power is ``p_r = floor(volt * curr / 2^12)``, a 20-bit value in mW,
+which is nJ per interval at 1 us.
+
+Gain calibration
+~~~~~~~~~~~~~~~~
+
+A gain is legal in ``[0x2000, 0x7FFF]`` (0.5 to just under 2.0), and
+``clampg`` clamps a value into that range. Each rail has a gain register
+(reset to 0x4000), a signed 40-bit difference sum, and a taint flag. One
+window count is shared by all rails. The sums, flags and count reset to zero.
+
+When the meter is enabled with ``en_cal`` set, the pass applies the rail's gain
+register. After the powers are known it updates every rail as follows:
+
+1. ``diff_r = diff_r + p_r - rail_power_r``, with ``rail_power_r`` the
+   published (gained, saturated) value of this pass.
+2. The taint flag is set if the rail is stale in this pass.
+3. If the window count is at least ``2^cal_log2 - 1`` this pass ends the
+   window. Every rail that is not tainted gets
+   ``gain = clampg(gain + floor(diff_r / 2^(cal_log2 + cal_step_shift)))``.
+   Then every ``diff_r``, every taint flag and the window count are cleared.
+4. Otherwise the window count goes up by one.
+
+A new gain is first applied in the pass after the one that computed it.
+Comparing sums over a window of ``2^cal_log2`` intervals absorbs the
+telemetry latency, and the step is the mean difference per interval shifted by
+``cal_step_shift``. A stale rail keeps its gain.
+
+When the meter is disabled or ``en_cal`` is clear, the pass applies
+``clampg(gain_init_r)``, loads it into the gain register, and clears the
+difference sums, the taint flags and the window count. Calibration therefore
+always starts from ``gain_init``.
+
+The published ``gain`` is the gain applied to the powers of the same record.
+
+Disabled
+~~~~~~~~
+
+A disabled meter leaves ``lm_core_act_idx`` at zero and publishes zero for
+every power field. Its record still carries ``rail_curr``, ``tel_stale`` and
+``gain = clampg(gain_init)`` as described above.
+
+Implementation
+--------------
+
+Both units are built for 533 MHz on ASAP7. Every multiplier sits alone in its
+stage with registered operands, and no stage holds more than one adder of 32
+bits or less. Everything that runs once per interval is clocked through the
+unit's own ``lm_clk_gate``, enabled by the tick and by busy.
+
+The thermal pass is a four-stage pipeline on one datapath (read, step with
+rounding, filter add, trip compare and write-back) that takes one core per
+cycle. The input flops, critical flags, fault flags and their outputs are on
+the ungated clock.
+
+The meter is split into four modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Clock
+     - Work
+   * - ``lm_pmeter_mac``
+     - gated
+     - index walk, count select, ``NUM_MACS`` 12 x ``ACT_W`` multipliers,
+       32-bit accumulators, hold bank and the core stream
+   * - ``lm_pmeter_post``
+     - gated
+     - twelve stages per core (voltage square, 32 x 16 product as two
+       16 x 16 halves, shift and saturate, leakage steps, gain product as two
+       12 x 16 halves, rail and package sums)
+   * - ``lm_pmeter_tel``
+     - both
+     - telemetry capture and miss counts on the ungated clock, tick samples
+       on the gated clock
+   * - ``lm_pmeter_cal``
+     - gated
+     - one rail per cycle, telemetry product, 40-bit difference sum as two
+       20-bit halves, shift, clamp and gain write
+
+We copy the accumulators into the hold bank when a group finishes, because
+the next group's first product lands in them one cycle later. The bank drains
+in ``NUM_MACS`` cycles, which is less than ``NUM_EVENTS`` at every size.
+
+Checks
+------
+
+The bound checkers ``lm_therm_chk`` and ``lm_pmeter_chk`` hold these rules as
+concurrent assertions:
+
+- busy is low in every tick cycle;
+- the published record changes only at the edge that ends a tick cycle;
+- ``lm_core_act_idx`` is zero outside the read pass and steps by one modulo
+  ``NUM_EVENTS`` inside it;
+- the emergency level and force follow the critical flag and are zero while the
+  thermal unit is disabled;
+- every gain register stays within ``[0x2000, 0x7FFF]``.
+
+Results
+-------
+
+The unit testbenches run every pass with ``interval_cycles`` at its legal
+minimum of 384 and record the last busy cycle after each tick. The worst
+values over the run are listed below in cycles after the tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size (cores x rails, events x count bits)
+     - ``lm_therm``
+     - ``lm_pmeter``
+   * - 4 x 1, 8 x 8
+     - 7
+     - 40
+   * - 32 x 4, 16 x 16
+     - 35
+     - 283
+   * - 40 x 8, 16 x 16
+     - 43
+     - 254
+   * - 64 x 1, 16 x 16
+     - 67
+     - 282
+   * - 64 x 8, 16 x 16
+     - 67
+     - 289
+
+The thermal pass takes ``NUM_CORES + 3`` cycles. The meter pass is the read
+walk of ``G * NUM_EVENTS`` cycles, four cycles of MAC pipeline, the stream of
+the last group, twelve post-processing stages and, with calibration on, one
+cycle per rail plus six.

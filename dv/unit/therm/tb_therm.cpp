@@ -1,0 +1,343 @@
+#include <algorithm>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+#include "Vtb_therm_top.h"
+#include "verilated.h"
+#include "../pmeter/tb_bits.h"
+
+namespace {
+
+constexpr int kCores = LM_NUM_CORES;
+constexpr int kThermW = 10;
+constexpr int kTempW = 14;
+constexpr int kInterval = 384;
+
+struct Config {
+  bool en_block = true;
+  bool en_therm = true;
+  unsigned filt_shift = 2;
+  unsigned warn_set = 600, warn_clr = 580;
+  unsigned high_set = 700, high_clr = 680;
+  unsigned crit_set = 800, crit_clr = 780;
+  unsigned range_lo = 16, range_hi = 1000;
+  unsigned stuck_intervals = 0;
+  unsigned emerg = 5;
+  bool enabled() const { return en_block && en_therm; }
+};
+
+// Interval-level state of one core
+struct CoreState {
+  unsigned temp = 0;
+  bool init = false;
+  unsigned prev = 0;
+  unsigned stuck = 0;
+  bool warn = false;
+  bool high = false;
+};
+
+struct Record {
+  std::vector<unsigned> temp = std::vector<unsigned>(kCores, 0);
+  std::vector<bool> warn = std::vector<bool>(kCores, false);
+  std::vector<bool> high = std::vector<bool>(kCores, false);
+  std::vector<bool> crit = std::vector<bool>(kCores, false);
+  std::vector<bool> fault = std::vector<bool>(kCores, false);
+};
+
+class Model {
+ public:
+  std::vector<CoreState> core = std::vector<CoreState>(kCores);
+  // cycle-level flags
+  std::vector<unsigned> code_q = std::vector<unsigned>(kCores, 0);
+  std::vector<bool> crit = std::vector<bool>(kCores, false);
+  std::vector<bool> fault = std::vector<bool>(kCores, false);
+  std::vector<bool> pending = std::vector<bool>(kCores, false);
+  std::vector<unsigned> level = std::vector<unsigned>(kCores, 0);
+  // interval results of the running pass
+  Record pass;
+  bool pass_ran = false;
+
+  // One clock edge: inputs and configuration seen in the cycle that ends.
+  // The pass evaluates core c in cycle T+4+c, which is pass_cycle == c.
+  void edge(const std::vector<unsigned>& code, const Config& cfg,
+            const std::vector<bool>& clr, int pass_cycle) {
+    for (int c = 0; c < kCores; ++c) {
+      bool en = cfg.enabled();
+      bool cr = en && (code_q[c] >= cfg.crit_set || (crit[c] && code_q[c] >= cfg.crit_clr));
+      bool set = pass_cycle == c && pending[c];
+      bool fl = en && (set || (fault[c] && !clr[c]));
+      crit[c] = cr;
+      fault[c] = fl;
+      level[c] = cr ? cfg.emerg : 0;
+      code_q[c] = code[c];
+      if (set) pending[c] = false;
+    }
+  }
+
+  // The pass of one interval, from the codes sampled at the tick.
+  void run_pass(const std::vector<unsigned>& sample, const Config& cfg) {
+    pass_ran = cfg.enabled();
+    if (!pass_ran) {
+      for (auto& s : core) {
+        s.init = false;
+        s.stuck = 0;
+        s.warn = false;
+        s.high = false;
+      }
+      return;
+    }
+    for (int c = 0; c < kCores; ++c) {
+      CoreState& s = core[c];
+      unsigned code = sample[c];
+      int x = static_cast<int>(code) * 16;
+      unsigned stuck = 0;
+      if (!s.init) {
+        s.temp = x;
+      } else {
+        int sh = cfg.filt_shift;
+        int d = x - static_cast<int>(s.temp);
+        int r = sh > 0 ? (1 << (sh - 1)) : 0;
+        int step = (d + r) >> sh;  // arithmetic shift, floor
+        s.temp = static_cast<unsigned>(static_cast<int>(s.temp) + step);
+        stuck = (code == s.prev) ? (s.stuck == 65535 ? 65535 : s.stuck + 1) : 0;
+      }
+      s.init = true;
+      s.prev = code;
+      s.stuck = stuck;
+      if (s.temp >= cfg.warn_set * 16) s.warn = true;
+      else if (s.temp < cfg.warn_clr * 16) s.warn = false;
+      if (s.temp >= cfg.high_set * 16) s.high = true;
+      else if (s.temp < cfg.high_clr * 16) s.high = false;
+      bool range_bad = code < cfg.range_lo || code > cfg.range_hi;
+      bool stuck_bad = cfg.stuck_intervals != 0 && stuck >= cfg.stuck_intervals;
+      if (range_bad || stuck_bad) pending[c] = true;
+      pass.temp[c] = s.temp;
+      pass.warn[c] = s.warn;
+      pass.high[c] = s.high;
+    }
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto* ctx = new VerilatedContext;
+  ctx->commandArgs(argc, argv);
+  auto* top = new Vtb_therm_top(ctx);
+  std::mt19937 rng(1234);
+  auto rnd = [&](unsigned n) { return static_cast<unsigned>(rng() % n); };
+
+  long checks = 0;
+  long errors = 0;
+  auto check = [&](bool ok, const char* what, long cyc, int idx, long seen, long exp) {
+    ++checks;
+    if (!ok) {
+      ++errors;
+      if (errors < 20)
+        std::printf("MISMATCH %s cycle %ld index %d: seen %ld expected %ld\n", what, cyc, idx, seen, exp);
+    }
+  };
+
+  Config cfg;
+  Model model;
+  std::vector<unsigned> code(kCores, 300);
+  std::vector<bool> clr(kCores, false);
+  Record expected;  // record due at the next tick
+
+  auto drive = [&]() {
+    top->test_mode = 0;
+    for (int c = 0; c < kCores; ++c) put_bits(top->therm_lm_code, c * kThermW, kThermW, code[c]);
+    top->en_block = cfg.en_block;
+    top->en_therm = cfg.en_therm;
+    top->filt_shift = cfg.filt_shift;
+    top->warn_set = cfg.warn_set;
+    top->warn_clr = cfg.warn_clr;
+    top->high_set = cfg.high_set;
+    top->high_clr = cfg.high_clr;
+    top->crit_set = cfg.crit_set;
+    top->crit_clr = cfg.crit_clr;
+    top->range_lo = cfg.range_lo;
+    top->range_hi = cfg.range_hi;
+    top->stuck_intervals = cfg.stuck_intervals;
+    top->emerg_throttle = cfg.emerg;
+    for (int c = 0; c < kCores; ++c) put_bits(top->fault_clr, c, 1, clr[c]);
+  };
+
+  // reset held low from time zero, with no falling edge
+  top->clk = 0;
+  top->rst_n = 0;
+  top->tick = 0;
+  drive();
+  top->eval();
+  for (int i = 0; i < 3; ++i) {
+    top->clk = 1; top->eval(); top->clk = 0; top->eval();
+  }
+  top->rst_n = 1;
+  top->eval();
+
+  const int intervals = 140;
+  const int kResetInterval = 125;
+  int resets = 0;
+  long cycle = 0;
+  int worst_done = 0;
+  long crit_events = 0;
+  long seen_warn = 0, seen_high = 0, seen_crit = 0, seen_fault = 0, seen_clear = 0;
+  std::vector<unsigned> sample(kCores, 0);
+  bool sample_taken = false;
+
+  for (int k = 0; k < intervals; ++k) {
+    int phase = k / 20;
+    for (int t = 0; t < kInterval; ++t, ++cycle) {
+      bool tick = (t == kInterval - 1);
+      std::fill(clr.begin(), clr.end(), false);
+
+      if (k == kResetInterval && t == 20) {
+        // reset in the middle of the pass, then carry on from reset state
+        top->rst_n = 0;
+        top->eval();
+        for (int i = 0; i < 2; ++i) {
+          top->clk = 1; top->eval(); top->clk = 0; top->eval();
+        }
+        top->rst_n = 1;
+        top->eval();
+        model = Model();
+        expected = Record();
+        sample_taken = false;
+        ++resets;
+      }
+
+      if (t == 0) {
+        // configuration of the interval, active from the first cycle after the tick
+        if (phase == 0) {
+          cfg.filt_shift = k % 8;
+        } else if (rnd(4) == 0) {
+          cfg.filt_shift = rnd(8);
+          unsigned base = 400 + rnd(400);
+          cfg.warn_set = base;
+          cfg.warn_clr = base - rnd(40);
+          cfg.high_set = base + 50 + rnd(50);
+          cfg.high_clr = cfg.high_set - rnd(40);
+          cfg.emerg = rnd(8);
+        }
+        if (phase == 2) {
+          cfg.range_lo = 100;
+          cfg.range_hi = 950;
+          cfg.stuck_intervals = 3;
+        } else if (phase >= 3) {
+          cfg.stuck_intervals = rnd(3) == 0 ? 0 : 1 + rnd(4);
+        }
+        if (phase == 4) {
+          cfg.en_therm = rnd(3) != 0;
+          cfg.en_block = rnd(5) != 0;
+        } else {
+          cfg.en_therm = true;
+          cfg.en_block = true;
+        }
+        // the pass of this interval, from the codes sampled at the last tick
+        if (sample_taken) {
+          model.run_pass(sample, cfg);
+          for (int c = 0; c < kCores; ++c) {
+            expected.temp[c] = model.pass_ran ? model.pass.temp[c] : 0;
+            expected.warn[c] = model.pass_ran && model.pass.warn[c];
+            expected.high[c] = model.pass_ran && model.pass.high[c];
+          }
+        }
+      }
+
+      // code movement
+      if (t % 37 == 5) {
+        for (int c = 0; c < kCores; ++c) {
+          if (phase == 2 && c % 4 == 1) continue;  // held for the stuck check
+          int v = static_cast<int>(code[c]) + static_cast<int>(rnd(81)) - 40;
+          if (phase == 2 && c % 4 == 2 && k % 5 == 0) v = 60;
+          if (phase == 2 && c % 4 == 3 && k % 7 == 0) v = 1000;
+          if (phase == 2 && c % 8 == 0 && k % 3 == 0) v = (k % 2) ? 100 : 950;  // range edges
+          if (phase >= 3 && rnd(10) == 0) v = code[c];
+          v = std::max(0, std::min(1023, v));
+          code[c] = static_cast<unsigned>(v);
+        }
+      }
+      // critical excursions and the hysteresis band
+      if (phase >= 1 && rnd(40) == 0) {
+        int c = rnd(kCores);
+        unsigned v = rnd(2) ? cfg.crit_set + rnd(100) : cfg.crit_clr - 1 - rnd(100);
+        code[c] = std::min(v, 1023u);
+        ++crit_events;
+      }
+      if (phase >= 1 && t == 100) {
+        int c = rnd(kCores);
+        code[c] = cfg.crit_clr + rnd(cfg.crit_set - cfg.crit_clr);
+        ++crit_events;
+      }
+      // fault clear pulses, outside the pass window
+      if (phase >= 2 && t > 200 && t < 300 && rnd(8) == 0) {
+        clr[rnd(kCores)] = true;
+      }
+
+      top->tick = tick;
+      drive();
+      top->clk = 0;
+      top->eval();
+
+      bool busy_now = top->busy;
+      if (tick) check(!busy_now, "busy at tick", cycle, 0, busy_now, 0);
+      if (busy_now && t + 1 > worst_done) worst_done = t + 1;
+
+      if (tick) {
+        for (int c = 0; c < kCores; ++c) {
+          expected.crit[c] = model.crit[c];
+          expected.fault[c] = model.fault[c];
+        }
+        sample = code;
+        sample_taken = true;
+      }
+
+      for (int c = 0; c < kCores; ++c) seen_clear += clr[c] && model.fault[c];
+      model.edge(code, cfg, clr, t - 3);
+
+      top->clk = 1;
+      top->eval();
+
+      for (int c = 0; c < kCores; ++c) {
+        unsigned lv = static_cast<unsigned>(get_bits(top->level, c * 3, 3));
+        check(lv == model.level[c], "level", cycle + 1, c, lv, model.level[c]);
+        bool fo = get_bits(top->force_fs, c, 1);
+        bool exp = model.crit[c] || model.fault[c];
+        check(fo == exp, "force", cycle + 1, c, fo, exp);
+      }
+
+      if (tick) {
+        for (int c = 0; c < kCores; ++c) {
+          unsigned tp = static_cast<unsigned>(get_bits(top->pub_temp, c * kTempW, kTempW));
+          bool w = get_bits(top->pub_warn, c, 1);
+          bool h = get_bits(top->pub_high, c, 1);
+          bool cr = get_bits(top->pub_crit, c, 1);
+          bool fl = get_bits(top->pub_fault, c, 1);
+          check(tp == expected.temp[c], "pub temp", cycle, c, tp, expected.temp[c]);
+          check(w == expected.warn[c], "pub warn", cycle, c, w, expected.warn[c]);
+          check(h == expected.high[c], "pub high", cycle, c, h, expected.high[c]);
+          check(cr == expected.crit[c], "pub crit", cycle, c, cr, expected.crit[c]);
+          check(fl == expected.fault[c], "pub fault", cycle, c, fl, expected.fault[c]);
+          seen_warn += w;
+          seen_high += h;
+          seen_crit += cr;
+          seen_fault += fl;
+        }
+      }
+
+      top->clk = 0;
+      top->eval();
+    }
+  }
+  std::printf("critical excursions %ld\n", crit_events);
+  std::printf("published warn %ld high %ld crit %ld fault %ld, fault clears %ld\n", seen_warn,
+              seen_high, seen_crit, seen_fault, seen_clear);
+  std::printf("resets in mid-pass %d\n", resets);
+  std::printf("worst done cycle %d\n", worst_done);
+  std::printf("%s: %ld checks, %ld errors\n", errors ? "FAIL" : "PASS", checks, errors);
+  top->final();
+  delete top;
+  delete ctx;
+  return errors ? 1 : 0;
+}

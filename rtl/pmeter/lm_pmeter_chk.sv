@@ -1,0 +1,67 @@
+// Assertions for the power meter.
+
+module lm_pmeter_chk
+  import lm_pkg::*;
+(
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         regs_units_tick_q,
+    input logic                                         lm_core_act_snap,
+    input logic           [EVENT_IDX_W-1:0]             lm_core_act_idx,
+    input lm_pmeter_pub_t                               pmeter_units_pub_q,
+    input logic                                         pmeter_regs_busy_q,
+    input logic                                         read_active,
+    input logic                                         serial_active_q,
+    input logic                                         serial_load,
+    input logic           [  NUM_RAILS-1:0][GAIN_W-1:0] gain_q
+);
+
+  localparam logic [GAIN_W-1:0] GAIN_MIN = 16'h2000;
+  localparam logic [GAIN_W-1:0] GAIN_MAX = 16'h7fff;
+  localparam logic [EVENT_IDX_W-1:0] EVENT_LAST = EVENT_IDX_W'(NUM_EVENTS - 1);
+
+  // INTERVAL PASS
+  a_busy_low_at_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |-> !pmeter_regs_busy_q);
+
+  a_pub_only_at_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) !regs_units_tick_q |=> $stable(
+      pmeter_units_pub_q
+  ));
+
+  a_read_inside_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) read_active |-> pmeter_regs_busy_q);
+
+  // ACTIVITY PORT
+  a_snap_is_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_core_act_snap == regs_units_tick_q);
+
+  a_idx_rests_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_active |-> lm_core_act_idx == '0);
+
+  a_idx_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_active && lm_core_act_idx != EVENT_LAST |=> lm_core_act_idx == $past(
+      lm_core_act_idx
+  ) + 1'b1);
+
+  a_idx_wraps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_active && lm_core_act_idx == EVENT_LAST |=> lm_core_act_idx == '0);
+
+  // CORE STREAM
+  a_stream_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(serial_load && serial_active_q));
+
+  // GAINS
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
+    a_gain_range :
+    assert property (@(posedge clk) disable iff (!rst_n) gain_q[r] >= GAIN_MIN && gain_q[r] <= GAIN_MAX);
+
+    a_pub_gain_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pmeter_units_pub_q.gain[r] == '0
+          || (pmeter_units_pub_q.gain[r] >= GAIN_MIN && pmeter_units_pub_q.gain[r] <= GAIN_MAX));
+  end
+
+endmodule

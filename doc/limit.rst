@@ -1,0 +1,569 @@
+Limit Loops and Budget Allocator
+================================
+
+``lm_limit`` turns the measured package power, rail currents and core
+temperatures into a package budget and a ratio cap per core. ``lm_alloc``
+spreads that budget over the cores by water-filling on firmware weights. Both
+are interval-rate units. A pass starts in the cycle after ``regs_units_tick_q``
+(tick k), reads only values published at tick k and the active configuration,
+raises its busy flag until it is done, and its results are published at tick
+k+1. Each unit sits behind its own ``lm_clk_gate``, enabled by busy, tick or
+reset and forced open by ``test_mode``. The gate is open during reset because
+a reset that is low from power-up has no falling edge, and the flops behind
+the gate then take their reset values only on a clock edge.
+
+All frequency quantities are ratio codes and a budget is a sum of ratio codes.
+Every computation below is exact integer arithmetic unless a shift is named.
+A right shift of a signed value is arithmetic, so it rounds toward minus
+infinity. ``sat16(x)``, ``sat24(x)`` and ``sat34(x)`` clamp ``x`` to the range
+of a signed integer of that many bits, for example [-2^23, 2^23 - 1] for
+``sat24``. ``clamp(x, a, b)`` is ``min(max(x, a), b)``.
+
+The configuration used by the pass started at tick k is the configuration
+active in the interval after tick k, that is the one applied at tick k if an
+apply happened there. It stays unchanged until tick k+1, when it is also used
+to form the published record.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Dir
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``, ``test_mode``
+     - both
+     - in
+     - 1 each
+     - clock, asynchronous reset, clock-gate override
+   * - ``regs_units_tick_q``
+     - both
+     - in
+     - 1
+     - starts a pass, loads the published record
+   * - ``regs_units_applied_q``
+     - ``lm_limit``
+     - in
+     - 1
+     - holds the trim for one pass after an apply
+   * - ``regs_units_ctrl_q``
+     - both
+     - in
+     - ``lm_ctrl_cfg_t``
+     - ``en_block``, ``en_limit``, ``en_alloc``
+   * - ``regs_limit_cfg_q``
+     - ``lm_limit``
+     - in
+     - ``lm_limit_cfg_t``
+     - limits, gains, margins, caps
+   * - ``regs_units_safe_cfg_q``
+     - ``lm_limit``
+     - in
+     - ``lm_safe_cfg_t``
+     - ``failsafe_ratio``
+   * - ``pmeter_limit_pub_q``
+     - ``lm_limit``
+     - in
+     - ``lm_pmeter_pub_t``
+     - ``pkg_power``, ``rail_curr``, ``tel_stale``
+   * - ``therm_limit_pub_q``
+     - ``lm_limit``
+     - in
+     - ``lm_therm_pub_t``
+     - ``temp``
+   * - ``alloc_limit_pub_q``
+     - ``lm_limit``
+     - in
+     - ``lm_alloc_pub_t``
+     - ``target``, ``sum``
+   * - ``limit_units_pub_q``
+     - ``lm_limit``
+     - out
+     - ``lm_limit_pub_t``
+     - published budget, caps and loop states
+   * - ``limit_regs_busy_q``
+     - ``lm_limit``
+     - out
+     - 1
+     - pass in progress
+   * - ``regs_alloc_cfg_q``
+     - ``lm_alloc``
+     - in
+     - ``lm_alloc_cfg_t``
+     - ``weight``, ``floor``
+   * - ``limit_alloc_pub_q``
+     - ``lm_alloc``
+     - in
+     - ``lm_limit_pub_t``
+     - ``budget``, ``cap``
+   * - ``alloc_units_pub_q``
+     - ``lm_alloc``
+     - out
+     - ``lm_alloc_pub_t``
+     - published targets, level, sum, infeasible flag
+   * - ``alloc_regs_busy_q``
+     - ``lm_alloc``
+     - out
+     - 1
+     - pass in progress
+
+Limit loops
+-----------
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Note
+   * - ``sust_kp``, ``sust_ki``, ``trim_ki``, ``burst_kp``, ``burst_ki``,
+       ``curr_kp``, ``curr_ki``, ``therm_kp``, ``therm_ki``
+     - unsigned 16 bits, value = field x 2^-16
+     - output units per input unit per interval
+   * - loop state ``u``
+     - unsigned 32 bits, value = field x 2^-16
+     - the loop output with 16 fraction bits
+   * - EWMA state ``S``
+     - unsigned 44 bits, value = field x 2^-20
+     - power in nJ per interval
+   * - ``trim``
+     - signed 25 bits, integer nJ per interval
+     - published as is
+   * - error ``e`` and measurement step ``dm`` of a PI loop
+     - signed 24 bits after ``sat24``
+     -
+   * - products ``ki x e`` and ``kp x dm``
+     - signed 34 bits after ``sat34``
+     - value x 2^-16
+   * - trim error ``e_t``
+     - signed 16 bits after ``sat16``
+     -
+   * - package margin ``M_pkg``
+     - unsigned 16 bits
+     - ``min(aw_margin x NUM_CORES, 65535)``
+
+The gains carry 16 fraction bits because a package loop needs gains near
+0.002 codes per nJ.
+
+Loops
+~~~~~
+
+Every loop except the trim is the same PI update in velocity form with the
+proportional term on the measurement. Its state ``u`` is the loop output
+itself, so saturation and anti-windup act on one register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Measurement ``m``
+     - Setpoint ``s``
+     - Gains
+     - Applied ``A``
+     - Margin ``M``
+     - Range ``R``
+   * - thermal, core c
+     - ``temp[c]`` (u10.4)
+     - ``temp_limit[c] x 16``
+     - ``therm_kp``, ``therm_ki``
+     - ``target[c]``
+     - ``aw_margin``
+     - 255
+   * - current, rail r
+     - ``rail_curr[r]``
+     - ``curr_limit[r]``
+     - ``curr_kp``, ``curr_ki``
+     - max of ``target[c]`` over the cores of rail r
+     - ``aw_margin``
+     - 255
+   * - burst
+     - ``burst_ewma`` of this pass
+     - ``burst_limit``
+     - ``burst_kp``, ``burst_ki``
+     - alloc ``sum``
+     - ``M_pkg``
+     - ``pkg_max``
+   * - sustained
+     - ``pkg_power``
+     - ``sust_limit + trim`` of this pass
+     - ``sust_kp``, ``sust_ki``
+     - alloc ``sum``
+     - ``M_pkg``
+     - ``pkg_max``
+
+The thermal setpoint scales the thermal code of ``temp_limit`` to the u10.4
+format of ``temp``, so both count 1/128 C. ``target`` and ``sum`` come from
+``alloc_limit_pub_q``.
+
+The update of one loop, with ``m_prev`` the measurement the loop used in its
+previous pass, is:
+
+#. ``e = sat24(s - m)`` and ``dm = sat24(m - m_prev)``.
+#. ``u1 = u + sat34(ki x e) - sat34(kp x dm)``, exact, as a signed value.
+#. ``u2 = clamp(u1, (A - M) x 2^16, (A + M) x 2^16)``, the tracking clamp.
+#. ``u3 = clamp(u2, 0, R x 2^16)``, the saturation.
+#. ``u = u3`` and ``m_prev = m``. The loop output is ``u3 >> 16``.
+
+``A - M`` can be negative and ``A + M`` can exceed ``R``. The tracking clamp
+comes first, so when ``A - M`` is above ``R`` the state settles at
+``R x 2^16``.
+
+The tracking clamp keeps every output within the margin of what was actually
+applied, above and below. A loop that is not in control therefore waits one
+margin above the applied value, and a loop held up by floors (a limit below
+the floor sum) waits one margin below it. Both take over in the next pass
+when conditions change.
+
+EWMAs
+~~~~~
+
+Both windows filter ``pkg_power`` (``P``) with the same rule and their own
+shift (``sust_shift`` up to 20, ``burst_shift`` up to 12)::
+
+    S = S + (((P << 20) - S) >>> shift)
+
+The difference is a signed 45-bit value. The new state always lies between the
+old state and ``P << 20``, so no saturation is needed. The published
+``sust_ewma`` and ``burst_ewma`` are ``S >> 20`` of the new states, and
+``burst_ewma`` is the measurement of the burst loop in the same pass.
+
+Trim
+~~~~
+
+The outer loop of the sustained cascade is an integrator in nJ::
+
+    e_t  = sat16(sust_limit - sust_ewma)
+    trim = clamp(trim + ((trim_ki x e_t) >>> 16), -trim_range, trim_range)
+
+``sust_ewma`` is the value of this pass. The trim integrates only when the
+sustained update of the previous pass was unclamped, that is when its ``u3``
+equalled its ``u1``, and no configuration was applied at the tick that
+started this pass (``regs_units_applied_q`` high in the first cycle of the
+pass). Otherwise the increment is zero and only the clamp is applied. A held
+trim keeps the outer loop from winding up while the burst loop, the package
+maximum, low demand or the floors set the budget.
+
+Order of a pass
+~~~~~~~~~~~~~~~
+
+Within a pass the results are as if the steps ran in this order:
+
+#. both EWMAs,
+#. the trim,
+#. the thermal loops, core 0 first,
+#. the current loops, rail 0 first,
+#. the burst loop,
+#. the sustained loop.
+
+Loops share no state except that the burst loop uses the new ``burst_ewma``
+and the sustained loop uses the new ``trim``. The order therefore matters only
+for those two.
+
+Telemetry and enable
+~~~~~~~~~~~~~~~~~~~~
+
+The loops run when ``en_block`` and ``en_limit`` are both set. Otherwise a pass
+sets every state to its reset value and ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Reset and disabled value
+   * - ``u`` of the sustained and burst loops
+     - 65535 x 2^16
+   * - ``u`` of the current and thermal loops
+     - 255 x 2^16
+   * - ``trim``, both ``S``, every ``m_prev``
+     - 0
+   * - primed flag, sustained-unclamped flag
+     - 0
+
+The first enabled pass after reset or after a disabled pass finds the primed
+flag clear. It loads both EWMAs with ``P << 20`` instead of filtering, uses
+``dm = 0`` in every loop, holds the trim (the unclamped flag is clear), and
+sets the primed flag. Every loop then starts from its reset state, which the
+tracking clamp pulls to one margin above the applied value at once.
+
+When ``tel_stale[r]`` is set in ``pmeter_limit_pub_q`` the current loop of rail r
+is not run. Its state is set to ``failsafe_ratio x 2^16`` and its ``m_prev`` to
+``rail_curr[r]``, so the rail ceiling is the fail-safe ratio and the loop
+resumes from it without a proportional kick once telemetry returns. A stale
+rail has no effect while the loops are disabled.
+
+Bumpless change
+~~~~~~~~~~~~~~~
+
+Because the proportional term acts on the change of the measurement, a change
+of ``kp`` at an apply scales only future measurement steps, and a change of
+``ki`` or of a limit changes only the integral step of the next pass. No loop
+output steps at an apply, so no integrator correction is needed. The integral
+step of one pass is at most ``sat34(ki x 2^23) x 2^-16``.
+
+Published record
+~~~~~~~~~~~~~~~~
+
+At every tick ``limit_units_pub_q`` is loaded from the loop states as they
+stand, using the configuration active in the tick cycle. It resets to zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``sust_budget``, ``burst_budget``
+     - ``u >> 16`` of the loop
+   * - ``budget``
+     - ``min(sust_budget, burst_budget, pkg_max)``
+   * - ``rail_ceil[r]``
+     - ``u >> 16`` of the current loop of rail r
+   * - ``therm_ceil[c]``
+     - ``u >> 16`` of the thermal loop of core c
+   * - ``cap[c]``
+     - ``min(therm_ceil[c], rail_ceil[rail of c], core_max[c], request[c])``
+   * - ``trim``
+     - the trim
+   * - ``sust_ewma``, ``burst_ewma``
+     - ``S >> 20`` of each window
+
+With the loops disabled this gives ``budget = pkg_max`` and
+``cap[c] = min(core_max[c], request[c])``. The budget is the lowest of the
+package limits and each cap the lowest of the core limits, so the lowest
+allowed value always wins.
+
+Tuning
+~~~~~~
+
+For a package of 32 cores at about 160 codes per core and about 60 nJ per
+interval per code, the sustained loop sees a gain of about 60 nJ per budget
+code and four intervals of delay from a published budget to the power it
+meters. The values below settle a 10% limit step in about 20 intervals in a
+plant with that gain and delay, well inside 200 intervals. The 24-bit error
+range matters after a change of activity at fixed targets. Power can then
+jump to twice the limit, and a 16-bit error would cap the integral step at
+about 64 codes per interval and let the burst window overshoot. Other packages scale
+``sust_ki`` and ``burst_ki`` with the inverse of their nJ per code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``sust_kp``, ``sust_ki``
+     - 64, 128
+   * - ``burst_kp``, ``burst_ki``
+     - 64, 128
+   * - ``trim_ki``, ``trim_range``
+     - 1, 2% of ``sust_limit``
+   * - ``aw_margin``
+     - 16
+
+Budget allocator
+----------------
+
+For each core ``hi[c] = cap[c]`` and ``lo[c] = min(floor[c], hi[c])``, so a
+floor never lifts a core above its cap. With weight ``w[c]`` and a 16-bit level
+``L``::
+
+    share[c](L) = (w[c] x L) >> 8
+    t[c](L)     = clamp(share[c](L), lo[c], hi[c])
+    sum(L)      = t[0](L) + ... + t[NUM_CORES-1](L)
+
+``sum(L)`` never decreases as ``L`` grows. With budget ``B`` the pass first
+forms ``sum_lo`` (every core at ``lo``) and ``sum_hi`` (every core at ``hi``),
+then takes the first matching row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``target[c]``
+     - ``level``
+     - ``infeasible``
+   * - ``en_block`` and ``en_alloc`` not both set
+     - ``cap[c]``
+     - 0
+     - 0
+   * - ``sum_lo > B``
+     - ``lo[c]``
+     - 0
+     - 1
+   * - ``sum_hi <= B``
+     - ``hi[c]``
+     - 65535
+     - 0
+   * - otherwise
+     - ``t[c](L)``
+     - ``L``
+     - 0
+
+In the last row ``L`` is the largest level with ``sum(L) <= B``, found by
+bisection from the most significant bit: starting from ``L = 0``, for bit 15
+down to bit 0 the trial ``L | 2^bit`` is kept when its sum does not exceed
+``B``. ``sum(0) = sum_lo <= B`` holds there, so the result is exact. The
+published ``sum`` is the sum of the published targets in every row, and
+``alloc_units_pub_q`` resets to zero.
+
+A core of weight zero stays at ``lo`` unless every cap fits, and cores of equal
+weight and equal bounds get equal targets.
+
+Hardware
+--------
+
+``lm_limit`` runs its ``N = NUM_CORES + NUM_RAILS + 2`` PI updates on one
+pipelined datapath that accepts one update per cycle, in the order of the
+pass above. Each product is formed from two 16 x 12 partial products of the
+high and low halves of the 24-bit operand, and the two pairs of multipliers
+sit alone in their stages with registered operands. An update is written back
+eight cycles after it is issued. The EWMAs, the trim and the rail maxima of the targets are formed by a
+short prelude while the thermal updates run. The EWMA state update is split
+over two stages, and the sustained update waits for the trim, which is ready
+after cycle 9, so it issues in cycle ``max(N, 10)``.
+
+``lm_alloc`` evaluates eight cores per cycle with eight 8 x 16 multipliers.
+A clamp stage also adds the lanes in pairs, the next stage adds the pairs, and
+an accumulator adds the groups. One trial of the bisection is a sweep of
+``G = ceil(NUM_CORES / 8)`` groups, and the next trial starts in the cycle
+after the decision on the last one. A pass spends one cycle on the enables,
+sweeps once for ``sum_lo`` and once for ``sum_hi``, 16 times for the bisection
+in the last case of the table, and once more to write the targets.
+
+The busy flag rises in the cycle after the tick and stays high for the
+number of cycles below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and case
+     - Busy cycles
+   * - ``lm_limit`` enabled
+     - ``max(N, 10) + 8``
+   * - ``lm_limit`` disabled
+     - 1
+   * - ``lm_alloc`` bisection
+     - ``19 G + 91``
+   * - ``lm_alloc`` budget below the floors or every cap fits
+     - ``3 G + 11``
+   * - ``lm_alloc`` disabled
+     - ``G + 6``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores x rails
+     - ``lm_limit``
+     - ``lm_alloc`` worst case
+   * - 4 x 1
+     - 18
+     - 110
+   * - 32 x 4
+     - 46
+     - 167
+   * - 40 x 8
+     - 58
+     - 186
+   * - 64 x 1
+     - 75
+     - 243
+   * - 64 x 8
+     - 82
+     - 243
+
+Both units are well inside ``INTERVAL_CYCLES_MIN`` (384) at every size.
+
+Assertions
+----------
+
+The bound checkers ``lm_limit_chk``, ``lm_limit_pi_chk`` and ``lm_alloc_chk``
+hold these properties:
+
+- busy is low in every tick cycle, so a pass never overruns,
+- ``budget <= pkg_max``, and each ``cap[c]`` is at most ``core_max[c]``,
+  ``request[c]`` and its two ceilings,
+- every loop state written lies within its saturation range and, for the PI
+  loops, within its tracking window or at the range limit,
+- ``-trim_range <= trim <= trim_range``,
+- each published target lies in ``[lo[c], hi[c]]`` of its pass,
+- the published ``sum`` is the sum of the targets, and at most the budget
+  unless ``infeasible`` is set or the allocator is disabled,
+- a published record changes only in the cycle after a tick.
+
+Unit testbench
+--------------
+
+The testbench in ``dv/unit/limit`` joins both units as in ``lm_top`` and can
+drive either unit's input record directly in place of the other. A C++
+reference written from this document predicts every field of both published
+records, and the testbench compares them at every tick. It also checks the
+busy cycles against the table above, with random initial state and the bound
+checkers on. The closed-loop scenarios use a plant whose package power is
+60 nJ per interval per code of the targets published two ticks before, with
+0.5% noise, a rail current proportional to the rail's targets, and a
+first-order thermal model per core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``limit_random``
+     - random configurations, enables, applies, stale rails and direct
+       drive, every published value exact
+   * - ``limit_capping``
+     - 10% limit steps down and up, a light-to-heavy request step and an
+       idle-to-vector activity step at fixed requests settle within 200
+       intervals, average within 2% of the limit, and keep the burst window
+       under 105% of the burst limit
+   * - ``limit_floor``
+     - a limit below the floor sum is held with the allocation infeasible and
+       the sustained loop within its tracking window, then recovers
+   * - ``limit_bumpless``
+     - gain and limit changes move the budget by no more than the integral
+       and measurement terms of one pass
+   * - ``limit_stale``
+     - a stale rail publishes the fail-safe ceiling and resumes from it
+   * - ``limit_thermal``
+     - hot cores settle within 1 C above and 3 C below their limit
+   * - ``alloc_directed``
+     - budget below the floors, floors above caps, caps that fit exactly or
+       miss by one code, equal and zero weights, budgets on a level boundary
+   * - ``alloc_random``
+     - random weights, floors, caps and budgets, with the level checked to be
+       the largest that fits
+
+Each test runs at 4 x 1, 32 x 4 and 64 x 8 on a fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Settling, intervals
+     - 4 x 1
+     - 32 x 4
+     - 64 x 8
+   * - 10% down
+     - 16
+     - 17
+     - 16
+   * - 10% up
+     - 16
+     - 16
+     - 16
+   * - light to heavy requests
+     - 26
+     - 26
+     - 26
+   * - idle to vector activity
+     - 25
+     - 25
+     - 25
+   * - limit raised above the floors
+     - 27
+     - 28
+     - 27

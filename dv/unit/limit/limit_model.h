@@ -1,0 +1,164 @@
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <vector>
+
+namespace loops {
+
+struct LimitCfg {
+  bool en_block = true, en_limit = true, en_alloc = true;
+  uint32_t sust_limit = 0, burst_limit = 0;
+  uint32_t sust_shift = 0, burst_shift = 0;
+  uint32_t sust_kp = 0, sust_ki = 0, trim_ki = 0, trim_range = 0;
+  uint32_t burst_kp = 0, burst_ki = 0;
+  std::vector<uint32_t> curr_limit;
+  uint32_t curr_kp = 0, curr_ki = 0;
+  std::vector<uint32_t> temp_limit;
+  uint32_t therm_kp = 0, therm_ki = 0;
+  uint32_t aw_margin = 0, pkg_max = 0;
+  std::vector<uint32_t> core_max, request;
+  uint32_t failsafe_ratio = 0;
+  std::vector<uint32_t> weight, floor;
+};
+
+struct LimitIn {
+  uint32_t pkg_power = 0;
+  std::vector<uint32_t> rail_curr;
+  std::vector<bool> tel_stale;
+  std::vector<uint32_t> temp;
+  bool applied = false;
+};
+
+struct LimitPub {
+  uint32_t budget = 0, sust_budget = 0, burst_budget = 0;
+  int64_t trim = 0;
+  uint32_t sust_ewma = 0, burst_ewma = 0;
+  std::vector<uint32_t> cap, rail_ceil, therm_ceil;
+};
+
+inline int64_t sat16(int64_t x) { return std::clamp<int64_t>(x, -32768, 32767); }
+inline int64_t sat24(int64_t x) { return std::clamp<int64_t>(x, -(int64_t(1) << 23), (int64_t(1) << 23) - 1); }
+inline int64_t sat_term(int64_t x) {
+  return std::clamp<int64_t>(x, -(int64_t(1) << 33), (int64_t(1) << 33) - 1);
+}
+inline int64_t floor_shift(int64_t x, int s) {
+  // Division rounding toward minus infinity, written without relying on >> of negatives.
+  const int64_t d = int64_t(1) << s;
+  int64_t q = x / d;
+  if ((x % d) != 0 && x < 0) --q;
+  return q;
+}
+
+class LimitModel {
+ public:
+  LimitModel(int cores, int rails) : cores_(cores), rails_(rails) { reset(); }
+
+  void reset() {
+    therm_u_.assign(cores_, int64_t(255) << 16);
+    rail_u_.assign(rails_, int64_t(255) << 16);
+    burst_u_ = sust_u_ = int64_t(65535) << 16;
+    therm_prev_.assign(cores_, 0);
+    rail_prev_.assign(rails_, 0);
+    burst_prev_ = sust_prev_ = 0;
+    sust_s_ = burst_s_ = 0;
+    trim_ = 0;
+    primed_ = false;
+    unclamped_ = false;
+  }
+
+  void pass(const LimitCfg& cfg, const LimitIn& in, const std::vector<uint32_t>& target,
+            uint32_t alloc_sum) {
+    if (!(cfg.en_block && cfg.en_limit)) {
+      reset();
+      return;
+    }
+    const int cpr = cores_ / rails_;
+    const int64_t p = in.pkg_power;
+
+    // Windows
+    const int64_t sample = p << 20;
+    if (!primed_) {
+      sust_s_ = burst_s_ = sample;
+    } else {
+      sust_s_ += floor_shift(sample - sust_s_, int(cfg.sust_shift));
+      burst_s_ += floor_shift(sample - burst_s_, int(cfg.burst_shift));
+    }
+    const int64_t sust_ewma = sust_s_ >> 20;
+    const int64_t burst_ewma = burst_s_ >> 20;
+
+    // Trim
+    const int64_t e_t = sat16(int64_t(cfg.sust_limit) - sust_ewma);
+    int64_t inc = 0;
+    if (unclamped_ && !in.applied) inc = floor_shift(int64_t(cfg.trim_ki) * e_t, 16);
+    trim_ = std::clamp<int64_t>(trim_ + inc, -int64_t(cfg.trim_range), cfg.trim_range);
+
+    const int64_t m_pkg = std::min<int64_t>(int64_t(cfg.aw_margin) * cores_, 65535);
+
+    for (int c = 0; c < cores_; ++c) {
+      update(therm_u_[c], therm_prev_[c], in.temp[c], int64_t(cfg.temp_limit[c]) * 16, cfg.therm_kp,
+             cfg.therm_ki, target[c], cfg.aw_margin, 255);
+    }
+    for (int r = 0; r < rails_; ++r) {
+      if (in.tel_stale[r]) {
+        rail_u_[r] = int64_t(cfg.failsafe_ratio) << 16;
+        rail_prev_[r] = in.rail_curr[r];
+        continue;
+      }
+      uint32_t high = 0;
+      for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
+      update(rail_u_[r], rail_prev_[r], in.rail_curr[r], cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki,
+             high, cfg.aw_margin, 255);
+    }
+    update(burst_u_, burst_prev_, burst_ewma, cfg.burst_limit, cfg.burst_kp, cfg.burst_ki, alloc_sum,
+           m_pkg, cfg.pkg_max);
+    unclamped_ = update(sust_u_, sust_prev_, p, int64_t(cfg.sust_limit) + trim_, cfg.sust_kp,
+                        cfg.sust_ki, alloc_sum, m_pkg, cfg.pkg_max);
+    primed_ = true;
+  }
+
+  LimitPub publish(const LimitCfg& cfg) const {
+    LimitPub pub;
+    const int cpr = cores_ / rails_;
+    pub.sust_budget = uint32_t(sust_u_ >> 16);
+    pub.burst_budget = uint32_t(burst_u_ >> 16);
+    pub.budget = std::min({pub.sust_budget, pub.burst_budget, cfg.pkg_max});
+    pub.trim = trim_;
+    pub.sust_ewma = uint32_t(sust_s_ >> 20);
+    pub.burst_ewma = uint32_t(burst_s_ >> 20);
+    pub.rail_ceil.resize(rails_);
+    pub.therm_ceil.resize(cores_);
+    pub.cap.resize(cores_);
+    for (int r = 0; r < rails_; ++r) pub.rail_ceil[r] = uint32_t(rail_u_[r] >> 16);
+    for (int c = 0; c < cores_; ++c) {
+      pub.therm_ceil[c] = uint32_t(therm_u_[c] >> 16);
+      pub.cap[c] = std::min({pub.therm_ceil[c], pub.rail_ceil[c / cpr], cfg.core_max[c], cfg.request[c]});
+    }
+    return pub;
+  }
+
+  bool primed() const { return primed_; }
+
+ private:
+  // Velocity-form PI, proportional on the measurement; returns true when no clamp acted.
+  bool update(int64_t& u, int64_t& prev, int64_t m, int64_t s, uint32_t kp, uint32_t ki, int64_t applied,
+              int64_t margin, int64_t range) const {
+    const int64_t m_prev = primed_ ? prev : m;
+    const int64_t e = sat24(s - m);
+    const int64_t dm = sat24(m - m_prev);
+    const int64_t u1 = u + sat_term(int64_t(ki) * e) - sat_term(int64_t(kp) * dm);
+    int64_t u2 = std::clamp<int64_t>(u1, (applied - margin) * 65536, (applied + margin) * 65536);
+    int64_t u3 = std::clamp<int64_t>(u2, 0, range * 65536);
+    u = u3;
+    prev = m;
+    return u3 == u1;
+  }
+
+  int cores_, rails_;
+  std::vector<int64_t> therm_u_, rail_u_, therm_prev_, rail_prev_;
+  int64_t burst_u_ = 0, sust_u_ = 0, burst_prev_ = 0, sust_prev_ = 0;
+  int64_t sust_s_ = 0, burst_s_ = 0, trim_ = 0;
+  bool primed_ = false, unclamped_ = false;
+};
+
+}  // namespace loops

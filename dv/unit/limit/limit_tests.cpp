@@ -1,0 +1,467 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "loops_bench.h"
+
+namespace loops {
+
+namespace {
+
+constexpr double kNjPerCode = 60.0;  // plant power per ratio code per core
+constexpr double kCurrPerCodeMax = 10.0;  // plant rail current per ratio code, 1/128 A
+constexpr int kPlantDelay = 2;  // ticks from a published target to the metered power
+
+int expected_limit_busy(const Bench& b, bool enabled) {
+  const int updates = b.cores() + b.rails() + 2;
+  return enabled ? std::max(updates, 10) + 8 : 1;
+}
+
+int expected_alloc_busy(const Bench& b, bool enabled, const AllocResult& r) {
+  const int groups = (b.cores() + 7) / 8;
+  if (!enabled) return groups + 6;
+  return r.bisected ? 19 * groups + 91 : 3 * groups + 11;
+}
+
+void check_timing(Bench& b) {
+  const bool limit_en = b.cfg.en_block && b.cfg.en_limit;
+  const bool alloc_en = b.cfg.en_block && b.cfg.en_alloc;
+  char msg[120];
+  const int el = expected_limit_busy(b, limit_en);
+  if (b.last_timing.limit_busy != el) {
+    std::snprintf(msg, sizeof msg, "limit busy %d cycles, expected %d", b.last_timing.limit_busy, el);
+    b.check(false, msg);
+  } else {
+    b.check(true, "");
+  }
+  const int ea = expected_alloc_busy(b, alloc_en, b.alloc_pub);
+  if (b.last_timing.alloc_busy != ea) {
+    std::snprintf(msg, sizeof msg, "alloc busy %d cycles, expected %d", b.last_timing.alloc_busy, ea);
+    b.check(false, msg);
+  } else {
+    b.check(true, "");
+  }
+}
+
+uint32_t full_power(const Bench& b) { return uint32_t(b.cores() * 255 * kNjPerCode); }
+
+// Keeps a fully loaded rail inside the 16-bit telemetry range
+double curr_per_code(const Bench& b) {
+  return std::min(kCurrPerCodeMax, 60000.0 / (255.0 * (b.cores() / b.rails())));
+}
+
+void tuned_cfg(Bench& b) {
+  LimitCfg& c = b.cfg;
+  const uint32_t l0 = uint32_t(0.6 * full_power(b));
+  c.en_block = c.en_limit = c.en_alloc = true;
+  c.sust_limit = l0;
+  c.burst_limit = uint32_t(1.2 * l0);
+  c.sust_shift = 10;
+  c.burst_shift = 5;
+  c.sust_kp = 64;
+  c.sust_ki = 128;
+  c.burst_kp = 64;
+  c.burst_ki = 128;
+  c.trim_ki = 1;
+  c.trim_range = l0 / 50;
+  c.curr_limit.assign(b.rails(), 65535);
+  // Loop gain scaled to the plant's current per ceiling code
+  const double rail_gain = curr_per_code(b) * (b.cores() / b.rails());
+  c.curr_kp = uint32_t(2560 / rail_gain);
+  c.curr_ki = uint32_t(5120 / rail_gain);
+  c.temp_limit.assign(b.cores(), 1023);
+  c.therm_kp = 512;
+  c.therm_ki = 64;
+  c.aw_margin = 16;
+  c.pkg_max = uint32_t(b.cores() * 255);
+  c.core_max.assign(b.cores(), 255);
+  c.request.assign(b.cores(), 255);
+  c.failsafe_ratio = 40;
+  c.weight.assign(b.cores(), 128);
+  c.floor.assign(b.cores(), 40);
+  b.in.temp.assign(b.cores(), 320 * 16);
+  b.in.rail_curr.assign(b.rails(), 0);
+  b.in.tel_stale.assign(b.rails(), false);
+  b.in.pkg_power = 0;
+}
+
+// First-order package, rail and thermal plant driven by the published targets.
+class Plant {
+ public:
+  explicit Plant(Bench& b) : b_(b), heat_(b.cores()) {
+    temp_.assign(b.cores(), 320.0 * 16);
+    // 0.1 to 0.3 C per ratio code, so only the hotter cores reach an 85 C limit
+    for (int c = 0; c < b.cores(); ++c) heat_[c] = (0.1 + 0.2 * c / std::max(1, b.cores() - 1)) * 128.0;
+  }
+
+  // Sets the meter and thermal inputs of the next pass from the targets published so far.
+  void update() {
+    history_.push_back(b_.alloc_pub.target);
+    if (int(history_.size()) > kPlantDelay + 1) history_.pop_front();
+    const std::vector<uint32_t>& t = history_.front();
+    std::uniform_real_distribution<double> noise(-0.005, 0.005);
+    double total = 0;
+    for (int c = 0; c < b_.cores(); ++c) total += t[c];
+    power_ = total * nj_per_code_ * (1.0 + noise(b_.rng()));
+    b_.in.pkg_power = uint32_t(std::min(power_, 16777215.0));
+    const int cpr = b_.cores() / b_.rails();
+    for (int r = 0; r < b_.rails(); ++r) {
+      double rail = 0;
+      for (int c = r * cpr; c < (r + 1) * cpr; ++c) rail += t[c];
+      curr_.resize(b_.rails());
+      curr_[r] = rail * curr_per_code(b_);
+      b_.in.rail_curr[r] = uint32_t(std::min(curr_[r], 65535.0));
+    }
+    for (int c = 0; c < b_.cores(); ++c) {
+      const double target_temp = 320.0 * 16 + heat_[c] * t[c];
+      temp_[c] += (target_temp - temp_[c]) / 32.0;
+      b_.in.temp[c] = uint32_t(std::clamp(temp_[c], 0.0, 16383.0));
+    }
+    burst_ += (power_ - burst_) / 32.0;
+  }
+
+  void set_energy(double nj_per_code) { nj_per_code_ = nj_per_code; }
+  double power() const { return power_; }
+  double burst() const { return burst_; }
+  double curr(int r) const { return curr_[r]; }
+  double temp(int c) const { return temp_[c]; }
+
+ private:
+  Bench& b_;
+  std::deque<std::vector<uint32_t>> history_;
+  std::vector<double> heat_, temp_, curr_;
+  double power_ = 0, burst_ = 0;
+  double nj_per_code_ = kNjPerCode;
+};
+
+// Runs n intervals in closed loop and returns the plant power of each.
+std::vector<double> run_closed(Bench& b, Plant& p, int n, double* burst_peak = nullptr) {
+  std::vector<double> out;
+  for (int i = 0; i < n; ++i) {
+    p.update();
+    b.run_interval();
+    check_timing(b);
+    out.push_back(p.power());
+    if (burst_peak) *burst_peak = std::max(*burst_peak, p.burst());
+  }
+  return out;
+}
+
+// Intervals until the 8-interval mean stays within tol of the limit, or -1.
+int settle_time(const std::vector<double>& v, double limit, double tol) {
+  int last_bad = -1;
+  for (int i = 7; i < int(v.size()); ++i) {
+    double s = 0;
+    for (int j = i - 7; j <= i; ++j) s += v[j];
+    if (std::fabs(s / 8 - limit) > tol * limit) last_bad = i;
+  }
+  if (last_bad == int(v.size()) - 1) return -1;
+  return last_bad + 1;
+}
+
+double mean_from(const std::vector<double>& v, int from) {
+  double s = 0;
+  for (int i = from; i < int(v.size()); ++i) s += v[i];
+  return s / std::max(1, int(v.size()) - from);
+}
+
+bool report_settle(Bench& b, const char* what, const std::vector<double>& v, double limit) {
+  const int t = settle_time(v, limit, 0.02);
+  const double mean = mean_from(v, 200);
+  std::printf("  %s: limit %.0f, settled after %d intervals, mean after 200 %.0f (%.2f%%)\n", what, limit,
+              t, mean, 100.0 * (mean - limit) / limit);
+  char msg[160];
+  std::snprintf(msg, sizeof msg, "%s: settling %d intervals", what, t);
+  bool ok = b.check(t >= 0 && t <= 200, msg);
+  std::snprintf(msg, sizeof msg, "%s: mean %.0f off limit %.0f by more than 2%%", what, mean, limit);
+  ok &= b.check(std::fabs(mean - limit) <= 0.02 * limit, msg);
+  return ok;
+}
+
+// RANDOM
+void random_cfg(Bench& b) {
+  LimitCfg& c = b.cfg;
+  auto r = [&](uint32_t lo, uint32_t hi) { return b.rand(lo, hi); };
+  auto gain = [&]() { return r(0, 3) == 0 ? r(0, 65535) : r(0, 1024); };
+  c.en_block = r(0, 15) != 0;
+  c.en_limit = r(0, 7) != 0;
+  c.en_alloc = r(0, 7) != 0;
+  c.sust_limit = r(0, 3) == 0 ? r(0, 16777215) : r(0, 600000);
+  c.burst_limit = r(0, 3) == 0 ? r(0, 16777215) : r(0, 700000);
+  c.sust_shift = r(0, 20);
+  c.burst_shift = r(0, 12);
+  c.sust_kp = gain();
+  c.sust_ki = gain();
+  c.trim_ki = gain();
+  c.trim_range = r(0, 1) ? r(0, 16777215) : r(0, 20000);
+  c.burst_kp = gain();
+  c.burst_ki = gain();
+  for (auto& x : c.curr_limit) x = r(0, 65535);
+  c.curr_kp = gain();
+  c.curr_ki = gain();
+  for (auto& x : c.temp_limit) x = r(0, 1023);
+  c.therm_kp = gain();
+  c.therm_ki = gain();
+  c.aw_margin = r(0, 3) == 0 ? r(0, 65535) : r(0, 64);
+  c.pkg_max = r(0, 3) == 0 ? r(0, 65535) : r(0, uint32_t(b.cores() * 255));
+  for (auto& x : c.core_max) x = r(0, 255);
+  for (auto& x : c.request) x = r(0, 255);
+  c.failsafe_ratio = r(0, 255);
+  for (auto& x : c.weight) x = r(0, 255);
+  for (auto& x : c.floor) x = r(0, 3) == 0 ? r(0, 255) : r(0, 60);
+}
+
+void random_inputs(Bench& b) {
+  auto r = [&](uint32_t lo, uint32_t hi) { return b.rand(lo, hi); };
+  b.in.pkg_power = r(0, 3) == 0 ? r(0, 16777215) : r(0, 600000);
+  for (auto& x : b.in.rail_curr) x = r(0, 65535);
+  for (int i = 0; i < b.rails(); ++i) b.in.tel_stale[i] = r(0, 15) == 0;
+  for (auto& x : b.in.temp) x = r(0, 3) == 0 ? r(0, 16383) : r(4000, 14000);
+  b.limit_direct = r(0, 3) == 0;
+  b.alloc_direct = r(0, 3) == 0;
+  b.direct_budget = r(0, 1) ? r(0, 65535) : r(0, uint32_t(b.cores() * 255));
+  for (auto& x : b.direct_cap) x = r(0, 255);
+  for (auto& x : b.direct_target) x = r(0, 255);
+  b.direct_target_sum = r(0, 65535);
+}
+
+bool test_random(Bench& b) {
+  tuned_cfg(b);
+  b.reset();
+
+  // Tracking window above the range with the state resting on the range
+  // limit: the update counts as unclamped, so the trim integrates.
+  b.cfg.pkg_max = 100;
+  b.cfg.aw_margin = 0;
+  b.cfg.sust_kp = 0;
+  b.cfg.sust_ki = 0;
+  b.cfg.trim_ki = 1000;
+  b.cfg.trim_range = 1000000;
+  b.limit_direct = true;
+  b.direct_target_sum = 1000;
+  b.in.pkg_power = b.cfg.sust_limit / 2;
+  for (int i = 0; i < 6; ++i) {
+    b.run_interval();
+    check_timing(b);
+  }
+  b.check(b.limit_pub.trim > 0, "trim held although the sustained update was unclamped");
+  for (int i = 0; i < 800; ++i) {
+    if (i % 40 == 0 || b.rand(0, 15) == 0) random_cfg(b);
+    random_inputs(b);
+    b.run_interval(b.rand(0, 15) == 0);
+    check_timing(b);
+  }
+
+  // Resets in the middle of both passes, then with a tick in the first cycle
+  // after the reset ends
+  for (int cut : {5, 12, 60}) {
+    random_inputs(b);
+    b.run_partial(cut);
+    b.reset(cut == 60 ? 0 : 2);
+    for (int i = 0; i < 20; ++i) {
+      random_inputs(b);
+      b.run_interval();
+      check_timing(b);
+    }
+  }
+  return b.verdict("limit_random");
+}
+
+// CAPPING
+bool test_capping(Bench& b) {
+  tuned_cfg(b);
+  b.reset();
+  Plant p(b);
+  const double l0 = b.cfg.sust_limit;
+  double peak = 0;
+  run_closed(b, p, 300);
+  std::vector<double> v;
+
+  b.cfg.sust_limit = uint32_t(0.9 * l0);
+  v = run_closed(b, p, 400, &peak);
+  report_settle(b, "step down 10%", v, b.cfg.sust_limit);
+  for (double x : v) b.check(x <= 1.2 * l0, "power above the burst limit after a step down");
+
+  b.cfg.sust_limit = uint32_t(l0);
+  v = run_closed(b, p, 400, &peak);
+  report_settle(b, "step up 10%", v, b.cfg.sust_limit);
+
+  // Workload from light to heavy
+  b.cfg.request.assign(b.cores(), 60);
+  run_closed(b, p, 200);
+  b.cfg.request.assign(b.cores(), 255);
+  v = run_closed(b, p, 400, &peak);
+  report_settle(b, "light to heavy", v, b.cfg.sust_limit);
+
+  // Activity step at fixed requests, from a fifth of the limit to twice it
+  const double request_codes = b.cores() * 164.0;
+  b.cfg.request.assign(b.cores(), 164);
+  p.set_energy(0.24 * l0 / request_codes);
+  run_closed(b, p, 300);
+  p.set_energy(2.03 * l0 / request_codes);
+  v = run_closed(b, p, 400, &peak);
+  report_settle(b, "idle to vector activity", v, b.cfg.sust_limit);
+
+  std::printf("  burst window peak %.0f, burst limit %u\n", peak, b.cfg.burst_limit);
+  b.check(peak <= 1.05 * b.cfg.burst_limit, "burst window above 105% of the burst limit");
+  return b.verdict("limit_capping");
+}
+
+// FLOORS ABOVE THE LIMIT
+bool test_floor(Bench& b) {
+  tuned_cfg(b);
+  b.cfg.floor.assign(b.cores(), 100);
+  b.reset();
+  Plant p(b);
+  const double floor_power = b.cores() * 100 * kNjPerCode;
+  b.cfg.sust_limit = uint32_t(0.5 * floor_power);
+  b.cfg.burst_limit = uint32_t(1.2 * 0.8 * full_power(b));
+  const uint32_t m_pkg = std::min<uint32_t>(b.cfg.aw_margin * b.cores(), 65535);
+  for (int i = 0; i < 300; ++i) {
+    p.update();
+    b.run_interval();
+    check_timing(b);
+    if (i >= 100) {
+      b.check(b.rtl_infeasible(), "allocation not flagged infeasible below the floors");
+      b.check(b.limit_pub.sust_budget + m_pkg + 1 >= b.alloc_pub.sum,
+              "sustained loop wound down below its tracking window");
+    }
+  }
+  b.cfg.sust_limit = uint32_t(0.8 * full_power(b));
+  std::vector<double> v = run_closed(b, p, 400);
+  report_settle(b, "limit raised above the floors", v, b.cfg.sust_limit);
+  return b.verdict("limit_floor");
+}
+
+// BUMPLESS CHANGE
+bool test_bumpless(Bench& b) {
+  tuned_cfg(b);
+  b.reset();
+  Plant p(b);
+  run_closed(b, p, 300);
+
+  // The budget may move by the integral step and the measurement step only
+  auto step_bound = [&](const char* what) {
+    const int base = int(b.limit_pub.budget);
+    const double prev_power = b.in.pkg_power;
+    p.update();
+    const double power = b.in.pkg_power;
+    b.run_interval();
+    check_timing(b);
+    const double e = std::clamp(double(b.cfg.sust_limit) + double(b.limit_pub.trim) - power,
+                                -8388608.0, 8388607.0);
+    const double dm = std::clamp(power - prev_power, -8388608.0, 8388607.0);
+    const int bound =
+        int(std::ceil((b.cfg.sust_ki * std::fabs(e) + b.cfg.sust_kp * std::fabs(dm)) / 65536.0)) + 1;
+    const int step = std::abs(int(b.limit_pub.budget) - base);
+    std::printf("  %s: budget step %d, integral and measurement bound %d\n", what, step, bound);
+    char msg[120];
+    std::snprintf(msg, sizeof msg, "%s: budget stepped by more than its integral and measurement terms",
+                  what);
+    b.check(step <= bound, msg);
+  };
+
+  b.cfg.sust_kp *= 4;
+  b.cfg.sust_ki *= 2;
+  step_bound("gain change");
+  run_closed(b, p, 200);
+
+  b.cfg.sust_limit = uint32_t(1.05 * b.cfg.sust_limit);
+  step_bound("limit change +5%");
+  std::vector<double> v = run_closed(b, p, 300);
+  report_settle(b, "after limit change", v, b.cfg.sust_limit);
+  return b.verdict("limit_bumpless");
+}
+
+// STALE TELEMETRY AND CURRENT LOOPS
+bool test_stale(Bench& b) {
+  tuned_cfg(b);
+  const int cpr = b.cores() / b.rails();
+  const double curr_limit = 0.7 * curr_per_code(b) * 255 * cpr;
+  b.cfg.curr_limit.assign(b.rails(), uint32_t(curr_limit));
+  b.cfg.sust_limit = full_power(b);
+  b.cfg.burst_limit = full_power(b);
+  b.reset();
+  Plant p(b);
+  std::vector<std::vector<double>> curr(b.rails());
+  for (int i = 0; i < 300; ++i) {
+    run_closed(b, p, 1);
+    for (int r = 0; r < b.rails(); ++r) curr[r].push_back(p.curr(r));
+  }
+  for (int r = 0; r < b.rails(); ++r) report_settle(b, "rail current", curr[r], curr_limit);
+
+  b.in.tel_stale[0] = true;
+  for (int i = 0; i < 60; ++i) {
+    p.update();
+    b.in.tel_stale[0] = true;
+    b.run_interval();
+    check_timing(b);
+    b.check(b.limit_pub.rail_ceil[0] == b.cfg.failsafe_ratio, "stale rail ceiling is not the fail-safe ratio");
+    // Targets follow the ceiling one tick later
+    for (int c = 0; c < cpr && i > 0; ++c)
+      b.check(b.rtl_target(c) <= b.cfg.failsafe_ratio, "core of a stale rail above the fail-safe ratio");
+  }
+  b.in.tel_stale[0] = false;
+  uint32_t high = 0;
+  for (int c = 0; c < cpr; ++c) high = std::max(high, b.alloc_pub.target[c]);
+  run_closed(b, p, 1);
+  std::printf("  telemetry back: rail 0 ceiling %u from fail-safe %u\n", b.limit_pub.rail_ceil[0],
+              b.cfg.failsafe_ratio);
+  b.check(b.limit_pub.rail_ceil[0] <= std::max(b.cfg.failsafe_ratio, high + b.cfg.aw_margin),
+          "rail ceiling kicked when telemetry returned");
+  std::vector<double> v;
+  for (int i = 0; i < 300; ++i) {
+    run_closed(b, p, 1);
+    v.push_back(p.curr(0));
+  }
+  report_settle(b, "rail 0 current after recovery", v, curr_limit);
+  return b.verdict("limit_stale");
+}
+
+// THERMAL LOOPS
+bool test_thermal(Bench& b) {
+  tuned_cfg(b);
+  b.cfg.sust_limit = full_power(b);
+  b.cfg.burst_limit = full_power(b);
+  const uint32_t limit_code = 680;  // 85 C
+  b.cfg.temp_limit.assign(b.cores(), limit_code);
+  b.reset();
+  Plant p(b);
+  std::vector<std::vector<double>> temps(b.cores());
+  for (int i = 0; i < 600; ++i) {
+    run_closed(b, p, 1);
+    for (int c = 0; c < b.cores(); ++c) temps[c].push_back(p.temp(c));
+  }
+  const double limit = limit_code * 16.0;
+  int bound_cores = 0;
+  for (int c = 0; c < b.cores(); ++c) {
+    const double peak = *std::max_element(temps[c].begin() + 300, temps[c].end());
+    b.check(peak <= limit + 128, "core temperature above its limit by more than 1 C after settling");
+    if (b.alloc_pub.target[c] < 255) {
+      ++bound_cores;
+      const double mean = mean_from(temps[c], 400);
+      b.check(mean >= limit - 3 * 128, "thermally bound core held more than 3 C below its limit");
+    }
+  }
+  std::printf("  %d of %d cores held by their thermal loop\n", bound_cores, b.cores());
+  b.check(bound_cores > 0, "no core reached its thermal limit");
+  return b.verdict("limit_thermal");
+}
+
+}  // namespace
+
+bool run_limit_test(const std::string& name, Bench& bench) {
+  if (name == "limit_random") return test_random(bench);
+  if (name == "limit_capping") return test_capping(bench);
+  if (name == "limit_floor") return test_floor(bench);
+  if (name == "limit_bumpless") return test_bumpless(bench);
+  if (name == "limit_stale") return test_stale(bench);
+  if (name == "limit_thermal") return test_thermal(bench);
+  std::printf("FAIL: unknown test %s\n", name.c_str());
+  return false;
+}
+
+}  // namespace loops

@@ -1,0 +1,72 @@
+// Assertions on the budget allocator, bound into lm_alloc.
+
+module lm_alloc_chk
+  import lm_pkg::*;
+(
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       regs_units_tick_q,
+    input logic          [NUM_CORES-1:0][RATIO_W-1:0] floor,
+    input logic          [NUM_CORES-1:0][RATIO_W-1:0] cap,
+    input logic          [ BUDGET_W-1:0]              budget,
+    input lm_alloc_pub_t                              alloc_units_pub_q,
+    input logic                                       alloc_regs_busy_q,
+    input logic                                       pass_start,
+    input logic                                       enable,
+    input logic          [NUM_CORES-1:0][RATIO_W-1:0] target_q,
+    input logic          [ BUDGET_W-1:0]              result_sum_q,
+    input logic                                       infeasible_q
+);
+
+  logic pass_seen_q;
+  logic pass_enabled_q;
+  logic [BUDGET_W-1:0] target_sum;
+
+  // Whether the current pass allocates or passes the caps through
+  // The targets after a reset come from no pass, so their bounds are not checked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_seen_q    <= 1'b0;
+      pass_enabled_q <= 1'b0;
+    end else if (pass_start) begin
+      pass_seen_q    <= 1'b1;
+      pass_enabled_q <= enable;
+    end
+  end
+
+  always_comb begin
+    target_sum = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      target_sum = target_sum + BUDGET_W'(target_q[c]);
+    end
+  end
+
+  // PASS TIMING
+  a_busy_before_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |-> !alloc_regs_busy_q);
+
+  a_pub_only_at_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      regs_units_tick_q
+  ) |-> $stable(
+      alloc_units_pub_q
+  ));
+
+  // RESULT
+  a_sum_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q |-> result_sum_q == target_sum);
+
+  a_sum_in_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q && pass_enabled_q && !infeasible_q
+      |-> result_sum_q <= budget);
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
+    a_target_bounds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_units_tick_q && pass_seen_q |-> target_q[c] <= cap[c]
+        && (target_q[c] >= floor[c] || target_q[c] == cap[c]));
+  end
+
+endmodule

@@ -1,0 +1,557 @@
+// Sustained, burst, current and thermal limit loops with min-select.
+
+module lm_limit
+  import lm_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           test_mode,
+    input  logic           regs_units_tick_q,
+    input  logic           regs_units_applied_q,
+    input  lm_ctrl_cfg_t   regs_units_ctrl_q,
+    input  lm_limit_cfg_t  regs_limit_cfg_q,
+    input  lm_safe_cfg_t   regs_units_safe_cfg_q,
+    input  lm_pmeter_pub_t pmeter_limit_pub_q,
+    input  lm_therm_pub_t  therm_limit_pub_q,
+    input  lm_alloc_pub_t  alloc_limit_pub_q,
+    output lm_limit_pub_t  limit_units_pub_q,
+    output logic           limit_regs_busy_q
+);
+
+  localparam int unsigned NUM_UPDATES = NUM_CORES + NUM_RAILS + 2;
+  localparam int unsigned INDEX_W = $clog2(NUM_UPDATES);
+  localparam int unsigned BURST_INDEX = NUM_CORES + NUM_RAILS;
+  localparam int unsigned SUST_INDEX = NUM_CORES + NUM_RAILS + 1;
+
+  localparam int unsigned PI_DEPTH = 8;  // issue to write-back
+  localparam int unsigned TRIM_READY_STEP = 9;
+  localparam int unsigned SUST_ISSUE_STEP =
+      (NUM_UPDATES > TRIM_READY_STEP) ? NUM_UPDATES : TRIM_READY_STEP + 1;
+  localparam int unsigned LAST_STEP = SUST_ISSUE_STEP + PI_DEPTH;
+  localparam int unsigned STEP_W = $clog2(LAST_STEP + 1);
+
+  localparam int unsigned FRAC_W = 16;
+  localparam int unsigned STATE_W = BUDGET_W + FRAC_W;
+  localparam int unsigned EWMA_FRAC_W = 20;
+  localparam int unsigned MEAS_W = POWER_W;
+  localparam int unsigned SETP_W = POWER_W + 2;
+  localparam int unsigned TRIM_W = POWER_W + 1;
+  localparam int unsigned TRIM_SUM_W = POWER_W + 2;
+  localparam int unsigned ERR_W = 16;
+  localparam int unsigned PROD_W = ERR_W + GAIN_CTRL_W + 1;
+  localparam int unsigned MARGIN_PROD_W = BUDGET_W + CORE_IDX_W + 1;
+
+  localparam int unsigned CHUNK = 8;  // targets per max-tree chunk
+  localparam int unsigned CHUNKS_PER_RAIL = (CORES_PER_RAIL + CHUNK - 1) / CHUNK;
+
+  localparam logic [STATE_W-1:0] PKG_STATE_INIT = {{BUDGET_W{1'b1}}, FRAC_W'(0)};
+  localparam logic [STATE_W-1:0] CEIL_STATE_INIT = STATE_W'({{RATIO_W{1'b1}}, FRAC_W'(0)});
+  localparam logic [BUDGET_W-1:0] CEIL_RANGE = BUDGET_W'({RATIO_W{1'b1}});
+
+  localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
+  localparam logic signed [ERR_W-1:0] ERR_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [STEP_W-1:0] step_t;
+  typedef logic [STATE_W-1:0] state_t;
+
+  typedef enum logic [1:0] {
+    KIND_THERM,
+    KIND_RAIL,
+    KIND_BURST,
+    KIND_SUST
+  } kind_e;
+
+  logic enable;
+  logic clk_gated;
+  logic gate_en;
+
+  // Pass control
+  logic busy_q;
+  step_t step_q;
+  logic primed_q;
+  logic clear;
+  logic pass_end;
+
+  // Prelude
+  logic [POWER_W-1:0] sust_ewma;
+  logic [POWER_W-1:0] burst_ewma;
+  logic [BUDGET_W-1:0] margin_pkg_q;
+  logic [MARGIN_PROD_W-1:0] margin_product;
+  logic [NUM_RAILS-1:0][CHUNKS_PER_RAIL-1:0][RATIO_W-1:0] chunk_max_d;
+  logic [NUM_RAILS-1:0][CHUNKS_PER_RAIL-1:0][RATIO_W-1:0] chunk_max_q;
+  logic [NUM_RAILS-1:0][RATIO_W-1:0] rail_max_d;
+  logic [NUM_RAILS-1:0][RATIO_W-1:0] rail_max_q;
+
+  // Trim
+  logic signed [ERR_W-1:0] trim_error_q;
+  logic signed [PROD_W-1:0] trim_product_q;
+  logic signed [TRIM_SUM_W-1:0] trim_sum_q;
+  logic signed [TRIM_W-1:0] trim_q;
+  logic signed [TRIM_W-1:0] trim_d;
+  logic signed [SETP_W-1:0] sust_setpoint_q;
+  logic signed [TRIM_SUM_W-1:0] trim_range;
+  logic signed [POWER_W:0] trim_error_raw;
+  logic sust_unclamped_q;
+
+  // Loop states
+  state_t [NUM_CORES-1:0] therm_state_q;
+  state_t [NUM_RAILS-1:0] rail_state_q;
+  state_t burst_state_q;
+  state_t sust_state_q;
+  logic [NUM_CORES-1:0][TEMP_W-1:0] therm_prev_q;
+  logic [NUM_RAILS-1:0][TEL_W-1:0] rail_prev_q;
+  logic [POWER_W-1:0] burst_prev_q;
+  logic [POWER_W-1:0] sust_prev_q;
+
+  // Issue
+  logic issue_valid;
+  index_t issue_index;
+  kind_e issue_kind;
+  logic [CORE_IDX_W-1:0] issue_core;
+  logic [RAIL_IDX_W-1:0] issue_rail;
+  logic [MEAS_W-1:0] issue_meas;
+  logic [MEAS_W-1:0] issue_prev;
+  logic signed [SETP_W-1:0] issue_setpoint;
+  logic [GAIN_CTRL_W-1:0] issue_kp;
+  logic [GAIN_CTRL_W-1:0] issue_ki;
+  state_t issue_state;
+  logic [BUDGET_W-1:0] issue_applied;
+  logic [BUDGET_W-1:0] issue_margin;
+  logic [BUDGET_W-1:0] issue_range;
+
+  // Write-back
+  logic wb_valid;
+  index_t wb_index;
+  state_t wb_state;
+  logic wb_unclamped;
+
+  lm_limit_pub_t pub_d;
+
+  assign enable  = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_limit;
+
+  // CLOCK GATE
+  // The gate is also open during reset. A reset that is low from power-up has
+  // no falling edge, so the flops behind the gate only see it on a clock edge.
+  assign gate_en = regs_units_tick_q || busy_q || !rst_n;
+
+  lm_clk_gate u_clk_gate (
+      .clk      (clk),
+      .en       (gate_en),
+      .test_mode(test_mode),
+      .clk_gated(clk_gated)
+  );
+
+  // PASS CONTROL
+  // A disabled pass only clears the loop states, so it ends after its first step.
+  assign clear    = busy_q && (step_q == step_t'(1)) && !enable;
+  assign pass_end = clear || (busy_q && (step_q == step_t'(LAST_STEP)));
+
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else if (regs_units_tick_q) begin
+      busy_q <= 1'b1;
+      step_q <= step_t'(1);
+    end else if (busy_q) begin
+      busy_q <= !pass_end;
+      step_q <= pass_end ? '0 : step_q + step_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      primed_q <= 1'b0;
+    end else if (pass_end) begin
+      primed_q <= !clear;
+    end
+  end
+
+  assign limit_regs_busy_q = busy_q;
+
+  // POWER WINDOWS
+  lm_limit_ewma #(
+      .FRAC_W (EWMA_FRAC_W),
+      .SHIFT_W(5)
+  ) u_sust_ewma (
+      .clk      (clk_gated),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .load     (!primed_q),
+      .diff_en  (busy_q && (step_q == step_t'(1)) && enable),
+      .step_en  (busy_q && (step_q == step_t'(2))),
+      .low_en   (busy_q && (step_q == step_t'(3))),
+      .update_en(busy_q && (step_q == step_t'(4))),
+      .shift    (regs_limit_cfg_q.sust_shift),
+      .power    (pmeter_limit_pub_q.pkg_power),
+      .average  (sust_ewma)
+  );
+
+  lm_limit_ewma #(
+      .FRAC_W (EWMA_FRAC_W),
+      .SHIFT_W(5)
+  ) u_burst_ewma (
+      .clk      (clk_gated),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .load     (!primed_q),
+      .diff_en  (busy_q && (step_q == step_t'(1)) && enable),
+      .step_en  (busy_q && (step_q == step_t'(2))),
+      .low_en   (busy_q && (step_q == step_t'(3))),
+      .update_en(busy_q && (step_q == step_t'(4))),
+      .shift    ({1'b0, regs_limit_cfg_q.burst_shift}),
+      .power    (pmeter_limit_pub_q.pkg_power),
+      .average  (burst_ewma)
+  );
+
+  // PACKAGE MARGIN
+  assign margin_product = MARGIN_PROD_W'(regs_limit_cfg_q.aw_margin) * MARGIN_PROD_W'(NUM_CORES);
+
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      margin_pkg_q <= '0;
+    end else if (busy_q && (step_q == step_t'(1))) begin
+      if (margin_product > MARGIN_PROD_W'({BUDGET_W{1'b1}})) begin
+        margin_pkg_q <= '1;
+      end else begin
+        margin_pkg_q <= margin_product[BUDGET_W-1:0];
+      end
+    end
+  end
+
+  // RAIL MAXIMA
+  always_comb begin
+    chunk_max_d = '0;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      for (int unsigned k = 0; k < CHUNKS_PER_RAIL; k++) begin
+        for (int unsigned i = 0; i < CHUNK; i++) begin
+          if (k * CHUNK + i < CORES_PER_RAIL) begin
+            if (alloc_limit_pub_q.target[r*CORES_PER_RAIL+k*CHUNK+i] > chunk_max_d[r][k]) begin
+              chunk_max_d[r][k] = alloc_limit_pub_q.target[r*CORES_PER_RAIL+k*CHUNK+i];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rail_max_d = '0;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      for (int unsigned k = 0; k < CHUNKS_PER_RAIL; k++) begin
+        if (chunk_max_q[r][k] > rail_max_d[r]) begin
+          rail_max_d[r] = chunk_max_q[r][k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(1))) begin
+      chunk_max_q <= chunk_max_d;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(2))) begin
+      rail_max_q <= rail_max_d;
+    end
+  end
+
+  // TRIM
+  assign trim_error_raw = $signed({1'b0, regs_limit_cfg_q.sust_limit}) - $signed({1'b0, sust_ewma});
+  assign trim_range = $signed(TRIM_SUM_W'(regs_limit_cfg_q.trim_range));
+
+  always_comb begin
+    trim_d = TRIM_W'(trim_sum_q);
+    if (trim_sum_q > trim_range) begin
+      trim_d = TRIM_W'(trim_range);
+    end else if (trim_sum_q < -trim_range) begin
+      trim_d = TRIM_W'(-trim_range);
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(5))) begin
+      if (trim_error_raw > (POWER_W + 1)'(ERR_MAX)) begin
+        trim_error_q <= ERR_MAX;
+      end else if (trim_error_raw < (POWER_W + 1)'(ERR_MIN)) begin
+        trim_error_q <= ERR_MIN;
+      end else begin
+        trim_error_q <= $signed(trim_error_raw[ERR_W-1:0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(6))) begin
+      trim_product_q <= $signed({trim_error_q[ERR_W-1], trim_error_q}) *
+          $signed({1'b0, regs_limit_cfg_q.trim_ki});
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(7))) begin
+      if (sust_unclamped_q) begin
+        trim_sum_q <= TRIM_SUM_W'(trim_q) + TRIM_SUM_W'(trim_product_q >>> FRAC_W);
+      end else begin
+        trim_sum_q <= TRIM_SUM_W'(trim_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_q <= '0;
+    end else if (clear) begin
+      trim_q <= '0;
+    end else if (busy_q && (step_q == step_t'(8))) begin
+      trim_q <= trim_d;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(TRIM_READY_STEP))) begin
+      sust_setpoint_q <= $signed(SETP_W'(regs_limit_cfg_q.sust_limit)) + SETP_W'(trim_q);
+    end
+  end
+
+  // ISSUE
+  assign issue_valid = busy_q && enable && (step_q != '0) &&
+      ((step_q < step_t'(NUM_UPDATES)) || (step_q == step_t'(SUST_ISSUE_STEP)));
+  assign issue_index = (step_q == step_t'(SUST_ISSUE_STEP)) ? index_t'(SUST_INDEX) :
+      index_t'(step_q - step_t'(1));
+
+  always_comb begin
+    if (issue_index < index_t'(NUM_CORES)) begin
+      issue_kind = KIND_THERM;
+    end else if (issue_index < index_t'(BURST_INDEX)) begin
+      issue_kind = KIND_RAIL;
+    end else if (issue_index == index_t'(BURST_INDEX)) begin
+      issue_kind = KIND_BURST;
+    end else begin
+      issue_kind = KIND_SUST;
+    end
+  end
+
+  assign issue_core = CORE_IDX_W'(issue_index);
+  assign issue_rail = RAIL_IDX_W'(issue_index - index_t'(NUM_CORES));
+
+  // OPERAND SELECT
+  always_comb begin
+    issue_meas     = '0;
+    issue_prev     = '0;
+    issue_setpoint = '0;
+    issue_kp       = '0;
+    issue_ki       = '0;
+    issue_state    = '0;
+    issue_applied  = '0;
+    issue_margin   = regs_limit_cfg_q.aw_margin;
+    issue_range    = CEIL_RANGE;
+    unique case (issue_kind)
+      KIND_THERM: begin
+        issue_meas = MEAS_W'(therm_limit_pub_q.temp[issue_core]);
+        issue_prev = MEAS_W'(therm_prev_q[issue_core]);
+        issue_setpoint = $signed(SETP_W'({regs_limit_cfg_q.temp_limit[issue_core], TEMP_FRAC'(0)}));
+        issue_kp = regs_limit_cfg_q.therm_kp;
+        issue_ki = regs_limit_cfg_q.therm_ki;
+        issue_state = therm_state_q[issue_core];
+        issue_applied = BUDGET_W'(alloc_limit_pub_q.target[issue_core]);
+      end
+      KIND_RAIL: begin
+        issue_meas     = MEAS_W'(pmeter_limit_pub_q.rail_curr[issue_rail]);
+        issue_prev     = MEAS_W'(rail_prev_q[issue_rail]);
+        issue_setpoint = $signed(SETP_W'(regs_limit_cfg_q.curr_limit[issue_rail]));
+        issue_kp       = regs_limit_cfg_q.curr_kp;
+        issue_ki       = regs_limit_cfg_q.curr_ki;
+        issue_state    = rail_state_q[issue_rail];
+        issue_applied  = BUDGET_W'(rail_max_q[issue_rail]);
+      end
+      KIND_BURST: begin
+        issue_meas     = burst_ewma;
+        issue_prev     = burst_prev_q;
+        issue_setpoint = $signed(SETP_W'(regs_limit_cfg_q.burst_limit));
+        issue_kp       = regs_limit_cfg_q.burst_kp;
+        issue_ki       = regs_limit_cfg_q.burst_ki;
+        issue_state    = burst_state_q;
+        issue_applied  = alloc_limit_pub_q.sum;
+        issue_margin   = margin_pkg_q;
+        issue_range    = regs_limit_cfg_q.pkg_max;
+      end
+      KIND_SUST: begin
+        issue_meas     = pmeter_limit_pub_q.pkg_power;
+        issue_prev     = sust_prev_q;
+        issue_setpoint = sust_setpoint_q;
+        issue_kp       = regs_limit_cfg_q.sust_kp;
+        issue_ki       = regs_limit_cfg_q.sust_ki;
+        issue_state    = sust_state_q;
+        issue_applied  = alloc_limit_pub_q.sum;
+        issue_margin   = margin_pkg_q;
+        issue_range    = regs_limit_cfg_q.pkg_max;
+      end
+    endcase
+    // The first pass after enable has no previous sample, so it takes no step.
+    if (!primed_q) begin
+      issue_prev = issue_meas;
+    end
+  end
+
+  // PI DATAPATH
+  lm_limit_pi #(
+      .INDEX_W(INDEX_W),
+      .MEAS_W (MEAS_W),
+      .SETP_W (SETP_W),
+      .FRAC_W (FRAC_W),
+      .STATE_W(STATE_W)
+  ) u_pi (
+      .clk           (clk_gated),
+      .rst_n         (rst_n),
+      .issue_valid   (issue_valid),
+      .issue_index   (issue_index),
+      .issue_meas    (issue_meas),
+      .issue_prev    (issue_prev),
+      .issue_setpoint(issue_setpoint),
+      .issue_kp      (issue_kp),
+      .issue_ki      (issue_ki),
+      .issue_state   (issue_state),
+      .issue_applied (issue_applied),
+      .issue_margin  (issue_margin),
+      .issue_range   (issue_range),
+      .wb_valid      (wb_valid),
+      .wb_index      (wb_index),
+      .wb_state      (wb_state),
+      .wb_unclamped  (wb_unclamped)
+  );
+
+  // THERMAL LOOP STATES
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_therm
+    always_ff @(posedge clk_gated or negedge rst_n) begin
+      if (!rst_n) begin
+        therm_state_q[c] <= CEIL_STATE_INIT;
+        therm_prev_q[c]  <= '0;
+      end else if (clear) begin
+        therm_state_q[c] <= CEIL_STATE_INIT;
+        therm_prev_q[c]  <= '0;
+      end else begin
+        if (wb_valid && (wb_index == index_t'(c))) begin
+          therm_state_q[c] <= wb_state;
+        end
+        if (issue_valid && (issue_index == index_t'(c))) begin
+          therm_prev_q[c] <= therm_limit_pub_q.temp[c];
+        end
+      end
+    end
+  end
+
+  // CURRENT LOOP STATES
+  // A stale rail takes the fail-safe ceiling in place of its update.
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
+    always_ff @(posedge clk_gated or negedge rst_n) begin
+      if (!rst_n) begin
+        rail_state_q[r] <= CEIL_STATE_INIT;
+        rail_prev_q[r]  <= '0;
+      end else if (clear) begin
+        rail_state_q[r] <= CEIL_STATE_INIT;
+        rail_prev_q[r]  <= '0;
+      end else begin
+        if (wb_valid && (wb_index == index_t'(NUM_CORES + r))) begin
+          if (pmeter_limit_pub_q.tel_stale[r]) begin
+            rail_state_q[r] <= STATE_W'({regs_units_safe_cfg_q.failsafe_ratio, FRAC_W'(0)});
+          end else begin
+            rail_state_q[r] <= wb_state;
+          end
+        end
+        if (issue_valid && (issue_index == index_t'(NUM_CORES + r))) begin
+          rail_prev_q[r] <= pmeter_limit_pub_q.rail_curr[r];
+        end
+      end
+    end
+  end
+
+  // PACKAGE LOOP STATES
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_state_q <= PKG_STATE_INIT;
+      burst_prev_q  <= '0;
+    end else if (clear) begin
+      burst_state_q <= PKG_STATE_INIT;
+      burst_prev_q  <= '0;
+    end else begin
+      if (wb_valid && (wb_index == index_t'(BURST_INDEX))) begin
+        burst_state_q <= wb_state;
+      end
+      if (issue_valid && (issue_index == index_t'(BURST_INDEX))) begin
+        burst_prev_q <= burst_ewma;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      sust_state_q     <= PKG_STATE_INIT;
+      sust_prev_q      <= '0;
+      sust_unclamped_q <= 1'b0;
+    end else if (clear) begin
+      sust_state_q     <= PKG_STATE_INIT;
+      sust_prev_q      <= '0;
+      sust_unclamped_q <= 1'b0;
+    end else begin
+      if (wb_valid && (wb_index == index_t'(SUST_INDEX))) begin
+        sust_state_q     <= wb_state;
+        sust_unclamped_q <= wb_unclamped;
+      end else if (busy_q && (step_q == step_t'(1)) && regs_units_applied_q) begin
+        // The flag was formed under the previous configuration, so an apply
+        // holds the trim for one pass.
+        sust_unclamped_q <= 1'b0;
+      end
+      if (issue_valid && (issue_index == index_t'(SUST_INDEX))) begin
+        sust_prev_q <= pmeter_limit_pub_q.pkg_power;
+      end
+    end
+  end
+
+  // PUBLISHED RECORD
+  always_comb begin
+    logic [RATIO_W-1:0] cap;
+    pub_d              = '0;
+    pub_d.sust_budget  = sust_state_q[STATE_W-1:FRAC_W];
+    pub_d.burst_budget = burst_state_q[STATE_W-1:FRAC_W];
+    pub_d.budget       = regs_limit_cfg_q.pkg_max;
+    if (pub_d.sust_budget < pub_d.budget) begin
+      pub_d.budget = pub_d.sust_budget;
+    end
+    if (pub_d.burst_budget < pub_d.budget) begin
+      pub_d.budget = pub_d.burst_budget;
+    end
+    pub_d.trim       = $unsigned(trim_q);
+    pub_d.sust_ewma  = sust_ewma;
+    pub_d.burst_ewma = burst_ewma;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      pub_d.rail_ceil[r] = rail_state_q[r][FRAC_W+:RATIO_W];
+    end
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      pub_d.therm_ceil[c] = therm_state_q[c][FRAC_W+:RATIO_W];
+      cap = pub_d.therm_ceil[c];
+      if (pub_d.rail_ceil[rail_of_core(c)] < cap) begin
+        cap = pub_d.rail_ceil[rail_of_core(c)];
+      end
+      if (regs_limit_cfg_q.core_max[c] < cap) begin
+        cap = regs_limit_cfg_q.core_max[c];
+      end
+      if (regs_limit_cfg_q.request[c] < cap) begin
+        cap = regs_limit_cfg_q.request[c];
+      end
+      pub_d.cap[c] = cap;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_units_pub_q <= '0;
+    end else if (regs_units_tick_q) begin
+      limit_units_pub_q <= pub_d;
+    end
+  end
+
+endmodule

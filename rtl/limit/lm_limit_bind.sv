@@ -1,0 +1,42 @@
+// Binds the limit-loop checkers.
+
+bind lm_limit lm_limit_chk u_limit_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_units_tick_q(regs_units_tick_q),
+    .pkg_max          (regs_limit_cfg_q.pkg_max),
+    .trim_range       (regs_limit_cfg_q.trim_range),
+    .core_max         (regs_limit_cfg_q.core_max),
+    .request          (regs_limit_cfg_q.request),
+    .limit_units_pub_q(limit_units_pub_q),
+    .limit_regs_busy_q(limit_regs_busy_q),
+    .pub_budget       (pub_d.budget),
+    .pub_sust_budget  (pub_d.sust_budget),
+    .pub_burst_budget (pub_d.burst_budget),
+    .pub_cap          (pub_d.cap),
+    .pub_therm_ceil   (pub_d.therm_ceil),
+    .pub_rail_ceil    (pub_d.rail_ceil),
+    .primed_q         (primed_q),
+    .trim_q           (trim_q),
+    .sust_state_q     (sust_state_q),
+    .burst_state_q    (burst_state_q),
+    .rail_state_q     (rail_state_q),
+    .therm_state_q    (therm_state_q)
+);
+
+bind lm_limit_pi lm_limit_pi_chk #(
+    .STATE_W(STATE_W),
+    .SUM_W  (SUM_W),
+    .RANGE_W(BUDGET_W),
+    .FRAC_W (FRAC_W)
+) u_pi_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .track_valid(valid_q[7]),
+    .track_value(track_d.value),
+    .track_low  (track_low),
+    .track_high (track_high),
+    .wb_valid   (wb_valid),
+    .wb_state   (wb_state),
+    .wb_range   (track_q.range)
+);

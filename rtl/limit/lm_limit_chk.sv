@@ -1,0 +1,87 @@
+// Assertions on the limit loops, bound into lm_limit.
+
+module lm_limit_chk
+  import lm_pkg::*;
+(
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         regs_units_tick_q,
+    input logic          [ BUDGET_W-1:0]                pkg_max,
+    input logic          [  POWER_W-1:0]                trim_range,
+    input logic          [NUM_CORES-1:0][  RATIO_W-1:0] core_max,
+    input logic          [NUM_CORES-1:0][  RATIO_W-1:0] request,
+    input lm_limit_pub_t                                limit_units_pub_q,
+    input logic                                         limit_regs_busy_q,
+    input logic          [ BUDGET_W-1:0]                pub_budget,
+    input logic          [ BUDGET_W-1:0]                pub_sust_budget,
+    input logic          [ BUDGET_W-1:0]                pub_burst_budget,
+    input logic          [NUM_CORES-1:0][  RATIO_W-1:0] pub_cap,
+    input logic          [NUM_CORES-1:0][  RATIO_W-1:0] pub_therm_ceil,
+    input logic          [NUM_RAILS-1:0][  RATIO_W-1:0] pub_rail_ceil,
+    input logic                                         primed_q,
+    input logic signed   [    POWER_W:0]                trim_q,
+    input logic          [BUDGET_W+15:0]                sust_state_q,
+    input logic          [BUDGET_W+15:0]                burst_state_q,
+    input logic          [NUM_RAILS-1:0][BUDGET_W+15:0] rail_state_q,
+    input logic          [NUM_CORES-1:0][BUDGET_W+15:0] therm_state_q
+);
+
+  localparam logic [BUDGET_W+15:0] CEIL_STATE_MAX = {8'd0, 8'hff, 16'd0};
+
+  logic [BUDGET_W+15:0] pkg_state_max;
+  logic signed [POWER_W+1:0] trim_limit;
+
+  assign pkg_state_max = {pkg_max, 16'd0};
+  assign trim_limit = $signed({2'b00, trim_range});
+
+  // PASS TIMING
+  a_busy_before_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |-> !limit_regs_busy_q);
+
+  a_pub_only_at_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      regs_units_tick_q
+  ) |-> $stable(
+      limit_units_pub_q
+  ));
+
+  // PUBLISHED BOUNDS
+  a_budget_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q |-> pub_budget <= pkg_max
+      && pub_budget <= pub_sust_budget && pub_budget <= pub_burst_budget);
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
+    a_cap_bounds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_units_tick_q |-> pub_cap[c] <= core_max[c]
+        && pub_cap[c] <= request[c]
+        && pub_cap[c] <= pub_therm_ceil[c]
+        && pub_cap[c] <= pub_rail_ceil[rail_of_core(
+        c
+    )]);
+
+    a_therm_state :
+    assert property (@(posedge clk) disable iff (!rst_n) therm_state_q[c] <= CEIL_STATE_MAX);
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
+    a_rail_state :
+    assert property (@(posedge clk) disable iff (!rst_n) rail_state_q[r] <= CEIL_STATE_MAX);
+  end
+
+  // LOOP STATES
+  a_sust_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q && primed_q |-> sust_state_q <= pkg_state_max);
+
+  a_burst_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q && primed_q |-> burst_state_q <= pkg_state_max);
+
+  a_trim_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q |-> (POWER_W + 2)'(trim_q) <= trim_limit
+      && (POWER_W + 2)'(trim_q) >= -trim_limit);
+
+endmodule

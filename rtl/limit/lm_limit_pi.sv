@@ -1,0 +1,385 @@
+// Shared PI datapath of the limit loops, one update accepted per cycle.
+
+module lm_limit_pi
+  import lm_pkg::*;
+#(
+    parameter int unsigned INDEX_W = 7,
+    parameter int unsigned MEAS_W  = POWER_W,
+    parameter int unsigned SETP_W  = POWER_W + 2,
+    parameter int unsigned FRAC_W  = 16,
+    parameter int unsigned STATE_W = BUDGET_W + FRAC_W
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          issue_valid,
+    input  logic        [    INDEX_W-1:0] issue_index,
+    input  logic        [     MEAS_W-1:0] issue_meas,
+    input  logic        [     MEAS_W-1:0] issue_prev,
+    input  logic signed [     SETP_W-1:0] issue_setpoint,
+    input  logic        [GAIN_CTRL_W-1:0] issue_kp,
+    input  logic        [GAIN_CTRL_W-1:0] issue_ki,
+    input  logic        [    STATE_W-1:0] issue_state,
+    input  logic        [   BUDGET_W-1:0] issue_applied,
+    input  logic        [   BUDGET_W-1:0] issue_margin,
+    input  logic        [   BUDGET_W-1:0] issue_range,
+    output logic                          wb_valid,
+    output logic        [    INDEX_W-1:0] wb_index,
+    output logic        [    STATE_W-1:0] wb_state,
+    output logic                          wb_unclamped
+);
+
+  localparam int unsigned ERR_W = 24;
+  localparam int unsigned ERR_RAW_W = SETP_W + 1;
+  localparam int unsigned DMEAS_RAW_W = MEAS_W + 1;
+  localparam int unsigned SPLIT_W = ERR_W / 2;  // error bits per partial product
+  localparam int unsigned LANE_W = GAIN_CTRL_W + 1;  // signed multiplier operand
+  localparam int unsigned PART_W = GAIN_CTRL_W + SPLIT_W + 1;
+  localparam int unsigned PROD_W = ERR_W + GAIN_CTRL_W + 1;
+  localparam int unsigned TERM_W = STATE_W + 2;  // saturated product, +-2^33
+  localparam int unsigned SUM_W = STATE_W + 4;
+  localparam int unsigned BOUND_W = BUDGET_W + 2;
+
+  localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
+  localparam logic signed [ERR_W-1:0] ERR_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
+  localparam logic signed [TERM_W-1:0] TERM_MAX = {1'b0, {(TERM_W - 1) {1'b1}}};
+  localparam logic signed [TERM_W-1:0] TERM_MIN = $signed({1'b1, {(TERM_W - 1) {1'b0}}});
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Operands as issued
+  typedef struct packed {
+    index_t                   index;
+    logic [MEAS_W-1:0]        meas;
+    logic [MEAS_W-1:0]        prev;
+    logic signed [SETP_W-1:0] setpoint;
+    logic [GAIN_CTRL_W-1:0]   kp;
+    logic [GAIN_CTRL_W-1:0]   ki;
+    logic [STATE_W-1:0]       state;
+    logic [BUDGET_W-1:0]      applied;
+    logic [BUDGET_W-1:0]      margin;
+    logic [BUDGET_W-1:0]      range;
+  } operand_stage_t;
+
+  // Raw error, measurement step and tracking window
+  typedef struct packed {
+    index_t                        index;
+    logic signed [ERR_RAW_W-1:0]   error;
+    logic signed [DMEAS_RAW_W-1:0] dmeas;
+    logic [GAIN_CTRL_W-1:0]        kp;
+    logic [GAIN_CTRL_W-1:0]        ki;
+    logic [STATE_W-1:0]            state;
+    logic signed [BOUND_W-1:0]     low;
+    logic signed [BOUND_W-1:0]     high;
+    logic [BUDGET_W-1:0]           range;
+  } error_stage_t;
+
+  // Saturated error and step
+  typedef struct packed {
+    index_t                    index;
+    logic signed [ERR_W-1:0]   error;
+    logic signed [ERR_W-1:0]   dmeas;
+    logic [GAIN_CTRL_W-1:0]    kp;
+    logic [GAIN_CTRL_W-1:0]    ki;
+    logic [STATE_W-1:0]        state;
+    logic signed [BOUND_W-1:0] low;
+    logic signed [BOUND_W-1:0] high;
+    logic [BUDGET_W-1:0]       range;
+  } sat_stage_t;
+
+  // Integral partial products
+  typedef struct packed {
+    index_t                    index;
+    logic signed [PART_W-1:0]  integral_low;
+    logic signed [PART_W-1:0]  integral_high;
+    logic signed [ERR_W-1:0]   dmeas;
+    logic [GAIN_CTRL_W-1:0]    kp;
+    logic [STATE_W-1:0]        state;
+    logic signed [BOUND_W-1:0] low;
+    logic signed [BOUND_W-1:0] high;
+    logic [BUDGET_W-1:0]       range;
+  } integral_part_stage_t;
+
+  // Integral term and proportional partial products
+  typedef struct packed {
+    index_t                    index;
+    logic signed [TERM_W-1:0]  integral;
+    logic signed [PART_W-1:0]  proportional_low;
+    logic signed [PART_W-1:0]  proportional_high;
+    logic [STATE_W-1:0]        state;
+    logic signed [BOUND_W-1:0] low;
+    logic signed [BOUND_W-1:0] high;
+    logic [BUDGET_W-1:0]       range;
+  } integral_stage_t;
+
+  // Proportional term and state plus integral
+  typedef struct packed {
+    index_t                    index;
+    sum_t                      partial;
+    logic signed [TERM_W-1:0]  proportional;
+    logic signed [BOUND_W-1:0] low;
+    logic signed [BOUND_W-1:0] high;
+    logic [BUDGET_W-1:0]       range;
+  } proportional_stage_t;
+
+  // Unclamped new state
+  typedef struct packed {
+    index_t                    index;
+    sum_t                      value;
+    logic signed [BOUND_W-1:0] low;
+    logic signed [BOUND_W-1:0] high;
+    logic [BUDGET_W-1:0]       range;
+  } raw_stage_t;
+
+  // Tracked state, with where the unclamped value lay
+  typedef struct packed {
+    index_t              index;
+    sum_t                value;
+    logic                below;
+    logic                above;
+    logic                raw_in_range;
+    logic                raw_at_range;
+    logic [BUDGET_W-1:0] range;
+  } track_stage_t;
+
+  logic                 [        8:1] valid_q;
+
+  operand_stage_t                     operand_q;
+  error_stage_t                       error_d;
+  error_stage_t                       error_q;
+  sat_stage_t                         sat_d;
+  sat_stage_t                         sat_q;
+  integral_part_stage_t               integral_part_d;
+  integral_part_stage_t               integral_part_q;
+  integral_stage_t                    integral_d;
+  integral_stage_t                    integral_q;
+  proportional_stage_t                proportional_d;
+  proportional_stage_t                proportional_q;
+  raw_stage_t                         raw_d;
+  raw_stage_t                         raw_q;
+  track_stage_t                       track_d;
+  track_stage_t                       track_q;
+
+  sum_t                               track_low;
+  sum_t                               track_high;
+  sum_t                               raw_range_high;
+  sum_t                               range_high;
+  logic                 [STATE_W-1:0] state_new;
+
+  logic signed          [ LANE_W-1:0] ki_operand;
+  logic signed          [ LANE_W-1:0] kp_operand;
+  logic signed          [ LANE_W-1:0] error_low;
+  logic signed          [ LANE_W-1:0] error_high;
+  logic signed          [ LANE_W-1:0] dmeas_low;
+  logic signed          [ LANE_W-1:0] dmeas_high;
+
+  function automatic logic signed [ERR_W-1:0] sat_error(input logic signed [ERR_RAW_W-1:0] value);
+    if (value > ERR_RAW_W'(ERR_MAX)) begin
+      return ERR_MAX;
+    end else if (value < ERR_RAW_W'(ERR_MIN)) begin
+      return ERR_MIN;
+    end
+    return $signed(value[ERR_W-1:0]);
+  endfunction
+
+  function automatic logic signed [TERM_W-1:0] sat_term(input logic signed [PROD_W-1:0] value);
+    if (value > PROD_W'(TERM_MAX)) begin
+      return TERM_MAX;
+    end else if (value < PROD_W'(TERM_MIN)) begin
+      return TERM_MIN;
+    end
+    return $signed(value[TERM_W-1:0]);
+  endfunction
+
+  // VALID PIPE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[7:1], issue_valid};
+    end
+  end
+
+  // OPERANDS
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      operand_q.index    <= issue_index;
+      operand_q.meas     <= issue_meas;
+      operand_q.prev     <= issue_prev;
+      operand_q.setpoint <= issue_setpoint;
+      operand_q.kp       <= issue_kp;
+      operand_q.ki       <= issue_ki;
+      operand_q.state    <= issue_state;
+      operand_q.applied  <= issue_applied;
+      operand_q.margin   <= issue_margin;
+      operand_q.range    <= issue_range;
+    end
+  end
+
+  // ERROR AND WINDOW
+  always_comb begin
+    error_d.index = operand_q.index;
+    error_d.error = ERR_RAW_W'(operand_q.setpoint) - $signed(ERR_RAW_W'(operand_q.meas));
+    error_d.dmeas = $signed(DMEAS_RAW_W'(operand_q.meas)) - $signed(DMEAS_RAW_W'(operand_q.prev));
+    error_d.kp    = operand_q.kp;
+    error_d.ki    = operand_q.ki;
+    error_d.state = operand_q.state;
+    error_d.low   = $signed(BOUND_W'(operand_q.applied)) - $signed(BOUND_W'(operand_q.margin));
+    error_d.high  = $signed(BOUND_W'(operand_q.applied)) + $signed(BOUND_W'(operand_q.margin));
+    error_d.range = operand_q.range;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      error_q <= error_d;
+    end
+  end
+
+  // SATURATION
+  always_comb begin
+    sat_d.index = error_q.index;
+    sat_d.error = sat_error(error_q.error);
+    sat_d.dmeas = sat_error(ERR_RAW_W'(error_q.dmeas));
+    sat_d.kp    = error_q.kp;
+    sat_d.ki    = error_q.ki;
+    sat_d.state = error_q.state;
+    sat_d.low   = error_q.low;
+    sat_d.high  = error_q.high;
+    sat_d.range = error_q.range;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      sat_q <= sat_d;
+    end
+  end
+
+  // INTEGRAL PARTIAL PRODUCTS
+  // Each 24-bit operand is split into a signed high and an unsigned low half,
+  // so every multiplier is 16 x 12.
+  assign ki_operand = $signed({1'b0, sat_q.ki});
+  assign error_low  = $signed({{(LANE_W - SPLIT_W) {1'b0}}, sat_q.error[SPLIT_W-1:0]});
+  assign error_high = LANE_W'($signed(sat_q.error[ERR_W-1:SPLIT_W]));
+
+  always_comb begin
+    integral_part_d.index         = sat_q.index;
+    integral_part_d.integral_low  = ki_operand * error_low;
+    integral_part_d.integral_high = ki_operand * error_high;
+    integral_part_d.dmeas         = sat_q.dmeas;
+    integral_part_d.kp            = sat_q.kp;
+    integral_part_d.state         = sat_q.state;
+    integral_part_d.low           = sat_q.low;
+    integral_part_d.high          = sat_q.high;
+    integral_part_d.range         = sat_q.range;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      integral_part_q <= integral_part_d;
+    end
+  end
+
+  // INTEGRAL TERM AND PROPORTIONAL PARTIAL PRODUCTS
+  assign kp_operand = $signed({1'b0, integral_part_q.kp});
+  assign dmeas_low  = $signed({{(LANE_W - SPLIT_W) {1'b0}}, integral_part_q.dmeas[SPLIT_W-1:0]});
+  assign dmeas_high = LANE_W'($signed(integral_part_q.dmeas[ERR_W-1:SPLIT_W]));
+
+  always_comb begin
+    integral_d.index = integral_part_q.index;
+    integral_d.integral = sat_term((PROD_W'(integral_part_q.integral_high) <<< SPLIT_W) +
+                                   PROD_W'(integral_part_q.integral_low));
+    integral_d.proportional_low = kp_operand * dmeas_low;
+    integral_d.proportional_high = kp_operand * dmeas_high;
+    integral_d.state = integral_part_q.state;
+    integral_d.low = integral_part_q.low;
+    integral_d.high = integral_part_q.high;
+    integral_d.range = integral_part_q.range;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      integral_q <= integral_d;
+    end
+  end
+
+  // PROPORTIONAL TERM AND STATE PLUS INTEGRAL
+  always_comb begin
+    proportional_d.index = integral_q.index;
+    proportional_d.partial = $signed(SUM_W'(integral_q.state)) + SUM_W'(integral_q.integral);
+    proportional_d.proportional = sat_term((PROD_W'(integral_q.proportional_high) <<< SPLIT_W) +
+                                           PROD_W'(integral_q.proportional_low));
+    proportional_d.low = integral_q.low;
+    proportional_d.high = integral_q.high;
+    proportional_d.range = integral_q.range;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      proportional_q <= proportional_d;
+    end
+  end
+
+  // NEW STATE
+  always_comb begin
+    raw_d.index = proportional_q.index;
+    raw_d.value = proportional_q.partial - SUM_W'(proportional_q.proportional);
+    raw_d.low   = proportional_q.low;
+    raw_d.high  = proportional_q.high;
+    raw_d.range = proportional_q.range;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      raw_q <= raw_d;
+    end
+  end
+
+  // TRACKING CLAMP
+  assign track_low = SUM_W'(raw_q.low) <<< FRAC_W;
+  assign track_high = SUM_W'(raw_q.high) <<< FRAC_W;
+  assign raw_range_high = $signed(SUM_W'(raw_q.range) << FRAC_W);
+
+  always_comb begin
+    track_d.index        = raw_q.index;
+    track_d.value        = raw_q.value;
+    track_d.below        = raw_q.value < track_low;
+    track_d.above        = raw_q.value > track_high;
+    track_d.raw_in_range = (raw_q.value >= 0) && (raw_q.value <= raw_range_high);
+    track_d.raw_at_range = raw_q.value == raw_range_high;
+    track_d.range        = raw_q.range;
+    if (track_d.below) begin
+      track_d.value = track_low;
+    end else if (track_d.above) begin
+      track_d.value = track_high;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      track_q <= track_d;
+    end
+  end
+
+  // SATURATION AND WRITE-BACK
+  assign range_high = $signed(SUM_W'(track_q.range) << FRAC_W);
+
+  // Both clamps leave a value in [0, range << 16], so the top bits are zero.
+  always_comb begin
+    state_new = STATE_W'($unsigned(track_q.value));
+    if (track_q.value < 0) begin
+      state_new = '0;
+    end else if (track_q.value > range_high) begin
+      state_new = STATE_W'($unsigned(range_high));
+    end
+  end
+
+  // The result equals the unclamped value also when the window lies above the
+  // range and the value sits exactly on the range limit.
+  assign wb_unclamped = track_q.raw_in_range && !track_q.above
+      && (!track_q.below || track_q.raw_at_range);
+
+  assign wb_valid = valid_q[8];
+  assign wb_index = track_q.index;
+  assign wb_state = state_new;
+
+endmodule

@@ -1,0 +1,514 @@
+V-F sequencer
+=============
+
+``lm_vfseq`` moves every core's clock ratio and every rail's regulator code
+toward the targets of the allocator while keeping each core below the
+frequency that its rail's voltage supports. Each rail has its own sequencer,
+which runs steps of frequency decreases, voltage moves and frequency
+increases in a fixed order. Each core has its own clock handshake, so all
+cores of a rail change ratio in parallel. The unit also keeps a modelled rail
+voltage for ``lm_snsif`` and ``lm_pmeter``, and tells ``lm_snsif`` which need
+code its thresholds must cover.
+
+The specification is written at transaction level. It states which requests
+are legal at any moment, the values they carry, the order they come in and
+the state the unit settles to. Cycle timing is exact for the handshakes, the
+events, the wait after reset, the loading of targets, the modelled voltage and
+its mean. Elsewhere a bound is given.
+
+Conventions
+-----------
+
+We call the cycle in which ``regs_units_tick_q`` is high ``T``. The active
+configuration changes at the edge that ends ``T``. The unit is enabled when
+``en_block`` and ``en_vfseq`` of ``regs_units_ctrl_q`` are both set.
+
+Core ``c`` sits on rail ``r(c) = c / CORES_PER_RAIL``. Ratios and codes are
+unsigned 8-bit values. ``fuse_lm_vf_offset`` and ``agb_vfseq_offset_q`` are
+signed two's complement. ``sat8(x)`` is ``x`` limited to ``[0, 255]``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``regs_units_tick_q``
+     - in
+     - 1
+     - last cycle of the interval, targets are taken here
+   * - ``regs_units_ctrl_q``
+     - in
+     - ``lm_ctrl_cfg_t``
+     - ``en_block``, ``en_vfseq``, ``en_alloc``
+   * - ``regs_vfseq_cfg_q``
+     - in
+     - ``lm_vfseq_cfg_t``
+     - V-F tables, guardband, code range, boot code, slew, timeouts, mean
+   * - ``regs_units_safe_cfg_q``
+     - in
+     - ``lm_safe_cfg_t``
+     - ``failsafe_ratio``, ``failsafe_vcode``
+   * - ``alloc_vfseq_pub_q``
+     - in
+     - ``lm_alloc_pub_t``
+     - per-core ``target``
+   * - ``agb_vfseq_offset_q``
+     - in
+     - rails x 8, signed
+     - adaptive guardband offset
+   * - ``fuse_lm_vf_offset``
+     - in
+     - rails x 8, signed
+     - fused V-F offset
+   * - ``therm_vfseq_force_q``, ``safe_vfseq_force_q``
+     - in
+     - cores
+     - lower-only force to the fail-safe ratio
+   * - ``droop_units_rail_droop_q``
+     - in
+     - rails
+     - the rail is in droop
+   * - ``snsif_vfseq_need_q``
+     - in
+     - rails x 8
+     - need code that every threshold of the rail was computed with
+   * - ``lm_clk_ratio``, ``lm_clk_req``, ``clk_lm_ack``
+     - out, out, in
+     - cores x 8, cores, cores
+     - clock-generator handshake
+   * - ``lm_vr_code``, ``lm_vr_slew``, ``lm_vr_req``, ``vr_lm_ack``
+     - out, out, out, in
+     - rails x 8, rails x 3, rails, rails
+     - regulator handshake
+   * - ``vfseq_snsif_vmodel_q``
+     - out
+     - rails x 12, u8.4
+     - modelled voltage
+   * - ``vfseq_snsif_valid_q``
+     - out
+     - rails
+     - the rail's acknowledged code and modelled voltage are known
+   * - ``vfseq_snsif_need_q``
+     - out
+     - rails x 8
+     - need of the highest ratio the rail may run or is about to request
+   * - ``vfseq_pmeter_vmean_q``
+     - out
+     - rails x 12, u8.4
+     - interval mean of the modelled voltage
+   * - ``vfseq_droop_ready_q``
+     - out
+     - 1
+     - bring-up of the core ratios is finished
+   * - ``vfseq_regs_stat_q``
+     - out
+     - ``lm_vfseq_stat_t``
+     - status
+   * - ``vfseq_units_evt_q``
+     - out
+     - ``lm_vfseq_evt_t``
+     - one-cycle event pulses
+
+V-F table, need and fmax
+------------------------
+
+Each rail has 32 points ``(vf_ratio[r][i], vf_vcode[r][i])``, point 0 lowest.
+The register checks make both columns non-decreasing from point 0 to point 31.
+We keep a copy of each rail's table in flops, the table in use, together with
+the fused offset ``off[r]`` taken at the same time, because a newly committed
+table may only be adopted under the rule of the section on table changes.
+
+The need code of point ``i`` is ``pneed[r][i] = sat8(vf_vcode[r][i] +
+off[r])``. For a ratio ``x``:
+
+- ``need(x)`` is ``pneed`` of the lowest point with ``vf_ratio >= x``, or 255
+  when no point reaches ``x``.
+- ``fmax(V)`` is ``vf_ratio`` of the highest point with ``pneed <= V``, or 0
+  when no point qualifies.
+
+Both are evaluated by parallel compares over all 32 points and take a few
+pipeline cycles. ``lo[r] = vf_ratio[r][0]`` and ``hi[r] = vf_ratio[r][31]``
+of the table in use.
+
+Core targets
+------------
+
+In the cycle after every tick (``T+1``), if the unit is enabled and
+``en_alloc`` is set in that cycle, each core's tick target is loaded from
+``alloc_vfseq_pub_q.target[c]``, which then holds the record the allocator
+published at the tick. Targets allocated by tick ``k`` are therefore taken at
+tick ``k``. Otherwise the tick target keeps its value. It is 0 after reset, so
+the cores stay at the lowest ratio until the allocator runs. Tick targets are
+also loaded during the wait after reset and during bring-up, and the first
+step after bring-up works on the targets in force when it starts.
+
+The effective fail-safe ratio is ``F[r] = max(failsafe_ratio, lo[r])``. A core
+is forced while ``therm_vfseq_force_q[c]`` or ``safe_vfseq_force_q[c]`` is
+high, or while its rail has a regulator fault. The core target, evaluated
+every cycle, is
+
+- ``t = tick target``, then ``t = min(t, F[r])`` if forced,
+- ``T[c] = min(max(t, lo[r]), cap[r])``.
+
+``cap[r]`` is ``hi[r]``, except while a new table is pending on the rail. It
+is then ``min(hi[r], fmax_new(vmax))`` under the pending table, or ``lo[r]``
+when that is 0. A force therefore only lowers a core. It takes effect at the
+next step boundary like any other change of target.
+
+Rail voltage target
+-------------------
+
+``M[r]`` is the largest exposure on the rail. A core's exposure is its known
+ratio when no handshake is open, the larger of the known and requested ratios
+while one is open or timed out, and ``hi[r]`` while its ratio is unknown after
+reset. ``need_run[r] = need(M[r])`` under the table in use, extended by the
+increases about to be requested (see below).
+
+The rail target is
+
+- ``Vt = min(max(need(max T[c]) + guardband[r] + agb_vfseq_offset_q[r],
+  vmin), vmax)``, computed without overflow in signed arithmetic,
+- ``Vt = max(Vt, min(need_new(M[r]), vmax))`` while a new table is pending,
+  where ``need_new`` uses the pending table and the current fuse value,
+- ``Vf = max(need_run[r], min(need_run[r] + guardband[r] +
+  agb_vfseq_offset_q[r], vmax))``, the floor,
+- ``Vreq = max(Vt, Vf)``.
+
+``Vreq`` is the code of every normal regulator request. The floor covers
+cores whose ratio is above their target, in particular cores whose clock
+generator has timed out, and carries the guardband so that such a rail keeps
+its margin to the droop thresholds. It is placed above ``vmax`` if
+``need_run`` is, because it keeps the invariant.
+
+Safe voltage and the invariant
+------------------------------
+
+The safe voltage ``Vs[r]`` is the last acknowledged code while no regulator
+request is open. While a request is open or timed out it is the lower of the
+last acknowledged code and the requested code. Until the first acknowledge
+after reset the rail's voltage is unknown.
+
+The invariant is that for every core whose ratio is known, on a rail whose
+voltage is known, the exposure of the core is at most ``fmax(Vs)`` under the
+table in use. The guardband and the adaptive offset are outside the
+invariant. The sequencer keeps it as follows.
+
+- Frequency decreases are always allowed.
+- A frequency increase is requested only up to ``fmax(Vs)``.
+- A voltage decrease is requested only to a code at least ``Vf``, which is at
+  least ``need_run``.
+- A new table is adopted only when ``need_new(M) <= Vs``.
+
+Normal sequencing
+-----------------
+
+A rail is at a step boundary when it has no request of its own open and it
+has not committed to a request. At a boundary it latches the current core
+targets and compares them with the state of its cores and regulator. The rail
+has work when one of these holds:
+
+- some core that is idle has ``T[c]`` below its ratio,
+- ``Vreq`` differs from the acknowledged code,
+- some idle core has ``T[c]`` above its ratio and below ``fmax(Vs)``,
+- a new table is pending and can be adopted.
+
+A table adoption is done first, on its own, and the rail is at a boundary
+again. Otherwise the rail runs one step of three phases.
+
+1. Decrease phase. In one cycle the rail requests ``T[c]`` on every idle core
+   whose ratio is above it. If ``Vreq`` is above the safe voltage the
+   regulator request goes out in the same cycle. The phase ends when every
+   clock request of the phase is acknowledged or has timed out and the
+   regulator request, if any, is acknowledged.
+2. Voltage decrease. ``Vreq`` is evaluated again with the lowered ratios. If
+   it is below the acknowledged code, the regulator request for it goes out
+   in the first cycle after a cycle in which ``droop_units_rail_droop_q`` was
+   low, and the phase ends on its acknowledge. Otherwise the phase is
+   skipped.
+3. Increase phase. For every idle core whose ratio is below its target the
+   desired ratio is ``min(T[c], fmax(Vs))``. If no desired ratio is above the
+   core's ratio, the step ends. Otherwise ``vfseq_snsif_need_q`` is raised to
+   cover the desired ratios, and the increases all go out together in the
+   first cycle after a cycle in which the rail was not in droop and
+   ``snsif_vfseq_need_q[r]`` was at least ``vfseq_snsif_need_q[r]``. The phase
+   ends when each of them is acknowledged or has timed out.
+
+The rail is at a boundary again after the step, and also while it waits for
+the end of a droop before a voltage decrease and while it waits for the need
+or the end of a droop before increases. If the targets change during such a
+wait, or a table becomes pending, the rail leaves the step and starts over
+with the new targets. A new target therefore replaces the pending one at the
+next boundary and never cuts a handshake short.
+
+A step is started within 16 cycles of the rail being at a boundary with work
+and stable inputs. Each wait between two phases lasts at most 16 cycles beyond
+the droop and need conditions and the handshakes.
+
+``vfseq_snsif_need_q[r]`` is ``need`` of the larger of ``M[r]`` and the
+desired ratios of the increase phase (from the cycle they are computed until
+the step ends). It lags a change of ``M`` by at most 8 cycles and rises before
+an increase goes out. It is also ``need_run``.
+
+Table changes
+-------------
+
+A table is pending on a rail while the committed table or ``fuse_lm_vf_offset``
+of the rail differs from the copy in use. While it is pending the rail caps
+its targets as given above and raises its voltage target to the new need of
+its current ratios. It adopts the new table and offset at a boundary, in one
+cycle, when ``need_new(M[r]) <= Vs[r]``, and not in the first 16 cycles after a
+tick, so that the compare has seen the committed values. Adoption is
+therefore only delayed by the voltage raise or by the cores coming down.
+If even the lowest point of the new table needs more than ``vmax``, the table
+stays pending and the old one stays in use. ``table_pending`` in the status
+shows the state.
+
+Handshakes
+----------
+
+Each regulator and each clock generator has at most one transfer in flight.
+The request rises with its code and slew (or ratio) and all of them are held
+until the acknowledge. The slew field is ``regs_vfseq_cfg_q.slew`` as it stood
+in the cycle before the request rose.
+
+Acknowledges are registered at the input. An acknowledge is taken when it is
+high in a cycle in which the request is high and the acknowledge of the
+transfer has not been taken yet. If the acknowledge is high in cycle ``t``, the
+request is still high in ``t+1`` and low from ``t+2``. The next request on the
+same port rises in ``t+3`` at the earliest. Any other high acknowledge is
+unexpected. It is ignored and pulses ``clk_unexpected_ack[c]`` or
+``vr_unexpected_ack[r]`` in ``vfseq_units_evt_q`` in cycle ``t+2``, except
+during the wait after reset, where it is dropped without report. The timeout
+events are registered the same way and pulse in the cycle after the timeout.
+
+A transfer whose request rises in cycle ``s`` times out in the first cycle
+``s + k`` for which the acknowledge was low in cycles ``s`` to ``s + k - 1`` and
+``k`` is at least the timeout (``vr_timeout`` or ``clk_timeout``) as
+configured in that cycle. With a steady configuration this is cycle
+``s + timeout``. The timeout pulses ``vr_timeout[r]`` or ``clk_timeout[c]`` once. The
+request stays high with its code, so that a late acknowledge pairs with it and
+with nothing else.
+
+Regulator timeout
+-----------------
+
+A regulator timeout sets ``vr_fault[r]``. While it is set every core of the
+rail is forced, so the rail takes its cores to ``min(ratio, F[r])``, and no
+frequency increase is requested. The safe voltage stays the lower of the last
+acknowledged and the requested codes. When the late acknowledge comes, the
+rail waits for the open clock decreases of the cores it still waits for and
+requests ``max(failsafe_vcode, need_run)`` (after a cycle without droop if
+that is a decrease, and only while the unit is enabled). A core whose own
+clock handshake has timed out is not waited for, as described below, and its
+exposure stays in ``need_run``. The fail-safe code is floored by
+``need_run`` alone, without the guardband, because it is only requested in a
+fault and must not be held up by the guardband. ``vr_fault[r]`` clears when
+that request is acknowledged, or at
+once when the code equals the acknowledged one, and normal sequencing resumes.
+If the fail-safe request times out in turn the fault stays and the same rule
+repeats.
+
+Clock-generator timeout
+-----------------------
+
+A clock timeout sets ``clk_fault[c]``. The core leaves the set of
+acknowledges its rail waits for, so the rest of the rail keeps sequencing,
+but its exposure (the larger of its old and new ratios) stays in ``M[r]`` and
+so in the voltage floor. The rail issues nothing to the core until the
+fault clears. If the late acknowledge comes, the core's ratio becomes the
+requested one. If that is above ``F[r]``, the core at once requests ``F[r]``,
+and ``clk_fault[c]`` clears on its acknowledge. Otherwise it clears with the
+late acknowledge. This fail-safe request goes out even when the unit is
+disabled, because it only lowers the core.
+
+Modelled voltage
+----------------
+
+Each rail keeps ``vm[r]``, a code with 16 fraction bits. In every cycle in
+which the rail's regulator request is high, ``vm`` moves toward the requested
+code by ``slew_step`` (2^-16 code per LSB) and stops at the code. In a cycle
+in which an acknowledge is taken it is set to the requested code instead. In
+any other cycle it holds. The change is visible in the next cycle.
+``vfseq_snsif_vmodel_q[r]`` is ``floor(vm / 2^12)``, u8.4. At the start of
+bring-up ``vm`` is set to ``boot_vcode``. After reset it is 0.
+
+``vfseq_snsif_valid_q[r]`` is low from reset and rises in the cycle after the
+first acknowledge taken on the rail's regulator port, which is the
+acknowledge of the boot code (or its late acknowledge). From then on the
+acknowledged code and ``vm`` are known. It stays high until the next reset.
+
+The interval mean samples ``vfseq_snsif_vmodel_q`` in the cycles ``T+1 +
+k * vmean_spacing`` for ``k = 0 .. 2^vmean_log2 - 1`` that lie in the
+interval, the tick cycle included. A spacing of 0 counts as 1. At the tick the
+sum of the samples shifted right by ``vmean_log2`` is published on
+``vfseq_pmeter_vmean_q``. Sampling stops once ``2^vmean_log2`` samples are
+taken, with ``vmean_log2`` and ``vmean_spacing`` read in each cycle. If the
+count at the tick is not ``2^vmean_log2``, because the interval was too short
+or the setting changed during it, the published value is
+``vfseq_snsif_vmodel_q`` of the tick cycle instead. The register checks rule
+out a short interval for a configuration committed before the interval
+started. The first interval after reset starts in the first cycle out of
+reset.
+
+Reset and bring-up
+------------------
+
+During reset every request is low and every acknowledge is ignored. After
+reset the unit waits ``W = max(vr_timeout, clk_timeout)`` cycles, as
+configured in the first cycle out of reset. An acknowledge that is high in one
+of the first ``W`` cycles out of reset is dropped without a report, because a
+transfer cut off by the reset may still complete. From cycle ``W`` on (counting
+the first cycle out of reset as 0) acknowledges are handled as usual. Every
+core ratio and rail voltage is unknown at this point.
+
+When the wait is over and the unit is enabled, each rail loads its table in
+use from the committed table and runs its bring-up. Until then the table in
+use is all zero, so ``vfseq_snsif_need_q`` is 0.
+
+1. Every core of the rail requests ``lo[r]``. The rail waits until each has
+   acknowledged or timed out.
+2. The rail requests ``max(boot_vcode, need_run)`` and waits for the
+   acknowledge. With every core known this is at least ``need(lo)``. A core
+   that timed out counts at ``hi[r]``.
+3. The rail then follows normal targets.
+
+``vfseq_droop_ready_q`` rises once every rail has finished step 1, and stays
+high until reset. ``boot_done`` in the status rises once every rail has
+finished step 2. A regulator timeout in step 2 is handled as in normal
+operation, and the rail is done once the fail-safe code is acknowledged.
+
+Enables
+-------
+
+While the unit is disabled no new request is issued, except the clock
+fail-safe request after a late acknowledge. Open transfers complete, time out
+and take late acknowledges as usual, the modelled voltage and its mean run,
+and targets are not taken. Bring-up does not start before the unit is
+enabled. When the unit is enabled again it continues from where it stopped.
+
+Status and events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``ratio[c]``
+     - ratio of the last acknowledged clock transfer, 0 until the first
+   * - ``clk_busy[c]``
+     - a clock request is open, timed out or not
+   * - ``clk_fault[c]``
+     - the clock transfer timed out and the core has not recovered
+   * - ``vcode_ack[r]``
+     - last acknowledged code, 0 until the first
+   * - ``vcode_req[r]``
+     - code of the open or last regulator request
+   * - ``vcode_safe[r]``
+     - safe voltage, 0 while unknown
+   * - ``vcode_target[r]``
+     - ``Vt`` for the targets the rail is working on
+   * - ``need[r]``
+     - equal to ``vfseq_snsif_need_q[r]``
+   * - ``vmodel[r]``, ``vmean[r]``
+     - equal to the two output ports
+   * - ``vr_busy[r]``
+     - a regulator request is open, timed out or not
+   * - ``vr_fault[r]``
+     - the regulator timed out and the rail has not recovered
+   * - ``table_pending[r]``
+     - a committed table or fuse offset is not yet in use
+   * - ``boot_done``
+     - every rail has finished bring-up
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Pulse
+   * - ``vr_timeout[r]``, ``clk_timeout[c]``
+     - one cycle, in the cycle after the timeout
+   * - ``vr_unexpected_ack[r]``, ``clk_unexpected_ack[c]``
+     - one cycle for each unexpected acknowledge
+
+Checker
+-------
+
+``lm_vfseq_chk`` is bound to the unit and checks in every cycle:
+
+- every known core's exposure is at most ``fmax(Vs)`` of its rail under the
+  table in use, once the rail's voltage is known,
+- ratio, code and slew are stable while a request is high and unacknowledged,
+- a request is low from the second cycle after its acknowledge,
+- the rail issues a clock request only to a core with no transfer open,
+- a clock increase request does not rise in the cycle after one in which
+  the rail was in droop, and a voltage decrease likewise,
+- a clock increase request rises only when ``snsif_vfseq_need_q`` of the
+  previous cycle covers the need of the new ratio.
+
+Unit testbench
+--------------
+
+The testbench in ``dv/unit/vfseq`` drives ``lm_vfseq`` from C++ with a
+clock-generator agent per core and a regulator agent per rail, each
+acknowledging after a random latency. The agents keep their state across a
+block reset. The testbench checks the invariant on the agents' own state (the
+larger of old and new ratio against ``fmax`` of the lower of the last reached
+and requested codes), the handshake rules, the droop and need rules of every
+increase and voltage decrease, the modelled voltage and its mean cycle by
+cycle, every event pulse, the bring-up order and the settled state computed
+from this specification. The table in use is taken to change when
+``table_pending`` falls, and at that cycle the ratios must already fit the new
+table. The bound checker runs in every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``vfseq_random``
+     - random targets, forces, guardbands, droops, need lag, table commits,
+       late agents, spurious acknowledges and mean settings on every rail at
+       once
+   * - ``vfseq_random_min``, ``vfseq_random_max``, ``vfseq_random_wide1``
+     - the same at 4 cores on 1 rail, 64 cores on 8 rails and 64 cores on 1
+       rail
+   * - ``vfseq_droop``
+     - a droop on every rail while increases are in flight, decreases during
+       the droop
+   * - ``vfseq_table``
+     - a table that needs more voltage committed while every rail has a
+       voltage decrease in flight, with targets rising again
+   * - ``vfseq_vr_never``, ``vfseq_vr_late``
+     - a regulator acknowledge that never comes, and one that comes late
+   * - ``vfseq_clk_dead``
+     - one clock generator that never acknowledges while its rail goes down
+       and up
+   * - ``vfseq_reset``
+     - a reset with rails below the boot code and clock transfers cut off,
+       then enable
+   * - ``vfseq_reset_wait``
+     - acknowledges in the last cycle of the wait after reset and in the first
+       cycle after it
+   * - ``vfseq_need``
+     - the sensor intake holds its need low while targets rise
+   * - ``vfseq_enable``
+     - targets changed while the unit is disabled
+   * - ``vfseq_saturate``
+     - tables whose upper points saturate at code 255, cores sent to the top
+       ratio
+   * - ``vfseq_tick_target``
+     - the allocator record changes at the tick and is taken at that tick
+   * - ``vfseq_raise``
+     - targets beyond ``fmax`` of the safe voltage, where every increase must
+       wait for the raised code
+   * - ``vfseq_wait_targets``
+     - targets changed at every tick of a long wait after reset, where every
+       increase after bring-up must go to the target in force
+
+Every test runs on a fixed seed from random initial state and passes.

@@ -1,0 +1,31 @@
+# V-F sequencer unit tests.
+
+VFSEQ_SCENARIOS := random droop table vr_never vr_late clk_dead reset reset_wait need enable saturate tick_target raise wait_targets
+VFSEQ_RTL := rtl/common/lm_pkg.sv rtl/vfseq/lm_vfseq_hs.sv rtl/vfseq/lm_vfseq_core.sv \
+  rtl/vfseq/lm_vfseq_need.sv rtl/vfseq/lm_vfseq_fmax.sv rtl/vfseq/lm_vfseq_max.sv \
+  rtl/vfseq/lm_vfseq_vmodel.sv rtl/vfseq/lm_vfseq_plan.sv rtl/vfseq/lm_vfseq_rail.sv rtl/vfseq/lm_vfseq.sv \
+  rtl/vfseq/lm_vfseq_chk.sv rtl/vfseq/lm_vfseq_bind.sv dv/unit/vfseq/tb_vfseq_top.sv
+VFSEQ_TB := dv/unit/vfseq/tb_vfseq.cpp
+
+TESTS += $(addprefix vfseq_,$(VFSEQ_SCENARIOS)) vfseq_random_min vfseq_random_max vfseq_random_wide1
+
+.PRECIOUS: $(BUILD)/unit/vfseq/%/Vtb_vfseq_top
+
+$(BUILD)/unit/vfseq/%/Vtb_vfseq_top: $(VFSEQ_RTL) $(VFSEQ_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_vfseq_top --Mdir $(@D) \
+	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(VFSEQ_RTL) $(abspath $(VFSEQ_TB)) \
+	  > $(@D)/build.log 2>&1
+
+$(BUILD)/results/vfseq_random_min.res: $(BUILD)/unit/vfseq/min/Vtb_vfseq_top
+	$(call run_test,vfseq_random_min,$< +test=random +seed=5 +verilator+rand+reset+2 +verilator+seed+5)
+
+$(BUILD)/results/vfseq_random_max.res: $(BUILD)/unit/vfseq/max/Vtb_vfseq_top
+	$(call run_test,vfseq_random_max,$< +test=random +seed=9 +verilator+rand+reset+2 +verilator+seed+9)
+
+$(BUILD)/results/vfseq_random_wide1.res: $(BUILD)/unit/vfseq/wide1/Vtb_vfseq_top
+	$(call run_test,vfseq_random_wide1,$< +test=random +seed=13 +verilator+rand+reset+2 +verilator+seed+13)
+
+$(BUILD)/results/vfseq_%.res: $(BUILD)/unit/vfseq/default/Vtb_vfseq_top
+	$(call run_test,vfseq_$*,$< +test=$* +seed=3 +verilator+rand+reset+2 +verilator+seed+3)

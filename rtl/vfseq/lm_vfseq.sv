@@ -1,0 +1,235 @@
+// V-F sequencer, per-rail voltage and per-core ratio sequencing.
+
+module lm_vfseq
+  import lm_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         regs_units_tick_q,
+    input  lm_ctrl_cfg_t                                 regs_units_ctrl_q,
+    input  lm_vfseq_cfg_t                                regs_vfseq_cfg_q,
+    input  lm_safe_cfg_t                                 regs_units_safe_cfg_q,
+    input  lm_alloc_pub_t                                alloc_vfseq_pub_q,
+    input  logic           [NUM_RAILS-1:0][OFFSET_W-1:0] agb_vfseq_offset_q,
+    input  logic           [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_lm_vf_offset,
+    input  logic           [NUM_CORES-1:0]               therm_vfseq_force_q,
+    input  logic           [NUM_CORES-1:0]               safe_vfseq_force_q,
+    input  logic           [NUM_RAILS-1:0]               droop_units_rail_droop_q,
+    input  logic           [NUM_RAILS-1:0][ VCODE_W-1:0] snsif_vfseq_need_q,
+    output logic           [NUM_CORES-1:0][ RATIO_W-1:0] lm_clk_ratio,
+    output logic           [NUM_CORES-1:0]               lm_clk_req,
+    input  logic           [NUM_CORES-1:0]               clk_lm_ack,
+    output logic           [NUM_RAILS-1:0][ VCODE_W-1:0] lm_vr_code,
+    output logic           [NUM_RAILS-1:0][  SLEW_W-1:0] lm_vr_slew,
+    output logic           [NUM_RAILS-1:0]               lm_vr_req,
+    input  logic           [NUM_RAILS-1:0]               vr_lm_ack,
+    output logic           [NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_snsif_vmodel_q,
+    output logic           [NUM_RAILS-1:0]               vfseq_snsif_valid_q,
+    output logic           [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_need_q,
+    output logic           [NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_pmeter_vmean_q,
+    output logic                                         vfseq_droop_ready_q,
+    output lm_vfseq_stat_t                               vfseq_regs_stat_q,
+    output lm_vfseq_evt_t                                vfseq_units_evt_q
+);
+
+  localparam int unsigned CPR = CORES_PER_RAIL;
+
+  typedef enum logic [1:0] {
+    START_LOAD,
+    START_WAIT,
+    START_RUN
+  } start_state_e;
+
+  start_state_e                              start_q;
+  logic         [  CYCLE_W-1:0]              start_len_q;
+  logic         [  CYCLE_W-1:0]              start_count_q;
+  logic                                      start_len_en;
+  logic                                      start_count_en;
+  logic                                      run;
+  logic                                      enable;
+  logic                                      target_load;
+  logic                                      tick_seen_q;
+
+  logic         [NUM_CORES-1:0]              core_force;
+  logic         [NUM_RAILS-1:0]              rail_vr_take;
+  logic         [NUM_RAILS-1:0]              rail_boot_load;
+  logic         [NUM_RAILS-1:0]              rail_freq_ready;
+  logic         [NUM_RAILS-1:0]              rail_boot_done;
+  logic         [NUM_CORES-1:0][RATIO_W-1:0] core_ratio;
+  logic         [NUM_CORES-1:0]              core_busy;
+  logic         [NUM_CORES-1:0]              core_fault;
+  logic         [NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_ack;
+  logic         [NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_safe;
+  logic         [NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_target;
+  logic         [NUM_RAILS-1:0]              rail_vr_busy;
+  logic         [NUM_RAILS-1:0]              rail_vr_fault;
+  logic         [NUM_RAILS-1:0]              rail_table_pending;
+  logic         [NUM_RAILS-1:0]              evt_vr_timeout;
+  logic         [NUM_RAILS-1:0]              evt_vr_unexpected;
+  logic         [NUM_CORES-1:0]              evt_clk_timeout;
+  logic         [NUM_CORES-1:0]              evt_clk_unexpected;
+
+  // WAIT AFTER RESET
+  // Acknowledges of transfers cut off by the reset are dropped for one
+  // handshake timeout, taken from the configuration of the first cycle.
+  assign start_len_en   = (start_q == START_LOAD);
+  assign start_count_en = (start_q == START_WAIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_len_q <= '0;
+    end else if (start_len_en) begin
+      start_len_q <= (regs_vfseq_cfg_q.vr_timeout > regs_vfseq_cfg_q.clk_timeout)
+                   ? regs_vfseq_cfg_q.vr_timeout : regs_vfseq_cfg_q.clk_timeout;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_count_q <= '0;
+    end else if (start_count_en) begin
+      start_count_q <= start_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= START_LOAD;
+    end else begin
+      case (start_q)
+        START_LOAD: start_q <= START_WAIT;
+        START_WAIT: begin
+          if (start_count_q + 1'b1 >= start_len_q) begin
+            start_q <= START_RUN;
+          end
+        end
+        START_RUN: start_q <= START_RUN;
+        default: start_q <= START_LOAD;
+      endcase
+    end
+  end
+
+  assign run    = (start_q == START_RUN);
+
+  // ENABLES AND TARGETS
+  assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_vfseq;
+
+  // The allocator record of a tick is readable from the cycle after it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_seen_q <= 1'b0;
+    end else begin
+      tick_seen_q <= regs_units_tick_q;
+    end
+  end
+
+  assign target_load = tick_seen_q && enable && regs_units_ctrl_q.en_alloc;
+  assign core_force  = therm_vfseq_force_q | safe_vfseq_force_q;
+
+  // RAILS
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
+    lm_vfseq_rail u_rail (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .run                 (run),
+        .enable              (enable),
+        .tick                (regs_units_tick_q),
+        .target_load         (target_load),
+        .alloc_target        (alloc_vfseq_pub_q.target[r*CPR+:CPR]),
+        .core_force          (core_force[r*CPR+:CPR]),
+        .cfg_vf_ratio        (regs_vfseq_cfg_q.vf_ratio[r]),
+        .cfg_vf_vcode        (regs_vfseq_cfg_q.vf_vcode[r]),
+        .fuse_vf_offset      (fuse_lm_vf_offset[r]),
+        .guardband           (regs_vfseq_cfg_q.guardband[r]),
+        .agb_offset          (agb_vfseq_offset_q[r]),
+        .vmin                (regs_vfseq_cfg_q.vmin),
+        .vmax                (regs_vfseq_cfg_q.vmax),
+        .boot_vcode          (regs_vfseq_cfg_q.boot_vcode),
+        .slew                (regs_vfseq_cfg_q.slew),
+        .vr_timeout          (regs_vfseq_cfg_q.vr_timeout),
+        .clk_timeout         (regs_vfseq_cfg_q.clk_timeout),
+        .failsafe_ratio      (regs_units_safe_cfg_q.failsafe_ratio),
+        .failsafe_vcode      (regs_units_safe_cfg_q.failsafe_vcode),
+        .rail_droop          (droop_units_rail_droop_q[r]),
+        .snsif_need          (snsif_vfseq_need_q[r]),
+        .clk_lm_ack          (clk_lm_ack[r*CPR+:CPR]),
+        .vr_lm_ack           (vr_lm_ack[r]),
+        .lm_clk_ratio        (lm_clk_ratio[r*CPR+:CPR]),
+        .lm_clk_req          (lm_clk_req[r*CPR+:CPR]),
+        .lm_vr_code          (lm_vr_code[r]),
+        .lm_vr_slew          (lm_vr_slew[r]),
+        .lm_vr_req           (lm_vr_req[r]),
+        .vr_take             (rail_vr_take[r]),
+        .volt_known_q        (vfseq_snsif_valid_q[r]),
+        .boot_load           (rail_boot_load[r]),
+        .need_q              (vfseq_snsif_need_q[r]),
+        .core_ratio_q        (core_ratio[r*CPR+:CPR]),
+        .core_busy           (core_busy[r*CPR+:CPR]),
+        .core_fault_q        (core_fault[r*CPR+:CPR]),
+        .vcode_ack_q         (rail_vcode_ack[r]),
+        .vcode_safe          (rail_vcode_safe[r]),
+        .vcode_target_q      (rail_vcode_target[r]),
+        .vr_busy             (rail_vr_busy[r]),
+        .vr_fault_q          (rail_vr_fault[r]),
+        .table_pending_q     (rail_table_pending[r]),
+        .freq_ready_q        (rail_freq_ready[r]),
+        .boot_done_q         (rail_boot_done[r]),
+        .evt_vr_timeout_q    (evt_vr_timeout[r]),
+        .evt_vr_unexpected_q (evt_vr_unexpected[r]),
+        .evt_clk_timeout_q   (evt_clk_timeout[r*CPR+:CPR]),
+        .evt_clk_unexpected_q(evt_clk_unexpected[r*CPR+:CPR])
+    );
+
+    lm_vfseq_vmodel u_vmodel (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .tick         (regs_units_tick_q),
+        .boot_load    (rail_boot_load[r]),
+        .boot_vcode   (regs_vfseq_cfg_q.boot_vcode),
+        .vr_req       (lm_vr_req[r]),
+        .vr_code      (lm_vr_code[r]),
+        .vr_take      (rail_vr_take[r]),
+        .slew_step    (regs_vfseq_cfg_q.slew_step),
+        .vmean_log2   (regs_vfseq_cfg_q.vmean_log2),
+        .vmean_spacing(regs_vfseq_cfg_q.vmean_spacing),
+        .vmodel_q     (vfseq_snsif_vmodel_q[r]),
+        .vmean_q      (vfseq_pmeter_vmean_q[r])
+    );
+  end
+
+  // READY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vfseq_droop_ready_q <= 1'b0;
+    end else begin
+      vfseq_droop_ready_q <= &rail_freq_ready;
+    end
+  end
+
+  // STATUS
+  always_comb begin
+    vfseq_regs_stat_q.ratio         = core_ratio;
+    vfseq_regs_stat_q.clk_busy      = core_busy;
+    vfseq_regs_stat_q.clk_fault     = core_fault;
+    vfseq_regs_stat_q.vcode_ack     = rail_vcode_ack;
+    vfseq_regs_stat_q.vcode_req     = lm_vr_code;
+    vfseq_regs_stat_q.vcode_safe    = rail_vcode_safe;
+    vfseq_regs_stat_q.vcode_target  = rail_vcode_target;
+    vfseq_regs_stat_q.need          = vfseq_snsif_need_q;
+    vfseq_regs_stat_q.vmodel        = vfseq_snsif_vmodel_q;
+    vfseq_regs_stat_q.vmean         = vfseq_pmeter_vmean_q;
+    vfseq_regs_stat_q.vr_busy       = rail_vr_busy;
+    vfseq_regs_stat_q.vr_fault      = rail_vr_fault;
+    vfseq_regs_stat_q.table_pending = rail_table_pending;
+    vfseq_regs_stat_q.boot_done     = &rail_boot_done;
+  end
+
+  // EVENTS
+  always_comb begin
+    vfseq_units_evt_q.vr_timeout         = evt_vr_timeout;
+    vfseq_units_evt_q.clk_timeout        = evt_clk_timeout;
+    vfseq_units_evt_q.vr_unexpected_ack  = evt_vr_unexpected;
+    vfseq_units_evt_q.clk_unexpected_ack = evt_clk_unexpected;
+  end
+
+endmodule

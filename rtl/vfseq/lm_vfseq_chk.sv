@@ -1,0 +1,148 @@
+// Assertions on one rail of the V-F sequencer.
+
+module lm_vfseq_chk
+  import lm_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [     VF_POINTS-1:0][RATIO_W-1:0] use_ratio_q,
+    input logic [     VF_POINTS-1:0][VCODE_W-1:0] use_vcode_q,
+    input logic [      OFFSET_W-1:0]              use_offset_q,
+    input logic                                   volt_known_q,
+    input logic [       VCODE_W-1:0]              vcode_ack_q,
+    input logic [CORES_PER_RAIL-1:0]              core_known_q,
+    input logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_ratio_q,
+    input logic [CORES_PER_RAIL-1:0]              core_issue,
+    input logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] lm_clk_ratio,
+    input logic [CORES_PER_RAIL-1:0]              lm_clk_req,
+    input logic [CORES_PER_RAIL-1:0]              clk_lm_ack,
+    input logic [       VCODE_W-1:0]              lm_vr_code,
+    input logic [        SLEW_W-1:0]              lm_vr_slew,
+    input logic                                   lm_vr_req,
+    input logic                                   vr_lm_ack,
+    input logic                                   rail_droop,
+    input logic [       VCODE_W-1:0]              snsif_need
+);
+
+  localparam int unsigned CPR = CORES_PER_RAIL;
+  localparam int unsigned SUM_W = VCODE_W + 2;
+
+  // REFERENCE LOOKUPS
+  function automatic logic [VCODE_W-1:0] point_need(input int unsigned i);
+    logic signed [SUM_W-1:0] sum;
+    sum = $signed({2'b00, use_vcode_q[i]}) + SUM_W'($signed(use_offset_q));
+    if (sum < 0) return '0;
+    if (sum > 255) return '1;
+    return sum[VCODE_W-1:0];
+  endfunction
+
+  function automatic logic [RATIO_W-1:0] fmax_of(input logic [VCODE_W-1:0] vcode);
+    logic [RATIO_W-1:0] best;
+    best = '0;
+    for (int unsigned i = 0; i < VF_POINTS; i++) begin
+      if (point_need(i) <= vcode) best = use_ratio_q[i];
+    end
+    return best;
+  endfunction
+
+  function automatic logic [VCODE_W-1:0] need_of(input logic [RATIO_W-1:0] ratio);
+    for (int unsigned i = 0; i < VF_POINTS; i++) begin
+      if (use_ratio_q[i] >= ratio) return point_need(i);
+    end
+    return '1;
+  endfunction
+
+  // SAFE VOLTAGE FROM THE PORTS
+  logic [VCODE_W-1:0] safe_vcode;
+  logic [RATIO_W-1:0] safe_fmax;
+
+  assign safe_vcode = (lm_vr_req && (lm_vr_code < vcode_ack_q)) ? lm_vr_code : vcode_ack_q;
+  assign safe_fmax  = fmax_of(safe_vcode);
+
+  // REGULATOR HANDSHAKE
+  logic vr_acked_q;
+  logic vr_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vr_acked_q <= 1'b0;
+    end else begin
+      vr_acked_q <= lm_vr_req && (vr_acked_q || vr_lm_ack);
+    end
+  end
+
+  assign vr_open = lm_vr_req && !vr_acked_q;
+
+  a_vr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vr_open && !vr_lm_ack |=> lm_vr_req && $stable(
+      lm_vr_code
+  ) && $stable(
+      lm_vr_slew
+  ));
+
+  a_vr_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) vr_open && vr_lm_ack |=> ##1 !lm_vr_req);
+
+  a_vr_decrease_droop :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lm_vr_req
+  ) && volt_known_q && (lm_vr_code < vcode_ack_q) |-> !$past(
+      rail_droop
+  ));
+
+  // CLOCK HANDSHAKES AND THE INVARIANT
+  for (genvar c = 0; c < CPR; c++) begin : gen_core
+    logic               clk_acked_q;
+    logic               clk_open;
+    logic [RATIO_W-1:0] exposure;
+    logic               increase;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clk_acked_q <= 1'b0;
+      end else begin
+        clk_acked_q <= lm_clk_req[c] && (clk_acked_q || clk_lm_ack[c]);
+      end
+    end
+
+    assign clk_open = lm_clk_req[c] && !clk_acked_q;
+    assign exposure = (lm_clk_req[c] && (lm_clk_ratio[c] > core_ratio_q[c]))
+                    ? lm_clk_ratio[c] : core_ratio_q[c];
+    assign increase = core_known_q[c] && (lm_clk_ratio[c] > core_ratio_q[c]);
+
+    a_clk_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clk_open && !clk_lm_ack[c] |=> lm_clk_req[c] && $stable(
+        lm_clk_ratio[c]
+    ));
+
+    a_clk_drop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      clk_open && clk_lm_ack[c] |=> ##1 !lm_clk_req[c]);
+
+    a_clk_issue_free :
+    assert property (@(posedge clk) disable iff (!rst_n) core_issue[c] |-> !lm_clk_req[c]);
+
+    a_clk_invariant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      volt_known_q && core_known_q[c] |-> exposure <= safe_fmax);
+
+    a_clk_increase_droop :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        lm_clk_req[c]
+    ) && increase |-> !$past(
+        rail_droop
+    ));
+
+    a_clk_increase_need :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        lm_clk_req[c]
+    ) && increase |-> $past(
+        snsif_need
+    ) >= need_of(
+        lm_clk_ratio[c]
+    ));
+  end
+
+endmodule

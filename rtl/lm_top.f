@@ -1,0 +1,37 @@
+rtl/common/lm_pkg.sv
+rtl/regs/lm_regs_pkg.sv
+rtl/lib/lm_clk_gate.sv
+rtl/lib/lm_rst_sync.sv
+rtl/regs/lm_regs_apb.sv
+rtl/regs/lm_regs_time.sv
+rtl/regs/lm_regs_cfg_write.sv
+rtl/regs/lm_regs_cfg_read.sv
+rtl/regs/lm_regs_cfg.sv
+rtl/regs/lm_regs_check.sv
+rtl/regs/lm_regs_stat.sv
+rtl/regs/lm_regs_count.sv
+rtl/regs/lm_regs.sv
+rtl/snsif/lm_snsif_track.sv
+rtl/snsif/lm_snsif.sv
+rtl/droop/lm_droop_core.sv
+rtl/droop/lm_droop.sv
+rtl/therm/lm_therm.sv
+rtl/pmeter/lm_pmeter_mac.sv
+rtl/pmeter/lm_pmeter_post.sv
+rtl/pmeter/lm_pmeter_tel.sv
+rtl/pmeter/lm_pmeter_cal.sv
+rtl/pmeter/lm_pmeter.sv
+rtl/limit/lm_limit_ewma.sv
+rtl/limit/lm_limit_pi.sv
+rtl/limit/lm_limit.sv
+rtl/alloc/lm_alloc.sv
+rtl/vfseq/lm_vfseq_need.sv
+rtl/vfseq/lm_vfseq_fmax.sv
+rtl/vfseq/lm_vfseq_max.sv
+rtl/vfseq/lm_vfseq_hs.sv
+rtl/vfseq/lm_vfseq_vmodel.sv
+rtl/vfseq/lm_vfseq_core.sv
+rtl/vfseq/lm_vfseq_plan.sv
+rtl/vfseq/lm_vfseq_rail.sv
+rtl/vfseq/lm_vfseq.sv
+rtl/top/lm_top.sv

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+# Try to prove a surviving mutant equivalent to the original unit with eqy.
+
+import argparse
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+sys.dont_write_bytecode = True
+
+import mutation
+
+EQY_CONFIG = """[options]
+
+[gold]
+read_slang {defs} --top {top} {gold}
+prep -top {top}
+
+[gate]
+read_slang {defs} --top {top} {gate}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth {depth}
+"""
+
+
+def unit_sources(root, unit):
+    """Package, library and unit files in elaboration order, with the clock gate as a black box."""
+    files = [root / "rtl" / "common" / "lm_pkg.sv"]
+    files += sorted((root / "rtl" / unit).glob("*_pkg.sv"))
+    files += [path for path in sorted((root / "rtl" / "lib").glob("*.sv"))
+              if path.name != "lm_clk_gate.sv"]
+    files.append(root / "syn" / "lm_clk_gate_bb.sv")
+    files += [path for path in sorted((root / "rtl" / unit).glob("*.sv"))
+              if not path.name.endswith(("_chk.sv", "_bind.sv", "_pkg.sv"))]
+    return files
+
+
+def prove(root, row, work, defs, depth):
+    """Run eqy on the unit with and without the row's fault. Return (proved, log text)."""
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+
+    # GATE COPY OF THE MUTATED FILE
+    gold = unit_sources(root, row["unit"])
+    original = root / row["file"]
+    lines = original.read_text().splitlines()
+    index = mutation.locate(lines, row)
+    if index is None:
+        return False, f"{row['file']}:{row['line']} no longer reads the old text\n"
+    lines[index] = mutation.apply_row(lines[index], row)
+    mutated = work / original.name
+    mutated.write_text("\n".join(lines) + "\n")
+    gate = [mutated if path == original else path for path in gold]
+
+    config = work / "mutant.eqy"
+    config.write_text(EQY_CONFIG.format(
+        defs=defs, top=f"lm_{row['unit']}", depth=depth,
+        gold=" ".join(str(path) for path in gold), gate=" ".join(str(path) for path in gate)))
+    result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(config)],
+                            capture_output=True, text=True, check=False)
+    log = result.stdout + result.stderr
+    (work / "eqy.log").write_text(log)
+    return result.returncode == 0, log
+
+
+def waiver_text(depth, defs):
+    return f"equivalent: eqy sat depth {depth}, {defs or 'default sizes'}"
+
+
+def parse_waiver(text):
+    """Depth and size macros of a waiver written by waiver_text."""
+    depth = re.search(r"depth (\d+)", text)
+    defs = " ".join(re.findall(r"-D\w+=\w+", text))
+    return (int(depth.group(1)) if depth else 10), defs
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Prove a mutant equivalent with eqy.")
+    parser.add_argument("id")
+    parser.add_argument("--root", default=str(mutation.ROOT))
+    parser.add_argument("--table", default=str(mutation.TABLE))
+    parser.add_argument("--build", default="build/mutants/equiv")
+    parser.add_argument("--defs", default="", help="size macros, for example -DLM_NUM_CORES=4")
+    parser.add_argument("--depth", type=int, default=10)
+    args = parser.parse_args()
+
+    root = pathlib.Path(args.root).resolve()
+    rows = [row for row in mutation.read_rows(args.table) if row["id"] == args.id]
+    if not rows:
+        raise SystemExit(f"{args.id}: no such row")
+    work = pathlib.Path(args.build).resolve() / args.id
+    proved, _ = prove(root, rows[0], work, args.defs, args.depth)
+    if proved:
+        print(f"{args.id} {waiver_text(args.depth, args.defs)}")
+        return
+    print(f"{args.id} not proved equivalent, log in {work / 'eqy.log'}")
+    sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

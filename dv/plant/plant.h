@@ -1,0 +1,281 @@
+// Electrical, thermal and agent models around lm_top for the top-level tests.
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "workload.h"
+
+namespace lm {
+
+// V-F TABLE
+// The table that a test programs into the block is also the plant's truth.
+struct VfTable {
+  std::array<uint32_t, 32> ratio{};
+  std::array<uint32_t, 32> vcode{};
+
+  // Code of the first point whose ratio is at least r, plus the fused offset,
+  // clamped to the code range. Above the last point the last code is used.
+  uint32_t need(uint32_t r, int offset) const;
+  // Highest point ratio whose need is at most the code, 0 if none.
+  uint32_t fmax(uint32_t code, int offset) const;
+  // Voltage in mV at which the silicon stops meeting timing at ratio r,
+  // interpolated between points and lowered by a margin.
+  double true_vmin_mv(double r, int offset, double margin_mv) const;
+
+  static VfTable linear(uint32_t ratio0, uint32_t ratio_step, uint32_t code0,
+                        uint32_t code_step);
+};
+
+// PARAMETERS
+struct RailParams {
+  double r_ohm = 0.2e-3;  // regulator to die, for a rail of eight cores
+  double l_h = 1.0e-12;
+  double c_f = 2.5e-6;  // resonance near 100 MHz
+};
+
+struct PlantParams {
+  int substeps = 8;
+  double cycle_ns = 1.876;
+  std::vector<RailParams> rails = std::vector<RailParams>(kNumRails);
+
+  // Dynamic energy per event in nF (energy = c x V^2). Event 0 counts core
+  // clock cycles.
+  std::vector<double> event_nf;
+  double leak_a_ref = 0.4;  // per core at 0.8 V and 60 C
+  double leak_v_slope = 0.25;  // V per e-fold
+  double leak_t_slope = 35.0;  // C per e-fold
+
+  // Sensors
+  double sensor_k = 1.0;  // codes per voltage code
+  double sensor_offset = -60.0;  // codes
+  double sensor_offset_spread = 4.0;
+  double sensor_drift_per_c = -0.02;  // codes per C from 60 C
+  double sensor_noise = 0.4;  // codes rms
+
+  // Thermal
+  double t_ambient_c = 45.0;
+  double r_th_c_per_w = 2.5;
+  double tau_th_us = 100.0;
+  unsigned therm_update_cycles = 1066;
+
+  // Regulator
+  std::array<double, 8> slew_mv_per_us{{1.25, 2.5, 5, 10, 20, 40, 80, 160}};
+  unsigned vr_ack_delay = 4;  // cycles after arrival
+  unsigned tel_period = 533;  // cycles
+  unsigned tel_latency = 100;  // cycles from window end to valid
+
+  // Clock generators. With clk_ramp the frequency moves linearly from the old
+  // to the new ratio over the lock time; without it the core runs at the
+  // larger of the two from the request on, the worst the interface allows.
+  unsigned clk_lock_cycles = 40;
+  bool clk_ramp = true;
+
+  // Timing truth
+  double timing_margin_mv = 5.0;
+
+  PlantParams();
+  // Sensor gain and offset that keep codes inside the range of SENSOR_W.
+  void scale_sensors_to_width(unsigned sensor_w);
+};
+
+// FAULTS AND AGENT OPTIONS
+enum class SensorFault {
+  kNone,
+  kStuck,       // held at the code it had
+  kStuckLow,    // held at a value in range but below every threshold
+  kRangeHigh,   // above the programmed range
+  kRangeLow,    // below the programmed range
+  kNoise,       // large noise
+  kForced,      // a test drives the code directly
+};
+
+enum class VrAgent { kNormal, kNeverAck, kLateAck };
+enum class ClkAgent { kNormal, kNeverAck };
+
+// PER-INTERVAL RECORD
+struct IntervalEnergy {
+  uint64_t end_cycle = 0;  // snapshot cycle that ends the interval
+  double pkg_nj = 0;
+  std::vector<double> rail_nj = std::vector<double>(kNumRails, 0.0);
+  std::vector<double> core_nj = std::vector<double>(kNumCores, 0.0);
+  std::vector<double> rail_vmean_mv = std::vector<double>(kNumRails, 0.0);
+};
+
+// PLANT
+class Plant {
+ public:
+  Plant(Harness& harness, const PlantParams& params, uint64_t seed);
+
+  // Tables are the timing truth. Call before attach() and whenever the
+  // test programs new tables.
+  void set_tables(const std::vector<VfTable>& tables);
+  const VfTable& table(unsigned rail) const { return tables_[rail]; }
+
+  // Steady state at the given regulator codes and core ratios.
+  void init(const std::vector<uint32_t>& vcode,
+            const std::vector<uint32_t>& ratio, double temp_c);
+  // Registers the plant as the first edge callback.
+  void attach();
+
+  // Activity
+  void set_workload(const Workload* workload) {
+    workload_ = workload;
+    std::fill(core_workload_.begin(), core_workload_.end(), nullptr);
+  }
+  // A core-specific workload takes precedence over the common one.
+  void set_core_workload(unsigned core, const Workload* workload) {
+    core_workload_[core] = workload;
+  }
+  void set_activity_scale(double scale) { activity_scale_ = scale; }
+  void set_core_scale(unsigned core, double scale) { core_scale_[core] = scale; }
+  void set_workload_offset(uint64_t cycle) { workload_offset_ = cycle; }
+
+  // Faults and agents
+  void set_sensor_fault(unsigned core, SensorFault fault, uint32_t value = 0);
+  void force_sensor(unsigned core, uint32_t code);
+  void set_sensor_noise(double rms) { params_.sensor_noise = rms; }
+  void set_vr_agent(unsigned rail, VrAgent agent, unsigned late_cycles = 0);
+  void set_clk_agent(unsigned core, ClkAgent agent);
+  void set_interval_cycles(unsigned cycles) { params_.tel_period = cycles; }
+  // Extra load current per rail, in A, on top of the cores, reached by a
+  // linear ramp over the given time.
+  void set_rail_extra_current(unsigned rail, double amps, double ramp_ns = 0.0) {
+    extra_target_[rail] = amps;
+    extra_ramp_[rail] = ramp_ns > 0 ? std::fabs(amps - extra_amps_[rail]) / ramp_ns : 1e9;
+  }
+
+  // State
+  double vdie_mv(unsigned rail) const { return rails_[rail].v_die * 1e3; }
+  double vreg_mv(unsigned rail) const { return rails_[rail].v_reg * 1e3; }
+  double vdie_min_cycle_mv(unsigned rail) const { return rails_[rail].v_min_cycle * 1e3; }
+  double core_amps(unsigned core) const { return cores_[core].amps; }
+  double core_watts(unsigned core) const { return cores_[core].watts; }
+  double pkg_watts() const;
+  double temperature_c(unsigned core) const { return cores_[core].temp_c; }
+  // Ratio the core's clock may run at in this cycle (the larger of old and
+  // new while a change is open).
+  uint32_t core_ratio(unsigned core) const;
+  uint32_t core_ratio_settled(unsigned core) const { return cores_[core].ratio; }
+  // Ratio the core's clock actually runs at in this cycle.
+  double core_ratio_running(unsigned core) const;
+  bool clk_busy(unsigned core) const { return cores_[core].clk_busy; }
+  uint32_t vr_acked_code(unsigned rail) const { return rails_[rail].code_acked; }
+  uint32_t vr_target_code(unsigned rail) const { return rails_[rail].code_target; }
+  bool vr_busy(unsigned rail) const { return rails_[rail].busy; }
+  uint64_t vr_requests(unsigned rail) const { return rails_[rail].requests; }
+  uint64_t vr_acks(unsigned rail) const { return rails_[rail].acks; }
+  uint64_t clk_requests(unsigned core) const { return cores_[core].clk_requests; }
+  uint64_t clk_acks(unsigned core) const { return cores_[core].clk_acks; }
+  uint32_t sensor_code(unsigned core) const { return sensor_code_[core]; }
+  // Code the sensor would read at a given die voltage, without noise.
+  double sensor_code_at(unsigned core, double vdie_mv) const;
+
+  // Timing failures
+  uint64_t timing_failures() const { return timing_failures_; }
+  uint64_t first_failure_cycle() const { return first_failure_cycle_; }
+  unsigned first_failure_core() const { return first_failure_core_; }
+  uint64_t stretch_cycles() const { return stretch_cycles_; }
+  void clear_timing_failures() { timing_failures_ = 0; }
+
+  // Completed intervals, one record per snapshot strobe
+  const std::vector<IntervalEnergy>& intervals() const { return intervals_; }
+  const std::vector<double>& rail_mean_mv_history(unsigned rail) const;
+
+  // Protocol problems seen by the agents
+  uint64_t protocol_errors() const { return protocol_errors_; }
+
+ private:
+  struct RailState {
+    double v_reg = 0.9;
+    double v_die = 0.9;
+    double i_l = 0.0;
+    double v_min_cycle = 0.9;
+    uint32_t code_acked = 180;
+    uint32_t code_target = 180;
+    double slew_v_per_ns = 0;
+    bool busy = false;
+    bool arrived = false;
+    unsigned ack_wait = 0;
+    unsigned holdoff = 0;
+    VrAgent agent = VrAgent::kNormal;
+    unsigned late_cycles = 0;
+    uint64_t requests = 0;
+    uint64_t acks = 0;
+    // Telemetry window and delay line
+    double tel_v_sum = 0;
+    double tel_i_sum = 0;
+    unsigned tel_count = 0;
+    std::vector<std::pair<uint64_t, std::pair<uint32_t, uint32_t>>> tel_pending;
+  };
+
+  struct CoreState {
+    uint32_t ratio = 40;
+    uint32_t ratio_new = 40;
+    double ratio_now = 40;
+    bool clk_busy = false;
+    unsigned lock_count = 0;
+    unsigned holdoff = 0;
+    ClkAgent agent = ClkAgent::kNormal;
+    uint64_t clk_requests = 0;
+    uint64_t clk_acks = 0;
+    double amps = 0;
+    double watts = 0;
+    double temp_c = 60;
+    uint32_t therm_code = 480;
+    std::vector<double> event_frac;
+    std::vector<uint32_t> running;
+    std::vector<uint32_t> snapshot;
+    double energy_nj = 0;
+  };
+
+  void on_edge();
+  void run_agents(const TopOutputs& out);
+  void run_physics(const TopOutputs& out);
+  void run_sensors();
+  void run_activity_port(const TopOutputs& out);
+  void run_telemetry();
+  void close_interval();
+  double leak_amps(double v, double t) const;
+
+  Harness& harness_;
+  PlantParams params_;
+  std::mt19937_64 rng_;
+  std::normal_distribution<double> normal_{0.0, 1.0};
+  std::vector<VfTable> tables_;
+  std::vector<RailState> rails_;
+  std::vector<CoreState> cores_;
+  std::vector<double> sensor_offset_;
+  std::vector<SensorFault> sensor_fault_;
+  std::vector<uint32_t> sensor_fault_value_;
+  std::vector<uint32_t> sensor_code_;
+  std::vector<double> core_scale_;
+  std::vector<double> extra_amps_;
+  std::vector<double> extra_target_;
+  std::vector<double> extra_ramp_;  // A per ns
+  const Workload* workload_ = nullptr;
+  std::vector<const Workload*> core_workload_ = std::vector<const Workload*>(kNumCores, nullptr);
+  double activity_scale_ = 1.0;
+  uint64_t workload_offset_ = 0;
+  uint32_t act_idx_last_ = 0;
+  uint64_t timing_failures_ = 0;
+  uint64_t first_failure_cycle_ = 0;
+  unsigned first_failure_core_ = 0;
+  uint64_t stretch_cycles_ = 0;
+  uint64_t protocol_errors_ = 0;
+  IntervalEnergy current_;
+  std::vector<double> vmean_sum_;
+  unsigned vmean_count_ = 0;
+  std::vector<IntervalEnergy> intervals_;
+  std::vector<std::vector<double>> rail_mean_history_;
+  uint64_t tel_cycle_ = 0;
+  bool attached_ = false;
+};
+
+}  // namespace lm

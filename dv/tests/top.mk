@@ -1,0 +1,62 @@
+# Top-level tests and target measurements on the harness and plant.
+
+ifndef harness_link
+include dv/harness/harness.mk
+endif
+
+TOP_SRCS := $(wildcard dv/tests/*.cpp) $(wildcard dv/plant/*.cpp) $(wildcard dv/model/*.cpp)
+TOP_HDRS := $(wildcard dv/tests/*.h) $(wildcard dv/plant/*.h) $(wildcard dv/model/*.h) \
+  dv/harness/model_hook.h $(HARNESS_HDRS)
+TOP_SEED ?= 1
+
+$(BUILD)/top/%/lm_top_tb: $(BUILD)/top/%/obj/libVlm_top.a $(TOP_SRCS) $(HARNESS_SRCS) $(TOP_HDRS)
+	@$(call harness_link,$*,$@,$(TOP_SRCS),dv/plant dv/tests dv/model)
+
+# $(call top_run,SIZE,TEST,EXTRA)
+top_run = $(BUILD)/top/$(1)/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
+  --seed $(TOP_SEED) --cases dv/tests/cases --test $(2) $(3)
+
+# CI TESTS AT THE DEFAULT SIZE
+TOP_TESTS := top_plant_check top_regs_smoke top_reset_traffic top_reset_protect top_latency_short \
+  top_vote top_sensor_faults top_commanded_step top_droop_freq_change top_shadow_tick \
+  top_vr_noack top_clk_noack top_reset_low_rails
+
+TESTS += $(TOP_TESTS) top_sweep_min top_sweep_max
+
+# The CI tests also compare every cycle with the reference model.
+$(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(BUILD)/results/%.res: $(BUILD)/top/default/lm_top_tb
+	$(call run_test,$*,$(call top_run,default,$(patsubst top_%,%,$*),--model))
+
+$(BUILD)/results/top_sweep_min.res: $(BUILD)/top/min/lm_top_tb
+	$(call run_test,top_sweep_min,$(call top_run,min,sweep,--model))
+
+$(BUILD)/results/top_sweep_max.res: $(BUILD)/top/max/lm_top_tb
+	$(call run_test,top_sweep_max,$(call top_run,max,sweep,--model))
+
+# TARGET MEASUREMENTS
+.PHONY: latency capping metering sweep
+
+latency: $(BUILD)/top/default/lm_top_tb
+	@mkdir -p $(BUILD)/reports
+	$(call top_run,default,latency_full,--full --report $(BUILD)/reports/latency.txt)
+
+capping: $(BUILD)/top/default/lm_top_tb
+	@mkdir -p $(BUILD)/reports
+	$(call top_run,default,capping,--full --report $(BUILD)/reports/capping.txt)
+
+metering: $(BUILD)/top/default/lm_top_tb
+	@mkdir -p $(BUILD)/reports
+	$(call top_run,default,metering,--full --report $(BUILD)/reports/metering.txt)
+
+SWEEP_SIZES := min max wide1 odd
+
+sweep: $(addprefix $(BUILD)/top/,$(addsuffix /lm_top_tb,$(SWEEP_SIZES)))
+	@mkdir -p $(BUILD)/reports
+	@rm -f $(BUILD)/reports/sweep.txt
+	@set -e; fail=0; for s in $(SWEEP_SIZES); do \
+	  if $(BUILD)/top/$$s/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
+	    --seed $(TOP_SEED) --cases dv/tests/cases --test sweep --full \
+	    --report $(BUILD)/reports/sweep_$$s.txt > $(BUILD)/reports/sweep_$$s.log 2>&1; then \
+	    echo "PASS sweep size $$s" | tee -a $(BUILD)/reports/sweep.txt; \
+	  else echo "FAIL sweep size $$s (log $(BUILD)/reports/sweep_$$s.log)" | tee -a $(BUILD)/reports/sweep.txt; fail=1; fi; \
+	done; exit $$fail

@@ -1,0 +1,263 @@
+// Sequencer tests at the top level: droops, missing acknowledges, resets.
+#include <algorithm>
+
+#include "lm_regs.h"
+#include "top_env.h"
+
+namespace lm {
+namespace {
+
+TopConfig seq_config(TopEnv& env) {
+  TopConfig cfg = env.cfg;
+  cfg.ctrl = kEnBlock | kEnDroop | kEnVfseq | kEnAlloc | kEnTherm | kEnPmeter;
+  cfg.vr_timeout = 6000;
+  cfg.clk_timeout = 2000;
+  return cfg;
+}
+
+std::vector<uint32_t> requests_for_rail(unsigned rail, uint32_t on_rail, uint32_t others) {
+  std::vector<uint32_t> request(kNumCores, others);
+  for (unsigned c = rail * kCoresPerRail; c < (rail + 1) * kCoresPerRail; ++c) request[c] = on_rail;
+  return request;
+}
+
+// Current step that gives a droop of about 50 mV on the plant's network.
+// Returns the lowest code each sensor of the rail saw during the pulse.
+std::vector<uint32_t> droop_pulse(TopEnv& env, unsigned rail, unsigned cycles) {
+  std::vector<uint32_t> lowest(kCoresPerRail, ~0u);
+  const int watch = env.h.add_callback(Stage::kChecker, [&](Harness& h) {
+    for (unsigned i = 0; i < kCoresPerRail; ++i) {
+      lowest[i] = std::min(lowest[i], h.in().sns_lm_code[rail * kCoresPerRail + i]);
+    }
+  });
+  env.plant->set_rail_extra_current(rail, 110.0, 5.0);
+  env.h.step(cycles);
+  env.plant->set_rail_extra_current(rail, 0.0, 50.0);
+  env.h.step(20);
+  env.h.remove_callback(watch);
+  return lowest;
+}
+
+// Whether any sensor of the rail went below its level-2 assert threshold.
+bool crossed(TopEnv& env, unsigned rail, const std::vector<uint32_t>& lowest) {
+  bool any = false;
+  for (unsigned i = 0; i < kCoresPerRail; ++i) {
+    any = any || lowest[i] < env.assert_threshold(rail * kCoresPerRail + i, 1);
+  }
+  return any;
+}
+
+// DROOP DURING A FREQUENCY CHANGE
+int droop_freq_change(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  env.cfg = seq_config(env);
+  if (!env.bring_up(env.cfg.ctrl)) return env.finish();
+  env.set_requests(std::vector<uint32_t>(kNumCores, 40));
+  h.check(env.wait_settled(300000), "settled at the lowest ratio");
+  h.step(20000);
+
+  unsigned crossings = 0;
+  auto inject = [&](const char* when) {
+    const uint32_t before = env.droop_events(1)[0];
+    const std::vector<uint32_t> lowest = droop_pulse(env, 0, 40);
+    const bool crossing = crossed(env, 0, lowest);
+    const uint32_t after = env.droop_events(1)[0];
+    h.note("droop injected %s, %s the level-2 threshold, events %u -> %u", when,
+           crossing ? "crossing" : "not crossing", before, after);
+    if (crossing) {
+      ++crossings;
+      h.check(after > before, "a droop crossing the threshold %s counted as a level-2 event", when);
+    }
+  };
+
+  const uint32_t steps[] = {120, 60, 140};
+  for (uint32_t target : steps) {
+    env.set_requests(std::vector<uint32_t>(kNumCores, target));
+
+    // Wait for the first clock request on rail 0 and drop the rail while it is open
+    const bool seen = h.step_until(
+        [&] {
+          for (unsigned c = 0; c < kCoresPerRail; ++c) {
+            if (h.out().lm_clk_req[c]) return true;
+          }
+          return false;
+        },
+        200000);
+    h.check(seen, "clock request toward %u on rail 0", target);
+    if (seen) inject(target == 60 ? "during a decrease" : "during an increase");
+    h.check(env.wait_settled(300000), "sequence to %u finished after the droop", target);
+    h.step(3000);
+  }
+
+  // A droop while the regulator raises the rail
+  env.set_requests(std::vector<uint32_t>(kNumCores, 60));
+  h.check(env.wait_settled(300000), "back at 60");
+  h.step(3000);
+  env.set_requests(std::vector<uint32_t>(kNumCores, 120));
+  const bool vr_open = h.step_until([&] { return h.out().lm_vr_req[0] != 0; }, 200000);
+  h.check(vr_open, "regulator request on rail 0");
+  if (vr_open) {
+    h.step(200);
+    inject("while the regulator raises the rail");
+  }
+  h.check(env.wait_settled(300000), "sequence finished after a droop during the voltage move");
+  h.check(crossings >= 2, "at least two injected droops crossed the level-2 threshold (%u)", crossings);
+  return env.finish();
+}
+
+// REGULATOR ACKNOWLEDGE THAT NEVER COMES
+int vr_noack(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  env.cfg = seq_config(env);
+  if (!env.bring_up(env.cfg.ctrl)) return env.finish();
+  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
+  h.check(env.wait_settled(300000), "settled at ratio 100");
+  env.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+
+  // Rail 0 asks for more voltage and never hears back
+  env.plant->set_vr_agent(0, VrAgent::kNeverAck);
+  env.set_requests(requests_for_rail(0, 140, 100));
+  const bool opened = h.step_until([&] { return h.out().lm_vr_req[0] != 0; }, 100000);
+  h.check(opened, "regulator request on rail 0");
+  const uint32_t held_code = h.out().lm_vr_code[0];
+  h.step(env.cfg.vr_timeout + 200);
+  h.check(h.out().lm_vr_req[0] && h.out().lm_vr_code[0] == held_code,
+          "timed-out request held with its code");
+  h.check(env.read(LM_RAIL_FLAGS(0)) & (1u << 4), "vr_fault set on rail 0");
+  h.check(env.read(LM_IRQ_STATUS) & (1u << LM_IRQ_VR_TIMEOUT_SHIFT), "VR_TIMEOUT interrupt status");
+
+  // Cores of the rail go down to the fail-safe ratio and never up
+  const uint32_t failsafe = std::max(env.cfg.failsafe_ratio, env.cfg.tables[0].ratio[0]);
+  h.step(3 * env.cfg.clk_timeout);
+  for (unsigned c = 0; c < kCoresPerRail; ++c) {
+    h.check(env.checker->exposure(c) <= failsafe, "core %u at %u, at most the fail-safe %u", c,
+            env.checker->exposure(c), failsafe);
+  }
+  for (unsigned c = kCoresPerRail; c < kNumCores; ++c) {
+    h.check(env.checker->exposure(c) == 100, "core %u on another rail keeps 100", c);
+  }
+
+  // The late acknowledge pairs with the held request, then the rail recovers
+  env.plant->set_vr_agent(0, VrAgent::kNormal);
+  h.check(env.wait_settled(400000), "rail 0 recovers and reaches its targets after the late acknowledge");
+  h.check(!(env.read(LM_RAIL_FLAGS(0)) & (1u << 4)), "vr_fault cleared");
+  return env.finish();
+}
+
+// CLOCK GENERATOR THAT NEVER ACKNOWLEDGES
+int clk_noack(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  env.cfg = seq_config(env);
+  if (!env.bring_up(env.cfg.ctrl)) return env.finish();
+  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
+  h.check(env.wait_settled(300000), "settled at ratio 100");
+
+  const unsigned stuck = kCoresPerRail > 1 ? 1 : 0;
+  env.plant->set_clk_agent(stuck, ClkAgent::kNeverAck);
+
+  // Down, with one core never answering
+  env.set_requests(requests_for_rail(0, 60, 100));
+  const auto others_at = [&](uint32_t ratio) {
+    for (unsigned c = 0; c < kCoresPerRail; ++c) {
+      if (c != stuck && (env.checker->exposure(c) != ratio || h.out().lm_clk_req[c])) return false;
+    }
+    return true;
+  };
+  h.check(h.step_until([&] { return others_at(60); }, 200000),
+          "the rest of rail 0 finished the decrease");
+  h.step(env.cfg.clk_timeout + 500);
+  h.check(env.read(LM_CORE_FLAGS(stuck)) & (1u << 7), "clk_fault set on core %u", stuck);
+  const uint32_t need_stuck = env.cfg.tables[0].need(100, 0);
+  h.check(env.checker->acked_code(0) >= need_stuck,
+          "rail 0 voltage %u still covers the stuck core's exposure (need %u)",
+          env.checker->acked_code(0), need_stuck);
+
+  // Up again, the others must finish
+  env.set_requests(requests_for_rail(0, 140, 100));
+  h.check(h.step_until([&] { return others_at(140); }, 300000),
+          "the rest of rail 0 finished the increase");
+  h.check(env.checker->acked_code(0) >= env.cfg.tables[0].need(140, 0), "rail 0 raised for 140");
+  for (unsigned c = kCoresPerRail; c < kNumCores; ++c) {
+    h.check(env.checker->exposure(c) == 100, "core %u on another rail keeps 100", c);
+  }
+  return env.finish();
+}
+
+// RESET IN MID-TRAFFIC WITH RAILS BELOW THE BOOT CODE
+int reset_low_rails(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  env.cfg = seq_config(env);
+  if (!env.bring_up(env.cfg.ctrl)) return env.finish();
+  env.set_requests(std::vector<uint32_t>(kNumCores, 40));
+  h.check(env.wait_settled(300000), "settled at the lowest ratio");
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    h.check(env.checker->acked_code(r) < env.cfg.boot_vcode, "rail %u at code %u below boot %u", r,
+            env.checker->acked_code(r), env.cfg.boot_vcode);
+  }
+
+  // Raise the targets and cut the traffic off with a reset
+  env.set_requests(std::vector<uint32_t>(kNumCores, 130));
+  const bool moving = h.step_until([&] { return h.out().lm_vr_req[0] != 0; }, 100000);
+  h.check(moving, "regulator request open when reset comes");
+  h.step(50);
+  h.set_reset(true);
+  h.step(16);
+  h.set_reset(false);
+
+  // Program again and enable, then the block must bring the plant back safely
+  env.program(env.cfg);
+  env.commit();
+  h.check(env.wait_protection_off(300000), "bring-up finished after the reset");
+  h.check(env.wait_settled(400000), "targets reached after the reset");
+  return env.finish();
+}
+
+// SHORT RUN AT ANY SIZE
+int sweep(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  env.cfg = seq_config(env);
+  env.cfg.ctrl |= kEnLimit;
+  env.cfg.sust_limit = 0xFFFFFF;
+  env.cfg.burst_limit = 0xFFFFFF;
+  if (!env.bring_up(env.cfg.ctrl)) return env.finish();
+  Workload workload;
+  if (env.load_workload("compute", workload)) env.plant->set_workload(&workload);
+
+  env.set_requests(std::vector<uint32_t>(kNumCores, 120));
+  h.check(env.wait_settled(400000), "settled at ratio 120");
+  env.set_requests(std::vector<uint32_t>(kNumCores, 80));
+  h.check(env.wait_settled(400000), "settled at ratio 80");
+
+  // A package maximum between the floors and the caps makes the allocator
+  // bisect, its longest pass.
+  env.cfg.pkg_max = 60 * kNumCores;
+  env.write(LM_LIM_PKG, (env.cfg.aw_margin & 0xFFFF) | (env.cfg.pkg_max << 16));
+  env.commit();
+  h.step(args.full ? 100 * 533 : 20 * 533);
+  const uint32_t sum = env.read(LM_ALLOC_LEVEL) >> 16;
+  h.check(sum <= env.cfg.pkg_max && sum >= 40 * kNumCores, "allocation sum %u within the budget %u",
+          sum, env.cfg.pkg_max);
+
+  h.check(env.read(LM_OVERRUN) == 0, "no interval unit overran");
+  const char* names[] = {"therm", "pmeter", "limit", "alloc"};
+  for (unsigned u = 0; u < 4; ++u) {
+    const uint32_t done = env.read(LM_DONE_CYCLE(u)) & 0xFFFF;
+    env.report(std::string("worst done cycle ") + names[u] + " " + std::to_string(done));
+    h.check(done > 0 && done < 384, "%s done cycle %u below 384", names[u], done);
+  }
+  return env.finish();
+}
+
+RegisterTest register_droop_freq_change("droop_freq_change", droop_freq_change);
+RegisterTest register_vr_noack("vr_noack", vr_noack);
+RegisterTest register_clk_noack("clk_noack", clk_noack);
+RegisterTest register_reset_low_rails("reset_low_rails", reset_low_rails);
+RegisterTest register_sweep("sweep", sweep);
+
+}  // namespace
+}  // namespace lm

@@ -1,0 +1,416 @@
+// Reference model core: reset, timebase, tick sequencing and port checks.
+#include <cstdio>
+#include <sstream>
+
+#include "lm_model_impl.h"
+#include "lm_regs.h"
+
+namespace lm {
+
+// SIZES AND RECORDS
+int model_size::num_macs() const {
+  const int per_pass = 256 / events;
+  const int raw = (cores + per_pass - 1) / per_pass;
+  return raw > 2 ? raw : 2;
+}
+
+port_in::port_in(const model_size& size)
+    : sns_code(size.cores, 0),
+      wake_req(size.cores, 0),
+      act_count(size.cores, 0),
+      clk_ack(size.cores, false),
+      therm_code(size.cores, 0),
+      vr_ack(size.rails, false),
+      tel_valid(size.rails, false),
+      tel_volt(size.rails, 0),
+      tel_curr(size.rails, 0),
+      fuse_vf_offset(size.rails, 0),
+      fuse_agb_min(size.rails, 0),
+      fuse_agb_max(size.rails, 0) {}
+
+port_out::port_out(const model_size& size)
+    : throttle(size.cores, 0),
+      stretch(size.cores, false),
+      wake_gnt(size.cores, 0),
+      clk_ratio(size.cores, 0),
+      clk_req(size.cores, false),
+      vr_code(size.rails, 0),
+      vr_slew(size.rails, 0),
+      vr_req(size.rails, false) {}
+
+config::config(const model_size& size) {
+  snsif.sensor_off.assign(size.cores, false);
+  snsif.k_gain.assign(size.rails, 0);
+  snsif.ir_gain.assign(size.rails, 0);
+  pmeter.coef.assign(size.events, 0);
+  pmeter.leak.assign(64, 0);
+  pmeter.gain_init.assign(size.rails, 0);
+  limit.curr_limit.assign(size.rails, 0);
+  limit.temp_limit.assign(size.cores, 0);
+  limit.core_max.assign(size.cores, 0);
+  limit.request.assign(size.cores, 0);
+  alloc.weight.assign(size.cores, 0);
+  alloc.floor.assign(size.cores, 0);
+  vfseq.vf_ratio.assign(size.rails, std::vector<uint32_t>(32, 0));
+  vfseq.vf_vcode.assign(size.rails, std::vector<uint32_t>(32, 0));
+  vfseq.guardband.assign(size.rails, 0);
+}
+
+std::string indexed(const char* name, int index) {
+  return std::string(name) + "[" + std::to_string(index) + "]";
+}
+
+// CORE
+model_impl::model_impl(const model_size& size_in) : size(size_in) {
+  act_snapshot.assign(size.cores, std::vector<uint32_t>(size.events, 0));
+  reset_all();
+}
+
+void model_impl::reset_all() {
+  regs.reset(size);
+  fast.reset(size);
+  therm.reset(size);
+  pmeter.reset(size, regs.active);
+  limit.reset(size, regs.active);
+  alloc.reset(size);
+  vfseq.reset(size);
+  count = 0;
+  stamp = 0;
+  act_idx_q = 0;
+  meter_pass_cycle = -1;
+  meter_enabled = false;
+  access_cycle = 0;
+  read_error = false;
+  read_data = 0;
+  read_mask = 0;
+  prev_warn.assign(size.cores, false);
+  prev_high.assign(size.cores, false);
+  prev_crit.assign(size.cores, false);
+  prev_fault.assign(size.cores, false);
+  prev_bad.assign(size.cores, false);
+  prev_blind.assign(size.rails, false);
+  prev_stale.assign(size.rails, false);
+  prev_infeasible.assign(1, false);
+}
+
+bool model_impl::tick() const {
+  return !in_reset && count + 1 >= regs.active.ctrl.interval_cycles;
+}
+
+void model_impl::cycle(const port_in& in, const port_out& out) {
+  check.cycle = cycles;
+  check.stamp = stamp;
+
+  // Reset and its two-flop synchronized release. Before the first clock
+  // edge the flops hold their initial state, because a reset that is low
+  // from time zero has no falling edge.
+  if (!in.rst_n) {
+    in_reset = true;
+    sync_count = 0;
+    cycles = 0;
+    reset_all();
+    if (edges_seen++ > 0) check_outputs(in, out);
+    return;
+  }
+  edges_seen++;
+  if (in_reset) {
+    check_outputs(in, out);
+    if (++sync_count >= 2 || in.test_mode) {
+      in_reset = false;
+      cycles = 0;
+      vfseq.start(regs.active);
+    }
+    return;
+  }
+
+  check_outputs(in, out);
+  const bool is_tick = tick();
+  const config& cfg = regs.active;
+
+  // Values of this cycle that the units read from each other
+  const std::vector<uint32_t> vmodel = vfseq.vmodel;
+  const std::vector<uint32_t> need_lo = vfseq.need_lo;
+  const std::vector<uint32_t> need_hi = vfseq.need_hi;
+  const std::vector<bool> rail_droop = fast.rail_droop_q;
+  const std::vector<uint32_t> therm_level = therm.droop_level;
+  const std::vector<bool> therm_force = therm.force;
+  const std::vector<uint32_t> rail_curr = pmeter.pub.rail_curr;
+  const int vfseq_ready = vfseq.ready;
+  const std::vector<int> valid = vfseq.valid;
+  const std::vector<bool> bad_clr = regs.snsif_bad_clr;
+  const std::vector<bool> fault_clr = regs.therm_fault_clr;
+  const std::vector<uint32_t> throttle_now = fast.throttle_q;
+  std::vector<bool> throttle_known = fast.core_known;
+  for (int c = 0; c < size.cores; c++) {
+    if (fast.prot_q_ == 2 || fast.untracked) throttle_known[c] = false;
+  }
+
+  // The sequencer status follows its ports in the same cycle, so the ports
+  // are taken in before a register read samples the status.
+  vfseq.set_snsif_need(fast.snsif_need_hi);
+  vfseq.cycle(cfg, in, out, rail_droop, therm_force, count, check);
+
+  const uint32_t irq_enable_before = regs.irq_enable;
+  const write_effect effect = check_apb(in, out);
+
+  // Activity snapshot through the index port
+  for (int c = 0; c < size.cores; c++) {
+    if (act_idx_q < uint32_t(size.events)) act_snapshot[c][act_idx_q] = in.act_count[c] & mask(size.act_w);
+  }
+  act_idx_q = out.act_idx;
+  if (meter_pass_cycle >= 0) meter_pass_cycle++;
+
+  // Every-cycle parts of the units
+  therm.cycle(cfg, in.therm_code, fault_clr);
+  pmeter.cycle(cfg, in);
+  fast.cycle(cfg, in, vmodel, need_lo, need_hi, rail_curr, therm_level, vfseq_ready, valid, bad_clr);
+  vfseq.commit();
+
+  // Register file counters and events
+  regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before);
+
+  // Interval boundary
+  regs.applied_pulse = false;
+  if (is_tick) take_tick(in);
+
+  // The apply sets its status bit at the end of the tick cycle itself
+  regs.irq_status |= regs.irq_set;
+  regs.irq_set = 0;
+
+  cycles++;
+  count = is_tick ? 0 : count + 1;
+}
+
+void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
+                            const std::vector<uint32_t>& throttle_now,
+                            const std::vector<bool>& throttle_known, uint32_t irq_enable) {
+  (void)in;
+
+  // Command pulses go out in the cycle after the write
+  regs.snsif_bad_clr = regs.bad_clr_next;
+  regs.therm_fault_clr = regs.fault_clr_next;
+  regs.bad_clr_next.assign(size.cores, false);
+  regs.fault_clr_next.assign(size.cores, false);
+
+  // Residency counters
+  for (int c = 0; c < size.cores; c++) {
+    const bool throttled = throttle_now[c] != 0;
+    if (effect.resid_clear == c + 1) {
+      regs.resid[c] = throttled ? 1 : 0;
+      regs.resid_known[c] = throttle_known[c];
+    } else if (throttled) {
+      regs.resid[c]++;
+    }
+    if (!throttle_known[c]) regs.resid_known[c] = false;
+  }
+
+  // Energy accumulators add the record published at the last tick
+  if (count == 1) {
+    regs.energy_pkg += pmeter.pub.pkg_power;
+    for (int r = 0; r < size.rails; r++) regs.energy_rail[r] += pmeter.pub.rail_power[r];
+  }
+
+  // Interrupt sources, edge detected where the source is a level
+  uint32_t events = regs.irq_set;
+  regs.irq_set = 0;
+  auto rising = [](std::vector<bool>& before, int index, bool now) {
+    const bool was = before[index];
+    before[index] = now;
+    return now && !was;
+  };
+  for (int c = 0; c < size.cores; c++) {
+    if (rising(prev_warn, c, therm.pub.warn[c])) events |= 1u << LM_IRQ_THERM_WARN_SHIFT;
+    if (rising(prev_high, c, therm.pub.high[c])) events |= 1u << LM_IRQ_THERM_HIGH_SHIFT;
+    if (rising(prev_crit, c, therm.pub.crit[c])) events |= 1u << LM_IRQ_THERM_CRIT_SHIFT;
+    if (rising(prev_fault, c, therm.pub.fault[c])) events |= 1u << LM_IRQ_THERM_FAULT_SHIFT;
+    if (rising(prev_bad, c, fast.snsif.bad[c])) events |= 1u << LM_IRQ_SNS_BAD_SHIFT;
+  }
+  for (int r = 0; r < size.rails; r++) {
+    if (rising(prev_blind, r, fast.snsif.blind[r])) events |= 1u << LM_IRQ_SNS_BLIND_SHIFT;
+    if (rising(prev_stale, r, pmeter.pub.tel_stale[r])) events |= 1u << LM_IRQ_TEL_STALE_SHIFT;
+  }
+  if (rising(prev_infeasible, 0, alloc.pub.infeasible)) events |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;
+  if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
+  if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;
+  if (vfseq.evt_unexpected) events |= 1u << LM_IRQ_UNEXPECTED_ACK_SHIFT;
+
+  regs.irq_q = (regs.irq_status & irq_enable) != 0;
+  regs.irq_status = (regs.irq_status & ~effect.irq_clear) | events;
+  regs.overrun &= ~effect.overrun_clear;
+}
+
+void model_impl::take_tick(const port_in& in) {
+  // Published at this tick: every interval unit loads the result of the pass
+  // that started after the previous tick.
+  therm.publish();
+  pmeter.publish(act_snapshot);
+  limit.publish(regs.active);
+  alloc.publish();
+  vfseq.publish_mean(regs.active);
+
+
+  // Apply, then the passes of the next interval start from the new
+  // configuration and the records just published.
+  if (regs.commit_pending) {
+    regs.applied_pulse = regs.apply();
+  }
+  const config& cfg = regs.active;
+
+  // The sequencer loads the record published at this tick in the next cycle
+  vfseq.take_targets(cfg, alloc.pub, stamp + 1);
+  therm.start_pass(cfg, in.therm_code);
+  pmeter.start_pass(cfg, in, vfseq.vmean_pub, therm.pub);
+  limit.start_pass(cfg, regs.applied_pulse, pmeter.pub, therm.pub, alloc.pub);
+  alloc.start_pass(cfg, limit.pub);
+  meter_enabled = cfg.ctrl.en_block && cfg.ctrl.en_pmeter;
+  meter_pass_cycle = 0;
+  stamp++;
+  pub_known = stamp >= 2;
+}
+
+void model_impl::check_outputs(const port_in& in, const port_out& out) {
+  (void)in;
+  if (in_reset) {
+    check.expect(check_group::apb, "apb_pready in reset", 0, out.apb_pready);
+    check.expect(check_group::apb, "lm_irq in reset", 0, out.irq);
+    for (int c = 0; c < size.cores; c++) {
+      check.expect(check_group::fast, "lm_core_stretch in reset", c, 1, out.stretch[c]);
+      check.expect(check_group::fast, "lm_core_throttle in reset", c, 7, out.throttle[c]);
+      check.expect(check_group::vfseq, "lm_clk_req in reset", c, 0, out.clk_req[c]);
+      check.expect(check_group::vfseq, "lm_core_wake_gnt in reset", c, 0, out.wake_gnt[c]);
+    }
+    for (int r = 0; r < size.rails; r++) {
+      check.expect(check_group::vfseq, "lm_vr_req in reset", r, 0, out.vr_req[r]);
+    }
+    return;
+  }
+  // The protection may end in a window the specification does not bound;
+  // the first output that only the unprotected value explains ends it.
+  if (fast.prot_q_ == 2) {
+    bool explained_free = true, explained_prot = true;
+    for (int c = 0; c < size.cores; c++) {
+      if (!fast.core_known[c]) continue;
+      if (out.stretch[c] != fast.stretch_no_prot[c] || out.throttle[c] != fast.throttle_no_prot[c]) {
+        explained_free = false;
+      }
+      if (!out.stretch[c] || out.throttle[c] != 7) explained_prot = false;
+    }
+    if (explained_free && !explained_prot) {
+      fast.prot = 0;
+      fast.prot_q_ = 0;
+      prot_release_cycle = cycles;
+    }
+  }
+  for (int c = 0; c < size.cores; c++) {
+    if (!fast.core_known[c] || fast.untracked) {
+      fast_skipped++;
+    } else if (fast.prot_q_ == 2) {
+      fast_skipped++;
+    } else if (fast.prot_q_ == 1) {
+      check.expect(check_group::fast, "lm_core_stretch in reset protection", c, 1, out.stretch[c]);
+      check.expect(check_group::fast, "lm_core_throttle in reset protection", c, 7, out.throttle[c]);
+    } else {
+      check.expect(check_group::fast, "lm_core_stretch", c, fast.stretch_no_prot[c], out.stretch[c]);
+      check.expect(check_group::fast, "lm_core_throttle", c, fast.throttle_no_prot[c], out.throttle[c]);
+    }
+    check.expect(check_group::snapshot, "lm_core_wake_gnt", c, 0, out.wake_gnt[c]);
+  }
+  check.expect(check_group::snapshot, "lm_core_act_snap", tick() ? 1 : 0, out.act_snap);
+  uint32_t idx = 0;
+  const int groups = (size.cores + size.num_macs() - 1) / size.num_macs();
+  if (meter_enabled && meter_pass_cycle >= 0 && meter_pass_cycle < groups * size.events) {
+    idx = uint32_t(meter_pass_cycle % size.events);
+  }
+  check.expect(check_group::snapshot, "lm_core_act_idx", idx, out.act_idx);
+  check.expect(check_group::apb, "lm_irq", regs.irq_q, out.irq);
+}
+
+// The slave starts a transfer in any idle cycle with psel high, whatever
+// penable is, waits one cycle and completes in the next.
+write_effect model_impl::check_apb(const port_in& in, const port_out& out) {
+  write_effect effect;
+  if (!in.apb_psel) {
+    if (access_cycle != 0) check.expect(check_group::apb, "apb_psel dropped in a transfer", 1, 0);
+    access_cycle = 0;
+    check.expect(check_group::apb, "apb_pready while idle", 0, out.apb_pready);
+    return effect;
+  }
+  const uint32_t addr = in.apb_paddr & 0xffff;
+  access_cycle++;
+  check.expect(check_group::apb, "apb_pready in transfer cycle", int(access_cycle), access_cycle == 3,
+               out.apb_pready);
+  if (access_cycle == 2 && !in.apb_pwrite) {
+    // The read value is the register content in the first access cycle
+    read_error = !read_register(addr, read_data, read_mask, true);
+  }
+  if (access_cycle < 3) return effect;
+  access_cycle = 0;
+
+  char name[64];
+  if (in.apb_pwrite) {
+    const bool accepted = regs.write(addr, in.apb_pwdata, in.apb_pstrb, effect);
+    std::snprintf(name, sizeof name, "pslverr write 0x%04x", addr);
+    check.expect(check_group::apb, name, accepted ? 0 : 1, out.apb_pslverr);
+    return effect;
+  }
+  std::snprintf(name, sizeof name, "pslverr read 0x%04x", addr);
+  check.expect(check_group::apb, name, read_error ? 1 : 0, out.apb_pslverr);
+  if (read_error) {
+    check.expect(check_group::apb, "prdata of an errored read", 0, out.apb_prdata);
+    return effect;
+  }
+  if (read_mask == 0) {
+    unchecked_reads++;
+    return effect;
+  }
+  std::snprintf(name, sizeof name, "prdata 0x%04x", addr);
+  check.expect(check_group::apb, name, read_data & read_mask, out.apb_prdata & read_mask);
+  return effect;
+}
+
+// FACADE
+model::model(const model_size& size) : impl_(new model_impl(size)) {}
+model::~model() { delete impl_; }
+const model_size& model::size() const { return impl_->size; }
+void model::cycle(const port_in& in, const port_out& out) { impl_->cycle(in, out); }
+void model::enable_check(check_group group, bool on) { impl_->check.enabled[int(group)] = on; }
+void model::set_mismatch_limit(size_t limit) { impl_->check.limit = limit; }
+uint64_t model::checks() const { return impl_->check.checks; }
+uint64_t model::mismatch_count() const { return impl_->check.fails; }
+const std::vector<mismatch>& model::mismatches() const { return impl_->check.log; }
+
+std::string model::first_mismatch_text() const {
+  if (impl_->check.log.empty()) return "";
+  const mismatch& m = impl_->check.log.front();
+  std::ostringstream text;
+  text << "interval " << m.interval << " cycle " << m.cycle << " " << m.name << ": expected 0x"
+       << std::hex << m.expected << " seen 0x" << m.seen;
+  return text.str();
+}
+
+uint64_t model::cycles_since_reset() const { return impl_->cycles; }
+uint64_t model::stamp() const { return impl_->stamp; }
+bool model::in_reset() const { return impl_->in_reset; }
+bool model::tick_now() const { return impl_->tick(); }
+uint32_t model::cycle_in_interval() const { return impl_->count; }
+
+bool model::expect_read(uint32_t addr, uint32_t& data, uint32_t& known_mask) const {
+  return impl_->read_register(addr, data, known_mask, false);
+}
+uint64_t model::unchecked_reads() const { return impl_->unchecked_reads; }
+uint64_t model::fast_skipped() const { return impl_->fast_skipped; }
+
+const config& model::active() const { return impl_->regs.active; }
+const config& model::shadow() const { return impl_->regs.shadow; }
+const therm_pub& model::therm() const { return impl_->therm.pub; }
+const pmeter_pub& model::pmeter() const { return impl_->pmeter.pub; }
+const limit_pub& model::limit() const { return impl_->limit.pub; }
+const alloc_pub& model::alloc() const { return impl_->alloc.pub; }
+const snsif_stat& model::snsif() const { return impl_->fast.snsif; }
+const droop_stat& model::droop() const { return impl_->fast.droop; }
+const vfseq_stat& model::vfseq() const { return impl_->vfseq.stat; }
+uint32_t model::expected_stretch(int core) const { return impl_->fast.stretch_q[core]; }
+uint32_t model::expected_throttle(int core) const { return impl_->fast.throttle_q[core]; }
+uint64_t model::targets_taken_stamp() const { return impl_->vfseq.targets_stamp; }
+
+}  // namespace lm

@@ -1,0 +1,479 @@
+// Fast path model: sensor intake, droop state and output stage, cycle by cycle.
+#include <algorithm>
+
+#include "lm_model_impl.h"
+
+namespace lm {
+
+namespace {
+constexpr int kVisitSpacing = 6;
+constexpr int kVisitSample = 5;
+constexpr int kVisitWrite = 11;
+}  // namespace
+
+void fast_model::reset(const model_size& size) {
+  size_ = size;
+  snsif = snsif_stat();
+  snsif.bad.assign(size.cores, false);
+  snsif.warm.assign(size.cores, false);
+  snsif.blind.assign(size.rails, false);
+  snsif.baseline.assign(size.cores, 0);
+  droop = droop_stat();
+  droop.l1_events.assign(size.rails, 0);
+  droop.l2_events.assign(size.rails, 0);
+  droop.stretch_cycles.assign(size.rails, 0);
+  droop.rail_droop.assign(size.rails, false);
+  snsif_ready = false;
+  snsif_need_lo.assign(size.rails, 0);
+  snsif_need_hi.assign(size.rails, 0);
+
+  stretch_q.assign(size.cores, true);
+  throttle_q.assign(size.cores, 7);
+  rail_droop_q.assign(size.rails, false);
+  core_known.assign(size.cores, true);
+  rail_known.assign(size.rails, true);
+  counters_known.assign(size.rails, true);
+  prot = 1;
+  untracked = false;
+
+  sensor_.assign(size.cores, sensor_state());
+  code_q_.assign(size.cores, 0);
+  code_prev_.assign(size.cores, 0);
+  set_s1_.assign(size.cores, flag2());
+  hold_s1_.assign(size.cores, flag2());
+  rail_set_s1_.assign(size.rails, flag2());
+  rail_hold_s1_.assign(size.rails, flag2());
+  core_.assign(size.cores, core_state());
+  rail_level_.assign(size.rails, 0);
+  any_q_.assign(size.rails, 0);
+  any_prev_.assign(size.rails, 0);
+  agb_stretch_q_.assign(size.rails, false);
+  freeze_count_.assign(size.rails, 0);
+  active_prev_.assign(size.rails, 0);
+  rail_droop_before_.assign(size.rails, false);
+  stretch_no_prot.assign(size.cores, false);
+  throttle_no_prot.assign(size.cores, 0);
+  prot_q_ = 1;
+  quiet_.assign(size.cores, 0);
+  rail_quiet_.assign(size.rails, 0);
+  visits_.clear();
+  window_ = 0;
+  intake_was_en_ = false;
+  schedule_ = 0;
+  vote_prev_ = 0;
+  need_q1_lo_.assign(size.rails, 0);
+  need_q1_hi_.assign(size.rails, 0);
+}
+
+bool fast_model::admitted(const config& cfg, int s) const {
+  return intake_en_ && !cfg.snsif.sensor_off[s] && (*valid_)[s / size_.cores_per_rail()] == 1;
+}
+
+bool fast_model::enabled(const config& cfg, int s) const { return admitted(cfg, s) && !sensor_[s].bad; }
+
+// Threshold of one level for a baseline and need, as the datapath forms it
+uint32_t fast_model::threshold(int64_t base, uint32_t k_gain, uint32_t need, uint32_t margin) const {
+  const int64_t sum = base + int64_t(k_gain) * int64_t(need + margin);
+  const int64_t value = sum >> 8;
+  return uint32_t(clamp64(value, 0, int64_t(1) << size_.sensor_w));
+}
+
+void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmodel,
+                       const std::vector<uint32_t>& need_lo, const std::vector<uint32_t>& need_hi,
+                       const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
+                       int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr) {
+  const int n = size_.cores;
+  valid_ = &valid;
+  const int per_rail = size_.cores_per_rail();
+  const int sensor_w = size_.sensor_w;
+  intake_en_ = cfg.ctrl.en_block && cfg.ctrl.en_droop;
+  const bool droop_en = intake_en_;
+
+  // A rail becoming valid in a cycle the model cannot pin down while the
+  // intake runs leaves its sensors' admission undecided for good.
+  for (int r = 0; r < size_.rails; r++) {
+    if (intake_en_ && valid[r] == 2) untracked = true;
+  }
+
+  auto in_range = [&](uint32_t code) { return code >= cfg.snsif.range_lo && code <= cfg.snsif.range_hi; };
+  std::vector<bool> en(n);
+  for (int s = 0; s < n; s++) en[s] = enabled(cfg, s);
+
+  // OUTPUT STAGE AND DROOP STATE
+  // Next state from the flags registered at edge 1, as they stand this cycle
+  std::vector<core_state> next_core(core_);
+  std::vector<uint8_t> next_any(size_.rails, 0);
+  std::vector<bool> next_agb(size_.rails, false);
+  std::vector<uint8_t> next_rail_level(size_.rails, 0);
+  std::vector<bool> core_unknown(n, false), rail_unknown(size_.rails, false);
+  for (int r = 0; r < size_.rails; r++) {
+    uint8_t level = 0;
+    for (int l = 0; l < 2; l++) {
+      const bool set = rail_set_s1_[r].val >> l & 1;
+      const bool hold = rail_hold_s1_[r].val >> l & 1;
+      const bool now = rail_level_[r] >> l & 1;
+      if (droop_en && (set || (now && hold))) level |= 1 << l;
+    }
+    next_rail_level[r] = level;
+    rail_unknown[r] = (rail_set_s1_[r].unk | rail_hold_s1_[r].unk) != 0;
+  }
+  for (int c = 0; c < n; c++) {
+    const int r = c / per_rail;
+    core_state& next = next_core[c];
+    const core_state& now = core_[c];
+    uint8_t lv = 0;
+    for (int l = 0; l < 2; l++) {
+      const bool set = (set_s1_[c].val >> l & 1) || (rail_set_s1_[r].val >> l & 1);
+      const bool hold = (hold_s1_[c].val >> l & 1) || (rail_hold_s1_[r].val >> l & 1);
+      const bool cur = now.lv >> l & 1;
+      if (droop_en && (set || (cur && hold))) lv |= 1 << l;
+    }
+    core_unknown[c] = rail_unknown[r] || ((set_s1_[c].unk | hold_s1_[c].unk) != 0);
+    next.lv = lv;
+    if (!droop_en) {
+      next = core_state();
+    } else {
+      const bool deep = lv >> 1 & 1;
+      if (!now.str) {
+        next.str = deep;
+        next.left = deep ? (cfg.droop.stretch_hold > 0 ? cfg.droop.stretch_hold - 1 : 0) : 0;
+      } else {
+        next.str = deep || now.left != 0;
+        next.left = now.left > 0 ? now.left - 1 : 0;
+      }
+      const uint32_t target = std::max((lv & 1) ? cfg.droop.throttle_l1 : 0u,
+                                       (lv & 2) ? cfg.droop.throttle_l2 : 0u);
+      const bool rise = (lv & ~now.lv) != 0;
+      if (target >= now.thr || rise) {
+        next.thr = std::max(target, now.thr);
+        next.dwell = 0;
+      } else if (now.dwell + 1 >= cfg.droop.ramp_dwell) {
+        next.thr = now.thr - 1;
+        next.dwell = 0;
+      } else {
+        next.dwell = now.dwell + 1;
+      }
+    }
+    next_any[r] |= next.lv;
+    if (next.str) next_agb[r] = true;
+  }
+
+  // Outputs registered at this edge
+  for (int c = 0; c < n; c++) {
+    const uint32_t level = std::max(core_[c].thr, therm_level[c]);
+    stretch_q[c] = prot != 0 || next_core[c].str;
+    throttle_q[c] = prot != 0 ? 7 : level;
+    throttle_no_prot[c] = level;
+    stretch_no_prot[c] = next_core[c].str;
+  }
+  prot_q_ = prot;
+
+  // Counters, from the registered rail values of this cycle
+  for (int r = 0; r < size_.rails; r++) {
+    if ((any_q_[r] & 1) && !(any_prev_[r] & 1)) droop.l1_events[r]++;
+    if ((any_q_[r] & 2) && !(any_prev_[r] & 2)) droop.l2_events[r]++;
+    if (agb_stretch_q_[r]) droop.stretch_cycles[r]++;
+  }
+
+  // Taint of outputs that depend on a flag the model cannot decide
+  const uint32_t settle = cfg.droop.stretch_hold + 8 * std::max<uint32_t>(cfg.droop.ramp_dwell, 1) + 8;
+  for (int r = 0; r < size_.rails; r++) {
+    if (rail_unknown[r]) {
+      rail_known[r] = false;
+      counters_known[r] = false;
+      rail_quiet_[r] = 0;
+    } else if (!rail_known[r]) {
+      if (next_rail_level[r] == 0 && rail_level_[r] == 0) {
+        if (++rail_quiet_[r] >= 2) rail_known[r] = true;
+      } else {
+        rail_quiet_[r] = 0;
+      }
+    }
+  }
+  for (int c = 0; c < n; c++) {
+    const int r = c / per_rail;
+    if (core_unknown[c]) {
+      core_known[c] = false;
+      counters_known[r] = false;
+      quiet_[c] = 0;
+    } else if (!core_known[c]) {
+      const bool idle = next_core[c].lv == 0 && !next_core[c].str && next_core[c].thr == 0;
+      if (idle) {
+        if (++quiet_[c] >= settle) core_known[c] = true;
+      } else {
+        quiet_[c] = 0;
+      }
+    }
+  }
+
+  // Reset protection ends after both ready flags are high; the sequencer
+  // flag has a window the specification does not bound, resolved from the
+  // outputs by the caller.
+  const int both = (snsif_ready == 0 || vfseq_ready == 0) ? 0 : ((snsif_ready == 1 && vfseq_ready == 1) ? 1 : 2);
+  if (prot == 1) {
+    if (both == 1) prot = 0;
+    else if (both == 2) prot = 2;
+  } else if (prot == 2) {
+    if (both == 1) prot = 0;
+  }
+
+  core_ = next_core;
+  for (int r = 0; r < size_.rails; r++) {
+    rail_level_[r] = next_rail_level[r];
+    rail_droop_q[r] = next_rail_level[r] != 0;
+    droop.rail_droop[r] = rail_droop_q[r];
+    any_prev_[r] = any_q_[r];
+    any_q_[r] = next_any[r];
+    agb_stretch_q_[r] = next_agb[r];
+  }
+
+  // SENSOR INTAKE
+  // Flags and votes of this cycle's code, registered at edge 1
+  // A sensor is counted from its second ACTIVE cycle
+  std::vector<flag2> set(n), hold(n);
+  for (int s = 0; s < n; s++) {
+    const sensor_state& sensor = sensor_[s];
+    const uint32_t code = code_q_[s];
+    if (sensor.state != kActive || !sensor.active_prev || !in_range(code)) continue;
+    for (int l = 0; l < 2; l++) {
+      // Certain below the lower threshold, certain clear at or above the upper
+      if (code < sensor.tset_lo[l]) set[s].val |= 1 << l;
+      else if (code < sensor.tset_hi[l]) set[s].unk |= 1 << l;
+      if (code < sensor.trel_lo[l]) hold[s].val |= 1 << l;
+      else if (code < sensor.trel_hi[l]) hold[s].unk |= 1 << l;
+    }
+  }
+  for (int r = 0; r < size_.rails; r++) {
+    int active = 0;
+    int set_count[2] = {0, 0}, set_maybe[2] = {0, 0}, hold_count[2] = {0, 0}, hold_maybe[2] = {0, 0};
+    for (int s = r * per_rail; s < (r + 1) * per_rail; s++) {
+      if (sensor_[s].state == kActive) active++;
+      for (int l = 0; l < 2; l++) {
+        set_count[l] += set[s].val >> l & 1;
+        set_maybe[l] += set[s].unk >> l & 1;
+        hold_count[l] += hold[s].val >> l & 1;
+        hold_maybe[l] += hold[s].unk >> l & 1;
+      }
+    }
+    const int vote = std::max(1, std::min(int(vote_prev_), int(active_prev_[r])));
+    active_prev_[r] = uint32_t(active);
+    flag2 rail_set, rail_hold;
+    for (int l = 0; l < 2; l++) {
+      if (set_count[l] >= vote) rail_set.val |= 1 << l;
+      else if (set_count[l] + set_maybe[l] >= vote) rail_set.unk |= 1 << l;
+      if (hold_count[l] >= vote) rail_hold.val |= 1 << l;
+      else if (hold_count[l] + hold_maybe[l] >= vote) rail_hold.unk |= 1 << l;
+    }
+    rail_set_s1_[r] = rail_set;
+    rail_hold_s1_[r] = rail_hold;
+  }
+  for (int s = 0; s < n; s++) {
+    set_s1_[s] = set[s];
+    hold_s1_[s] = hold[s];
+  }
+  vote_prev_ = cfg.snsif.vote;
+
+  // Blind rails and ready
+  for (int r = 0; r < size_.rails; r++) {
+    bool blind = intake_en_;
+    for (int s = r * per_rail; s < (r + 1) * per_rail; s++) {
+      if (!(sensor_[s].bad || cfg.snsif.sensor_off[s])) blind = false;
+    }
+    snsif.blind[r] = blind;
+  }
+  int ready = 1;
+  for (int r = 0; r < size_.rails; r++) {
+    if (valid[r] == 0) ready = 0;
+    else if (valid[r] == 2 && ready == 1) ready = 2;
+  }
+  if (intake_en_) {
+    for (int s = 0; s < n; s++) {
+      if (en[s] && sensor_[s].state != kActive) ready = 0;
+    }
+  }
+
+  // Need reported to the sequencer, two cycles behind
+  for (int r = 0; r < size_.rails; r++) {
+    snsif_need_lo[r] = need_q1_lo_[r];
+    snsif_need_hi[r] = need_q1_hi_[r];
+    uint32_t lo = 255, hi = 255;
+    bool any = false;
+    for (int s = r * per_rail; s < (r + 1) * per_rail; s++) {
+      if (!en[s]) continue;
+      any = true;
+      lo = std::min(lo, sensor_[s].u_lo);
+      hi = std::min(hi, sensor_[s].u_hi);
+    }
+    need_q1_lo_[r] = any ? lo : need_lo[r];
+    need_q1_hi_[r] = any ? hi : need_hi[r];
+  }
+
+  // Range and stuck checks on the input flop
+  const bool window_on = intake_en_ && cfg.snsif.stuck_window != 0;
+  const bool window_end = window_on && window_ + 1 >= cfg.snsif.stuck_window;
+  std::vector<bool> fault(n, false);
+  for (int s = 0; s < n; s++) {
+    sensor_state& sensor = sensor_[s];
+    const uint32_t code = code_q_[s];
+    if (!en[s]) {
+      sensor.oor = 0;
+      sensor.changed = true;
+      continue;
+    }
+    const bool outside = !in_range(code);
+    if (outside && sensor.oor + 1 >= cfg.snsif.range_limit) fault[s] = true;
+    sensor.oor = outside ? std::min<uint32_t>(sensor.oor + 1, 255) : 0;
+    const bool changed = sensor.changed || code != code_prev_[s];
+    if (window_end) {
+      if (!changed) fault[s] = true;
+      sensor.changed = false;
+    } else {
+      sensor.changed = changed;
+    }
+  }
+  window_ = window_on ? (window_end ? 0 : window_ + 1) : 0;
+
+  // Freeze per rail, as it stands this cycle
+  std::vector<bool> frozen(size_.rails);
+  for (int r = 0; r < size_.rails; r++) {
+    frozen[r] = rail_droop_before_[r] && freeze_count_[r] < cfg.snsif.freeze_max;
+  }
+
+  // Shared datapath: start, sample and write visits
+  if (!intake_en_) {
+    visits_.clear();
+    schedule_ = 0;
+    intake_was_en_ = false;
+  } else {
+    if (!intake_was_en_) {
+      schedule_ = 0;
+      intake_was_en_ = true;
+    }
+    if (schedule_ % kVisitSpacing == 0) {
+      visit v;
+      v.sensor = int((schedule_ / kVisitSpacing) % uint64_t(n));
+      v.age = 0;
+      const int r = v.sensor / per_rail;
+      v.vmodel = vmodel[r];
+      v.curr = rail_curr[r];
+      v.need_lo = need_lo[r];
+      v.need_hi = need_hi[r];
+      v.k_gain = cfg.snsif.k_gain[r];
+      v.ir_gain = cfg.snsif.ir_gain[r];
+      for (int l = 0; l < 2; l++) {
+        v.margin_set[l] = cfg.snsif.margin_set[l];
+        v.margin_rel[l] = cfg.snsif.margin_rel[l];
+      }
+      visits_.push_back(v);
+    }
+    schedule_++;
+  }
+
+  std::vector<sensor_state> written(sensor_);
+  std::vector<bool> writes(n, false);
+  for (auto it = visits_.begin(); it != visits_.end();) {
+    visit& v = *it;
+    const int s = v.sensor;
+    if (v.age >= kVisitSample && !en[s]) {
+      it = visits_.erase(it);
+      continue;
+    }
+    if (v.age == kVisitSample) {
+      const int r = s / per_rail;
+      v.code = code_q_[s];
+      v.state = sensor_[s].state;
+      v.base = sensor_[s].base;
+      v.warm_count = sensor_[s].warm_count;
+      v.in_range = in_range(v.code);
+      v.frozen = frozen[r];
+      v.base_shift = cfg.snsif.base_shift;
+      v.warmup = cfg.snsif.warmup;
+    }
+    if (v.age == kVisitWrite) {
+      sensor_state& out = written[s];
+      const int64_t ir = (int64_t(v.ir_gain) * v.curr) >> 16;
+      const int64_t vnet = int64_t(v.vmodel) >= ir ? int64_t(v.vmodel) - ir : 0;
+      const int64_t kv = (int64_t(v.k_gain) * vnet + 8) >> 4;
+      const int64_t lim = int64_t(1) << (sensor_w + 8);
+      const int64_t res = clamp64(int64_t(v.code) * 256 - kv, -lim, lim - 1);
+      const bool upd = v.in_range && !v.frozen;
+      int64_t base = v.base;
+      uint32_t warm_count = v.warm_count;
+      int state = v.state;
+      auto ewma = [&](int64_t b) {
+        const int64_t d = res - b;
+        const int64_t h = v.base_shift > 0 ? (int64_t(1) << (v.base_shift - 1)) : 0;
+        return b + ((d + h) >> v.base_shift);
+      };
+      if (upd) {
+        if (state == kAcquire) {
+          base = res;
+          warm_count = v.warmup;
+          state = v.warmup == 0 ? kActive : kWarmup;
+        } else if (state == kWarmup) {
+          base = ewma(base);
+          state = warm_count <= 1 ? kActive : kWarmup;
+          warm_count = warm_count > 0 ? warm_count - 1 : 0;
+        } else {
+          base = ewma(base);
+        }
+      }
+      out.base = base;
+      out.warm_count = warm_count;
+      out.state = state;
+      for (int l = 0; l < 2; l++) {
+        out.tset_lo[l] = threshold(base, v.k_gain, v.need_lo, v.margin_set[l]);
+        out.tset_hi[l] = threshold(base, v.k_gain, v.need_hi, v.margin_set[l]);
+        out.trel_lo[l] = threshold(base, v.k_gain, v.need_lo, v.margin_rel[l]);
+        out.trel_hi[l] = threshold(base, v.k_gain, v.need_hi, v.margin_rel[l]);
+      }
+      out.u_lo = v.need_lo;
+      out.u_hi = v.need_hi;
+      writes[s] = true;
+      it = visits_.erase(it);
+      continue;
+    }
+    v.age++;
+    ++it;
+  }
+
+  // Commit the sensor state at the edge
+  for (int s = 0; s < n; s++) {
+    sensor_state& sensor = sensor_[s];
+    sensor.active_prev = sensor.state == kActive;
+    const bool is_admitted = admitted(cfg, s);
+    const bool bad_next = bad_clr[s] ? false : (sensor.bad || fault[s]);
+    if (writes[s]) {
+      const sensor_state& w = written[s];
+      sensor.base = w.base;
+      sensor.warm_count = w.warm_count;
+      sensor.state = w.state;
+      for (int l = 0; l < 2; l++) {
+        sensor.tset_lo[l] = w.tset_lo[l];
+        sensor.tset_hi[l] = w.tset_hi[l];
+        sensor.trel_lo[l] = w.trel_lo[l];
+        sensor.trel_hi[l] = w.trel_hi[l];
+      }
+      sensor.u_lo = w.u_lo;
+      sensor.u_hi = w.u_hi;
+    }
+    if (!is_admitted || bad_next) sensor.state = kAcquire;
+    sensor.bad = bad_next;
+    snsif.bad[s] = sensor.bad;
+    snsif.warm[s] = sensor.state == kActive;
+    snsif.baseline[s] = int32_t(sensor.base);
+  }
+  for (int r = 0; r < size_.rails; r++) {
+    freeze_count_[r] = rail_droop_before_[r] ? std::min<uint32_t>(freeze_count_[r] + 1, 65535) : 0;
+    rail_droop_before_[r] = rail_droop_q[r];
+  }
+  snsif_ready = ready;
+
+  // Input flop
+  for (int s = 0; s < n; s++) {
+    code_prev_[s] = code_q_[s];
+    code_q_[s] = in.sns_code[s] & mask(sensor_w);
+  }
+}
+
+}  // namespace lm

@@ -1,0 +1,445 @@
+// Internal state of the reference model, one class per unit.
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "lm_model.h"
+
+namespace lm {
+
+// FIXED-POINT HELPERS
+inline int64_t sat_s(int64_t value, int bits) {
+  const int64_t hi = (int64_t(1) << (bits - 1)) - 1;
+  const int64_t lo = -(int64_t(1) << (bits - 1));
+  return value > hi ? hi : (value < lo ? lo : value);
+}
+inline uint64_t sat_u(int64_t value, int bits) {
+  const int64_t hi = (int64_t(1) << bits) - 1;
+  return uint64_t(value > hi ? hi : (value < 0 ? 0 : value));
+}
+inline int64_t clamp64(int64_t value, int64_t lo, int64_t hi) {
+  return value < lo ? lo : (value > hi ? hi : value);
+}
+inline int64_t asr(int64_t value, int shift) { return value >> shift; }  // floor
+inline uint32_t mask(int bits) { return bits >= 32 ? 0xffffffffu : ((1u << bits) - 1); }
+inline int32_t sext(uint32_t value, int bits) {
+  const uint32_t sign = 1u << (bits - 1);
+  value &= mask(bits);
+  return int32_t(value ^ sign) - int32_t(sign);
+}
+
+// REPORTING
+class checker {
+ public:
+  uint64_t cycle = 0;
+  uint64_t stamp = 0;
+  uint64_t checks = 0;
+  uint64_t fails = 0;
+  size_t limit = 32;
+  std::vector<mismatch> log;
+  bool enabled[int(check_group::num_groups)] = {true, true, true, true};
+
+  bool on(check_group group) const { return enabled[int(group)]; }
+  bool expect(check_group group, const std::string& name, uint64_t expected, uint64_t seen) {
+    if (!on(group)) return true;
+    checks++;
+    if (expected == seen) return true;
+    fails++;
+    if (log.size() < limit) log.push_back({cycle, stamp, name, expected, seen});
+    return false;
+  }
+  // Indexed names are formed only when a check fails
+  bool expect(check_group group, const char* name, int index, uint64_t expected, uint64_t seen) {
+    if (!on(group)) return true;
+    checks++;
+    if (expected == seen) return true;
+    checks--;
+    return expect(group, name + std::string("[") + std::to_string(index) + "]", expected, seen);
+  }
+  void rule(check_group group, const char* name, int index, bool held, uint64_t expected = 1,
+            uint64_t seen = 0) {
+    if (!on(group)) return;
+    checks++;
+    if (held) return;
+    checks--;
+    rule(group, name + std::string("[") + std::to_string(index) + "]", held, expected, seen);
+  }
+  void rule(check_group group, const std::string& name, bool held, uint64_t expected = 1,
+            uint64_t seen = 0) {
+    if (!on(group)) return;
+    checks++;
+    if (held) return;
+    fails++;
+    if (log.size() < limit) log.push_back({cycle, stamp, name, expected, seen});
+  }
+};
+
+std::string indexed(const char* name, int index);
+
+// INPUTS OF THE INTERVAL UNITS AT ONE TICK
+struct tick_inputs {
+  std::vector<uint32_t> therm_code;                // sampled at the tick
+  std::vector<std::vector<uint32_t>> act_snapshot; // cores x events, snapshotted at the tick
+  std::vector<uint32_t> vmean;                     // published by lm_vfseq at the tick
+};
+
+// UNIT MODELS
+// Each interval unit starts its pass from the records published at a tick
+// and publishes its result at the next tick.
+class therm_model {
+ public:
+  therm_pub pub;
+  std::vector<uint32_t> droop_level;  // therm_droop_level_q
+  std::vector<bool> force;            // therm_vfseq_force_q
+
+  void reset(const model_size& size);
+  void cycle(const config& cfg, const std::vector<uint32_t>& code, const std::vector<bool>& fault_clr);
+  void start_pass(const config& cfg, const std::vector<uint32_t>& code);
+  void publish();
+
+ private:
+  struct core_state {
+    bool primed = false;
+    int64_t filt = 0;
+    uint32_t last_code = 0;
+    uint32_t same_count = 0;
+    bool warn = false, high = false;
+  };
+  model_size size_;
+  std::vector<core_state> core_;
+  std::vector<uint32_t> code_q_, pass_temp_;
+  std::vector<bool> crit_, fault_, crit_tick_, fault_tick_, pass_warn_, pass_high_;
+  std::vector<uint32_t> fault_delay_;
+};
+
+class pmeter_model {
+ public:
+  pmeter_pub pub;
+
+  void reset(const model_size& size, const config& cfg);
+  void cycle(const config& cfg, const port_in& in);
+  void start_pass(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmean,
+                  const therm_pub& therm);
+  void publish(const std::vector<std::vector<uint32_t>>& snapshot);
+  static uint32_t leakage(const std::vector<uint32_t>& table, uint32_t v, uint32_t temp);
+
+ private:
+  struct pass_inputs {
+    bool started = false, enabled = false, cal = false;
+    std::vector<uint32_t> vmean, temp, volt, curr;
+    std::vector<bool> stale;
+    pmeter_cfg cfg;
+  };
+  model_size size_;
+  std::vector<uint32_t> tel_volt_, tel_curr_, miss_, gain_;
+  std::vector<bool> tel_seen_, taint_;
+  std::vector<int64_t> diff_;
+  uint32_t window_ = 0;
+  pass_inputs pass_;
+};
+
+class limit_model {
+ public:
+  limit_pub pub;
+
+  void reset(const model_size& size, const config& cfg);
+  void start_pass(const config& cfg, bool applied, const pmeter_pub& power, const therm_pub& therm,
+                  const alloc_pub& alloc);
+  void publish(const config& cfg);
+
+ private:
+  struct loop {
+    int64_t u;
+    int64_t m_prev;
+  };
+  void clear_states();
+  bool update(loop& state, int64_t measure, int64_t setpoint, uint32_t kp, uint32_t ki, int64_t applied,
+              int64_t margin, int64_t range, bool first);
+  model_size size_;
+  loop sust_{0, 0}, burst_{0, 0};
+  std::vector<loop> curr_, therm_;
+  int64_t trim_ = 0, sust_ewma_ = 0, burst_ewma_ = 0;
+  bool primed_ = false, unclamped_ = false;
+};
+
+class alloc_model {
+ public:
+  alloc_pub pub;
+
+  void reset(const model_size& size);
+  void start_pass(const config& cfg, const limit_pub& limit);
+  void publish();
+  static alloc_pub fill(const model_size& size, const std::vector<uint32_t>& weight,
+                        const std::vector<uint32_t>& lo, const std::vector<uint32_t>& hi,
+                        uint32_t budget);
+
+ private:
+  model_size size_;
+  alloc_pub pass_;
+};
+
+// Fast path: sensor input flops to the throttle outputs. A flag that the
+// model cannot decide (need not known exactly) taints the cores it reaches.
+class fast_model {
+ public:
+  snsif_stat snsif;
+  droop_stat droop;
+  int snsif_ready = 0;                            // snsif_droop_ready_q, 2 while undecided
+  bool untracked = false;                         // admission undecided, outputs not checked
+  std::vector<uint32_t> snsif_need_lo, snsif_need_hi;  // snsif_vfseq_need_q range
+
+  std::vector<bool> stretch_q;        // expected lm_core_stretch, this cycle
+  std::vector<uint32_t> throttle_q;   // expected lm_core_throttle, this cycle
+  std::vector<bool> stretch_no_prot;  // the same without the reset protection
+  std::vector<uint32_t> throttle_no_prot;
+  int prot_q_ = 1;                    // protection that formed this cycle's outputs
+  int prot = 1;                       // 0 off, 1 on, 2 not decided
+  std::vector<bool> rail_droop_q;     // droop_units_rail_droop_q
+  std::vector<bool> core_known, rail_known, counters_known;
+
+  void reset(const model_size& size);
+  void cycle(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmodel,
+             const std::vector<uint32_t>& need_lo, const std::vector<uint32_t>& need_hi,
+             const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
+             int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr);
+
+ private:
+  enum { kAcquire = 0, kWarmup = 1, kActive = 2 };
+  struct flag2 {
+    uint8_t val = 0, unk = 0;
+  };
+  struct sensor_state {
+    int state = 0;
+    bool bad = false;
+    int64_t base = 0;
+    uint32_t warm_count = 0;
+    uint32_t tset_lo[2] = {0, 0}, tset_hi[2] = {0, 0}, trel_lo[2] = {0, 0}, trel_hi[2] = {0, 0};
+    uint32_t u_lo = 0, u_hi = 0;
+    uint32_t oor = 0;
+    bool changed = true;
+    bool active_prev = false;
+  };
+  struct core_state {
+    uint8_t lv = 0;
+    bool str = false;
+    uint32_t left = 0;
+    uint32_t thr = 0;
+    uint32_t dwell = 0;
+  };
+  struct visit {
+    int sensor = 0;
+    int age = 0;
+    uint32_t vmodel = 0, curr = 0, need_lo = 0, need_hi = 0, k_gain = 0, ir_gain = 0;
+    uint32_t margin_set[2] = {0, 0}, margin_rel[2] = {0, 0};
+    uint32_t code = 0;
+    int state = 0;
+    int64_t base = 0;
+    uint32_t warm_count = 0;
+    bool in_range = false, frozen = false;
+    uint32_t base_shift = 0, warmup = 0;
+  };
+
+  bool admitted(const config& cfg, int s) const;
+  bool enabled(const config& cfg, int s) const;
+  const std::vector<int>* valid_ = nullptr;
+  uint32_t threshold(int64_t base, uint32_t k_gain, uint32_t need, uint32_t margin) const;
+
+  model_size size_;
+  bool intake_en_ = false;
+  std::vector<sensor_state> sensor_;
+  std::vector<uint32_t> code_q_, code_prev_;
+  std::vector<flag2> set_s1_, hold_s1_, rail_set_s1_, rail_hold_s1_;
+  std::vector<core_state> core_;
+  std::vector<uint8_t> rail_level_, any_q_, any_prev_;
+  std::vector<bool> agb_stretch_q_, rail_droop_before_;
+  std::vector<uint32_t> freeze_count_, quiet_, rail_quiet_, active_prev_;
+  std::vector<visit> visits_;
+  uint32_t window_ = 0;
+  bool intake_was_en_ = false;
+  uint64_t schedule_ = 0;
+  uint32_t vote_prev_ = 0;
+  std::vector<uint32_t> need_q1_lo_, need_q1_hi_;
+};
+
+// Sequencer at transaction level: it follows the handshakes seen at the
+// ports, checks every request against the ordering rules, keeps the
+// modelled voltage and its mean, and bounds the need seen by the sensors.
+class vfseq_model {
+ public:
+  vfseq_stat stat;
+  std::vector<uint32_t> vmodel;      // vfseq_snsif_vmodel_q, u8.4
+  std::vector<uint32_t> vmean_pub;   // vfseq_pmeter_vmean_q
+  std::vector<uint32_t> need_lo, need_hi;  // range of vfseq_snsif_need_q
+  std::vector<uint32_t> tick_target, prev_target;
+  std::vector<int> valid;             // vfseq_snsif_valid_q: 0, 1, or 2 while undecided
+  uint64_t targets_stamp = 0;
+  int ready = 0;                     // vfseq_droop_ready_q: 0, 1, or 2 while undecided
+  bool boot_done_known = true;
+  bool events_known = true;
+  bool evt_vr_timeout = false, evt_clk_timeout = false, evt_unexpected = false;
+
+  void reset(const model_size& size);
+  void start(const config& cfg);
+  void cycle(const config& cfg, const port_in& in, const port_out& out,
+             const std::vector<bool>& rail_droop, const std::vector<bool>& force, uint32_t count,
+             checker& check);
+  void commit();
+  void set_snsif_need(const std::vector<uint32_t>& hi);
+  void publish_mean(const config& cfg);
+  void take_targets(const config& cfg, const alloc_pub& alloc, uint64_t stamp);
+
+  bool core_status_known(int core) const;
+  bool rail_status_known(int rail) const;
+  bool target_known(int rail) const;
+  bool table_known(int rail) const;
+
+ private:
+  struct core_port {
+    bool known = false, open = false, timed_out = false, fault = false, bringup = false, recover = false;
+    uint32_t ratio = 0, req_ratio = 0;
+    uint64_t rise = 0, last_edge = 0;
+    int drop = 0;
+  };
+  struct rail_port {
+    bool known = false, open = false, timed_out = false, fault = false, take_q = false, recover = false;
+    uint64_t recover_at = 0;
+    int bringup = 0;                 // 0 idle, 1 cores to lo, 2 boot code, 3 done
+    bool valid_seen = false;
+    uint64_t valid_at = 0;
+    uint32_t ack_code = 0, req_code = 0, req_slew = 0;
+    uint64_t rise = 0, last_edge = 0;
+    int drop = 0;
+  };
+  struct event {
+    uint64_t at;
+    bool vr_timeout, clk_timeout, unexpected;
+  };
+
+  uint32_t exposure(int core) const;
+  uint32_t core_target(const config& cfg, int core, const std::vector<uint32_t>& target,
+                       const std::vector<bool>& force) const;
+  uint32_t rail_floor(const config& cfg, int rail, uint32_t exposure_max, const port_in& in) const;
+  uint32_t rail_vt(const config& cfg, int rail, const std::vector<uint32_t>& target,
+                   const std::vector<bool>& force, const port_in& in) const;
+
+  model_size size_;
+  vfseq_cfg table_;
+  std::vector<int32_t> offset_;
+  std::vector<core_port> core_;
+  std::vector<rail_port> rail_;
+  std::vector<int64_t> vm_;
+  std::vector<uint64_t> vmean_sum_;
+  std::vector<uint32_t> vmean_count_, vmodel_tick_;
+  std::vector<std::vector<uint32_t>> need_hist_lo_, need_hist_hi_;
+  std::vector<bool> droop_prev_;
+  std::vector<uint64_t> quiet_, work_;
+  std::vector<uint32_t> step_bound_;
+  std::vector<uint32_t> snsif_need_hi_prev_, snsif_need_hi_cur_;
+  bool started_ = false, loaded_ = false;
+  uint32_t slew_prev_ = 0;
+  int64_t wait_left_ = -1;
+  uint64_t cycles_ = 0, last_tick_ = 0, target_change_ = 0;
+  int64_t ready_at_ = -1, boot_at_ = -1;
+  std::vector<event> events_;
+};
+
+// Register file: shadow and active copies, apply, status and counters
+struct write_effect {
+  uint32_t irq_clear = 0;
+  uint32_t overrun_clear = 0;
+  uint32_t done_clear = 0;
+  int resid_clear = 0;               // core + 1, 0 for none
+};
+
+class regs_model {
+ public:
+  config shadow;
+  config active;
+  bool applied_pulse = false;        // regs_units_applied_q
+  bool commit_pending = false;
+  bool lock = false;
+  uint32_t apply_check = 0, apply_index = 0, apply_count = 0;
+  uint32_t irq_status = 0, irq_enable = 0, irq_set = 0;
+  bool irq_q = false;
+  uint32_t overrun = 0;
+  uint64_t energy_pkg = 0, energy_pkg_snap = 0;
+  std::vector<uint64_t> energy_rail, energy_rail_snap;
+  std::vector<uint32_t> resid;
+  std::vector<bool> resid_known;
+
+  std::vector<bool> snsif_bad_clr, therm_fault_clr;  // command pulses of this cycle
+  std::vector<bool> bad_clr_next, fault_clr_next;
+
+  void reset(const model_size& size);
+  // Returns false when the write completes with PSLVERR.
+  bool write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect);
+  bool config_read(uint32_t addr, uint32_t& data) const;
+  bool is_config(uint32_t addr) const;
+  bool apply();
+  config decode(bool use_shadow) const;
+  uint32_t check_config(const config& cfg, uint32_t& index) const;
+
+ private:
+  struct cfg_reg {
+    uint32_t mask, reset;
+    bool lockable;
+    uint32_t shadow, active;
+  };
+  void build_map();
+  model_size size_;
+  std::map<uint32_t, cfg_reg> map_;
+};
+
+class model_impl {
+ public:
+  explicit model_impl(const model_size& size);
+
+  model_size size;
+  checker check;
+  regs_model regs;
+  fast_model fast;
+  therm_model therm;
+  pmeter_model pmeter;
+  limit_model limit;
+  alloc_model alloc;
+  vfseq_model vfseq;
+
+  bool in_reset = true;
+  uint64_t edges_seen = 0;
+  int sync_count = 0;
+  uint64_t cycles = 0;
+  uint64_t stamp = 0;
+  uint32_t count = 0;                // cycle within the interval
+  uint64_t unchecked_reads = 0;
+  uint64_t fast_skipped = 0;
+  uint64_t prot_release_cycle = 0;
+  bool pub_known = false;
+  std::vector<std::vector<uint32_t>> act_snapshot;
+  uint32_t act_idx_q = 0;
+  int meter_pass_cycle = -1;
+  bool meter_enabled = false;
+  bool read_error = false;
+  uint32_t access_cycle = 0;
+  uint32_t read_data = 0, read_mask = 0;
+  std::vector<bool> prev_warn, prev_high, prev_crit, prev_fault, prev_bad, prev_blind, prev_stale,
+      prev_infeasible;
+
+  void cycle(const port_in& in, const port_out& out);
+  bool tick() const;
+  void reset_all();
+  bool read_register(uint32_t addr, uint32_t& data, uint32_t& known, bool effects);
+  uint32_t irq_known_mask() const;
+
+ private:
+  void check_outputs(const port_in& in, const port_out& out);
+  write_effect check_apb(const port_in& in, const port_out& out);
+  void regs_cycle(const port_in& in, const write_effect& effect, const std::vector<uint32_t>& throttle_now,
+                  const std::vector<bool>& throttle_known, uint32_t irq_enable);
+  void take_tick(const port_in& in);
+};
+
+}  // namespace lm

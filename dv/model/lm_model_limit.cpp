@@ -1,0 +1,116 @@
+// Limit loop model: sustained cascade, burst, current and thermal loops.
+#include <algorithm>
+
+#include "lm_model_impl.h"
+
+namespace lm {
+
+namespace {
+int64_t sat16(int64_t value) { return sat_s(value, 16); }
+int64_t sat24(int64_t value) { return sat_s(value, 24); }
+int64_t sat34(int64_t value) { return sat_s(value, 34); }
+}  // namespace
+
+void limit_model::reset(const model_size& size, const config& cfg) {
+  (void)cfg;
+  size_ = size;
+  pub = limit_pub();
+  pub.cap.assign(size.cores, 0);
+  pub.rail_ceil.assign(size.rails, 0);
+  pub.therm_ceil.assign(size.cores, 0);
+  clear_states();
+}
+
+void limit_model::clear_states() {
+  sust_ = loop{int64_t(65535) << 16, 0};
+  burst_ = loop{int64_t(65535) << 16, 0};
+  curr_.assign(size_.rails, loop{int64_t(255) << 16, 0});
+  therm_.assign(size_.cores, loop{int64_t(255) << 16, 0});
+  trim_ = 0;
+  sust_ewma_ = burst_ewma_ = 0;
+  primed_ = false;
+  unclamped_ = false;
+}
+
+// One velocity-form PI update; returns whether the clamps left u1 unchanged
+bool limit_model::update(loop& state, int64_t measure, int64_t setpoint, uint32_t kp, uint32_t ki,
+                         int64_t applied, int64_t margin, int64_t range, bool first) {
+  const int64_t e = sat24(setpoint - measure);
+  const int64_t dm = first ? 0 : sat24(measure - state.m_prev);
+  const int64_t u1 = state.u + sat34(int64_t(ki) * e) - sat34(int64_t(kp) * dm);
+  const int64_t u2 = clamp64(u1, (applied - margin) * 65536, (applied + margin) * 65536);
+  const int64_t u3 = clamp64(u2, 0, range * 65536);
+  state.u = u3;
+  state.m_prev = measure;
+  return u3 == u1;
+}
+
+void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& power,
+                             const therm_pub& therm, const alloc_pub& alloc) {
+  if (!(cfg.ctrl.en_block && cfg.ctrl.en_limit)) {
+    clear_states();
+    return;
+  }
+  const limit_cfg& lim = cfg.limit;
+  const bool first = !primed_;
+  const int64_t pkg = power.pkg_power;
+
+  // Windows
+  if (first) {
+    sust_ewma_ = pkg << 20;
+    burst_ewma_ = pkg << 20;
+  } else {
+    sust_ewma_ += ((pkg << 20) - sust_ewma_) >> lim.sust_shift;
+    burst_ewma_ += ((pkg << 20) - burst_ewma_) >> lim.burst_shift;
+  }
+
+  // Trim
+  const int64_t error_trim = sat16(int64_t(lim.sust_limit) - (sust_ewma_ >> 20));
+  if (unclamped_ && !applied && !first) trim_ += (int64_t(lim.trim_ki) * error_trim) >> 16;
+  trim_ = clamp64(trim_, -int64_t(lim.trim_range), int64_t(lim.trim_range));
+
+  // Thermal loops
+  for (int c = 0; c < size_.cores; c++) {
+    update(therm_[c], therm.temp[c], int64_t(lim.temp_limit[c]) * 16, lim.therm_kp, lim.therm_ki,
+           alloc.target[c], lim.aw_margin, 255, first);
+  }
+
+  // Current loops
+  const int per_rail = size_.cores_per_rail();
+  for (int r = 0; r < size_.rails; r++) {
+    if (power.tel_stale[r]) {
+      curr_[r].u = int64_t(cfg.safe.failsafe_ratio) << 16;
+      curr_[r].m_prev = power.rail_curr[r];
+      continue;
+    }
+    int64_t highest = 0;
+    for (int c = r * per_rail; c < (r + 1) * per_rail; c++) highest = std::max<int64_t>(highest, alloc.target[c]);
+    update(curr_[r], power.rail_curr[r], lim.curr_limit[r], lim.curr_kp, lim.curr_ki, highest,
+           lim.aw_margin, 255, first);
+  }
+
+  // Package loops
+  const int64_t margin = std::min<int64_t>(int64_t(lim.aw_margin) * size_.cores, 65535);
+  update(burst_, burst_ewma_ >> 20, lim.burst_limit, lim.burst_kp, lim.burst_ki, alloc.sum, margin,
+         lim.pkg_max, first);
+  unclamped_ = update(sust_, pkg, int64_t(lim.sust_limit) + trim_, lim.sust_kp, lim.sust_ki, alloc.sum,
+                      margin, lim.pkg_max, first);
+  primed_ = true;
+}
+
+void limit_model::publish(const config& cfg) {
+  const limit_cfg& lim = cfg.limit;
+  pub.sust_budget = uint32_t(sust_.u >> 16);
+  pub.burst_budget = uint32_t(burst_.u >> 16);
+  pub.budget = std::min({pub.sust_budget, pub.burst_budget, lim.pkg_max});
+  for (int r = 0; r < size_.rails; r++) pub.rail_ceil[r] = uint32_t(curr_[r].u >> 16);
+  for (int c = 0; c < size_.cores; c++) {
+    pub.therm_ceil[c] = uint32_t(therm_[c].u >> 16);
+    pub.cap[c] = std::min({pub.therm_ceil[c], pub.rail_ceil[size_.rail_of(c)], lim.core_max[c], lim.request[c]});
+  }
+  pub.trim = trim_;
+  pub.sust_ewma = uint32_t(sust_ewma_ >> 20);
+  pub.burst_ewma = uint32_t(burst_ewma_ >> 20);
+}
+
+}  // namespace lm

@@ -1,0 +1,572 @@
+// Sequencer model: handshakes, ordering rules and the modelled voltage.
+#include <algorithm>
+
+#include "lm_model_impl.h"
+
+namespace lm {
+
+namespace {
+constexpr int kNeedLag = 9;          // need follows a change of exposure within 8 cycles
+constexpr int kReadyWindow = 32;     // cycles in which the ready flag may rise
+constexpr int kStatusWindow = 4;     // status follows a handshake edge within this
+constexpr int kTargetWindow = 32;    // old targets may still drive a step
+constexpr int kRecoverWindow = 32;   // a fault with nothing to move clears within this
+}  // namespace
+
+// TABLE FUNCTIONS
+uint32_t vf_need(const vfseq_cfg& cfg, int rail, int32_t fuse_offset, uint32_t ratio) {
+  for (int i = 0; i < 32; i++) {
+    if (cfg.vf_ratio[rail][i] >= ratio) {
+      return uint32_t(clamp64(int64_t(cfg.vf_vcode[rail][i]) + fuse_offset, 0, 255));
+    }
+  }
+  return 255;
+}
+
+uint32_t vf_fmax(const vfseq_cfg& cfg, int rail, int32_t fuse_offset, uint32_t vcode) {
+  uint32_t best = 0;
+  for (int i = 0; i < 32; i++) {
+    const int64_t need = clamp64(int64_t(cfg.vf_vcode[rail][i]) + fuse_offset, 0, 255);
+    if (need <= int64_t(vcode)) best = cfg.vf_ratio[rail][i];
+  }
+  return best;
+}
+
+// STATE
+void vfseq_model::reset(const model_size& size) {
+  size_ = size;
+  stat = vfseq_stat();
+  stat.ratio.assign(size.cores, 0);
+  stat.clk_busy.assign(size.cores, false);
+  stat.clk_fault.assign(size.cores, false);
+  stat.vcode_ack.assign(size.rails, 0);
+  stat.vcode_req.assign(size.rails, 0);
+  stat.vcode_safe.assign(size.rails, 0);
+  stat.vcode_target.assign(size.rails, 0);
+  stat.need.assign(size.rails, 0);
+  stat.vmodel.assign(size.rails, 0);
+  stat.vmean.assign(size.rails, 0);
+  stat.vr_busy.assign(size.rails, false);
+  stat.vr_fault.assign(size.rails, false);
+  stat.table_pending.assign(size.rails, false);
+  vmodel.assign(size.rails, 0);
+  vmean_pub.assign(size.rails, 0);
+  need_lo.assign(size.rails, 0);
+  need_hi.assign(size.rails, 255);
+  tick_target.assign(size.cores, 0);
+  prev_target.assign(size.cores, 0);
+  targets_stamp = 0;
+  ready = 0;
+  boot_done_known = true;
+  events_known = true;
+  evt_vr_timeout = evt_clk_timeout = evt_unexpected = false;
+  valid.assign(size.rails, 0);
+  slew_prev_ = 0;
+
+  core_.assign(size.cores, core_port());
+  rail_.assign(size.rails, rail_port());
+  vm_.assign(size.rails, 0);
+  vmean_sum_.assign(size.rails, 0);
+  vmean_count_.assign(size.rails, 0);
+  vmodel_tick_.assign(size.rails, 0);
+  snsif_need_hi_prev_.clear();
+  snsif_need_hi_cur_.clear();
+  offset_.assign(size.rails, 0);
+  table_ = vfseq_cfg();
+  need_hist_lo_.assign(size.rails, std::vector<uint32_t>());
+  need_hist_hi_.assign(size.rails, std::vector<uint32_t>());
+  droop_prev_.assign(size.rails, false);
+  quiet_.assign(size.rails, 0);
+  work_.assign(size.rails, 0);
+  step_bound_.assign(size.cores, 0);
+  started_ = false;
+  wait_left_ = -1;
+  loaded_ = false;
+  cycles_ = 0;
+  last_tick_ = 0;
+  ready_at_ = -1;
+  boot_at_ = -1;
+  target_change_ = 0;
+  events_.clear();
+}
+
+void vfseq_model::start(const config& cfg) {
+  started_ = true;
+  wait_left_ = int64_t(std::max(cfg.vfseq.vr_timeout, cfg.vfseq.clk_timeout));
+}
+
+bool vfseq_model::core_status_known(int core) const {
+  return cycles_ - core_[core].last_edge > kStatusWindow;
+}
+bool vfseq_model::rail_status_known(int rail) const {
+  return cycles_ - rail_[rail].last_edge > kStatusWindow && loaded_ && !rail_[rail].recover;
+}
+// Adoption of a new table is not modelled, so a pending table is unknown
+bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && !stat.table_pending[rail]; }
+
+bool vfseq_model::target_known(int rail) const {
+  return loaded_ && quiet_[rail] > 64 && cycles_ - target_change_ > 64;
+}
+
+// Exposure and the core target as the rail evaluates them
+uint32_t vfseq_model::exposure(int c) const {
+  const core_port& core = core_[c];
+  const int r = size_.rail_of(c);
+  if (!core.known) return table_.vf_ratio[r][31];
+  return core.open ? std::max(core.ratio, core.req_ratio) : core.ratio;
+}
+
+uint32_t vfseq_model::core_target(const config& cfg, int c, const std::vector<uint32_t>& target,
+                                  const std::vector<bool>& force) const {
+  const int r = size_.rail_of(c);
+  const uint32_t lo = table_.vf_ratio[r][0];
+  const uint32_t hi = table_.vf_ratio[r][31];
+  uint32_t t = target[c];
+  const uint32_t fail = std::max(cfg.safe.failsafe_ratio, lo);
+  if (force[c] || rail_[r].fault) t = std::min(t, fail);
+  return std::min(std::max(t, lo), hi);
+}
+
+uint32_t vfseq_model::rail_vt(const config& cfg, int r, const std::vector<uint32_t>& target,
+                              const std::vector<bool>& force, const port_in& in) const {
+  uint32_t max_t = 0;
+  for (int c = r * size_.cores_per_rail(); c < (r + 1) * size_.cores_per_rail(); c++) {
+    max_t = std::max(max_t, core_target(cfg, c, target, force));
+  }
+  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + cfg.vfseq.guardband[r] +
+                      in.fuse_agb_max[r];
+  return uint32_t(clamp64(raw, cfg.vfseq.vmin, cfg.vfseq.vmax));
+}
+
+// Floor of the rail voltage: the need of the exposures plus the guardband
+uint32_t vfseq_model::rail_floor(const config& cfg, int r, uint32_t exposure_max, const port_in& in) const {
+  const int64_t need_run = vf_need(table_, r, offset_[r], exposure_max);
+  const int64_t guarded = std::min<int64_t>(need_run + cfg.vfseq.guardband[r] + in.fuse_agb_max[r], cfg.vfseq.vmax);
+  return uint32_t(std::max(need_run, guarded));
+}
+
+void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& out,
+                        const std::vector<bool>& rail_droop, const std::vector<bool>& force,
+                        uint32_t count, checker& check) {
+  const int per_rail = size_.cores_per_rail();
+  const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
+  const bool waiting = wait_left_ > 0;
+  evt_vr_timeout = evt_clk_timeout = evt_unexpected = false;
+
+  // Events registered two cycles after their cause
+  for (auto it = events_.begin(); it != events_.end();) {
+    if (it->at == cycles_) {
+      evt_vr_timeout |= it->vr_timeout;
+      evt_clk_timeout |= it->clk_timeout;
+      evt_unexpected |= it->unexpected;
+      it = events_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+
+  // Bring-up starts when the wait is over and the unit is enabled
+  if (!loaded_ && !waiting && started_ && enabled) {
+    loaded_ = true;
+    table_ = cfg.vfseq;
+    offset_ = in.fuse_vf_offset;
+    for (int r = 0; r < size_.rails; r++) {
+      rail_[r].bringup = 1;
+      vm_[r] = int64_t(cfg.vfseq.boot_vcode) << 16;
+    }
+    for (int c = 0; c < size_.cores; c++) core_[c].bringup = true;
+  }
+
+  // REGULATOR PORTS
+  for (int r = 0; r < size_.rails; r++) {
+    rail_port& rail = rail_[r];
+    const uint32_t code = out.vr_code[r];
+    const bool req = out.vr_req[r];
+
+    // Modelled voltage, from the request and the registered acknowledge
+    int64_t vm = vm_[r];
+    if (rail.take_q) {
+      vm = int64_t(rail.req_code) << 16;
+    } else if (req) {
+      const int64_t goal = int64_t(code) << 16;
+      if (vm < goal) vm = std::min(goal, vm + int64_t(cfg.vfseq.slew_step));
+      else if (vm > goal) vm = std::max(goal, vm - int64_t(cfg.vfseq.slew_step));
+    }
+
+    if (rail.open) {
+      check.expect(check_group::vfseq, "lm_vr_req held", r, 1, req);
+      check.expect(check_group::vfseq, "lm_vr_code held", r, rail.req_code, code);
+      check.expect(check_group::vfseq, "lm_vr_slew held", r, rail.req_slew, out.vr_slew[r]);
+    } else if (rail.drop == 2) {
+      check.expect(check_group::vfseq, "lm_vr_req after its acknowledge", r, 1, req);
+    } else if (rail.drop == 1) {
+      check.expect(check_group::vfseq, "lm_vr_req two cycles after its acknowledge", r, 0, req);
+    } else if (req) {
+      // New regulator request
+      rail.open = true;
+      rail.req_code = code;
+      rail.req_slew = out.vr_slew[r];
+      rail.rise = cycles_;
+      rail.timed_out = false;
+      rail.last_edge = cycles_;
+      check.rule(check_group::vfseq, "lm_vr_req during the wait after reset", r, !waiting);
+      check.rule(check_group::vfseq, "lm_vr_req while the unit is disabled", r, enabled);
+      check.expect(check_group::vfseq, "lm_vr_slew", r, slew_prev_, out.vr_slew[r]);
+      if (loaded_ && rail.recover) {
+        uint32_t m = 0;
+        for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
+        const uint32_t low = std::max(cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m));
+        const uint32_t high = std::max(cfg.safe.failsafe_vcode, rail_floor(cfg, r, m, in));
+        check.rule(check_group::vfseq, "fail-safe regulator code", r, code >= low && code <= high, low, code);
+      }
+      if (loaded_) {
+        uint32_t m = 0;
+        bool decrease_open = false;
+        for (int c = r * per_rail; c < (r + 1) * per_rail; c++) {
+          m = std::max(m, exposure(c));
+          // A core whose clock handshake timed out is no longer waited for
+          if (core_[c].open && !core_[c].timed_out && core_[c].known && core_[c].req_ratio < core_[c].ratio) {
+            decrease_open = true;
+          }
+        }
+        const uint32_t need_run = vf_need(table_, r, offset_[r], m);
+        if (rail.bringup == 2) {
+          check.expect(check_group::vfseq, indexed("boot request code", r),
+                       std::max(cfg.vfseq.boot_vcode, need_run), code);
+        }
+        if (rail.known && code < rail.ack_code) {
+          // The fail-safe code after a late acknowledge has its own floor
+          const uint32_t floor = rail.recover ? need_run : rail_floor(cfg, r, m, in);
+          check.rule(check_group::vfseq, "voltage decrease below the rail floor", r, code >= floor, floor, code);
+          check.rule(check_group::vfseq, indexed("voltage decrease with a frequency decrease open", r),
+                     !decrease_open);
+          check.rule(check_group::vfseq, indexed("voltage decrease after a droop cycle", r),
+                     !droop_prev_[r]);
+        }
+      }
+    }
+
+    if (rail.drop > 0) rail.drop--;
+    rail.take_q = false;
+    if (in.vr_ack[r]) {
+      if (rail.open && !waiting) {
+        rail.open = false;
+        rail.known = true;
+        rail.ack_code = rail.req_code;
+        rail.take_q = true;
+        rail.drop = 2;
+        rail.last_edge = cycles_;
+        if (rail.bringup == 2) {
+          rail.bringup = 3;
+          boot_at_ = int64_t(cycles_);
+        }
+        if (!rail.valid_seen) {
+          rail.valid_seen = true;
+          rail.valid_at = cycles_;
+        }
+        // A late acknowledge keeps the fault until the fail-safe code that
+        // follows it is acknowledged, or clears it when no move is needed.
+        if (rail.timed_out) {
+          uint32_t m = 0;
+          for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
+          const uint32_t low = std::max(cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m));
+          const uint32_t high = std::max(cfg.safe.failsafe_vcode, rail_floor(cfg, r, m, in));
+          rail.recover = rail.ack_code != low && rail.ack_code != high;
+          rail.recover_at = cycles_;
+          if (!rail.recover) rail.fault = false;
+        } else if (rail.recover) {
+          rail.recover = false;
+          rail.fault = false;
+        }
+      } else if (rail.open && waiting) {
+        rail.open = false;
+      } else if (!waiting) {
+        events_.push_back({cycles_ + 2, false, false, true});
+      }
+    }
+    if (rail.recover && !rail.open && cycles_ - rail.recover_at > kRecoverWindow) {
+      rail.recover = false;
+      rail.fault = false;
+    }
+    if (rail.open && !rail.timed_out && cycles_ - rail.rise >= cfg.vfseq.vr_timeout) {
+      rail.timed_out = true;
+      rail.fault = true;
+      events_.push_back({cycles_ + 1, true, false, false});
+    }
+
+    vm_[r] = vm;
+    if (rail.take_q || rail.open) rail.last_edge = std::max(rail.last_edge, cycles_);
+  }
+
+  // CLOCK-GENERATOR PORTS
+  bool all_stepped = loaded_;
+  for (int c = 0; c < size_.cores; c++) {
+    const int r = size_.rail_of(c);
+    core_port& core = core_[c];
+    const uint32_t ratio = out.clk_ratio[c];
+    const bool req = out.clk_req[c];
+    if (core.open) {
+      check.expect(check_group::vfseq, "lm_clk_req held", c, 1, req);
+      check.expect(check_group::vfseq, "lm_clk_ratio held", c, core.req_ratio, ratio);
+    } else if (core.drop == 2) {
+      check.expect(check_group::vfseq, "lm_clk_req after its acknowledge", c, 1, req);
+    } else if (core.drop == 1) {
+      check.expect(check_group::vfseq, "lm_clk_req two cycles after its acknowledge", c, 0, req);
+    } else if (req) {
+      core.open = true;
+      core.req_ratio = ratio;
+      core.rise = cycles_;
+      core.timed_out = false;
+      core.last_edge = cycles_;
+      check.rule(check_group::vfseq, "lm_clk_req during the wait after reset", c, !waiting);
+      const uint32_t fail = loaded_ ? std::max(cfg.safe.failsafe_ratio, table_.vf_ratio[r][0]) : 0;
+      check.rule(check_group::vfseq, "request to a core in clock fault", c, !core.fault || core.recover);
+      if (core.recover) {
+        check.expect(check_group::vfseq, "fail-safe ratio after a late acknowledge", c, fail, ratio);
+      } else if (loaded_ && core.bringup) {
+        check.expect(check_group::vfseq, "bring-up ratio", c, table_.vf_ratio[r][0], ratio);
+      } else {
+        check.rule(check_group::vfseq, "lm_clk_req while the unit is disabled", c, enabled);
+      }
+      if (core.known && ratio > core.ratio && loaded_) {
+        const uint32_t fmax = vf_fmax(table_, r, offset_[r], stat.vcode_safe[r]);
+        check.rule(check_group::vfseq, indexed("frequency increase above fmax(safe voltage)", c),
+                   rail_[r].known && ratio <= fmax, fmax, ratio);
+        check.rule(check_group::vfseq, "frequency increase after a droop cycle", c, !droop_prev_[r]);
+        check.rule(check_group::vfseq, "frequency increase during a regulator fault", c, !rail_[r].fault);
+        check.rule(check_group::vfseq, indexed("frequency increase with the regulator request open", c),
+                   !rail_[r].open);
+        uint32_t bound = std::max(step_bound_[c], core_target(cfg, c, tick_target, force));
+        if (cycles_ - last_tick_ < kTargetWindow) bound = std::max(bound, core_target(cfg, c, prev_target, force));
+        check.rule(check_group::vfseq, "frequency increase above the core target", c, ratio <= bound,
+                   bound, ratio);
+        const uint32_t need = vf_need(table_, r, offset_[r], ratio);
+        check.rule(check_group::vfseq, indexed("frequency increase before the thresholds cover it", c),
+                   snsif_need_hi_prev_.empty() || snsif_need_hi_prev_[r] >= need, need,
+                   snsif_need_hi_prev_.empty() ? 0 : snsif_need_hi_prev_[r]);
+      }
+    }
+    if (core.drop > 0) core.drop--;
+    if (in.clk_ack[c]) {
+      if (core.open && !waiting) {
+        core.open = false;
+        core.known = true;
+        core.ratio = core.req_ratio;
+        core.drop = 2;
+        core.last_edge = cycles_;
+        if (core.bringup) core.bringup = false;
+        const uint32_t fail = loaded_ ? std::max(cfg.safe.failsafe_ratio, table_.vf_ratio[r][0]) : 0;
+        if (core.timed_out && core.ratio > fail) {
+          core.recover = true;
+        } else {
+          core.recover = false;
+          core.fault = false;
+        }
+      } else if (core.open && waiting) {
+        core.open = false;
+      } else if (!waiting) {
+        events_.push_back({cycles_ + 2, false, false, true});
+      }
+    }
+    if (core.open && !core.timed_out && cycles_ - core.rise >= cfg.vfseq.clk_timeout) {
+      core.timed_out = true;
+      core.fault = true;
+      if (core.bringup) core.bringup = false;
+      events_.push_back({cycles_ + 1, false, true, false});
+    }
+    if (loaded_ && (core.bringup || !core.known) && !core.fault) all_stepped = false;
+  }
+
+  // Bring-up steps seen from the ports
+  if (loaded_) {
+    for (int r = 0; r < size_.rails; r++) {
+      rail_port& rail = rail_[r];
+      if (rail.bringup == 1) {
+        bool done = true;
+        for (int c = r * per_rail; c < (r + 1) * per_rail; c++) {
+          if (core_[c].bringup && !core_[c].fault) done = false;
+          if (!core_[c].known && !core_[c].fault) done = false;
+        }
+        if (done) rail.bringup = 2;
+      }
+    }
+  }
+  if (ready == 0 && all_stepped) {
+    ready = 2;
+    ready_at_ = int64_t(cycles_);
+  }
+  if (ready == 2 && int64_t(cycles_) - ready_at_ >= kReadyWindow) ready = 1;
+  bool booted = loaded_;
+  for (int r = 0; r < size_.rails; r++) booted = booted && rail_[r].bringup == 3;
+  stat.boot_done = booted;
+  boot_done_known = !(boot_at_ >= 0 && int64_t(cycles_) - boot_at_ < kReadyWindow);
+
+  // Safe voltage and status seen from the ports
+  for (int r = 0; r < size_.rails; r++) {
+    const rail_port& rail = rail_[r];
+    uint32_t safe = rail.known ? rail.ack_code : 0;
+    if (rail.open && rail.known) safe = std::min(safe, rail.req_code);
+    stat.vcode_safe[r] = safe;
+    stat.vcode_ack[r] = rail.known ? rail.ack_code : 0;
+    stat.vcode_req[r] = rail.req_code;
+    stat.vr_busy[r] = rail.open;
+    stat.vr_fault[r] = rail.fault;
+  }
+  for (int c = 0; c < size_.cores; c++) {
+    stat.ratio[c] = core_[c].known ? core_[c].ratio : 0;
+    stat.clk_busy[c] = core_[c].open;
+    stat.clk_fault[c] = core_[c].fault;
+  }
+
+  // SAFETY INVARIANT
+  if (loaded_) {
+    for (int c = 0; c < size_.cores; c++) {
+      const int r = size_.rail_of(c);
+      if (!rail_[r].known || !core_[c].known) continue;
+      const uint32_t fmax = vf_fmax(table_, r, offset_[r], stat.vcode_safe[r]);
+      check.rule(check_group::vfseq, indexed("core exposure above fmax(safe voltage)", c),
+                 exposure(c) <= fmax, fmax, exposure(c));
+    }
+  }
+
+  // Need range seen by the sensor thresholds
+  for (int r = 0; r < size_.rails; r++) {
+    uint32_t lo = 0, hi = 255;
+    if (loaded_) {
+      uint32_t m = 0, desired = 0;
+      for (int c = r * per_rail; c < (r + 1) * per_rail; c++) {
+        m = std::max(m, exposure(c));
+        const uint32_t fmax = vf_fmax(table_, r, offset_[r], stat.vcode_safe[r]);
+        // A step keeps the targets it latched at its boundary, which may be
+        // from any tick since the rail was last idle.
+        uint32_t t = core_target(cfg, c, tick_target, force);
+        if (quiet_[r] > kTargetWindow) step_bound_[c] = t;
+        step_bound_[c] = std::max(step_bound_[c], t);
+        if (cycles_ - last_tick_ < kTargetWindow) t = std::max(t, core_target(cfg, c, prev_target, force));
+        t = std::max(t, step_bound_[c]);
+        if (!core_[c].open && core_[c].known) desired = std::max(desired, std::min(t, fmax));
+      }
+      lo = vf_need(table_, r, offset_[r], m);
+      hi = vf_need(table_, r, offset_[r], std::max(m, desired));
+      if (cfg.vfseq.vf_ratio != table_.vf_ratio || cfg.vfseq.vf_vcode != table_.vf_vcode ||
+          in.fuse_vf_offset[r] != offset_[r]) {
+        lo = 0;
+        hi = 255;
+      }
+    }
+    auto& hist_lo = need_hist_lo_[r];
+    auto& hist_hi = need_hist_hi_[r];
+    hist_lo.push_back(lo);
+    hist_hi.push_back(hi);
+    if (hist_lo.size() > size_t(kNeedLag)) {
+      hist_lo.erase(hist_lo.begin());
+      hist_hi.erase(hist_hi.begin());
+    }
+    need_lo[r] = *std::min_element(hist_lo.begin(), hist_lo.end());
+    need_hi[r] = *std::max_element(hist_hi.begin(), hist_hi.end());
+    if (!loaded_ && !started_) {
+      need_lo[r] = 0;
+      need_hi[r] = 0;
+    }
+    stat.need[r] = need_lo[r];
+    stat.table_pending[r] = loaded_ && (cfg.vfseq.vf_ratio[r] != table_.vf_ratio[r] ||
+                                        cfg.vfseq.vf_vcode[r] != table_.vf_vcode[r] ||
+                                        in.fuse_vf_offset[r] != offset_[r]);
+    if (loaded_) stat.vcode_target[r] = rail_vt(cfg, r, tick_target, force, in);
+  }
+
+  // SETTLED STATE
+  // A rail that has work by the specification's definition and stays quiet
+  // (no handshake, no droop) for a whole threshold refresh pass and more
+  // has stalled.
+  const uint64_t settle = 6 * uint64_t(size_.cores) + 120;
+  for (int r = 0; r < size_.rails; r++) {
+    bool busy = rail_[r].open || rail_[r].fault || rail_droop[r];
+    for (int c = r * per_rail; c < (r + 1) * per_rail; c++) busy = busy || core_[c].open || core_[c].fault;
+    quiet_[r] = busy ? 0 : quiet_[r] + 1;
+    if (!loaded_ || !enabled || rail_[r].bringup != 3 || stat.table_pending[r] || !rail_[r].known) {
+      work_[r] = 0;
+      continue;
+    }
+    uint32_t m = 0;
+    for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
+    const uint32_t vt = rail_vt(cfg, r, tick_target, force, in);
+    const uint32_t vreq = std::max(vt, rail_floor(cfg, r, m, in));
+    const uint32_t fmax = vf_fmax(table_, r, offset_[r], rail_[r].ack_code);
+    int core_work = -1;
+    for (int c = r * per_rail; c < (r + 1) * per_rail && core_work < 0; c++) {
+      const uint32_t t = core_target(cfg, c, tick_target, force);
+      if (t < core_[c].ratio || std::min(t, fmax) > core_[c].ratio) core_work = c;
+    }
+    const bool work = core_work >= 0 || vreq != rail_[r].ack_code;
+    work_[r] = work ? work_[r] + 1 : 0;
+    if (quiet_[r] >= settle && work_[r] >= settle) {
+      if (vreq != rail_[r].ack_code) {
+        check.expect(check_group::vfseq, "stalled rail, regulator code", r, vreq, rail_[r].ack_code);
+      } else {
+        const uint32_t t = core_target(cfg, core_work, tick_target, force);
+        check.expect(check_group::vfseq, "stalled rail, core ratio", core_work, std::min(t, fmax),
+                     core_[core_work].ratio);
+      }
+      work_[r] = 0;
+    }
+  }
+
+  // Interval mean of the modelled voltage
+  const uint32_t spacing = std::max<uint32_t>(cfg.vfseq.vmean_spacing, 1);
+  const uint32_t samples = 1u << cfg.vfseq.vmean_log2;
+  for (int r = 0; r < size_.rails; r++) {
+    if (count % spacing == 0 && vmean_count_[r] < samples) {
+      vmean_sum_[r] += vmodel[r];
+      vmean_count_[r]++;
+    }
+  }
+
+  for (int r = 0; r < size_.rails; r++) droop_prev_[r] = rail_droop[r];
+  slew_prev_ = cfg.vfseq.slew;
+}
+
+// Registered values for the next cycle
+void vfseq_model::commit() {
+  vmodel_tick_ = vmodel;
+  for (int r = 0; r < size_.rails; r++) {
+    vmodel[r] = uint32_t(vm_[r] >> 12);
+    // The valid bit rises one or two cycles after the acknowledge at the
+    // port, depending on whether the taken acknowledge is the registered one.
+    const rail_port& rail = rail_[r];
+    if (!rail.valid_seen) valid[r] = 0;
+    else if (cycles_ - rail.valid_at >= 1) valid[r] = 1;
+    else valid[r] = 2;
+  }
+  if (wait_left_ > 0) wait_left_--;
+  cycles_++;
+}
+
+void vfseq_model::set_snsif_need(const std::vector<uint32_t>& hi) {
+  snsif_need_hi_prev_ = snsif_need_hi_cur_;
+  snsif_need_hi_cur_ = hi;
+}
+
+void vfseq_model::publish_mean(const config& cfg) {
+  const uint32_t samples = 1u << cfg.vfseq.vmean_log2;
+  for (int r = 0; r < size_.rails; r++) {
+    // The tick cycle's own vmodel stands in when too few samples fell in
+    // the interval.
+    vmean_pub[r] = vmean_count_[r] == samples ? uint32_t(vmean_sum_[r] >> cfg.vfseq.vmean_log2)
+                                              : vmodel_tick_[r];
+    vmean_sum_[r] = 0;
+    vmean_count_[r] = 0;
+  }
+  stat.vmean = vmean_pub;
+}
+
+void vfseq_model::take_targets(const config& cfg, const alloc_pub& alloc, uint64_t stamp) {
+  last_tick_ = cycles_;
+  if (!(cfg.ctrl.en_block && cfg.ctrl.en_vfseq && cfg.ctrl.en_alloc)) return;
+  if (alloc.target != tick_target) target_change_ = cycles_;
+  prev_target = tick_target;
+  tick_target = alloc.target;
+  targets_stamp = stamp;
+}
+
+}  // namespace lm

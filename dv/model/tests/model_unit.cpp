@@ -1,0 +1,302 @@
+// Unit tests of the reference model functions against hand-worked cases.
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "lm_model.h"
+#include "lm_model_impl.h"
+
+namespace {
+
+int checks = 0;
+int failures = 0;
+
+void expect(const std::string& name, long long expected, long long seen) {
+  checks++;
+  if (expected == seen) return;
+  failures++;
+  std::printf("FAIL %s: expected %lld seen %lld\n", name.c_str(), expected, seen);
+}
+
+lm::config reset_config(const lm::model_size& size) {
+  lm::config cfg(size);
+  for (int r = 0; r < size.rails; r++) {
+    for (int p = 0; p < 32; p++) {
+      cfg.vfseq.vf_ratio[r][p] = 8 + 7 * p;
+      cfg.vfseq.vf_vcode[r][p] = 120 + 3 * p;
+    }
+  }
+  return cfg;
+}
+
+// V-F TABLE
+void test_table() {
+  const lm::model_size size;
+  const lm::config cfg = reset_config(size);
+  expect("need(8)", 120, lm::vf_need(cfg.vfseq, 0, 0, 8));
+  expect("need(9)", 123, lm::vf_need(cfg.vfseq, 0, 0, 9));
+  expect("need(225)", 213, lm::vf_need(cfg.vfseq, 0, 0, 225));
+  expect("need(226) beyond the table", 255, lm::vf_need(cfg.vfseq, 0, 0, 226));
+  expect("need(8) with offset 5", 125, lm::vf_need(cfg.vfseq, 0, 5, 8));
+  expect("need(8) with offset -128 saturates", 0, lm::vf_need(cfg.vfseq, 0, -128, 8));
+  expect("fmax(120)", 8, lm::vf_fmax(cfg.vfseq, 0, 0, 120));
+  expect("fmax(122)", 8, lm::vf_fmax(cfg.vfseq, 0, 0, 122));
+  expect("fmax(123)", 15, lm::vf_fmax(cfg.vfseq, 0, 0, 123));
+  expect("fmax(119) below the table", 0, lm::vf_fmax(cfg.vfseq, 0, 0, 119));
+  expect("fmax(124) with offset 5", 0, lm::vf_fmax(cfg.vfseq, 0, 5, 124));
+  expect("fmax(255)", 225, lm::vf_fmax(cfg.vfseq, 0, 0, 255));
+}
+
+// ALLOCATOR
+void test_alloc() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  const std::vector<uint32_t> full(4, 256);
+  lm::alloc_pub pub = lm::alloc_model::fill(size, full, {0, 0, 0, 0}, {100, 100, 100, 100}, 200);
+  expect("alloc level, equal weights", 50, pub.level);
+  expect("alloc target, equal weights", 50, pub.target[2]);
+  expect("alloc sum, equal weights", 200, pub.sum);
+  expect("alloc feasible", 0, pub.infeasible);
+
+  pub = lm::alloc_model::fill(size, full, {10, 10, 10, 10}, {100, 100, 100, 100}, 30);
+  expect("alloc infeasible flag", 1, pub.infeasible);
+  expect("alloc infeasible target is lo", 10, pub.target[0]);
+  expect("alloc infeasible level", 0, pub.level);
+  expect("alloc infeasible sum", 40, pub.sum);
+
+  pub = lm::alloc_model::fill(size, full, {0, 0, 0, 0}, {100, 90, 80, 70}, 400);
+  expect("alloc caps fit target", 90, pub.target[1]);
+  expect("alloc caps fit level", 65535, pub.level);
+
+  pub = lm::alloc_model::fill(size, {256, 128, 0, 256}, {0, 0, 0, 0}, {255, 255, 255, 255}, 100);
+  expect("alloc weighted level", 40, pub.level);
+  expect("alloc weighted target 0", 40, pub.target[0]);
+  expect("alloc weighted target 1", 20, pub.target[1]);
+  expect("alloc zero weight stays at lo", 0, pub.target[2]);
+  expect("alloc weighted sum", 100, pub.sum);
+}
+
+// LEAKAGE
+void test_leakage() {
+  std::vector<uint32_t> table(64);
+  for (int i = 0; i < 64; i++) table[i] = 16 * (i + 1);
+  expect("leak corner", 16, lm::pmeter_model::leakage(table, 0, 0));
+  expect("leak voltage point 1", 32, lm::pmeter_model::leakage(table, 32 * 16, 0));
+  expect("leak half way in voltage", 24, lm::pmeter_model::leakage(table, 16 * 16, 0));
+  expect("leak temperature point 1", 144, lm::pmeter_model::leakage(table, 0, 128 * 16));
+  expect("leak top holds flat", 16 * 8, lm::pmeter_model::leakage(table, 0xfff, 0));
+  // Half way in both: a0 = 24, a1 = 152, result 88
+  expect("leak bilinear centre", 88, lm::pmeter_model::leakage(table, 16 * 16, 64 * 16));
+}
+
+// LIMIT LOOPS
+void test_limit() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_limit = true;
+  cfg.limit.therm_kp = 16;
+  cfg.limit.therm_ki = 64;
+  cfg.limit.aw_margin = 16;
+  cfg.limit.pkg_max = 0xffff;
+  cfg.limit.sust_limit = 100000;
+  cfg.limit.burst_limit = 120000;
+  cfg.limit.sust_shift = 10;
+  cfg.limit.burst_shift = 5;
+  cfg.limit.curr_limit.assign(1, 0x2000);
+  for (int c = 0; c < 4; c++) {
+    cfg.limit.temp_limit[c] = 300;
+    cfg.limit.core_max[c] = 225;
+    cfg.limit.request[c] = 225;
+  }
+  lm::limit_model limit;
+  limit.reset(size, cfg);
+  lm::pmeter_pub power;
+  power.core_power.assign(4, 0);
+  power.rail_power.assign(1, 0);
+  power.pkg_power = 5000;
+  power.rail_curr.assign(1, 0x1000);
+  power.tel_stale.assign(1, false);
+  power.gain.assign(1, 0x4000);
+  lm::therm_pub therm;
+  therm.temp.assign(4, 4096);
+  therm.warn.assign(4, false);
+  therm.high.assign(4, false);
+  therm.crit.assign(4, false);
+  therm.fault.assign(4, false);
+  lm::alloc_pub alloc;
+  alloc.target.assign(4, 0);
+  alloc.sum = 0;
+
+  // First pass: dm = 0, the tracking clamp pulls every loop to the margin
+  limit.start_pass(cfg, false, power, therm, alloc);
+  limit.publish(cfg);
+  expect("thermal ceiling after the first pass", 16, limit.pub.therm_ceil[0]);
+  expect("sustained EWMA primed", 5000, limit.pub.sust_ewma);
+  expect("burst budget at the package margin", 64, limit.pub.burst_budget);
+  expect("budget", 64, limit.pub.budget);
+  expect("cap", 16, limit.pub.cap[0]);
+
+  // Second pass, targets at 20: the integral adds 64 x 704 to 16.0, which
+  // stays inside 20 +- 16, so the ceiling reads 16
+  alloc.target.assign(4, 20);
+  alloc.sum = 80;
+  limit.start_pass(cfg, false, power, therm, alloc);
+  limit.publish(cfg);
+  expect("thermal ceiling integrates", 16, limit.pub.therm_ceil[0]);
+
+  // Targets at 40 pull the state up to the lower edge of the window, 24
+  alloc.target.assign(4, 40);
+  alloc.sum = 160;
+  limit.start_pass(cfg, false, power, therm, alloc);
+  limit.publish(cfg);
+  expect("thermal ceiling held one margin below the target", 24, limit.pub.therm_ceil[0]);
+
+  // Disabled pass returns the reset states
+  cfg.ctrl.en_limit = false;
+  limit.start_pass(cfg, false, power, therm, alloc);
+  limit.publish(cfg);
+  expect("disabled budget is pkg_max", 0xffff, limit.pub.budget);
+  expect("disabled cap", 225, limit.pub.cap[1]);
+}
+
+// THERMAL FILTER
+void test_therm() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_therm = true;
+  cfg.therm.filt_shift = 2;
+  cfg.therm.warn_set = 680;
+  cfg.therm.warn_clr = 660;
+  cfg.therm.high_set = 740;
+  cfg.therm.high_clr = 720;
+  cfg.therm.crit_set = 840;
+  cfg.therm.crit_clr = 800;
+  cfg.therm.range_lo = 8;
+  cfg.therm.range_hi = 1000;
+  lm::therm_model therm;
+  therm.reset(size);
+  therm.start_pass(cfg, {400, 400, 700, 1010});
+  therm.publish();
+  expect("first sample initializes", 6400, therm.pub.temp[0]);
+  expect("warn set at once", 1, therm.pub.warn[2]);
+  therm.start_pass(cfg, {404, 400, 600, 1010});
+  therm.publish();
+  expect("filter step rounds half up", 6416, therm.pub.temp[0]);
+  // 11200 + floor((9600 - 11200 + 2) / 4) = 10800 = 675 x 16, inside the hysteresis
+  expect("filter toward a lower code", 10800, therm.pub.temp[2]);
+  expect("warn held in the hysteresis band", 1, therm.pub.warn[2]);
+}
+
+// FAST PATH
+// One rail of four sensors, sensor 0 is driven through level 1 and level 2.
+void test_fast() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  size.sensor_w = 8;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_droop = true;
+  cfg.snsif.vote = 2;
+  cfg.snsif.base_shift = 4;
+  cfg.snsif.warmup = 0;
+  cfg.snsif.range_lo = 0;
+  cfg.snsif.range_hi = 255;
+  cfg.snsif.range_limit = 16;
+  cfg.snsif.stuck_window = 0;
+  cfg.snsif.margin_set[0] = 8;
+  cfg.snsif.margin_set[1] = 4;
+  cfg.snsif.margin_rel[0] = 10;
+  cfg.snsif.margin_rel[1] = 6;
+  cfg.snsif.k_gain.assign(1, 0x100);
+  cfg.snsif.ir_gain.assign(1, 0);
+  cfg.droop.throttle_l1 = 2;
+  cfg.droop.throttle_l2 = 6;
+  cfg.droop.stretch_hold = 3;
+  cfg.droop.ramp_dwell = 2;
+
+  lm::fast_model fast;
+  fast.reset(size);
+  lm::port_in in(size);
+  const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
+  const std::vector<bool> clear(4, false);
+  const std::vector<int> valid(1, 1);
+  in.sns_code.assign(4, 210);
+
+  // Every sensor takes 90 as its baseline at its first visit (code 210 at
+  // V = 120), so Tset = {198, 194} and Trel = {200, 196}.
+  int cycle = 0;
+  auto step = [&]() {
+    fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear);
+    cycle++;
+  };
+  for (int i = 0; i < 40; i++) step();
+  expect("baseline of sensor 3", 90 * 256, fast.snsif.baseline[3]);
+  expect("sensor 3 warm", 1, fast.snsif.warm[3]);
+  expect("reset protection ended", 0, fast.prot);
+  expect("stretch idle", 0, fast.stretch_q[0]);
+  expect("throttle idle", 0, fast.throttle_q[0]);
+
+  // Code 197 on sensor 0 at the port in cycle A: level 1 on core 0 only,
+  // because a single sensor does not reach the vote of 2. After a step the
+  // expected outputs are those of the next cycle.
+  in.sns_code[0] = 197;
+  step();                    // A, port
+  in.sns_code[0] = 210;
+  step();                    // B, input flop
+  step();                    // C, flags
+  expect("no throttle two cycles after the input flop", 0, fast.throttle_q[0]);
+  step();                    // D, droop state
+  expect("throttle three cycles after the input flop", 2, fast.throttle_q[0]);
+  expect("no stretch at level 1", 0, fast.stretch_q[0]);
+  expect("other cores untouched by one sensor", 0, fast.throttle_q[1]);
+  step();
+  expect("ramp holds during the dwell", 2, fast.throttle_q[0]);
+  step();
+  expect("ramp first step", 1, fast.throttle_q[0]);
+  step();
+  expect("ramp dwell", 1, fast.throttle_q[0]);
+  step();
+  expect("ramp second step", 0, fast.throttle_q[0]);
+  expect("level-1 events counted once", 1, fast.droop.l1_events[0]);
+
+  // Level 2 on sensors 0 and 1 together reaches every core through the vote
+  in.sns_code[0] = 190;
+  in.sns_code[1] = 190;
+  step();                    // A
+  in.sns_code[0] = 210;
+  in.sns_code[1] = 210;
+  step();                    // B
+  step();                    // C
+  expect("stretch two cycles after the input flop on a voted core", 1, fast.stretch_q[3]);
+  step();                    // D
+  expect("throttle_l2 three cycles after the input flop", 6, fast.throttle_q[3]);
+  expect("stretch held", 1, fast.stretch_q[3]);
+  step();
+  expect("stretch held to stretch_hold", 1, fast.stretch_q[3]);
+  step();
+  expect("stretch ends after stretch_hold cycles", 0, fast.stretch_q[3]);
+  expect("level-2 events counted once", 1, fast.droop.l2_events[0]);
+  expect("stretch cycles counted", 3, fast.droop.stretch_cycles[0]);
+}
+
+}  // namespace
+
+int main() {
+  test_table();
+  test_alloc();
+  test_leakage();
+  test_limit();
+  test_therm();
+  test_fast();
+  if (failures == 0 && checks > 0) {
+    std::printf("PASS model_unit: %d checks\n", checks);
+    return 0;
+  }
+  std::printf("FAIL model_unit: %d of %d checks failed\n", failures, checks);
+  return 1;
+}

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <random>
 #include <vector>
@@ -45,8 +46,72 @@ struct Record {
   std::vector<bool> fault = std::vector<bool>(kCores, false);
 };
 
+// Trip boundary cases, seen before the flag update
+enum Boundary { kOnSet, kBelowSet, kOnClear, kBelowClear, kBoundaries };
+using BoundaryHits = std::array<long, kBoundaries>;
+
+void count_boundary(unsigned value, unsigned set, unsigned clear, bool flag, BoundaryHits& hits) {
+  if (!flag && value == set) ++hits[kOnSet];
+  if (!flag && value + 1 == set) ++hits[kBelowSet];
+  if (flag && value == clear) ++hits[kOnClear];
+  if (flag && value + 1 == clear) ++hits[kBelowClear];
+}
+
+// Directed boundary point, from the set or the clear point
+struct Point {
+  bool on_set;
+  int offset;
+};
+
+// Directed trip step, one sample each
+struct Step {
+  unsigned shift;
+  Point point;
+};
+
+// Offsets in temperature LSBs
+const Step kTripSteps[] = {
+    {0, {false, -128}},  // well below clear
+    {0, {true, -16}},    // band, still clear
+    {4, {true, -1}},     // below set
+    {4, {true, 0}},      // on set
+    {4, {true, -1}},     // band, still set
+    {0, {false, 0}},     // on clear, held
+    {4, {false, -1}},    // below clear
+    {4, {false, 0}},     // on clear, still clear
+    {0, {true, 0}},      // on set, whole code
+    {4, {false, 0}},     // on clear, filtered
+    {4, {false, -1}},    // below clear again
+};
+constexpr int kTripStepCount = sizeof(kTripSteps) / sizeof(kTripSteps[0]);
+
+// Offsets in codes, one point every ten cycles
+const Point kCritWalk[] = {
+    {false, -1},  // below clear
+    {true, -1},   // below set
+    {true, 0},    // on set
+    {false, 0},   // on clear, held
+    {false, -1},  // below clear
+    {false, 0},   // on clear, still clear
+    {true, 0},    // on set again
+    {false, -1},  // below clear again
+};
+constexpr int kCritWalkStart = 20;
+constexpr int kCritWalkCount = sizeof(kCritWalk) / sizeof(kCritWalk[0]);
+
 class Model {
  public:
+  // New filtered temperature of one core
+  static unsigned filtered(const CoreState& s, unsigned code, unsigned shift) {
+    int x = static_cast<int>(code) * 16;
+    if (!s.init) return static_cast<unsigned>(x);
+    int sh = static_cast<int>(shift);
+    int d = x - static_cast<int>(s.temp);
+    int r = sh > 0 ? (1 << (sh - 1)) : 0;
+    int step = (d + r) >> sh;  // arithmetic shift, floor
+    return static_cast<unsigned>(static_cast<int>(s.temp) + step);
+  }
+
   std::vector<CoreState> core = std::vector<CoreState>(kCores);
   // cycle-level flags
   std::vector<unsigned> code_q = std::vector<unsigned>(kCores, 0);
@@ -90,18 +155,9 @@ class Model {
     for (int c = 0; c < kCores; ++c) {
       CoreState& s = core[c];
       unsigned code = sample[c];
-      int x = static_cast<int>(code) * 16;
       unsigned stuck = 0;
-      if (!s.init) {
-        s.temp = x;
-      } else {
-        int sh = cfg.filt_shift;
-        int d = x - static_cast<int>(s.temp);
-        int r = sh > 0 ? (1 << (sh - 1)) : 0;
-        int step = (d + r) >> sh;  // arithmetic shift, floor
-        s.temp = static_cast<unsigned>(static_cast<int>(s.temp) + step);
-        stuck = (code == s.prev) ? (s.stuck == 65535 ? 65535 : s.stuck + 1) : 0;
-      }
+      if (s.init) stuck = (code == s.prev) ? (s.stuck == 65535 ? 65535 : s.stuck + 1) : 0;
+      s.temp = filtered(s, code, cfg.filt_shift);
       s.init = true;
       s.prev = code;
       s.stuck = stuck;
@@ -176,18 +232,24 @@ int main(int argc, char** argv) {
   top->rst_n = 1;
   top->eval();
 
-  const int intervals = 140;
+  const int kRandomIntervals = 140;
+  const int intervals = kRandomIntervals + kTripStepCount + 1;
   const int kResetInterval = 125;
+  const int kSteerCycle = 200;
+  const Config trip_points;
   int resets = 0;
   long cycle = 0;
   int worst_done = 0;
   long crit_events = 0;
   long seen_warn = 0, seen_high = 0, seen_crit = 0, seen_fault = 0, seen_clear = 0;
+  BoundaryHits warn_hits{}, high_hits{}, crit_hits{};
   std::vector<unsigned> sample(kCores, 0);
   bool sample_taken = false;
 
   for (int k = 0; k < intervals; ++k) {
     int phase = k / 20;
+    bool directed = k >= kRandomIntervals;
+    int step = k - kRandomIntervals;
     for (int t = 0; t < kInterval; ++t, ++cycle) {
       bool tick = (t == kInterval - 1);
       std::fill(clr.begin(), clr.end(), false);
@@ -209,7 +271,13 @@ int main(int argc, char** argv) {
 
       if (t == 0) {
         // configuration of the interval, active from the first cycle after the tick
-        if (phase == 0) {
+        if (directed) {
+          cfg.warn_set = trip_points.warn_set;
+          cfg.warn_clr = trip_points.warn_clr;
+          cfg.high_set = trip_points.high_set;
+          cfg.high_clr = trip_points.high_clr;
+          if (step > 0) cfg.filt_shift = kTripSteps[step - 1].shift;
+        } else if (phase == 0) {
           cfg.filt_shift = k % 8;
         } else if (rnd(4) == 0) {
           cfg.filt_shift = rnd(8);
@@ -236,7 +304,13 @@ int main(int argc, char** argv) {
         }
         // the pass of this interval, from the codes sampled at the last tick
         if (sample_taken) {
+          std::vector<CoreState> before = model.core;
           model.run_pass(sample, cfg);
+          for (int c = 0; c < kCores && model.pass_ran; ++c) {
+            unsigned tp = model.core[c].temp;
+            count_boundary(tp, cfg.warn_set * 16, cfg.warn_clr * 16, before[c].warn, warn_hits);
+            count_boundary(tp, cfg.high_set * 16, cfg.high_clr * 16, before[c].high, high_hits);
+          }
           for (int c = 0; c < kCores; ++c) {
             expected.temp[c] = model.pass_ran ? model.pass.temp[c] : 0;
             expected.warn[c] = model.pass_ran && model.pass.warn[c];
@@ -246,7 +320,7 @@ int main(int argc, char** argv) {
       }
 
       // code movement
-      if (t % 37 == 5) {
+      if (!directed && t % 37 == 5) {
         for (int c = 0; c < kCores; ++c) {
           if (phase == 2 && c % 4 == 1) continue;  // held for the stuck check
           int v = static_cast<int>(code[c]) + static_cast<int>(rnd(81)) - 40;
@@ -259,17 +333,42 @@ int main(int argc, char** argv) {
         }
       }
       // critical excursions and the hysteresis band
-      if (phase >= 1 && rnd(40) == 0) {
+      if (!directed && phase >= 1 && rnd(40) == 0) {
         int c = rnd(kCores);
         unsigned v = rnd(2) ? cfg.crit_set + rnd(100) : cfg.crit_clr - 1 - rnd(100);
         code[c] = std::min(v, 1023u);
         ++crit_events;
       }
-      if (phase >= 1 && t == 100) {
+      if (!directed && phase >= 1 && t == 100) {
         int c = rnd(kCores);
         code[c] = cfg.crit_clr + rnd(cfg.crit_set - cfg.crit_clr);
         ++crit_events;
       }
+      // critical boundary walk
+      int walk = (t - kCritWalkStart) / 10;
+      if (directed && t >= kCritWalkStart && t % 10 == 0 && walk < kCritWalkCount) {
+        const Point& p = kCritWalk[walk];
+        int level = static_cast<int>(p.on_set ? cfg.crit_set : cfg.crit_clr);
+        std::fill(code.begin(), code.end(), static_cast<unsigned>(level + p.offset));
+      }
+
+      // trip boundary steering, warn on even cores and high on odd cores
+      if (directed && t == kSteerCycle && step < kTripStepCount) {
+        const Step& st = kTripSteps[step];
+        for (int c = 0; c < kCores; ++c) {
+          bool high = c % 2 == 1;
+          unsigned level = st.point.on_set ? (high ? cfg.high_set : cfg.warn_set)
+                                           : (high ? cfg.high_clr : cfg.warn_clr);
+          unsigned target = static_cast<unsigned>(static_cast<int>(level * 16) + st.point.offset);
+          int next = -1;
+          for (unsigned v = 0; v < (1u << kThermW) && next < 0; ++v) {
+            if (Model::filtered(model.core[c], v, st.shift) == target) next = static_cast<int>(v);
+          }
+          check(next >= 0, "steer to target", cycle, c, next, target);
+          if (next >= 0) code[c] = static_cast<unsigned>(next);
+        }
+      }
+
       // fault clear pulses, outside the pass window
       if (phase >= 2 && t > 200 && t < 300 && rnd(8) == 0) {
         clr[rnd(kCores)] = true;
@@ -293,7 +392,11 @@ int main(int argc, char** argv) {
         sample_taken = true;
       }
 
-      for (int c = 0; c < kCores; ++c) seen_clear += clr[c] && model.fault[c];
+      for (int c = 0; c < kCores; ++c) {
+        seen_clear += clr[c] && model.fault[c];
+        if (cfg.enabled())
+          count_boundary(model.code_q[c], cfg.crit_set, cfg.crit_clr, model.crit[c], crit_hits);
+      }
       model.edge(code, cfg, clr, t - 3);
 
       top->clk = 1;
@@ -334,6 +437,16 @@ int main(int argc, char** argv) {
   std::printf("published warn %ld high %ld crit %ld fault %ld, fault clears %ld\n", seen_warn,
               seen_high, seen_crit, seen_fault, seen_clear);
   std::printf("resets in mid-pass %d\n", resets);
+  for (int b = 0; b < kBoundaries; ++b) {
+    check(warn_hits[b] > 0, "warn boundary", cycle, b, warn_hits[b], 1);
+    check(high_hits[b] > 0, "high boundary", cycle, b, high_hits[b], 1);
+    check(crit_hits[b] > 0, "crit boundary", cycle, b, crit_hits[b], 1);
+  }
+  std::printf("boundaries on set, below set, on clear, below clear: warn %ld %ld %ld %ld, "
+              "high %ld %ld %ld %ld, crit %ld %ld %ld %ld\n",
+              warn_hits[kOnSet], warn_hits[kBelowSet], warn_hits[kOnClear], warn_hits[kBelowClear],
+              high_hits[kOnSet], high_hits[kBelowSet], high_hits[kOnClear], high_hits[kBelowClear],
+              crit_hits[kOnSet], crit_hits[kBelowSet], crit_hits[kOnClear], crit_hits[kBelowClear]);
   std::printf("worst done cycle %d\n", worst_done);
   std::printf("%s: %ld checks, %ld errors\n", errors ? "FAIL" : "PASS", checks, errors);
   top->final();

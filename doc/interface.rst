@@ -158,11 +158,19 @@ Handshakes
 The regulator and clock-generator ports use request and acknowledge with one
 transfer in flight per agent. The block raises the request with the code (or
 ratio) and slew and holds all of them until the acknowledge, a one-cycle pulse
-that may come in the cycle after the request at the earliest. The request
-falls in the cycle after the acknowledge. An acknowledge with no request in
-flight is ignored and reported as an unexpected acknowledge. While a clock
-generator changes ratio it runs at no more than the larger of the old and new
-ratios.
+that may come in the cycle after the request at the earliest. The
+acknowledge is registered at the port, so the request is still high in the
+cycle after the acknowledge and low from the cycle after that. The next
+request of the same agent rises one cycle later at the earliest. An
+acknowledge with no request in flight is ignored and reported as an
+unexpected acknowledge. While a clock generator changes ratio it runs at no
+more than the larger of the old and new ratios.
+
+The slew field is passed to the regulator as programmed, and its meaning is
+the regulator's. The block's modelled voltage moves by ``slew_step`` per cycle
+while a request is open, so firmware programs ``slew_step`` to match the
+regulator's rate for the chosen field. Our plant takes field ``s`` as
+1.25 mV/us x 2^s, which is 20 mV/us at ``s`` = 4.
 
 Activity counts are kept by the cores. In the cycle in which
 ``lm_core_act_snap`` is high the cores copy their running counts into a

@@ -1,0 +1,159 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. They worked concrete cases
+through it and reported faults they could show. A second review of the plan
+followed, with six more cases. Every fault below held for the plan as written
+and was fixed in the plan or the design before the RTL.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Starting ``lm_limit`` after ``lm_pmeter`` in the same interval made
+       every interval overrun at 64 cores and 8 rails. The MAC count was also
+       rounded down, so 40 cores of 16 events took 320 cycles to read.
+     - high
+     - Every interval unit starts at the tick from published values, so
+       activity reaches the sequencer at tick k+3. The MAC count rounds up.
+       ``lm_limit`` is pipelined.
+     - ``model_pipeline`` (tick k+3 latency); ``make sweep`` at 4 x 1, 64 x 8, 64 x 1 and 40 x 8 reports each unit's worst done cycle with no overrun; ``pmeter_max``, ``pmeter_odd``, ``limit_random_64x8``, ``alloc_random_64x8`` check the busy length
+   * - DR-2
+     - A baseline that followed the rail's DC voltage moved the thresholds
+       with every guardband step, so the guardband loop had no feedback, and
+       commanded decreases raised false droops.
+     - high
+     - The baseline tracks the residual of the code after the modelled
+       voltage is taken out, and thresholds sit a fixed voltage above need.
+     - ``top_commanded_step`` (a 50 mV decrease and increase, no droop event). The guardband run waits for ``lm_agb``
+   * - DR-3
+     - Settling measured on the 2^10-interval window cannot meet 200 us for a
+       10% step.
+     - high
+     - The sustained loop is a cascade, an inner PI on interval power and an
+       outer trim on the window error. Settling is measured on power averaged
+       over 8 intervals.
+     - ``make capping``; ``limit_capping_*`` at unit level
+   * - DR-4
+     - Metering at the acknowledged code misses the voltage a slewing rail
+       really ran at, by about 14% in V² for a 10-code slew.
+     - high
+     - The meter scales by the interval mean of the modelled voltage for the
+       same interval as the activity.
+     - ``make metering`` (resonant workload with frequent voltage moves, worst interval)
+   * - DR-5
+     - The di/dt apply check ignored the capacity and the one grant per
+       cycle, so a rail could hang or break its wait bound.
+     - high
+     - The apply checks refill, capacity, the bound against the requester
+       count and the bound times refill against the requester count times
+       the cost.
+     - not built yet (``lm_didt``)
+   * - DR-6
+     - With a vote of two, one crossing sensor gave no stretch, and two
+       crossings a cycle apart gave stretch at cycle 3.
+     - high
+     - A core's droop state is set by its own healthy crossing or by the rail
+       vote.
+     - ``make latency`` and ``top_latency_short`` (one sensor at a time on every core); ``top_vote``
+   * - DR-7
+     - During a voltage decrease in flight or timed out, the sequencer
+       trusted the old acknowledged code, so a table change or fail-safe raise
+       could put cores above what the rail supports. A retry under a held
+       request mispaired a late acknowledge.
+     - high
+     - The safe voltage is the lower of the acknowledged and requested codes
+       while a request is open. A timed-out request stays held and cores only
+       go down.
+     - ``vfseq_table`` (table commit during a voltage decrease), ``vfseq_vr_never``, ``vfseq_vr_late``, ``top_vr_noack``, with the invariant checker on
+   * - DR-8
+     - One clock generator that never acknowledged stopped all sequencing on
+       its rail.
+     - high
+     - A timed-out core leaves the set the rail waits for, and its need stays
+       a floor on the rail voltage.
+     - ``vfseq_clk_dead``, ``top_clk_noack``
+   * - DR-9
+     - After a reset in mid-traffic the block assumed the boot point, and a
+       stale acknowledge paired with the first new request.
+     - high
+     - After reset the block waits one handshake timeout and drops every
+       acknowledge, then takes every core to the lowest ratio, then the rail
+       to the boot code.
+     - ``vfseq_reset``, ``vfseq_reset_wait``, ``top_reset_low_rails``, ``top_reset_traffic`` (APB access in the first cycle after reset)
+   * - DR-10
+     - Anti-windup clamped only from above, so a limit below the floor sum ran
+       the integrator down and it stayed there after the limit was raised.
+     - medium
+     - Tracking clamp on both sides of the applied value.
+     - ``limit_floor_4x1``, ``limit_floor_32x4``, ``limit_floor_64x8``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - The baseline absorbed the rail's IR drop. At 50 A through 0.6 mOhm the
+       level-2 threshold sat 30 mV lower than planned, so a droop below need
+       raised no stretch and the guardband loop saw too few stretches.
+     - high
+     - The residual subtracts a programmed per-rail resistance times the
+       telemetry current from the modelled voltage.
+     - ``snsif_*`` (IR compensation scenario against the unit model)
+   * - SR-2
+     - A block reset dropped stretch while the regulators and clock
+       generators kept a reduced guardband, so a droop after reset went
+       unmitigated.
+     - high
+     - Stretch resets asserted and throttle to its deepest level, held until
+       every core has acknowledged the lowest ratio and no sensor is warming
+       up. Sensors are admitted only once the rail's modelled voltage is
+       known.
+     - ``top_reset_protect``, ``droop_*`` (protection hold), ``snsif_*`` (admission waits for a known voltage)
+   * - SR-3
+     - A core could reach a higher frequency before the shared datapath had
+       raised its rail's thresholds.
+     - high
+     - The sequencer raises the need first and issues the increase only once
+       the sensor intake reports that every threshold of the rail uses it.
+     - ``vfseq_need``, ``snsif_*`` (need reported after the refresh), ``top_droop_freq_change``
+   * - SR-4
+     - A floor above a thermal or current ceiling made the infeasible rule
+       and the caps-fit rule both apply, and the floor could override the
+       limit.
+     - high
+     - The lower bound is the floor clamped to the cap, in the bisection and
+       in both special cases.
+     - ``alloc_directed_*`` (floors above caps, with a tight budget)
+   * - SR-5
+     - The guardband loop counted only rail votes, so single-core droops and
+       continuous stretching counted zero and the voltage was lowered.
+     - high
+     - Any core starting a stretch counts, and a stretch lasting a whole
+       window counts as over the high target.
+     - not built yet (``lm_agb``); the counting signals are in ``lm_droop``
+   * - SR-6
+     - The di/dt apply check accepted a capacity at which the bucket loses
+       tokens to saturation, so the wait bound broke.
+     - high
+     - The apply also requires the capacity to be at least the larger cost
+       plus the refill minus one.
+     - not built yet (``lm_didt``)

@@ -2,9 +2,9 @@
 
 (* blackbox *)
 module lm_clk_gate (
-  input  logic clk,
-  input  logic en,
-  input  logic test_mode,
-  output logic clk_gated
+    input  logic clk,
+    input  logic en,
+    input  logic test_mode,
+    output logic clk_gated
 );
 endmodule

@@ -42,8 +42,7 @@ package lm_pkg;
   localparam int unsigned RAIL_IDX_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
   localparam int unsigned EVENT_IDX_W = $clog2(NUM_EVENTS);
   localparam int unsigned CORES_PER_MAC_PASS = 256 / NUM_EVENTS;
-  localparam int unsigned NUM_MACS_RAW =
-      (NUM_CORES + CORES_PER_MAC_PASS - 1) / CORES_PER_MAC_PASS;
+  localparam int unsigned NUM_MACS_RAW = (NUM_CORES + CORES_PER_MAC_PASS - 1) / CORES_PER_MAC_PASS;
   localparam int unsigned NUM_MACS = (NUM_MACS_RAW > 2) ? NUM_MACS_RAW : 2;
   localparam int unsigned VOTE_W = $clog2(NUM_CORES_MAX + 1);
 
@@ -247,7 +246,7 @@ package lm_pkg;
   // ALLOCATOR
   typedef struct packed {
     logic [NUM_CORES-1:0][WEIGHT_W-1:0] weight;
-    logic [NUM_CORES-1:0][RATIO_W-1:0] floor;
+    logic [NUM_CORES-1:0][RATIO_W-1:0]  floor;
   } lm_alloc_cfg_t;
 
   typedef struct packed {

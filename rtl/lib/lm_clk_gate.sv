@@ -1,10 +1,10 @@
 // Integrated clock gate, behavioural model for simulation.
 
 module lm_clk_gate (
-  input  logic clk,
-  input  logic en,
-  input  logic test_mode,
-  output logic clk_gated
+    input  logic clk,
+    input  logic en,
+    input  logic test_mode,
+    output logic clk_gated
 );
 
   logic en_latched;

@@ -1,10 +1,10 @@
 // Reset synchronizer, asynchronous assertion and two-flop synchronized release.
 
 module lm_rst_sync (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic test_mode,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    input  logic test_mode,
+    output logic rst_sync_n
 );
 
   logic [1:0] sync_q;

@@ -3,56 +3,56 @@
 module lm_top
   import lm_pkg::*;
 (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  logic                                   test_mode,
+    input logic clk,
+    input logic rst_n,
+    input logic test_mode,
 
-  // APB4 slave
-  input  logic [APB_ADDR_W-1:0]                  apb_paddr,
-  input  logic                                   apb_psel,
-  input  logic                                   apb_penable,
-  input  logic                                   apb_pwrite,
-  input  logic [APB_DATA_W-1:0]                  apb_pwdata,
-  input  logic [APB_DATA_W/8-1:0]                apb_pstrb,
-  input  logic [2:0]                             apb_pprot,
-  output logic [APB_DATA_W-1:0]                  apb_prdata,
-  output logic                                   apb_pready,
-  output logic                                   apb_pslverr,
-  output logic                                   lm_irq,
+    // APB4 slave
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    input  logic [             2:0] apb_pprot,
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pready,
+    output logic                    apb_pslverr,
+    output logic                    lm_irq,
 
-  // Droop sensors
-  input  logic [NUM_CORES-1:0][SENSOR_W-1:0]     sns_lm_code,
+    // Droop sensors
+    input logic [NUM_CORES-1:0][SENSOR_W-1:0] sns_lm_code,
 
-  // Cores
-  output logic [NUM_CORES-1:0][THROTTLE_W-1:0]   lm_core_throttle,
-  output logic [NUM_CORES-1:0]                   lm_core_stretch,
-  input  logic [NUM_CORES-1:0][NUM_WAKE-1:0]     core_lm_wake_req,
-  output logic [NUM_CORES-1:0][NUM_WAKE-1:0]     lm_core_wake_gnt,
-  output logic                                   lm_core_act_snap,
-  output logic [EVENT_IDX_W-1:0]                 lm_core_act_idx,
-  input  logic [NUM_CORES-1:0][ACT_W-1:0]        core_lm_act_count,
+    // Cores
+    output logic [  NUM_CORES-1:0][THROTTLE_W-1:0] lm_core_throttle,
+    output logic [  NUM_CORES-1:0]                 lm_core_stretch,
+    input  logic [  NUM_CORES-1:0][  NUM_WAKE-1:0] core_lm_wake_req,
+    output logic [  NUM_CORES-1:0][  NUM_WAKE-1:0] lm_core_wake_gnt,
+    output logic                                   lm_core_act_snap,
+    output logic [EVENT_IDX_W-1:0]                 lm_core_act_idx,
+    input  logic [  NUM_CORES-1:0][     ACT_W-1:0] core_lm_act_count,
 
-  // Clock generators
-  output logic [NUM_CORES-1:0][RATIO_W-1:0]      lm_clk_ratio,
-  output logic [NUM_CORES-1:0]                   lm_clk_req,
-  input  logic [NUM_CORES-1:0]                   clk_lm_ack,
+    // Clock generators
+    output logic [NUM_CORES-1:0][RATIO_W-1:0] lm_clk_ratio,
+    output logic [NUM_CORES-1:0]              lm_clk_req,
+    input  logic [NUM_CORES-1:0]              clk_lm_ack,
 
-  // Thermal sensors
-  input  logic [NUM_CORES-1:0][THERM_W-1:0]      therm_lm_code,
+    // Thermal sensors
+    input logic [NUM_CORES-1:0][THERM_W-1:0] therm_lm_code,
 
-  // Regulators
-  output logic [NUM_RAILS-1:0][VCODE_W-1:0]      lm_vr_code,
-  output logic [NUM_RAILS-1:0][SLEW_W-1:0]       lm_vr_slew,
-  output logic [NUM_RAILS-1:0]                   lm_vr_req,
-  input  logic [NUM_RAILS-1:0]                   vr_lm_ack,
-  input  logic [NUM_RAILS-1:0]                   vr_lm_tel_valid,
-  input  logic [NUM_RAILS-1:0][TEL_W-1:0]        vr_lm_tel_volt,
-  input  logic [NUM_RAILS-1:0][TEL_W-1:0]        vr_lm_tel_curr,
+    // Regulators
+    output logic [NUM_RAILS-1:0][VCODE_W-1:0] lm_vr_code,
+    output logic [NUM_RAILS-1:0][ SLEW_W-1:0] lm_vr_slew,
+    output logic [NUM_RAILS-1:0]              lm_vr_req,
+    input  logic [NUM_RAILS-1:0]              vr_lm_ack,
+    input  logic [NUM_RAILS-1:0]              vr_lm_tel_valid,
+    input  logic [NUM_RAILS-1:0][  TEL_W-1:0] vr_lm_tel_volt,
+    input  logic [NUM_RAILS-1:0][  TEL_W-1:0] vr_lm_tel_curr,
 
-  // Fuses
-  input  logic [NUM_RAILS-1:0][OFFSET_W-1:0]     fuse_lm_vf_offset,
-  input  logic [NUM_RAILS-1:0][OFFSET_W-1:0]     fuse_lm_agb_min,
-  input  logic [NUM_RAILS-1:0][OFFSET_W-1:0]     fuse_lm_agb_max
+    // Fuses
+    input logic [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_lm_vf_offset,
+    input logic [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_lm_agb_min,
+    input logic [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_lm_agb_max
 );
 
   // PARAMETER CHECK
@@ -64,66 +64,66 @@ module lm_top
   logic rst_sync_n;
 
   lm_rst_sync u_rst_sync (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .test_mode (test_mode),
-    .rst_sync_n(rst_sync_n)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .test_mode (test_mode),
+      .rst_sync_n(rst_sync_n)
   );
 
   // UNIT BOUNDARY
-  logic                                   regs_units_tick_q;
-  logic                                   regs_units_applied_q;
-  logic [STAMP_W-1:0]                     regs_units_stamp_q;
-  lm_ctrl_cfg_t                           regs_units_ctrl_q;
-  lm_snsif_cfg_t                          regs_snsif_cfg_q;
-  lm_snsif_cmd_t                          regs_snsif_cmd_q;
-  lm_droop_cfg_t                          regs_droop_cfg_q;
-  lm_therm_cfg_t                          regs_therm_cfg_q;
-  lm_therm_cmd_t                          regs_therm_cmd_q;
-  lm_pmeter_cfg_t                         regs_pmeter_cfg_q;
-  lm_limit_cfg_t                          regs_limit_cfg_q;
-  lm_alloc_cfg_t                          regs_alloc_cfg_q;
-  lm_vfseq_cfg_t                          regs_vfseq_cfg_q;
-  lm_safe_cfg_t                           regs_units_safe_cfg_q;
+  logic                                           regs_units_tick_q;
+  logic                                           regs_units_applied_q;
+  logic           [  STAMP_W-1:0]                 regs_units_stamp_q;
+  lm_ctrl_cfg_t                                   regs_units_ctrl_q;
+  lm_snsif_cfg_t                                  regs_snsif_cfg_q;
+  lm_snsif_cmd_t                                  regs_snsif_cmd_q;
+  lm_droop_cfg_t                                  regs_droop_cfg_q;
+  lm_therm_cfg_t                                  regs_therm_cfg_q;
+  lm_therm_cmd_t                                  regs_therm_cmd_q;
+  lm_pmeter_cfg_t                                 regs_pmeter_cfg_q;
+  lm_limit_cfg_t                                  regs_limit_cfg_q;
+  lm_alloc_cfg_t                                  regs_alloc_cfg_q;
+  lm_vfseq_cfg_t                                  regs_vfseq_cfg_q;
+  lm_safe_cfg_t                                   regs_units_safe_cfg_q;
 
-  logic [NUM_CORES-1:0][NUM_LEVELS-1:0]   snsif_droop_set_s1;
-  logic [NUM_CORES-1:0][NUM_LEVELS-1:0]   snsif_droop_hold_s1;
-  logic [NUM_RAILS-1:0][NUM_LEVELS-1:0]   snsif_droop_rail_set_s1;
-  logic [NUM_RAILS-1:0][NUM_LEVELS-1:0]   snsif_droop_rail_hold_s1;
-  logic                                   snsif_droop_ready_q;
-  logic [NUM_RAILS-1:0][VCODE_W-1:0]      snsif_vfseq_need_q;
-  lm_snsif_stat_t                         snsif_regs_stat_q;
+  logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_set_s1;
+  logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_hold_s1;
+  logic           [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_set_s1;
+  logic           [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_hold_s1;
+  logic                                           snsif_droop_ready_q;
+  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] snsif_vfseq_need_q;
+  lm_snsif_stat_t                                 snsif_regs_stat_q;
 
-  logic [NUM_RAILS-1:0]                   droop_units_rail_droop_q;
-  logic [NUM_RAILS-1:0]                   droop_agb_mitig_q;
-  logic [NUM_RAILS-1:0]                   droop_agb_stretch_q;
-  lm_droop_stat_t                         droop_regs_stat_q;
+  logic           [NUM_RAILS-1:0]                 droop_units_rail_droop_q;
+  logic           [NUM_RAILS-1:0]                 droop_agb_mitig_q;
+  logic           [NUM_RAILS-1:0]                 droop_agb_stretch_q;
+  lm_droop_stat_t                                 droop_regs_stat_q;
 
-  lm_therm_pub_t                          therm_units_pub_q;
-  logic [NUM_CORES-1:0][THROTTLE_W-1:0]   therm_droop_level_q;
-  logic [NUM_CORES-1:0]                   therm_vfseq_force_q;
-  logic                                   therm_regs_busy_q;
+  lm_therm_pub_t                                  therm_units_pub_q;
+  logic           [NUM_CORES-1:0][THROTTLE_W-1:0] therm_droop_level_q;
+  logic           [NUM_CORES-1:0]                 therm_vfseq_force_q;
+  logic                                           therm_regs_busy_q;
 
-  lm_pmeter_pub_t                         pmeter_units_pub_q;
-  logic                                   pmeter_regs_busy_q;
+  lm_pmeter_pub_t                                 pmeter_units_pub_q;
+  logic                                           pmeter_regs_busy_q;
 
-  lm_limit_pub_t                          limit_units_pub_q;
-  logic                                   limit_regs_busy_q;
+  lm_limit_pub_t                                  limit_units_pub_q;
+  logic                                           limit_regs_busy_q;
 
-  lm_alloc_pub_t                          alloc_units_pub_q;
-  logic                                   alloc_regs_busy_q;
+  lm_alloc_pub_t                                  alloc_units_pub_q;
+  logic                                           alloc_regs_busy_q;
 
-  logic [NUM_RAILS-1:0][VMODEL_W-1:0]     vfseq_snsif_vmodel_q;
-  logic [NUM_RAILS-1:0]                   vfseq_snsif_valid_q;
-  logic [NUM_RAILS-1:0][VCODE_W-1:0]      vfseq_snsif_need_q;
-  logic [NUM_RAILS-1:0][VMODEL_W-1:0]     vfseq_pmeter_vmean_q;
-  logic                                   vfseq_droop_ready_q;
-  lm_vfseq_stat_t                         vfseq_regs_stat_q;
-  lm_vfseq_evt_t                          vfseq_units_evt_q;
+  logic           [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_snsif_vmodel_q;
+  logic           [NUM_RAILS-1:0]                 vfseq_snsif_valid_q;
+  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_need_q;
+  logic           [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_pmeter_vmean_q;
+  logic                                           vfseq_droop_ready_q;
+  lm_vfseq_stat_t                                 vfseq_regs_stat_q;
+  lm_vfseq_evt_t                                  vfseq_units_evt_q;
 
-  logic [NUM_RAILS-1:0][OFFSET_W-1:0]     agb_vfseq_offset_q;
-  logic [NUM_CORES-1:0][THROTTLE_W-1:0]   safe_droop_level_q;
-  logic [NUM_CORES-1:0]                   safe_vfseq_force_q;
+  logic           [NUM_RAILS-1:0][  OFFSET_W-1:0] agb_vfseq_offset_q;
+  logic           [NUM_CORES-1:0][THROTTLE_W-1:0] safe_droop_level_q;
+  logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
 
   // IDLE VALUES OF UNITS NOT YET BUILT
   // The adaptive guardband, di/dt scheduler and supervisor are not in this
@@ -135,187 +135,187 @@ module lm_top
 
   // REGISTER FILE
   lm_regs u_regs (
-    .clk                   (clk),
-    .rst_n                 (rst_sync_n),
-    .apb_paddr             (apb_paddr),
-    .apb_psel              (apb_psel),
-    .apb_penable           (apb_penable),
-    .apb_pwrite            (apb_pwrite),
-    .apb_pwdata            (apb_pwdata),
-    .apb_pstrb             (apb_pstrb),
-    .apb_pprot             (apb_pprot),
-    .apb_prdata            (apb_prdata),
-    .apb_pready            (apb_pready),
-    .apb_pslverr           (apb_pslverr),
-    .lm_irq                (lm_irq),
-    .regs_units_tick_q     (regs_units_tick_q),
-    .regs_units_applied_q  (regs_units_applied_q),
-    .regs_units_stamp_q    (regs_units_stamp_q),
-    .regs_units_ctrl_q     (regs_units_ctrl_q),
-    .regs_snsif_cfg_q      (regs_snsif_cfg_q),
-    .regs_snsif_cmd_q      (regs_snsif_cmd_q),
-    .regs_droop_cfg_q      (regs_droop_cfg_q),
-    .regs_therm_cfg_q      (regs_therm_cfg_q),
-    .regs_therm_cmd_q      (regs_therm_cmd_q),
-    .regs_pmeter_cfg_q     (regs_pmeter_cfg_q),
-    .regs_limit_cfg_q      (regs_limit_cfg_q),
-    .regs_alloc_cfg_q      (regs_alloc_cfg_q),
-    .regs_vfseq_cfg_q      (regs_vfseq_cfg_q),
-    .regs_units_safe_cfg_q (regs_units_safe_cfg_q),
-    .snsif_regs_stat_q     (snsif_regs_stat_q),
-    .droop_regs_stat_q     (droop_regs_stat_q),
-    .droop_regs_throttle_s3(lm_core_throttle),
-    .therm_regs_pub_q      (therm_units_pub_q),
-    .therm_regs_busy_q     (therm_regs_busy_q),
-    .pmeter_regs_pub_q     (pmeter_units_pub_q),
-    .pmeter_regs_busy_q    (pmeter_regs_busy_q),
-    .limit_regs_pub_q      (limit_units_pub_q),
-    .limit_regs_busy_q     (limit_regs_busy_q),
-    .alloc_regs_pub_q      (alloc_units_pub_q),
-    .alloc_regs_busy_q     (alloc_regs_busy_q),
-    .vfseq_regs_stat_q     (vfseq_regs_stat_q),
-    .vfseq_regs_evt_q      (vfseq_units_evt_q)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .apb_paddr             (apb_paddr),
+      .apb_psel              (apb_psel),
+      .apb_penable           (apb_penable),
+      .apb_pwrite            (apb_pwrite),
+      .apb_pwdata            (apb_pwdata),
+      .apb_pstrb             (apb_pstrb),
+      .apb_pprot             (apb_pprot),
+      .apb_prdata            (apb_prdata),
+      .apb_pready            (apb_pready),
+      .apb_pslverr           (apb_pslverr),
+      .lm_irq                (lm_irq),
+      .regs_units_tick_q     (regs_units_tick_q),
+      .regs_units_applied_q  (regs_units_applied_q),
+      .regs_units_stamp_q    (regs_units_stamp_q),
+      .regs_units_ctrl_q     (regs_units_ctrl_q),
+      .regs_snsif_cfg_q      (regs_snsif_cfg_q),
+      .regs_snsif_cmd_q      (regs_snsif_cmd_q),
+      .regs_droop_cfg_q      (regs_droop_cfg_q),
+      .regs_therm_cfg_q      (regs_therm_cfg_q),
+      .regs_therm_cmd_q      (regs_therm_cmd_q),
+      .regs_pmeter_cfg_q     (regs_pmeter_cfg_q),
+      .regs_limit_cfg_q      (regs_limit_cfg_q),
+      .regs_alloc_cfg_q      (regs_alloc_cfg_q),
+      .regs_vfseq_cfg_q      (regs_vfseq_cfg_q),
+      .regs_units_safe_cfg_q (regs_units_safe_cfg_q),
+      .snsif_regs_stat_q     (snsif_regs_stat_q),
+      .droop_regs_stat_q     (droop_regs_stat_q),
+      .droop_regs_throttle_s3(lm_core_throttle),
+      .therm_regs_pub_q      (therm_units_pub_q),
+      .therm_regs_busy_q     (therm_regs_busy_q),
+      .pmeter_regs_pub_q     (pmeter_units_pub_q),
+      .pmeter_regs_busy_q    (pmeter_regs_busy_q),
+      .limit_regs_pub_q      (limit_units_pub_q),
+      .limit_regs_busy_q     (limit_regs_busy_q),
+      .alloc_regs_pub_q      (alloc_units_pub_q),
+      .alloc_regs_busy_q     (alloc_regs_busy_q),
+      .vfseq_regs_stat_q     (vfseq_regs_stat_q),
+      .vfseq_regs_evt_q      (vfseq_units_evt_q)
   );
 
   // SENSOR INTAKE
   lm_snsif u_snsif (
-    .clk                     (clk),
-    .rst_n                   (rst_sync_n),
-    .sns_lm_code             (sns_lm_code),
-    .regs_units_ctrl_q       (regs_units_ctrl_q),
-    .regs_snsif_cfg_q        (regs_snsif_cfg_q),
-    .regs_snsif_cmd_q        (regs_snsif_cmd_q),
-    .vfseq_snsif_vmodel_q    (vfseq_snsif_vmodel_q),
-    .vfseq_snsif_valid_q     (vfseq_snsif_valid_q),
-    .vfseq_snsif_need_q      (vfseq_snsif_need_q),
-    .pmeter_snsif_pub_q      (pmeter_units_pub_q),
-    .droop_snsif_rail_droop_q(droop_units_rail_droop_q),
-    .snsif_droop_set_s1      (snsif_droop_set_s1),
-    .snsif_droop_hold_s1     (snsif_droop_hold_s1),
-    .snsif_droop_rail_set_s1 (snsif_droop_rail_set_s1),
-    .snsif_droop_rail_hold_s1(snsif_droop_rail_hold_s1),
-    .snsif_droop_ready_q     (snsif_droop_ready_q),
-    .snsif_vfseq_need_q      (snsif_vfseq_need_q),
-    .snsif_regs_stat_q       (snsif_regs_stat_q)
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .sns_lm_code             (sns_lm_code),
+      .regs_units_ctrl_q       (regs_units_ctrl_q),
+      .regs_snsif_cfg_q        (regs_snsif_cfg_q),
+      .regs_snsif_cmd_q        (regs_snsif_cmd_q),
+      .vfseq_snsif_vmodel_q    (vfseq_snsif_vmodel_q),
+      .vfseq_snsif_valid_q     (vfseq_snsif_valid_q),
+      .vfseq_snsif_need_q      (vfseq_snsif_need_q),
+      .pmeter_snsif_pub_q      (pmeter_units_pub_q),
+      .droop_snsif_rail_droop_q(droop_units_rail_droop_q),
+      .snsif_droop_set_s1      (snsif_droop_set_s1),
+      .snsif_droop_hold_s1     (snsif_droop_hold_s1),
+      .snsif_droop_rail_set_s1 (snsif_droop_rail_set_s1),
+      .snsif_droop_rail_hold_s1(snsif_droop_rail_hold_s1),
+      .snsif_droop_ready_q     (snsif_droop_ready_q),
+      .snsif_vfseq_need_q      (snsif_vfseq_need_q),
+      .snsif_regs_stat_q       (snsif_regs_stat_q)
   );
 
   // FAST RESPONSE
   lm_droop u_droop (
-    .clk                     (clk),
-    .rst_n                   (rst_sync_n),
-    .regs_units_ctrl_q       (regs_units_ctrl_q),
-    .regs_droop_cfg_q        (regs_droop_cfg_q),
-    .snsif_droop_set_s1      (snsif_droop_set_s1),
-    .snsif_droop_hold_s1     (snsif_droop_hold_s1),
-    .snsif_droop_rail_set_s1 (snsif_droop_rail_set_s1),
-    .snsif_droop_rail_hold_s1(snsif_droop_rail_hold_s1),
-    .snsif_droop_ready_q     (snsif_droop_ready_q),
-    .vfseq_droop_ready_q     (vfseq_droop_ready_q),
-    .therm_droop_level_q     (therm_droop_level_q),
-    .safe_droop_level_q      (safe_droop_level_q),
-    .lm_core_stretch         (lm_core_stretch),
-    .lm_core_throttle        (lm_core_throttle),
-    .droop_units_rail_droop_q(droop_units_rail_droop_q),
-    .droop_agb_mitig_q       (droop_agb_mitig_q),
-    .droop_agb_stretch_q     (droop_agb_stretch_q),
-    .droop_regs_stat_q       (droop_regs_stat_q)
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .regs_units_ctrl_q       (regs_units_ctrl_q),
+      .regs_droop_cfg_q        (regs_droop_cfg_q),
+      .snsif_droop_set_s1      (snsif_droop_set_s1),
+      .snsif_droop_hold_s1     (snsif_droop_hold_s1),
+      .snsif_droop_rail_set_s1 (snsif_droop_rail_set_s1),
+      .snsif_droop_rail_hold_s1(snsif_droop_rail_hold_s1),
+      .snsif_droop_ready_q     (snsif_droop_ready_q),
+      .vfseq_droop_ready_q     (vfseq_droop_ready_q),
+      .therm_droop_level_q     (therm_droop_level_q),
+      .safe_droop_level_q      (safe_droop_level_q),
+      .lm_core_stretch         (lm_core_stretch),
+      .lm_core_throttle        (lm_core_throttle),
+      .droop_units_rail_droop_q(droop_units_rail_droop_q),
+      .droop_agb_mitig_q       (droop_agb_mitig_q),
+      .droop_agb_stretch_q     (droop_agb_stretch_q),
+      .droop_regs_stat_q       (droop_regs_stat_q)
   );
 
   // THERMAL INTAKE
   lm_therm u_therm (
-    .clk                (clk),
-    .rst_n              (rst_sync_n),
-    .test_mode          (test_mode),
-    .therm_lm_code      (therm_lm_code),
-    .regs_units_tick_q  (regs_units_tick_q),
-    .regs_units_ctrl_q  (regs_units_ctrl_q),
-    .regs_therm_cfg_q   (regs_therm_cfg_q),
-    .regs_therm_cmd_q   (regs_therm_cmd_q),
-    .therm_units_pub_q  (therm_units_pub_q),
-    .therm_droop_level_q(therm_droop_level_q),
-    .therm_vfseq_force_q(therm_vfseq_force_q),
-    .therm_regs_busy_q  (therm_regs_busy_q)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .test_mode          (test_mode),
+      .therm_lm_code      (therm_lm_code),
+      .regs_units_tick_q  (regs_units_tick_q),
+      .regs_units_ctrl_q  (regs_units_ctrl_q),
+      .regs_therm_cfg_q   (regs_therm_cfg_q),
+      .regs_therm_cmd_q   (regs_therm_cmd_q),
+      .therm_units_pub_q  (therm_units_pub_q),
+      .therm_droop_level_q(therm_droop_level_q),
+      .therm_vfseq_force_q(therm_vfseq_force_q),
+      .therm_regs_busy_q  (therm_regs_busy_q)
   );
 
   // POWER METER
   lm_pmeter u_pmeter (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .test_mode           (test_mode),
-    .regs_units_tick_q   (regs_units_tick_q),
-    .regs_units_ctrl_q   (regs_units_ctrl_q),
-    .regs_pmeter_cfg_q   (regs_pmeter_cfg_q),
-    .lm_core_act_snap    (lm_core_act_snap),
-    .lm_core_act_idx     (lm_core_act_idx),
-    .core_lm_act_count   (core_lm_act_count),
-    .vr_lm_tel_valid     (vr_lm_tel_valid),
-    .vr_lm_tel_volt      (vr_lm_tel_volt),
-    .vr_lm_tel_curr      (vr_lm_tel_curr),
-    .vfseq_pmeter_vmean_q(vfseq_pmeter_vmean_q),
-    .therm_pmeter_pub_q  (therm_units_pub_q),
-    .pmeter_units_pub_q  (pmeter_units_pub_q),
-    .pmeter_regs_busy_q  (pmeter_regs_busy_q)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .test_mode           (test_mode),
+      .regs_units_tick_q   (regs_units_tick_q),
+      .regs_units_ctrl_q   (regs_units_ctrl_q),
+      .regs_pmeter_cfg_q   (regs_pmeter_cfg_q),
+      .lm_core_act_snap    (lm_core_act_snap),
+      .lm_core_act_idx     (lm_core_act_idx),
+      .core_lm_act_count   (core_lm_act_count),
+      .vr_lm_tel_valid     (vr_lm_tel_valid),
+      .vr_lm_tel_volt      (vr_lm_tel_volt),
+      .vr_lm_tel_curr      (vr_lm_tel_curr),
+      .vfseq_pmeter_vmean_q(vfseq_pmeter_vmean_q),
+      .therm_pmeter_pub_q  (therm_units_pub_q),
+      .pmeter_units_pub_q  (pmeter_units_pub_q),
+      .pmeter_regs_busy_q  (pmeter_regs_busy_q)
   );
 
   // LIMIT LOOPS
   lm_limit u_limit (
-    .clk                  (clk),
-    .rst_n                (rst_sync_n),
-    .test_mode            (test_mode),
-    .regs_units_tick_q    (regs_units_tick_q),
-    .regs_units_applied_q (regs_units_applied_q),
-    .regs_units_ctrl_q    (regs_units_ctrl_q),
-    .regs_limit_cfg_q     (regs_limit_cfg_q),
-    .regs_units_safe_cfg_q(regs_units_safe_cfg_q),
-    .pmeter_limit_pub_q   (pmeter_units_pub_q),
-    .therm_limit_pub_q    (therm_units_pub_q),
-    .alloc_limit_pub_q    (alloc_units_pub_q),
-    .limit_units_pub_q    (limit_units_pub_q),
-    .limit_regs_busy_q    (limit_regs_busy_q)
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .test_mode            (test_mode),
+      .regs_units_tick_q    (regs_units_tick_q),
+      .regs_units_applied_q (regs_units_applied_q),
+      .regs_units_ctrl_q    (regs_units_ctrl_q),
+      .regs_limit_cfg_q     (regs_limit_cfg_q),
+      .regs_units_safe_cfg_q(regs_units_safe_cfg_q),
+      .pmeter_limit_pub_q   (pmeter_units_pub_q),
+      .therm_limit_pub_q    (therm_units_pub_q),
+      .alloc_limit_pub_q    (alloc_units_pub_q),
+      .limit_units_pub_q    (limit_units_pub_q),
+      .limit_regs_busy_q    (limit_regs_busy_q)
   );
 
   // BUDGET ALLOCATOR
   lm_alloc u_alloc (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .test_mode        (test_mode),
-    .regs_units_tick_q(regs_units_tick_q),
-    .regs_units_ctrl_q(regs_units_ctrl_q),
-    .regs_alloc_cfg_q (regs_alloc_cfg_q),
-    .limit_alloc_pub_q(limit_units_pub_q),
-    .alloc_units_pub_q(alloc_units_pub_q),
-    .alloc_regs_busy_q(alloc_regs_busy_q)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .test_mode        (test_mode),
+      .regs_units_tick_q(regs_units_tick_q),
+      .regs_units_ctrl_q(regs_units_ctrl_q),
+      .regs_alloc_cfg_q (regs_alloc_cfg_q),
+      .limit_alloc_pub_q(limit_units_pub_q),
+      .alloc_units_pub_q(alloc_units_pub_q),
+      .alloc_regs_busy_q(alloc_regs_busy_q)
   );
 
   // V-F SEQUENCER
   lm_vfseq u_vfseq (
-    .clk                     (clk),
-    .rst_n                   (rst_sync_n),
-    .regs_units_tick_q       (regs_units_tick_q),
-    .regs_units_ctrl_q       (regs_units_ctrl_q),
-    .regs_vfseq_cfg_q        (regs_vfseq_cfg_q),
-    .regs_units_safe_cfg_q   (regs_units_safe_cfg_q),
-    .alloc_vfseq_pub_q       (alloc_units_pub_q),
-    .agb_vfseq_offset_q      (agb_vfseq_offset_q),
-    .fuse_lm_vf_offset       (fuse_lm_vf_offset),
-    .therm_vfseq_force_q     (therm_vfseq_force_q),
-    .safe_vfseq_force_q      (safe_vfseq_force_q),
-    .droop_units_rail_droop_q(droop_units_rail_droop_q),
-    .snsif_vfseq_need_q      (snsif_vfseq_need_q),
-    .lm_clk_ratio            (lm_clk_ratio),
-    .lm_clk_req              (lm_clk_req),
-    .clk_lm_ack              (clk_lm_ack),
-    .lm_vr_code              (lm_vr_code),
-    .lm_vr_slew              (lm_vr_slew),
-    .lm_vr_req               (lm_vr_req),
-    .vr_lm_ack               (vr_lm_ack),
-    .vfseq_snsif_vmodel_q    (vfseq_snsif_vmodel_q),
-    .vfseq_snsif_valid_q     (vfseq_snsif_valid_q),
-    .vfseq_snsif_need_q      (vfseq_snsif_need_q),
-    .vfseq_pmeter_vmean_q    (vfseq_pmeter_vmean_q),
-    .vfseq_droop_ready_q     (vfseq_droop_ready_q),
-    .vfseq_regs_stat_q       (vfseq_regs_stat_q),
-    .vfseq_units_evt_q       (vfseq_units_evt_q)
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .regs_units_tick_q       (regs_units_tick_q),
+      .regs_units_ctrl_q       (regs_units_ctrl_q),
+      .regs_vfseq_cfg_q        (regs_vfseq_cfg_q),
+      .regs_units_safe_cfg_q   (regs_units_safe_cfg_q),
+      .alloc_vfseq_pub_q       (alloc_units_pub_q),
+      .agb_vfseq_offset_q      (agb_vfseq_offset_q),
+      .fuse_lm_vf_offset       (fuse_lm_vf_offset),
+      .therm_vfseq_force_q     (therm_vfseq_force_q),
+      .safe_vfseq_force_q      (safe_vfseq_force_q),
+      .droop_units_rail_droop_q(droop_units_rail_droop_q),
+      .snsif_vfseq_need_q      (snsif_vfseq_need_q),
+      .lm_clk_ratio            (lm_clk_ratio),
+      .lm_clk_req              (lm_clk_req),
+      .clk_lm_ack              (clk_lm_ack),
+      .lm_vr_code              (lm_vr_code),
+      .lm_vr_slew              (lm_vr_slew),
+      .lm_vr_req               (lm_vr_req),
+      .vr_lm_ack               (vr_lm_ack),
+      .vfseq_snsif_vmodel_q    (vfseq_snsif_vmodel_q),
+      .vfseq_snsif_valid_q     (vfseq_snsif_valid_q),
+      .vfseq_snsif_need_q      (vfseq_snsif_need_q),
+      .vfseq_pmeter_vmean_q    (vfseq_pmeter_vmean_q),
+      .vfseq_droop_ready_q     (vfseq_droop_ready_q),
+      .vfseq_regs_stat_q       (vfseq_regs_stat_q),
+      .vfseq_units_evt_q       (vfseq_units_evt_q)
   );
 
 endmodule

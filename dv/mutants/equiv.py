@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Try to prove a surviving mutant equivalent to the original unit with eqy.
+# Try to prove a surviving mutant equivalent to the original module with eqy.
 
 import argparse
 import pathlib
@@ -40,8 +40,17 @@ def unit_sources(root, unit):
     return files
 
 
+def module_of(path):
+    """Name of the module a file defines."""
+    found = re.search(r"^\s*module\s+(\w+)", path.read_text(), re.MULTILINE)
+    return found.group(1) if found else path.stem
+
+
 def prove(root, row, work, defs, depth):
-    """Run eqy on the unit with and without the row's fault. Return (proved, log text)."""
+    """Run eqy on the mutated module with and without the row's fault. Return (proved, log text).
+
+    The proof is on the module that holds the line, which is faster than the
+    whole unit and implies equivalence of every instance of it."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -60,7 +69,7 @@ def prove(root, row, work, defs, depth):
 
     config = work / "mutant.eqy"
     config.write_text(EQY_CONFIG.format(
-        defs=defs, top=f"lm_{row['unit']}", depth=depth,
+        defs=defs, top=module_of(original), depth=depth,
         gold=" ".join(str(path) for path in gold), gate=" ".join(str(path) for path in gate)))
     result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(config)],
                             capture_output=True, text=True, check=False)

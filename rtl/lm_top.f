@@ -2,6 +2,7 @@ rtl/common/lm_pkg.sv
 rtl/regs/lm_regs_pkg.sv
 rtl/lib/lm_clk_gate.sv
 rtl/lib/lm_rst_sync.sv
+rtl/lib/lm_first_set.sv
 rtl/regs/lm_regs_apb.sv
 rtl/regs/lm_regs_time.sv
 rtl/regs/lm_regs_cfg_write.sv

@@ -111,53 +111,25 @@ module lm_regs_check
   // FIRST FAILING ELEMENT
   assign margin_index = fail_margin_rel[0] ? '0 : CHECK_INDEX_W'(1);
 
-  // Lowest set bit of fail_gain_init, by a balanced tree of two-way selects
-  localparam int unsigned GAIN_LEAVES = 1 << $clog2(NUM_RAILS);
+  // First failing rail
+  lm_first_set #(
+      .WIDTH  (NUM_RAILS),
+      .INDEX_W(CHECK_INDEX_W)
+  ) u_gain_first (
+      .bits (fail_gain_init),
+      .found(gain_found),
+      .index(gain_index)
+  );
 
-  logic [2*GAIN_LEAVES-1:1]                    gain_node_found;
-  logic [2*GAIN_LEAVES-1:1][CHECK_INDEX_W-1:0] gain_node_index;
-
-  for (genvar k = 0; k < GAIN_LEAVES; k++) begin : g_gain_leaf
-    if (k < int'(NUM_RAILS)) begin : g_used
-      assign gain_node_found[GAIN_LEAVES+k] = fail_gain_init[k];
-    end else begin : g_pad
-      assign gain_node_found[GAIN_LEAVES+k] = 1'b0;
-    end
-    assign gain_node_index[GAIN_LEAVES+k] = CHECK_INDEX_W'(k);
-  end
-
-  for (genvar n = 1; n < GAIN_LEAVES; n++) begin : g_gain_node
-    assign gain_node_found[n] = gain_node_found[2*n] || gain_node_found[2*n+1];
-    assign gain_node_index[n] = gain_node_found[2*n] ? gain_node_index[2*n]
-        : gain_node_index[2*n+1];
-  end
-
-  assign gain_found = gain_node_found[1];
-  assign gain_index = gain_node_index[1];
-
-  // Lowest set bit of fail_table, by a balanced tree of two-way selects
-  localparam int unsigned TABLE_LEAVES = 1 << $clog2(TABLE_ENTRIES);
-
-  logic [2*TABLE_LEAVES-1:1]                    table_node_found;
-  logic [2*TABLE_LEAVES-1:1][CHECK_INDEX_W-1:0] table_node_index;
-
-  for (genvar k = 0; k < TABLE_LEAVES; k++) begin : g_table_leaf
-    if (k < int'(TABLE_ENTRIES)) begin : g_used
-      assign table_node_found[TABLE_LEAVES+k] = fail_table[k];
-    end else begin : g_pad
-      assign table_node_found[TABLE_LEAVES+k] = 1'b0;
-    end
-    assign table_node_index[TABLE_LEAVES+k] = CHECK_INDEX_W'(k);
-  end
-
-  for (genvar n = 1; n < TABLE_LEAVES; n++) begin : g_table_node
-    assign table_node_found[n] = table_node_found[2*n] || table_node_found[2*n+1];
-    assign table_node_index[n] = table_node_found[2*n] ? table_node_index[2*n]
-        : table_node_index[2*n+1];
-  end
-
-  assign table_found = table_node_found[1];
-  assign table_index = table_node_index[1];
+  // First failing table point
+  lm_first_set #(
+      .WIDTH  (TABLE_ENTRIES),
+      .INDEX_W(CHECK_INDEX_W)
+  ) u_table_first (
+      .bits (fail_table),
+      .found(table_found),
+      .index(table_index)
+  );
 
   // FIRST FAILING CHECK
   // Bit k-1 stands for check k, so the lowest set bit names the first failing check.
@@ -183,29 +155,15 @@ module lm_regs_check
     fail_interval
   };
 
-  // Lowest set bit of fail_check, by a balanced tree of two-way selects
-  localparam int unsigned CHECK_LEAVES = 1 << $clog2(NUM_CHECKS);
-
-  logic [2*CHECK_LEAVES-1:1]              check_node_found;
-  logic [2*CHECK_LEAVES-1:1][CHECK_W-1:0] check_node_index;
-
-  for (genvar k = 0; k < CHECK_LEAVES; k++) begin : g_check_leaf
-    if (k < int'(NUM_CHECKS)) begin : g_used
-      assign check_node_found[CHECK_LEAVES+k] = fail_check[k];
-    end else begin : g_pad
-      assign check_node_found[CHECK_LEAVES+k] = 1'b0;
-    end
-    assign check_node_index[CHECK_LEAVES+k] = CHECK_W'(k);
-  end
-
-  for (genvar n = 1; n < CHECK_LEAVES; n++) begin : g_check_node
-    assign check_node_found[n] = check_node_found[2*n] || check_node_found[2*n+1];
-    assign check_node_index[n] = check_node_found[2*n] ? check_node_index[2*n]
-        : check_node_index[2*n+1];
-  end
-
-  assign check_found  = check_node_found[1];
-  assign check_number = check_node_index[1];
+  // First failing check
+  lm_first_set #(
+      .WIDTH  (NUM_CHECKS),
+      .INDEX_W(CHECK_W)
+  ) u_check_first (
+      .bits (fail_check),
+      .found(check_found),
+      .index(check_number)
+  );
 
   always_comb begin
     result.check = check_found ? lm_check_e'(check_number + CHECK_W'(1'b1)) : CHECK_NONE;

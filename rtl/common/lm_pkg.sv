@@ -290,20 +290,48 @@ package lm_pkg;
   } lm_vfseq_stat_t;
 
   // ADAPTIVE GUARDBAND
+  localparam int unsigned AGB_COUNT_W = 16;
+
   typedef struct packed {
     logic [7:0] window;  // intervals
-    logic [15:0] low_target;
-    logic [15:0] high_target;
-    logic [3:0] step;
+    logic [AGB_COUNT_W-1:0] low_target;
+    logic [AGB_COUNT_W-1:0] high_target;
+    logic [3:0] step;  // voltage codes
+    logic [7:0] hold;  // windows without a step down after a step up
   } lm_agb_cfg_t;
 
-  // DI/DT SCHEDULER
   typedef struct packed {
-    logic [7:0] capacity;
-    logic [7:0] refill;
-    logic [NUM_WAKE-1:0][7:0] cost;
-    logic [9:0] wait_bound;
+    logic [NUM_RAILS-1:0][OFFSET_W-1:0] offset;  // signed
+    logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count;  // mitigations of the last whole window
+    logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] steps_up;
+    logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] steps_down;
+    logic [NUM_RAILS-1:0] frozen;
+  } lm_agb_stat_t;
+
+  // DI/DT SCHEDULER
+  localparam int unsigned TOKEN_W = 8;
+  localparam int unsigned WAIT_W = 10;
+  localparam int unsigned WAKE_PER_RAIL = NUM_WAKE * CORES_PER_RAIL;  // requesters of a rail
+  localparam int unsigned DIDT_LATENCY = 2;  // request edge to grant edge, cycles
+
+  typedef struct packed {
+    logic [TOKEN_W-1:0] capacity;
+    logic [TOKEN_W-1:0] refill;  // tokens per cycle
+    logic [NUM_WAKE-1:0][TOKEN_W-1:0] cost;  // per unit kind
+    logic [WAIT_W-1:0] wait_bound;  // cycles
   } lm_didt_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_RAILS-1:0] violation_clr;  // one-cycle pulses per rail
+    logic [NUM_RAILS-1:0] worst_clr;
+  } lm_didt_cmd_t;
+
+  typedef struct packed {
+    logic [NUM_RAILS-1:0][TOKEN_W-1:0] tokens;
+    logic [NUM_RAILS-1:0][WAIT_W-1:0] worst_wait;
+    logic [NUM_RAILS-1:0][COUNT_W-1:0] grants;
+    logic [NUM_RAILS-1:0] violation;  // sticky
+  } lm_didt_stat_t;
 
   // SUPERVISION
   typedef struct packed {

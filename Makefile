@@ -69,6 +69,7 @@ endef
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tests/top.mk
 -include dv/tests/model.mk
+-include $(filter-out dv/tests/top.mk dv/tests/model.mk,$(sort $(wildcard dv/tests/*.mk)))
 
 test:
 	@rm -rf $(BUILD)/results

@@ -18,6 +18,20 @@ lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'droop_agb_mitig_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'droop_agb_stretch_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_units_stamp_q'*"
 
+// Configuration and commands of the di/dt scheduler and the adaptive
+// guardband, unused until lm_didt and lm_agb are connected.
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cfg_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cmd_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_agb_cfg_q'*"
+
+// The staggered-increase fields of the sequencer configuration, unused until
+// lm_vfseq reads them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vfseq/lm_vfseq.sv" -match "*'regs_vfseq_cfg_q'*"
+
+// lm_agb finishes its update in the tick cycle itself, so the overrun rule
+// (busy in a tick cycle) does not apply to it and its busy flag is not counted.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs.sv" -match "*'agb_regs_busy_q'*"
+
 // The apply checks read only the constrained fields of the configuration set.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_check.sv" -match "Bits of signal are not used: 'cfg'*"
 

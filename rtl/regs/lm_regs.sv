@@ -35,6 +35,9 @@ module lm_regs
     output lm_alloc_cfg_t                regs_alloc_cfg_q,
     output lm_vfseq_cfg_t                regs_vfseq_cfg_q,
     output lm_safe_cfg_t                 regs_units_safe_cfg_q,
+    output lm_didt_cfg_t                 regs_didt_cfg_q,
+    output lm_didt_cmd_t                 regs_didt_cmd_q,
+    output lm_agb_cfg_t                  regs_agb_cfg_q,
 
     // Status from the units
     input lm_snsif_stat_t                                 snsif_regs_stat_q,
@@ -49,8 +52,16 @@ module lm_regs
     input lm_alloc_pub_t                                  alloc_regs_pub_q,
     input logic                                           alloc_regs_busy_q,
     input lm_vfseq_stat_t                                 vfseq_regs_stat_q,
-    input lm_vfseq_evt_t                                  vfseq_regs_evt_q
+    input lm_vfseq_evt_t                                  vfseq_regs_evt_q,
+    input lm_didt_stat_t                                  didt_regs_stat_q,
+    input lm_agb_stat_t                                   agb_regs_stat_q,
+    input logic                                           agb_regs_busy_q
 );
+
+  // PARAMETER CHECK
+  if (!didt_reset_legal()) begin : gen_didt_reset_error
+    $fatal(1, "lm_regs: di/dt reset values fail the apply checks at this size");
+  end
 
   lm_regs_req_t                       apb_regs_req_q;
   lm_regs_rsp_t                       regs_apb_rsp;
@@ -119,7 +130,8 @@ module lm_regs
       .cfg_count_apply_done  (cfg_count_apply_done),
       .cfg_count_apply_reject(cfg_count_apply_reject),
       .cfg_snsif_cmd_q       (regs_snsif_cmd_q),
-      .cfg_therm_cmd_q       (regs_therm_cmd_q)
+      .cfg_therm_cmd_q       (regs_therm_cmd_q),
+      .cfg_didt_cmd_q        (regs_didt_cmd_q)
   );
 
   // STATUS
@@ -134,6 +146,8 @@ module lm_regs
       .limit_regs_pub_q (limit_regs_pub_q),
       .alloc_regs_pub_q (alloc_regs_pub_q),
       .vfseq_regs_stat_q(vfseq_regs_stat_q),
+      .didt_regs_stat_q (didt_regs_stat_q),
+      .agb_regs_stat_q  (agb_regs_stat_q),
       .stat_apb_rsp     (stat_apb_rsp)
   );
 
@@ -164,6 +178,7 @@ module lm_regs
       .pmeter_regs_rail_power_q(pmeter_regs_pub_q.rail_power),
       .pmeter_regs_pkg_power_q (pmeter_regs_pub_q.pkg_power),
       .pmeter_regs_tel_stale_q (pmeter_regs_pub_q.tel_stale),
+      .didt_regs_violation_q   (didt_regs_stat_q.violation),
       .alloc_regs_infeasible_q (alloc_regs_pub_q.infeasible),
       .vfseq_regs_evt_q        (vfseq_regs_evt_q),
       .count_apb_rsp           (count_apb_rsp),
@@ -183,5 +198,7 @@ module lm_regs
   assign regs_alloc_cfg_q      = cfg_units_active_q.alloc;
   assign regs_vfseq_cfg_q      = cfg_units_active_q.vfseq;
   assign regs_units_safe_cfg_q = cfg_units_active_q.safe;
+  assign regs_didt_cfg_q       = cfg_units_active_q.didt;
+  assign regs_agb_cfg_q        = cfg_units_active_q.agb;
 
 endmodule

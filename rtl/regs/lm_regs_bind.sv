@@ -17,8 +17,10 @@ bind lm_regs lm_regs_chk u_regs_chk (
     .active_q            (cfg_units_active_q),
     .bad_clr_q           (regs_snsif_cmd_q.bad_clr),
     .fault_clr_q         (regs_therm_cmd_q.fault_clr),
+    .didt_cmd_q          (regs_didt_cmd_q),
     .lock_q              (u_cfg.lock_q),
     .pending_q           (u_cfg.pending_q),
+    .apply_defer         (u_cfg.apply_defer),
     .irq_status_q        (u_count.irq_status_q),
     .irq_enable_q        (u_count.irq_enable_q)
 );

@@ -16,7 +16,8 @@ module lm_regs_cfg
     output logic          cfg_count_apply_done,
     output logic          cfg_count_apply_reject,
     output lm_snsif_cmd_t cfg_snsif_cmd_q,
-    output lm_therm_cmd_t cfg_therm_cmd_q
+    output lm_therm_cmd_t cfg_therm_cmd_q,
+    output lm_didt_cmd_t  cfg_didt_cmd_q
 );
 
   localparam lm_regs_cfg_t CFG_RESET = cfg_reset_value();
@@ -25,10 +26,8 @@ module lm_regs_cfg
   lm_addr_t                             addr;
   lm_data_t                             wdata;
   lm_regs_cfg_t                         shadow_q;
-  lm_regs_cfg_t                         shadow_d;
   lm_regs_cfg_t                         active_q;
   lm_regs_cfg_t                         merged;
-  lm_regs_cfg_t                         check_view;
   lm_regs_cfg_t                         read_view;
   lm_addr_t                             read_addr;
   logic                                 read_hit;
@@ -36,6 +35,12 @@ module lm_regs_cfg
   lm_data_t                             read_data;
   logic                                 check_ok_q;
   lm_check_result_t                     check_result_q;
+  logic                                 shadow_select_d;
+  logic                                 shadow_select_q;
+  logic                                 shadow_write;
+  logic             [ CHECK_STAGES-1:0] shadow_recent_q;
+  logic                                 apply_defer;
+  logic                                 apply_due;
   logic                                 commit_write;
   logic                                 lock_write;
   logic                                 apply_request;
@@ -50,6 +55,9 @@ module lm_regs_cfg
   logic             [    NUM_CORES-1:0] fault_clr_d;
   lm_snsif_cmd_t                        snsif_cmd_q;
   lm_therm_cmd_t                        therm_cmd_q;
+  logic                                 didt_clr_write;
+  lm_didt_cmd_t                         didt_cmd_d;
+  lm_didt_cmd_t                         didt_cmd_q;
 
   assign addr  = apb_regs_req_q.addr;
   assign wdata = apb_regs_req_q.wdata;
@@ -63,8 +71,6 @@ module lm_regs_cfg
       .cfg_write_new (merged)
   );
 
-  assign shadow_d = apb_regs_write_q ? merged : shadow_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q <= CFG_RESET;
@@ -73,25 +79,49 @@ module lm_regs_cfg
     end
   end
 
-  // LEGALITY CHECK
-  // The check sees the shadow set with the write of the transfer in flight
-  // merged in its first access cycle. Its registered result then covers a
-  // write that completes in the tick cycle, and the apply enable that fans
-  // out to every active flop starts from flops.
-  assign check_view = merged;
+  // SHADOW WRITE HISTORY
+  // The address is decoded in the first access cycle, and the write counts
+  // in the cycle it completes.
+  assign shadow_select_d = !addr[15] && !addr[14] && read_hit;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_select_q <= 1'b0;
+    end else if (apb_regs_write_try) begin
+      shadow_select_q <= shadow_select_d;
+    end
+  end
+
+  assign shadow_write = apb_regs_write_q && shadow_select_q;
+
+  // Bit k is a shadow write that completed k + 1 cycles ago. Reset counts as
+  // a write, so the check pipeline refills before the first apply.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_recent_q <= '1;
+    end else if (shadow_write || |shadow_recent_q) begin
+      shadow_recent_q <= {shadow_recent_q[CHECK_STAGES-2:0], shadow_write};
+    end
+  end
+
+  // LEGALITY CHECK
+  // The check runs on the shadow flops, one stage a cycle behind each write.
+  // Its result is therefore that of a shadow set left unwritten for the
+  // whole check, and an apply inside that window is deferred.
   lm_regs_check u_check (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg_check_en      (apb_regs_write_try),
-      .cfg_check_view    (check_view),
+      .cfg_check_advance (shadow_recent_q),
+      .cfg_check_view    (shadow_q),
       .check_cfg_ok_q    (check_ok_q),
       .check_cfg_result_q(check_result_q)
   );
 
   // APPLY
+  assign apply_defer   = shadow_write || |shadow_recent_q;
   assign commit_write  = apb_regs_write_q && (addr == ADDR_COMMIT) && wdata[0];
-  assign apply_request = time_regs_tick_q && (pending_q || commit_write);
+  assign apply_due     = time_regs_tick_q && (pending_q || commit_write);
+  assign apply_request = apply_due && !apply_defer;
   assign apply_ok      = apply_request && check_ok_q;
   assign apply_reject  = apply_request && !check_ok_q;
 
@@ -99,7 +129,7 @@ module lm_regs_cfg
     if (!rst_n) begin
       active_q <= CFG_RESET;
     end else if (apply_ok) begin
-      active_q <= shadow_d;
+      active_q <= shadow_q;
     end
   end
 
@@ -108,7 +138,7 @@ module lm_regs_cfg
       pending_q <= 1'b0;
       applied_q <= 1'b0;
     end else begin
-      pending_q <= !time_regs_tick_q && (pending_q || commit_write);
+      pending_q <= (pending_q || commit_write) && !apply_request;
       applied_q <= apply_ok;
     end
   end
@@ -148,13 +178,24 @@ module lm_regs_cfg
     end
   end
 
+  assign didt_clr_write = apb_regs_write_q && addr == ADDR_DIDT_CLR;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      didt_cmd_d.violation_clr[r] = didt_clr_write && wdata[r];
+      didt_cmd_d.worst_clr[r]     = didt_clr_write && wdata[8+r];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snsif_cmd_q <= '0;
       therm_cmd_q <= '0;
+      didt_cmd_q  <= '0;
     end else begin
       snsif_cmd_q.bad_clr   <= bad_clr_d;
       therm_cmd_q.fault_clr <= fault_clr_d;
+      didt_cmd_q            <= didt_cmd_d;
     end
   end
 
@@ -193,6 +234,10 @@ module lm_regs_cfg
         cfg_apb_rsp.writable = !lock_q;
         cfg_apb_rsp.rdata    = {31'd0, lock_q};
       end
+      ADDR_DIDT_CLR: begin
+        cfg_apb_rsp.hit      = 1'b1;
+        cfg_apb_rsp.writable = 1'b1;
+      end
       default: begin
         for (int unsigned w = 0; w < BITMAP_WORDS; w++) begin
           if (addr == ADDR_SNS_BAD_CLR + ADDR_W'(4 * w)
@@ -212,5 +257,6 @@ module lm_regs_cfg
   assign cfg_count_apply_reject = apply_reject;
   assign cfg_snsif_cmd_q        = snsif_cmd_q;
   assign cfg_therm_cmd_q        = therm_cmd_q;
+  assign cfg_didt_cmd_q         = didt_cmd_q;
 
 endmodule

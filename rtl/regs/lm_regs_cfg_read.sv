@@ -214,6 +214,18 @@ module lm_regs_cfg_read
       ADDR_VF_SLEW: cfg_read_data = {cfg.vfseq.slew_step, 13'd0, cfg.vfseq.slew};
       ADDR_VF_TIMEOUT: cfg_read_data = {cfg.vfseq.clk_timeout, cfg.vfseq.vr_timeout};
       ADDR_VF_VMEAN: cfg_read_data = {12'd0, cfg.vfseq.vmean_log2, cfg.vfseq.vmean_spacing};
+      ADDR_VF_STAGGER: cfg_read_data = {8'd0, cfg.vfseq.incr_step, cfg.vfseq.incr_spacing};
+      ADDR_DIDT_BUCKET: cfg_read_data = {16'd0, cfg.didt.refill, cfg.didt.capacity};
+      ADDR_DIDT_COST: cfg_read_data = {16'd0, cfg.didt.cost[1], cfg.didt.cost[0]};
+      ADDR_DIDT_BOUND: cfg_read_data = {22'd0, cfg.didt.wait_bound};
+      ADDR_AGB_WINDOW: begin
+        cfg_read_lockable = 1'b1;
+        cfg_read_data     = {8'd0, cfg.agb.hold, 4'd0, cfg.agb.step, cfg.agb.window};
+      end
+      ADDR_AGB_TARGET: begin
+        cfg_read_lockable = 1'b1;
+        cfg_read_data     = {cfg.agb.high_target, cfg.agb.low_target};
+      end
       ADDR_SAFE: begin
         cfg_read_lockable = 1'b1;
         cfg_read_data = {

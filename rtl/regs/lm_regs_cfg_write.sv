@@ -29,6 +29,8 @@ module lm_regs_cfg_write
   logic               in_vf_table_open;
   logic               vrange_open;
   logic               safe_open;
+  logic               agb_window_open;
+  logic               agb_target_open;
   logic         [2:0] rail_index;
   logic         [2:0] table_rail;
   logic         [4:0] table_point;
@@ -68,6 +70,8 @@ module lm_regs_cfg_write
   assign in_vf_table_open = in_vf_table && !cfg_write_lock;
   assign vrange_open = addr == ADDR_VF_VRANGE && !cfg_write_lock;
   assign safe_open = addr == ADDR_SAFE && !cfg_write_lock;
+  assign agb_window_open = addr == ADDR_AGB_WINDOW && !cfg_write_lock;
+  assign agb_target_open = addr == ADDR_AGB_TARGET && !cfg_write_lock;
 
   // GLOBAL CONTROL
   assign cfg_write_new.ctrl = (addr == ADDR_CTRL) ?
@@ -265,6 +269,26 @@ module lm_regs_cfg_write
       : old.vfseq.vmean_spacing;
   assign cfg_write_new.vfseq.vmean_log2 = (addr == ADDR_VF_VMEAN) ? data[19:16]
       : old.vfseq.vmean_log2;
+
+  assign cfg_write_new.vfseq.incr_spacing = (addr == ADDR_VF_STAGGER) ? data[15:0]
+      : old.vfseq.incr_spacing;
+  assign cfg_write_new.vfseq.incr_step = (addr == ADDR_VF_STAGGER) ? data[23:16]
+      : old.vfseq.incr_step;
+
+  // ADAPTIVE GUARDBAND
+  assign cfg_write_new.agb.window = agb_window_open ? data[7:0] : old.agb.window;
+  assign cfg_write_new.agb.step = agb_window_open ? data[11:8] : old.agb.step;
+  assign cfg_write_new.agb.hold = agb_window_open ? data[23:16] : old.agb.hold;
+  assign cfg_write_new.agb.low_target = agb_target_open ? data[15:0] : old.agb.low_target;
+  assign cfg_write_new.agb.high_target = agb_target_open ? data[31:16] : old.agb.high_target;
+
+  // DI/DT SCHEDULER
+  assign cfg_write_new.didt.capacity = (addr == ADDR_DIDT_BUCKET) ? data[7:0] : old.didt.capacity;
+  assign cfg_write_new.didt.refill = (addr == ADDR_DIDT_BUCKET) ? data[15:8] : old.didt.refill;
+  assign cfg_write_new.didt.cost[0] = (addr == ADDR_DIDT_COST) ? data[7:0] : old.didt.cost[0];
+  assign cfg_write_new.didt.cost[1] = (addr == ADDR_DIDT_COST) ? data[15:8] : old.didt.cost[1];
+  assign cfg_write_new.didt.wait_bound = (addr == ADDR_DIDT_BOUND) ? data[WAIT_W-1:0]
+      : old.didt.wait_bound;
 
   // SUPERVISION
   assign cfg_write_new.safe = safe_open ?

@@ -20,8 +20,10 @@ module lm_regs_chk
     input lm_regs_cfg_t                  active_q,
     input logic         [ NUM_CORES-1:0] bad_clr_q,
     input logic         [ NUM_CORES-1:0] fault_clr_q,
+    input lm_didt_cmd_t                  didt_cmd_q,
     input logic                          lock_q,
     input logic                          pending_q,
+    input logic                          apply_defer,
     input logic         [   NUM_IRQ-1:0] irq_status_q,
     input logic         [   NUM_IRQ-1:0] irq_enable_q
 );
@@ -72,7 +74,10 @@ module lm_regs_chk
   assert property (disable iff (!rst_n) $changed(active_q) |-> regs_units_applied_q);
 
   a_pending_cleared_at_tick :
-  assert property (disable iff (!rst_n) regs_units_tick_q |=> !pending_q);
+  assert property (disable iff (!rst_n) regs_units_tick_q && !apply_defer |=> !pending_q);
+
+  a_no_apply_when_deferred :
+  assert property (disable iff (!rst_n) apply_defer |=> !regs_units_applied_q);
 
   a_lock_holds :
   assert property (disable iff (!rst_n) lock_q |=> lock_q);
@@ -83,6 +88,9 @@ module lm_regs_chk
 
   a_fault_clr_pulse :
   assert property (disable iff (!rst_n) fault_clr_q != '0 |=> fault_clr_q == '0);
+
+  a_didt_clr_pulse :
+  assert property (disable iff (!rst_n) didt_cmd_q != '0 |=> didt_cmd_q == '0);
 
   // INTERRUPT
   a_irq_follows_status :

@@ -25,6 +25,7 @@ module lm_regs_count
     input  logic          [      NUM_RAILS-1:0][   POWER_W-1:0] pmeter_regs_rail_power_q,
     input  logic          [        POWER_W-1:0]                 pmeter_regs_pkg_power_q,
     input  logic          [      NUM_RAILS-1:0]                 pmeter_regs_tel_stale_q,
+    input  logic          [      NUM_RAILS-1:0]                 didt_regs_violation_q,
     input  logic                                                alloc_regs_infeasible_q,
     input  lm_vfseq_evt_t                                       vfseq_regs_evt_q,
     output lm_regs_rsp_t                                        count_apb_rsp,
@@ -71,6 +72,7 @@ module lm_regs_count
   logic     [      NUM_RAILS-1:0]              blind_prev_q;
   logic     [      NUM_RAILS-1:0]              stale_prev_q;
   logic                                        infeasible_prev_q;
+  logic     [      NUM_RAILS-1:0]              violation_prev_q;
   logic     [        NUM_IRQ-1:0]              irq_event;
   logic     [        NUM_IRQ-1:0]              irq_clear;
   logic     [        NUM_IRQ-1:0]              irq_status_q;
@@ -231,6 +233,7 @@ module lm_regs_count
       blind_prev_q      <= '0;
       stale_prev_q      <= '0;
       infeasible_prev_q <= 1'b0;
+      violation_prev_q  <= '0;
     end else begin
       warn_prev_q       <= therm_regs_warn_q;
       high_prev_q       <= therm_regs_high_q;
@@ -240,6 +243,7 @@ module lm_regs_count
       blind_prev_q      <= snsif_regs_blind_q;
       stale_prev_q      <= pmeter_regs_tel_stale_q;
       infeasible_prev_q <= alloc_regs_infeasible_q;
+      violation_prev_q  <= didt_regs_violation_q;
     end
   end
 
@@ -260,6 +264,7 @@ module lm_regs_count
         || |vfseq_regs_evt_q.clk_unexpected_ack;
     irq_event[IRQ_ALLOC_INFEASIBLE] = alloc_regs_infeasible_q && !infeasible_prev_q;
     irq_event[IRQ_TEL_STALE] = |(pmeter_regs_tel_stale_q & ~stale_prev_q);
+    irq_event[IRQ_DIDT_VIOLATION] = |(didt_regs_violation_q & ~violation_prev_q);
   end
 
   // INTERRUPT STATUS

@@ -24,6 +24,7 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_DONE_CYCLE = 16'h0030;
   localparam lm_addr_t ADDR_SNS_BAD_CLR = 16'h0040;
   localparam lm_addr_t ADDR_THERM_FAULT_CLR = 16'h0048;
+  localparam lm_addr_t ADDR_DIDT_CLR = 16'h0050;
 
   localparam lm_addr_t ADDR_CTRL = 16'h0100;
   localparam lm_addr_t ADDR_INTERVAL = 16'h0104;
@@ -62,8 +63,14 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_VF_SLEW = 16'h0724;
   localparam lm_addr_t ADDR_VF_TIMEOUT = 16'h0728;
   localparam lm_addr_t ADDR_VF_VMEAN = 16'h072C;
+  localparam lm_addr_t ADDR_VF_STAGGER = 16'h0730;
   localparam lm_addr_t ADDR_SAFE = 16'h0780;
   localparam lm_addr_t ADDR_VF_TABLE = 16'h0800;
+  localparam lm_addr_t ADDR_DIDT_BUCKET = 16'h0C00;
+  localparam lm_addr_t ADDR_DIDT_COST = 16'h0C04;
+  localparam lm_addr_t ADDR_DIDT_BOUND = 16'h0C08;
+  localparam lm_addr_t ADDR_AGB_WINDOW = 16'h0C40;
+  localparam lm_addr_t ADDR_AGB_TARGET = 16'h0C44;
 
   localparam lm_addr_t ACTIVE_OFFSET = 16'h4000;
 
@@ -95,6 +102,10 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_VF_RAIL_VMODEL = 16'h8920;
   localparam lm_addr_t ADDR_ENERGY_RAIL_LO = 16'h8940;
   localparam lm_addr_t ADDR_ENERGY_RAIL_HI = 16'h8960;
+  localparam lm_addr_t ADDR_DIDT_RAIL_WAIT = 16'h8980;
+  localparam lm_addr_t ADDR_DIDT_RAIL_GRANTS = 16'h89A0;
+  localparam lm_addr_t ADDR_AGB_RAIL = 16'h89C0;
+  localparam lm_addr_t ADDR_AGB_RAIL_STEPS = 16'h89E0;
 
   localparam lm_data_t ID_VALUE = 32'h4C4D_0001;
 
@@ -118,10 +129,11 @@ package lm_regs_pkg;
     IRQ_CLK_TIMEOUT = 10,
     IRQ_UNEXPECTED_ACK = 11,
     IRQ_ALLOC_INFEASIBLE = 12,
-    IRQ_TEL_STALE = 13
+    IRQ_TEL_STALE = 13,
+    IRQ_DIDT_VIOLATION = 14
   } lm_irq_source_e;
 
-  localparam int unsigned NUM_IRQ = 14;
+  localparam int unsigned NUM_IRQ = 15;
 
   // APPLY CHECKS
   localparam int unsigned CHECK_W = 8;
@@ -147,8 +159,22 @@ package lm_regs_pkg;
     CHECK_VF_BOOT = 8'd16,
     CHECK_VF_TABLE = 8'd17,
     CHECK_VF_VMEAN = 8'd18,
-    CHECK_SAFE_VCODE = 8'd19
+    CHECK_SAFE_VCODE = 8'd19,
+    CHECK_DIDT_REFILL = 8'd20,
+    CHECK_DIDT_COST = 8'd21,
+    CHECK_DIDT_CAPACITY = 8'd22,
+    CHECK_DIDT_BOUND = 8'd23,
+    CHECK_DIDT_RATE = 8'd24,
+    CHECK_AGB_WINDOW = 8'd25,
+    CHECK_AGB_TARGET = 8'd26
   } lm_check_e;
+
+  localparam int unsigned NUM_CHECKS = 26;
+
+  // The apply uses the check of the shadow set as it stood this many cycles
+  // before the tick, and a configuration write inside that window defers it.
+  localparam int unsigned APPLY_CHECK_CYCLES = 8;
+  localparam int unsigned CHECK_STAGES = APPLY_CHECK_CYCLES - 1;  // flops from shadow to result
 
   typedef struct packed {
     lm_check_e check;
@@ -165,6 +191,8 @@ package lm_regs_pkg;
     lm_limit_cfg_t  limit;
     lm_alloc_cfg_t  alloc;
     lm_vfseq_cfg_t  vfseq;
+    lm_agb_cfg_t    agb;
+    lm_didt_cfg_t   didt;
     lm_safe_cfg_t   safe;
   } lm_regs_cfg_t;
 
@@ -182,6 +210,29 @@ package lm_regs_pkg;
     lm_data_t rdata;
   } lm_regs_rsp_t;
 
+  // DI/DT RESET VALUES
+  // The reset bound is the smallest one that passes the bound and rate checks
+  // at this size, rounded up to a multiple of 16, so the reset set is legal
+  // from 4 to 128 requesters per rail.
+  localparam int unsigned DIDT_CAPACITY_RESET = 32;
+  localparam int unsigned DIDT_REFILL_RESET = 4;
+  localparam int unsigned DIDT_COST_VECTOR_RESET = 8;
+  localparam int unsigned DIDT_COST_MATRIX_RESET = 16;
+  localparam int unsigned DIDT_COST_MAX_RESET = DIDT_COST_MATRIX_RESET;
+  localparam int unsigned DIDT_RATE_SPAN_RESET =
+      (WAKE_PER_RAIL * DIDT_COST_MAX_RESET + DIDT_REFILL_RESET - 1) / DIDT_REFILL_RESET;
+  localparam int unsigned DIDT_SPAN_RESET =
+      (WAKE_PER_RAIL > DIDT_RATE_SPAN_RESET) ? WAKE_PER_RAIL : DIDT_RATE_SPAN_RESET;
+  localparam int unsigned DIDT_BOUND_RESET = (DIDT_LATENCY + DIDT_SPAN_RESET + 15) / 16 * 16;
+
+  function automatic bit didt_reset_legal();
+    return DIDT_BOUND_RESET < (1 << WAIT_W)
+        && DIDT_CAPACITY_RESET >= DIDT_COST_MAX_RESET + DIDT_REFILL_RESET - 1
+        && DIDT_BOUND_RESET - DIDT_LATENCY >= WAKE_PER_RAIL
+        && (DIDT_BOUND_RESET - DIDT_LATENCY) * DIDT_REFILL_RESET
+           >= WAKE_PER_RAIL * DIDT_COST_MAX_RESET;
+  endfunction
+
   // RESET VALUES
   function automatic lm_regs_cfg_t cfg_reset_value();
     lm_regs_cfg_t cfg;
@@ -193,6 +244,8 @@ package lm_regs_pkg;
     cfg.limit = '0;
     cfg.alloc = '0;
     cfg.vfseq = '0;
+    cfg.agb = '0;
+    cfg.didt = '0;
     cfg.safe = '0;
     cfg.ctrl.interval_cycles = CYCLE_W'(INTERVAL_CYCLES_RESET);
 
@@ -286,6 +339,20 @@ package lm_regs_pkg;
     cfg.vfseq.clk_timeout = CYCLE_W'(4096);
     cfg.vfseq.vmean_log2 = 4'd4;
     cfg.vfseq.vmean_spacing = CYCLE_W'(32);
+    cfg.vfseq.incr_spacing = CYCLE_W'(16);
+    cfg.vfseq.incr_step = '0;
+
+    cfg.agb.window = 8'd16;
+    cfg.agb.low_target = AGB_COUNT_W'(2);
+    cfg.agb.high_target = AGB_COUNT_W'(16);
+    cfg.agb.step = 4'd1;
+    cfg.agb.hold = 8'd4;
+
+    cfg.didt.capacity = TOKEN_W'(DIDT_CAPACITY_RESET);
+    cfg.didt.refill = TOKEN_W'(DIDT_REFILL_RESET);
+    cfg.didt.cost[0] = TOKEN_W'(DIDT_COST_VECTOR_RESET);
+    cfg.didt.cost[1] = TOKEN_W'(DIDT_COST_MATRIX_RESET);
+    cfg.didt.wait_bound = WAIT_W'(DIDT_BOUND_RESET);
 
     cfg.safe.failsafe_ratio = RATIO_W'(40);
     cfg.safe.failsafe_vcode = VCODE_W'(180);

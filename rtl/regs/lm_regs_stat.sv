@@ -14,6 +14,8 @@ module lm_regs_stat
     input  lm_limit_pub_t                limit_regs_pub_q,
     input  lm_alloc_pub_t                alloc_regs_pub_q,
     input  lm_vfseq_stat_t               vfseq_regs_stat_q,
+    input  lm_didt_stat_t                didt_regs_stat_q,
+    input  lm_agb_stat_t                 agb_regs_stat_q,
     output lm_regs_rsp_t                 stat_apb_rsp
 );
 
@@ -44,6 +46,10 @@ module lm_regs_stat
   lm_data_t       need_word      [ 8];
   lm_data_t       rail_ceil_word [ 8];
   lm_data_t       vmodel_word    [ 8];
+  lm_data_t       didt_wait_word [ 8];
+  lm_data_t       didt_grant_word[ 8];
+  lm_data_t       agb_word       [ 8];
+  lm_data_t       agb_steps_word [ 8];
   logic           core_valid;
   logic           rail_valid;
   logic           scalar_hit;
@@ -133,7 +139,9 @@ module lm_regs_stat
   for (genvar r = 0; r < 8; r++) begin : g_rail
     if (r < int'(NUM_RAILS)) begin : g_used
       assign rail_flags_word[r] = {
-        26'd0,
+        24'd0,
+        agb_regs_stat_q.frozen[r],
+        didt_regs_stat_q.violation[r],
         vfseq_regs_stat_q.table_pending[r],
         vfseq_regs_stat_q.vr_fault[r],
         vfseq_regs_stat_q.vr_busy[r],
@@ -155,6 +163,12 @@ module lm_regs_stat
       assign need_word[r] = {24'd0, vfseq_regs_stat_q.need[r]};
       assign rail_ceil_word[r] = {24'd0, limit_regs_pub_q.rail_ceil[r]};
       assign vmodel_word[r] = {4'd0, vfseq_regs_stat_q.vmean[r], 4'd0, vfseq_regs_stat_q.vmodel[r]};
+      assign didt_wait_word[r] = {
+        8'd0, didt_regs_stat_q.tokens[r], 6'd0, didt_regs_stat_q.worst_wait[r]
+      };
+      assign didt_grant_word[r] = didt_regs_stat_q.grants[r];
+      assign agb_word[r] = {agb_regs_stat_q.count[r], 8'd0, agb_regs_stat_q.offset[r]};
+      assign agb_steps_word[r] = {agb_regs_stat_q.steps_down[r], agb_regs_stat_q.steps_up[r]};
     end else begin : g_unused
       assign rail_flags_word[r] = '0;
       assign l1_word[r]         = '0;
@@ -166,6 +180,10 @@ module lm_regs_stat
       assign need_word[r]       = '0;
       assign rail_ceil_word[r]  = '0;
       assign vmodel_word[r]     = '0;
+      assign didt_wait_word[r]  = '0;
+      assign didt_grant_word[r] = '0;
+      assign agb_word[r]        = '0;
+      assign agb_steps_word[r]  = '0;
     end
   end
 
@@ -203,6 +221,10 @@ module lm_regs_stat
       ADDR_VF_RAIL_NEED[15:5]:         rail_data = need_word[rail_index];
       ADDR_LIM_RAIL_CEIL[15:5]:        rail_data = rail_ceil_word[rail_index];
       ADDR_VF_RAIL_VMODEL[15:5]:       rail_data = vmodel_word[rail_index];
+      ADDR_DIDT_RAIL_WAIT[15:5]:       rail_data = didt_wait_word[rail_index];
+      ADDR_DIDT_RAIL_GRANTS[15:5]:     rail_data = didt_grant_word[rail_index];
+      ADDR_AGB_RAIL[15:5]:             rail_data = agb_word[rail_index];
+      ADDR_AGB_RAIL_STEPS[15:5]:       rail_data = agb_steps_word[rail_index];
       default:                         rail_hit = 1'b0;
     endcase
     if (!rail_valid) begin

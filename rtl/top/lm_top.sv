@@ -121,6 +121,13 @@ module lm_top
   lm_vfseq_stat_t                                 vfseq_regs_stat_q;
   lm_vfseq_evt_t                                  vfseq_units_evt_q;
 
+  lm_didt_cfg_t                                   regs_didt_cfg_q;
+  lm_didt_cmd_t                                   regs_didt_cmd_q;
+  lm_agb_cfg_t                                    regs_agb_cfg_q;
+  lm_didt_stat_t                                  didt_regs_stat_q;
+  lm_agb_stat_t                                   agb_regs_stat_q;
+  logic                                           agb_regs_busy_q;
+
   logic           [NUM_RAILS-1:0][  OFFSET_W-1:0] agb_vfseq_offset_q;
   logic           [NUM_CORES-1:0][THROTTLE_W-1:0] safe_droop_level_q;
   logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
@@ -132,6 +139,12 @@ module lm_top
   assign safe_droop_level_q = '0;
   assign safe_vfseq_force_q = '0;
   assign lm_core_wake_gnt   = '0;
+
+  // Status of the di/dt scheduler and the adaptive guardband reads zero
+  // until those units are connected.
+  assign didt_regs_stat_q   = '0;
+  assign agb_regs_stat_q    = '0;
+  assign agb_regs_busy_q    = 1'b0;
 
   // REGISTER FILE
   lm_regs u_regs (
@@ -162,6 +175,9 @@ module lm_top
       .regs_alloc_cfg_q      (regs_alloc_cfg_q),
       .regs_vfseq_cfg_q      (regs_vfseq_cfg_q),
       .regs_units_safe_cfg_q (regs_units_safe_cfg_q),
+      .regs_didt_cfg_q       (regs_didt_cfg_q),
+      .regs_didt_cmd_q       (regs_didt_cmd_q),
+      .regs_agb_cfg_q        (regs_agb_cfg_q),
       .snsif_regs_stat_q     (snsif_regs_stat_q),
       .droop_regs_stat_q     (droop_regs_stat_q),
       .droop_regs_throttle_s3(lm_core_throttle),
@@ -174,7 +190,10 @@ module lm_top
       .alloc_regs_pub_q      (alloc_units_pub_q),
       .alloc_regs_busy_q     (alloc_regs_busy_q),
       .vfseq_regs_stat_q     (vfseq_regs_stat_q),
-      .vfseq_regs_evt_q      (vfseq_units_evt_q)
+      .vfseq_regs_evt_q      (vfseq_units_evt_q),
+      .didt_regs_stat_q      (didt_regs_stat_q),
+      .agb_regs_stat_q       (agb_regs_stat_q),
+      .agb_regs_busy_q       (agb_regs_busy_q)
   );
 
   // SENSOR INTAKE

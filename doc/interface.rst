@@ -268,12 +268,12 @@ this table.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [13:0], see Interrupts
+     - interrupt sources [14:0], see Interrupts
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per source [13:0]
+     - one enable per source [14:0]
    * - 0x0028
      - ``OVERRUN``
      - W1C
@@ -294,11 +294,17 @@ this table.
      - WO
      - 0
      - bit i clears the thermal fault of core 32w + i
+   * - 0x0050
+     - ``DIDT_CLR``
+     - WO
+     - 0
+     - ``violation_clr`` [7:0] and ``worst_clr`` [15:8], bit r for rail r
 
 Every configuration register has a shadow copy at the address below and an
 active copy, read only, at the address plus 0x4000. The fields are those of
 the ``lm_pkg`` records driven on ``regs_<unit>_cfg_q``, ``regs_units_ctrl_q``
-and ``regs_units_safe_cfg_q``.
+and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
+``regs_agb_cfg_q``.
 
 .. list-table:: Configuration registers
    :header-rows: 1
@@ -500,6 +506,11 @@ and ``regs_units_safe_cfg_q``.
      - RW
      - 0x00040020
      - ``vmean_spacing`` [15:0], ``vmean_log2`` [19:16]
+   * - 0x0730
+     - ``VF_STAGGER``
+     - RW
+     - 0x00000010
+     - ``incr_spacing`` [15:0], ``incr_step`` [23:16]
    * - 0x0780
      - ``SAFE``
      - RWL
@@ -511,11 +522,37 @@ and ``regs_units_safe_cfg_q``.
      - RWL
      - ratio 8 + 7p, code 120 + 3p
      - ``vf_ratio[r][p]`` [7:0], ``vf_vcode[r][p]`` [15:8], p from 0 to 31
+   * - 0x0C00
+     - ``DIDT_BUCKET``
+     - RW
+     - 0x00000420
+     - ``capacity`` [7:0], ``refill`` [15:8]
+   * - 0x0C04
+     - ``DIDT_COST``
+     - RW
+     - 0x00001008
+     - ``cost[0]`` (vector) [7:0], ``cost[1]`` (matrix) [15:8]
+   * - 0x0C08
+     - ``DIDT_BOUND``
+     - RW
+     - build, 0x00000050 at the default size
+     - ``wait_bound`` [9:0]
+   * - 0x0C40
+     - ``AGB_WINDOW``
+     - RWL
+     - 0x00040110
+     - ``window`` [7:0], ``step`` [11:8], ``hold`` [23:16]
+   * - 0x0C44
+     - ``AGB_TARGET``
+     - RWL
+     - 0x00100002
+     - ``low_target`` [15:0], ``high_target`` [31:16]
 
 Status registers are read only unless noted. A read returns the value present
 on the status input of ``lm_regs`` in the first access cycle. Narrow fields
 are zero-extended, and the signed baseline and trim are sign-extended to 32
-bits.
+bits. The guardband ``offset`` is the one signed field that is not extended,
+and bits [15:8] of ``AGB_RAIL(r)`` read zero.
 
 .. list-table:: Status registers
    :header-rows: 1
@@ -590,7 +627,8 @@ bits.
      - ``RAIL_FLAGS(r)``
      - RO
      - snsif ``blind`` [0], droop ``rail_droop`` [1], pmeter ``tel_stale``
-       [2], vfseq ``vr_busy`` [3], ``vr_fault`` [4], ``table_pending`` [5]
+       [2], vfseq ``vr_busy`` [3], ``vr_fault`` [4], ``table_pending`` [5],
+       didt ``violation`` [6], agb ``frozen`` [7]
    * - 0x8820 + 4r
      - ``DROOP_L1_EVENTS(r)``
      - RO
@@ -636,6 +674,22 @@ bits.
      - ``ENERGY_RAIL_HI(r)``
      - RO
      - rail energy [63:32]
+   * - 0x8980 + 4r
+     - ``DIDT_RAIL_WAIT(r)``
+     - RO
+     - didt ``worst_wait[r]`` [9:0], ``tokens[r]`` [23:16]
+   * - 0x89A0 + 4r
+     - ``DIDT_RAIL_GRANTS(r)``
+     - RO
+     - didt ``grants[r]`` [31:0]
+   * - 0x89C0 + 4r
+     - ``AGB_RAIL(r)``
+     - RO
+     - agb ``offset[r]`` [7:0], signed, ``count[r]`` [31:16]
+   * - 0x89E0 + 4r
+     - ``AGB_RAIL_STEPS(r)``
+     - RO
+     - agb ``steps_up[r]`` [15:0], ``steps_down[r]`` [31:16]
 
 The reset values are chosen for a working block at the default size with
 every feature off. Each V-F table is monotonic with point p at ratio 8 + 7p
@@ -644,6 +698,15 @@ the voltage range of 100 to 230. The guardband of 12 codes is above both
 droop release margins (10 and 6), so a rail that holds its target voltage
 sits above its thresholds. The status registers hold whatever their source
 drives.
+
+The di/dt reset values (capacity 32, refill 4, vector cost 8, matrix cost 16)
+pass checks 20 to 22 at every size. The reset ``wait_bound`` depends on the
+number of requesters on a rail, N = 2 x ``NUM_CORES`` / ``NUM_RAILS``. It is
+2 + 4N rounded up to a multiple of 16, the smallest bound that passes checks
+23 and 24 with these costs, rounded up. That is 80 at the default size, 48
+at 4 cores on one rail and 528 at 64 cores on one rail. The stagger reset
+(``incr_spacing`` 16, ``incr_step`` 0) is the sequencer's to choose and may
+change.
 
 Timebase
 ~~~~~~~~
@@ -661,10 +724,27 @@ Apply and COMMIT
 ~~~~~~~~~~~~~~~~
 
 Firmware writes the shadow copy, and reads return the shadow value. Writing 1
-to ``COMMIT.GO`` sets the pending flag. At the next tick the whole shadow set,
-including every write that completed in or before the tick cycle and a
-``COMMIT`` written in the tick cycle itself, is checked against the list
-below.
+to ``COMMIT.GO`` sets the pending flag, and a ``COMMIT`` written in the tick
+cycle itself counts. The legality check is a pipeline of
+``APPLY_CHECK_CYCLES`` = 8 cycles that runs on the shadow registers, so the
+apply at a tick uses the check of the shadow set as it stood eight cycles
+earlier. To keep the apply atomic, it is deferred while that result could be
+stale.
+
+- A shadow write is a write to a configuration register at its shadow
+  address that completes without ``apb_pslverr``. Writes to ``COMMIT``,
+  ``LOCK``, the command registers, the interrupt and counter registers and
+  refused writes are not shadow writes.
+- If a shadow write completes in the tick cycle T or in any of the seven
+  cycles before it (T - 7 to T), the apply is deferred. Nothing is applied or
+  rejected at that tick, ``APPLY_STATUS`` holds, no interrupt is raised and
+  the pending flag stays set for the next tick.
+- A shadow write that completes in T - 8 or earlier is checked and applied at
+  T. A ``COMMIT`` alone never defers an apply.
+
+When the apply is not deferred, the whole shadow set is checked against the
+list below. It holds every shadow write that completed before the apply,
+since none completed in the last eight cycles.
 
 - If every check passes, every active register takes its shadow value at the
   end of the tick cycle, ``APPLY_STATUS.CHECK`` and ``INDEX`` become 0,
@@ -675,10 +755,15 @@ below.
   per element and 0 otherwise, ``COUNT`` holds, and
   ``IRQ_STATUS.APPLY_REJECT`` is set.
 
-The pending flag clears at that tick either way. A write of 0 to ``COMMIT``
-does nothing, and a write of 1 while pending leaves it pending. A write that
-completes in the cycle after a tick waits for the next ``COMMIT``. Writes are
-never checked when they are made.
+The pending flag clears at that tick either way, and stays set only across a
+deferred tick. A write of 0 to ``COMMIT`` does nothing, and a write of 1 while
+pending leaves it pending. A write that completes in the cycle after a tick
+waits for the next ``COMMIT``. Writes are never checked when they are made.
+
+Note that this changes an outcome of earlier releases, where a shadow write
+completing in the tick cycle was taken by the apply at that tick. Such a
+write now defers the apply by one interval, and it is applied at the next
+tick that is not deferred, together with any later write.
 
 .. list-table:: Apply checks
    :header-rows: 1
@@ -746,6 +831,34 @@ never checked when they are made.
    * - 19
      - ``SAFE_VCODE``
      - ``vmin`` <= ``failsafe_vcode`` <= ``vmax``
+   * - 20
+     - ``DIDT_REFILL``
+     - ``refill`` >= 1
+   * - 21
+     - ``DIDT_COST``
+     - ``cost[k]`` >= 1 for k = 0 and 1, INDEX = k
+   * - 22
+     - ``DIDT_CAPACITY``
+     - ``capacity`` >= C + ``refill`` - 1
+   * - 23
+     - ``DIDT_BOUND``
+     - ``wait_bound`` >= L and ``wait_bound`` - L >= N
+   * - 24
+     - ``DIDT_RATE``
+     - (``wait_bound`` - L) x ``refill`` >= N x C
+   * - 25
+     - ``AGB_WINDOW``
+     - ``window`` >= 1
+   * - 26
+     - ``AGB_TARGET``
+     - ``low_target`` <= ``high_target``
+
+In checks 22 to 24, C is the larger of ``cost[0]`` and ``cost[1]``, L is the
+grant latency ``DIDT_LATENCY`` = 2 and N is the number of requesters on a
+rail, 2 x ``NUM_CORES`` / ``NUM_RAILS``. The arithmetic is exact, with no
+wrap. For example, with 16 requesters, costs of 10, a capacity of 10, a
+refill of 3 and ``wait_bound`` = 56, the apply is rejected with
+``DIDT_CAPACITY``, and a capacity of 12 makes it legal.
 
 The limits ``base_shift`` <= 15 and ``filt_shift`` <= 7 hold by the width of
 their fields and need no check. Every check uses the shadow values, so
@@ -756,8 +869,8 @@ LOCK
 
 Writing 1 to ``LOCK`` sets it until reset, and a write of 0 while it is clear
 does nothing. Once it is set, every write to ``LOCK``, ``SAFE``,
-``VF_TABLE``, ``VF_GUARD`` and ``VF_VRANGE`` completes with
-``apb_pslverr`` and changes nothing. ``LOCK`` only blocks APB writes, so shadow
+``VF_TABLE``, ``VF_GUARD``, ``VF_VRANGE``, ``AGB_WINDOW`` and ``AGB_TARGET``
+completes with ``apb_pslverr`` and changes nothing. ``LOCK`` only blocks APB writes, so shadow
 values written before it was set are still applied by the next ``COMMIT``.
 
 Commands
@@ -768,6 +881,14 @@ A write of 1 to bit i of ``SNS_BAD_CLR(w)`` drives
 write completes. ``THERM_FAULT_CLR(w)`` drives
 ``regs_therm_cmd_q.fault_clr`` in the same way. Bits at or above
 ``NUM_CORES`` are ignored.
+
+A write of 1 to bit r of ``DIDT_CLR`` drives
+``regs_didt_cmd_q.violation_clr[r]`` high for one cycle, the cycle after the
+write completes, and bit 8 + r drives ``regs_didt_cmd_q.worst_clr[r]`` in the
+same way. Bits of rails at or above ``NUM_RAILS`` are ignored. A cleared
+violation that is still present is set again in the next cycle, so its
+``RAIL_FLAGS`` bit is low for one cycle and ``IRQ_STATUS.DIDT_VIOLATION``
+is set again by the new rising edge.
 
 Counters
 ~~~~~~~~
@@ -790,6 +911,8 @@ cycle sets that unit's ``OVERRUN`` bit and ``IRQ_STATUS.OVERRUN``. The done
 cycle of a unit is the value of ``CYCLE`` in the first cycle in which its busy
 flag is low after being high. ``DONE_CYCLE(u)`` holds the largest done cycle
 since reset or since it was last written, and any write clears it.
+``lm_agb`` has no overrun bit or done cycle. It does its whole update in the
+tick cycle, so its busy flag is high in every tick cycle by design.
 
 Interrupts
 ~~~~~~~~~~
@@ -848,6 +971,9 @@ after reset.
    * - 13
      - ``TEL_STALE``
      - ``tel_stale`` rises on any rail
+   * - 14
+     - ``DIDT_VIOLATION``
+     - didt ``violation`` rises on any rail
 
 Reset
 ~~~~~
@@ -881,12 +1007,25 @@ which firmware and hardware meet on one register in one cycle.
      - the counter becomes 1, otherwise 0
    * - ``DONE_CYCLE(u)`` write completing in the done cycle of unit u
      - the register becomes that done cycle
-   * - shadow write completing in the tick cycle of an apply
-     - taken by that apply
-   * - ``COMMIT`` written in a tick cycle
+   * - shadow write completing in the tick cycle of a pending apply, or in
+       any of the seven cycles before it
+     - the apply is deferred to the next tick with the pending flag set, and
+       that write is taken then
+   * - ``COMMIT`` written in a tick cycle, with no shadow write in that cycle
+       or the seven before it
      - applied at that tick
+   * - ``COMMIT`` written in a tick cycle after a shadow write in the last
+       eight cycles
+     - deferred, applied at the next tick
    * - shadow write or ``COMMIT`` completing in the cycle after a tick
      - waits for the next tick
+   * - ``violation_clr[r]`` high at ``lm_didt`` in the cycle in which rail r
+       sets its violation flag
+     - the set wins and the flag is high after that cycle, and
+       ``IRQ_STATUS.DIDT_VIOLATION`` follows the flag's edges as usual
+   * - ``worst_clr[r]`` high at ``lm_didt`` in the cycle in which a grant on
+       rail r is decided
+     - ``worst_wait[r]`` becomes the wait of that grant, otherwise 0
    * - ``LOCK`` set while an apply is pending
      - the apply goes ahead with the shadow values
    * - energy ``LO`` read in the cycle in which the accumulator changes

@@ -41,6 +41,13 @@ const Layout L_VF({{"ratio", 8, NC},
                    {"vr_fault", 1, NR},
                    {"table_pending", 1, NR},
                    {"boot_done", 1, 1}});
+const Layout L_DIDT(
+    {{"tokens", 8, NR}, {"worst_wait", 10, NR}, {"grants", 32, NR}, {"violation", 1, NR}});
+const Layout L_AGB({{"offset", 8, NR},
+                    {"count", 16, NR},
+                    {"steps_up", 16, NR},
+                    {"steps_down", 16, NR},
+                    {"frozen", 1, NR}});
 const Layout L_EVT({{"vr_timeout", 1, NR},
                     {"clk_timeout", 1, NC},
                     {"vr_unexpected_ack", 1, NR},
@@ -164,6 +171,16 @@ RegsModel::RegsModel() {
   add(LM_VF_SLEW, LM_VF_SLEW_RESET, LM_VF_SLEW_SLEW_MASK | LM_VF_SLEW_SLEW_STEP_MASK, false);
   add(LM_VF_TIMEOUT, LM_VF_TIMEOUT_RESET, LM_VF_TIMEOUT_VR_MASK | LM_VF_TIMEOUT_CLK_MASK, false);
   add(LM_VF_VMEAN, LM_VF_VMEAN_RESET, LM_VF_VMEAN_SPACING_MASK | LM_VF_VMEAN_LOG2_MASK, false);
+  add(LM_VF_STAGGER, LM_VF_STAGGER_RESET,
+      LM_VF_STAGGER_INCR_SPACING_MASK | LM_VF_STAGGER_INCR_STEP_MASK, false);
+  add(LM_DIDT_BUCKET, LM_DIDT_BUCKET_RESET,
+      LM_DIDT_BUCKET_CAPACITY_MASK | LM_DIDT_BUCKET_REFILL_MASK, false);
+  add(LM_DIDT_COST, LM_DIDT_COST_RESET, LM_DIDT_COST_VECTOR_MASK | LM_DIDT_COST_MATRIX_MASK,
+      false);
+  add(LM_DIDT_BOUND, LM_DIDT_BOUND_RESET(NWAKE), LM_DIDT_BOUND_WAIT_BOUND_MASK, false);
+  add(LM_AGB_WINDOW, LM_AGB_WINDOW_RESET,
+      LM_AGB_WINDOW_WINDOW_MASK | LM_AGB_WINDOW_STEP_MASK | LM_AGB_WINDOW_HOLD_MASK, true);
+  add(LM_AGB_TARGET, LM_AGB_TARGET_RESET, LM_AGB_TARGET_LOW_MASK | LM_AGB_TARGET_HIGH_MASK, true);
   add(LM_SAFE, LM_SAFE_RESET, LM_SAFE_RATIO_MASK | LM_SAFE_VCODE_MASK | LM_SAFE_THROTTLE_MASK,
       true);
   reset();
@@ -189,6 +206,9 @@ void RegsModel::reset() {
   irq_out_ = false;
   cmd_bad_.assign(NC, false);
   cmd_fault_.assign(NC, false);
+  cmd_violation_.assign(NR, false);
+  cmd_worst_.assign(NR, false);
+  shadow_write_age_ = 1;
 }
 
 std::vector<uint32_t> RegsModel::mapped_addresses() const {
@@ -258,6 +278,33 @@ unsigned RegsModel::legality(const std::map<uint32_t, uint32_t>& sh, unsigned& i
   if (spacing < 1 || (spacing << log2) > interval) return LM_CHECK_VF_VMEAN;
   uint32_t fs = (sh.at(LM_SAFE) >> 8) & 0xFFu;
   if (fs < vmin || fs > vmax) return LM_CHECK_SAFE_VCODE;
+
+  // Di/dt, in plain integers so nothing wraps
+  uint32_t bucket = sh.at(LM_DIDT_BUCKET), costs = sh.at(LM_DIDT_COST);
+  int64_t capacity = field(bucket, LM_DIDT_BUCKET_CAPACITY_MASK, LM_DIDT_BUCKET_CAPACITY_SHIFT);
+  int64_t refill = field(bucket, LM_DIDT_BUCKET_REFILL_MASK, LM_DIDT_BUCKET_REFILL_SHIFT);
+  int64_t cost[2] = {field(costs, LM_DIDT_COST_VECTOR_MASK, LM_DIDT_COST_VECTOR_SHIFT),
+                     field(costs, LM_DIDT_COST_MATRIX_MASK, LM_DIDT_COST_MATRIX_SHIFT)};
+  int64_t bound = field(sh.at(LM_DIDT_BOUND), LM_DIDT_BOUND_WAIT_BOUND_MASK, 0);
+  int64_t cmax = cost[0] > cost[1] ? cost[0] : cost[1];
+  int64_t span = bound - (int64_t)LM_DIDT_LATENCY;
+  if (refill < 1) return LM_CHECK_DIDT_REFILL;
+  for (unsigned k = 0; k < 2; k++)
+    if (cost[k] < 1) {
+      index = k;
+      return LM_CHECK_DIDT_COST;
+    }
+  if (capacity < cmax + refill - 1) return LM_CHECK_DIDT_CAPACITY;
+  if (span < 0 || span < (int64_t)NWAKE) return LM_CHECK_DIDT_BOUND;
+  if (span * refill < (int64_t)NWAKE * cmax) return LM_CHECK_DIDT_RATE;
+
+  // Adaptive guardband
+  uint32_t window = sh.at(LM_AGB_WINDOW), target = sh.at(LM_AGB_TARGET);
+  if (field(window, LM_AGB_WINDOW_WINDOW_MASK, LM_AGB_WINDOW_WINDOW_SHIFT) < 1)
+    return LM_CHECK_AGB_WINDOW;
+  if (field(target, LM_AGB_TARGET_LOW_MASK, LM_AGB_TARGET_LOW_SHIFT) >
+      field(target, LM_AGB_TARGET_HIGH_MASK, LM_AGB_TARGET_HIGH_SHIFT))
+    return LM_CHECK_AGB_TARGET;
   return LM_CHECK_NONE;
 }
 
@@ -327,7 +374,28 @@ bool RegsModel::status_read(uint32_t a, uint32_t& d, const Inputs& in) const {
           (uint32_t)in.pm.get("tel_stale", r) << LM_RAIL_FLAGS_PM_TEL_STALE_SHIFT |
           (uint32_t)in.vf.get("vr_busy", r) << LM_RAIL_FLAGS_VF_VR_BUSY_SHIFT |
           (uint32_t)in.vf.get("vr_fault", r) << LM_RAIL_FLAGS_VF_VR_FAULT_SHIFT |
-          (uint32_t)in.vf.get("table_pending", r) << LM_RAIL_FLAGS_VF_TABLE_PENDING_SHIFT;
+          (uint32_t)in.vf.get("table_pending", r) << LM_RAIL_FLAGS_VF_TABLE_PENDING_SHIFT |
+          (uint32_t)in.didt.get("violation", r) << LM_RAIL_FLAGS_DIDT_VIOLATION_SHIFT |
+          (uint32_t)in.agb.get("frozen", r) << LM_RAIL_FLAGS_AGB_FROZEN_SHIFT;
+      return true;
+    }
+    if (a == LM_DIDT_RAIL_WAIT(r)) {
+      d = (uint32_t)in.didt.get("worst_wait", r) << LM_DIDT_RAIL_WAIT_WORST_WAIT_SHIFT |
+          (uint32_t)in.didt.get("tokens", r) << LM_DIDT_RAIL_WAIT_TOKENS_SHIFT;
+      return true;
+    }
+    if (a == LM_DIDT_RAIL_GRANTS(r)) {
+      d = (uint32_t)in.didt.get("grants", r);
+      return true;
+    }
+    if (a == LM_AGB_RAIL(r)) {
+      d = (uint32_t)in.agb.get("offset", r) << LM_AGB_RAIL_OFFSET_SHIFT |
+          (uint32_t)in.agb.get("count", r) << LM_AGB_RAIL_COUNT_SHIFT;
+      return true;
+    }
+    if (a == LM_AGB_RAIL_STEPS(r)) {
+      d = (uint32_t)in.agb.get("steps_up", r) << LM_AGB_RAIL_STEPS_UP_SHIFT |
+          (uint32_t)in.agb.get("steps_down", r) << LM_AGB_RAIL_STEPS_DOWN_SHIFT;
       return true;
     }
     if (a == LM_DROOP_L1_EVENTS(r)) {
@@ -392,6 +460,7 @@ bool RegsModel::decode(uint32_t a, bool& writable, uint32_t& d, const Inputs& in
     case LM_OVERRUN: d = overrun_; writable = true; return true;
     case LM_ENERGY_PKG_LO: d = (uint32_t)acc_[NR]; return true;
     case LM_ENERGY_PKG_HI: d = snap_[NR]; return true;
+    case LM_DIDT_CLR: writable = true; return true;
     default: break;
   }
   for (unsigned u = 0; u < LM_NUM_UNITS_TIMED; u++)
@@ -463,13 +532,17 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
     if (wa == LM_LOCK && (wd & 1u)) lock_next = true;
   }
 
-  // Apply
-  bool apply_req = tick_now && (pending_ || commit_now);
+  // Apply, deferred by a shadow write in this cycle or the seven before it.
+  // Otherwise the shadow set has not changed since then, so it is the set
+  // that was checked and the set that is applied.
+  bool shadow_write = wr && meta_.count(wa);
+  bool defer = shadow_write || deferring();
+  bool apply_req = tick_now && (pending_ || commit_now) && !defer;
   unsigned index;
-  unsigned check = legality(shadow_next, index);
+  unsigned check = legality(shadow_, index);
   bool apply_ok = apply_req && check == LM_CHECK_NONE;
   bool apply_rej = apply_req && check != LM_CHECK_NONE;
-  std::map<uint32_t, uint32_t> active_next = apply_ok ? shadow_next : active_;
+  std::map<uint32_t, uint32_t> active_next = apply_ok ? shadow_ : active_;
   if (apply_ok) {
     apply_check_ = 0;
     apply_index_ = 0;
@@ -478,7 +551,8 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
     apply_check_ = check;
     apply_index_ = index;
   }
-  pending_ = !tick_now && (pending_ || commit_now);
+  pending_ = (pending_ || commit_now) && !apply_req;
+  shadow_write_age_ = shadow_write ? 1u : (shadow_write_age_ < 1000u ? shadow_write_age_ + 1u : 1000u);
   applied_ = apply_ok;
 
   // Commands
@@ -488,6 +562,11 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
       if (wa == LM_SNS_BAD_CLR(w)) bad_next[32 * w + i] = (wd >> i) & 1u;
       if (wa == LM_THERM_FAULT_CLR(w)) fault_next[32 * w + i] = (wd >> i) & 1u;
     }
+  std::vector<bool> violation_next(NR, false), worst_next(NR, false);
+  for (unsigned r = 0; wr && wa == LM_DIDT_CLR && r < NR; r++) {
+    violation_next[r] = (wd >> (LM_DIDT_CLR_VIOLATION_SHIFT + r)) & 1u;
+    worst_next[r] = (wd >> (LM_DIDT_CLR_WORST_SHIFT + r)) & 1u;
+  }
 
   // Energy, two stages after the tick
   uint32_t snap_next[LM_MAX_RAILS + 1];
@@ -545,6 +624,7 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
   if (in.alloc.get("infeasible") && !prev_.alloc.get("infeasible"))
     ev |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;
   if (any_rise(in.pm, prev_.pm, "tel_stale", NR)) ev |= 1u << LM_IRQ_TEL_STALE_SHIFT;
+  if (any_rise(in.didt, prev_.didt, "violation", NR)) ev |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   uint32_t irq_clear = (wr && wa == LM_IRQ_STATUS) ? (wd & LM_IRQ_ALL_MASK) : 0u;
   irq_out_ = (irq_status_ & irq_enable_) != 0;
   irq_status_ = (irq_status_ & ~irq_clear) | ev;
@@ -556,6 +636,8 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
   lock_ = lock_next;
   cmd_bad_ = bad_next;
   cmd_fault_ = fault_next;
+  cmd_violation_ = violation_next;
+  cmd_worst_ = worst_next;
   prev_ = in;
   tick_prev2_ = tick_prev_;
   tick_prev_ = tick_now;

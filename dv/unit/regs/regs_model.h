@@ -33,6 +33,7 @@ static const unsigned NE = LM_NUM_EVENTS;
 static const unsigned AW = LM_ACT_W;
 static const unsigned NACC = NR + 1;
 static const unsigned WORDS = (NC + 31) / 32;
+static const unsigned NWAKE = LM_DIDT_REQUESTERS(NC / NR);  // requesters of a rail
 
 // BIT VECTORS AND PACKED RECORDS
 struct Bits {
@@ -85,14 +86,15 @@ struct Record {
   uint64_t get(const std::string& f, unsigned i = 0) const;
 };
 
-extern const Layout L_SNS, L_DROOP, L_THERM, L_PM, L_LIM, L_ALLOC, L_VF, L_EVT;
+extern const Layout L_SNS, L_DROOP, L_THERM, L_PM, L_LIM, L_ALLOC, L_VF, L_EVT, L_DIDT, L_AGB;
 
 // INPUTS SEEN BY THE REGISTER FILE IN ONE CYCLE
 struct Inputs {
   Record sns{L_SNS}, droop{L_DROOP}, therm{L_THERM}, pm{L_PM}, lim{L_LIM}, alloc{L_ALLOC},
-      vf{L_VF}, evt{L_EVT};
+      vf{L_VF}, evt{L_EVT}, didt{L_DIDT}, agb{L_AGB};
   std::vector<unsigned> throttle = std::vector<unsigned>(NC, 0);
   bool busy[LM_NUM_UNITS_TIMED] = {false, false, false, false};
+  bool agb_busy = false;  // not counted by the register file
 };
 
 // ONE ACCESS AS THE MODEL SEES IT IN THE FIRST ACCESS CYCLE
@@ -129,6 +131,9 @@ class RegsModel {
   uint32_t interval() const { return active_.at(LM_INTERVAL) & 0xFFFFu; }
   const std::vector<bool>& bad_clr() const { return cmd_bad_; }
   const std::vector<bool>& fault_clr() const { return cmd_fault_; }
+  const std::vector<bool>& violation_clr() const { return cmd_violation_; }
+  const std::vector<bool>& worst_clr() const { return cmd_worst_; }
+  bool deferring() const { return shadow_write_age_ <= LM_APPLY_CHECK_CYCLES - 1; }
 
   // Map queries for the tests
   const std::map<uint32_t, CfgReg>& cfg_map() const { return meta_; }
@@ -162,7 +167,8 @@ class RegsModel {
   Inputs prev_;
   uint32_t irq_status_ = 0, irq_enable_ = 0;
   bool irq_out_ = false;
-  std::vector<bool> cmd_bad_, cmd_fault_;
+  std::vector<bool> cmd_bad_, cmd_fault_, cmd_violation_, cmd_worst_;
+  uint32_t shadow_write_age_ = 1;  // cycles since the last shadow write completed
 };
 
 #endif

@@ -73,6 +73,9 @@ class Tb {
     put_port(top->alloc_regs_pub_q, in.alloc.bits);
     put_port(top->vfseq_regs_stat_q, in.vf.bits);
     put_port(top->vfseq_regs_evt_q, in.evt.bits);
+    put_port(top->didt_regs_stat_q, in.didt.bits);
+    put_port(top->agb_regs_stat_q, in.agb.bits);
+    top->agb_regs_busy_q = in.agb_busy;
     Bits thr(3 * NC);
     for (unsigned c = 0; c < NC; c++) thr.set(3 * c, 3, in.throttle[c]);
     put_port(top->droop_regs_throttle_s3, thr);
@@ -99,6 +102,14 @@ class Tb {
         cmd_ok &= port_bits(top->regs_therm_cmd_q, c) == model.fault_clr()[c];
       }
       check(cmd_ok, "command pulses");
+      // regs_didt_cmd_q is {violation_clr, worst_clr}, worst_clr in the low bits
+      bool didt_ok = true;
+      for (unsigned r = 0; r < NR; r++) {
+        didt_ok &= port_bits(top->regs_didt_cmd_q, r) == model.worst_clr()[r];
+        didt_ok &= port_bits(top->regs_didt_cmd_q, NR + r) == model.violation_clr()[r];
+      }
+      check(didt_ok, "di/dt command pulses");
+      check(unit_cfg_ok(), "di/dt, guardband and stagger outputs follow the active copy");
       model.cycle(in, wr_now, wr_addr, wr_data, rd_now, rd_addr);
     } else {
       check(!top->apb_pready && !top->apb_pslverr && !top->regs_units_tick_q && !top->lm_irq,
@@ -109,6 +120,35 @@ class Tb {
     ctx->timeInc(1);
     cycles++;
     if (on_cycle) on_cycle();
+  }
+
+  // Active di/dt, guardband and stagger fields on the unit outputs
+  template <typename T>
+  static uint64_t port_field(const T& port, unsigned off, unsigned width) {
+    uint64_t v = 0;
+    for (unsigned i = 0; i < width; i++) v |= port_bits(port, off + i) << i;
+    return v;
+  }
+  bool unit_cfg_ok() const {
+    uint32_t bucket = model.active(LM_DIDT_BUCKET), cost = model.active(LM_DIDT_COST);
+    uint32_t window = model.active(LM_AGB_WINDOW), target = model.active(LM_AGB_TARGET);
+    uint32_t stagger = model.active(LM_VF_STAGGER);
+    // lm_didt_cfg_t: capacity, refill, cost[1], cost[0], wait_bound (10 bits)
+    bool ok = port_field(top->regs_didt_cfg_q, 0, 10) == model.active(LM_DIDT_BOUND) &&
+              port_field(top->regs_didt_cfg_q, 10, 8) == (cost & 0xFFu) &&
+              port_field(top->regs_didt_cfg_q, 18, 8) == ((cost >> 8) & 0xFFu) &&
+              port_field(top->regs_didt_cfg_q, 26, 8) == ((bucket >> 8) & 0xFFu) &&
+              port_field(top->regs_didt_cfg_q, 34, 8) == (bucket & 0xFFu);
+    // lm_agb_cfg_t: window, low_target, high_target, step, hold
+    ok &= port_field(top->regs_agb_cfg_q, 0, 8) == ((window >> 16) & 0xFFu) &&
+          port_field(top->regs_agb_cfg_q, 8, 4) == ((window >> 8) & 0xFu) &&
+          port_field(top->regs_agb_cfg_q, 12, 16) == (target >> 16) &&
+          port_field(top->regs_agb_cfg_q, 28, 16) == (target & 0xFFFFu) &&
+          port_field(top->regs_agb_cfg_q, 44, 8) == (window & 0xFFu);
+    // lm_vfseq_cfg_t ends with incr_spacing, incr_step
+    ok &= port_field(top->regs_vfseq_cfg_q, 0, 8) == ((stagger >> 16) & 0xFFu) &&
+          port_field(top->regs_vfseq_cfg_q, 8, 16) == (stagger & 0xFFFFu);
+    return ok;
   }
 
   void idle(unsigned n) {
@@ -201,11 +241,26 @@ class Tb {
     idle(1);
   }
 
+  // Let the pending apply happen. A tick that a late shadow write deferred
+  // leaves COMMIT pending, and the next tick takes it.
+  void settle() {
+    wait_ticks(1);
+    if (read(LM_COMMIT) & LM_COMMIT_GO_MASK) wait_ticks(1);
+  }
+
+  void commit() {
+    write(LM_COMMIT, 1);
+    settle();
+  }
+
   void randomize_status() {
-    for (auto* r : {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf})
+    for (auto* r :
+         {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf, &in.didt, &in.agb})
       for (auto& w : r->bits.w) w = rng();
+    in.agb_busy = rng() & 1u;
     // Keep only the declared bits
-    for (auto* r : {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf}) {
+    for (auto* r :
+         {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf, &in.didt, &in.agb}) {
       unsigned n = r->bits.n;
       if (n % 32) r->bits.w.back() &= (1u << (n % 32)) - 1u;
     }
@@ -265,8 +320,8 @@ static void test_access(Tb& tb) {
   }
 
   // Every word address of the used windows and a sample of the rest
-  for (uint32_t a = 0; a < 0x0C00u; a += 4) tb.read(a);
-  for (uint32_t a = 0x4000; a < 0x4C00u; a += 4) tb.read(a);
+  for (uint32_t a = 0; a < 0x0C80u; a += 4) tb.read(a);
+  for (uint32_t a = 0x4000; a < 0x4C80u; a += 4) tb.read(a);
   for (uint32_t a = 0x8000; a < 0x8A00u; a += 4) {
     tb.read(a);
     tb.write(a, 0);
@@ -313,7 +368,11 @@ static void test_apply(Tb& tb) {
   tb.write(LM_COMMIT, 1);
   tb.align_to_tick(2);
   tb.write(LM_DROOP_CTRL, 0x00100433u);
-  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00100433u, "write in the tick cycle applied");
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == LM_DROOP_CTRL_RESET,
+           "write in the tick cycle defers the apply");
+  tb.check(tb.read(LM_COMMIT) == 1, "COMMIT still pending after the deferred tick");
+  tb.wait_ticks(1);
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00100433u, "applied at the next tick");
   tb.check(tb.read(LM_COMMIT) == 0, "pending cleared by the apply");
 
   // Write completing in the cycle after the tick waits for the next COMMIT
@@ -390,8 +449,7 @@ static void test_apply(Tb& tb) {
     tb.write(LM_SNS_TIME, probe ^ 0x00010001u);
     tb.write(bad.addr, bad.value);
     tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
-    tb.write(LM_COMMIT, 1);
-    tb.wait_ticks(1);
+    tb.commit();
     uint32_t status = tb.read(LM_APPLY_STATUS);
     bool legal = bad.addr == LM_VF_VMEAN && bad.value == 0x00000020u;
     if (legal) {
@@ -406,21 +464,20 @@ static void test_apply(Tb& tb) {
     }
     tb.write(bad.addr, tb.model.cfg_map().at(bad.addr).reset);
     tb.write(LM_SNS_TIME, probe);
-    tb.write(LM_COMMIT, 1);
-    tb.wait_ticks(1);
+    tb.commit();
     tb.check((tb.read(LM_APPLY_STATUS) & 0xFFu) == 0, "legal again after restore");
   }
 
   // A new interval length takes effect after the tick that applies it
   tb.write(LM_INTERVAL, 400);
   tb.write(LM_VF_VMEAN, 0x00040019u);
-  tb.write(LM_COMMIT, 1);
-  tb.wait_ticks(3);
+  tb.commit();
+  tb.wait_ticks(2);
   tb.check(tb.model.interval() == 400, "interval applied");
   tb.write(LM_INTERVAL, LM_INTERVAL_RESET);
   tb.write(LM_VF_VMEAN, LM_VF_VMEAN_RESET);
-  tb.write(LM_COMMIT, 1);
-  tb.wait_ticks(2);
+  tb.commit();
+  tb.wait_ticks(1);
 
   // LOCK: locked registers refuse writes, a pending apply still takes the shadow
   tb.write(LM_SAFE, 0x0003B030u);
@@ -432,7 +489,7 @@ static void test_apply(Tb& tb) {
   tb.check(!tb.write(LM_VF_VRANGE, 0), "range locked");
   tb.check(!tb.write(LM_LOCK, 0), "LOCK read only once set");
   tb.check(tb.write(LM_VF_SLEW, 0x01000003u), "unlocked register still writable");
-  tb.wait_ticks(1);
+  tb.settle();
   tb.check(tb.read(LM_ACTIVE(LM_SAFE)) == 0x0003B030u, "pending apply taken after LOCK");
 
   // Refused writes carrying illegal values, the last writes before the tick
@@ -446,7 +503,7 @@ static void test_apply(Tb& tb) {
       tb.check(!tb.write(LM_VF_VRANGE, 0x00FFE664u), "locked write refused");
     else
       tb.check(!tb.write(LM_INTERVAL, 10, 0x3u), "partial strobe refused");
-    tb.wait_ticks(1);
+    tb.settle();
     tb.check((tb.read(LM_APPLY_STATUS) & 0xFFu) == 0, "refused write does not reach the check");
     tb.check(tb.read(LM_ACTIVE(LM_SNS_STUCK)) == stuck, "apply after a refused write");
   }
@@ -531,6 +588,7 @@ static void test_irq(Tb& tb) {
       {"clk_unexpected_ack", &tb.in.evt, NC, LM_IRQ_UNEXPECTED_ACK_SHIFT, true},
       {"infeasible", &tb.in.alloc, 1, LM_IRQ_ALLOC_INFEASIBLE_SHIFT, false},
       {"tel_stale", &tb.in.pm, NR, LM_IRQ_TEL_STALE_SHIFT, false},
+      {"violation", &tb.in.didt, NR, LM_IRQ_DIDT_VIOLATION_SHIFT, false},
   };
   for (auto& s : sources) {
     unsigned element = s.count - 1;
@@ -577,8 +635,7 @@ static void test_irq(Tb& tb) {
   tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
 
   // Apply interrupts
-  tb.write(LM_COMMIT, 1);
-  tb.wait_ticks(1);
+  tb.commit();
   tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_APPLY_DONE_SHIFT), "apply done interrupt");
   tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
 }
@@ -674,6 +731,329 @@ static void test_counters(Tb& tb) {
   tb.check(tb.read(LM_OVERRUN) == 0, "overrun cleared");
 }
 
+// Di/dt, guardband and stagger registers: reset values, access, apply, checks,
+// status words, DIDT_CLR and LOCK
+static void test_didt_agb(Tb& tb) {
+  const uint32_t n = NWAKE;
+  const uint32_t latency = LM_DIDT_LATENCY;
+  struct Reset {
+    uint32_t addr, value;
+  };
+  std::vector<Reset> resets = {{LM_VF_STAGGER, LM_VF_STAGGER_RESET},
+                               {LM_DIDT_BUCKET, LM_DIDT_BUCKET_RESET},
+                               {LM_DIDT_COST, LM_DIDT_COST_RESET},
+                               {LM_DIDT_BOUND, LM_DIDT_BOUND_RESET(n)},
+                               {LM_AGB_WINDOW, LM_AGB_WINDOW_RESET},
+                               {LM_AGB_TARGET, LM_AGB_TARGET_RESET}};
+  for (auto& r : resets) {
+    tb.check(tb.read(r.addr) == r.value, "shadow reset value from the header");
+    tb.check(tb.read(LM_ACTIVE(r.addr)) == r.value, "active reset value from the header");
+  }
+
+  // The reset set passes every check at this size
+  tb.commit();
+  tb.check(tb.read(LM_APPLY_STATUS) == (1u << LM_APPLY_STATUS_COUNT_SHIFT), "reset set applies");
+
+  // A legal set of new values reaches the active copy and the unit outputs
+  uint32_t bound = latency + 4 * n + 3;
+  std::vector<Reset> values = {{LM_VF_STAGGER, 0x00AB1234u},
+                               {LM_DIDT_BUCKET, (5u << 8) | 40u},
+                               {LM_DIDT_COST, (20u << 8) | 7u},
+                               {LM_DIDT_BOUND, bound},
+                               {LM_AGB_WINDOW, 0x00080305u},
+                               {LM_AGB_TARGET, 0x00200004u}};
+  for (auto& v : values) tb.write(v.addr, v.value);
+  for (auto& v : values) tb.check(tb.read(LM_ACTIVE(v.addr)) != v.value, "not active before COMMIT");
+  tb.commit();
+  tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == 0, "new values legal");
+  for (auto& v : values) tb.check(tb.read(LM_ACTIVE(v.addr)) == v.value, "active after apply");
+  for (auto& r : resets) tb.write(r.addr, r.value);
+  tb.commit();
+
+  // Each check rejects the apply whole
+  struct Case {
+    std::vector<Reset> writes;
+    unsigned check, index;
+  };
+  std::vector<Case> cases = {
+      {{{LM_DIDT_BUCKET, 0x00000020u}}, LM_CHECK_DIDT_REFILL, 0},
+      {{{LM_DIDT_COST, 0x00001000u}}, LM_CHECK_DIDT_COST, 0},
+      {{{LM_DIDT_COST, 0x00000008u}}, LM_CHECK_DIDT_COST, 1},
+      {{{LM_DIDT_COST, 0x00000000u}}, LM_CHECK_DIDT_COST, 0},
+      {{{LM_DIDT_BUCKET, (4u << 8) | 18u}}, LM_CHECK_DIDT_CAPACITY, 0},
+      {{{LM_DIDT_BUCKET, (4u << 8) | 19u}}, LM_CHECK_NONE, 0},
+      {{{LM_DIDT_BUCKET, 0x0000FFFFu}, {LM_DIDT_COST, 0x0000FFFFu}}, LM_CHECK_DIDT_CAPACITY, 0},
+      {{{LM_DIDT_BOUND, 0}}, LM_CHECK_DIDT_BOUND, 0},
+      {{{LM_DIDT_BOUND, latency - 1}}, LM_CHECK_DIDT_BOUND, 0},
+      {{{LM_DIDT_BOUND, latency}}, LM_CHECK_DIDT_BOUND, 0},
+      {{{LM_DIDT_BOUND, latency + n - 1}}, LM_CHECK_DIDT_BOUND, 0},
+      {{{LM_DIDT_BOUND, latency + n}}, LM_CHECK_DIDT_RATE, 0},
+      {{{LM_DIDT_BOUND, latency + 4 * n - 1}}, LM_CHECK_DIDT_RATE, 0},
+      {{{LM_DIDT_BOUND, latency + 4 * n}}, LM_CHECK_NONE, 0},
+      {{{LM_DIDT_BUCKET, (16u << 8) | 31u}, {LM_DIDT_BOUND, latency + n}}, LM_CHECK_NONE, 0},
+      {{{LM_DIDT_BUCKET, (1u << 8) | 255u}, {LM_DIDT_COST, 0xFF01u}, {LM_DIDT_BOUND, latency + n}},
+       LM_CHECK_DIDT_RATE,
+       0},
+      {{{LM_DIDT_BUCKET, (255u << 8) | 255u}, {LM_DIDT_COST, 0x0101u}, {LM_DIDT_BOUND, 1023}},
+       LM_CHECK_NONE,
+       0},
+      {{{LM_AGB_WINDOW, 0x00040100u}}, LM_CHECK_AGB_WINDOW, 0},
+      {{{LM_AGB_TARGET, 0x00100011u}}, LM_CHECK_AGB_TARGET, 0},
+      {{{LM_AGB_TARGET, 0x00100010u}}, LM_CHECK_NONE, 0},
+      {{{LM_AGB_TARGET, 0x00100011u}, {LM_DIDT_BUCKET, 0x00000020u}}, LM_CHECK_DIDT_REFILL, 0},
+      {{{LM_SAFE, 0x0004E728u}, {LM_DIDT_COST, 0}}, LM_CHECK_SAFE_VCODE, 0},
+      {{{LM_VF_STAGGER, 0}}, LM_CHECK_NONE, 0},
+  };
+  // The review case needs 16 requesters on a rail
+  if (n == 16) {
+    cases.push_back({{{LM_DIDT_COST, 0x0A0Au}, {LM_DIDT_BUCKET, 0x030Au}, {LM_DIDT_BOUND, 56}},
+                     LM_CHECK_DIDT_CAPACITY,
+                     0});
+    cases.push_back({{{LM_DIDT_COST, 0x0A0Au}, {LM_DIDT_BUCKET, 0x030Cu}, {LM_DIDT_BOUND, 56}},
+                     LM_CHECK_NONE,
+                     0});
+  }
+  for (auto& c : cases) {
+    uint32_t probe = tb.read(LM_ACTIVE(LM_SNS_TIME));
+    std::vector<uint32_t> before;
+    for (auto& w : c.writes) before.push_back(tb.read(LM_ACTIVE(w.addr)));
+    tb.write(LM_SNS_TIME, probe ^ 0x00010001u);
+    for (auto& w : c.writes) tb.write(w.addr, w.value);
+    tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+    tb.commit();
+    uint32_t status = tb.read(LM_APPLY_STATUS);
+    uint32_t irq = tb.read(LM_IRQ_STATUS);
+    tb.check((status & LM_APPLY_STATUS_CHECK_MASK) == c.check, "CHECK names the failing check");
+    tb.check(((status & LM_APPLY_STATUS_INDEX_MASK) >> LM_APPLY_STATUS_INDEX_SHIFT) == c.index,
+             "INDEX names the element");
+    if (c.check == LM_CHECK_NONE) {
+      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == (probe ^ 0x00010001u), "legal set applied");
+      for (auto& w : c.writes)
+        tb.check(tb.read(LM_ACTIVE(w.addr)) == tb.model.shadow(w.addr), "legal value active");
+      tb.check(irq & (1u << LM_IRQ_APPLY_DONE_SHIFT), "apply done interrupt");
+    } else {
+      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == probe, "whole apply rejected");
+      for (unsigned k = 0; k < c.writes.size(); k++)
+        tb.check(tb.read(LM_ACTIVE(c.writes[k].addr)) == before[k], "active copy unchanged");
+      tb.check(irq & (1u << LM_IRQ_APPLY_REJECT_SHIFT), "reject interrupt");
+    }
+    for (auto& w : c.writes) tb.write(w.addr, tb.model.cfg_map().at(w.addr).reset);
+    tb.write(LM_SNS_TIME, probe);
+    tb.commit();
+    tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == 0, "legal after restore");
+  }
+
+  // Status words with random inputs, and slots past the last rail
+  for (unsigned round = 0; round < 8; round++) {
+    for (auto* rec : {&tb.in.didt, &tb.in.agb}) {
+      for (auto& w : rec->bits.w) w = tb.rng();
+      if (rec->bits.n % 32) rec->bits.w.back() &= (1u << (rec->bits.n % 32)) - 1u;
+    }
+    tb.in.agb_busy = tb.rng() & 1u;
+    tb.idle(1);
+    for (unsigned r = 0; r < NR; r++) {
+      uint32_t flags = tb.read(LM_RAIL_FLAGS(r));
+      tb.check(((flags >> LM_RAIL_FLAGS_DIDT_VIOLATION_SHIFT) & 1u) == tb.in.didt.get("violation", r),
+               "RAIL_FLAGS violation bit");
+      tb.check(((flags >> LM_RAIL_FLAGS_AGB_FROZEN_SHIFT) & 1u) == tb.in.agb.get("frozen", r),
+               "RAIL_FLAGS frozen bit");
+      tb.read(LM_DIDT_RAIL_WAIT(r));
+      tb.check(tb.read(LM_DIDT_RAIL_GRANTS(r)) == tb.in.didt.get("grants", r), "grants word");
+      tb.check((tb.read(LM_AGB_RAIL(r)) & 0xFFu) == tb.in.agb.get("offset", r), "offset field");
+      tb.read(LM_AGB_RAIL_STEPS(r));
+      tb.check(tb.apb(true, LM_DIDT_RAIL_WAIT(r), 0).err, "status word is read only");
+    }
+    if (NR < LM_MAX_RAILS) {
+      for (uint32_t a : {LM_DIDT_RAIL_WAIT(NR), LM_DIDT_RAIL_GRANTS(NR), LM_AGB_RAIL(NR),
+                         LM_AGB_RAIL_STEPS(NR)})
+        tb.check(tb.apb(false, a, 0).err, "status slot of a missing rail errors");
+    }
+  }
+  for (auto* rec : {&tb.in.didt, &tb.in.agb})
+    for (auto& w : rec->bits.w) w = 0;
+  tb.in.agb_busy = false;
+
+  // DIDT_CLR pulses, compared every cycle with the model, bits past the rails ignored
+  tb.check(tb.apb(false, LM_DIDT_CLR, 0).data == 0, "DIDT_CLR reads zero");
+  tb.check(tb.write(LM_DIDT_CLR, 0xFFFFFFFFu), "DIDT_CLR all ones");
+  for (unsigned r = 0; r < NR; r++) {
+    tb.write(LM_DIDT_CLR, 1u << r);
+    tb.write(LM_DIDT_CLR, 1u << (8 + r));
+  }
+  tb.check(!tb.write(LM_DIDT_CLR, 0x1u, 0x1u), "DIDT_CLR partial strobe refused");
+
+  // A cleared violation that is still present: the stand-in scheduler drops
+  // the flag for one cycle after the pulse and sets it again
+  unsigned rail = NR - 1;
+  tb.write(LM_IRQ_ENABLE, 1u << LM_IRQ_DIDT_VIOLATION_SHIFT);
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  tb.in.didt.set("violation", rail, 1);
+  tb.idle(3);
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_DIDT_VIOLATION_SHIFT), "violation interrupt");
+  tb.check(tb.top->lm_irq, "lm_irq from a violation");
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  tb.check(tb.read(LM_IRQ_STATUS) == 0, "violation held high does not refire");
+  int phase = -1;
+  tb.on_cycle = [&]() {
+    if (phase < 0 && tb.model.violation_clr()[rail]) {
+      phase = 0;
+    } else if (phase == 0) {
+      tb.in.didt.set("violation", rail, 0);
+      phase = 1;
+    } else if (phase == 1) {
+      tb.in.didt.set("violation", rail, 1);
+      phase = 2;
+    }
+  };
+  tb.write(LM_DIDT_CLR, 1u << rail);
+  tb.idle(4);
+  tb.on_cycle = nullptr;
+  tb.check(phase == 2, "violation_clr pulse seen");
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_DIDT_VIOLATION_SHIFT), "violation raised again");
+
+  // A clear in the cycle the flag is set again: the flag never falls, no new interrupt
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  bool pulsed = false;
+  tb.on_cycle = [&]() { pulsed = pulsed || tb.model.violation_clr()[rail]; };
+  tb.write(LM_DIDT_CLR, 1u << rail);
+  tb.idle(4);
+  tb.on_cycle = nullptr;
+  tb.check(pulsed, "violation_clr pulse seen");
+  tb.check(tb.read(LM_IRQ_STATUS) == 0, "set wins, no new edge");
+  tb.check((tb.read(LM_RAIL_FLAGS(rail)) >> LM_RAIL_FLAGS_DIDT_VIOLATION_SHIFT) & 1u, "flag high");
+
+  // worst_clr against a new worst wait: the stand-in takes the new wait
+  tb.in.didt.set("worst_wait", rail, 300);
+  tb.on_cycle = [&]() {
+    if (tb.model.worst_clr()[rail]) tb.in.didt.set("worst_wait", rail, 17);
+  };
+  tb.write(LM_DIDT_CLR, 1u << (8 + rail));
+  tb.idle(2);
+  tb.on_cycle = nullptr;
+  tb.check((tb.read(LM_DIDT_RAIL_WAIT(rail)) & LM_DIDT_RAIL_WAIT_WORST_WAIT_MASK) == 17,
+           "worst wait of the colliding grant");
+  tb.in.didt.set("violation", rail, 0);
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+
+  // LOCK covers the guardband registers and not the di/dt or stagger ones
+  tb.write(LM_AGB_WINDOW, 0x00020203u);
+  tb.check(tb.write(LM_LOCK, 1), "LOCK set");
+  tb.check(!tb.write(LM_AGB_WINDOW, LM_AGB_WINDOW_RESET), "AGB_WINDOW locked");
+  tb.check(!tb.write(LM_AGB_TARGET, 0x00300001u), "AGB_TARGET locked");
+  tb.check(tb.read(LM_AGB_WINDOW) == 0x00020203u, "locked AGB_WINDOW unchanged");
+  tb.check(tb.read(LM_AGB_TARGET) == LM_AGB_TARGET_RESET, "locked AGB_TARGET unchanged");
+  for (uint32_t a : {LM_DIDT_BUCKET, LM_DIDT_COST, LM_DIDT_BOUND, LM_VF_STAGGER}) {
+    tb.check(tb.write(a, tb.model.shadow(a)), "unlocked register writable");
+  }
+  tb.check(tb.write(LM_DIDT_CLR, 1u), "DIDT_CLR writable under LOCK");
+  tb.commit();
+  tb.check(tb.read(LM_ACTIVE(LM_AGB_WINDOW)) == 0x00020203u, "value written before LOCK applied");
+}
+
+// The apply waits while a shadow write is inside the check window
+static void test_defer(Tb& tb) {
+  uint32_t value = 0x2000u;
+  auto count = [&]() { return tb.read(LM_APPLY_STATUS) >> LM_APPLY_STATUS_COUNT_SHIFT; };
+
+  // A shadow write completing d cycles before the tick
+  for (unsigned d = 0; d <= 10; d++) {
+    uint32_t old_value = tb.read(LM_ACTIVE(LM_SNS_STUCK));
+    uint32_t applies = count();
+    value++;
+    tb.write(LM_COMMIT, 1);
+    tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+    tb.align_to_tick(d + 2);
+    tb.write(LM_SNS_STUCK, value);
+    tb.idle(d);
+    if (d < LM_APPLY_CHECK_CYCLES) {
+      tb.check(tb.read(LM_ACTIVE(LM_SNS_STUCK)) == old_value, "late write defers the apply");
+      tb.check(tb.read(LM_COMMIT) == 1, "COMMIT stays pending");
+      tb.check(count() == applies, "no apply counted");
+      tb.check(tb.read(LM_IRQ_STATUS) == 0, "no apply interrupt");
+      tb.wait_ticks(1);
+    }
+    tb.check(tb.read(LM_ACTIVE(LM_SNS_STUCK)) == value, "write applied");
+    tb.check(tb.read(LM_COMMIT) == 0, "pending cleared");
+    tb.check(count() == applies + 1, "one apply");
+    tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_APPLY_DONE_SHIFT), "apply done");
+  }
+
+  // An illegal late write is neither applied nor rejected at that tick
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  tb.write(LM_COMMIT, 1);
+  tb.align_to_tick(5);
+  tb.write(LM_DIDT_BUCKET, 0x00000020u);
+  tb.idle(3);
+  tb.check(tb.read(LM_IRQ_STATUS) == 0, "no reject at the deferred tick");
+  tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == 0, "status holds");
+  tb.wait_ticks(1);
+  tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == LM_CHECK_DIDT_REFILL,
+           "rejected at the next tick");
+  tb.write(LM_DIDT_BUCKET, LM_DIDT_BUCKET_RESET);
+  tb.commit();
+
+  // COMMIT alone, in the tick cycle and in each of the seven cycles before it
+  for (unsigned d = 0; d < LM_APPLY_CHECK_CYCLES; d++) {
+    uint32_t applies = count();
+    value++;
+    tb.write(LM_SNS_STUCK, value);
+    tb.idle(LM_APPLY_CHECK_CYCLES + 2);
+    tb.align_to_tick(d + 2);
+    tb.write(LM_COMMIT, 1);
+    tb.idle(d);
+    tb.check(tb.read(LM_ACTIVE(LM_SNS_STUCK)) == value, "COMMIT alone does not defer");
+    tb.check(count() == applies + 1, "applied at that tick");
+  }
+
+  // Writes that are not shadow writes, in the tick cycle and the cycles before it
+  for (unsigned d = 0; d < LM_APPLY_CHECK_CYCLES; d++) {
+    uint32_t applies = count();
+    value++;
+    tb.write(LM_SNS_STUCK, value);
+    tb.write(LM_COMMIT, 1);
+    tb.idle(LM_APPLY_CHECK_CYCLES + 2);
+    tb.align_to_tick(d + 2);
+    switch (d % 4) {
+      case 0: tb.check(tb.write(LM_IRQ_ENABLE, 0), "IRQ_ENABLE write"); break;
+      case 1: tb.check(!tb.write(LM_SNS_STUCK, 0, 0x3u), "partial strobe refused"); break;
+      case 2: tb.check(!tb.write(LM_ACTIVE(LM_SNS_STUCK), 0), "active copy refused"); break;
+      default: tb.check(tb.write(LM_DIDT_CLR, 0), "command write"); break;
+    }
+    tb.idle(d);
+    tb.check(tb.read(LM_ACTIVE(LM_SNS_STUCK)) == value, "not a shadow write, no deferral");
+    tb.check(count() == applies + 1, "applied at that tick");
+  }
+
+  // Two deferred ticks in a row take every write at the third
+  uint32_t applies = count();
+  tb.write(LM_COMMIT, 1);
+  tb.align_to_tick(4);
+  tb.write(LM_SNS_STUCK, value + 1);
+  tb.idle(2);
+  tb.align_to_tick(9);
+  tb.write(LM_DROOP_CTRL, 0x00100433u);
+  tb.idle(7);
+  tb.check(count() == applies && tb.read(LM_COMMIT) == 1, "two ticks deferred");
+  tb.wait_ticks(1);
+  tb.check(tb.read(LM_ACTIVE(LM_SNS_STUCK)) == value + 1, "first write applied");
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00100433u, "second write applied with it");
+  tb.check(count() == applies + 1, "one apply for both");
+  tb.write(LM_DROOP_CTRL, LM_DROOP_CTRL_RESET);
+  tb.commit();
+
+  // A locked write in the window is refused and does not defer
+  tb.check(tb.write(LM_LOCK, 1), "LOCK set");
+  applies = count();
+  value += 2;
+  tb.write(LM_SNS_STUCK, value);
+  tb.write(LM_COMMIT, 1);
+  tb.idle(LM_APPLY_CHECK_CYCLES + 2);
+  tb.align_to_tick(2);
+  tb.check(!tb.write(LM_AGB_TARGET, 0), "locked write refused");
+  tb.check(tb.read(LM_ACTIVE(LM_SNS_STUCK)) == value && count() == applies + 1,
+           "refused locked write does not defer");
+}
+
 // Random traffic against the register image of the model
 static void test_random(Tb& tb, unsigned transfers) {
   std::vector<uint32_t> mapped = tb.model.mapped_addresses();
@@ -736,6 +1116,8 @@ int main(int argc, char** argv) {
   else if (test == "reset") test_reset(tb);
   else if (test == "irq") test_irq(tb);
   else if (test == "counters") test_counters(tb);
+  else if (test == "didt_agb") test_didt_agb(tb);
+  else if (test == "defer") test_defer(tb);
   else if (test == "random") test_random(tb, transfers);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());

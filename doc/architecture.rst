@@ -173,8 +173,10 @@ Interval pipeline
 -----------------
 
 ``lm_regs`` raises ``regs_units_tick_q`` for one cycle, in the last cycle of
-every interval. At that tick the committed configuration is applied, the
-activity snapshot strobe goes out, and every interval-rate unit loads its
+every interval. At that tick the committed configuration is applied (unless
+a shadow write in the last eight cycles defers it to the next tick, as the
+Interface document describes under Apply and COMMIT), the activity snapshot
+strobe goes out, and every interval-rate unit loads its
 published registers from the work it did during the interval that ends. Each
 interval-rate unit starts in the cycle after the tick from values published at
 that tick and nothing else, raises its busy flag until it is done, and sits

@@ -60,11 +60,15 @@ Tests
      - What is checked
    * - register file
      - ``regs_access_*``, ``regs_apply_*``, ``regs_reset_default``,
-       ``regs_irq_*``, ``regs_counters_*``, ``regs_random_*``
+       ``regs_irq_*``, ``regs_counters_*``, ``regs_random_*``,
+       ``regs_didt_agb_*``, ``regs_defer_*``
      - reset values and access rules through ``sw/lm_regs.h``, every
        PSLVERR case, shadow write and COMMIT in the tick cycle, every legality
        check rejected whole, reset in mid-transfer and an access in the first
-       cycle after it, interrupts and collisions, counters
+       cycle after it, interrupts and collisions, counters, the di/dt,
+       guardband and stagger registers with their checks, status words,
+       ``DIDT_CLR`` and LOCK, and the apply deferred by a shadow write in
+       each of the last eight cycles before a tick
    * - sensor intake
      - ``snsif_default``, ``snsif_min``, ``snsif_wide1``, ``snsif_max``
      - baselines, thresholds, need propagation, range and stuck faults,

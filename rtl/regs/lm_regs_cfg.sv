@@ -37,6 +37,8 @@ module lm_regs_cfg
   lm_check_result_t                     check_result_q;
   logic                                 shadow_select_d;
   logic                                 shadow_select_q;
+  logic                                 commit_select_d;
+  logic                                 commit_select_q;
   logic                                 shadow_write;
   logic             [ CHECK_STAGES-1:0] shadow_recent_q;
   logic                                 apply_defer;
@@ -79,21 +81,27 @@ module lm_regs_cfg
     end
   end
 
-  // SHADOW WRITE HISTORY
-  // The address is decoded in the first access cycle, and the write counts
-  // in the cycle it completes.
+  // WRITE DECODE
+  // Shadow and COMMIT writes are decoded in the first access cycle and count
+  // in the cycle they complete, so the apply enable that fans out to every
+  // active flop starts from flops and not from the APB address.
   assign shadow_select_d = !addr[15] && !addr[14] && read_hit;
+  assign commit_select_d = (addr == ADDR_COMMIT) && wdata[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_select_q <= 1'b0;
+      commit_select_q <= 1'b0;
     end else if (apb_regs_write_try) begin
       shadow_select_q <= shadow_select_d;
+      commit_select_q <= commit_select_d;
     end
   end
 
   assign shadow_write = apb_regs_write_q && shadow_select_q;
+  assign commit_write = apb_regs_write_q && commit_select_q;
 
+  // SHADOW WRITE HISTORY
   // Bit k is a shadow write that completed k + 1 cycles ago. Reset counts as
   // a write, so the check pipeline refills before the first apply.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,7 +127,6 @@ module lm_regs_cfg
 
   // APPLY
   assign apply_defer   = shadow_write || |shadow_recent_q;
-  assign commit_write  = apb_regs_write_q && (addr == ADDR_COMMIT) && wdata[0];
   assign apply_due     = time_regs_tick_q && (pending_q || commit_write);
   assign apply_request = apply_due && !apply_defer;
   assign apply_ok      = apply_request && check_ok_q;

@@ -24,8 +24,9 @@ configuration changes at the edge that ends ``T``. The unit is enabled when
 ``en_block`` and ``en_vfseq`` of ``regs_units_ctrl_q`` are both set.
 
 Core ``c`` sits on rail ``r(c) = c / CORES_PER_RAIL``. Ratios and codes are
-unsigned 8-bit values. ``fuse_lm_vf_offset`` and ``agb_vfseq_offset_q`` are
-signed two's complement. ``sat8(x)`` is ``x`` limited to ``[0, 255]``.
+unsigned 8-bit values. ``fuse_lm_vf_offset``, ``agb_vfseq_offset_q`` and
+``fuse_lm_agb_max`` are signed two's complement. ``sat8(x)`` is ``x`` limited
+to ``[0, 255]``.
 
 Ports
 -----
@@ -48,7 +49,8 @@ Ports
    * - ``regs_vfseq_cfg_q``
      - in
      - ``lm_vfseq_cfg_t``
-     - V-F tables, guardband, code range, boot code, slew, timeouts, mean
+     - V-F tables, guardband, code range, boot code, slew, timeouts, mean,
+       increase spacing and step
    * - ``regs_units_safe_cfg_q``
      - in
      - ``lm_safe_cfg_t``
@@ -65,6 +67,10 @@ Ports
      - in
      - rails x 8, signed
      - fused V-F offset
+   * - ``fuse_lm_agb_max``
+     - in
+     - rails x 8, signed
+     - fused maximum of the adaptive guardband offset, static after reset
    * - ``therm_vfseq_force_q``, ``safe_vfseq_force_q``
      - in
      - cores
@@ -185,6 +191,17 @@ generator has timed out, and carries the guardband so that such a rail keeps
 its margin to the droop thresholds. It is placed above ``vmax`` if
 ``need_run`` is, because it keeps the invariant.
 
+The boot code and the fail-safe code are floored by the base floor instead,
+
+- ``Vb = max(need(lo[r]), min(need(lo[r]) + guardband[r] +
+  fuse_lm_agb_max[r], vmax))``, computed without overflow in signed
+  arithmetic under the table in use.
+
+It carries the whole guardband at the lowest table ratio, the static
+guardband and the largest adaptive offset the fuses allow, so a rail coming
+out of reset or out of a regulator fault keeps its margin to the droop
+thresholds whatever offset ``lm_agb`` holds at that moment.
+
 Safe voltage and the invariant
 ------------------------------
 
@@ -230,13 +247,17 @@ again. Otherwise the rail runs one step of three phases.
    in the first cycle after a cycle in which ``droop_units_rail_droop_q`` was
    low, and the phase ends on its acknowledge. Otherwise the phase is
    skipped.
-3. Increase phase. For every idle core whose ratio is below its target the
-   desired ratio is ``min(T[c], fmax(Vs))``. If no desired ratio is above the
-   core's ratio, the step ends. Otherwise ``vfseq_snsif_need_q`` is raised to
-   cover the desired ratios, and the increases all go out together in the
-   first cycle after a cycle in which the rail was not in droop and
-   ``snsif_vfseq_need_q[r]`` was at least ``vfseq_snsif_need_q[r]``. The phase
-   ends when each of them is acknowledged or has timed out.
+3. Increase phase. If ``Vreq`` is above the acknowledged code the phase is
+   skipped and the step ends, so that a raise which came up during the step
+   is requested before any increase. Otherwise, for every idle core whose
+   ratio is below its target, the step ratio is ``d[c] = min(T[c], fmax(Vs),
+   ratio + incr_step)``, where the last term saturates at 255 and is left out
+   when ``incr_step`` is 0. The cores whose step ratio is above their ratio
+   form the queue of the phase. If the queue is empty the step ends.
+   Otherwise ``vfseq_snsif_need_q`` is raised to cover the step ratios and
+   the queue is served as described under staggered increases. The phase
+   ends when the queue is empty and every request of the phase is
+   acknowledged or has timed out.
 
 The rail is at a boundary again after the step, and also while it waits for
 the end of a droop before a voltage decrease and while it waits for the need
@@ -250,9 +271,110 @@ and stable inputs. Each wait between two phases lasts at most 16 cycles beyond
 the droop and need conditions and the handshakes.
 
 ``vfseq_snsif_need_q[r]`` is ``need`` of the larger of ``M[r]`` and the
-desired ratios of the increase phase (from the cycle they are computed until
-the step ends). It lags a change of ``M`` by at most 8 cycles and rises before
-an increase goes out. It is also ``need_run``.
+step ratios of the queued cores (from the cycle they are computed until the
+queue is empty or abandoned). It lags a change of ``M`` by at most 8 cycles
+and rises before an increase goes out. It is also ``need_run``.
+
+Staggered increases
+-------------------
+
+A frequency increase raises the current of the rail at once when the clock
+generator switches at the request, which the interface allows. We therefore
+pace increases per rail, so that a rail never takes its whole frequency step
+as one current step. Two fields of ``regs_vfseq_cfg_q`` set the pace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Reset
+     - Meaning
+   * - ``incr_spacing``
+     - 32
+     - least number of cycles between two increase requests of a rail, 0 for
+       no spacing
+   * - ``incr_step``
+     - 32
+     - largest ratio increase of one request, 0 for no limit
+
+An increase request is a clock request whose ratio is above the core's known
+ratio. The queue of an increase phase is served as follows.
+
+- A request goes out only while the unit is enabled, in a cycle that follows
+  a cycle in which the rail was not in droop and ``snsif_vfseq_need_q[r]``
+  was at least ``vfseq_snsif_need_q[r]``.
+- With ``incr_spacing`` at 0 every queued core requests in the first such
+  cycle, all together.
+- With a nonzero ``incr_spacing`` one core requests at a time, lowest core
+  index first. Two increase requests of a rail rise at least
+  ``incr_spacing`` cycles apart, counted from rise to rise with
+  ``incr_spacing`` as configured in the cycle before the later rise.
+- The spacing counts from the last increase request of the rail, whichever
+  step, wait or fault lies in between. After reset there is no earlier
+  request, so the first increase is not held.
+- The ratio requested for a queued core is ``min(d[c], T[c], ratio +
+  incr_step)``, with ``incr_step`` as configured in the cycle before the
+  request rises and ``T[c]`` as it stood one cycle earlier. A core for which this is not above its ratio leaves the
+  queue without a request. The next core still counts its spacing from the
+  last request that went out.
+- The unit takes two cycles per queued core, so a spacing of 1 gives
+  requests two cycles apart. A request rises at most 2 cycles after the first
+  cycle in which the spacing, the droop, the need and the enable allow it,
+  plus 2 cycles for every queued core before it that left the queue without
+  a request.
+
+Decreases are never spaced or split. This covers the decrease phase, the
+bring-up requests to ``lo[r]`` and the fail-safe requests, and none of them
+moves the spacing count.
+
+A core that is more than ``incr_step`` below its target climbs over several
+steps, one request per step. Each step passes a boundary, where new targets,
+the voltage and a pending table are taken up before the next increase.
+
+A droop in the middle of a climb holds the queue. Requests already out
+complete, and no request rises in the cycle after a droop cycle. When the
+droop ends the queue resumes where it stopped, with the spacing still
+counted from the last request before the droop.
+
+A change of targets, or a table that becomes pending, in the middle of a
+climb is handled as follows.
+
+- While the queue is held by a droop or by the need, the rail abandons the
+  queue in the first such cycle, waits for its open requests and starts over
+  at the boundary with the new targets. Decreases are therefore served
+  during a long droop.
+- Otherwise the queue goes on. Each queued core's request is limited to its
+  new target as given above, and the new targets are latched at the next
+  boundary. We do not restart the queue here, because on a large rail with
+  targets changing at every tick the cores with a high index would then
+  never be served. A lowered target or a force waits for the rest of the
+  queue, about ``incr_spacing`` cycles per queued core plus the handshakes.
+
+After reset bring-up every core sits at ``lo[r]``, and its climb to the
+targets is made of normal steps under the same spacing and step. After a
+fail-safe exit, once ``vr_fault[r]`` has cleared, the cores climb back from
+at most ``F[r]`` in the same way.
+
+We chose the reset values from the power-delivery network, because the plant
+with clock generators that switch at the request could not be run yet.
+
+- The rail PDN resonates between 50 and 150 MHz, a period of 3.6 to 10.7
+  cycles at 533 MHz. A spacing of 32 cycles (60 ns) is three periods at the
+  lowest resonance and about six ring-down time constants of the plant's
+  rail (``2L/R`` = 10 ns), so the ring of one request has died out before
+  the next current step arrives and the steps do not add up.
+- A step of 32 ratio codes (800 MHz) is about a seventh of the default
+  table's range of 8 to 225. One request therefore changes the current of
+  one core by at most a seventh of its swing, and an increase of a whole
+  default rail of eight cores from ``lo`` to ``hi`` is split into 56
+  requests.
+- The cost is climb time. That full climb takes seven steps of eight
+  requests, at least 7 x 8 x 32 = 1,792 cycles (3.4 us) plus the
+  handshakes, and at 64 cores on one rail 7 x 64 x 32 = 14,336 cycles
+  (27 us). A target change of a tenth of the range takes one step.
+
+We have not run the plant to confirm that these values give no timing
+failure with the full default workload.
 
 Table changes
 -------------
@@ -267,6 +389,28 @@ therefore only delayed by the voltage raise or by the cores coming down.
 If even the lowest point of the new table needs more than ``vmax``, the table
 stays pending and the old one stays in use. ``table_pending`` in the status
 shows the state.
+
+Adaptive guardband offset
+-------------------------
+
+``agb_vfseq_offset_q`` enters ``Vt`` and ``Vf`` like the static guardband,
+and a change of it is taken at the next boundary like a change of target.
+A step of the offset is a voltage move and follows the normal order.
+
+- A step up raises ``Vreq``. If it comes while a voltage decrease is open,
+  the open request is not cut short. The rail waits for its acknowledge, then
+  skips the increase phase of that step because ``Vreq`` is above the
+  acknowledged code, and requests the raised ``Vreq`` in the decrease phase
+  of the next step. No frequency increase is requested between the
+  acknowledge of the decrease and the acknowledge of the raise.
+- A step down lowers ``Vreq``. It is requested only in the voltage-decrease
+  phase, so after the frequency decreases of the step are acknowledged or
+  timed out, and in the first cycle after a cycle without droop. While the
+  rail is in droop it waits, and a change of targets during the wait starts
+  the step over, so frequency decreases are still served.
+
+The boot and fail-safe codes use ``fuse_lm_agb_max`` instead of the offset, so
+they do not depend on the state of ``lm_agb``.
 
 Handshakes
 ----------
@@ -302,12 +446,12 @@ rail is forced, so the rail takes its cores to ``min(ratio, F[r])``, and no
 frequency increase is requested. The safe voltage stays the lower of the last
 acknowledged and the requested codes. When the late acknowledge comes, the
 rail waits for the open clock decreases of the cores it still waits for and
-requests ``max(failsafe_vcode, need_run)`` (after a cycle without droop if
-that is a decrease, and only while the unit is enabled). A core whose own
-clock handshake has timed out is not waited for, as described below, and its
-exposure stays in ``need_run``. The fail-safe code is floored by
-``need_run`` alone, without the guardband, because it is only requested in a
-fault and must not be held up by the guardband. ``vr_fault[r]`` clears when
+requests the fail-safe code ``max(failsafe_vcode, need_run, Vb)`` (after a
+cycle without droop if that is a decrease, and only while the unit is
+enabled). A core whose own clock handshake has timed out is not waited for,
+as described below, and its exposure stays in ``need_run``. The base floor
+``Vb`` keeps the whole guardband at the lowest ratio, so a rail recovering
+from a fault is not left at the bare need. ``vr_fault[r]`` clears when
 that request is acknowledged, or at
 once when the code equals the acknowledged one, and normal sequencing resumes.
 If the fail-safe request times out in turn the fault stays and the same rule
@@ -372,9 +516,9 @@ use is all zero, so ``vfseq_snsif_need_q`` is 0.
 
 1. Every core of the rail requests ``lo[r]``. The rail waits until each has
    acknowledged or timed out.
-2. The rail requests ``max(boot_vcode, need_run)`` and waits for the
-   acknowledge. With every core known this is at least ``need(lo)``. A core
-   that timed out counts at ``hi[r]``.
+2. The rail requests the boot code ``max(boot_vcode, need_run, Vb)`` and
+   waits for the acknowledge. With every core known ``need_run`` is
+   ``need(lo)``, and a core that timed out counts at ``hi[r]``.
 3. The rail then follows normal targets.
 
 ``vfseq_droop_ready_q`` rises once every rail has finished step 1, and stays
@@ -449,7 +593,12 @@ Checker
 - a clock increase request does not rise in the cycle after one in which
   the rail was in droop, and a voltage decrease likewise,
 - a clock increase request rises only when ``snsif_vfseq_need_q`` of the
-  previous cycle covers the need of the new ratio.
+  previous cycle covers the need of the new ratio,
+- while ``incr_spacing`` of the previous cycle is nonzero, at most one
+  increase request of a rail rises in a cycle, and none rises fewer than
+  ``incr_spacing`` cycles after the previous one,
+- while ``incr_step`` of the previous cycle is nonzero, no increase request
+  is above the core's known ratio plus ``incr_step``.
 
 Unit testbench
 --------------

@@ -270,6 +270,8 @@ package lm_pkg;
     logic [CYCLE_W-1:0] clk_timeout;
     logic [3:0] vmean_log2;
     logic [CYCLE_W-1:0] vmean_spacing;
+    logic [CYCLE_W-1:0] incr_spacing;  // cycles between increase requests on a rail
+    logic [RATIO_W-1:0] incr_step;  // largest ratio step of one increase request
   } lm_vfseq_cfg_t;
 
   typedef struct packed {

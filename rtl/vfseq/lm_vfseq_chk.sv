@@ -21,7 +21,9 @@ module lm_vfseq_chk
     input logic                                   lm_vr_req,
     input logic                                   vr_lm_ack,
     input logic                                   rail_droop,
-    input logic [       VCODE_W-1:0]              snsif_need
+    input logic [       VCODE_W-1:0]              snsif_need,
+    input logic [       CYCLE_W-1:0]              incr_spacing,
+    input logic [       RATIO_W-1:0]              incr_step
 );
 
   localparam int unsigned CPR = CORES_PER_RAIL;
@@ -92,6 +94,17 @@ module lm_vfseq_chk
   ));
 
   // CLOCK HANDSHAKES AND THE INVARIANT
+  logic [CPR-1:0] clk_req_q;
+  logic [CPR-1:0] increase_rise;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_req_q <= '0;
+    end else begin
+      clk_req_q <= lm_clk_req;
+    end
+  end
+
   for (genvar c = 0; c < CPR; c++) begin : gen_core
     logic               clk_acked_q;
     logic               clk_open;
@@ -143,6 +156,42 @@ module lm_vfseq_chk
     ) >= need_of(
         lm_clk_ratio[c]
     ));
+
+    a_clk_increase_step :
+    assert property (@(posedge clk) disable iff (!rst_n) increase_rise[c] && ($past(
+        incr_step
+    ) != '0) |-> {1'b0, lm_clk_ratio[c]} <= {1'b0, core_ratio_q[c]} + {1'b0, $past(
+        incr_step
+    )});
+
+    assign increase_rise[c] = lm_clk_req[c] && !clk_req_q[c] && increase;
   end
+
+  // INCREASE SPACING
+  logic [CYCLE_W-1:0] increase_gap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      increase_gap_q <= '1;
+    end else if (|increase_rise) begin
+      increase_gap_q <= CYCLE_W'(1);
+    end else if (increase_gap_q != '1) begin
+      increase_gap_q <= increase_gap_q + 1'b1;
+    end
+  end
+
+  a_increase_single :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      incr_spacing
+  ) != '0) |-> $onehot0(
+      increase_rise
+  ));
+
+  a_increase_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) (|increase_rise) && ($past(
+      incr_spacing
+  ) != '0) |-> increase_gap_q >= $past(
+      incr_spacing
+  ));
 
 endmodule

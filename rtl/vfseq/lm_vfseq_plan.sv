@@ -13,6 +13,7 @@ module lm_vfseq_plan
     input  logic [      OFFSET_W-1:0]              fuse_vf_offset,
     input  logic [       VCODE_W-1:0]              guardband,
     input  logic [      OFFSET_W-1:0]              agb_offset,
+    input  logic [      OFFSET_W-1:0]              fuse_agb_max,
     input  logic [       VCODE_W-1:0]              vmin,
     input  logic [       VCODE_W-1:0]              vmax,
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] run_target,
@@ -25,6 +26,7 @@ module lm_vfseq_plan
     output logic [       VCODE_W-1:0]              need_new_q,       // same, pending table
     output logic [       VCODE_W-1:0]              vcode_target_q,
     output logic [       VCODE_W-1:0]              vreq_q,
+    output logic [       VCODE_W-1:0]              base_floor_q,     // boot and fail-safe floor
     output logic [       RATIO_W-1:0]              fmax_safe_q,
     output logic [       RATIO_W-1:0]              fmax_new_vmax_q
 );
@@ -51,6 +53,10 @@ module lm_vfseq_plan
   logic        [     VCODE_W-1:0]              vt_clamped;
   logic        [     VCODE_W-1:0]              vt_raise;
   logic        [     VCODE_W-1:0]              vt_d;
+  logic signed [      VSUM_W-1:0]              lowest_sum;
+  logic        [     VCODE_W-1:0]              lowest_need_q;
+  logic signed [      VSUM_W-1:0]              base_sum;
+  logic        [     VCODE_W-1:0]              base_floor_d;
 
   // TABLE IN USE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,6 +202,54 @@ module lm_vfseq_plan
     end else if (pipe_en) begin
       vcode_target_q <= vt_d;
       vreq_q         <= vreq_d;
+    end
+  end
+
+  // BASE FLOOR
+  // The need of the lowest ratio is that of point 0, because the table is
+  // non-decreasing and lo is the ratio of point 0.
+  assign lowest_sum = $signed({3'b000, use_vcode_q[0]}) + VSUM_W'($signed(use_offset_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lowest_need_q <= '0;
+    end else if (pipe_en) begin
+      if (lowest_sum < 0) begin
+        lowest_need_q <= '0;
+      end else if (lowest_sum > $signed(VSUM_W'({VCODE_W{1'b1}}))) begin
+        lowest_need_q <= '1;
+      end else begin
+        lowest_need_q <= lowest_sum[VCODE_W-1:0];
+      end
+    end
+  end
+
+  assign base_sum = $signed(
+      {3'b000, lowest_need_q}
+  ) + $signed(
+      {3'b000, guardband}
+  ) + VSUM_W'($signed(
+      fuse_agb_max
+  ));
+
+  always_comb begin
+    if (base_sum > $signed({3'b000, vmax})) begin
+      base_floor_d = vmax;
+    end else if (base_sum < $signed({3'b000, lowest_need_q})) begin
+      base_floor_d = lowest_need_q;
+    end else begin
+      base_floor_d = base_sum[VCODE_W-1:0];
+    end
+    if (lowest_need_q > base_floor_d) begin
+      base_floor_d = lowest_need_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_floor_q <= '0;
+    end else if (pipe_en) begin
+      base_floor_q <= base_floor_d;
     end
   end
 

@@ -16,12 +16,15 @@ module lm_vfseq_rail
     input  logic [      OFFSET_W-1:0]              fuse_vf_offset,
     input  logic [       VCODE_W-1:0]              guardband,
     input  logic [      OFFSET_W-1:0]              agb_offset,
+    input  logic [      OFFSET_W-1:0]              fuse_agb_max,
     input  logic [       VCODE_W-1:0]              vmin,
     input  logic [       VCODE_W-1:0]              vmax,
     input  logic [       VCODE_W-1:0]              boot_vcode,
     input  logic [        SLEW_W-1:0]              slew,
     input  logic [       CYCLE_W-1:0]              vr_timeout,
     input  logic [       CYCLE_W-1:0]              clk_timeout,
+    input  logic [       CYCLE_W-1:0]              incr_spacing,
+    input  logic [       RATIO_W-1:0]              incr_step,
     input  logic [       RATIO_W-1:0]              failsafe_ratio,
     input  logic [       VCODE_W-1:0]              failsafe_vcode,
     input  logic                                   rail_droop,
@@ -117,21 +120,32 @@ module lm_vfseq_rail
   logic        [           CPR-1:0]              core_known_q;
   logic        [           CPR-1:0][RATIO_W-1:0] core_exposure;
   logic        [           CPR-1:0][RATIO_W-1:0] core_reach;
+  logic        [           CPR-1:0][RATIO_W-1:0] desired_d;
   logic        [           CPR-1:0][RATIO_W-1:0] desired_q;
   logic                                          desired_valid_q;
   logic                                          desired_load;
   logic                                          desired_clear;
   logic        [           CPR-1:0]              dec_set;
   logic        [           CPR-1:0]              inc_set;
-  logic        [           CPR-1:0]              up_set;
   logic        [           CPR-1:0]              failsafe_set;
   logic                                          any_awaited;
+
+  // INCREASE QUEUE
+  logic        [           CPR-1:0][RATIO_W-1:0] step_cap;
+  logic        [           CPR-1:0]              up_issue;
+  logic        [           CPR-1:0][RATIO_W-1:0] up_ratio;
+  logic                                          queue_clear;
+  logic                                          queue_busy;
+  logic                                          send_allow;
+  logic                                          up_held;
+  logic                                          raise_first;
 
   // LOOKUPS
   logic        [       VCODE_W-1:0]              need_new_q;
   logic        [       RATIO_W-1:0]              fmax_safe_q;
   logic        [       RATIO_W-1:0]              fmax_new_vmax_q;
   logic        [       VCODE_W-1:0]              vreq_q;
+  logic        [       VCODE_W-1:0]              base_floor_q;
   logic                                          pipe_en;
 
   // REGULATOR
@@ -170,6 +184,7 @@ module lm_vfseq_rail
       .fuse_vf_offset (fuse_vf_offset),
       .guardband      (guardband),
       .agb_offset     (agb_offset),
+      .fuse_agb_max   (fuse_agb_max),
       .vmin           (vmin),
       .vmax           (vmax),
       .run_target     (run_target_q),
@@ -182,6 +197,7 @@ module lm_vfseq_rail
       .need_new_q     (need_new_q),
       .vcode_target_q (vcode_target_q),
       .vreq_q         (vreq_q),
+      .base_floor_q   (base_floor_q),
       .fmax_safe_q    (fmax_safe_q),
       .fmax_new_vmax_q(fmax_new_vmax_q)
   );
@@ -294,7 +310,6 @@ module lm_vfseq_rail
       dec_set[c] = core_idle[c] && core_known_q[c] && (run_target_q[c] < core_ratio_q[c]);
       inc_set[c]      = core_idle[c] && core_known_q[c] && (run_target_q[c] > core_ratio_q[c])
                      && (core_ratio_q[c] < fmax_safe_q);
-      up_set[c] = core_idle[c] && (desired_q[c] > core_ratio_q[c]);
       failsafe_set[c] = core_idle[c] && (core_ratio_q[c] > fs_ratio);
     end
   end
@@ -315,8 +330,8 @@ module lm_vfseq_rail
           core_issue_ratio[c] = fs_ratio;
         end
         ISSUE_UP: begin
-          core_issue[c]       = up_set[c];
-          core_issue_ratio[c] = desired_q[c];
+          core_issue[c]       = up_issue[c];
+          core_issue_ratio[c] = up_ratio[c];
         end
         ISSUE_NONE: begin
           core_issue[c]       = 1'b0;
@@ -330,15 +345,24 @@ module lm_vfseq_rail
     end
   end
 
-  // DESIRED INCREASES
+  // STEP RATIOS
+  always_comb begin
+    for (int unsigned c = 0; c < CPR; c++) begin
+      desired_d[c] = (run_target_q[c] < fmax_safe_q) ? run_target_q[c] : fmax_safe_q;
+      if (step_cap[c] < desired_d[c]) begin
+        desired_d[c] = step_cap[c];
+      end
+      if (!inc_set[c]) begin
+        desired_d[c] = '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desired_q <= '0;
     end else if (desired_load) begin
-      for (int unsigned c = 0; c < CPR; c++) begin
-        desired_q[c] <= !inc_set[c] ? '0
-                      : (run_target_q[c] < fmax_safe_q) ? run_target_q[c] : fmax_safe_q;
-      end
+      desired_q <= desired_d;
     end
   end
 
@@ -358,6 +382,28 @@ module lm_vfseq_rail
                     ? desired_q[c] : core_exposure[c];
     end
   end
+
+  // INCREASE QUEUE
+  assign up_held = rail_droop || (snsif_need < need_q);
+
+  lm_vfseq_stagger u_stagger (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .incr_spacing(incr_spacing),
+      .incr_step   (incr_step),
+      .queue_load  (desired_load),
+      .queue_init  (inc_set),
+      .queue_clear (queue_clear),
+      .send_allow  (send_allow),
+      .core_idle   (core_idle),
+      .core_ratio  (core_ratio_q),
+      .desired     (desired_q),
+      .target      (target_q),
+      .step_cap    (step_cap),
+      .up_issue    (up_issue),
+      .up_ratio    (up_ratio),
+      .queue_busy  (queue_busy)
+  );
 
   // REGULATOR HANDSHAKE
   lm_vfseq_hs #(
@@ -396,8 +442,16 @@ module lm_vfseq_rail
                     : (vr_busy && (lm_vr_code < vcode_ack_q)) ? lm_vr_code
                     : vcode_ack_q;
 
-  assign failsafe_code = (need_q > failsafe_vcode) ? need_q : failsafe_vcode;
-  assign boot_code = (need_q > boot_vcode) ? need_q : boot_vcode;
+  always_comb begin
+    failsafe_code = (need_q > failsafe_vcode) ? need_q : failsafe_vcode;
+    if (base_floor_q > failsafe_code) begin
+      failsafe_code = base_floor_q;
+    end
+    boot_code = (need_q > boot_vcode) ? need_q : boot_vcode;
+    if (base_floor_q > boot_code) begin
+      boot_code = base_floor_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,7 +477,8 @@ module lm_vfseq_rail
   end
 
   // SEQUENCER
-  assign leave_step = target_diff_q || pending_rose;
+  assign leave_step  = target_diff_q || pending_rose;
+  assign raise_first = (vreq_q > vcode_ack_q);
 
   always_comb begin
     state_d        = state_q;
@@ -435,6 +490,8 @@ module lm_vfseq_rail
     settle_clear   = 1'b0;
     desired_load   = 1'b0;
     desired_clear  = 1'b0;
+    queue_clear    = 1'b0;
+    send_allow     = 1'b0;
     adopt          = 1'b0;
     boot_load      = 1'b0;
     case (state_q)
@@ -515,7 +572,7 @@ module lm_vfseq_rail
       end
       RAIL_UP_PREP: begin
         if (settled) begin
-          if (leave_step || !(|inc_set)) begin
+          if (leave_step || !(|inc_set) || raise_first) begin
             state_d = RAIL_IDLE;
           end else begin
             desired_load = 1'b1;
@@ -525,13 +582,16 @@ module lm_vfseq_rail
       end
       RAIL_UP_NEED: begin
         if (settled) begin
-          if (leave_step) begin
-            desired_clear = 1'b1;
-            state_d       = RAIL_IDLE;
-          end else if (enable && !rail_droop && (snsif_need >= need_q)) begin
-            issue_kind    = ISSUE_UP;
+          if (!queue_busy) begin
             desired_clear = 1'b1;
             state_d       = RAIL_UP;
+          end else if (leave_step && up_held) begin
+            desired_clear = 1'b1;
+            queue_clear   = 1'b1;
+            state_d       = RAIL_UP;
+          end else begin
+            issue_kind = ISSUE_UP;
+            send_allow = enable && !up_held;
           end
         end
       end

@@ -21,11 +21,14 @@ module tb_vfseq_top
   input  logic [CYCLE_W-1:0]                            clk_timeout,
   input  logic [3:0]                                    vmean_log2,
   input  logic [CYCLE_W-1:0]                            vmean_spacing,
+  input  logic [CYCLE_W-1:0]                            incr_spacing,
+  input  logic [RATIO_W-1:0]                            incr_step,
   input  logic [RATIO_W-1:0]                            failsafe_ratio,
   input  logic [VCODE_W-1:0]                            failsafe_vcode,
   input  logic [NUM_CORES-1:0][RATIO_W-1:0]             target,
   input  logic [NUM_RAILS-1:0][OFFSET_W-1:0]            agb_offset,
   input  logic [NUM_RAILS-1:0][OFFSET_W-1:0]            fuse_offset,
+  input  logic [NUM_RAILS-1:0][OFFSET_W-1:0]            agb_max,
   input  logic [NUM_CORES-1:0]                          therm_force,
   input  logic [NUM_CORES-1:0]                          safe_force,
   input  logic [NUM_RAILS-1:0]                          droop,
@@ -81,6 +84,8 @@ module tb_vfseq_top
     cfg.clk_timeout   = clk_timeout;
     cfg.vmean_log2    = vmean_log2;
     cfg.vmean_spacing = vmean_spacing;
+    cfg.incr_spacing  = incr_spacing;
+    cfg.incr_step     = incr_step;
 
     safe_cfg                = '0;
     safe_cfg.failsafe_ratio = failsafe_ratio;
@@ -100,6 +105,7 @@ module tb_vfseq_top
     .alloc_vfseq_pub_q       (alloc_pub),
     .agb_vfseq_offset_q      (agb_offset),
     .fuse_lm_vf_offset       (fuse_offset),
+    .fuse_lm_agb_max         (agb_max),
     .therm_vfseq_force_q     (therm_force),
     .safe_vfseq_force_q      (safe_force),
     .droop_units_rail_droop_q(droop),

@@ -1,7 +1,8 @@
 # V-F sequencer unit tests.
 
 VFSEQ_SCENARIOS := random droop table vr_never vr_late clk_dead reset reset_wait need enable saturate tick_target raise wait_targets
-VFSEQ_RTL := rtl/common/lm_pkg.sv rtl/vfseq/lm_vfseq_hs.sv rtl/vfseq/lm_vfseq_core.sv \
+VFSEQ_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_first_set.sv rtl/vfseq/lm_vfseq_hs.sv \
+  rtl/vfseq/lm_vfseq_core.sv rtl/vfseq/lm_vfseq_stagger.sv \
   rtl/vfseq/lm_vfseq_need.sv rtl/vfseq/lm_vfseq_fmax.sv rtl/vfseq/lm_vfseq_max.sv \
   rtl/vfseq/lm_vfseq_vmodel.sv rtl/vfseq/lm_vfseq_plan.sv rtl/vfseq/lm_vfseq_rail.sv rtl/vfseq/lm_vfseq.sv \
   rtl/vfseq/lm_vfseq_chk.sv rtl/vfseq/lm_vfseq_bind.sv dv/unit/vfseq/tb_vfseq_top.sv

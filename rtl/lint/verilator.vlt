@@ -24,10 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cfg_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cmd_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_agb_cfg_q'*"
 
-// The staggered-increase fields of the sequencer configuration, unused until
-// lm_vfseq reads them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vfseq/lm_vfseq.sv" -match "*'regs_vfseq_cfg_q'*"
-
 // lm_agb finishes its update in the tick cycle itself, so the overrun rule
 // (busy in a tick cycle) does not apply to it and its busy flag is not counted.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs.sv" -match "*'agb_regs_busy_q'*"

@@ -317,6 +317,7 @@ module lm_top
       .alloc_vfseq_pub_q       (alloc_units_pub_q),
       .agb_vfseq_offset_q      (agb_vfseq_offset_q),
       .fuse_lm_vf_offset       (fuse_lm_vf_offset),
+      .fuse_lm_agb_max         (fuse_lm_agb_max),
       .therm_vfseq_force_q     (therm_vfseq_force_q),
       .safe_vfseq_force_q      (safe_vfseq_force_q),
       .droop_units_rail_droop_q(droop_units_rail_droop_q),

@@ -1,3 +1,4 @@
+rtl/agb/lm_agb_chk.sv
 rtl/alloc/lm_alloc_chk.sv
 rtl/droop/lm_droop_chk.sv
 rtl/droop/lm_droop_core_chk.sv
@@ -8,6 +9,7 @@ rtl/regs/lm_regs_chk.sv
 rtl/snsif/lm_snsif_chk.sv
 rtl/therm/lm_therm_chk.sv
 rtl/vfseq/lm_vfseq_chk.sv
+rtl/agb/lm_agb_bind.sv
 rtl/alloc/lm_alloc_bind.sv
 rtl/droop/lm_droop_bind.sv
 rtl/limit/lm_limit_bind.sv

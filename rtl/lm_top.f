@@ -35,4 +35,5 @@ rtl/vfseq/lm_vfseq_core.sv
 rtl/vfseq/lm_vfseq_plan.sv
 rtl/vfseq/lm_vfseq_rail.sv
 rtl/vfseq/lm_vfseq.sv
+rtl/agb/lm_agb.sv
 rtl/top/lm_top.sv

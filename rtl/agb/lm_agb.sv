@@ -1,0 +1,270 @@
+// Adaptive guardband offset per rail, stepped once per window of intervals.
+
+module lm_agb
+  import lm_pkg::*;
+(
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       test_mode,
+    input  logic                                       regs_units_tick_q,
+    input  logic                                       regs_units_applied_q,
+    input  lm_ctrl_cfg_t                               regs_units_ctrl_q,
+    input  lm_agb_cfg_t                                regs_agb_cfg_q,
+    input  logic         [NUM_RAILS-1:0][ VCODE_W-1:0] regs_agb_guardband_q,
+    input  logic         [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_lm_agb_min,
+    input  logic         [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_lm_agb_max,
+    input  logic         [NUM_RAILS-1:0]               droop_agb_mitig_q,
+    input  logic         [NUM_RAILS-1:0]               droop_agb_stretch_q,
+    input  logic         [NUM_RAILS-1:0]               snsif_agb_blind_q,
+    input  logic         [NUM_RAILS-1:0]               vfseq_agb_fault_q,
+    input  logic         [NUM_RAILS-1:0]               safe_agb_hold_q,
+    output logic         [NUM_RAILS-1:0][OFFSET_W-1:0] agb_vfseq_offset_q,
+    output lm_agb_stat_t                               agb_regs_stat_q,
+    output logic                                       agb_regs_busy_q
+);
+
+  localparam int unsigned WIDE_W = OFFSET_W + 2;  // signed offset arithmetic
+  localparam int unsigned WINDOW_W = 8;
+  localparam int unsigned HOLD_W = 8;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  // Per-rail window state, written at the tick
+  typedef struct packed {
+    logic [WINDOW_W-1:0] position;
+    logic [HOLD_W-1:0]   holddown;
+  } window_state_t;
+
+  // Per-rail decision of one tick
+  typedef struct packed {
+    logic                held;
+    logic                window_end;
+    logic                step_up;
+    logic                step_down;
+    logic [OFFSET_W-1:0] offset;
+    window_state_t       window;
+  } decision_t;
+
+  lm_agb_cfg_t cfg;
+  logic        tick;
+  logic        enable;
+
+  assign cfg    = regs_agb_cfg_q;
+  assign tick   = regs_units_tick_q;
+  assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_agb;
+
+  // CLOCK GATE
+  // The gate also opens during reset and in the cycle after it, when the
+  // offset takes the fused maximum. A reset that is low from time zero has no
+  // falling edge in simulation, so the gated flops see it on a clock edge.
+  logic loaded_q;
+  logic gate_en;
+  logic clk_gated;
+
+  assign gate_en = tick || !loaded_q || !rst_n;
+
+  lm_clk_gate u_clk_gate (
+      .clk      (clk),
+      .en       (gate_en),
+      .test_mode(test_mode),
+      .clk_gated(clk_gated)
+  );
+
+  // HOLD CAUSES
+  logic [NUM_RAILS-1:0] hold_now;
+  logic [NUM_RAILS-1:0] hold_seen_q;
+  logic [NUM_RAILS-1:0] held;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      hold_now[r] = !enable || snsif_agb_blind_q[r] || vfseq_agb_fault_q[r] || safe_agb_hold_q[r];
+      held[r]     = hold_seen_q[r] || hold_now[r];
+    end
+  end
+
+  // WINDOW COUNTING
+  logic      [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_q;
+  logic      [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_sum;
+  logic      [NUM_RAILS-1:0]                  stretch_all_q;
+  logic      [NUM_RAILS-1:0]                  stretch_all;
+  logic      [NUM_RAILS-1:0]                  restart;
+  decision_t [NUM_RAILS-1:0]                  decision;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      if (count_q[r] == '1) begin
+        count_sum[r] = count_q[r];
+      end else begin
+        count_sum[r] = count_q[r] + AGB_COUNT_W'(droop_agb_mitig_q[r]);
+      end
+      stretch_all[r] = stretch_all_q[r] && droop_agb_stretch_q[r];
+      restart[r]     = tick && (decision[r].held || decision[r].window_end);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q       <= '0;
+      stretch_all_q <= '1;
+      hold_seen_q   <= '1;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        if (tick || droop_agb_mitig_q[r]) begin
+          count_q[r] <= restart[r] ? '0 : count_sum[r];
+        end
+        if (tick || !droop_agb_stretch_q[r]) begin
+          stretch_all_q[r] <= restart[r] || stretch_all[r];
+        end
+        if (tick || hold_now[r]) begin
+          hold_seen_q[r] <= !tick;
+        end
+      end
+    end
+  end
+
+  // WINDOW DECISION
+  window_state_t [NUM_RAILS-1:0] window_q;
+  logic [NUM_RAILS-1:0][OFFSET_W-1:0] offset_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      logic  [WINDOW_W:0] position_next;
+      logic               up;
+      logic               down;
+      wide_t              offset_wide;
+      wide_t              step_wide;
+      wide_t              max_wide;
+      wide_t              min_wide;
+      wide_t              floor_wide;
+      wide_t              lo_wide;
+      wide_t              raised;
+      wide_t              lowered;
+      wide_t              chosen;
+
+      // Bounds
+      offset_wide = WIDE_W'($signed(offset_q[r]));
+      step_wide   = $signed({{(WIDE_W - 4) {1'b0}}, cfg.step});
+      max_wide    = WIDE_W'($signed(fuse_lm_agb_max[r]));
+      min_wide    = WIDE_W'($signed(fuse_lm_agb_min[r]));
+      floor_wide  = -$signed({{(WIDE_W - VCODE_W) {1'b0}}, regs_agb_guardband_q[r]});
+      lo_wide     = (min_wide > floor_wide) ? min_wide : floor_wide;
+      if (lo_wide > max_wide) begin
+        lo_wide = max_wide;
+      end
+
+      // Candidates
+      raised = offset_wide + step_wide;
+      if (raised > max_wide) begin
+        raised = max_wide;
+      end
+      lowered = offset_wide - step_wide;
+      if (lowered < lo_wide) begin
+        lowered = lo_wide;
+      end
+
+      // Decision
+      position_next = {1'b0, window_q[r].position} + 1'b1;
+      decision[r].held = held[r];
+      decision[r].window_end = !held[r] && position_next >= {1'b0, cfg.window};
+      up = stretch_all[r] || count_sum[r] > cfg.high_target;
+      down = !up && count_sum[r] < cfg.low_target && window_q[r].holddown == '0;
+
+      if (decision[r].window_end && up) begin
+        chosen = raised;
+      end else if (decision[r].window_end && down) begin
+        chosen = lowered;
+      end else begin
+        chosen = offset_wide;
+      end
+
+      // A new guardband can lift lo above the offset, which is then raised to
+      // lo at the tick whether or not the window ends.
+      if (chosen < lo_wide) begin
+        chosen = lo_wide;
+      end
+
+      decision[r].step_up   = decision[r].window_end && up && chosen > offset_wide;
+      decision[r].step_down = decision[r].window_end && down && chosen < offset_wide;
+
+      if (held[r]) begin
+        decision[r].offset = fuse_lm_agb_max[r];
+        decision[r].window = '0;
+      end else begin
+        decision[r].offset = OFFSET_W'($unsigned(chosen));
+        if (decision[r].window_end) begin
+          decision[r].window.position = '0;
+          if (up) begin
+            decision[r].window.holddown = cfg.hold;
+          end else if (window_q[r].holddown != '0) begin
+            decision[r].window.holddown = window_q[r].holddown - 1'b1;
+          end else begin
+            decision[r].window.holddown = '0;
+          end
+        end else begin
+          decision[r].window.position = position_next[WINDOW_W-1:0];
+          decision[r].window.holddown = window_q[r].holddown;
+        end
+      end
+    end
+  end
+
+  // PUBLISH
+  logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_stat_q;
+  logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] steps_up_q;
+  logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] steps_down_q;
+  logic [NUM_RAILS-1:0]                  frozen_q;
+
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q     <= 1'b0;
+      offset_q     <= '0;
+      window_q     <= '0;
+      count_stat_q <= '0;
+      steps_up_q   <= '0;
+      steps_down_q <= '0;
+      frozen_q     <= '1;
+    end else begin
+      if (!loaded_q) begin
+        loaded_q <= 1'b1;
+      end
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        if (tick) begin
+          offset_q[r] <= decision[r].offset;
+          window_q[r] <= decision[r].window;
+          frozen_q[r] <= decision[r].held;
+          if (decision[r].window_end) begin
+            count_stat_q[r] <= count_sum[r];
+          end
+          if (decision[r].step_up) begin
+            steps_up_q[r] <= steps_up_q[r] + 1'b1;
+          end
+          if (decision[r].step_down) begin
+            steps_down_q[r] <= steps_down_q[r] + 1'b1;
+          end
+        end else if (!loaded_q) begin
+          offset_q[r] <= fuse_lm_agb_max[r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agb_regs_busy_q <= 1'b0;
+    end else begin
+      agb_regs_busy_q <= tick;
+    end
+  end
+
+  // OUTPUTS
+  assign agb_vfseq_offset_q = offset_q;
+
+  always_comb begin
+    agb_regs_stat_q.offset     = offset_q;
+    agb_regs_stat_q.count      = count_stat_q;
+    agb_regs_stat_q.steps_up   = steps_up_q;
+    agb_regs_stat_q.steps_down = steps_down_q;
+    agb_regs_stat_q.frozen     = frozen_q;
+  end
+
+endmodule

@@ -338,21 +338,37 @@ the rail flags.
 Blind rails
 ~~~~~~~~~~~
 
-A rail is blind when the intake is enabled and every sensor of the rail is bad
-or has its ``sensor_off`` bit set. ``blind[r](t+1)`` is that condition in cycle
-``t``. A blind rail never votes and its cores get no droop response from the
-sensors. Note that a rail whose sensors are all still warming up is not blind,
-but it does not vote either.
+A rail sees in cycle ``t`` when at least one of its sensors is enabled and
+``ACTIVE`` in that cycle, that is admitted, not bad and warmed up. A rail is
+blind when it does not see, and ``blind[r](t+1)`` is that condition in cycle
+``t``. So a rail is blind while every sensor of the rail is bad, switched off,
+still in ``ACQUIRE`` or ``WARMUP``, or not admitted because its valid bit is
+low, and every rail is blind while the intake is disabled. ``blind`` is 1
+from reset. A blind rail never votes and its cores get no droop response
+from the sensors.
+
+The adaptive guardband holds a blind rail's offset at the fused maximum, which
+is why a rail in warm-up counts as blind.
 
 Need reporting
 ~~~~~~~~~~~~~~
 
-``snsif_vfseq_need_q[r](t+2)`` is the smallest ``U`` over the sensors of rail
-``r`` that are enabled in cycle ``t``. When no sensor of the rail is enabled it
-is ``vfseq_snsif_need_q[r](t)``, because no threshold is then in use. The
-two-cycle latency comes from a pipelined minimum tree. A sensor in
-``ACQUIRE`` or ``WARMUP`` is included, so the reported value is never above
-the need of any threshold that can raise a flag.
+A rail with an enabled sensor reports the need of its thresholds through a
+pipelined minimum tree, two cycles behind. A rail with no enabled sensor has
+no threshold in use, so it reports the sequencer's need one cycle behind and
+an increase never waits on it. For rail ``r``:
+
+- when no sensor of the rail is enabled in cycle ``t``,
+  ``snsif_vfseq_need_q[r](t+1)`` is ``vfseq_snsif_need_q[r](t)``;
+- otherwise it is the smallest ``U`` over the sensors of the rail that are
+  enabled in cycle ``t-1``, or ``vfseq_snsif_need_q[r](t-1)`` when none was
+  enabled in ``t-1``.
+
+A sensor in ``ACQUIRE`` or ``WARMUP`` is included, so the reported value is
+never above the need of any threshold that can raise a flag. A sensor that
+was enabled in ``t-1`` and is not in ``t`` can be left out of the value of
+``t+1``, which is safe because it is in ``ACQUIRE`` from ``t+1`` and raises
+no flag until a visit has rewritten its thresholds.
 
 After ``vfseq_snsif_need_q[r]`` changes in cycle ``t0``, every enabled sensor
 of the rail has been rewritten with it by cycle ``t0 + 6N + 11`` and the
@@ -561,7 +577,11 @@ Bound checker modules hold these properties as concurrent assertions:
   flop (level 2) and a throttle at least ``throttle_l1`` or ``throttle_l2``
   three cycles after it;
 - no flag of a bad, not counted or out-of-range sensor, and no rail flag on a
-  rail with no counted sensor;
+  rail with no counted sensor or on a blind rail;
+- ``blind`` follows the rule above, the reported need covers every sensor that
+  was enabled two cycles before on a rail that had an enabled sensor one
+  cycle before, and a rail with no enabled sensor reports the sequencer's need
+  one cycle later;
 - the rail flags match the vote count against ``vote_eff``;
 - the throttle ramp steps down by at most one level per cycle, and only
   after the dwell;
@@ -583,8 +603,10 @@ high and low faults) and forms the rail droop input from the vote flags the
 way ``lm_droop`` does. Its directed parts are baseline convergence and a
 commanded voltage step without a droop flag, thresholds and votes, need
 propagation against the bound above, range and stuck faults with
-re-admission and warm-up, vote clamping and a blind rail, IR compensation, and
-the rail valid bits. A random part then changes the configuration, enables,
+re-admission and warm-up, vote clamping and a blind rail, IR compensation,
+the rail valid bits, blind rails in warm-up, with every sensor off or bad and
+with the intake disabled, and the one-cycle need of a rail with every sensor
+off, bad or not yet valid. A random part then changes the configuration, enables,
 need, current, Vmodel, faults and clears, with resets in between.
 
 The ``lm_droop`` testbench covers the reset protection, the two- and

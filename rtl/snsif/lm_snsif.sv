@@ -358,24 +358,26 @@ module lm_snsif
   end
 
   // BLIND RAILS AND READY
+  // A rail is blind until one of its sensors is enabled and active, so a
+  // rail still warming up and a disabled intake both count as blind.
   logic [NUM_RAILS-1:0] blind_q;
   logic [NUM_CORES-1:0] warming;
+  logic [NUM_CORES-1:0] seeing;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_CORES; s++) begin
       warming[s] = enabled[s] && !active[s];
+      seeing[s]  = enabled[s] && active[s];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      blind_q             <= '0;
+      blind_q             <= '1;
       snsif_droop_ready_q <= 1'b0;
     end else begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        blind_q[r] <= intake_en
-            && ((cfg.sensor_off[r*CORES_PER_RAIL+:CORES_PER_RAIL]
-                 | bad_q[r*CORES_PER_RAIL+:CORES_PER_RAIL]) == '1);
+        blind_q[r] <= (seeing[r*CORES_PER_RAIL+:CORES_PER_RAIL] == '0);
       end
       snsif_droop_ready_q <= (warming == '0) && (vfseq_snsif_valid_q == '1);
     end
@@ -430,6 +432,8 @@ module lm_snsif
     end
   end
 
+  // A rail with no enabled sensor has no threshold to wait for, so its need
+  // bypasses the tree and is reported one cycle after it arrives.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snsif_vfseq_need_q <= '0;
@@ -439,7 +443,13 @@ module lm_snsif
         for (int unsigned g = 0; g < NEED_GROUP; g++) begin
           value[g] = (g < NEED_GROUPS) ? group_min_q[r][g] : '1;
         end
-        snsif_vfseq_need_q[r] <= (group_any_q[r] != '0) ? min_of_eight(value) : need_in_q[r];
+        if (enabled[r*CORES_PER_RAIL+:CORES_PER_RAIL] == '0) begin
+          snsif_vfseq_need_q[r] <= vfseq_snsif_need_q[r];
+        end else if (group_any_q[r] != '0) begin
+          snsif_vfseq_need_q[r] <= min_of_eight(value);
+        end else begin
+          snsif_vfseq_need_q[r] <= need_in_q[r];
+        end
       end
     end
   end

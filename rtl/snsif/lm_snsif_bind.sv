@@ -24,5 +24,6 @@ bind lm_snsif lm_snsif_chk u_snsif_chk (
     .hold_s1     (snsif_droop_hold_s1),
     .rail_set_s1 (snsif_droop_rail_set_s1),
     .rail_hold_s1(snsif_droop_rail_hold_s1),
+    .need_in     (vfseq_snsif_need_q),
     .need_q      (snsif_vfseq_need_q)
 );

@@ -28,6 +28,7 @@ module lm_snsif_chk
     input logic [ NUM_CORES-1:0][NUM_LEVELS-1:0]            hold_s1,
     input logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0]            rail_set_s1,
     input logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0]            rail_hold_s1,
+    input logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need_in,
     input logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need_q
 );
 
@@ -108,6 +109,20 @@ module lm_snsif_chk
     end
   end
 
+  // RAIL HISTORY
+  logic [NUM_RAILS-1:0]              rail_seen_q;
+  logic [NUM_RAILS-1:0]              rail_sees_q;
+  logic [NUM_RAILS-1:0][VCODE_W-1:0] need_in_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      rail_seen_q[r] <= enabled[r*CORES_PER_RAIL+:CORES_PER_RAIL] != '0;
+      rail_sees_q[r] <= (enabled[r*CORES_PER_RAIL+:CORES_PER_RAIL]
+          & active[r*CORES_PER_RAIL+:CORES_PER_RAIL]) != '0;
+    end
+    need_in_q <= need_in;
+  end
+
   for (genvar s = 0; s < NUM_CORES; s++) begin : gen_sensor
     localparam int unsigned RAIL = s / CORES_PER_RAIL;
 
@@ -144,7 +159,7 @@ module lm_snsif_chk
 
     a_need_covered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        past_valid_q[1] && enabled_q2[s] |-> need_q[RAIL] <= need_used_q2[s]);
+        past_valid_q[1] && enabled_q2[s] && rail_seen_q[RAIL] |-> need_q[RAIL] <= need_used_q2[s]);
   end
 
   // PER RAIL
@@ -196,6 +211,14 @@ module lm_snsif_chk
           hold_rail
       ) >= vote_expect_q2[r]));
     end
+
+    a_blind_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] |-> blind_q[r] == !rail_sees_q[r]);
+
+    a_need_bypass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] && !rail_seen_q[r] |-> need_q[r] == need_in_q[r]);
 
     a_blind_no_vote :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -136,6 +136,7 @@ class Model {
     window = 0;
     freeze.assign(kRails, 0);
     out = Outputs();
+    for (int r = 0; r < kRails; ++r) out.blind[r] = true;
     vote_eff.assign(kRails, 1);
     need_stage.assign(kRails, 0);
     visits.clear();
@@ -259,12 +260,12 @@ class Model {
         next.rail_set[r][l] = nset >= vote_eff[r];
         next.rail_hold[r][l] = nhold >= vote_eff[r];
       }
-      bool all_gone = true;
+      bool sees = false;
       for (int i = 0; i < kPerRail; ++i) {
         int s = r * kPerRail + i;
-        if (!c.sensor_off[s] && !bad[s]) all_gone = false;
+        if (enabled[s] && state[s] == kActive) sees = true;
       }
-      next.blind[r] = en && all_gone;
+      next.blind[r] = !sees;
     }
     bool warming = false;
     for (int s = 0; s < kCores; ++s) warming = warming || (enabled[s] && state[s] != kActive);
@@ -272,7 +273,7 @@ class Model {
     for (int r = 0; r < kRails; ++r) all_valid = all_valid && in.valid[r];
     next.ready = !warming && all_valid;
 
-    // Need report, two stages
+    // Need report, two stages, or one on a rail with no enabled sensor
     std::vector<unsigned> stage_next(kRails);
     for (int r = 0; r < kRails; ++r) {
       bool any = false;
@@ -285,7 +286,7 @@ class Model {
         }
       }
       stage_next[r] = any ? low : in.need[r];
-      next.need[r] = need_stage[r];
+      next.need[r] = any ? need_stage[r] : in.need[r];
     }
 
     // Commit
@@ -689,6 +690,103 @@ void scenario_need(Bench& b) {
   b.run(int(b.sweep()));
 }
 
+// Blind rails: warming up, every sensor off, every sensor bad, intake off
+void scenario_blind(Bench& b) {
+  auto blind = [&](int r) { return bool(get_bits(b.dut->stat_blind, r, 1)); };
+  auto all_blind = [&]() {
+    bool all = true;
+    for (int r = 0; r < kRails; ++r) all = all && blind(r);
+    return all;
+  };
+  b.restart(2);
+  b.expect(all_blind(), "every rail is blind after reset");
+  b.in.cfg.warmup = 3;
+  b.run(int(2 * b.sweep()));
+  b.expect(all_blind(), "a rail whose sensors are all warming up is blind");
+  b.wait_warm();
+  b.run(2);
+  for (int r = 0; r < kRails; ++r) b.expect(!blind(r), "a rail with a warm sensor sees");
+
+  // all sensors of rail 0 off, then one back on: blind through its warm-up
+  for (int i = 0; i < kPerRail; ++i) b.in.cfg.sensor_off[i] = true;
+  b.step();
+  b.step();
+  b.expect(blind(0), "a rail with every sensor off is blind in the second cycle");
+  if (kRails > 1) b.expect(!blind(1), "other rails are not blind");
+  b.in.cfg.sensor_off[0] = false;
+  b.run(int(b.sweep()));
+  b.expect(blind(0), "a readmitted sensor still warming up leaves the rail blind");
+  b.wait_warm();
+  b.run(2);
+  b.expect(!blind(0), "blind clears once the readmitted sensor is warm");
+
+  // the last warm sensor marked bad
+  b.in.cfg.range_limit = 1;
+  b.sensor[0].fault = 3;
+  b.run(4);
+  b.sensor[0].fault = 0;
+  b.expect(blind(0), "a rail whose only admitted sensor is bad is blind");
+  b.in.bad_clr[0] = true;
+  b.step();
+  for (int i = 0; i < kPerRail; ++i) b.in.cfg.sensor_off[i] = false;
+  b.run(2);
+  b.wait_warm();
+  b.run(2);
+  b.expect(!blind(0), "rail sees again after the clear and warm-up");
+
+  // intake disabled
+  b.in.cfg.en_droop = false;
+  b.step();
+  b.step();
+  b.expect(all_blind(), "every rail is blind with the intake disabled");
+  b.in.cfg.en_droop = true;
+  b.run(2);
+  b.wait_warm();
+}
+
+// Need on a rail with no enabled sensor follows the sequencer one cycle later
+void scenario_need_bypass(Bench& b) {
+  auto need_out = [&](int r) { return unsigned(get_bits(b.dut->need_out, r * 8, 8)); };
+  b.restart(2);
+  b.in.cfg.warmup = 1;
+  b.wait_warm();
+  b.run(int(b.sweep()));
+  // every sensor of rail 0 off
+  for (int i = 0; i < kPerRail; ++i) b.in.cfg.sensor_off[i] = true;
+  b.step();
+  for (unsigned need : {151u, 158u, 140u, 157u}) {
+    b.in.need[0] = need;
+    b.step();
+    b.expect(need_out(0) == need, "need of a rail with every sensor off follows in one cycle");
+  }
+  // every sensor of rail 0 bad
+  b.in.cfg.range_limit = 1;
+  for (int i = 0; i < kPerRail; ++i) b.in.cfg.sensor_off[i] = false;
+  for (int i = 0; i < kPerRail; ++i) b.sensor[i].fault = 2;
+  b.run(4);
+  for (int i = 0; i < kPerRail; ++i) b.sensor[i].fault = 0;
+  b.in.need[0] = 152;
+  b.step();
+  b.expect(need_out(0) == 152, "need of a rail with every sensor bad follows in one cycle");
+  for (int i = 0; i < kPerRail; ++i) b.in.bad_clr[i] = true;
+  b.step();
+  // rail 0 not yet valid after a reset
+  b.restart(2);
+  b.in.valid[0] = false;
+  b.run(8);
+  b.in.need[0] = 146;
+  b.step();
+  b.expect(need_out(0) == 146, "need of a rail not yet valid follows in one cycle");
+  // a rail whose sensors are admitted but warming up still reports its thresholds
+  b.in.valid[0] = true;
+  b.in.cfg.warmup = 8;
+  b.run(int(b.sweep()));
+  b.in.need[0] = 155;
+  b.run(2);
+  b.expect(need_out(0) != 155, "a rail with enabled sensors waits for its thresholds");
+  b.wait_warm();
+}
+
 void scenario_range(Bench& b) {
   b.restart(3);
   b.in.cfg.range_limit = 5;
@@ -909,6 +1007,7 @@ int main(int argc, char** argv) {
       {"need", scenario_need},               {"range", scenario_range},
       {"stuck", scenario_stuck},             {"vote", scenario_vote},
       {"ir", scenario_ir},                   {"valid", scenario_valid},
+      {"blind", scenario_blind},             {"need_bypass", scenario_need_bypass},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;

@@ -52,7 +52,7 @@ Ports
    * - ``regs_units_applied_q``
      - in
      - 1
-     - not used, the unit reads active values at the tick
+     - loads the lower bound of the offset after an apply
    * - ``regs_units_ctrl_q``
      - in
      - ``lm_ctrl_cfg_t``
@@ -293,10 +293,14 @@ cycles apart.
 flop is enabled only in a cycle that can change it (a pulse, a cycle without
 stretch, a held cycle, or a tick).
 
-The tick-cycle path runs from the count flop through the 16-bit target
-compares and the offset adds and clamps into the offset flop. The bounds and
-both candidates are formed in parallel with the compares. The unit has not
-been synthesized on its own.
+The lower bound ``lo`` of each rail depends only on the fuses and the active
+guardband, so it is registered on the ungated clock in the first cycle after
+reset and in every cycle in which ``regs_units_applied_q`` is high. It is
+therefore settled long before the next tick, and the value it holds at a tick
+is the ``lo`` of the rules above. The tick-cycle path then runs from the
+count flop through the 16-bit target compares and the candidate select into
+the offset and step-count flops, with both candidates clamped in parallel
+with the compares. The unit has not been synthesized.
 
 Reset
 -----

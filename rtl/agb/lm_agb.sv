@@ -122,45 +122,76 @@ module lm_agb
     end
   end
 
+  // LOWER BOUND
+  // The bound depends only on the fuses and the active guardband, so it is
+  // registered when a configuration is applied and after reset, which keeps
+  // its compares off the tick-cycle path.
+  wide_t [NUM_RAILS-1:0] lo_q;
+  wide_t [NUM_RAILS-1:0] lo_d;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      wide_t min_wide;
+      wide_t max_wide;
+      wide_t floor_wide;
+      min_wide   = WIDE_W'($signed(fuse_lm_agb_min[r]));
+      max_wide   = WIDE_W'($signed(fuse_lm_agb_max[r]));
+      floor_wide = -$signed({{(WIDE_W - VCODE_W) {1'b0}}, regs_agb_guardband_q[r]});
+      lo_d[r]    = (min_wide > floor_wide) ? min_wide : floor_wide;
+      if (lo_d[r] > max_wide) begin
+        lo_d[r] = max_wide;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_q <= '0;
+    end else if (regs_units_applied_q || !loaded_q) begin
+      lo_q <= lo_d;
+    end
+  end
+
   // WINDOW DECISION
   window_state_t [NUM_RAILS-1:0] window_q;
   logic [NUM_RAILS-1:0][OFFSET_W-1:0] offset_q;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      logic  [WINDOW_W:0] position_next;
-      logic               up;
-      logic               down;
-      wide_t              offset_wide;
-      wide_t              step_wide;
-      wide_t              max_wide;
-      wide_t              min_wide;
-      wide_t              floor_wide;
-      wide_t              lo_wide;
-      wide_t              raised;
-      wide_t              lowered;
-      wide_t              chosen;
+      logic  [  WINDOW_W:0] position_next;
+      logic                 up;
+      logic                 down;
+      wide_t                offset_wide;
+      wide_t                step_wide;
+      wide_t                max_wide;
+      wide_t                lo_wide;
+      wide_t                raised;
+      wide_t                lowered;
+      logic  [OFFSET_W-1:0] kept;
+      logic  [OFFSET_W-1:0] chosen;
 
       // Bounds
       offset_wide = WIDE_W'($signed(offset_q[r]));
       step_wide   = $signed({{(WIDE_W - 4) {1'b0}}, cfg.step});
       max_wide    = WIDE_W'($signed(fuse_lm_agb_max[r]));
-      min_wide    = WIDE_W'($signed(fuse_lm_agb_min[r]));
-      floor_wide  = -$signed({{(WIDE_W - VCODE_W) {1'b0}}, regs_agb_guardband_q[r]});
-      lo_wide     = (min_wide > floor_wide) ? min_wide : floor_wide;
-      if (lo_wide > max_wide) begin
-        lo_wide = max_wide;
-      end
+      lo_wide     = lo_q[r];
 
-      // Candidates
-      raised = offset_wide + step_wide;
+      // Candidates, each clamped in parallel with the count compares
+      raised      = offset_wide + step_wide;
       if (raised > max_wide) begin
         raised = max_wide;
+      end
+      if (raised < lo_wide) begin
+        raised = lo_wide;
       end
       lowered = offset_wide - step_wide;
       if (lowered < lo_wide) begin
         lowered = lo_wide;
       end
+
+      // A new guardband can lift lo above the offset, which is then raised to
+      // lo at the tick whether or not the window ends.
+      kept = (offset_wide < lo_wide) ? OFFSET_W'($unsigned(lo_wide)) : offset_q[r];
 
       // Decision
       position_next = {1'b0, window_q[r].position} + 1'b1;
@@ -170,27 +201,21 @@ module lm_agb
       down = !up && count_sum[r] < cfg.low_target && window_q[r].holddown == '0;
 
       if (decision[r].window_end && up) begin
-        chosen = raised;
+        chosen = OFFSET_W'($unsigned(raised));
       end else if (decision[r].window_end && down) begin
-        chosen = lowered;
+        chosen = OFFSET_W'($unsigned(lowered));
       end else begin
-        chosen = offset_wide;
+        chosen = kept;
       end
 
-      // A new guardband can lift lo above the offset, which is then raised to
-      // lo at the tick whether or not the window ends.
-      if (chosen < lo_wide) begin
-        chosen = lo_wide;
-      end
-
-      decision[r].step_up   = decision[r].window_end && up && chosen > offset_wide;
-      decision[r].step_down = decision[r].window_end && down && chosen < offset_wide;
+      decision[r].step_up   = decision[r].window_end && up && raised > offset_wide;
+      decision[r].step_down = decision[r].window_end && down && lowered < offset_wide;
 
       if (held[r]) begin
         decision[r].offset = fuse_lm_agb_max[r];
         decision[r].window = '0;
       end else begin
-        decision[r].offset = OFFSET_W'($unsigned(chosen));
+        decision[r].offset = chosen;
         if (decision[r].window_end) begin
           decision[r].window.position = '0;
           if (up) begin

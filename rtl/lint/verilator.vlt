@@ -39,9 +39,5 @@ lint_off -rule SYNCASYNCNET -file "*rtl/pmeter/lm_pmeter.sv" -match "*'rst_n'*"
 // The bound lm_regs_chk disables its assertions on the block reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/regs/lm_regs.sv" -match "*'rst_n'*"
 
-// lm_agb reads the active configuration at each tick and needs no apply flag.
-// The port is part of the unit's fixed interface.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/agb/lm_agb.sv" -match "*'regs_units_applied_q'*"
-
 // The bound lm_agb_chk disables its assertions on the block reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/agb/lm_agb.sv" -match "*'rst_n'*"

@@ -48,3 +48,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/pmeter/lm_pmeter.sv" -match "*'rst_n'*"
 
 // The bound lm_regs_chk disables its assertions on the block reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/regs/lm_regs.sv" -match "*'rst_n'*"
+
+// The bound lm_agb_chk disables its assertions on the block reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/agb/lm_agb.sv" -match "*'rst_n'*"

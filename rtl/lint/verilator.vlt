@@ -10,19 +10,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_ctrl_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_safe_cfg_q'*"
 
-// Inputs of the adaptive guardband and di/dt scheduler, which are not in this
-// release. The ports are final, so they stay.
+// Inputs of the di/dt scheduler, which is not in this release. The ports are
+// final, so they stay.
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'core_lm_wake_req'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'fuse_lm_agb_min'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'droop_agb_mitig_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'droop_agb_stretch_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_units_stamp_q'*"
 
-// Configuration and commands of the di/dt scheduler and the adaptive
-// guardband, unused until lm_didt and lm_agb are connected.
+// Configuration and commands of the di/dt scheduler, unused until lm_didt is
+// connected.
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cfg_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cmd_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_agb_cfg_q'*"
 
 // lm_agb finishes its update in the tick cycle itself, so the overrun rule
 // (busy in a tick cycle) does not apply to it and its busy flag is not counted.

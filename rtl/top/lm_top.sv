@@ -131,20 +131,18 @@ module lm_top
   logic           [NUM_RAILS-1:0][  OFFSET_W-1:0] agb_vfseq_offset_q;
   logic           [NUM_CORES-1:0][THROTTLE_W-1:0] safe_droop_level_q;
   logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
+  logic           [NUM_RAILS-1:0]                 safe_agb_hold_q;
 
   // IDLE VALUES OF UNITS NOT YET BUILT
-  // The adaptive guardband, di/dt scheduler and supervisor are not in this
-  // release, so their outputs sit at the values those units hold when disabled.
-  assign agb_vfseq_offset_q = fuse_lm_agb_max;
+  // The di/dt scheduler and supervisor are not in this release, so their
+  // outputs sit at the values those units hold when disabled.
   assign safe_droop_level_q = '0;
   assign safe_vfseq_force_q = '0;
+  assign safe_agb_hold_q    = '0;
   assign lm_core_wake_gnt   = '0;
 
-  // Status of the di/dt scheduler and the adaptive guardband reads zero
-  // until those units are connected.
+  // Status of the di/dt scheduler reads zero until it is connected.
   assign didt_regs_stat_q   = '0;
-  assign agb_regs_stat_q    = '0;
-  assign agb_regs_busy_q    = 1'b0;
 
   // REGISTER FILE
   lm_regs u_regs (
@@ -304,6 +302,28 @@ module lm_top
       .limit_alloc_pub_q(limit_units_pub_q),
       .alloc_units_pub_q(alloc_units_pub_q),
       .alloc_regs_busy_q(alloc_regs_busy_q)
+  );
+
+  // ADAPTIVE GUARDBAND
+  lm_agb u_agb (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .test_mode           (test_mode),
+      .regs_units_tick_q   (regs_units_tick_q),
+      .regs_units_applied_q(regs_units_applied_q),
+      .regs_units_ctrl_q   (regs_units_ctrl_q),
+      .regs_agb_cfg_q      (regs_agb_cfg_q),
+      .regs_agb_guardband_q(regs_vfseq_cfg_q.guardband),
+      .fuse_lm_agb_min     (fuse_lm_agb_min),
+      .fuse_lm_agb_max     (fuse_lm_agb_max),
+      .droop_agb_mitig_q   (droop_agb_mitig_q),
+      .droop_agb_stretch_q (droop_agb_stretch_q),
+      .snsif_agb_blind_q   (snsif_regs_stat_q.blind),
+      .vfseq_agb_fault_q   (vfseq_regs_stat_q.vr_fault),
+      .safe_agb_hold_q     (safe_agb_hold_q),
+      .agb_vfseq_offset_q  (agb_vfseq_offset_q),
+      .agb_regs_stat_q     (agb_regs_stat_q),
+      .agb_regs_busy_q     (agb_regs_busy_q)
   );
 
   // V-F SEQUENCER

@@ -3,9 +3,13 @@
 #include <sstream>
 
 #include "lm_model_impl.h"
-#include "lm_regs.h"
+#include "lm_regs_added.h"
 
 namespace lm {
+
+namespace {
+constexpr int64_t kApplyCheckCycles = 8;
+}  // namespace
 
 // SIZES AND RECORDS
 int model_size::num_macs() const {
@@ -74,6 +78,10 @@ void model_impl::reset_all() {
   limit.reset(size, regs.active);
   alloc.reset(size);
   vfseq.reset(size);
+  didt.reset(size);
+  agb.reset(size);
+  fuses_loaded = false;
+  irq_didt_unknown = false;
   count = 0;
   stamp = 0;
   act_idx_q = 0;
@@ -91,6 +99,7 @@ void model_impl::reset_all() {
   prev_blind.assign(size.rails, false);
   prev_stale.assign(size.rails, false);
   prev_infeasible.assign(1, false);
+  prev_violation.assign(size.rails, false);
 }
 
 bool model_impl::tick() const {
@@ -139,6 +148,17 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<int> valid = vfseq.valid;
   const std::vector<bool> bad_clr = regs.snsif_bad_clr;
   const std::vector<bool> fault_clr = regs.therm_fault_clr;
+  const std::vector<bool> violation_clr = regs.violation_clr;
+  const std::vector<bool> worst_clr = regs.worst_clr;
+  const std::vector<bool> blind = fast.snsif.blind;
+  const std::vector<bool> agb_mitig = fast.agb_mitig_q;
+  const std::vector<bool> agb_stretch = fast.agb_stretch_q;
+  std::vector<bool> agb_inputs_known = fast.agb_known;
+  const std::vector<int32_t> agb_offset = agb.offset;
+  if (!fuses_loaded) {
+    agb.load_fuses(in);
+    fuses_loaded = true;
+  }
   const std::vector<uint32_t> throttle_now = fast.throttle_q;
   std::vector<bool> throttle_known = fast.core_known;
   for (int c = 0; c < size.cores; c++) {
@@ -148,7 +168,11 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   // The sequencer status follows its ports in the same cycle, so the ports
   // are taken in before a register read samples the status.
   vfseq.set_snsif_need(fast.snsif_need_hi);
-  vfseq.cycle(cfg, in, out, rail_droop, therm_force, count, check);
+  vfseq.cycle(cfg, in, out, rail_droop, therm_force, agb_offset, count, check);
+  const std::vector<bool> vr_fault = vfseq.stat.vr_fault;
+  for (int r = 0; r < size.rails; r++) {
+    if (!vfseq.fault_known(r)) agb_inputs_known[r] = false;
+  }
 
   const uint32_t irq_enable_before = regs.irq_enable;
   const write_effect effect = check_apb(in, out);
@@ -165,6 +189,8 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   pmeter.cycle(cfg, in);
   fast.cycle(cfg, in, vmodel, need_lo, need_hi, rail_curr, therm_level, vfseq_ready, valid, bad_clr);
   vfseq.commit();
+  didt.cycle(cfg, in, violation_clr, worst_clr);
+  agb.cycle(cfg, agb_mitig, agb_stretch, agb_inputs_known, blind, vr_fault);
 
   // Register file counters and events
   regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before);
@@ -191,6 +217,10 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
   regs.therm_fault_clr = regs.fault_clr_next;
   regs.bad_clr_next.assign(size.cores, false);
   regs.fault_clr_next.assign(size.cores, false);
+  regs.violation_clr = regs.violation_clr_next;
+  regs.worst_clr = regs.worst_clr_next;
+  regs.violation_clr_next.assign(size.rails, false);
+  regs.worst_clr_next.assign(size.rails, false);
 
   // Residency counters
   for (int c = 0; c < size.cores; c++) {
@@ -230,6 +260,15 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (rising(prev_stale, r, pmeter.pub.tel_stale[r])) events |= 1u << LM_IRQ_TEL_STALE_SHIFT;
   }
   if (rising(prev_infeasible, 0, alloc.pub.infeasible)) events |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;
+  bool violation_undecided = false;
+  for (int r = 0; r < size.rails; r++) {
+    if (didt.violation_state[r] == 2) violation_undecided = true;
+    if (rising(prev_violation, r, didt.stat.violation[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
+  }
+  const uint32_t didt_bit = 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
+  if (violation_undecided) irq_didt_unknown = true;
+  else if (events & didt_bit) irq_didt_unknown = false;
+  else if ((effect.irq_clear & didt_bit) && !(events & didt_bit)) irq_didt_unknown = false;
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;
   if (vfseq.evt_unexpected) events |= 1u << LM_IRQ_UNEXPECTED_ACK_SHIFT;
@@ -249,10 +288,18 @@ void model_impl::take_tick(const port_in& in) {
   vfseq.publish_mean(regs.active);
 
 
+  // The guardband decides on the configuration of the tick cycle
+  agb.tick(regs.active, in);
+
   // Apply, then the passes of the next interval start from the new
-  // configuration and the records just published.
+  // configuration and the records just published. A shadow write in the
+  // last APPLY_CHECK_CYCLES cycles defers the apply to the next tick.
   if (regs.commit_pending) {
-    regs.applied_pulse = regs.apply();
+    if (int64_t(cycles) - regs.last_config_write < kApplyCheckCycles) {
+      regs.deferrals++;
+    } else {
+      regs.applied_pulse = regs.apply();
+    }
   }
   const config& cfg = regs.active;
 
@@ -277,7 +324,7 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
       check.expect(check_group::fast, "lm_core_stretch in reset", c, 1, out.stretch[c]);
       check.expect(check_group::fast, "lm_core_throttle in reset", c, 7, out.throttle[c]);
       check.expect(check_group::vfseq, "lm_clk_req in reset", c, 0, out.clk_req[c]);
-      check.expect(check_group::vfseq, "lm_core_wake_gnt in reset", c, 0, out.wake_gnt[c]);
+      check.expect(check_group::didt, "lm_core_wake_gnt in reset", c, 0, out.wake_gnt[c]);
     }
     for (int r = 0; r < size.rails; r++) {
       check.expect(check_group::vfseq, "lm_vr_req in reset", r, 0, out.vr_req[r]);
@@ -313,7 +360,7 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
       check.expect(check_group::fast, "lm_core_stretch", c, fast.stretch_no_prot[c], out.stretch[c]);
       check.expect(check_group::fast, "lm_core_throttle", c, fast.throttle_no_prot[c], out.throttle[c]);
     }
-    check.expect(check_group::snapshot, "lm_core_wake_gnt", c, 0, out.wake_gnt[c]);
+    check.expect(check_group::didt, "lm_core_wake_gnt", c, didt.grant_q[c], out.wake_gnt[c]);
   }
   check.expect(check_group::snapshot, "lm_core_act_snap", tick() ? 1 : 0, out.act_snap);
   uint32_t idx = 0;
@@ -322,7 +369,9 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
     idx = uint32_t(meter_pass_cycle % size.events);
   }
   check.expect(check_group::snapshot, "lm_core_act_idx", idx, out.act_idx);
-  check.expect(check_group::apb, "lm_irq", regs.irq_q, out.irq);
+  if (!(irq_didt_unknown && (regs.irq_enable >> LM_IRQ_DIDT_VIOLATION_SHIFT) & 1)) {
+    check.expect(check_group::apb, "lm_irq", regs.irq_q, out.irq);
+  }
 }
 
 // The slave starts a transfer in any idle cycle with psel high, whatever
@@ -348,7 +397,7 @@ write_effect model_impl::check_apb(const port_in& in, const port_out& out) {
 
   char name[64];
   if (in.apb_pwrite) {
-    const bool accepted = regs.write(addr, in.apb_pwdata, in.apb_pstrb, effect);
+    const bool accepted = regs.write(addr, in.apb_pwdata, in.apb_pstrb, effect, cycles);
     std::snprintf(name, sizeof name, "pslverr write 0x%04x", addr);
     check.expect(check_group::apb, name, accepted ? 0 : 1, out.apb_pslverr);
     return effect;
@@ -409,6 +458,9 @@ const alloc_pub& model::alloc() const { return impl_->alloc.pub; }
 const snsif_stat& model::snsif() const { return impl_->fast.snsif; }
 const droop_stat& model::droop() const { return impl_->fast.droop; }
 const vfseq_stat& model::vfseq() const { return impl_->vfseq.stat; }
+const didt_stat& model::didt() const { return impl_->didt.stat; }
+const agb_stat& model::agb() const { return impl_->agb.stat; }
+uint32_t model::expected_grant(int core) const { return impl_->didt.grant_q[core]; }
 uint32_t model::expected_stretch(int core) const { return impl_->fast.stretch_q[core]; }
 uint32_t model::expected_throttle(int core) const { return impl_->fast.throttle_q[core]; }
 uint64_t model::targets_taken_stamp() const { return impl_->vfseq.targets_stamp; }

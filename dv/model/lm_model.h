@@ -164,6 +164,18 @@ struct vfseq_cfg {
   uint32_t slew_step = 0;                        // 2^-16 code per cycle
   uint32_t vr_timeout = 0, clk_timeout = 0;
   uint32_t vmean_log2 = 0, vmean_spacing = 1;
+  uint32_t incr_spacing = 0, incr_step = 0;
+};
+
+struct didt_cfg {
+  uint32_t capacity = 0, refill = 0;
+  uint32_t cost[2] = {0, 0};                     // vector, matrix
+  uint32_t wait_bound = 0;
+};
+
+struct agb_cfg {
+  uint32_t window = 0, step = 0, hold = 0;
+  uint32_t low_target = 0, high_target = 0;
 };
 
 struct safe_cfg {
@@ -182,6 +194,8 @@ struct config {
   alloc_cfg alloc;
   vfseq_cfg vfseq;
   safe_cfg safe;
+  didt_cfg didt;
+  agb_cfg agb;
 
   explicit config(const model_size& size = model_size());
 };
@@ -238,6 +252,17 @@ struct vfseq_stat {
   bool boot_done = false;
 };
 
+struct didt_stat {
+  std::vector<uint32_t> tokens, worst_wait, grants;
+  std::vector<bool> violation;
+};
+
+struct agb_stat {
+  std::vector<int32_t> offset;           // signed codes
+  std::vector<uint32_t> count, steps_up, steps_down;
+  std::vector<bool> frozen;
+};
+
 // RESULTS
 struct mismatch {
   uint64_t cycle = 0;                    // cycles since rst_n rose
@@ -250,8 +275,9 @@ struct mismatch {
 enum class check_group : int {
   apb,         // read data and PSLVERR of every completed transfer
   fast,        // stretch and throttle outputs every cycle
-  snapshot,    // activity strobe and index, wake grants
+  snapshot,    // activity strobe and index
   vfseq,       // handshake and ordering rules, safety invariant
+  didt,        // wake grants every cycle
   num_groups
 };
 
@@ -306,6 +332,9 @@ class model {
   const snsif_stat& snsif() const;
   const droop_stat& droop() const;
   const vfseq_stat& vfseq() const;
+  const didt_stat& didt() const;
+  const agb_stat& agb() const;
+  uint32_t expected_grant(int core) const;
   uint32_t expected_stretch(int core) const;
   uint32_t expected_throttle(int core) const;
 

@@ -47,7 +47,9 @@ void fast_model::reset(const model_size& size) {
   rail_level_.assign(size.rails, 0);
   any_q_.assign(size.rails, 0);
   any_prev_.assign(size.rails, 0);
-  agb_stretch_q_.assign(size.rails, false);
+  agb_stretch_q.assign(size.rails, false);
+  agb_mitig_q.assign(size.rails, false);
+  agb_known.assign(size.rails, true);
   freeze_count_.assign(size.rails, 0);
   active_prev_.assign(size.rails, 0);
   rail_droop_before_.assign(size.rails, false);
@@ -103,7 +105,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   // Next state from the flags registered at edge 1, as they stand this cycle
   std::vector<core_state> next_core(core_);
   std::vector<uint8_t> next_any(size_.rails, 0);
-  std::vector<bool> next_agb(size_.rails, false);
+  std::vector<bool> next_agb(size_.rails, false), next_mitig(size_.rails, false);
   std::vector<uint8_t> next_rail_level(size_.rails, 0);
   std::vector<bool> core_unknown(n, false), rail_unknown(size_.rails, false);
   for (int r = 0; r < size_.rails; r++) {
@@ -156,6 +158,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     }
     next_any[r] |= next.lv;
     if (next.str) next_agb[r] = true;
+    if (next.str && !now.str) next_mitig[r] = true;
   }
 
   // Outputs registered at this edge
@@ -172,7 +175,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   for (int r = 0; r < size_.rails; r++) {
     if ((any_q_[r] & 1) && !(any_prev_[r] & 1)) droop.l1_events[r]++;
     if ((any_q_[r] & 2) && !(any_prev_[r] & 2)) droop.l2_events[r]++;
-    if (agb_stretch_q_[r]) droop.stretch_cycles[r]++;
+    if (agb_stretch_q[r]) droop.stretch_cycles[r]++;
   }
 
   // Taint of outputs that depend on a flag the model cannot decide
@@ -224,7 +227,11 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     droop.rail_droop[r] = rail_droop_q[r];
     any_prev_[r] = any_q_[r];
     any_q_[r] = next_any[r];
-    agb_stretch_q_[r] = next_agb[r];
+    agb_stretch_q[r] = next_agb[r];
+    agb_mitig_q[r] = next_mitig[r];
+    bool decided = !untracked && !rail_unknown[r];
+    for (int c = r * per_rail; c < (r + 1) * per_rail; c++) decided = decided && !core_unknown[c] && core_known[c];
+    agb_known[r] = decided;
   }
 
   // SENSOR INTAKE
@@ -273,11 +280,11 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
   vote_prev_ = cfg.snsif.vote;
 
-  // Blind rails and ready
+  // Blind rails: no sensor admitted, warmed up and healthy
   for (int r = 0; r < size_.rails; r++) {
-    bool blind = intake_en_;
+    bool blind = true;
     for (int s = r * per_rail; s < (r + 1) * per_rail; s++) {
-      if (!(sensor_[s].bad || cfg.snsif.sensor_off[s])) blind = false;
+      if (admitted(cfg, s) && !sensor_[s].bad && sensor_[s].state == kActive) blind = false;
     }
     snsif.blind[r] = blind;
   }
@@ -292,10 +299,10 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     }
   }
 
-  // Need reported to the sequencer, two cycles behind
+  // Need reported to the sequencer, two cycles behind through the minimum
+  // tree, or one cycle behind on a rail with no enabled sensor. Across a
+  // change between the two the value may come from either path.
   for (int r = 0; r < size_.rails; r++) {
-    snsif_need_lo[r] = need_q1_lo_[r];
-    snsif_need_hi[r] = need_q1_hi_[r];
     uint32_t lo = 255, hi = 255;
     bool any = false;
     for (int s = r * per_rail; s < (r + 1) * per_rail; s++) {
@@ -304,8 +311,17 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       lo = std::min(lo, sensor_[s].u_lo);
       hi = std::min(hi, sensor_[s].u_hi);
     }
-    need_q1_lo_[r] = any ? lo : need_lo[r];
-    need_q1_hi_[r] = any ? hi : need_hi[r];
+    if (any) {
+      snsif_need_lo[r] = need_q1_lo_[r];
+      snsif_need_hi[r] = need_q1_hi_[r];
+      need_q1_lo_[r] = lo;
+      need_q1_hi_[r] = hi;
+    } else {
+      snsif_need_lo[r] = std::min(need_lo[r], need_q1_lo_[r]);
+      snsif_need_hi[r] = std::max(need_hi[r], need_q1_hi_[r]);
+      need_q1_lo_[r] = need_lo[r];
+      need_q1_hi_[r] = need_hi[r];
+    }
   }
 
   // Range and stuck checks on the input flop

@@ -41,7 +41,7 @@ class checker {
   uint64_t fails = 0;
   size_t limit = 32;
   std::vector<mismatch> log;
-  bool enabled[int(check_group::num_groups)] = {true, true, true, true};
+  bool enabled[int(check_group::num_groups)] = {true, true, true, true, true};
 
   bool on(check_group group) const { return enabled[int(group)]; }
   bool expect(check_group group, const std::string& name, uint64_t expected, uint64_t seen) {
@@ -199,6 +199,9 @@ class fast_model {
   int prot_q_ = 1;                    // protection that formed this cycle's outputs
   int prot = 1;                       // 0 off, 1 on, 2 not decided
   std::vector<bool> rail_droop_q;     // droop_units_rail_droop_q
+  std::vector<bool> agb_stretch_q;    // droop_agb_stretch_q
+  std::vector<bool> agb_mitig_q;      // droop_agb_mitig_q
+  std::vector<bool> agb_known;        // both are decided on the rail this cycle
   std::vector<bool> core_known, rail_known, counters_known;
 
   void reset(const model_size& size);
@@ -255,7 +258,7 @@ class fast_model {
   std::vector<flag2> set_s1_, hold_s1_, rail_set_s1_, rail_hold_s1_;
   std::vector<core_state> core_;
   std::vector<uint8_t> rail_level_, any_q_, any_prev_;
-  std::vector<bool> agb_stretch_q_, rail_droop_before_;
+  std::vector<bool> rail_droop_before_;
   std::vector<uint32_t> freeze_count_, quiet_, rail_quiet_, active_prev_;
   std::vector<visit> visits_;
   uint32_t window_ = 0;
@@ -285,8 +288,8 @@ class vfseq_model {
   void reset(const model_size& size);
   void start(const config& cfg);
   void cycle(const config& cfg, const port_in& in, const port_out& out,
-             const std::vector<bool>& rail_droop, const std::vector<bool>& force, uint32_t count,
-             checker& check);
+             const std::vector<bool>& rail_droop, const std::vector<bool>& force,
+             const std::vector<int32_t>& agb_offset, uint32_t count, checker& check);
   void commit();
   void set_snsif_need(const std::vector<uint32_t>& hi);
   void publish_mean(const config& cfg);
@@ -296,6 +299,7 @@ class vfseq_model {
   bool rail_status_known(int rail) const;
   bool target_known(int rail) const;
   bool table_known(int rail) const;
+  bool fault_known(int rail) const;
 
  private:
   struct core_port {
@@ -310,6 +314,7 @@ class vfseq_model {
     int bringup = 0;                 // 0 idle, 1 cores to lo, 2 boot code, 3 done
     bool valid_seen = false;
     uint64_t valid_at = 0;
+    uint64_t fault_edge = 0;
     uint32_t ack_code = 0, req_code = 0, req_slew = 0;
     uint64_t rise = 0, last_edge = 0;
     int drop = 0;
@@ -322,9 +327,10 @@ class vfseq_model {
   uint32_t exposure(int core) const;
   uint32_t core_target(const config& cfg, int core, const std::vector<uint32_t>& target,
                        const std::vector<bool>& force) const;
-  uint32_t rail_floor(const config& cfg, int rail, uint32_t exposure_max, const port_in& in) const;
+  uint32_t rail_floor(const config& cfg, int rail, uint32_t exposure_max) const;
   uint32_t rail_vt(const config& cfg, int rail, const std::vector<uint32_t>& target,
-                   const std::vector<bool>& force, const port_in& in) const;
+                   const std::vector<bool>& force) const;
+  uint32_t boot_floor(const config& cfg, int rail, const port_in& in) const;
 
   model_size size_;
   vfseq_cfg table_;
@@ -339,12 +345,71 @@ class vfseq_model {
   std::vector<uint64_t> quiet_, work_;
   std::vector<uint32_t> step_bound_;
   std::vector<uint32_t> snsif_need_hi_prev_, snsif_need_hi_cur_;
+  std::vector<int32_t> agb_offset_;
+  std::vector<int64_t> last_increase_;
   bool started_ = false, loaded_ = false;
   uint32_t slew_prev_ = 0;
   int64_t wait_left_ = -1;
   uint64_t cycles_ = 0, last_tick_ = 0, target_change_ = 0;
   int64_t ready_at_ = -1, boot_at_ = -1;
   std::vector<event> events_;
+};
+
+// Wake scheduler, cycle by cycle. A status bit whose set cycle depends on a
+// counter convention the documents leave open is kept undecided for that cycle.
+class didt_model {
+ public:
+  didt_stat stat;
+  std::vector<uint32_t> grant_q;       // lm_core_wake_gnt this cycle
+  std::vector<bool> tokens_known, worst_known;
+  std::vector<int> violation_state;    // 0 clear, 1 set, 2 undecided
+
+  void reset(const model_size& size);
+  void cycle(const config& cfg, const port_in& in, const std::vector<bool>& violation_clr,
+             const std::vector<bool>& worst_clr);
+
+ private:
+  struct requester {
+    bool req_q = false;                // input flop
+    bool queued = false;               // in the age order
+    uint64_t enter = 0;                // cycle it entered the order
+    uint64_t order = 0;                // age rank, smaller is older
+  };
+  model_size size_;
+  std::vector<requester> req_;         // core x 2 + kind
+  std::vector<int64_t> tokens_;
+  std::vector<uint64_t> worst_full_, worst_enabled_;
+  bool enabled_ = false;
+  uint64_t enable_start_ = 0;
+  uint64_t cycles_ = 0;
+  uint64_t next_order_ = 0;
+};
+
+// Adaptive guardband: cycle-rate counting and a step decision at the window end
+class agb_model {
+ public:
+  agb_stat stat;
+  std::vector<int32_t> offset;         // agb_vfseq_offset_q
+  std::vector<bool> known;             // offset and status are decided
+
+  void reset(const model_size& size);
+  void load_fuses(const port_in& in);
+  void cycle(const config& cfg, const std::vector<bool>& mitig, const std::vector<bool>& stretch,
+             const std::vector<bool>& inputs_known, const std::vector<bool>& blind,
+             const std::vector<bool>& fault);
+  void tick(const config& cfg, const port_in& in);
+
+ private:
+  struct rail_state {
+    bool hold_seen = false;
+    uint32_t count = 0;
+    bool stretch_all = true;
+    uint32_t position = 0;
+    uint32_t holddown = 0;
+    bool inputs_known = true;
+  };
+  model_size size_;
+  std::vector<rail_state> rail_;
 };
 
 // Register file: shadow and active copies, apply, status and counters
@@ -373,15 +438,20 @@ class regs_model {
 
   std::vector<bool> snsif_bad_clr, therm_fault_clr;  // command pulses of this cycle
   std::vector<bool> bad_clr_next, fault_clr_next;
+  std::vector<bool> violation_clr, worst_clr;         // lm_didt_cmd_t of this cycle
+  std::vector<bool> violation_clr_next, worst_clr_next;
+  int64_t last_config_write = -1000;                   // cycle a shadow write last completed
+  uint32_t deferrals = 0;
 
   void reset(const model_size& size);
   // Returns false when the write completes with PSLVERR.
-  bool write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect);
+  bool write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect, uint64_t cycle);
   bool config_read(uint32_t addr, uint32_t& data) const;
   bool is_config(uint32_t addr) const;
   bool apply();
   config decode(bool use_shadow) const;
   uint32_t check_config(const config& cfg, uint32_t& index) const;
+  static uint32_t didt_bound_reset(const model_size& size);
 
  private:
   struct cfg_reg {
@@ -407,6 +477,8 @@ class model_impl {
   limit_model limit;
   alloc_model alloc;
   vfseq_model vfseq;
+  didt_model didt;
+  agb_model agb;
 
   bool in_reset = true;
   uint64_t edges_seen = 0;
@@ -426,7 +498,9 @@ class model_impl {
   uint32_t access_cycle = 0;
   uint32_t read_data = 0, read_mask = 0;
   std::vector<bool> prev_warn, prev_high, prev_crit, prev_fault, prev_bad, prev_blind, prev_stale,
-      prev_infeasible;
+      prev_infeasible, prev_violation;
+  bool irq_didt_unknown = false;       // IRQ bit 14 follows an undecided violation bit
+  bool fuses_loaded = false;
 
   void cycle(const port_in& in, const port_out& out);
   bool tick() const;

@@ -1,6 +1,8 @@
 // Register file model: map, shadow and active copies, apply checks, counters.
-#include "lm_regs.h"
+#include <algorithm>
+
 #include "lm_model_impl.h"
+#include "lm_regs_added.h"
 
 namespace lm {
 
@@ -53,6 +55,12 @@ void regs_model::build_map() {
   add(LM_VF_SLEW, 0xffff0007, LM_VF_SLEW_RESET, false);
   add(LM_VF_TIMEOUT, 0xffffffff, LM_VF_TIMEOUT_RESET, false);
   add(LM_VF_VMEAN, 0x000fffff, LM_VF_VMEAN_RESET, false);
+  add(LM_VF_STAGGER, 0x00ffffff, LM_VF_STAGGER_RESET, false);
+  add(LM_DIDT_BUCKET, 0xffff, LM_DIDT_BUCKET_RESET, false);
+  add(LM_DIDT_COST, 0xffff, LM_DIDT_COST_RESET, false);
+  add(LM_DIDT_BOUND, 0x3ff, didt_bound_reset(size_), false);
+  add(LM_AGB_WINDOW, 0x00ff0fff, LM_AGB_WINDOW_RESET, true);
+  add(LM_AGB_TARGET, 0xffffffff, LM_AGB_TARGET_RESET, true);
   add(LM_SAFE, 0x0007ffff, LM_SAFE_RESET, true);
   for (int r = 0; r < size_.rails; r++) {
     for (int p = 0; p < 32; p++) add(LM_VF_TABLE(r, p), 0xffff, LM_VF_TABLE_RESET(p), true);
@@ -177,6 +185,19 @@ config regs_model::decode(bool use_shadow) const {
   cfg.vfseq.clk_timeout = field(word(LM_VF_TIMEOUT), 16, 16);
   cfg.vfseq.vmean_spacing = field(word(LM_VF_VMEAN), 0, 16);
   cfg.vfseq.vmean_log2 = field(word(LM_VF_VMEAN), 16, 4);
+  cfg.vfseq.incr_spacing = field(word(LM_VF_STAGGER), 0, 16);
+  cfg.vfseq.incr_step = field(word(LM_VF_STAGGER), 16, 8);
+
+  cfg.didt.capacity = field(word(LM_DIDT_BUCKET), 0, 8);
+  cfg.didt.refill = field(word(LM_DIDT_BUCKET), 8, 8);
+  cfg.didt.cost[0] = field(word(LM_DIDT_COST), 0, 8);
+  cfg.didt.cost[1] = field(word(LM_DIDT_COST), 8, 8);
+  cfg.didt.wait_bound = field(word(LM_DIDT_BOUND), 0, 10);
+  cfg.agb.window = field(word(LM_AGB_WINDOW), 0, 8);
+  cfg.agb.step = field(word(LM_AGB_WINDOW), 8, 4);
+  cfg.agb.hold = field(word(LM_AGB_WINDOW), 16, 8);
+  cfg.agb.low_target = field(word(LM_AGB_TARGET), 0, 16);
+  cfg.agb.high_target = field(word(LM_AGB_TARGET), 16, 16);
 
   const uint32_t safe = word(LM_SAFE);
   cfg.safe.failsafe_ratio = field(safe, 0, 8);
@@ -235,7 +256,35 @@ uint32_t regs_model::check_config(const config& cfg, uint32_t& index) const {
   if (!(cfg.vfseq.vmin <= cfg.safe.failsafe_vcode && cfg.safe.failsafe_vcode <= cfg.vfseq.vmax)) {
     return LM_CHECK_SAFE_VCODE;
   }
+
+  // Wake scheduler, so that every wait stays within the bound
+  const uint64_t requesters = 2 * uint64_t(size_.cores_per_rail());
+  const uint64_t latency = 2;
+  const uint64_t cost_max = std::max(cfg.didt.cost[0], cfg.didt.cost[1]);
+  const uint64_t bound = cfg.didt.wait_bound;
+  if (cfg.didt.refill < 1) return LM_CHECK_DIDT_REFILL;
+  for (int k = 0; k < 2; k++) {
+    if (cfg.didt.cost[k] < 1) {
+      index = k;
+      return LM_CHECK_DIDT_COST;
+    }
+  }
+  if (cfg.didt.capacity + 1 < cost_max + cfg.didt.refill) return LM_CHECK_DIDT_CAPACITY;
+  if (bound < latency || bound - latency < requesters) return LM_CHECK_DIDT_BOUND;
+  if ((bound - latency) * cfg.didt.refill < requesters * cost_max) return LM_CHECK_DIDT_RATE;
+  if (cfg.agb.window == 0) return LM_CHECK_AGB_WINDOW;
+  if (cfg.agb.low_target > cfg.agb.high_target) return LM_CHECK_AGB_TARGET;
   return LM_CHECK_NONE;
+}
+
+// Smallest legal bound for the reset costs and refill, rounded up to 16
+uint32_t regs_model::didt_bound_reset(const model_size& size) {
+  const uint32_t requesters = 2 * uint32_t(size.cores_per_rail());
+  const uint32_t refill = (LM_DIDT_BUCKET_RESET >> 8) & 0xff;
+  const uint32_t cost_max = std::max(LM_DIDT_COST_RESET & 0xff, (LM_DIDT_COST_RESET >> 8) & 0xff);
+  const uint32_t rate = (requesters * cost_max + refill - 1) / refill;
+  const uint32_t bound = 2 + std::max(requesters, rate);
+  return (bound + 15) / 16 * 16;
 }
 
 // STATE
@@ -251,6 +300,12 @@ void regs_model::reset(const model_size& size) {
   therm_fault_clr.assign(size.cores, false);
   bad_clr_next.assign(size.cores, false);
   fault_clr_next.assign(size.cores, false);
+  violation_clr.assign(size.rails, false);
+  worst_clr.assign(size.rails, false);
+  violation_clr_next.assign(size.rails, false);
+  worst_clr_next.assign(size.rails, false);
+  last_config_write = -1000;
+  deferrals = 0;
   apply_check = 0;
   apply_index = 0;
   apply_count = 0;
@@ -268,7 +323,7 @@ void regs_model::reset(const model_size& size) {
 
 bool regs_model::is_config(uint32_t addr) const { return map_.count(addr) != 0; }
 
-bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect) {
+bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect, uint64_t cycle) {
   effect = write_effect();
   if (addr & 3) return false;
   if (strobe != 0xf) return false;
@@ -277,6 +332,7 @@ bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effe
     if (it->second.lockable && lock) return false;
     it->second.shadow = data & it->second.mask;
     shadow = decode(true);
+    last_config_write = int64_t(cycle);
     return true;
   }
   const int words = (size_.cores + 31) / 32;
@@ -289,10 +345,16 @@ bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effe
       if (data & 1) lock = true;
       return true;
     case LM_IRQ_STATUS:
-      effect.irq_clear = data & LM_IRQ_ALL_MASK;
+      effect.irq_clear = data & LM_MODEL_IRQ_MASK;
       return true;
     case LM_IRQ_ENABLE:
-      irq_enable = data & LM_IRQ_ALL_MASK;
+      irq_enable = data & LM_MODEL_IRQ_MASK;
+      return true;
+    case LM_DIDT_CLR:
+      for (int r = 0; r < size_.rails; r++) {
+        if ((data >> r) & 1) violation_clr_next[r] = true;
+        if ((data >> (8 + r)) & 1) worst_clr_next[r] = true;
+      }
       return true;
     case LM_OVERRUN:
       effect.overrun_clear = data & LM_OVERRUN_MASK;

@@ -1,6 +1,6 @@
 // Register reads: global, configuration and status registers.
 #include "lm_model_impl.h"
-#include "lm_regs.h"
+#include "lm_regs_added.h"
 
 namespace lm {
 
@@ -67,7 +67,8 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
     known = 0;
     return true;
   }
-  if (in_array(addr, LM_SNS_BAD_CLR(0), words, i) || in_array(addr, LM_THERM_FAULT_CLR(0), words, i)) {
+  if (in_array(addr, LM_SNS_BAD_CLR(0), words, i) || in_array(addr, LM_THERM_FAULT_CLR(0), words, i) ||
+      addr == LM_DIDT_CLR) {
     return true;
   }
 
@@ -157,9 +158,32 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
   if (in_array(addr, LM_RAIL_FLAGS(0), size.rails, i)) {
     data = bit(fast.snsif.blind[i], 0) | bit(fast.rail_droop_q[i], 1) | bit(pmeter.pub.tel_stale[i], 2) |
            bit(vfseq.stat.vr_busy[i], 3) | bit(vfseq.stat.vr_fault[i], 4) |
-           bit(vfseq.stat.table_pending[i], 5);
-    known = 0xffffffc1u | (fast.rail_known[i] && !fast.untracked ? 0x2u : 0u) | (pub_known ? 0x4u : 0u) |
-            (vfseq.rail_status_known(i) ? 0x18u : 0u) | (vfseq.table_known(i) ? 0x20u : 0u);
+           bit(vfseq.stat.table_pending[i], 5) | bit(didt.stat.violation[i], LM_RAIL_FLAGS_DIDT_VIOLATION_SHIFT) |
+           bit(agb.stat.frozen[i], LM_RAIL_FLAGS_AGB_FROZEN_SHIFT);
+    known = 0xffffff00u | (fast.untracked ? 0u : 0x1u) | (fast.rail_known[i] && !fast.untracked ? 0x2u : 0u) |
+            (pub_known ? 0x4u : 0u) | (vfseq.rail_status_known(i) ? 0x18u : 0u) |
+            (vfseq.table_known(i) ? 0x20u : 0u) | (didt.violation_state[i] != 2 ? 0x40u : 0u) |
+            (agb.known[i] ? 0x80u : 0u);
+    return true;
+  }
+  if (in_array(addr, LM_DIDT_RAIL_WAIT(0), size.rails, i)) {
+    data = didt.stat.worst_wait[i] | (didt.stat.tokens[i] << 16);
+    known = 0xff00fc00u | (didt.worst_known[i] ? 0x3ffu : 0u) |
+            (didt.stat.tokens[i] <= regs.active.didt.capacity ? 0x00ff0000u : 0u);
+    return true;
+  }
+  if (in_array(addr, LM_DIDT_RAIL_GRANTS(0), size.rails, i)) {
+    data = didt.stat.grants[i];
+    return true;
+  }
+  if (in_array(addr, LM_AGB_RAIL(0), size.rails, i)) {
+    data = (uint32_t(agb.stat.offset[i]) & 0xff) | (agb.stat.count[i] << 16);
+    known = agb.known[i] ? 0xffffffffu : 0u;
+    return true;
+  }
+  if (in_array(addr, LM_AGB_RAIL_STEPS(0), size.rails, i)) {
+    data = agb.stat.steps_up[i] | (agb.stat.steps_down[i] << 16);
+    known = agb.known[i] ? 0xffffffffu : 0u;
     return true;
   }
   if (in_array(addr, LM_DROOP_L1_EVENTS(0), size.rails, i)) {
@@ -223,7 +247,8 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
 }
 
 uint32_t model_impl::irq_known_mask() const {
-  uint32_t known = LM_IRQ_ALL_MASK;
+  uint32_t known = LM_MODEL_IRQ_MASK;
+  if (irq_didt_unknown) known &= ~(1u << LM_IRQ_DIDT_VIOLATION_SHIFT);
   if (!pub_known) {
     known &= ~((1u << LM_IRQ_THERM_WARN_SHIFT) | (1u << LM_IRQ_THERM_HIGH_SHIFT) |
                (1u << LM_IRQ_THERM_CRIT_SHIFT) | (1u << LM_IRQ_THERM_FAULT_SHIFT) |
@@ -233,7 +258,8 @@ uint32_t model_impl::irq_known_mask() const {
     known &= ~((1u << LM_IRQ_VR_TIMEOUT_SHIFT) | (1u << LM_IRQ_CLK_TIMEOUT_SHIFT) |
                (1u << LM_IRQ_UNEXPECTED_ACK_SHIFT));
   }
-  return known | 0xffffc000u;
+  if (fast.untracked) known &= ~(1u << LM_IRQ_SNS_BLIND_SHIFT);
+  return known | ~LM_MODEL_IRQ_MASK;
 }
 
 }  // namespace lm

@@ -71,6 +71,8 @@ void vfseq_model::reset(const model_size& size) {
   vmodel_tick_.assign(size.rails, 0);
   snsif_need_hi_prev_.clear();
   snsif_need_hi_cur_.clear();
+  agb_offset_.assign(size.rails, 0);
+  last_increase_.assign(size.rails, -(int64_t(1) << 20));
   offset_.assign(size.rails, 0);
   table_ = vfseq_cfg();
   need_hist_lo_.assign(size.rails, std::vector<uint32_t>());
@@ -104,6 +106,9 @@ bool vfseq_model::rail_status_known(int rail) const {
 // Adoption of a new table is not modelled, so a pending table is unknown
 bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && !stat.table_pending[rail]; }
 
+// The fault flag follows its timeout or acknowledge within the status window
+bool vfseq_model::fault_known(int rail) const { return cycles_ - rail_[rail].fault_edge > kStatusWindow; }
+
 bool vfseq_model::target_known(int rail) const {
   return loaded_ && quiet_[rail] > 64 && cycles_ - target_change_ > 64;
 }
@@ -128,27 +133,35 @@ uint32_t vfseq_model::core_target(const config& cfg, int c, const std::vector<ui
 }
 
 uint32_t vfseq_model::rail_vt(const config& cfg, int r, const std::vector<uint32_t>& target,
-                              const std::vector<bool>& force, const port_in& in) const {
+                              const std::vector<bool>& force) const {
   uint32_t max_t = 0;
   for (int c = r * size_.cores_per_rail(); c < (r + 1) * size_.cores_per_rail(); c++) {
     max_t = std::max(max_t, core_target(cfg, c, target, force));
   }
   const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + cfg.vfseq.guardband[r] +
-                      in.fuse_agb_max[r];
+                      agb_offset_[r];
   return uint32_t(clamp64(raw, cfg.vfseq.vmin, cfg.vfseq.vmax));
 }
 
+// Boot and fail-safe codes keep the whole guardband above the lowest point
+uint32_t vfseq_model::boot_floor(const config& cfg, int r, const port_in& in) const {
+  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], table_.vf_ratio[r][0])) + cfg.vfseq.guardband[r] +
+                      in.fuse_agb_max[r];
+  return uint32_t(clamp64(raw, 0, 255));
+}
+
 // Floor of the rail voltage: the need of the exposures plus the guardband
-uint32_t vfseq_model::rail_floor(const config& cfg, int r, uint32_t exposure_max, const port_in& in) const {
+uint32_t vfseq_model::rail_floor(const config& cfg, int r, uint32_t exposure_max) const {
   const int64_t need_run = vf_need(table_, r, offset_[r], exposure_max);
-  const int64_t guarded = std::min<int64_t>(need_run + cfg.vfseq.guardband[r] + in.fuse_agb_max[r], cfg.vfseq.vmax);
+  const int64_t guarded = std::min<int64_t>(need_run + cfg.vfseq.guardband[r] + agb_offset_[r], cfg.vfseq.vmax);
   return uint32_t(std::max(need_run, guarded));
 }
 
 void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& out,
                         const std::vector<bool>& rail_droop, const std::vector<bool>& force,
-                        uint32_t count, checker& check) {
+                        const std::vector<int32_t>& agb_offset, uint32_t count, checker& check) {
   const int per_rail = size_.cores_per_rail();
+  agb_offset_ = agb_offset;
   const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
   const bool waiting = wait_left_ > 0;
   evt_vr_timeout = evt_clk_timeout = evt_unexpected = false;
@@ -215,8 +228,10 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       if (loaded_ && rail.recover) {
         uint32_t m = 0;
         for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
-        const uint32_t low = std::max(cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m));
-        const uint32_t high = std::max(cfg.safe.failsafe_vcode, rail_floor(cfg, r, m, in));
+        const uint32_t floor = boot_floor(cfg, r, in);
+        const uint32_t low = std::max({cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m),
+                                       std::min(floor, cfg.vfseq.vmax)});
+        const uint32_t high = std::max({cfg.safe.failsafe_vcode, rail_floor(cfg, r, m), floor});
         check.rule(check_group::vfseq, "fail-safe regulator code", r, code >= low && code <= high, low, code);
       }
       if (loaded_) {
@@ -232,11 +247,11 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         const uint32_t need_run = vf_need(table_, r, offset_[r], m);
         if (rail.bringup == 2) {
           check.expect(check_group::vfseq, indexed("boot request code", r),
-                       std::max(cfg.vfseq.boot_vcode, need_run), code);
+                       std::max({cfg.vfseq.boot_vcode, need_run, boot_floor(cfg, r, in)}), code);
         }
         if (rail.known && code < rail.ack_code) {
           // The fail-safe code after a late acknowledge has its own floor
-          const uint32_t floor = rail.recover ? need_run : rail_floor(cfg, r, m, in);
+          const uint32_t floor = rail.recover ? need_run : rail_floor(cfg, r, m);
           check.rule(check_group::vfseq, "voltage decrease below the rail floor", r, code >= floor, floor, code);
           check.rule(check_group::vfseq, indexed("voltage decrease with a frequency decrease open", r),
                      !decrease_open);
@@ -269,14 +284,20 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         if (rail.timed_out) {
           uint32_t m = 0;
           for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
-          const uint32_t low = std::max(cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m));
-          const uint32_t high = std::max(cfg.safe.failsafe_vcode, rail_floor(cfg, r, m, in));
+          const uint32_t floor = boot_floor(cfg, r, in);
+          const uint32_t low = std::max({cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m),
+                                         std::min(floor, cfg.vfseq.vmax)});
+          const uint32_t high = std::max({cfg.safe.failsafe_vcode, rail_floor(cfg, r, m), floor});
           rail.recover = rail.ack_code != low && rail.ack_code != high;
           rail.recover_at = cycles_;
-          if (!rail.recover) rail.fault = false;
+          if (!rail.recover) {
+            rail.fault = false;
+            rail.fault_edge = cycles_;
+          }
         } else if (rail.recover) {
           rail.recover = false;
           rail.fault = false;
+          rail.fault_edge = cycles_;
         }
       } else if (rail.open && waiting) {
         rail.open = false;
@@ -287,10 +308,12 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     if (rail.recover && !rail.open && cycles_ - rail.recover_at > kRecoverWindow) {
       rail.recover = false;
       rail.fault = false;
+      rail.fault_edge = cycles_;
     }
     if (rail.open && !rail.timed_out && cycles_ - rail.rise >= cfg.vfseq.vr_timeout) {
       rail.timed_out = true;
       rail.fault = true;
+      rail.fault_edge = cycles_;
       events_.push_back({cycles_ + 1, true, false, false});
     }
 
@@ -344,6 +367,18 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         check.rule(check_group::vfseq, indexed("frequency increase before the thresholds cover it", c),
                    snsif_need_hi_prev_.empty() || snsif_need_hi_prev_[r] >= need, need,
                    snsif_need_hi_prev_.empty() ? 0 : snsif_need_hi_prev_[r]);
+
+        // Staggered increases: spacing on the rail and the largest step
+        if (cfg.vfseq.incr_spacing > 0) {
+          const int64_t since = int64_t(cycles_) - last_increase_[r];
+          check.rule(check_group::vfseq, indexed("frequency increase closer than incr_spacing", c),
+                     since >= int64_t(cfg.vfseq.incr_spacing), cfg.vfseq.incr_spacing, uint64_t(since));
+        }
+        if (cfg.vfseq.incr_step > 0) {
+          check.rule(check_group::vfseq, indexed("frequency increase larger than incr_step", c),
+                     ratio - core.ratio <= cfg.vfseq.incr_step, cfg.vfseq.incr_step, ratio - core.ratio);
+        }
+        last_increase_[r] = int64_t(cycles_);
       }
     }
     if (core.drop > 0) core.drop--;
@@ -472,14 +507,14 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     stat.table_pending[r] = loaded_ && (cfg.vfseq.vf_ratio[r] != table_.vf_ratio[r] ||
                                         cfg.vfseq.vf_vcode[r] != table_.vf_vcode[r] ||
                                         in.fuse_vf_offset[r] != offset_[r]);
-    if (loaded_) stat.vcode_target[r] = rail_vt(cfg, r, tick_target, force, in);
+    if (loaded_) stat.vcode_target[r] = rail_vt(cfg, r, tick_target, force);
   }
 
   // SETTLED STATE
   // A rail that has work by the specification's definition and stays quiet
   // (no handshake, no droop) for a whole threshold refresh pass and more
   // has stalled.
-  const uint64_t settle = 6 * uint64_t(size_.cores) + 120;
+  const uint64_t settle = 6 * uint64_t(size_.cores) + 120 + cfg.vfseq.incr_spacing;
   for (int r = 0; r < size_.rails; r++) {
     bool busy = rail_[r].open || rail_[r].fault || rail_droop[r];
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) busy = busy || core_[c].open || core_[c].fault;
@@ -490,8 +525,8 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     }
     uint32_t m = 0;
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
-    const uint32_t vt = rail_vt(cfg, r, tick_target, force, in);
-    const uint32_t vreq = std::max(vt, rail_floor(cfg, r, m, in));
+    const uint32_t vt = rail_vt(cfg, r, tick_target, force);
+    const uint32_t vreq = std::max(vt, rail_floor(cfg, r, m));
     const uint32_t fmax = vf_fmax(table_, r, offset_[r], rail_[r].ack_code);
     int core_work = -1;
     for (int c = r * per_rail; c < (r + 1) * per_rail && core_work < 0; c++) {

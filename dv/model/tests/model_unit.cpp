@@ -5,6 +5,7 @@
 
 #include "lm_model.h"
 #include "lm_model_impl.h"
+#include "lm_regs_added.h"
 
 namespace {
 
@@ -284,6 +285,249 @@ void test_fast() {
   expect("stretch cycles counted", 3, fast.droop.stretch_cycles[0]);
 }
 
+
+// WAKE SCHEDULER
+// One rail of four cores (eight requesters), capacity 20, refill 4, costs 8
+// and 16, so the bucket is full five cycles after reset.
+void test_didt() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_didt = true;
+  cfg.didt.capacity = 20;
+  cfg.didt.refill = 4;
+  cfg.didt.cost[0] = 8;
+  cfg.didt.cost[1] = 16;
+  cfg.didt.wait_bound = 100;
+
+  lm::didt_model didt;
+  didt.reset(size);
+  lm::port_in in(size);
+  const std::vector<bool> none(1, false);
+  std::vector<bool> violation_clr(1, false), worst_clr(1, false);
+  int cycle = 0;
+  auto step = [&]() {
+    didt.cycle(cfg, in, violation_clr, worst_clr);
+    cycle++;
+  };
+
+  for (int i = 0; i < 10; i++) step();
+  expect("bucket fills to capacity", 20, didt.stat.tokens[0]);
+
+  // Port high in cycle 10, input flop in 11, decision in 12, grant in 13
+  in.wake_req[0] = 1;
+  step();
+  step();
+  expect("no grant one edge after the input flop", 0, didt.grant_q[0]);
+  step();
+  expect("grant two edges after the input flop", 1, didt.grant_q[0]);
+  expect("tokens after a vector grant", 16, didt.stat.tokens[0]);
+  expect("grant counted", 1, didt.stat.grants[0]);
+  expect("wait of an immediate grant", 2, didt.stat.worst_wait[0]);
+
+  // Three requesters enter together in cycle 15 and are served by index,
+  // the cheap vector request never passing the matrix one ahead of it.
+  step();
+  in.wake_req[0] = 3;
+  in.wake_req[1] = 2;
+  in.wake_req[2] = 1;
+  step();                                   // cycle 14, port
+  step();                                   // 15, enter
+  step();                                   // 16, decide requester 1
+  expect("oldest matrix request granted first", 3, didt.grant_q[0]);
+  expect("tokens after a matrix grant", 8, didt.stat.tokens[0]);
+  step();                                   // 17, 8 tokens, no grant
+  step();                                   // 18, 12 tokens, vector stays behind
+  expect("younger vector request never passes", 0, didt.grant_q[2]);
+  expect("matrix request waits for tokens", 0, didt.grant_q[1]);
+  step();                                   // 19, decide requester 3
+  expect("second matrix request granted", 2, didt.grant_q[1]);
+  expect("tokens after the second matrix grant", 4, didt.stat.tokens[0]);
+  step();                                   // 20
+  in.wake_req[0] = 2;                       // vector of core 0 released at the port
+  step();                                   // 21, decide requester 4
+  expect("vector request granted last", 1, didt.grant_q[2]);
+  expect("grant held while its request is high", 3, didt.grant_q[0]);
+  expect("worst wait of the three", 7, didt.stat.worst_wait[0]);
+  expect("grants counted", 4, didt.stat.grants[0]);
+  step();                                   // 22, released request seen
+  expect("grant falls one edge after the request falls", 2, didt.grant_q[0]);
+
+  // A request withdrawn before its grant takes no token
+  for (int i = 0; i < 10; i++) step();
+  in.wake_req.assign(4, 0);
+  for (int i = 0; i < 4; i++) step();
+  expect("every grant released", 0, didt.grant_q[0] | didt.grant_q[1] | didt.grant_q[2]);
+  cfg.didt.refill = 1;
+  for (int i = 0; i < 30; i++) step();
+  in.wake_req[3] = 3;                       // 16 + 16 with 20 tokens
+  step();
+  step();
+  step();
+  expect("first of two granted", 1, didt.grant_q[3]);
+  const uint32_t tokens = didt.stat.tokens[0];
+  in.wake_req[3] = 1;                       // matrix withdrawn while it waits
+  for (int i = 0; i < 20; i++) step();
+  expect("withdrawn request never granted", 1, didt.grant_q[3]);
+  expect("withdrawn request took no token", std::min(20u, tokens + 20), didt.stat.tokens[0]);
+  expect("grants after the withdrawal", 5, didt.stat.grants[0]);
+
+  // Disabled: no grant, waiting keeps its order, no violation counted
+  cfg.ctrl.en_didt = false;
+  cfg.didt.wait_bound = 4;
+  cfg.didt.cost[0] = 20;
+  in.wake_req[1] = 1;
+  in.wake_req[0] = 1;
+  for (int i = 0; i < 30; i++) step();
+  expect("no grant while disabled", 0, didt.grant_q[1] & 1);
+  expect("no violation while disabled", 0, didt.violation_state[0]);
+  cfg.ctrl.en_didt = true;
+  step();
+  expect("oldest waiting request served at enable", 1, didt.grant_q[0] & 1);
+  step();
+  expect("younger one still waiting", 0, didt.grant_q[1] & 1);
+  for (int i = 0; i < 8; i++) step();
+  expect("a wait over the bound sets the violation", 1, didt.violation_state[0]);
+  violation_clr[0] = true;
+  step();
+  violation_clr[0] = false;
+  expect("violation_clr clears the flag", 0, didt.stat.violation[0]);
+  step();
+  expect("a violation still present sets it again", 1, didt.stat.violation[0]);
+  worst_clr[0] = true;
+  step();
+  worst_clr[0] = false;
+  expect("worst_clr clears the worst wait", 0, didt.stat.worst_wait[0]);
+  (void)none;
+}
+
+// ADAPTIVE GUARDBAND
+// One rail, window of 2 intervals, step 2, hold 1, targets 2 and 5, fused
+// range -20 to 10.
+void test_agb() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_agb = true;
+  cfg.agb.window = 2;
+  cfg.agb.step = 2;
+  cfg.agb.hold = 1;
+  cfg.agb.low_target = 2;
+  cfg.agb.high_target = 5;
+  cfg.vfseq.guardband.assign(1, 12);
+  lm::port_in in(size);
+  in.fuse_agb_min.assign(1, -20);
+  in.fuse_agb_max.assign(1, 10);
+
+  lm::agb_model agb;
+  agb.reset(size);
+  agb.load_fuses(in);
+  const std::vector<bool> yes(1, true), no(1, false);
+  // One interval of 100 cycles with the given number of stretch starts
+  auto interval = [&](int mitigations, bool stretch_all, bool blind) {
+    for (int i = 0; i < 100; i++) {
+      const bool pulse = i < mitigations;
+      agb.cycle(cfg, pulse ? yes : no, stretch_all || pulse ? yes : no, yes, blind ? yes : no, no);
+    }
+    agb.tick(cfg, in);
+  };
+
+  expect("offset from reset is the fused maximum", 10, agb.offset[0]);
+  interval(0, false, false);
+  expect("no step inside the window", 10, agb.offset[0]);
+  expect("not frozen after a tick without hold", 0, agb.stat.frozen[0]);
+  interval(0, false, false);
+  expect("quiet window steps down", 8, agb.offset[0]);
+  expect("steps down counted", 1, agb.stat.steps_down[0]);
+  interval(1, false, false);
+  interval(1, false, false);
+  expect("count at the low target holds", 8, agb.offset[0]);
+  expect("count of the window", 2, agb.stat.count[0]);
+  interval(3, false, false);
+  interval(3, false, false);
+  expect("count over the high target steps up", 10, agb.offset[0]);
+  expect("steps up counted", 1, agb.stat.steps_up[0]);
+  interval(0, false, false);
+  interval(0, false, false);
+  expect("hold-down keeps a quiet window from stepping", 10, agb.offset[0]);
+  interval(0, false, false);
+  interval(0, false, false);
+  expect("steps down after the hold-down", 8, agb.offset[0]);
+  interval(0, true, false);
+  interval(0, true, false);
+  expect("stretching the whole window steps up", 10, agb.offset[0]);
+
+  // Down to the floor: lo = max(-20, -3)
+  cfg.vfseq.guardband.assign(1, 3);
+  cfg.agb.hold = 0;
+  for (int i = 0; i < 18; i++) interval(0, false, false);
+  expect("offset stops at minus the guardband", -3, agb.offset[0]);
+  expect("clamped steps counted once", 9, agb.stat.steps_down[0]);
+
+  // A blind cycle anywhere in the interval restores the fused maximum
+  interval(0, false, true);
+  expect("hold returns the fused maximum", 10, agb.offset[0]);
+  expect("frozen after a hold", 1, agb.stat.frozen[0]);
+  cfg.ctrl.en_agb = false;
+  interval(0, false, false);
+  expect("disabled unit frozen", 1, agb.stat.frozen[0]);
+}
+
+// APPLY CHECKS OF THE NEW UNITS
+void test_checks() {
+  lm::model_size size;
+  lm::regs_model regs;
+  regs.reset(size);
+  lm::config cfg = regs.decode(true);
+  uint32_t index = 0;
+  expect("reset configuration is legal", 0, regs.check_config(cfg, index));
+  expect("reset wait bound at the default size", 80, regs.decode(false).didt.wait_bound);
+  lm::model_size wide;
+  wide.cores = 64;
+  wide.rails = 1;
+  expect("reset wait bound at 64 cores on one rail", 528, lm::regs_model::didt_bound_reset(wide));
+
+  // Review case: 16 requesters, cost 10, capacity 10, refill 3, B - L = 54
+  cfg.didt.cost[0] = cfg.didt.cost[1] = 10;
+  cfg.didt.capacity = 10;
+  cfg.didt.refill = 3;
+  cfg.didt.wait_bound = 56;
+  expect("review case rejected on capacity", LM_CHECK_DIDT_CAPACITY, regs.check_config(cfg, index));
+  cfg.didt.capacity = 12;
+  expect("review case legal with capacity 12", 0, regs.check_config(cfg, index));
+  cfg.didt.wait_bound = 55;
+  expect("one cycle less fails the rate", LM_CHECK_DIDT_RATE, regs.check_config(cfg, index));
+
+  lm::config bad = cfg;
+  bad.didt.wait_bound = 56;
+  bad.didt.refill = 0;
+  expect("refill 0", LM_CHECK_DIDT_REFILL, regs.check_config(bad, index));
+  bad = cfg;
+  bad.didt.wait_bound = 56;
+  bad.didt.cost[1] = 0;
+  expect("matrix cost 0", LM_CHECK_DIDT_COST, regs.check_config(bad, index));
+  expect("cost index", 1, index);
+  bad = cfg;
+  bad.didt.wait_bound = 17;
+  bad.didt.cost[0] = bad.didt.cost[1] = 1;
+  bad.didt.capacity = 3;
+  expect("B - L below the requesters", LM_CHECK_DIDT_BOUND, regs.check_config(bad, index));
+  bad.didt.wait_bound = 1;
+  expect("B below the latency", LM_CHECK_DIDT_BOUND, regs.check_config(bad, index));
+  bad.didt.wait_bound = 18;
+  expect("B - L equal to the requesters", 0, regs.check_config(bad, index));
+  bad = cfg;
+  bad.didt.wait_bound = 56;
+  bad.agb.window = 0;
+  expect("window 0", LM_CHECK_AGB_WINDOW, regs.check_config(bad, index));
+  bad.agb.window = 1;
+  bad.agb.low_target = 17;
+  bad.agb.high_target = 16;
+  expect("low above high", LM_CHECK_AGB_TARGET, regs.check_config(bad, index));
+}
+
 }  // namespace
 
 int main() {
@@ -293,6 +537,9 @@ int main() {
   test_limit();
   test_therm();
   test_fast();
+  test_didt();
+  test_agb();
+  test_checks();
   if (failures == 0 && checks > 0) {
     std::printf("PASS model_unit: %d checks\n", checks);
     return 0;

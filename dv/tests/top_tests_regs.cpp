@@ -233,7 +233,9 @@ int shadow_tick(const TestArgs& args) {
     return h.apb_post(transfer);
   };
 
-  // Case 1: COMMIT pending, shadow write completing in the tick cycle
+  // Case 1: COMMIT pending, shadow write completing in the tick cycle. The
+  // legality check runs over the eight cycles before the tick, so the apply
+  // is deferred to the next tick.
   env.write(LM_COMMIT, 1);
   tick += 533;
   while (tick < h.cycle() + 8) tick += 533;
@@ -243,7 +245,12 @@ int shadow_tick(const TestArgs& args) {
           static_cast<unsigned long long>(tick),
           static_cast<unsigned long long>(write1->complete_cycle));
   h.check(h.step_until([&] { return h.cycle() > tick; }, 10), "past the tick");
-  h.check(env.read(LM_ACTIVE(LM_LIM_TRIM_KI)) == 0x0101, "write in the tick cycle taken by the apply");
+  h.check(env.read(LM_ACTIVE(LM_LIM_TRIM_KI)) != 0x0101, "write in the tick cycle defers the apply");
+  h.check(env.read(LM_COMMIT) == 1, "COMMIT still pending after the deferred tick");
+  h.check((env.read(LM_APPLY_STATUS) >> 16) == count0, "no apply counted at the deferred tick");
+  tick += 533;
+  h.check(h.step_until([&] { return h.cycle() > tick; }, 600), "past the next tick");
+  h.check(env.read(LM_ACTIVE(LM_LIM_TRIM_KI)) == 0x0101, "write in the tick cycle applied at the next tick");
   h.check((env.read(LM_APPLY_STATUS) >> 16) == count0 + 1, "one apply counted");
 
   // Case 2: write completing in the cycle after a tick waits for the next COMMIT

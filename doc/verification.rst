@@ -36,6 +36,27 @@ with work stays idle. The top-level tests read every published value through
 the status registers each interval and compare it with the model, and compare
 stretch and throttle every cycle on every core.
 
+The wake scheduler is modelled cycle by cycle (input flops, age order, token
+buckets, grants, releases, withdrawals and status), and ``lm_core_wake_gnt``
+is compared on every core in every cycle. The documents leave open whether a
+request's wait counter reads one or two in its first waiting cycle, so the
+violation flag and its interrupt are left undecided for the one cycle in which
+the two readings differ. The adaptive guardband is modelled interval by
+interval. Its stretch-start and stretch inputs come from the model's own fast
+path, its blind input from the model's sensor intake and its fault input from
+the sequencer model, and its offset feeds the model's voltage target. For the
+staggered increases the sequencer model checks the spacing of increase
+requests on a rail and the size of each step. The model also holds the new
+registers, the legality checks 20 to 26, ``LOCK`` over ``AGB_WINDOW`` and
+``AGB_TARGET``, interrupt 14 and the deferred apply.
+
+A wake checker in the test environment keeps its own upper bound of each
+rail's tokens from the ports alone. It starts at zero at reset, refills every
+cycle and pays the cost of every grant seen rising. A grant rising above the
+bound, two grants on a rail in one cycle, a grant with no request two cycles
+earlier or a wait above the bound fails the test. Around an apply it takes the
+looser of the old and new configuration until the test confirms the apply.
+
 Plant
 -----
 
@@ -98,6 +119,29 @@ Tests
        write at the tick, missing acknowledges, reset with rails below the
        boot code, and short runs at 4 x 1 and 64 x 8, all compared with the
        model every cycle
+   * - wake scheduler
+     - ``top_didt_burst``, ``top_didt_review``, ``top_didt_random``,
+       ``top_didt_reset``, ``top_didt_droop_freq``, ``top_didt_violation``
+     - every core raising both requests in one cycle at a legal edge, with
+       the bucket full and with it drained below one grant, the review case
+       rejected at apply and accepted with capacity 12, random traffic with
+       withdrawals and a disabled spell, a block reset in traffic with an
+       access in the first cycle after it, requests through a droop and a
+       frequency change, a violation with its interrupt and both clears
+   * - adaptive guardband
+     - ``top_agb_quiet_down``, ``top_agb_stretch_up``, ``top_agb_hold``,
+       ``top_agb_commanded``, ``top_agb_stretch_rate``
+     - stepping down on a quiet rail to the fused minimum, one core
+       stretching often stepping the offset up, every hold cause (disable,
+       every sensor off, every sensor warming up, regulator fault), a
+       commanded 50 mV decrease and increase with no droop event, and the
+       stretch rate rising as the offset steps down
+   * - new registers and apply
+     - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``
+     - reset values, checks 20 to 26 with their index, ``LOCK`` coverage,
+       15 interrupt sources, a shadow write completing 0, 3, 7, 8 and 20
+       cycles before the tick, ``COMMIT`` alone in the tick cycle, and an
+       increase on a rail with every sensor off
    * - model comparison
      - ``model_*`` (12 tests)
      - the model alone on worked cases, the k+3 pipeline latency, random
@@ -125,20 +169,12 @@ built units, half in control logic. ``make mutants`` applies each to a copy
 and runs its catching test. A survivor gets a new test or an equivalence proof
 by eqy, recorded in the table.
 
-Test plan for units not yet built
----------------------------------
+Test plan for work not yet done
+-------------------------------
 
-- ``lm_agb``: a single core stretching a thousand times in a window on a rail
-  whose vote never rises must step the offset up, and a rail stretching for a
-  whole window must count as over the high target. The guardband target run
-  compares the mean rail voltage of an adaptive run on the resonant workload
-  with a fixed-guardband run, with no timing failure, and a directed test
-  checks that the stretch rate rises as the offset steps down.
-- ``lm_didt``: every core asking to wake in the same cycle at a configuration
-  exactly at the legal edge, checking the longest wait against the bound and
-  tokens never below zero, and the apply rejecting cost 10, capacity 10,
-  refill 3 with a bound of 54 cycles over the grant latency for 16
-  requesters, which the capacity rule catches.
+- ``lm_agb``: the guardband target run, which compares the mean rail voltage
+  of an adaptive run on the resonant workload with a fixed-guardband run with
+  no timing failure, is not written yet.
 - ``lm_safe``: every watchdog firing, fault scopes and the fault log FIFO
   overflow.
 

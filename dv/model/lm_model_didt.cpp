@@ -85,9 +85,11 @@ void didt_model::cycle(const config& cfg, const port_in& in, const std::vector<b
     stat.tokens[r] = uint32_t(tokens_[r]);
 
     // Status flops
+    // A clear in the cycle of a grant leaves that grant's wait
     if (worst_clr[r]) {
-      worst_full_[r] = worst_enabled_[r] = 0;
-      worst_known[r] = !grant_now;
+      worst_full_[r] = grant_now ? std::min<uint64_t>(wait_full, kWaitMax) : 0;
+      worst_enabled_[r] = grant_now ? std::min<uint64_t>(wait_enabled, kWaitMax) : 0;
+      worst_known[r] = true;
     } else if (grant_now) {
       worst_full_[r] = std::max<uint64_t>(worst_full_[r], std::min<uint64_t>(wait_full, kWaitMax));
       worst_enabled_[r] = std::max<uint64_t>(worst_enabled_[r], std::min<uint64_t>(wait_enabled, kWaitMax));
@@ -95,8 +97,10 @@ void didt_model::cycle(const config& cfg, const port_in& in, const std::vector<b
     if (worst_full_[r] != worst_enabled_[r]) worst_known[r] = false;
     stat.worst_wait[r] = uint32_t(worst_full_[r]);
 
+    // A clear loses to a flag that sets in the same cycle, and a set flag
+    // that is cleared while its cause stays sets again a cycle later.
     int& state = violation_state[r];
-    if (violation_clr[r]) state = 0;
+    if (violation_clr[r] && state != 0) state = 0;
     else if (certain) state = 1;
     else if (possible && state == 0) state = 2;
     stat.violation[r] = state == 1;

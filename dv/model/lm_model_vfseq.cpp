@@ -62,6 +62,8 @@ void vfseq_model::reset(const model_size& size) {
   evt_vr_timeout = evt_clk_timeout = evt_unexpected = false;
   valid.assign(size.rails, 0);
   slew_prev_ = 0;
+  spacing_prev_ = 0;
+  step_prev_ = 0;
 
   core_.assign(size.cores, core_port());
   rail_.assign(size.rails, rail_port());
@@ -143,11 +145,12 @@ uint32_t vfseq_model::rail_vt(const config& cfg, int r, const std::vector<uint32
   return uint32_t(clamp64(raw, cfg.vfseq.vmin, cfg.vfseq.vmax));
 }
 
-// Boot and fail-safe codes keep the whole guardband above the lowest point
+// Base floor of the boot and fail-safe codes: the whole guardband at the
+// lowest table ratio
 uint32_t vfseq_model::boot_floor(const config& cfg, int r, const port_in& in) const {
-  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], table_.vf_ratio[r][0])) + cfg.vfseq.guardband[r] +
-                      in.fuse_agb_max[r];
-  return uint32_t(clamp64(raw, 0, 255));
+  const int64_t need_lo = vf_need(table_, r, offset_[r], table_.vf_ratio[r][0]);
+  const int64_t guarded = std::min<int64_t>(need_lo + cfg.vfseq.guardband[r] + in.fuse_agb_max[r], cfg.vfseq.vmax);
+  return uint32_t(std::max(need_lo, guarded));
 }
 
 // Floor of the rail voltage: the need of the exposures plus the guardband
@@ -229,8 +232,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         uint32_t m = 0;
         for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
         const uint32_t floor = boot_floor(cfg, r, in);
-        const uint32_t low = std::max({cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m),
-                                       std::min(floor, cfg.vfseq.vmax)});
+        const uint32_t low = std::max({cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m), floor});
         const uint32_t high = std::max({cfg.safe.failsafe_vcode, rail_floor(cfg, r, m), floor});
         check.rule(check_group::vfseq, "fail-safe regulator code", r, code >= low && code <= high, low, code);
       }
@@ -285,8 +287,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
           uint32_t m = 0;
           for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
           const uint32_t floor = boot_floor(cfg, r, in);
-          const uint32_t low = std::max({cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m),
-                                         std::min(floor, cfg.vfseq.vmax)});
+          const uint32_t low = std::max({cfg.safe.failsafe_vcode, vf_need(table_, r, offset_[r], m), floor});
           const uint32_t high = std::max({cfg.safe.failsafe_vcode, rail_floor(cfg, r, m), floor});
           rail.recover = rail.ack_code != low && rail.ack_code != high;
           rail.recover_at = cycles_;
@@ -369,14 +370,15 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
                    snsif_need_hi_prev_.empty() ? 0 : snsif_need_hi_prev_[r]);
 
         // Staggered increases: spacing on the rail and the largest step
-        if (cfg.vfseq.incr_spacing > 0) {
+        // with the fields as configured in the cycle before the rise
+        if (spacing_prev_ > 0) {
           const int64_t since = int64_t(cycles_) - last_increase_[r];
           check.rule(check_group::vfseq, indexed("frequency increase closer than incr_spacing", c),
-                     since >= int64_t(cfg.vfseq.incr_spacing), cfg.vfseq.incr_spacing, uint64_t(since));
+                     since >= int64_t(spacing_prev_), spacing_prev_, uint64_t(since));
         }
-        if (cfg.vfseq.incr_step > 0) {
+        if (step_prev_ > 0) {
           check.rule(check_group::vfseq, indexed("frequency increase larger than incr_step", c),
-                     ratio - core.ratio <= cfg.vfseq.incr_step, cfg.vfseq.incr_step, ratio - core.ratio);
+                     ratio - core.ratio <= step_prev_, step_prev_, ratio - core.ratio);
         }
         last_increase_[r] = int64_t(cycles_);
       }
@@ -559,6 +561,8 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
 
   for (int r = 0; r < size_.rails; r++) droop_prev_[r] = rail_droop[r];
   slew_prev_ = cfg.vfseq.slew;
+  spacing_prev_ = cfg.vfseq.incr_spacing;
+  step_prev_ = cfg.vfseq.incr_step;
 }
 
 // Registered values for the next cycle

@@ -451,8 +451,8 @@ int regs_defer(const TestArgs& args) {
 
   // COMMIT alone in the tick cycle applies there
   next_tick();
-  write_at(tick, LM_COMMIT, 1);
   const uint32_t before = count();
+  write_at(tick, LM_COMMIT, 1);
   h.step(2);
   h.check(count() == before + 1, "COMMIT in the tick cycle applied at that tick");
   return env.finish();

@@ -116,7 +116,25 @@ Plant::Plant(Harness& harness, const PlantParams& params, uint64_t seed)
     cores_[c].event_frac.assign(kNumEvents, 0.0);
     cores_[c].running.assign(kNumEvents, 0);
     cores_[c].snapshot.assign(kNumEvents, 0);
+    cores_[c].bench_counts.assign(kNumEvents, 0.0);
   }
+
+  // Silicon
+  std::mt19937_64 silicon(params_.silicon_seed);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::vector<double> event_factor(kNumEvents);
+  for (unsigned e = 0; e < kNumEvents; ++e) {
+    event_factor[e] = 1.0 + params_.event_error * normal(silicon);
+  }
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    const double dyn_scale = 1.0 + params_.dyn_spread * normal(silicon);
+    cores_[c].event_nf.resize(kNumEvents);
+    for (unsigned e = 0; e < kNumEvents; ++e) {
+      cores_[c].event_nf[e] = params_.event_nf[e] * event_factor[e] * dyn_scale;
+    }
+    cores_[c].leak_scale = std::exp(params_.leak_spread * normal(silicon));
+  }
+  bench_rng_.seed(params_.silicon_seed + 1);
 }
 
 void Plant::set_tables(const std::vector<VfTable>& tables) { tables_ = tables; }
@@ -210,15 +228,19 @@ const std::vector<double>& Plant::rail_mean_mv_history(unsigned rail) const {
   return rail_mean_history_[rail];
 }
 
-double Plant::leak_amps(double v, double t) const {
-  return params_.leak_a_ref * std::exp((v - 0.8) / params_.leak_v_slope) *
-         std::exp((t - 60.0) / params_.leak_t_slope);
+double Plant::leak_amps(unsigned core, double v, double t) const {
+  const double subthreshold = params_.leak_a_ref * std::exp((v - 0.8) / params_.leak_v_slope) *
+                              std::exp((t - 60.0) / params_.leak_t_slope);
+  const double gate = params_.leak_gate_a * std::pow(std::max(0.0, v) / 0.8, 3.0);
+  return cores_[core].leak_scale * (subthreshold + gate);
 }
 
 // CYCLE
 void Plant::on_edge() {
+  cycle_ = harness_.cycle();
   const TopOutputs& out = harness_.out();
   run_agents(out);
+  run_wake(out);
   run_physics(out);
   run_sensors();
   TopInputs& in = harness_.in();
@@ -318,12 +340,44 @@ void Plant::run_agents(const TopOutputs& out) {
   }
 }
 
+// WAKE REQUESTS AND UNIT CURRENT
+void Plant::run_wake(const TopOutputs& out) {
+  TopInputs& in = harness_.in();
+  const bool have_outputs = !out.lm_core_wake_gnt.empty();
+  const uint64_t now = harness_.cycle() + workload_offset_;
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    CoreState& core = cores_[c];
+    const uint32_t grant = have_outputs ? out.lm_core_wake_gnt[c] & 3u : 0u;
+    const uint32_t request = in.core_lm_wake_req[c] & 3u;
+    double amps = 0;
+    for (unsigned k = 0; k < kNumWake; ++k) {
+      const bool granted = (grant >> k) & 1u;
+      const bool was_granted = (core.wake_gnt >> k) & 1u;
+      // The grant follows the request by a few cycles at either end, so a
+      // grant that rises long after the request fell is a protocol error.
+      if (granted && !was_granted) {
+        ++core.wake_grants;
+        if (core.wake_req_low[k] > 4 && !harness_.in_reset()) ++protocol_errors_;
+      }
+      if (granted) amps += params_.wake_amps[k];
+      core.wake_req_low[k] = ((request >> k) & 1u) ? 0 : core.wake_req_low[k] + 1;
+    }
+    core.wake_gnt = grant;
+    core.wake_amps = amps;
+
+    const Workload* workload = core_workload_[c] ? core_workload_[c] : workload_;
+    uint32_t next = workload ? workload->wake(c, now + 1) : 0u;
+    if (wake_override_[c] >= 0) next = static_cast<uint32_t>(wake_override_[c]) & 3u;
+    in.core_lm_wake_req[c] = next;
+  }
+}
+
 // PDN, CORE CURRENT AND TIMING TRUTH
 void Plant::run_physics(const TopOutputs& out) {
   const double dt_ns = params_.cycle_ns / params_.substeps;
   const double dt_s = dt_ns * 1e-9;
   const double cycle_s = params_.cycle_ns * 1e-9;
-  const uint64_t now = harness_.cycle() + workload_offset_;
+  const uint64_t now = cycle_ + workload_offset_;
   const bool have_outputs = !out.lm_core_stretch.empty();
 
   std::vector<double> rail_amps(kNumRails, 0.0);
@@ -354,11 +408,13 @@ void Plant::run_physics(const TopOutputs& out) {
         const uint64_t limit = (1ull << kActW) - 1;
         core.running[e] = static_cast<uint32_t>(
             std::min<uint64_t>(limit, core.running[e] + static_cast<uint64_t>(whole)));
-        energy_j += whole * params_.event_nf[e] * 1e-9 * v * v;
+        core.bench_counts[e] += whole;
+        energy_j += whole * core.event_nf[e] * 1e-9 * v * v;
       }
+      energy_j *= 1.0 + params_.short_circuit_per_v * (v - 0.8);
     }
-    const double leak = leak_amps(v, core.temp_c);
-    core.amps = energy_j / (v * cycle_s) + leak;
+    const double leak = leak_amps(c, v, core.temp_c);
+    core.amps = energy_j / (v * cycle_s) + leak + core.wake_amps;
     core.watts = core.amps * v;
     core.energy_nj += core.watts * cycle_s * 1e9;
     rail_amps[r] += core.amps;
@@ -367,6 +423,7 @@ void Plant::run_physics(const TopOutputs& out) {
     const double t_target = params_.t_ambient_c + params_.r_th_c_per_w * core.watts;
     const double alpha = params_.cycle_ns * 1e-3 / params_.tau_th_us;
     core.temp_c += (t_target - core.temp_c) * alpha;
+    if (bench_) core.temp_c = bench_temp_c_;
   }
 
   for (unsigned r = 0; r < kNumRails; ++r) {
@@ -382,7 +439,9 @@ void Plant::run_physics(const TopOutputs& out) {
       } else {
         extra += (extra_target_[r] > extra) ? extra_step : -extra_step;
       }
-      if (rail.busy || rail.v_reg != target) {
+      if (bench_) {
+        rail.v_reg = bench_supply_v_;
+      } else if (rail.busy || rail.v_reg != target) {
         const double step = rail.slew_v_per_ns * dt_ns;
         if (std::fabs(target - rail.v_reg) <= step || step <= 0) {
           rail.v_reg = target;
@@ -416,7 +475,7 @@ void Plant::run_physics(const TopOutputs& out) {
                                                   params_.timing_margin_mv);
       if (rails_[r].v_min_cycle * 1e3 < vmin) {
         if (timing_failures_ == 0) {
-          first_failure_cycle_ = harness_.cycle();
+          first_failure_cycle_ = cycle_;
           first_failure_core_ = c;
         }
         ++timing_failures_;
@@ -425,7 +484,7 @@ void Plant::run_physics(const TopOutputs& out) {
   }
 
   // Thermal sensors update at a fixed period and hold in between.
-  if (harness_.cycle() % params_.therm_update_cycles == 0) {
+  if (cycle_ % params_.therm_update_cycles == 0) {
     for (unsigned c = 0; c < kNumCores; ++c) {
       cores_[c].therm_code = static_cast<uint32_t>(clamp_int(
           static_cast<int>(std::lround(cores_[c].temp_c / 0.125)), 0, 1023));
@@ -521,6 +580,52 @@ void Plant::run_telemetry() {
       rail.tel_pending.erase(rail.tel_pending.begin());
     }
   }
+}
+
+// BENCH
+Plant::BenchReading Plant::bench(double supply_mv, uint32_t ratio, double temp_c,
+                                 const Workload* workload, unsigned cycles) {
+  bench_ = true;
+  bench_supply_v_ = supply_mv * 1e-3;
+  bench_temp_c_ = temp_c;
+  set_workload(workload);
+  for (CoreState& core : cores_) {
+    core.ratio = ratio;
+    core.ratio_new = ratio;
+    core.ratio_now = ratio;
+    core.clk_busy = false;
+    core.wake_amps = 0;
+    core.temp_c = temp_c;
+  }
+
+  // Settle the network and the event phases, then measure
+  const TopOutputs none;
+  const unsigned settle = 400;
+  for (unsigned n = 0; n < settle; ++n) {
+    ++cycle_;
+    run_physics(none);
+  }
+  for (CoreState& core : cores_) std::fill(core.bench_counts.begin(), core.bench_counts.end(), 0.0);
+  std::vector<double> volt_sum(kNumRails, 0.0), amp_sum(kNumRails, 0.0);
+  for (unsigned n = 0; n < cycles; ++n) {
+    ++cycle_;
+    run_physics(none);
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      volt_sum[r] += rails_[r].v_die;
+      amp_sum[r] += rails_[r].i_l;
+    }
+  }
+
+  BenchReading reading;
+  reading.seconds = cycles * params_.cycle_ns * 1e-9;
+  std::normal_distribution<double> error(0.0, bench_accuracy_);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    reading.rail_mv.push_back(volt_sum[r] / cycles * 1e3 * (1.0 + error(bench_rng_)));
+    reading.rail_amps.push_back(amp_sum[r] / cycles * (1.0 + error(bench_rng_)));
+  }
+  for (const CoreState& core : cores_) reading.counts.push_back(core.bench_counts);
+  bench_ = false;
+  return reading;
 }
 
 }  // namespace lm

@@ -45,12 +45,21 @@ struct PlantParams {
   double cycle_ns = 1.876;
   std::vector<RailParams> rails = std::vector<RailParams>(kNumRails);
 
-  // Dynamic energy per event in nF (energy = c x V^2). Event 0 counts core
-  // clock cycles.
+  // Nominal dynamic energy per event in nF (energy = c x V^2). Event 0 counts
+  // core clock cycles.
   std::vector<double> event_nf;
-  double leak_a_ref = 0.4;  // per core at 0.8 V and 60 C
+  double short_circuit_per_v = 0.3;  // relative energy per event per V above 0.8 V
+  double leak_a_ref = 0.34;  // subthreshold, per core at 0.8 V and 60 C
   double leak_v_slope = 0.25;  // V per e-fold
   double leak_t_slope = 35.0;  // C per e-fold
+  double leak_gate_a = 0.06;  // gate leakage per core at 0.8 V, cubic in V
+
+  // Silicon of this die, drawn once from its own seed so that every test sees
+  // the same part whatever its stimulus seed
+  uint64_t silicon_seed = 7;
+  double event_error = 0.03;  // true energy of each event against the nominal
+  double dyn_spread = 0.03;  // per-core dynamic energy
+  double leak_spread = 0.15;  // per-core leakage, log-normal
 
   // Sensors
   double sensor_k = 1.0;  // codes per voltage code
@@ -76,6 +85,10 @@ struct PlantParams {
   // larger of the two from the request on, the worst the interface allows.
   unsigned clk_lock_cycles = 40;
   bool clk_ramp = true;
+
+  // Current of a powered vector or matrix unit per core, drawn from the cycle
+  // its grant rises to the cycle it falls.
+  std::array<double, kNumWake> wake_amps{{3.0, 6.0}};
 
   // Timing truth
   double timing_margin_mv = 5.0;
@@ -136,6 +149,9 @@ class Plant {
   void set_activity_scale(double scale) { activity_scale_ = scale; }
   void set_core_scale(unsigned core, double scale) { core_scale_[core] = scale; }
   void set_workload_offset(uint64_t cycle) { workload_offset_ = cycle; }
+  // Wake requests follow the workload unless a test drives them (bits, or -1
+  // to hand them back to the workload).
+  void set_wake_request(unsigned core, int bits) { wake_override_[core] = bits; }
 
   // Faults and agents
   void set_sensor_fault(unsigned core, SensorFault fault, uint32_t value = 0);
@@ -156,6 +172,10 @@ class Plant {
   double vreg_mv(unsigned rail) const { return rails_[rail].v_reg * 1e3; }
   double vdie_min_cycle_mv(unsigned rail) const { return rails_[rail].v_min_cycle * 1e3; }
   double core_amps(unsigned core) const { return cores_[core].amps; }
+  double core_wake_amps(unsigned core) const { return cores_[core].wake_amps; }
+  // True energy of one event on a core at 0.8 V, in nF, for reports only.
+  double true_event_nf(unsigned core, unsigned event) const { return cores_[core].event_nf[event]; }
+  uint64_t wake_grants(unsigned core) const { return cores_[core].wake_grants; }
   double core_watts(unsigned core) const { return cores_[core].watts; }
   double pkg_watts() const;
   double temperature_c(unsigned core) const { return cores_[core].temp_c; }
@@ -190,6 +210,21 @@ class Plant {
 
   // Protocol problems seen by the agents
   uint64_t protocol_errors() const { return protocol_errors_; }
+
+  // BENCH
+  // A plant that is not attached can be measured on its own, as a tester
+  // measures a die without the controller: every rail at one supply, every
+  // core at one ratio and held at one temperature.
+  struct BenchReading {
+    std::vector<double> rail_mv;  // die voltage, mean over the window
+    std::vector<double> rail_amps;  // supply current, mean over the window
+    std::vector<std::vector<double>> counts;  // core x event over the window
+    double seconds = 0;
+  };
+  BenchReading bench(double supply_mv, uint32_t ratio, double temp_c,
+                     const Workload* workload, unsigned cycles);
+  // Relative accuracy of the bench current and voltage readings (rms).
+  void set_bench_accuracy(double relative) { bench_accuracy_ = relative; }
 
  private:
   struct RailState {
@@ -226,13 +261,21 @@ class Plant {
     uint64_t clk_requests = 0;
     uint64_t clk_acks = 0;
     double amps = 0;
+    double wake_amps = 0;
+    uint32_t wake_gnt = 0;
+    uint64_t wake_grants = 0;
+    std::array<unsigned, kNumWake> wake_req_low{};  // cycles since the request was high
     double watts = 0;
     double temp_c = 60;
     uint32_t therm_code = 480;
     std::vector<double> event_frac;
     std::vector<uint32_t> running;
     std::vector<uint32_t> snapshot;
+    std::vector<double> bench_counts;
     double energy_nj = 0;
+    // Silicon
+    std::vector<double> event_nf;  // true energy per event
+    double leak_scale = 1.0;
   };
 
   void on_edge();
@@ -240,9 +283,10 @@ class Plant {
   void run_physics(const TopOutputs& out);
   void run_sensors();
   void run_activity_port(const TopOutputs& out);
+  void run_wake(const TopOutputs& out);
   void run_telemetry();
   void close_interval();
-  double leak_amps(double v, double t) const;
+  double leak_amps(unsigned core, double v, double t) const;
 
   Harness& harness_;
   PlantParams params_;
@@ -261,6 +305,7 @@ class Plant {
   std::vector<double> extra_ramp_;  // A per ns
   const Workload* workload_ = nullptr;
   std::vector<const Workload*> core_workload_ = std::vector<const Workload*>(kNumCores, nullptr);
+  std::vector<int> wake_override_ = std::vector<int>(kNumCores, -1);
   double activity_scale_ = 1.0;
   uint64_t workload_offset_ = 0;
   uint32_t act_idx_last_ = 0;
@@ -275,7 +320,15 @@ class Plant {
   std::vector<IntervalEnergy> intervals_;
   std::vector<std::vector<double>> rail_mean_history_;
   uint64_t tel_cycle_ = 0;
+  uint64_t cycle_ = 0;
   bool attached_ = false;
+
+  // Bench state
+  bool bench_ = false;
+  double bench_supply_v_ = 0;
+  double bench_temp_c_ = 0;
+  double bench_accuracy_ = 0.005;
+  std::mt19937_64 bench_rng_;
 };
 
 }  // namespace lm

@@ -20,6 +20,7 @@ bool Workload::load(const std::string& path, std::string* error) {
 bool Workload::parse(const std::string& text, std::string* error) {
   profile_names_.clear();
   profiles_.clear();
+  profile_wake_.clear();
   segments_.clear();
   segment_start_.clear();
   period_ = 0;
@@ -59,6 +60,26 @@ bool Workload::parse(const std::string& text, std::string* error) {
       if (event == 0) return fail("profile without rates");
       profile_names_.push_back(profile_name);
       profiles_.push_back(rates);
+      profile_wake_.push_back(0);
+    } else if (keyword == "wake") {
+      std::string profile_name;
+      if (!(words >> profile_name)) return fail("wake needs a profile");
+      unsigned index = 0;
+      while (index < profile_names_.size() && profile_names_[index] != profile_name) ++index;
+      if (index == profile_names_.size()) return fail("unknown profile " + profile_name);
+      std::string unit;
+      uint32_t bits = 0;
+      while (words >> unit) {
+        if (unit == "vector") {
+          bits |= 1u;
+        } else if (unit == "matrix") {
+          bits |= 2u;
+        } else {
+          return fail("unknown wake unit " + unit);
+        }
+      }
+      if (bits == 0) return fail("wake without a unit");
+      profile_wake_[index] = bits;
     } else if (keyword == "segment") {
       WorkloadSegment segment;
       std::string profile_name;
@@ -84,12 +105,20 @@ bool Workload::parse(const std::string& text, std::string* error) {
   return true;
 }
 
-const std::vector<double>& Workload::rates(unsigned core, uint64_t cycle) const {
+unsigned Workload::segment_at(unsigned core, uint64_t cycle) const {
   const uint64_t t = (cycle + core * stagger_) % period_;
   // Segments are few, so a linear walk is cheap enough.
   unsigned index = 0;
   while (index + 1 < segments_.size() && segment_start_[index + 1] <= t) ++index;
-  return profiles_[segments_[index].profile];
+  return index;
+}
+
+const std::vector<double>& Workload::rates(unsigned core, uint64_t cycle) const {
+  return profiles_[segments_[segment_at(core, cycle)].profile];
+}
+
+uint32_t Workload::wake(unsigned core, uint64_t cycle) const {
+  return profile_wake_[segments_[segment_at(core, cycle)].profile];
 }
 
 double Workload::mean_rate(unsigned event) const {

@@ -7,13 +7,15 @@ WakeTraffic::WakeTraffic(Harness& harness, uint64_t seed)
     : harness_(harness),
       rng_(seed),
       state_(2 * kNumCores, State::kIdle),
-      left_(2 * kNumCores, 0) {
+      left_(2 * kNumCores, 0),
+      bits_(kNumCores, 0) {
   id_ = harness_.add_callback(Stage::kStimulus, [this](Harness&) { on_edge(); });
 }
 
 WakeTraffic::~WakeTraffic() { harness_.remove_callback(id_); }
 
 void WakeTraffic::raise_all() {
+  std::fill(bits_.begin(), bits_.end(), 3u);
   for (unsigned c = 0; c < kNumCores; ++c) harness_.in().core_lm_wake_req[c] = 3;
   for (unsigned i = 0; i < 2 * kNumCores; ++i) {
     state_[i] = State::kWaiting;
@@ -23,6 +25,7 @@ void WakeTraffic::raise_all() {
 }
 
 void WakeTraffic::drop_all() {
+  std::fill(bits_.begin(), bits_.end(), 0u);
   for (unsigned c = 0; c < kNumCores; ++c) harness_.in().core_lm_wake_req[c] = 0;
   std::fill(state_.begin(), state_.end(), State::kIdle);
 }
@@ -41,9 +44,12 @@ bool WakeTraffic::all_low() const {
   return true;
 }
 
+// The requests are written whole every cycle, over whatever the plant's
+// workload asked for.
 void WakeTraffic::on_edge() {
   TopInputs& in = harness_.in();
   const TopOutputs& out = harness_.out();
+  for (unsigned c = 0; c < kNumCores; ++c) in.core_lm_wake_req[c] = bits_[c];
   if (!in.rst_n) return;
   std::uniform_real_distribution<double> chance(0.0, 1.0);
   for (unsigned i = 0; i < 2 * kNumCores; ++i) {
@@ -61,7 +67,7 @@ void WakeTraffic::on_edge() {
     switch (state_[i]) {
       case State::kIdle:
         if (chance(rng_) < raise_) {
-          in.core_lm_wake_req[core] |= bit;
+          bits_[core] |= bit;
           state_[i] = State::kWaiting;
           left_[i] = 0;
           ++raises_;
@@ -69,19 +75,20 @@ void WakeTraffic::on_edge() {
         break;
       case State::kWaiting:
         if (chance(rng_) < withdraw_) {
-          in.core_lm_wake_req[core] &= ~bit;
+          bits_[core] &= ~bit;
           state_[i] = State::kIdle;
           ++withdrawals_;
         }
         break;
       case State::kGranted:
         if (left_[i] > hold_max_ || chance(rng_) < 1.0 / hold_max_) {
-          in.core_lm_wake_req[core] &= ~bit;
+          bits_[core] &= ~bit;
           state_[i] = State::kIdle;
         }
         break;
     }
   }
+  for (unsigned c = 0; c < kNumCores; ++c) in.core_lm_wake_req[c] = bits_[c];
 }
 
 }  // namespace lm

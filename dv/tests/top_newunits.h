@@ -84,6 +84,7 @@ class WakeTraffic {
   unsigned hold_max_ = 40;
   std::vector<State> state_;
   std::vector<unsigned> left_;
+  std::vector<uint32_t> bits_;           // requests driven, per core
   uint64_t withdrawals_ = 0, raises_ = 0;
 };
 

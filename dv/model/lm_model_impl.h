@@ -345,7 +345,8 @@ class vfseq_model {
   std::vector<uint64_t> quiet_, work_;
   std::vector<uint32_t> step_bound_;
   std::vector<uint32_t> snsif_need_hi_prev_, snsif_need_hi_cur_;
-  std::vector<int32_t> agb_offset_;
+  std::vector<int32_t> agb_offset_, agb_offset_before_;
+  std::vector<uint64_t> agb_offset_change_;
   std::vector<int64_t> last_increase_;
   bool started_ = false, loaded_ = false;
   uint32_t slew_prev_ = 0;

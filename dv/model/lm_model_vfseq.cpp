@@ -74,6 +74,8 @@ void vfseq_model::reset(const model_size& size) {
   snsif_need_hi_prev_.clear();
   snsif_need_hi_cur_.clear();
   agb_offset_.assign(size.rails, 0);
+  agb_offset_before_.assign(size.rails, 0);
+  agb_offset_change_.assign(size.rails, 0);
   last_increase_.assign(size.rails, -(int64_t(1) << 20));
   offset_.assign(size.rails, 0);
   table_ = vfseq_cfg();
@@ -164,6 +166,14 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
                         const std::vector<bool>& rail_droop, const std::vector<bool>& force,
                         const std::vector<int32_t>& agb_offset, uint32_t count, checker& check) {
   const int per_rail = size_.cores_per_rail();
+
+  // A request may still carry the offset from before a step for a few cycles
+  for (int r = 0; r < size_.rails; r++) {
+    if (agb_offset[r] != agb_offset_[r]) {
+      agb_offset_before_[r] = agb_offset_[r];
+      agb_offset_change_[r] = cycles_;
+    }
+  }
   agb_offset_ = agb_offset;
   const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
   const bool waiting = wait_left_ > 0;
@@ -253,7 +263,13 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         }
         if (rail.known && code < rail.ack_code) {
           // The fail-safe code after a late acknowledge has its own floor
-          const uint32_t floor = rail.recover ? need_run : rail_floor(cfg, r, m);
+          uint32_t floor = rail.recover ? need_run : rail_floor(cfg, r, m);
+          if (!rail.recover && cycles_ - agb_offset_change_[r] < kTargetWindow) {
+            const int32_t now = agb_offset_[r];
+            agb_offset_[r] = std::min(now, agb_offset_before_[r]);
+            floor = rail_floor(cfg, r, m);
+            agb_offset_[r] = now;
+          }
           check.rule(check_group::vfseq, "voltage decrease below the rail floor", r, code >= floor, floor, code);
           check.rule(check_group::vfseq, indexed("voltage decrease with a frequency decrease open", r),
                      !decrease_open);

@@ -137,11 +137,14 @@ Tests
        commanded 50 mV decrease and increase with no droop event, and the
        stretch rate rising as the offset steps down
    * - new registers and apply
-     - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``
+     - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
+       ``top_stagger``
      - reset values, checks 20 to 26 with their index, ``LOCK`` coverage,
        15 interrupt sources, a shadow write completing 0, 3, 7, 8 and 20
-       cycles before the tick, ``COMMIT`` alone in the tick cycle, and an
-       increase on a rail with every sensor off
+       cycles before the tick, ``COMMIT`` alone in the tick cycle, an
+       increase on a rail with every sensor off, and a climb of every core
+       from ratio 40 to 140 with a spacing of 64 and steps of 16, checked at
+       the ports for spacing, step size and lowest index first
    * - model comparison
      - ``model_*`` (12 tests)
      - the model alone on worked cases, the k+3 pipeline latency, random

@@ -4,7 +4,8 @@
 
 NEWUNIT_TESTS := top_didt_burst top_didt_review top_didt_random top_didt_reset top_didt_droop_freq \
   top_didt_violation top_newregs top_regs_defer top_agb_quiet_down top_agb_stretch_up top_agb_hold \
-  top_agb_commanded top_agb_stretch_rate top_sensors_off_increase
+  top_agb_commanded top_agb_stretch_rate top_sensors_off_increase \
+  top_stagger
 
 TESTS += $(NEWUNIT_TESTS)
 

@@ -350,6 +350,64 @@ int sensors_off_increase(const TestArgs& args) {
   return env.finish();
 }
 
+// STAGGERED INCREASES SEEN AT THE PORTS
+// Every core climbs from 40 to 140 with a spacing of 64 cycles and steps of
+// at most 16, so each rail serves its cores in rounds, lowest index first.
+int stagger(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  env.cfg.ctrl = kEnBlock | kEnDroop | kEnVfseq | kEnAlloc;
+  if (!env.bring_up(env.cfg.ctrl)) return env.finish();
+  env.set_requests(std::vector<uint32_t>(kNumCores, 40));
+  h.check(env.wait_settled(300000), "settled at ratio 40");
+  const uint32_t spacing = 64, step = 16;
+  env.write(LM_VF_STAGGER, spacing | (step << 16));
+  env.commit();
+
+  std::vector<uint32_t> acked(kNumCores, 40), requested(kNumCores, 0);
+  std::vector<bool> open(kNumCores, false);
+  std::vector<int64_t> last(kNumRails, -1000000);
+  std::vector<int> previous(kNumRails, -1);
+  uint64_t increases = 0, spacing_errors = 0, step_errors = 0, order_errors = 0;
+  const int watch = h.add_callback(Stage::kChecker, [&](Harness& hh) {
+    const int64_t now = static_cast<int64_t>(hh.cycle());
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      const unsigned r = rail_of_core(c);
+      if (hh.out().lm_clk_req[c] && !open[c]) {
+        open[c] = true;
+        requested[c] = hh.out().lm_clk_ratio[c];
+        if (requested[c] > acked[c]) {
+          ++increases;
+          if (now - last[r] < static_cast<int64_t>(spacing)) ++spacing_errors;
+          if (requested[c] - acked[c] > step) ++step_errors;
+          const int index = static_cast<int>(c % kCoresPerRail);
+          if (previous[r] >= 0 && index != previous[r] + 1 && index != 0) ++order_errors;
+          previous[r] = index;
+          last[r] = now;
+        }
+      }
+      if (hh.in().clk_lm_ack[c] && open[c]) {
+        open[c] = false;
+        acked[c] = requested[c];
+      }
+    }
+  });
+  env.set_requests(std::vector<uint32_t>(kNumCores, 140));
+  h.check(env.wait_settled(400000), "settled at ratio 140");
+  h.remove_callback(watch);
+  h.note("%llu increase requests", static_cast<unsigned long long>(increases));
+  h.check(increases == kNumCores * 7, "every core climbed in 7 requests (%llu in all)",
+          static_cast<unsigned long long>(increases));
+  h.check(spacing_errors == 0, "increases of a rail at least %u cycles apart (%llu closer)", spacing,
+          static_cast<unsigned long long>(spacing_errors));
+  h.check(step_errors == 0, "no increase above %u ratio codes (%llu larger)", step,
+          static_cast<unsigned long long>(step_errors));
+  h.check(order_errors == 0, "cores served lowest index first (%llu out of order)",
+          static_cast<unsigned long long>(order_errors));
+  return env.finish();
+}
+
+RegisterTest register_stagger("stagger", stagger);
 RegisterTest register_agb_quiet_down("agb_quiet_down", agb_quiet_down);
 RegisterTest register_agb_stretch_up("agb_stretch_up", agb_stretch_up);
 RegisterTest register_agb_hold("agb_hold", agb_hold);

@@ -18,8 +18,11 @@ void agb_model::reset(const model_size& size) {
   stat.steps_down.assign(size.rails, 0);
   stat.frozen.assign(size.rails, true);
   offset.assign(size.rails, 0);
-  known.assign(size.rails, false);
+  known.assign(size.rails, true);
+
+  // The interval in which reset ends counts as held
   rail_.assign(size.rails, rail_state());
+  for (rail_state& rail : rail_) rail.hold_seen = true;
 }
 
 // The fused maximum is loaded in the first cycle after reset
@@ -54,32 +57,41 @@ void agb_model::tick(const config& cfg, const port_in& in) {
     if (rail.hold_seen) {
       offset[r] = fuse_max;
       rail = rail_state();
+      rail.hold_seen = false;
       stat.frozen[r] = true;
       stat.offset[r] = offset[r];
       known[r] = true;
       continue;
     }
     stat.frozen[r] = false;
-    rail.position++;
-    if (rail.position < cfg.agb.window) continue;
+
+    // A guardband lowered by an apply lifts the offset to lo uncounted
+    int32_t lo = std::max<int32_t>(fuse_min, -int32_t(cfg.vfseq.guardband[r]));
+    if (lo > fuse_max) lo = fuse_max;
+    const bool end = rail.position + 1 >= cfg.agb.window;
+    if (!end) {
+      rail.position++;
+      offset[r] = std::max(offset[r], lo);
+      stat.offset[r] = offset[r];
+      continue;
+    }
 
     // Window end: at most one step
     const bool up = rail.stretch_all || rail.count > cfg.agb.high_target;
     const bool down = !up && rail.count < cfg.agb.low_target && rail.holddown == 0;
-    int32_t lo = std::max<int32_t>(fuse_min, -int32_t(cfg.vfseq.guardband[r]));
-    if (lo > fuse_max) lo = fuse_max;
     const int32_t before = offset[r];
+    int32_t next = before;
     if (up) {
-      offset[r] = std::min<int32_t>(offset[r] + int32_t(cfg.agb.step), fuse_max);
+      next = std::min<int32_t>(before + int32_t(cfg.agb.step), fuse_max);
       rail.holddown = cfg.agb.hold;
-      if (offset[r] != before) stat.steps_up[r] = (stat.steps_up[r] + 1) & kCountMax;
     } else {
-      if (down) {
-        offset[r] = std::max<int32_t>(offset[r] - int32_t(cfg.agb.step), lo);
-        if (offset[r] != before) stat.steps_down[r] = (stat.steps_down[r] + 1) & kCountMax;
-      }
+      if (down) next = std::max<int32_t>(before - int32_t(cfg.agb.step), lo);
       if (rail.holddown > 0) rail.holddown--;
     }
+    next = std::max(next, lo);
+    if (up && next > before) stat.steps_up[r] = (stat.steps_up[r] + 1) & kCountMax;
+    if (down && next < before) stat.steps_down[r] = (stat.steps_down[r] + 1) & kCountMax;
+    offset[r] = next;
     stat.count[r] = rail.count;
     stat.offset[r] = offset[r];
     known[r] = known[r] && rail.inputs_known;

@@ -16,7 +16,7 @@ void fast_model::reset(const model_size& size) {
   snsif = snsif_stat();
   snsif.bad.assign(size.cores, false);
   snsif.warm.assign(size.cores, false);
-  snsif.blind.assign(size.rails, false);
+  snsif.blind.assign(size.rails, true);
   snsif.baseline.assign(size.cores, 0);
   droop = droop_stat();
   droop.l1_events.assign(size.rails, 0);
@@ -300,8 +300,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
 
   // Need reported to the sequencer, two cycles behind through the minimum
-  // tree, or one cycle behind on a rail with no enabled sensor. Across a
-  // change between the two the value may come from either path.
+  // tree, or one cycle behind on a rail with no enabled sensor
   for (int r = 0; r < size_.rails; r++) {
     uint32_t lo = 255, hi = 255;
     bool any = false;
@@ -317,8 +316,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       need_q1_lo_[r] = lo;
       need_q1_hi_[r] = hi;
     } else {
-      snsif_need_lo[r] = std::min(need_lo[r], need_q1_lo_[r]);
-      snsif_need_hi[r] = std::max(need_hi[r], need_q1_hi_[r]);
+      snsif_need_lo[r] = need_lo[r];
+      snsif_need_hi[r] = need_hi[r];
       need_q1_lo_[r] = need_lo[r];
       need_q1_hi_[r] = need_hi[r];
     }

@@ -436,6 +436,8 @@ void test_agb() {
 
   expect("offset from reset is the fused maximum", 10, agb.offset[0]);
   interval(0, false, false);
+  expect("interval in which reset ends counts as held", 1, agb.stat.frozen[0]);
+  interval(0, false, false);
   expect("no step inside the window", 10, agb.offset[0]);
   expect("not frozen after a tick without hold", 0, agb.stat.frozen[0]);
   interval(0, false, false);
@@ -465,6 +467,13 @@ void test_agb() {
   for (int i = 0; i < 18; i++) interval(0, false, false);
   expect("offset stops at minus the guardband", -3, agb.offset[0]);
   expect("clamped steps counted once", 9, agb.stat.steps_down[0]);
+
+  // A lowered guardband lifts the offset to the new lo, uncounted
+  cfg.vfseq.guardband.assign(1, 1);
+  interval(0, false, false);
+  expect("offset raised to the new lo inside the window", -1, agb.offset[0]);
+  expect("raise to lo not counted", 9, agb.stat.steps_down[0]);
+  expect("raise to lo not counted as a step up", 2, agb.stat.steps_up[0]);
 
   // A blind cycle anywhere in the interval restores the fused maximum
   interval(0, false, true);

@@ -278,7 +278,7 @@ int agb_commanded(const TestArgs& args) {
 }
 
 // THE STRETCH RATE RISES AS THE OFFSET STEPS DOWN
-// Rail 0 sees the same current pulse every 300 cycles. The guardband is made
+// Rail 0 sees the same current pulse every 120 cycles. The guardband is made
 // to step down every window whatever it counts, and the count of each window
 // is kept against the offset it ran at.
 int agb_stretch_rate(const TestArgs& args) {
@@ -291,9 +291,9 @@ int agb_stretch_rate(const TestArgs& args) {
 
   uint64_t phase = 0;
   const int pulse = h.add_callback(Stage::kStimulus, [&](Harness&) {
-    const uint64_t at = phase++ % 300;
+    const uint64_t at = phase++ % 120;
     if (at == 0) env.plant->set_rail_extra_current(0, 80.0, 5.0);
-    if (at == 40) env.plant->set_rail_extra_current(0, 0.0, 50.0);
+    if (at == 30) env.plant->set_rail_extra_current(0, 0.0, 50.0);
   });
   write_agb(env, 2, 2, 0, 0xFFFF, 0xFFFF);
   env.write(LM_CTRL, kAgbEnables);

@@ -7,6 +7,7 @@
 #include <fstream>
 
 #include "lm_regs.h"
+#include "top_char.h"
 
 namespace lm {
 
@@ -162,23 +163,12 @@ void TopEnv::default_config() {
   cfg.range_lo = static_cast<uint32_t>(std::max(1.0, std::floor(lo)));
   cfg.range_hi = static_cast<uint32_t>(std::min(full - 1, std::ceil(hi)));
 
-  // Coefficients and leakage follow the plant, so the meter can match it up
-  // to the die voltage it cannot see.
-  const double scale = 25e-6 * std::ldexp(1.0, static_cast<int>(cfg.dyn_shift));
-  for (unsigned e = 0; e < 16; ++e) {
-    cfg.coef[e] = static_cast<uint32_t>(
-        std::min(4095.0, std::round(params.event_nf[e] * scale)));
-  }
-  for (unsigned t = 0; t < 8; ++t) {
-    for (unsigned u = 0; u < 8; ++u) {
-      const double v = 0.16 * u;
-      const double temp = 16.0 * t;
-      const double watts = params.leak_a_ref * std::exp((v - 0.8) / params.leak_v_slope) *
-                           std::exp((temp - 60.0) / params.leak_t_slope) * v;
-      cfg.leak[t * 8 + u] =
-          static_cast<uint32_t>(std::min(65535.0, std::round(watts * 1000.0)));
-    }
-  }
+  // Meter coefficients and leakage table from a bench characterization of
+  // the die, not from the plant's constants.
+  const MeterFit fit = characterize_meter(h, params, cfg.dyn_shift);
+  for (unsigned e = 0; e < kNumEvents; ++e) cfg.coef[e] = fit.coef[e];
+  cfg.leak = fit.leak;
+  meter_fit = fit;
 
   const double codes_per_cycle =
       params.slew_mv_per_us[cfg.slew] / 5.0 * (kCyclePs * 1e-6);

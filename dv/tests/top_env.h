@@ -12,6 +12,7 @@
 #include "lm_model.h"
 #include "model_hook.h"
 #include "plant.h"
+#include "top_char.h"
 #include "workload.h"
 
 namespace lm {
@@ -162,9 +163,10 @@ class TopEnv {
   const TestArgs& args;
   std::unique_ptr<model> reference;
   std::unique_ptr<ModelHook> hook;
+  MeterFit meter_fit;
 
-  // Tables, sensor gains and range, meter coefficients and leakage derived
-  // from the plant's physics.
+  // Tables, sensor gains and range from the plant's physics, meter
+  // coefficients and leakage from a bench characterization.
   void default_config();
 
   // Reset the block with the plant at the given state, then release.

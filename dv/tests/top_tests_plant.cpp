@@ -86,6 +86,46 @@ int plant_check(const TestArgs& args) {
   for (unsigned c = 0; c < kCoresPerRail; ++c) rail_amps += env.plant->core_amps(c);
   h.check(std::fabs(curr - rail_amps) < 0.5, "telemetry current %.2f A, cores draw %.2f A", curr,
           rail_amps);
+
+  // Characterization: fitted event energies against the die's mean
+  double worst_event = 0;
+  for (unsigned e = 0; e < kNumEvents; ++e) {
+    double truth = 0;
+    for (unsigned c = 0; c < kNumCores; ++c) truth += env.plant->true_event_nf(c, e) / kNumCores;
+    const double error = 100.0 * (env.meter_fit.event_nf[e] - truth) / truth;
+    h.note("event %2u: fitted %.3f nF, die mean at 0.8 V %.3f nF, %+.1f%%", e,
+           env.meter_fit.event_nf[e], truth, error);
+    worst_event = std::max(worst_event, std::fabs(error));
+  }
+  h.note("leakage fit residual %.1f%% rms", 100.0 * env.meter_fit.leak_fit_rms);
+  h.check(worst_event < 15.0, "fitted event energies within 15%% of the die (%.1f%%)", worst_event);
+  h.check(env.meter_fit.leak_fit_rms < 0.1, "leakage fit residual below 10%%");
+
+  // Wake requests follow the workload, and a unit draws current only while granted
+  Workload wake;
+  if (env.load_workload("wake", wake)) {
+    env.plant->set_workload(&wake);
+    uint64_t rises = 0, mismatches = 0;
+    std::vector<uint32_t> last(kNumCores, 0);
+    const int watch = h.add_callback(Stage::kChecker, [&](Harness& hh) {
+      for (unsigned c = 0; c < kNumCores; ++c) {
+        const uint32_t request = hh.in().core_lm_wake_req[c];
+        rises += (request & ~last[c]) != 0;
+        last[c] = request;
+        const uint32_t grant = hh.out().lm_core_wake_gnt[c];
+        const double expected = ((grant & 1u) ? env.params.wake_amps[0] : 0.0) +
+                                ((grant & 2u) ? env.params.wake_amps[1] : 0.0);
+        mismatches += std::fabs(env.plant->core_wake_amps(c) - expected) > 1e-9;
+      }
+    });
+    h.step(3 * wake.period());
+    h.remove_callback(watch);
+    h.check(rises >= 3 * 3 * kNumCores, "wake requests rose %llu times",
+            static_cast<unsigned long long>(rises));
+    h.check(mismatches == 0, "wake current follows the grants (%llu mismatches)",
+            static_cast<unsigned long long>(mismatches));
+    env.plant->set_workload(nullptr);
+  }
   return env.finish();
 }
 

@@ -1,0 +1,27 @@
+// Characterization of the die on a bench, as the part's firmware tables are made.
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "harness.h"
+#include "plant.h"
+
+namespace lm {
+
+struct MeterFit {
+  std::vector<uint32_t> coef;  // PM_COEF fields
+  std::vector<uint32_t> leak;  // PM_LEAK fields, temperature point x 8 + voltage point
+  std::vector<double> event_nf;  // fitted energy per event
+  double leak_fit_rms = 0;  // relative rms residual of the leakage fit
+};
+
+// Least squares for x in rows x = b, by the normal equations.
+std::vector<double> least_squares(const std::vector<std::vector<double>>& rows,
+                                  const std::vector<double>& b);
+
+// Fits the meter from bench runs of an unattached copy of the plant. The
+// plant's constants are never read.
+MeterFit characterize_meter(Harness& harness, const PlantParams& params, uint32_t dyn_shift);
+
+}  // namespace lm

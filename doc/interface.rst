@@ -911,8 +911,10 @@ cycle sets that unit's ``OVERRUN`` bit and ``IRQ_STATUS.OVERRUN``. The done
 cycle of a unit is the value of ``CYCLE`` in the first cycle in which its busy
 flag is low after being high. ``DONE_CYCLE(u)`` holds the largest done cycle
 since reset or since it was last written, and any write clears it.
-``lm_agb`` has no overrun bit or done cycle. It does its whole update in the
-tick cycle, so its busy flag is high in every tick cycle by design.
+``lm_agb`` has no overrun bit or done cycle. Its busy flag is high only in
+the cycle after each tick, so it cannot overrun and its done cycle would
+always be 1, and the done-cycle array has no fifth address (0x0040 is
+``SNS_BAD_CLR(0)``).
 
 Interrupts
 ~~~~~~~~~~

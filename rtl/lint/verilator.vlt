@@ -20,8 +20,9 @@ lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_units_stamp_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cfg_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cmd_q'*"
 
-// lm_agb finishes its update in the tick cycle itself, so the overrun rule
-// (busy in a tick cycle) does not apply to it and its busy flag is not counted.
+// lm_agb is busy only in the cycle after a tick, so it cannot overrun and its
+// done cycle is always 1. The done-cycle array also has no fifth slot, since
+// 0x0040 is SNS_BAD_CLR(0), so its busy flag is not counted.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs.sv" -match "*'agb_regs_busy_q'*"
 
 // The apply checks read only the constrained fields of the configuration set.

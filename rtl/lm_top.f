@@ -5,6 +5,7 @@ rtl/lib/lm_rst_sync.sv
 rtl/lib/lm_first_set.sv
 rtl/regs/lm_regs_apb.sv
 rtl/regs/lm_regs_time.sv
+rtl/regs/lm_regs_cfg_decode.sv
 rtl/regs/lm_regs_cfg_write.sv
 rtl/regs/lm_regs_cfg_read.sv
 rtl/regs/lm_regs_cfg.sv

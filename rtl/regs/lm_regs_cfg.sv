@@ -23,54 +23,88 @@ module lm_regs_cfg
   localparam lm_regs_cfg_t CFG_RESET = cfg_reset_value();
   localparam int unsigned COUNT_APPLY_W = 16;
 
-  lm_addr_t                             addr;
-  lm_data_t                             wdata;
-  lm_regs_cfg_t                         shadow_q;
-  lm_regs_cfg_t                         active_q;
-  lm_regs_cfg_t                         merged;
-  lm_regs_cfg_t                         read_view;
-  lm_addr_t                             read_addr;
-  logic                                 read_hit;
-  logic                                 read_lockable;
-  lm_data_t                             read_data;
-  logic                                 check_ok_q;
-  lm_check_result_t                     check_result_q;
-  logic                                 shadow_select_d;
-  logic                                 shadow_select_q;
-  logic                                 commit_select_d;
-  logic                                 commit_select_q;
-  logic                                 shadow_write;
-  logic             [ CHECK_STAGES-1:0] shadow_recent_q;
-  logic                                 apply_defer;
-  logic                                 apply_due;
-  logic                                 commit_write;
-  logic                                 lock_write;
-  logic                                 apply_request;
-  logic                                 apply_ok;
-  logic                                 apply_reject;
-  logic                                 pending_q;
-  logic                                 lock_q;
-  logic                                 applied_q;
-  lm_check_result_t                     status_result_q;
-  logic             [COUNT_APPLY_W-1:0] apply_count_q;
-  logic             [    NUM_CORES-1:0] bad_clr_d;
-  logic             [    NUM_CORES-1:0] fault_clr_d;
-  lm_snsif_cmd_t                        snsif_cmd_q;
-  lm_therm_cmd_t                        therm_cmd_q;
-  logic                                 didt_clr_write;
-  lm_didt_cmd_t                         didt_cmd_d;
-  lm_didt_cmd_t                         didt_cmd_q;
+  lm_addr_t                                  addr;
+  lm_data_t                                  wdata;
+  lm_regs_cfg_t                              shadow_q;
+  lm_regs_cfg_t                              active_q;
+  lm_regs_cfg_t                              merged;
+  lm_regs_cfg_t                              read_view;
+  lm_addr_t                                  read_addr;
+  logic                                      read_hit;
+  logic                                      read_lockable;
+  lm_data_t                                  read_data;
+  logic                                      check_ok_q;
+  lm_check_result_t                          check_result_q;
+  logic                                      shadow_select_d;
+  logic                                      shadow_select_q;
+  logic                                      commit_select_d;
+  logic                                      commit_select_q;
+  lm_regs_write_select_t                     write_select_d;
+  lm_regs_write_select_t                     write_select_q;
+  logic                  [WRITE_INDEX_W-1:0] write_index_q;
+  logic                                      shadow_write;
+  logic                  [ CHECK_STAGES-1:0] shadow_recent_q;
+  logic                                      apply_defer;
+  logic                                      apply_due;
+  logic                                      commit_write;
+  logic                                      lock_write;
+  logic                                      apply_request;
+  logic                                      apply_ok;
+  logic                                      apply_reject;
+  logic                                      pending_q;
+  logic                                      lock_q;
+  logic                                      applied_q;
+  lm_check_result_t                          status_result_q;
+  logic                  [COUNT_APPLY_W-1:0] apply_count_q;
+  logic                  [    NUM_CORES-1:0] bad_clr_d;
+  logic                  [    NUM_CORES-1:0] fault_clr_d;
+  lm_snsif_cmd_t                             snsif_cmd_q;
+  lm_therm_cmd_t                             therm_cmd_q;
+  logic                                      didt_clr_write;
+  lm_didt_cmd_t                              didt_cmd_d;
+  lm_didt_cmd_t                              didt_cmd_q;
 
   assign addr  = apb_regs_req_q.addr;
   assign wdata = apb_regs_req_q.wdata;
 
+  // WRITE DECODE
+  // Writes are decoded in the first access cycle and take effect in the cycle
+  // they complete, so the merge into the shadow set and the apply enable that
+  // fans out to every active flop both start from flops and not from the APB
+  // address.
+  lm_regs_cfg_decode u_decode (
+      .cfg_decode_addr  (addr),
+      .cfg_decode_lock  (lock_q),
+      .cfg_decode_select(write_select_d)
+  );
+
+  assign shadow_select_d = !addr[15] && !addr[14] && read_hit;
+  assign commit_select_d = (addr == ADDR_COMMIT) && wdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_select_q  <= '0;
+      write_index_q   <= '0;
+      shadow_select_q <= 1'b0;
+      commit_select_q <= 1'b0;
+    end else if (apb_regs_write_try) begin
+      write_select_q  <= write_select_d;
+      write_index_q   <= addr[WRITE_INDEX_W+1:2];
+      shadow_select_q <= shadow_select_d;
+      commit_select_q <= commit_select_d;
+    end
+  end
+
+  assign shadow_write = apb_regs_write_q && shadow_select_q;
+  assign commit_write = apb_regs_write_q && commit_select_q;
+
   // WRITE MERGE
   lm_regs_cfg_write u_write (
-      .cfg_write_addr(addr),
-      .cfg_write_data(wdata),
-      .cfg_write_old (shadow_q),
-      .cfg_write_lock(lock_q),
-      .cfg_write_new (merged)
+      .cfg_write_select(write_select_q),
+      .cfg_write_index (write_index_q),
+      .cfg_write_data  (wdata),
+      .cfg_write_old   (shadow_q),
+      .cfg_write_new   (merged)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,26 +114,6 @@ module lm_regs_cfg
       shadow_q <= merged;
     end
   end
-
-  // WRITE DECODE
-  // Shadow and COMMIT writes are decoded in the first access cycle and count
-  // in the cycle they complete, so the apply enable that fans out to every
-  // active flop starts from flops and not from the APB address.
-  assign shadow_select_d = !addr[15] && !addr[14] && read_hit;
-  assign commit_select_d = (addr == ADDR_COMMIT) && wdata[0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_select_q <= 1'b0;
-      commit_select_q <= 1'b0;
-    end else if (apb_regs_write_try) begin
-      shadow_select_q <= shadow_select_d;
-      commit_select_q <= commit_select_d;
-    end
-  end
-
-  assign shadow_write = apb_regs_write_q && shadow_select_q;
-  assign commit_write = apb_regs_write_q && commit_select_q;
 
   // SHADOW WRITE HISTORY
   // Bit k is a shadow write that completed k + 1 cycles ago. Reset counts as

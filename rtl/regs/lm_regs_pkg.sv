@@ -203,6 +203,58 @@ package lm_regs_pkg;
     lm_data_t wdata;
   } lm_regs_req_t;
 
+  localparam int unsigned WRITE_INDEX_W = 8;  // address bits 9 to 2 of a write
+
+  // Configuration write decoded in the first access cycle, one select per
+  // register or register array, locked registers left out
+  typedef struct packed {
+    logic ctrl;
+    logic interval;
+    logic sns_ctrl;
+    logic sns_time;
+    logic sns_range;
+    logic sns_stuck;
+    logic sns_margin;
+    logic sns_off;
+    logic sns_rail;
+    logic droop_ctrl;
+    logic therm_ctrl;
+    logic therm_warn;
+    logic therm_high;
+    logic therm_crit;
+    logic therm_range;
+    logic pm_ctrl;
+    logic pm_gain;
+    logic pm_coef;
+    logic pm_leak;
+    logic lim_sust_limit;
+    logic lim_burst_limit;
+    logic lim_shift;
+    logic lim_sust_gain;
+    logic lim_trim_ki;
+    logic lim_trim_range;
+    logic lim_burst_gain;
+    logic lim_curr_gain;
+    logic lim_therm_gain;
+    logic lim_pkg;
+    logic lim_curr;
+    logic lim_core;
+    logic alloc_core;
+    logic vf_guard;
+    logic vf_vrange;
+    logic vf_slew;
+    logic vf_timeout;
+    logic vf_vmean;
+    logic vf_stagger;
+    logic vf_table;
+    logic safe;
+    logic didt_bucket;
+    logic didt_cost;
+    logic didt_bound;
+    logic agb_window;
+    logic agb_target;
+  } lm_regs_write_select_t;
+
   // Answer of one register group, zero when the address is not its own
   typedef struct packed {
     logic hit;

@@ -1,0 +1,29 @@
+# Di/dt wake scheduler unit tests at 4 x 1, 32 x 4 and 64 x 1.
+
+DIDT_SIZES := min default wide1
+DIDT_RTL := rtl/common/lm_pkg.sv rtl/didt/lm_didt_age.sv rtl/didt/lm_didt_bucket.sv \
+  rtl/didt/lm_didt_rail.sv rtl/didt/lm_didt.sv rtl/didt/lm_didt_chk.sv rtl/didt/lm_didt_bind.sv \
+  dv/unit/didt/tb_didt_top.sv
+DIDT_TB := dv/unit/didt/tb_didt.cpp dv/unit/snsif/tb_port_bits.h
+
+DIDT_SEED_min := 11
+DIDT_SEED_default := 17
+DIDT_SEED_wide1 := 23
+DIDT_CYCLES_min := 200000
+DIDT_CYCLES_default := 200000
+DIDT_CYCLES_wide1 := 60000
+
+TESTS += $(addprefix didt_,$(DIDT_SIZES))
+
+.PRECIOUS: $(BUILD)/unit/didt/%/Vtb_didt_top
+
+$(BUILD)/unit/didt/%/Vtb_didt_top: $(DIDT_RTL) $(DIDT_TB)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_didt_top --Mdir $(@D) \
+	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(DIDT_RTL) $(abspath dv/unit/didt/tb_didt.cpp) \
+	  > $(@D)/build.log 2>&1
+
+$(BUILD)/results/didt_%.res: $(BUILD)/unit/didt/%/Vtb_didt_top
+	$(call run_test,didt_$*,$< +verilator+rand+reset+2 +verilator+seed+$(DIDT_SEED_$*) \
+	  +seed=$(DIDT_SEED_$*) +cycles=$(DIDT_CYCLES_$*))

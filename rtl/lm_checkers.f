@@ -1,4 +1,5 @@
 rtl/alloc/lm_alloc_chk.sv
+rtl/didt/lm_didt_chk.sv
 rtl/droop/lm_droop_chk.sv
 rtl/droop/lm_droop_core_chk.sv
 rtl/limit/lm_limit_chk.sv
@@ -9,6 +10,7 @@ rtl/snsif/lm_snsif_chk.sv
 rtl/therm/lm_therm_chk.sv
 rtl/vfseq/lm_vfseq_chk.sv
 rtl/alloc/lm_alloc_bind.sv
+rtl/didt/lm_didt_bind.sv
 rtl/droop/lm_droop_bind.sv
 rtl/limit/lm_limit_bind.sv
 rtl/pmeter/lm_pmeter_bind.sv

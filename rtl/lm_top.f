@@ -35,4 +35,8 @@ rtl/vfseq/lm_vfseq_core.sv
 rtl/vfseq/lm_vfseq_plan.sv
 rtl/vfseq/lm_vfseq_rail.sv
 rtl/vfseq/lm_vfseq.sv
+rtl/didt/lm_didt_age.sv
+rtl/didt/lm_didt_bucket.sv
+rtl/didt/lm_didt_rail.sv
+rtl/didt/lm_didt.sv
 rtl/top/lm_top.sv

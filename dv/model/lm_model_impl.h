@@ -351,6 +351,7 @@ class vfseq_model {
   bool started_ = false, loaded_ = false;
   uint32_t slew_prev_ = 0;
   uint32_t spacing_prev_ = 0, step_prev_ = 0;
+  uint64_t vr_timeout_ = 0;
   int64_t wait_left_ = -1;
   uint64_t cycles_ = 0, last_tick_ = 0, target_change_ = 0;
   int64_t ready_at_ = -1, boot_at_ = -1;

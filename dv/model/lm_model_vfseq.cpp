@@ -104,14 +104,21 @@ void vfseq_model::start(const config& cfg) {
 bool vfseq_model::core_status_known(int core) const {
   return cycles_ - core_[core].last_edge > kStatusWindow;
 }
+// The fault flag's own cycle around a timeout is not specified, so the rail
+// status is undecided for the status window on either side of it.
 bool vfseq_model::rail_status_known(int rail) const {
-  return cycles_ - rail_[rail].last_edge > kStatusWindow && loaded_ && !rail_[rail].recover;
+  const rail_port& port = rail_[rail];
+  return cycles_ - port.last_edge > kStatusWindow && loaded_ && !port.recover && fault_known(rail);
 }
 // Adoption of a new table is not modelled, so a pending table is unknown
 bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && !stat.table_pending[rail]; }
 
 // The fault flag follows its timeout or acknowledge within the status window
-bool vfseq_model::fault_known(int rail) const { return cycles_ - rail_[rail].fault_edge > kStatusWindow; }
+bool vfseq_model::fault_known(int rail) const {
+  const rail_port& port = rail_[rail];
+  const bool near_timeout = port.open && !port.timed_out && cycles_ - port.rise + kStatusWindow >= vr_timeout_;
+  return cycles_ - port.fault_edge > kStatusWindow && !near_timeout;
+}
 
 bool vfseq_model::target_known(int rail) const {
   return loaded_ && quiet_[rail] > 64 && cycles_ - target_change_ > 64;
@@ -166,6 +173,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
                         const std::vector<bool>& rail_droop, const std::vector<bool>& force,
                         const std::vector<int32_t>& agb_offset, uint32_t count, checker& check) {
   const int per_rail = size_.cores_per_rail();
+  vr_timeout_ = cfg.vfseq.vr_timeout;
 
   // A request may still carry the offset from before a step for a few cycles
   for (int r = 0; r < size_.rails; r++) {

@@ -39,22 +39,6 @@ uint32_t VfTable::fmax(uint32_t code, int offset) const {
   return best;
 }
 
-double VfTable::true_vmin_mv(double r, int offset, double margin_mv) const {
-  double code = vcode[0];
-  if (r > ratio[0]) {
-    code = vcode[31];
-    for (unsigned i = 1; i < 32; ++i) {
-      if (ratio[i] >= r) {
-        const double span = static_cast<double>(ratio[i]) - ratio[i - 1];
-        const double frac = span > 0 ? (r - ratio[i - 1]) / span : 1.0;
-        code = vcode[i - 1] + frac * (static_cast<double>(vcode[i]) - vcode[i - 1]);
-        break;
-      }
-    }
-  }
-  return (code + offset) * kMvPerCode - margin_mv;
-}
-
 VfTable VfTable::linear(uint32_t ratio0, uint32_t ratio_step, uint32_t code0,
                         uint32_t code_step) {
   VfTable table;
@@ -98,7 +82,6 @@ Plant::Plant(Harness& harness, const PlantParams& params, uint64_t seed)
     : harness_(harness),
       params_(params),
       rng_(seed),
-      tables_(kNumRails, VfTable::linear(8, 8, 120, 3)),
       rails_(kNumRails),
       cores_(kNumCores),
       sensor_offset_(kNumCores, 0.0),
@@ -134,10 +117,12 @@ Plant::Plant(Harness& harness, const PlantParams& params, uint64_t seed)
     }
     cores_[c].leak_scale = std::exp(params_.leak_spread * normal(silicon));
   }
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    cores_[c].fmax_k = params_.fmax_k * (1.0 + params_.fmax_k_spread * normal(silicon));
+    cores_[c].fmax_vt = params_.fmax_vt + params_.fmax_vt_spread * normal(silicon);
+  }
   bench_rng_.seed(params_.silicon_seed + 1);
 }
-
-void Plant::set_tables(const std::vector<VfTable>& tables) { tables_ = tables; }
 
 void Plant::init(const std::vector<uint32_t>& vcode,
                  const std::vector<uint32_t>& ratio, double temp_c) {
@@ -168,6 +153,8 @@ void Plant::init(const std::vector<uint32_t>& vcode,
     cores_[c].energy_nj = 0;
   }
   timing_failures_ = 0;
+  failure_cycles_ = 0;
+  std::fill(rail_failures_.begin(), rail_failures_.end(), 0);
   stretch_cycles_ = 0;
   current_ = IntervalEnergy();
   run_sensors();
@@ -209,7 +196,7 @@ uint32_t Plant::core_ratio(unsigned core) const {
 double Plant::core_ratio_running(unsigned core) const {
   const CoreState& state = cores_[core];
   if (!state.clk_busy) return state.ratio;
-  if (!params_.clk_ramp) return std::max(state.ratio, state.ratio_new);
+  if (params_.clk_mode == ClkMode::kSwitch) return std::max(state.ratio, state.ratio_new);
   return state.ratio_now;
 }
 
@@ -233,6 +220,14 @@ double Plant::leak_amps(unsigned core, double v, double t) const {
                               std::exp((t - 60.0) / params_.leak_t_slope);
   const double gate = params_.leak_gate_a * std::pow(std::max(0.0, v) / 0.8, 3.0);
   return cores_[core].leak_scale * (subthreshold + gate);
+}
+
+double Plant::fmax_ratio(unsigned core, double v, double temp_c) const {
+  const CoreState& state = cores_[core];
+  const double vt = state.fmax_vt + params_.fmax_vt_per_c * (temp_c - 60.0);
+  const double k = state.fmax_k * (1.0 + params_.fmax_k_per_c * (temp_c - 60.0));
+  if (v <= vt) return 0.0;
+  return k * std::pow(v - vt, params_.fmax_alpha) / v;
 }
 
 // CYCLE
@@ -462,25 +457,31 @@ void Plant::run_physics(const TopOutputs& out) {
   }
   ++vmean_count_;
 
-  // Timing truth
+  // Local drop from the rail to each core
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    cores_[c].v_local = rails_[rail_of_core(c)].v_min_cycle - params_.local_r_ohm * cores_[c].amps;
+  }
+
+  // Timing truth, each core against its own silicon at its own voltage
   if (have_outputs) {
+    bool any = false;
     for (unsigned c = 0; c < kNumCores; ++c) {
-      const unsigned r = rail_of_core(c);
       if (out.lm_core_stretch[c]) {
         ++stretch_cycles_;
         continue;
       }
-      const int offset = harness_.in().fuse_lm_vf_offset[r];
-      const double vmin = tables_[r].true_vmin_mv(core_ratio_running(c), offset,
-                                                  params_.timing_margin_mv);
-      if (rails_[r].v_min_cycle * 1e3 < vmin) {
+      const CoreState& core = cores_[c];
+      if (core_ratio_running(c) > fmax_ratio(c, core.v_local, core.temp_c)) {
         if (timing_failures_ == 0) {
           first_failure_cycle_ = cycle_;
           first_failure_core_ = c;
         }
         ++timing_failures_;
+        ++rail_failures_[rail_of_core(c)];
+        any = true;
       }
     }
+    failure_cycles_ += any;
   }
 
   // Thermal sensors update at a fixed period and hold in between.
@@ -496,8 +497,7 @@ void Plant::run_physics(const TopOutputs& out) {
 void Plant::run_sensors() {
   const int full = static_cast<int>((1u << kSensorW) - 1);
   for (unsigned c = 0; c < kNumCores; ++c) {
-    const unsigned r = rail_of_core(c);
-    double code = sensor_code_at(c, rails_[r].v_min_cycle * 1e3);
+    double code = sensor_code_at(c, cores_[c].v_local * 1e3);
     double noise = params_.sensor_noise;
     if (sensor_fault_[c] == SensorFault::kNoise) noise = 6.0 * std::max(1.0, params_.sensor_k);
     code += noise * normal_(rng_);

@@ -15,7 +15,8 @@
 namespace lm {
 
 // V-F TABLE
-// The table that a test programs into the block is also the plant's truth.
+// A table as programmed into the block. The plant's timing truth is its own
+// silicon model and never this table.
 struct VfTable {
   std::array<uint32_t, 32> ratio{};
   std::array<uint32_t, 32> vcode{};
@@ -25,19 +26,27 @@ struct VfTable {
   uint32_t need(uint32_t r, int offset) const;
   // Highest point ratio whose need is at most the code, 0 if none.
   uint32_t fmax(uint32_t code, int offset) const;
-  // Voltage in mV at which the silicon stops meeting timing at ratio r,
-  // interpolated between points and lowered by a margin.
-  double true_vmin_mv(double r, int offset, double margin_mv) const;
 
   static VfTable linear(uint32_t ratio0, uint32_t ratio_step, uint32_t code0,
                         uint32_t code_step);
 };
+
+enum class ClkMode { kRamp, kSwitch };
 
 // PARAMETERS
 struct RailParams {
   double r_ohm = 0.2e-3;  // regulator to die, for a rail of eight cores
   double l_h = 1.0e-12;
   double c_f = 2.5e-6;  // resonance near 100 MHz
+
+  double resonance_mhz() const { return 1e-6 / (2.0 * M_PI * std::sqrt(l_h * c_f)); }
+  // Moves the resonance and keeps the characteristic impedance and the
+  // damping, so the peak droop per ampere stays the same.
+  void set_resonance(double mhz) {
+    const double factor = resonance_mhz() / mhz;
+    l_h *= factor;
+    c_f *= factor;
+  }
 };
 
 struct PlantParams {
@@ -80,18 +89,29 @@ struct PlantParams {
   unsigned tel_period = 533;  // cycles
   unsigned tel_latency = 100;  // cycles from window end to valid
 
-  // Clock generators. With clk_ramp the frequency moves linearly from the old
-  // to the new ratio over the lock time; without it the core runs at the
-  // larger of the two from the request on, the worst the interface allows.
+  // Clock generators. A ramping generator moves the frequency linearly from
+  // the old to the new ratio over the lock time. A switching one runs the
+  // core at the larger of the two from the request on, the worst the
+  // interface allows.
   unsigned clk_lock_cycles = 40;
-  bool clk_ramp = true;
+  ClkMode clk_mode = ClkMode::kRamp;
 
   // Current of a powered vector or matrix unit per core, drawn from the cycle
   // its grant rises to the cycle it falls.
   std::array<double, kNumWake> wake_amps{{3.0, 6.0}};
 
-  // Timing truth
-  double timing_margin_mv = 5.0;
+  // Timing of each core, fmax(V, T) = k (V - vt)^alpha / V in ratio units,
+  // with a threshold that falls and a k that falls as the core heats
+  double fmax_k = 450.0;
+  double fmax_vt = 0.54;  // V at 60 C
+  double fmax_alpha = 1.3;
+  double fmax_vt_per_c = -0.8e-3;  // V per C
+  double fmax_k_per_c = -2.0e-3;  // relative per C
+  double fmax_k_spread = 0.02;  // relative rms across cores
+  double fmax_vt_spread = 8e-3;  // V rms across cores
+
+  // Local network from the rail to each core and its sensor
+  double local_r_ohm = 0.5e-3;
 
   PlantParams();
   // Sensor gain and offset that keep codes inside the range of SENSOR_W.
@@ -126,11 +146,6 @@ class Plant {
  public:
   Plant(Harness& harness, const PlantParams& params, uint64_t seed);
 
-  // Tables are the timing truth. Call before attach() and whenever the
-  // test programs new tables.
-  void set_tables(const std::vector<VfTable>& tables);
-  const VfTable& table(unsigned rail) const { return tables_[rail]; }
-
   // Steady state at the given regulator codes and core ratios.
   void init(const std::vector<uint32_t>& vcode,
             const std::vector<uint32_t>& ratio, double temp_c);
@@ -160,6 +175,9 @@ class Plant {
   void set_vr_agent(unsigned rail, VrAgent agent, unsigned late_cycles = 0);
   void set_clk_agent(unsigned core, ClkAgent agent);
   void set_interval_cycles(unsigned cycles) { params_.tel_period = cycles; }
+  void set_clk_mode(ClkMode mode) { params_.clk_mode = mode; }
+  void set_resonance(unsigned rail, double mhz) { params_.rails[rail].set_resonance(mhz); }
+  const PlantParams& params() const { return params_; }
   // Extra load current per rail, in A, on top of the cores, reached by a
   // linear ramp over the given time.
   void set_rail_extra_current(unsigned rail, double amps, double ramp_ns = 0.0) {
@@ -171,6 +189,8 @@ class Plant {
   double vdie_mv(unsigned rail) const { return rails_[rail].v_die * 1e3; }
   double vreg_mv(unsigned rail) const { return rails_[rail].v_reg * 1e3; }
   double vdie_min_cycle_mv(unsigned rail) const { return rails_[rail].v_min_cycle * 1e3; }
+  // Lowest voltage at the core in the last cycle, after its local drop
+  double core_mv(unsigned core) const { return cores_[core].v_local * 1e3; }
   double core_amps(unsigned core) const { return cores_[core].amps; }
   double core_wake_amps(unsigned core) const { return cores_[core].wake_amps; }
   // True energy of one event on a core at 0.8 V, in nF, for reports only.
@@ -202,7 +222,13 @@ class Plant {
   uint64_t first_failure_cycle() const { return first_failure_cycle_; }
   unsigned first_failure_core() const { return first_failure_core_; }
   uint64_t stretch_cycles() const { return stretch_cycles_; }
-  void clear_timing_failures() { timing_failures_ = 0; }
+  uint64_t failure_cycles() const { return failure_cycles_; }
+  std::vector<uint64_t> rail_failures() const { return rail_failures_; }
+  void clear_timing_failures() {
+    timing_failures_ = 0;
+    failure_cycles_ = 0;
+    std::fill(rail_failures_.begin(), rail_failures_.end(), 0);
+  }
 
   // Completed intervals, one record per snapshot strobe
   const std::vector<IntervalEnergy>& intervals() const { return intervals_; }
@@ -225,6 +251,11 @@ class Plant {
                      const Workload* workload, unsigned cycles);
   // Relative accuracy of the bench current and voltage readings (rms).
   void set_bench_accuracy(double relative) { bench_accuracy_ = relative; }
+  // Pass or fail of a core's timing pattern at a quiet supply, as a shmoo
+  // point on the tester.
+  bool bench_timing(unsigned core, double mv, double ratio, double temp_c) const {
+    return ratio <= fmax_ratio(core, mv * 1e-3, temp_c);
+  }
 
  private:
   struct RailState {
@@ -276,6 +307,9 @@ class Plant {
     // Silicon
     std::vector<double> event_nf;  // true energy per event
     double leak_scale = 1.0;
+    double fmax_k = 0;
+    double fmax_vt = 0;
+    double v_local = 0.9;
   };
 
   void on_edge();
@@ -287,12 +321,12 @@ class Plant {
   void run_telemetry();
   void close_interval();
   double leak_amps(unsigned core, double v, double t) const;
+  double fmax_ratio(unsigned core, double v, double temp_c) const;
 
   Harness& harness_;
   PlantParams params_;
   std::mt19937_64 rng_;
   std::normal_distribution<double> normal_{0.0, 1.0};
-  std::vector<VfTable> tables_;
   std::vector<RailState> rails_;
   std::vector<CoreState> cores_;
   std::vector<double> sensor_offset_;
@@ -313,6 +347,8 @@ class Plant {
   uint64_t first_failure_cycle_ = 0;
   unsigned first_failure_core_ = 0;
   uint64_t stretch_cycles_ = 0;
+  uint64_t failure_cycles_ = 0;
+  std::vector<uint64_t> rail_failures_ = std::vector<uint64_t>(kNumRails, 0);
   uint64_t protocol_errors_ = 0;
   IntervalEnergy current_;
   std::vector<double> vmean_sum_;

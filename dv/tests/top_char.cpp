@@ -162,4 +162,35 @@ MeterFit characterize_meter(Harness& harness, const PlantParams& params, uint32_
   return fit;
 }
 
+std::vector<VfTable> characterize_tables(Harness& harness, const PlantParams& params,
+                                         double margin_mv) {
+  Plant bench(harness, params, params.silicon_seed);
+  std::vector<VfTable> tables(kNumRails);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    VfTable& table = tables[r];
+    for (unsigned p = 0; p < 32; ++p) {
+      const uint32_t ratio = 40 + 4 * p;
+      double worst_mv = 0;
+      for (unsigned c = r * kCoresPerRail; c < (r + 1) * kCoresPerRail; ++c) {
+        for (double temp = 40.0; temp <= 110.0; temp += 10.0) {
+          // Bisection to 0.1 mV between a failing and a passing supply
+          double low = 300.0, high = 1400.0;
+          while (high - low > 0.1) {
+            const double mid = 0.5 * (low + high);
+            if (bench.bench_timing(c, mid, ratio, temp)) {
+              high = mid;
+            } else {
+              low = mid;
+            }
+          }
+          worst_mv = std::max(worst_mv, high);
+        }
+      }
+      table.ratio[p] = ratio;
+      table.vcode[p] = static_cast<uint32_t>(std::min(255.0, std::ceil((worst_mv + margin_mv) / 5.0)));
+    }
+  }
+  return tables;
+}
+
 }  // namespace lm

@@ -24,4 +24,11 @@ std::vector<double> least_squares(const std::vector<std::vector<double>>& rows,
 // plant's constants are never read.
 MeterFit characterize_meter(Harness& harness, const PlantParams& params, uint32_t dyn_shift);
 
+// V-F tables from a shmoo of every core over the temperature range: each
+// point's code covers the slowest core of the rail at its worst temperature
+// plus the margin, rounded up to a whole code.
+constexpr double kTableMarginMv = 10.0;
+std::vector<VfTable> characterize_tables(Harness& harness, const PlantParams& params,
+                                         double margin_mv);
+
 }  // namespace lm

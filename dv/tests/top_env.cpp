@@ -140,16 +140,7 @@ uint32_t TopEnv::code_at_mv(unsigned core, double mv) const {
 
 void TopEnv::default_config() {
   cfg = TopConfig();
-  cfg.tables.clear();
-  for (unsigned r = 0; r < kNumRails; ++r) {
-    VfTable table;
-    for (unsigned p = 0; p < 32; ++p) {
-      table.ratio[p] = 40 + 4 * p;
-      table.vcode[p] = 130 + (70 * p + 15) / 31;
-    }
-    cfg.tables.push_back(table);
-  }
-  plant->set_tables(cfg.tables);
+  cfg.tables = characterize_tables(h, params, kTableMarginMv);
 
   const double full = static_cast<double>((1u << kSensorW) - 1);
   const uint32_t k = static_cast<uint32_t>(std::lround(params.sensor_k * 256.0));
@@ -178,7 +169,6 @@ void TopEnv::default_config() {
 void TopEnv::start(uint32_t vcode, uint32_t ratio) {
   std::vector<uint32_t> vcodes(kNumRails, vcode);
   std::vector<uint32_t> ratios(kNumCores, ratio);
-  plant->set_tables(cfg.tables);
   plant->init(vcodes, ratios, 60.0);
   plant->attach();
   checker->start(cfg.tables, vcodes, ratios);

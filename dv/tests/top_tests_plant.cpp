@@ -29,29 +29,43 @@ int plant_check(const TestArgs& args) {
 
   // Resonance: a sinusoidal load swept in frequency, response peak in 50 to 150 MHz
   const unsigned rail = kNumRails - 1;
-  double best_mhz = 0, best_gain = 0;
-  for (double mhz = 30; mhz <= 250; mhz += 10) {
-    double low = 1e9, high = -1e9;
-    const double cycle_ns = 1.876;
-    for (unsigned n = 0; n < 1500; ++n) {
-      const double t_ns = n * cycle_ns;
-      env.plant->set_rail_extra_current(rail, 10.0 + 5.0 * std::sin(2 * M_PI * mhz * 1e-3 * t_ns), 0.0);
-      h.step();
-      if (n > 1000) {
-        low = std::min(low, env.plant->vdie_mv(rail));
-        high = std::max(high, env.plant->vdie_mv(rail));
+  auto sweep = [&](double& best_mhz, double& best_gain) {
+    best_mhz = 0;
+    best_gain = 0;
+    for (double mhz = 30; mhz <= 250; mhz += 10) {
+      double low = 1e9, high = -1e9;
+      const double cycle_ns = 1.876;
+      for (unsigned n = 0; n < 1500; ++n) {
+        const double t_ns = n * cycle_ns;
+        env.plant->set_rail_extra_current(rail, 10.0 + 5.0 * std::sin(2 * M_PI * mhz * 1e-3 * t_ns), 0.0);
+        h.step();
+        if (n > 1000) {
+          low = std::min(low, env.plant->vdie_mv(rail));
+          high = std::max(high, env.plant->vdie_mv(rail));
+        }
+      }
+      const double gain = (high - low) / 10.0;  // mV per A
+      if (gain > best_gain) {
+        best_gain = gain;
+        best_mhz = mhz;
       }
     }
-    const double gain = (high - low) / 10.0;  // mV per A
-    if (gain > best_gain) {
-      best_gain = gain;
-      best_mhz = mhz;
-    }
-  }
-  env.plant->set_rail_extra_current(rail, 0.0, 10.0);
+    env.plant->set_rail_extra_current(rail, 0.0, 10.0);
+  };
+  double best_mhz = 0, best_gain = 0;
+  sweep(best_mhz, best_gain);
   h.note("PDN response peak at %.0f MHz, %.2f mV per A", best_mhz, best_gain);
   h.check(best_mhz >= 50 && best_mhz <= 150, "resonance at %.0f MHz within 50 to 150 MHz", best_mhz);
   h.check(best_gain > 1.5 * rail0.r_ohm * 1e3, "resonant peak above the DC impedance");
+
+  // The resonance is a parameter of each rail and keeps its peak when moved
+  env.plant->set_resonance(rail, 150.0);
+  double moved_mhz = 0, moved_gain = 0;
+  sweep(moved_mhz, moved_gain);
+  env.plant->set_resonance(rail, env.params.rails[rail].resonance_mhz());
+  h.note("moved to 150 MHz: peak at %.0f MHz, %.2f mV per A", moved_mhz, moved_gain);
+  h.check(std::fabs(moved_mhz - 150.0) <= 10.0, "moved resonance peaks at %.0f MHz", moved_mhz);
+  h.check(std::fabs(moved_gain - best_gain) < 0.2 * best_gain, "moved resonance keeps its peak");
 
   // Sensor codes follow K x V + offset within the noise
   h.step(2000);
@@ -100,6 +114,61 @@ int plant_check(const TestArgs& args) {
   h.note("leakage fit residual %.1f%% rms", 100.0 * env.meter_fit.leak_fit_rms);
   h.check(worst_event < 15.0, "fitted event energies within 15%% of the die (%.1f%%)", worst_event);
   h.check(env.meter_fit.leak_fit_rms < 0.1, "leakage fit residual below 10%%");
+
+  // Tables: every core of a rail meets each point at the table's code over
+  // the characterized temperatures, and the slowest one within a code of
+  // the margin
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    const VfTable& table = env.cfg.tables[r];
+    h.note("rail %u table: ratio %u at code %u, ratio %u at code %u, ratio %u at code %u", r,
+           table.ratio[0], table.vcode[0], table.ratio[16], table.vcode[16], table.ratio[31],
+           table.vcode[31]);
+    for (unsigned p = 0; p < 32; ++p) {
+      const double mv = table.vcode[p] * 5.0;
+      bool all_pass = true, slowest_close = false;
+      for (unsigned c = r * kCoresPerRail; c < (r + 1) * kCoresPerRail; ++c) {
+        for (double temp = 40.0; temp <= 110.0; temp += 10.0) {
+          all_pass &= env.plant->bench_timing(c, mv - kTableMarginMv, table.ratio[p], temp);
+          slowest_close |= !env.plant->bench_timing(c, mv - kTableMarginMv - 5.0, table.ratio[p], temp);
+        }
+      }
+      h.check(all_pass && slowest_close, "rail %u point %u: code %u is the margin over the slowest core",
+              r, p, table.vcode[p]);
+    }
+  }
+
+  // A loop on one core droops its own sensor more than its neighbours'
+  Workload loop, idle;
+  if (kCoresPerRail >= 2 && env.load_workload("resonant", loop) && env.load_workload("idle", idle)) {
+    env.plant->set_workload(&idle);
+    env.plant->set_core_workload(0, &loop);
+    // The block holds its reset throttle here, which the scale undoes
+    env.plant->set_core_scale(0, 8.0);
+    h.step(1000);
+    double own_mv = 0, neighbour_mv = 0, own_code = 0, neighbour_code = 0, own_amps = 0, neighbour_amps = 0;
+    const unsigned samples = 2000;
+    for (unsigned n = 0; n < samples; ++n) {
+      h.step();
+      own_mv += env.plant->core_mv(0) / samples;
+      neighbour_mv += env.plant->core_mv(1) / samples;
+      own_code += (h.in().sns_lm_code[0] - env.plant->sensor_code_at(0, 0.0)) / samples;
+      neighbour_code += (h.in().sns_lm_code[1] - env.plant->sensor_code_at(1, 0.0)) / samples;
+      own_amps += env.plant->core_amps(0) / samples;
+      neighbour_amps += env.plant->core_amps(1) / samples;
+    }
+    const double expected = env.params.local_r_ohm * (own_amps - neighbour_amps) * 1e3;
+    h.note("core 0 loop: own %.1f mV, neighbour %.1f mV, local drop difference %.2f mV", own_mv,
+           neighbour_mv, neighbour_mv - own_mv);
+    h.check(expected > 0.5 && std::fabs(neighbour_mv - own_mv - expected) < 0.3,
+            "local drop of the looping core %.2f mV, R x dI gives %.2f mV", neighbour_mv - own_mv,
+            expected);
+    h.check(own_code < neighbour_code - 0.5 * expected / 5.0 * env.params.sensor_k,
+            "the looping core's sensor reads lower than its neighbour's (%.2f against %.2f codes)",
+            own_code, neighbour_code);
+    env.plant->set_workload(nullptr);
+    env.plant->set_core_workload(0, nullptr);
+    env.plant->set_core_scale(0, 1.0);
+  }
 
   // Wake requests follow the workload, and a unit draws current only while granted
   Workload wake;

@@ -1,0 +1,234 @@
+// Guardband target: the adaptive guardband against the smallest fixed one.
+#include <algorithm>
+#include <cstdio>
+#include <string>
+
+#include "lm_regs.h"
+#include "top_env.h"
+
+namespace lm {
+namespace {
+
+// ADAPTIVE GUARDBAND REGISTERS
+constexpr uint32_t kAgbWindowAddr = 0x0C40;
+constexpr uint32_t kAgbTargetAddr = 0x0C44;
+constexpr uint32_t kAgbRailAddr = 0x89C0;
+constexpr uint32_t kEnAgb = 1u << 8;
+
+constexpr uint32_t kRatio = 120;
+constexpr uint32_t kGuardMax = 40;
+constexpr double kTargetMv = 30.0;
+
+struct RunLength {
+  unsigned settle;  // intervals after a guardband change
+  unsigned measure;  // intervals of each search trial and of the measurement
+  unsigned adapt;  // intervals for the adaptive guardband to settle
+};
+
+struct Window {
+  std::vector<double> mean_mv = std::vector<double>(kNumRails, 0.0);
+  std::vector<uint64_t> failures = std::vector<uint64_t>(kNumRails, 0);
+};
+
+void next_interval(Harness& h) {
+  h.step_until([&] { return h.tick(); }, 1 << 17);
+  h.step();
+}
+
+// Mean die voltage and timing failures per rail over whole intervals.
+Window measure(TopEnv& env, unsigned intervals) {
+  Window window;
+  next_interval(env.h);
+  const std::size_t first = env.plant->intervals().size();
+  const std::vector<uint64_t> before = env.plant->rail_failures();
+  for (unsigned n = 0; n < intervals; ++n) next_interval(env.h);
+  const auto& records = env.plant->intervals();
+  const std::vector<uint64_t> after = env.plant->rail_failures();
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    for (std::size_t k = first; k < records.size(); ++k) {
+      window.mean_mv[r] += records[k].rail_vmean_mv[r] / (records.size() - first);
+    }
+    window.failures[r] = after[r] - before[r];
+  }
+  return window;
+}
+
+// Brings the block up on the resonant workload with every rail's PDN at the
+// given resonance. Returns false when the bring-up failed.
+bool start(TopEnv& env, double resonance_mhz, uint32_t ctrl, Workload& workload) {
+  for (unsigned r = 0; r < kNumRails; ++r) env.plant->set_resonance(r, resonance_mhz);
+  if (!env.load_workload("resonant", workload)) return false;
+  env.cfg.request.assign(kNumCores, kRatio);
+  env.cfg.floor.assign(kNumCores, 40);
+  if (!env.bring_up(ctrl)) return false;
+  env.plant->set_workload(&workload);
+  return env.h.check(env.wait_settled(400000), "settled at ratio %u", kRatio);
+}
+
+void set_guardbands(TopEnv& env, const std::vector<uint32_t>& guard) {
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    env.cfg.guardband[r] = guard[r];
+    env.write(LM_VF_GUARD(r), guard[r]);
+  }
+  env.commit();
+  env.h.check(env.wait_settled(400000), "settled after a guardband change");
+}
+
+// FIXED GUARDBAND
+// Bisection on every rail at once, each rail on its own failures: the
+// smallest guardband whose trial records no timing failure. The answer is
+// then measured again, and a rail that fails in that run moves up a code.
+Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_t>& guard) {
+  Harness& h = env.h;
+  std::vector<uint32_t> low(kNumRails, 0), high(kNumRails, kGuardMax);
+  std::vector<bool> low_known(kNumRails, false);
+
+  set_guardbands(env, high);
+  h.step(length.settle * env.cfg.interval_cycles);
+  Window top = measure(env, length.measure);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    h.check(top.failures[r] == 0, "rail %u meets timing at the largest guardband %u", r, kGuardMax);
+  }
+
+  auto open = [&] {
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      if (high[r] > low[r] + 1 || (!low_known[r] && high[r] > 0)) return true;
+    }
+    return false;
+  };
+  while (open()) {
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      const bool rail_open = high[r] > low[r] + 1 || (!low_known[r] && high[r] > 0);
+      guard[r] = rail_open ? (low_known[r] ? (low[r] + high[r]) / 2 : high[r] / 2) : high[r];
+    }
+    set_guardbands(env, guard);
+    h.step(length.settle * env.cfg.interval_cycles);
+    const Window trial = measure(env, length.measure);
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      if (guard[r] == high[r]) continue;
+      if (trial.failures[r] == 0) {
+        high[r] = guard[r];
+      } else {
+        low[r] = guard[r];
+        low_known[r] = true;
+      }
+    }
+    h.note("trial guardbands %u %u %u %u, failures %llu %llu %llu %llu", guard[0],
+           guard[std::min(1u, kNumRails - 1)], guard[std::min(2u, kNumRails - 1)],
+           guard[kNumRails - 1], static_cast<unsigned long long>(trial.failures[0]),
+           static_cast<unsigned long long>(trial.failures[std::min(1u, kNumRails - 1)]),
+           static_cast<unsigned long long>(trial.failures[std::min(2u, kNumRails - 1)]),
+           static_cast<unsigned long long>(trial.failures[kNumRails - 1]));
+  }
+
+  guard = high;
+  for (unsigned attempt = 0; attempt < 4; ++attempt) {
+    set_guardbands(env, guard);
+    h.step(length.settle * env.cfg.interval_cycles);
+    const Window final_window = measure(env, length.measure);
+    bool clean = true;
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      if (final_window.failures[r] != 0) {
+        ++guard[r];
+        clean = false;
+      }
+    }
+    if (clean) return final_window;
+  }
+  Window failed;
+  for (unsigned r = 0; r < kNumRails; ++r) failed.failures[r] = 1;
+  return failed;
+}
+
+// ADAPTIVE GUARDBAND
+// Static guardband as found for the fixed run, fused maximum 0 so the offset
+// starts there, and a fused minimum that lets it reach the whole guardband.
+Window adaptive_guardband(TopEnv& env, const RunLength& length, const std::vector<uint32_t>& guard,
+                          std::vector<int>& offset, uint64_t& failures) {
+  Harness& h = env.h;
+  for (unsigned r = 0; r < kNumRails; ++r) env.cfg.guardband[r] = guard[r];
+  env.write(kAgbWindowAddr, 16u | (1u << 8) | (4u << 16));
+  env.write(kAgbTargetAddr, 2u | (16u << 16));
+  const uint64_t failures_before = env.plant->timing_failures();
+  set_guardbands(env, guard);
+  h.step(length.adapt * env.cfg.interval_cycles);
+  const Window window = measure(env, length.measure);
+  failures = env.plant->timing_failures() - failures_before;
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    offset[r] = static_cast<int8_t>(env.read(kAgbRailAddr + 4 * r) & 0xFF);
+  }
+  return window;
+}
+
+// TARGET
+int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
+                  const RunLength& length) {
+  TopEnv report_env(args);
+  Harness& h = report_env.h;
+  report_env.report("Guardband on the resonant workload at ratio 120, fixed against adaptive");
+  report_env.report(
+      "resonance MHz  rail  fixed codes  fixed mV  adaptive mV  saved mV  offset  adaptive failures");
+
+  bool pass = true;
+  for (double mhz : resonances) {
+    const uint32_t base_ctrl = kEnBlock | kEnTherm | kEnVfseq | kEnAlloc;
+
+    // Fixed run, droop response and adaptive guardband off
+    TopEnv fixed_env(args);
+    Workload fixed_workload;
+    std::vector<uint32_t> guard(kNumRails, 0);
+    Window fixed;
+    fixed_env.checker->set_timing_check(false);
+    if (start(fixed_env, mhz, base_ctrl, fixed_workload)) {
+      fixed = fixed_guardband(fixed_env, length, guard);
+    }
+    pass &= h.check(fixed_env.h.failures() == 0, "%.0f MHz fixed run: %llu failed checks", mhz,
+                    static_cast<unsigned long long>(fixed_env.h.failures()));
+
+    // Adaptive run, the same workload and seed
+    TopEnv adaptive_env(args);
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      adaptive_env.h.in().fuse_lm_agb_max[r] = 0;
+      adaptive_env.h.in().fuse_lm_agb_min[r] = -static_cast<int>(kGuardMax);
+    }
+    Workload adaptive_workload;
+    std::vector<int> offset(kNumRails, 0);
+    uint64_t adaptive_failures = 0;
+    Window adaptive;
+    if (start(adaptive_env, mhz, base_ctrl | kEnDroop | kEnAgb, adaptive_workload)) {
+      adaptive = adaptive_guardband(adaptive_env, length, guard, offset, adaptive_failures);
+    }
+    pass &= h.check(adaptive_env.h.failures() == 0, "%.0f MHz adaptive run: %llu failed checks", mhz,
+                    static_cast<unsigned long long>(adaptive_env.h.failures()));
+
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      const double saved = fixed.mean_mv[r] - adaptive.mean_mv[r];
+      char line[200];
+      std::snprintf(line, sizeof(line), "%13.0f  %4u  %11u  %8.1f  %11.1f  %8.1f  %6d  %17llu", mhz, r,
+                    guard[r], fixed.mean_mv[r], adaptive.mean_mv[r], saved, offset[r],
+                    static_cast<unsigned long long>(adaptive_failures));
+      report_env.report(line);
+      pass &= h.check(saved >= kTargetMv, "%.0f MHz rail %u: adaptive %.1f mV below the fixed guardband",
+                      mhz, r, saved);
+    }
+    pass &= h.check(adaptive_failures == 0, "%.0f MHz: no timing failure with the adaptive guardband (%llu)",
+                    mhz, static_cast<unsigned long long>(adaptive_failures));
+  }
+  report_env.report(pass ? "guardband target met" : "guardband target missed");
+  h.check(pass, "guardband target");
+  return report_env.finish();
+}
+
+int guardband_full(const TestArgs& args) {
+  return guardband_run(args, {50.0, 100.0, 150.0}, RunLength{40, 200, 600});
+}
+
+int guardband_short(const TestArgs& args) {
+  return guardband_run(args, {100.0}, RunLength{20, 60, 300});
+}
+
+RegisterTest register_guardband("guardband", guardband_full);
+RegisterTest register_guardband_short("guardband_short", guardband_short);
+
+}  // namespace
+}  // namespace lm

@@ -34,7 +34,9 @@ int regs_smoke(const TestArgs& args) {
       {LM_VF_TABLE(0, 5), (8u + 7u * 5u) | ((120u + 3u * 5u) << 8), "VF_TABLE(0,5)"},
       {LM_ACTIVE(LM_INTERVAL), 0x215, "INTERVAL active"},
       {LM_ACTIVE(LM_SAFE), 0x0004B428u, "SAFE active"},
-      {LM_IRQ_STATUS, 0, "IRQ_STATUS"},
+      // Every rail is blind from reset with the intake off, and the edge
+      // detector's previous value is 0, so SNS_BLIND is set at once.
+      {LM_IRQ_STATUS, 1u << LM_IRQ_SNS_BLIND_SHIFT, "IRQ_STATUS"},
   };
   for (const Expect& expect : expects) {
     bool error = true;
@@ -233,7 +235,9 @@ int shadow_tick(const TestArgs& args) {
     return h.apb_post(transfer);
   };
 
-  // Case 1: COMMIT pending, shadow write completing in the tick cycle
+  // Case 1: COMMIT pending, shadow write completing in the tick cycle. The
+  // legality check runs over the eight cycles before the tick, so the apply
+  // is deferred to the next tick.
   env.write(LM_COMMIT, 1);
   tick += 533;
   while (tick < h.cycle() + 8) tick += 533;
@@ -243,7 +247,12 @@ int shadow_tick(const TestArgs& args) {
           static_cast<unsigned long long>(tick),
           static_cast<unsigned long long>(write1->complete_cycle));
   h.check(h.step_until([&] { return h.cycle() > tick; }, 10), "past the tick");
-  h.check(env.read(LM_ACTIVE(LM_LIM_TRIM_KI)) == 0x0101, "write in the tick cycle taken by the apply");
+  h.check(env.read(LM_ACTIVE(LM_LIM_TRIM_KI)) != 0x0101, "write in the tick cycle defers the apply");
+  h.check(env.read(LM_COMMIT) == 1, "COMMIT still pending after the deferred tick");
+  h.check((env.read(LM_APPLY_STATUS) >> 16) == count0, "no apply counted at the deferred tick");
+  tick += 533;
+  h.check(h.step_until([&] { return h.cycle() > tick; }, 600), "past the next tick");
+  h.check(env.read(LM_ACTIVE(LM_LIM_TRIM_KI)) == 0x0101, "write in the tick cycle applied at the next tick");
   h.check((env.read(LM_APPLY_STATUS) >> 16) == count0 + 1, "one apply counted");
 
   // Case 2: write completing in the cycle after a tick waits for the next COMMIT

@@ -10,13 +10,19 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_ctrl_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_safe_cfg_q'*"
 
-// Inputs of the adaptive guardband and di/dt scheduler, which are not in this
-// release. The ports are final, so they stay.
+// Inputs of the di/dt scheduler, which is not in this release. The ports are
+// final, so they stay.
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'core_lm_wake_req'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'fuse_lm_agb_min'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'droop_agb_mitig_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'droop_agb_stretch_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_units_stamp_q'*"
+
+// Configuration and commands of the di/dt scheduler, unused until lm_didt is
+// connected.
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cfg_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cmd_q'*"
+
+// lm_agb finishes its update in the tick cycle itself, so the overrun rule
+// (busy in a tick cycle) does not apply to it and its busy flag is not counted.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs.sv" -match "*'agb_regs_busy_q'*"
 
 // The apply checks read only the constrained fields of the configuration set.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_check.sv" -match "Bits of signal are not used: 'cfg'*"
@@ -38,3 +44,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/pmeter/lm_pmeter.sv" -match "*'rst_n'*"
 
 // The bound lm_regs_chk disables its assertions on the block reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/regs/lm_regs.sv" -match "*'rst_n'*"
+
+// The bound lm_agb_chk disables its assertions on the block reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/agb/lm_agb.sv" -match "*'rst_n'*"

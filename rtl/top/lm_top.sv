@@ -121,17 +121,28 @@ module lm_top
   lm_vfseq_stat_t                                 vfseq_regs_stat_q;
   lm_vfseq_evt_t                                  vfseq_units_evt_q;
 
+  lm_didt_cfg_t                                   regs_didt_cfg_q;
+  lm_didt_cmd_t                                   regs_didt_cmd_q;
+  lm_agb_cfg_t                                    regs_agb_cfg_q;
+  lm_didt_stat_t                                  didt_regs_stat_q;
+  lm_agb_stat_t                                   agb_regs_stat_q;
+  logic                                           agb_regs_busy_q;
+
   logic           [NUM_RAILS-1:0][  OFFSET_W-1:0] agb_vfseq_offset_q;
   logic           [NUM_CORES-1:0][THROTTLE_W-1:0] safe_droop_level_q;
   logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
+  logic           [NUM_RAILS-1:0]                 safe_agb_hold_q;
 
   // IDLE VALUES OF UNITS NOT YET BUILT
-  // The adaptive guardband, di/dt scheduler and supervisor are not in this
-  // release, so their outputs sit at the values those units hold when disabled.
-  assign agb_vfseq_offset_q = fuse_lm_agb_max;
+  // The di/dt scheduler and supervisor are not in this release, so their
+  // outputs sit at the values those units hold when disabled.
   assign safe_droop_level_q = '0;
   assign safe_vfseq_force_q = '0;
+  assign safe_agb_hold_q    = '0;
   assign lm_core_wake_gnt   = '0;
+
+  // Status of the di/dt scheduler reads zero until it is connected.
+  assign didt_regs_stat_q   = '0;
 
   // REGISTER FILE
   lm_regs u_regs (
@@ -162,6 +173,9 @@ module lm_top
       .regs_alloc_cfg_q      (regs_alloc_cfg_q),
       .regs_vfseq_cfg_q      (regs_vfseq_cfg_q),
       .regs_units_safe_cfg_q (regs_units_safe_cfg_q),
+      .regs_didt_cfg_q       (regs_didt_cfg_q),
+      .regs_didt_cmd_q       (regs_didt_cmd_q),
+      .regs_agb_cfg_q        (regs_agb_cfg_q),
       .snsif_regs_stat_q     (snsif_regs_stat_q),
       .droop_regs_stat_q     (droop_regs_stat_q),
       .droop_regs_throttle_s3(lm_core_throttle),
@@ -174,7 +188,10 @@ module lm_top
       .alloc_regs_pub_q      (alloc_units_pub_q),
       .alloc_regs_busy_q     (alloc_regs_busy_q),
       .vfseq_regs_stat_q     (vfseq_regs_stat_q),
-      .vfseq_regs_evt_q      (vfseq_units_evt_q)
+      .vfseq_regs_evt_q      (vfseq_units_evt_q),
+      .didt_regs_stat_q      (didt_regs_stat_q),
+      .agb_regs_stat_q       (agb_regs_stat_q),
+      .agb_regs_busy_q       (agb_regs_busy_q)
   );
 
   // SENSOR INTAKE
@@ -287,6 +304,28 @@ module lm_top
       .alloc_regs_busy_q(alloc_regs_busy_q)
   );
 
+  // ADAPTIVE GUARDBAND
+  lm_agb u_agb (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .test_mode           (test_mode),
+      .regs_units_tick_q   (regs_units_tick_q),
+      .regs_units_applied_q(regs_units_applied_q),
+      .regs_units_ctrl_q   (regs_units_ctrl_q),
+      .regs_agb_cfg_q      (regs_agb_cfg_q),
+      .regs_agb_guardband_q(regs_vfseq_cfg_q.guardband),
+      .fuse_lm_agb_min     (fuse_lm_agb_min),
+      .fuse_lm_agb_max     (fuse_lm_agb_max),
+      .droop_agb_mitig_q   (droop_agb_mitig_q),
+      .droop_agb_stretch_q (droop_agb_stretch_q),
+      .snsif_agb_blind_q   (snsif_regs_stat_q.blind),
+      .vfseq_agb_fault_q   (vfseq_regs_stat_q.vr_fault),
+      .safe_agb_hold_q     (safe_agb_hold_q),
+      .agb_vfseq_offset_q  (agb_vfseq_offset_q),
+      .agb_regs_stat_q     (agb_regs_stat_q),
+      .agb_regs_busy_q     (agb_regs_busy_q)
+  );
+
   // V-F SEQUENCER
   lm_vfseq u_vfseq (
       .clk                     (clk),
@@ -298,6 +337,7 @@ module lm_top
       .alloc_vfseq_pub_q       (alloc_units_pub_q),
       .agb_vfseq_offset_q      (agb_vfseq_offset_q),
       .fuse_lm_vf_offset       (fuse_lm_vf_offset),
+      .fuse_lm_agb_max         (fuse_lm_agb_max),
       .therm_vfseq_force_q     (therm_vfseq_force_q),
       .safe_vfseq_force_q      (safe_vfseq_force_q),
       .droop_units_rail_droop_q(droop_units_rail_droop_q),

@@ -250,6 +250,28 @@ pass). Otherwise the increment is zero and only the clamp is applied. A held
 trim keeps the outer loop from winding up while the burst loop, the package
 maximum, low demand or the floors set the budget.
 
+Power above the sustained limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sustained window does not let package power run above the sustained
+limit while the window average is below it. The inner loop holds the power of
+every interval, ``pkg_power``, at ``sust_limit + trim``, and the window acts
+only through the trim, which stays within ``trim_range`` of zero. Once the
+inner loop has settled, the mean interval power is therefore within
+``trim_range`` of ``sust_limit`` whatever the window holds. With
+``trim_range`` at 2% of ``sust_limit``, as in the tuning below, settled power
+never runs more than 2% above the limit.
+
+A burst above the sustained limit is never granted, so the burst loop binds
+only where ``burst_limit`` is below ``sust_limit + trim``. The burst loop
+controls its window, not the interval power, so interval power can run above
+``burst_limit`` while the burst window is below it.
+
+We measure settling on interval power in both cases. A step has settled once
+the mean package power over every 8 intervals stays within 2% of the limit
+that binds, ``sust_limit`` for the sustained loop and ``burst_limit`` for the
+burst loop.
+
 Order of a pass
 ~~~~~~~~~~~~~~~
 

@@ -6,6 +6,7 @@
 
 #include "lm_regs.h"
 #include "top_env.h"
+#include "top_loops.h"
 
 namespace lm {
 namespace {
@@ -16,21 +17,30 @@ std::string format(const char* pattern, double a, double b) {
   return text;
 }
 
-// Steps to the end of the next interval, so the plant has closed one record.
-void next_interval(Harness& h) {
-  h.step_until([&] { return h.tick(); }, 1 << 17);
-  h.step();
-}
-
 // CAPPING
+enum class Binding { kNone, kSustained, kBurst };
+
+struct CappingPhase {
+  const char* name;
+  double sust_limit;
+  double burst_limit;
+  bool heavy;
+  unsigned intervals;
+  Binding binding;
+  bool step;  // settling is measured from the start of the phase
+};
+
 int capping(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
   TopConfig& cfg = env.cfg;
   cfg.ctrl = kEnBlock | kEnDroop | kEnTherm | kEnPmeter | kEnCal | kEnLimit | kEnAlloc | kEnVfseq;
   const double limit = 250000.0;  // nJ per interval, 250 W
+  const double burst = 1.2 * limit;
+  // Above the demand measured at the end, so only the burst loop binds.
+  const double sust_high = 2.8 * limit;
   cfg.sust_limit = static_cast<uint32_t>(limit);
-  cfg.burst_limit = static_cast<uint32_t>(1.2 * limit);
+  cfg.burst_limit = static_cast<uint32_t>(burst);
   cfg.sust_shift = 10;
   cfg.burst_shift = 5;
   cfg.trim_range = static_cast<uint32_t>(0.02 * limit);
@@ -46,44 +56,41 @@ int capping(const TestArgs& args) {
 
   // Burst window over the plant's true power
   const unsigned quick = args.full ? 1 : 4;
-  double burst_ewma = 0;
-  double burst_peak = 0;
+  double burst_window = 0;
   bool burst_primed = false;
   auto interval_power = [&]() {
     next_interval(h);
     const double power = env.plant->intervals().back().pkg_nj;
     if (!burst_primed) {
-      burst_ewma = power;
+      burst_window = power;
       burst_primed = true;
     }
-    burst_ewma += (power - burst_ewma) / 32.0;
-    burst_peak = std::max(burst_peak, burst_ewma);
+    burst_window += (power - burst_window) / 32.0;
     return power;
   };
 
-  struct Phase {
-    const char* name;
-    double limit;
-    const Workload* workload;
-    unsigned intervals;
-  };
-  const Phase phases[] = {
-      {"initial", limit, &heavy, 800 / quick},
-      {"limit down 10%", 0.9 * limit, &heavy, 600 / quick},
-      {"limit up 10%", limit, &heavy, 600 / quick},
-      {"light workload", limit, &light, 300 / quick},
-      {"workload step to heavy", limit, &heavy, 600 / quick},
+  const CappingPhase phases[] = {
+      {"initial", limit, burst, true, 800 / quick, Binding::kSustained, false},
+      {"limit down 10%", 0.9 * limit, 0.9 * burst, true, 600 / quick, Binding::kSustained, true},
+      {"limit up 10%", limit, burst, true, 600 / quick, Binding::kSustained, true},
+      {"light workload", limit, burst, false, 300 / quick, Binding::kNone, false},
+      {"workload step to heavy", limit, burst, true, 600 / quick, Binding::kSustained, true},
+      {"burst, light workload", sust_high, limit, false, 300 / quick, Binding::kNone, false},
+      {"burst, step to heavy", sust_high, limit, true, 600 / quick, Binding::kBurst, true},
+      {"burst limit down 10%", sust_high, 0.9 * limit, true, 600 / quick, Binding::kBurst, true},
+      {"burst limit up 10%", sust_high, limit, true, 600 / quick, Binding::kBurst, true},
   };
 
-  env.report("Capping, sustained window 2^10 intervals, burst window 2^5, burst limit 1.2 x sustained");
-  env.report("phase                    limit nJ   settle us   mean nJ   error %   peak burst / limit");
+  env.report("Capping, sustained window 2^10 intervals, burst window 2^5 intervals");
+  env.report("phase                    sust nJ  burst nJ  settle us   mean nJ  error %  peak 8 / limit"
+             "  burst window / burst limit");
   bool pass = true;
-  double demand = 0;
-  for (const Phase& phase : phases) {
-    if (phase.limit != static_cast<double>(cfg.sust_limit)) {
-      cfg.sust_limit = static_cast<uint32_t>(phase.limit);
-      cfg.burst_limit = static_cast<uint32_t>(1.2 * phase.limit);
-      cfg.trim_range = static_cast<uint32_t>(0.02 * phase.limit);
+  for (const CappingPhase& phase : phases) {
+    if (phase.sust_limit != static_cast<double>(cfg.sust_limit) ||
+        phase.burst_limit != static_cast<double>(cfg.burst_limit)) {
+      cfg.sust_limit = static_cast<uint32_t>(phase.sust_limit);
+      cfg.burst_limit = static_cast<uint32_t>(phase.burst_limit);
+      cfg.trim_range = static_cast<uint32_t>(0.02 * phase.sust_limit);
       env.write(LM_LIM_SUST_LIMIT, cfg.sust_limit);
       env.write(LM_LIM_BURST_LIMIT, cfg.burst_limit);
       env.write(LM_LIM_TRIM_RANGE, cfg.trim_range);
@@ -92,56 +99,59 @@ int capping(const TestArgs& args) {
     // A workload change reaches the cores one after another over about two
     // intervals, as a job spreading over the package would. A change on every
     // core in the same cycle is a current step the fast path cannot cover.
-    if (phase.workload != current) {
+    const Workload* workload = phase.heavy ? &heavy : &light;
+    if (workload != current) {
       for (unsigned c = 0; c < kNumCores; ++c) {
-        env.plant->set_core_workload(c, phase.workload);
+        env.plant->set_core_workload(c, workload);
         h.step(32);
       }
-      env.plant->set_workload(phase.workload);
-      current = phase.workload;
+      env.plant->set_workload(workload);
+      current = workload;
     }
-    burst_peak = 0;
 
+    // Overshoot of a window that starts above a lowered limit counts from
+    // the interval at which it first comes down to the limit.
+    double window_peak = 0;
+    bool window_down = burst_window <= phase.burst_limit;
     std::vector<double> power;
-    for (unsigned n = 0; n < phase.intervals; ++n) power.push_back(interval_power());
+    for (unsigned n = 0; n < phase.intervals; ++n) {
+      power.push_back(interval_power());
+      window_down |= burst_window <= phase.burst_limit;
+      if (window_down) window_peak = std::max(window_peak, burst_window);
+    }
+    const double window_ratio = window_peak / phase.burst_limit;
 
-    // Settling: from the step until the 8-interval mean stays within 2%
-    unsigned settled_at = phase.intervals;
-    for (unsigned n = phase.intervals; n >= 8; --n) {
-      double mean8 = 0;
-      for (unsigned k = n - 8; k < n; ++k) mean8 += power[k];
-      mean8 /= 8.0;
-      if (std::fabs(mean8 - phase.limit) > 0.02 * phase.limit) break;
-      settled_at = n - 8;
+    char line[220];
+    if (phase.binding == Binding::kNone) {
+      // Demand is below both limits here, so only the power is reported.
+      double mean = 0;
+      for (double p : power) mean += p / power.size();
+      std::snprintf(line, sizeof(line), "%-24s %8.0f  %8.0f  %9s  %8.0f  %7s  %14s  %.3f", phase.name,
+                    phase.sust_limit, phase.burst_limit, "-", mean, "-", "-", window_ratio);
+      env.report(line);
+      pass &= h.check(mean < phase.burst_limit && mean < phase.sust_limit,
+                      "%s: demand %.0f nJ below both limits", phase.name, mean);
+      continue;
     }
-    const unsigned from =
-        settled_at < phase.intervals ? std::max(settled_at, phase.intervals / 2) : phase.intervals / 2;
-    double mean = 0;
-    for (unsigned k = from; k < phase.intervals; ++k) mean += power[k];
-    mean /= std::max<unsigned>(1, phase.intervals - from);
-    const double error = 100.0 * (mean - phase.limit) / phase.limit;
-    const double burst_ratio = burst_peak / (1.2 * phase.limit);
-    const bool light_phase = phase.workload == &light;
-    // The window that first stays in the band ends 8 intervals after it starts.
-    const double settle_us = (settled_at + 8) * 1.0;
-    char line[200];
-    if (light_phase) {
-      // Demand is below the limit here, so only the power is reported.
-      std::snprintf(line, sizeof(line), "%-24s %9.0f  %10s  %8.0f  %8s   %.3f", phase.name,
-                    phase.limit, "-", mean, "-", burst_ratio);
-    } else {
-      std::snprintf(line, sizeof(line), "%-24s %9.0f  %10.0f  %8.0f  %8.2f   %.3f", phase.name,
-                    phase.limit, settle_us, mean, error, burst_ratio);
-    }
+
+    const double target =
+        phase.binding == Binding::kSustained ? phase.sust_limit : phase.burst_limit;
+    const Settling s = settle(power, target, 0.02 * target, 0.02 * target);
+    const double error = 100.0 * (s.mean - target) / target;
+    std::snprintf(line, sizeof(line), "%-24s %8.0f  %8.0f  %9.0f  %8.0f  %7.2f  %14.3f  %.3f",
+                  phase.name, phase.sust_limit, phase.burst_limit, s.settle_us, s.mean, error,
+                  s.peak_mean8 / target, window_ratio);
     env.report(line);
-    if (!light_phase) {
-      pass &= h.check(std::fabs(error) <= 2.0, "%s: mean power within 2%% (%.2f%%)", phase.name, error);
-      if (phase.name != phases[0].name) {
-        pass &= h.check(settle_us <= 200.0, "%s: settled in %.0f us", phase.name, settle_us);
-      }
-      pass &= h.check(burst_ratio < 1.05, "%s: burst window peak %.3f of the burst limit",
-                      phase.name, burst_ratio);
+    pass &= h.check(s.settled, "%s: 8-interval mean settles within 2%% of %.0f nJ", phase.name,
+                    target);
+    pass &= h.check(std::fabs(error) <= 2.0, "%s: mean power within 2%% (%.2f%%)", phase.name,
+                    error);
+    if (phase.step) {
+      pass &= h.check(s.settled && s.settle_us <= 200.0, "%s: settled in %.0f us", phase.name,
+                      s.settle_us);
     }
+    pass &= h.check(window_ratio < 1.05, "%s: burst window peak %.3f of the burst limit",
+                    phase.name, window_ratio);
   }
 
   // Demand: the same workload with the limits lifted
@@ -151,11 +161,15 @@ int capping(const TestArgs& args) {
   env.write(LM_LIM_BURST_LIMIT, cfg.burst_limit);
   env.commit();
   env.plant->set_workload(&heavy);
+  double demand = 0;
   for (unsigned n = 0; n < 150; ++n) interval_power();
   for (unsigned n = 0; n < 50; ++n) demand += interval_power() / 50.0;
   env.report(format("demand with the limits lifted: %.0f nJ, %.2f x the limit", demand,
                     demand / limit));
-  h.check(demand >= 1.5 * limit, "workload demand at least 1.5 x the limit (%.2f)", demand / limit);
+  pass &= h.check(demand >= 1.5 * limit, "workload demand at least 1.5 x the limit (%.2f)",
+                  demand / limit);
+  pass &= h.check(demand < sust_high, "burst phases: sustained limit %.0f nJ above demand",
+                  sust_high);
   env.report(pass ? "capping targets met" : "capping targets missed");
   return env.finish();
 }

@@ -175,6 +175,15 @@ int capping(const TestArgs& args) {
 }
 
 // METERING
+// Calibration moves a rail's gain by its mean telemetry difference in nJ,
+// shifted by cal_step_shift, once per window of 2^cal_log2 intervals. A window
+// therefore leaves a fraction |1 - P / (g x 2^cal_step_shift)| of the rail's
+// error, with P its power in nJ and g its gain in 2^-14 steps, which is close
+// to one on a lightly loaded rail. Each workload is calibrated for as many
+// windows as take that fraction below 1%.
+constexpr double kCalibrationResidual = 0.01;
+constexpr unsigned kMaxWindows = 200;
+
 int metering(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
@@ -192,18 +201,35 @@ int metering(const TestArgs& args) {
       {"resonant", 100, true}, {"idle", 60, false},
   };
   const unsigned quick = args.full ? 1 : 4;
-  const unsigned calibrate = 96 / quick;
-  const unsigned measure = 64 / quick;
+  const unsigned window = 1u << cfg.cal_log2;
+  const unsigned measure = 320 / quick;
 
-  env.report("Metering, worst interval error of the package estimate against the plant");
-  env.report("workload   intervals   mean true nJ   worst error %   mean error %");
+  env.report("Metering, package estimate against the plant's true power in each interval");
+  env.report("workload   calibration us   intervals   mean true nJ   worst error %   mean error %   rail 0 gain");
   double worst_all = 0;
   for (const Run& run : runs) {
     Workload workload;
     if (!env.load_workload(run.workload, workload)) continue;
     env.plant->set_workload(&workload);
     env.set_requests(std::vector<uint32_t>(kNumCores, run.ratio));
-    for (unsigned n = 0; n < calibrate; ++n) next_interval(h);
+
+    // Calibration, sized from the slowest rail after two windows
+    for (unsigned n = 0; n < 2 * window; ++n) next_interval(h);
+    double slowest = 0;
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      const double power = env.read(LM_PM_RAIL_POWER(r)) & 0xFFFFFF;
+      const double gain = env.read(LM_PM_RAIL_TEL(r)) >> 16;
+      const double step = power / (gain * std::ldexp(1.0, static_cast<int>(cfg.cal_step_shift)));
+      slowest = std::max(slowest, std::fabs(1.0 - step));
+    }
+    unsigned windows = kMaxWindows;
+    if (slowest < 1.0) {
+      windows = static_cast<unsigned>(std::ceil(std::log(kCalibrationResidual) / std::log(slowest)));
+    }
+    h.check(windows <= kMaxWindows, "%s: calibration converges within %u windows (%u)", run.workload,
+            kMaxWindows, windows);
+    windows = std::max(2u, std::min(windows, kMaxWindows));
+    for (unsigned n = 0; n < (windows - 2) * window; ++n) next_interval(h);
 
     double worst = 0, sum_error = 0, sum_true = 0;
     unsigned counted = 0;
@@ -223,7 +249,7 @@ int metering(const TestArgs& args) {
       // at the previous tick.
       const uint32_t estimate = env.read(LM_PM_PKG_POWER) & 0xFFFFFF;
       const auto& records = env.plant->intervals();
-      if (records.size() < 2) continue;
+      if (!h.check(records.size() >= 2, "plant closed two intervals")) break;
       const double truth = records[records.size() - 2].pkg_nj;
       const double error = 100.0 * (static_cast<double>(estimate) - truth) / truth;
       worst = std::max(worst, std::fabs(error));
@@ -233,9 +259,11 @@ int metering(const TestArgs& args) {
     }
     worst_all = std::max(worst_all, worst);
     char line[200];
-    std::snprintf(line, sizeof(line), "%-10s %10u   %12.0f   %13.2f   %12.2f", run.workload, counted,
-                  sum_true / std::max(1u, counted), worst, sum_error / std::max(1u, counted));
+    std::snprintf(line, sizeof(line), "%-10s %14u   %9u   %12.0f   %13.2f   %12.2f   0x%04x", run.workload,
+                  windows * window, counted, sum_true / std::max(1u, counted), worst,
+                  sum_error / std::max(1u, counted), env.read(LM_PM_RAIL_TEL(0)) >> 16);
     env.report(line);
+    h.check(counted == measure, "%s: %u intervals measured", run.workload, counted);
     h.check(worst <= 3.0, "%s: worst interval error %.2f%% within 3%%", run.workload, worst);
   }
   env.report(format("worst over the workload set: %.2f%% of %.0f%% allowed", worst_all, 3.0));

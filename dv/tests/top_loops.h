@@ -105,4 +105,16 @@ inline double peak_mean8(const std::vector<double>& samples) {
   return peak;
 }
 
+// Lists what the reference model disagreed on, when it ran.
+inline void list_mismatches(TopEnv& env) {
+  if (!env.reference) return;
+  env.h.note("model: %llu register reads not predicted",
+             static_cast<unsigned long long>(env.reference->unchecked_reads()));
+  for (const mismatch& m : env.reference->mismatches()) {
+    env.h.note("model mismatch at interval %llu: %s expected 0x%llx seen 0x%llx",
+               static_cast<unsigned long long>(m.interval), m.name.c_str(),
+               static_cast<unsigned long long>(m.expected), static_cast<unsigned long long>(m.seen));
+  }
+}
+
 }  // namespace lm

@@ -39,6 +39,7 @@ int capping(const TestArgs& args) {
   const double burst = 1.2 * limit;
   // Above the demand measured at the end, so only the burst loop binds.
   const double sust_high = 2.8 * limit;
+  if (env.reference) env.reference->set_mismatch_limit(1 << 16);
   cfg.sust_limit = static_cast<uint32_t>(limit);
   cfg.burst_limit = static_cast<uint32_t>(burst);
   cfg.sust_shift = 10;
@@ -58,8 +59,15 @@ int capping(const TestArgs& args) {
   const unsigned quick = args.full ? 1 : 4;
   double burst_window = 0;
   bool burst_primed = false;
+  // The loop registers are read every interval, so a run with the reference
+  // model also checks every published budget, trim and window.
+  double block_window = 0;
   auto interval_power = [&]() {
     next_interval(h);
+    block_window = env.read(LM_LIM_BURST_EWMA) & 0xFFFFFF;
+    env.read(LM_LIM_SUB_BUDGET);
+    env.read(LM_LIM_TRIM);
+    env.read(LM_LIM_SUST_EWMA);
     const double power = env.plant->intervals().back().pkg_nj;
     if (!burst_primed) {
       burst_window = power;
@@ -111,23 +119,29 @@ int capping(const TestArgs& args) {
 
     // Overshoot of a window that starts above a lowered limit counts from
     // the interval at which it first comes down to the limit.
-    double window_peak = 0;
+    double window_peak = 0, block_peak = 0;
     bool window_down = burst_window <= phase.burst_limit;
+    bool block_down = block_window <= phase.burst_limit;
     std::vector<double> power;
     for (unsigned n = 0; n < phase.intervals; ++n) {
       power.push_back(interval_power());
       window_down |= burst_window <= phase.burst_limit;
+      block_down |= block_window <= phase.burst_limit;
       if (window_down) window_peak = std::max(window_peak, burst_window);
+      if (block_down) block_peak = std::max(block_peak, block_window);
     }
     const double window_ratio = window_peak / phase.burst_limit;
+    char block_text[40];
+    std::snprintf(block_text, sizeof(block_text), "%.3f (block %.3f)", window_ratio,
+                  block_peak / phase.burst_limit);
 
-    char line[220];
+    char line[240];
     if (phase.binding == Binding::kNone) {
       // Demand is below both limits here, so only the power is reported.
       double mean = 0;
       for (double p : power) mean += p / power.size();
-      std::snprintf(line, sizeof(line), "%-24s %8.0f  %8.0f  %9s  %8.0f  %7s  %14s  %.3f", phase.name,
-                    phase.sust_limit, phase.burst_limit, "-", mean, "-", "-", window_ratio);
+      std::snprintf(line, sizeof(line), "%-24s %8.0f  %8.0f  %9s  %8.0f  %7s  %14s  %s", phase.name,
+                    phase.sust_limit, phase.burst_limit, "-", mean, "-", "-", block_text);
       env.report(line);
       pass &= h.check(mean < phase.burst_limit && mean < phase.sust_limit,
                       "%s: demand %.0f nJ below both limits", phase.name, mean);
@@ -138,9 +152,9 @@ int capping(const TestArgs& args) {
         phase.binding == Binding::kSustained ? phase.sust_limit : phase.burst_limit;
     const Settling s = settle(power, target, 0.02 * target, 0.02 * target);
     const double error = 100.0 * (s.mean - target) / target;
-    std::snprintf(line, sizeof(line), "%-24s %8.0f  %8.0f  %9.0f  %8.0f  %7.2f  %14.3f  %.3f",
+    std::snprintf(line, sizeof(line), "%-24s %8.0f  %8.0f  %9.0f  %8.0f  %7.2f  %14.3f  %s",
                   phase.name, phase.sust_limit, phase.burst_limit, s.settle_us, s.mean, error,
-                  s.peak_mean8 / target, window_ratio);
+                  s.peak_mean8 / target, block_text);
     env.report(line);
     pass &= h.check(s.settled, "%s: 8-interval mean settles within 2%% of %.0f nJ", phase.name,
                     target);
@@ -171,6 +185,7 @@ int capping(const TestArgs& args) {
   pass &= h.check(demand < sust_high, "burst phases: sustained limit %.0f nJ above demand",
                   sust_high);
   env.report(pass ? "capping targets met" : "capping targets missed");
+  list_mismatches(env);
   return env.finish();
 }
 

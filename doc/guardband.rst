@@ -245,7 +245,7 @@ values at the tick that ends the interval:
    offset' = fuse_max[r]   position' = 0   count' = 0   stretch_all' = 1
    holddown' = 0           frozen = 1
 
-The counters, the count status and the step counts keep their values. The
+The count status and the step counts keep their values. The
 first interval without a hold starts a fresh window from the fused maximum,
 and ``frozen`` is 0 after the tick that ends it. So a single cycle of hold
 anywhere in an interval costs the rail its window and its offset.

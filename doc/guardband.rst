@@ -442,5 +442,6 @@ raise to ``lo`` and a ``stretch_all`` that is not restarted at a window end.
 Each fault was caught by the model comparison, and the missing raise also
 by ``a_offset_above_lo``.
 
-``lm_agb`` is not yet instantiated in ``lm_top``, so no top-level test has run
-it, and the guardband figure of the README is still not measured.
+``lm_agb`` is not yet instantiated in ``lm_top`` in this tree, so no top-level
+target runs it, and the guardband figure of the README is still not
+measured.

@@ -442,6 +442,10 @@ raise to ``lo`` and a ``stretch_all`` that is not restarted at a window end.
 Each fault was caught by the model comparison, and the missing raise also
 by ``a_offset_above_lo``.
 
-``lm_agb`` is not yet instantiated in ``lm_top`` in this tree, so no top-level
-target runs it, and the guardband figure of the README is still not
-measured.
+The top-level tests run the unit inside ``lm_top`` against the reference
+model and the plant. ``top_agb_quiet_down``, ``top_agb_stretch_up``,
+``top_agb_commanded`` and ``top_agb_stretch_rate`` pass. ``top_agb_hold`` is
+listed in ``dv/known_failing.txt``. Its one mismatch is the regulator-fault
+bit of ``RAIL_FLAGS`` read just after the late acknowledge, which the
+sequencer drives, while the guardband fields of every read agree with the
+model. The guardband figure of the README is still not measured.

@@ -46,7 +46,7 @@ Units
        modelled voltage
    * - ``lm_agb``
      - interval
-     - adaptive guardband (not in this release)
+     - adaptive guardband offset per rail
    * - ``lm_didt``
      - cycle
      - wake token buckets (not in this release)
@@ -293,7 +293,7 @@ packed structs of ``lm_pkg``.
      - reset bring-up finished, every core acknowledged at the lowest ratio
    * - ``agb_vfseq_offset_q``
      - rails x 8, signed
-     - adaptive guardband offset (held at the fused maximum in this release)
+     - adaptive guardband offset
    * - ``safe_droop_level_q``, ``safe_vfseq_force_q``
      - cores
      - fail-safe throttle and ratio force (zero in this release)
@@ -328,23 +328,26 @@ reached that need. A decrease of the need takes effect in the thresholds
 whenever the datapath gets to it, which is safe because the old thresholds
 are higher.
 
+Adaptive guardband
+------------------
+
+``lm_agb`` counts a mitigation whenever any core of the rail starts a stretch
+(``droop_agb_mitig_q``), not only rail-vote events, so a droop seen by one
+core counts. A rail whose ``droop_agb_stretch_q`` stays high for a whole
+window is treated as over the high target, since it has no rising edge to
+count. The unit counts on the ungated clock and has no pass of its own. It
+decides in the tick cycle behind a gate open only then, publishes in the
+cycle after, and is busy for that one cycle. The Adaptive guardband document
+gives the exact rules.
+
 Units planned for a later release
 ---------------------------------
 
-The adaptive guardband, the di/dt scheduler and the supervisor are not in
-this release. Their outputs sit at the values the units hold when disabled
-(guardband offset at the fused maximum, wake grants low, no fail-safe force
-or throttle). The rules below are fixed now so that the interfaces already
-carry what they need.
+The di/dt scheduler and the supervisor are not in this release. Their outputs
+sit at the values the units hold when disabled (wake grants low, no fail-safe
+force or throttle). The rules below are fixed now so that the interfaces
+already carry what they need.
 
-- ``lm_agb`` counts a mitigation whenever any core of the rail starts a
-  stretch (``droop_agb_mitig_q``), not only rail-vote events, so a droop seen
-  by one core counts. A rail whose ``droop_agb_stretch_q`` stays high for a
-  whole window is treated as over the high target, since it has no rising
-  edge to count.
-- ``lm_agb`` steps the offset within the fused bounds, never so far that the
-  total guardband goes negative, and holds it at the fused maximum while the
-  rail is blind or faulted and while the feature is disabled.
 - ``lm_didt`` rejects a configuration at apply unless refill >= 1, capacity
   >= the larger cost + refill - 1, B - L >= N and (B - L) x refill >= N x the
   larger cost, where N is the number of requesters on a rail and L the grant

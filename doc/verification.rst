@@ -89,8 +89,10 @@ Tests
    * - sensor intake
      - ``snsif_default``, ``snsif_min``, ``snsif_wide1``, ``snsif_max``
      - baselines, thresholds, need propagation, range and stuck faults,
-       re-admission, vote clamping, blind rails, IR compensation, admission
-       after a known voltage
+       re-admission, vote clamping, blind rails (in warm-up, with every
+       sensor off or bad, with the intake off), IR compensation, admission
+       after a known voltage, the one-cycle need of a rail with no enabled
+       sensor
    * - fast response
      - ``droop_default``, ``droop_min``, ``droop_max``
      - latency, hysteresis, hold, ramp, counters, reset in a droop, reset
@@ -107,6 +109,12 @@ Tests
      - every published field against the unit model, step responses, limit
        below the floor sum, bumpless changes, stale telemetry, floors above
        caps
+   * - guardband unit
+     - ``agb_default``, ``agb_min``, ``agb_max``
+     - every output against the unit model in every cycle, window edges,
+       count saturation, every bound and clamp, steps up on the count and on
+       a whole window of stretch, hold-down, every hold cause, configuration
+       at ticks, reset in mid-operation, random runs
    * - sequencer
      - ``vfseq_*`` (17 tests)
      - random agent latency, droop during a change, table commit during a

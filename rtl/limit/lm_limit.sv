@@ -43,6 +43,7 @@ module lm_limit
 
   localparam int unsigned CHUNK = 8;  // targets per max-tree chunk
   localparam int unsigned CHUNKS_PER_RAIL = (CORES_PER_RAIL + CHUNK - 1) / CHUNK;
+  localparam int unsigned CHUNK_LEVELS = $clog2(CHUNK);
 
   localparam logic [STATE_W-1:0] PKG_STATE_INIT = {{BUDGET_W{1'b1}}, FRAC_W'(0)};
   localparam logic [STATE_W-1:0] CEIL_STATE_INIT = STATE_W'({{RATIO_W{1'b1}}, FRAC_W'(0)});
@@ -221,17 +222,31 @@ module lm_limit
   end
 
   // RAIL MAXIMA
+  // Each chunk is reduced by a balanced tree of three compare levels, because
+  // a running maximum over eight targets does not fit in one cycle.
+  function automatic logic [RATIO_W-1:0] max_of_chunk(input logic [CHUNK-1:0][RATIO_W-1:0] value);
+    logic [CHUNK-1:0][RATIO_W-1:0] high;
+    high = value;
+    for (int unsigned level = 0; level < CHUNK_LEVELS; level++) begin
+      for (int unsigned i = 0; i < (CHUNK >> (level + 1)); i++) begin
+        high[i] = (high[2*i+1] > high[2*i]) ? high[2*i+1] : high[2*i];
+      end
+    end
+    return high[0];
+  endfunction
+
   always_comb begin
     chunk_max_d = '0;
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       for (int unsigned k = 0; k < CHUNKS_PER_RAIL; k++) begin
+        logic [CHUNK-1:0][RATIO_W-1:0] chunk;
+        chunk = '0;
         for (int unsigned i = 0; i < CHUNK; i++) begin
           if (k * CHUNK + i < CORES_PER_RAIL) begin
-            if (alloc_limit_pub_q.target[r*CORES_PER_RAIL+k*CHUNK+i] > chunk_max_d[r][k]) begin
-              chunk_max_d[r][k] = alloc_limit_pub_q.target[r*CORES_PER_RAIL+k*CHUNK+i];
-            end
+            chunk[i] = alloc_limit_pub_q.target[r*CORES_PER_RAIL+k*CHUNK+i];
           end
         end
+        chunk_max_d[r][k] = max_of_chunk(chunk);
       end
     end
   end

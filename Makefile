@@ -29,7 +29,7 @@ VL_SIM_FLAGS := -Werror-USERFATAL --assert --x-assign unique --x-initial unique 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | clean"
+	@echo "make lint | elab | test | synth | clean"
 
 # LINT
 lint:
@@ -122,3 +122,41 @@ sweep-lint-%:
 	@DEFS="$(SIZE_DEFS_$*)" RTL_F=$(RTL_F) TMPDIR=/tmp $(YOSYS) -q \
 	  -l $(BUILD)/sweep-lint/elab_$*.log -c syn/elab.tcl \
 	  || { echo "sweep-lint $*: yosys elaboration failed"; exit 1; }
+
+# SYNTHESIS
+# The stock OpenROAD flow synthesizes the default size into $(SYNTH_DIR)/flow,
+# then OpenSTA times the netlist at the slow corner and syn/report.py sums up.
+# The flow does not track its own settings, so any change to them or to the
+# RTL starts it again from a clean result folder.
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/flow)
+SYNTH_NETLIST := $(SYNTH_DIR)/flow/results/asap7/lm_top/base/1_2_yosys.v
+SYNTH_INPUTS := $(shell sed 's/#.*//' $(RTL_F)) syn/config.mk syn/constraints.sdc \
+  syn/lm_clk_gate_asap7.sv
+SYNTH_CORES ?= 2
+
+.PHONY: synth
+
+$(SYNTH_NETLIST): $(SYNTH_INPUTS)
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "synth: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+	@rm -rf $(SYNTH_DIR)/flow
+	@mkdir -p $(SYNTH_DIR)
+	@start=$$(date +%s); \
+	TMPDIR=/tmp NUM_CORES=$(SYNTH_CORES) $(SYNTH_FLOW) synth > $(SYNTH_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(SYNTH_DIR)/flow.log; echo "synth: the flow failed"; exit 1; }; \
+	echo "flow $$(( $$(date +%s) - start )) s" > $(SYNTH_DIR)/flow_time.txt
+
+synth: $(SYNTH_NETLIST)
+	@rm -f $(SYNTH_DIR)/summary.rpt $(SYNTH_DIR)/paths.rpt $(SYNTH_DIR)/endpoints.tsv \
+	  $(SYNTH_DIR)/cells.tsv
+	@libs="$$($(SYNTH_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	test -n "$$libs" || { echo "synth: no slow-corner liberty files"; exit 1; }; \
+	start=$$(date +%s); \
+	STA_LIBS="$$libs" STA_NETLIST=$(SYNTH_NETLIST) STA_SDC=syn/constraints.sdc \
+	  STA_OUT=$(SYNTH_DIR) TMPDIR=/tmp sta -no_init -no_splash -exit syn/sta.tcl \
+	  > $(SYNTH_DIR)/sta.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/sta.log; exit 1; }; \
+	echo "sta $$(( $$(date +%s) - start )) s" > $(SYNTH_DIR)/sta_time.txt
+	@cat $(SYNTH_DIR)/flow_time.txt $(SYNTH_DIR)/sta_time.txt
+	@python3 syn/report.py $(SYNTH_DIR) $(SYNTH_DIR)/flow/reports/asap7/lm_top/base

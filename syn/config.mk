@@ -1,0 +1,46 @@
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+export DESIGN_NAME = lm_top
+export DESIGN_NICKNAME = lm_top
+export PLATFORM = asap7
+
+# SOURCES
+# The product file list without the bound checkers. The clock gate takes its
+# library view from syn/, so the behavioural latch model is left out.
+RTL_FILES := $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(REPO_DIR)/rtl/lm_top.f)
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out rtl/lib/lm_clk_gate.sv,$(RTL_FILES))) \
+  $(SYN_DIR)/lm_clk_gate_asap7.sv
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# Size macros at their defaults
+export VERILOG_DEFINES = -D LM_NUM_CORES=32 -D LM_NUM_RAILS=4 -D LM_SENSOR_W=8 \
+  -D LM_NUM_EVENTS=16 -D LM_ACT_W=16
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Every unit instantiated in lm_top stays a module of its own, so cells, area
+# and path ends can be given per unit. The frontend names a module after its
+# instance, and everything below a unit is flattened into it.
+TOP_UNITS := $(shell sed -n 's/^  \(lm_[a-z]*\) \(u_[a-z]*\) .*/\1$$lm_top.\2/p' \
+  $(REPO_DIR)/rtl/top/lm_top.sv)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = $(TOP_UNITS)
+export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

@@ -1,0 +1,29 @@
+# CLOCK
+set clk_period 1876
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# I/O BUDGETS
+# Every port is launched or captured by a flop on clk in the neighbouring
+# block. We give that block 30% of the period on either side, which leaves
+# 70% for the first or last stage inside lm_top. The minimum delays stand
+# for the clock-to-output of the outside flop, 5% of the period, and an
+# outside capture flop with no hold requirement.
+set input_max [expr {0.30 * $clk_period}]
+set input_min [expr {0.05 * $clk_period}]
+set output_max [expr {0.30 * $clk_period}]
+set output_min 0
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# RESET AND TEST
+# rst_n asserts asynchronously and is released through the two-flop reset
+# synchronizer, so no timed path starts at the port.
+set_false_path -from [get_ports rst_n]
+
+# test_mode is a strap that is held low in mission mode and changed only
+# with the clock stopped, so it is not timed here.
+set_false_path -from [get_ports test_mode]

@@ -20,6 +20,17 @@ LINT_SIZES := default min max
 RTL_F := rtl/lm_top.f
 CHK_F := rtl/lm_checkers.f
 
+# COMPILER CACHE
+# Verilator's C++ compiles go through ccache when it is installed. The cache
+# lives in the build folder, so a clean build starts cold, and the mutant
+# copies share it with the test builds of the same run. Paths are taken
+# relative to the repository, so a copy hits the entries of the original.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 # Common Verilator options for every simulation build
 VL_SIM_FLAGS := -Werror-USERFATAL --assert --x-assign unique --x-initial unique -Wno-fatal \
   -Wno-lint -Wno-style --timescale 1ns/1ps -O2 -CFLAGS -O1
@@ -71,9 +82,13 @@ endef
 -include dv/tests/model.mk
 -include $(filter-out dv/tests/top.mk dv/tests/model.mk,$(sort $(wildcard dv/tests/*.mk)))
 
+# The top-level tests go first, so the long lm_top builds start at once and
+# the unit builds fill the other job slot.
+TOP_FIRST = $(filter $(BUILD)/results/top_% $(BUILD)/results/model_%,$(RESULTS))
+
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_FIRST) $(filter-out $(TOP_FIRST),$(RESULTS))
 	@python3 dv/summarize.py $(BUILD)/results dv/known_failing.txt $(TESTS)
 
 clean:

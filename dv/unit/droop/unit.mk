@@ -1,4 +1,6 @@
 DROOP_SIZES := default min max
+# The runs are short, so the C++ is built without optimization.
+DROOP_COPT ?= -O0
 DROOP_RTL := rtl/common/lm_pkg.sv rtl/droop/lm_droop_core.sv rtl/droop/lm_droop.sv \
   rtl/droop/lm_droop_chk.sv rtl/droop/lm_droop_core_chk.sv rtl/droop/lm_droop_bind.sv \
   dv/unit/droop/tb_droop_top.sv
@@ -12,7 +14,7 @@ $(BUILD)/unit/droop/%/Vtb_droop_top: $(DROOP_RTL) $(DROOP_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_droop_top --Mdir $(@D) \
-	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(DROOP_RTL) $(abspath dv/unit/droop/tb_droop.cpp) \
+	  -CFLAGS "$(DROOP_COPT) $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(DROOP_RTL) $(abspath dv/unit/droop/tb_droop.cpp) \
 	  > $(@D)/build.log 2>&1
 
 $(BUILD)/results/droop_%.res: $(BUILD)/unit/droop/%/Vtb_droop_top

@@ -3,6 +3,8 @@ SNSIF_CYCLES_default := 120000
 SNSIF_CYCLES_min := 120000
 SNSIF_CYCLES_wide1 := 25000
 SNSIF_CYCLES_max := 25000
+# The runs are short, so the C++ is built without optimization.
+SNSIF_COPT ?= -O0
 SNSIF_RTL := rtl/common/lm_pkg.sv rtl/snsif/lm_snsif_track.sv rtl/snsif/lm_snsif.sv \
   rtl/snsif/lm_snsif_chk.sv rtl/snsif/lm_snsif_bind.sv dv/unit/snsif/tb_snsif_top.sv
 SNSIF_TB := dv/unit/snsif/tb_snsif.cpp dv/unit/snsif/tb_port_bits.h
@@ -15,7 +17,7 @@ $(BUILD)/unit/snsif/%/Vtb_snsif_top: $(SNSIF_RTL) $(SNSIF_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_snsif_top --Mdir $(@D) \
-	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(SNSIF_RTL) $(abspath dv/unit/snsif/tb_snsif.cpp) \
+	  -CFLAGS "$(SNSIF_COPT) $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(SNSIF_RTL) $(abspath dv/unit/snsif/tb_snsif.cpp) \
 	  > $(@D)/build.log 2>&1
 
 $(BUILD)/results/snsif_%.res: $(BUILD)/unit/snsif/%/Vtb_snsif_top

@@ -1,6 +1,8 @@
 # V-F sequencer unit tests.
 
 VFSEQ_SCENARIOS := random droop table vr_never vr_late clk_dead reset reset_wait need enable saturate tick_target raise wait_targets
+# The runs are short, so the C++ is built without optimization.
+VFSEQ_COPT ?= -O0
 VFSEQ_RTL := rtl/common/lm_pkg.sv rtl/vfseq/lm_vfseq_hs.sv rtl/vfseq/lm_vfseq_core.sv \
   rtl/vfseq/lm_vfseq_need.sv rtl/vfseq/lm_vfseq_fmax.sv rtl/vfseq/lm_vfseq_max.sv \
   rtl/vfseq/lm_vfseq_vmodel.sv rtl/vfseq/lm_vfseq_plan.sv rtl/vfseq/lm_vfseq_rail.sv rtl/vfseq/lm_vfseq.sv \
@@ -15,7 +17,7 @@ $(BUILD)/unit/vfseq/%/Vtb_vfseq_top: $(VFSEQ_RTL) $(VFSEQ_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_vfseq_top --Mdir $(@D) \
-	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(VFSEQ_RTL) $(abspath $(VFSEQ_TB)) \
+	  -CFLAGS "$(VFSEQ_COPT) $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(VFSEQ_RTL) $(abspath $(VFSEQ_TB)) \
 	  > $(@D)/build.log 2>&1
 
 $(BUILD)/results/vfseq_random_min.res: $(BUILD)/unit/vfseq/min/Vtb_vfseq_top

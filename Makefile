@@ -20,6 +20,17 @@ LINT_SIZES := default min max
 RTL_F := rtl/lm_top.f
 CHK_F := rtl/lm_checkers.f
 
+# COMPILER CACHE
+# Verilator's C++ compiles go through ccache when it is installed. The cache
+# lives in the build folder, so a clean build starts cold, and the mutant
+# copies share it with the test builds of the same run. Paths are taken
+# relative to the repository, so a copy hits the entries of the original.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 # Common Verilator options for every simulation build
 VL_SIM_FLAGS := -Werror-USERFATAL --assert --x-assign unique --x-initial unique -Wno-fatal \
   -Wno-lint -Wno-style --timescale 1ns/1ps -O2 -CFLAGS -O1
@@ -29,7 +40,7 @@ VL_SIM_FLAGS := -Werror-USERFATAL --assert --x-assign unique --x-initial unique 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | clean"
+	@echo "make lint | elab | test | synth | clean"
 
 # LINT
 lint:
@@ -71,9 +82,13 @@ endef
 -include dv/tests/model.mk
 -include $(filter-out dv/tests/top.mk dv/tests/model.mk,$(sort $(wildcard dv/tests/*.mk)))
 
+# The top-level tests go first, so the long lm_top builds start at once and
+# the unit builds fill the other job slot.
+TOP_FIRST = $(filter $(BUILD)/results/top_% $(BUILD)/results/model_%,$(RESULTS))
+
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_FIRST) $(filter-out $(TOP_FIRST),$(RESULTS))
 	@python3 dv/summarize.py $(BUILD)/results dv/known_failing.txt $(TESTS)
 
 clean:
@@ -122,3 +137,41 @@ sweep-lint-%:
 	@DEFS="$(SIZE_DEFS_$*)" RTL_F=$(RTL_F) TMPDIR=/tmp $(YOSYS) -q \
 	  -l $(BUILD)/sweep-lint/elab_$*.log -c syn/elab.tcl \
 	  || { echo "sweep-lint $*: yosys elaboration failed"; exit 1; }
+
+# SYNTHESIS
+# The stock OpenROAD flow synthesizes the default size into $(SYNTH_DIR)/flow,
+# then OpenSTA times the netlist at the slow corner and syn/report.py sums up.
+# The flow does not track its own settings, so any change to them or to the
+# RTL starts it again from a clean result folder.
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/flow)
+SYNTH_NETLIST := $(SYNTH_DIR)/flow/results/asap7/lm_top/base/1_2_yosys.v
+SYNTH_INPUTS := $(shell sed 's/#.*//' $(RTL_F)) syn/config.mk syn/constraints.sdc \
+  syn/lm_clk_gate_asap7.sv
+SYNTH_CORES ?= 2
+
+.PHONY: synth
+
+$(SYNTH_NETLIST): $(SYNTH_INPUTS)
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "synth: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+	@rm -rf $(SYNTH_DIR)/flow
+	@mkdir -p $(SYNTH_DIR)
+	@start=$$(date +%s); \
+	TMPDIR=/tmp NUM_CORES=$(SYNTH_CORES) $(SYNTH_FLOW) synth > $(SYNTH_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(SYNTH_DIR)/flow.log; echo "synth: the flow failed"; exit 1; }; \
+	echo "flow $$(( $$(date +%s) - start )) s" > $(SYNTH_DIR)/flow_time.txt
+
+synth: $(SYNTH_NETLIST)
+	@rm -f $(SYNTH_DIR)/summary.rpt $(SYNTH_DIR)/paths.rpt $(SYNTH_DIR)/endpoints.tsv \
+	  $(SYNTH_DIR)/cells.tsv
+	@libs="$$($(SYNTH_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	test -n "$$libs" || { echo "synth: no slow-corner liberty files"; exit 1; }; \
+	start=$$(date +%s); \
+	STA_LIBS="$$libs" STA_NETLIST=$(SYNTH_NETLIST) STA_SDC=syn/constraints.sdc \
+	  STA_OUT=$(SYNTH_DIR) TMPDIR=/tmp sta -no_init -no_splash -exit syn/sta.tcl \
+	  > $(SYNTH_DIR)/sta.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/sta.log; exit 1; }; \
+	echo "sta $$(( $$(date +%s) - start )) s" > $(SYNTH_DIR)/sta_time.txt
+	@cat $(SYNTH_DIR)/flow_time.txt $(SYNTH_DIR)/sta_time.txt
+	@python3 syn/report.py $(SYNTH_DIR) $(SYNTH_DIR)/flow/reports/asap7/lm_top/base

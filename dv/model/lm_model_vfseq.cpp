@@ -117,7 +117,7 @@ bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) &
 bool vfseq_model::fault_known(int rail) const {
   const rail_port& port = rail_[rail];
   const bool near_timeout = port.open && !port.timed_out && cycles_ - port.rise + kStatusWindow >= vr_timeout_;
-  return cycles_ - port.fault_edge > kStatusWindow && !near_timeout;
+  return int64_t(cycles_) - int64_t(port.fault_edge) > kStatusWindow && !near_timeout;
 }
 
 bool vfseq_model::target_known(int rail) const {
@@ -316,8 +316,11 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
           rail.recover = rail.ack_code != low && rail.ack_code != high;
           rail.recover_at = cycles_;
           if (!rail.recover) {
+            // With no move needed the flag clears once the rail has formed
+            // its fail-safe code, which the sequencer bounds only by its
+            // phase wait, so the flag is undecided over that wait.
             rail.fault = false;
-            rail.fault_edge = cycles_;
+            rail.fault_edge = cycles_ + kRecoverWindow - kStatusWindow;
           }
         } else if (rail.recover) {
           rail.recover = false;

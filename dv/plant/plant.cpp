@@ -454,6 +454,7 @@ void Plant::run_physics(const TopOutputs& out) {
     rail.tel_i_sum += rail.i_l;
     ++rail.tel_count;
     vmean_sum_[r] += rail.v_die * 1e3;
+    vreg_sum_[r] += rail.v_reg * 1e3;
   }
   ++vmean_count_;
 
@@ -545,6 +546,8 @@ void Plant::close_interval() {
   }
   for (unsigned r = 0; r < kNumRails; ++r) {
     record.rail_vmean_mv[r] = vmean_count_ ? vmean_sum_[r] / vmean_count_ : 0.0;
+    record.rail_vreg_mv[r] = vmean_count_ ? vreg_sum_[r] / vmean_count_ : 0.0;
+    vreg_sum_[r] = 0;
     rail_mean_history_[r].push_back(record.rail_vmean_mv[r]);
     vmean_sum_[r] = 0;
   }

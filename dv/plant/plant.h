@@ -138,7 +138,8 @@ struct IntervalEnergy {
   double pkg_nj = 0;
   std::vector<double> rail_nj = std::vector<double>(kNumRails, 0.0);
   std::vector<double> core_nj = std::vector<double>(kNumCores, 0.0);
-  std::vector<double> rail_vmean_mv = std::vector<double>(kNumRails, 0.0);
+  std::vector<double> rail_vmean_mv = std::vector<double>(kNumRails, 0.0);  // die
+  std::vector<double> rail_vreg_mv = std::vector<double>(kNumRails, 0.0);  // regulator output
 };
 
 // PLANT
@@ -352,6 +353,7 @@ class Plant {
   uint64_t protocol_errors_ = 0;
   IntervalEnergy current_;
   std::vector<double> vmean_sum_;
+  std::vector<double> vreg_sum_ = std::vector<double>(kNumRails, 0.0);
   unsigned vmean_count_ = 0;
   std::vector<IntervalEnergy> intervals_;
   std::vector<std::vector<double>> rail_mean_history_;

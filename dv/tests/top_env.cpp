@@ -173,9 +173,9 @@ void TopEnv::start(uint32_t vcode, uint32_t ratio) {
   plant->attach();
   checker->start(cfg.tables, vcodes, ratios);
   for (unsigned r = 0; r < kNumRails; ++r) {
-    h.in().fuse_lm_vf_offset[r] = 0;
-    h.in().fuse_lm_agb_min[r] = 0;
-    h.in().fuse_lm_agb_max[r] = 0;
+    h.in().fuse_lm_vf_offset[r] = fuse_vf_offset[r];
+    h.in().fuse_lm_agb_min[r] = fuse_agb_min[r];
+    h.in().fuse_lm_agb_max[r] = fuse_agb_max[r];
   }
   h.reset(8);
 }

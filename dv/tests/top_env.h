@@ -165,6 +165,11 @@ class TopEnv {
   std::unique_ptr<ModelHook> hook;
   MeterFit meter_fit;
 
+  // Fuse values, driven from the reset that start() applies
+  std::vector<int32_t> fuse_vf_offset = std::vector<int32_t>(kNumRails, 0);
+  std::vector<int32_t> fuse_agb_min = std::vector<int32_t>(kNumRails, 0);
+  std::vector<int32_t> fuse_agb_max = std::vector<int32_t>(kNumRails, 0);
+
   // Tables, sensor gains and range from the plant's physics, meter
   // coefficients and leakage from a bench characterization.
   void default_config();

@@ -5,15 +5,10 @@
 
 #include "lm_regs.h"
 #include "top_env.h"
+#include "top_newunits.h"
 
 namespace lm {
 namespace {
-
-// ADAPTIVE GUARDBAND REGISTERS
-constexpr uint32_t kAgbWindowAddr = 0x0C40;
-constexpr uint32_t kAgbTargetAddr = 0x0C44;
-constexpr uint32_t kAgbRailAddr = 0x89C0;
-constexpr uint32_t kEnAgb = 1u << 8;
 
 constexpr uint32_t kRatio = 120;
 constexpr uint32_t kGuardMax = 40;
@@ -26,7 +21,8 @@ struct RunLength {
 };
 
 struct Window {
-  std::vector<double> mean_mv = std::vector<double>(kNumRails, 0.0);
+  std::vector<double> mean_mv = std::vector<double>(kNumRails, 0.0);  // die
+  std::vector<double> vreg_mv = std::vector<double>(kNumRails, 0.0);  // regulator output
   std::vector<uint64_t> failures = std::vector<uint64_t>(kNumRails, 0);
 };
 
@@ -47,6 +43,7 @@ Window measure(TopEnv& env, unsigned intervals) {
   for (unsigned r = 0; r < kNumRails; ++r) {
     for (std::size_t k = first; k < records.size(); ++k) {
       window.mean_mv[r] += records[k].rail_vmean_mv[r] / (records.size() - first);
+      window.vreg_mv[r] += records[k].rail_vreg_mv[r] / (records.size() - first);
     }
     window.failures[r] = after[r] - before[r];
   }
@@ -147,16 +144,25 @@ Window adaptive_guardband(TopEnv& env, const RunLength& length, const std::vecto
                           std::vector<int>& offset, uint64_t& failures) {
   Harness& h = env.h;
   for (unsigned r = 0; r < kNumRails; ++r) env.cfg.guardband[r] = guard[r];
-  env.write(kAgbWindowAddr, 16u | (1u << 8) | (4u << 16));
-  env.write(kAgbTargetAddr, 2u | (16u << 16));
+  env.write(LM_AGB_WINDOW, (16u << LM_AGB_WINDOW_WINDOW_SHIFT) | (1u << LM_AGB_WINDOW_STEP_SHIFT) |
+                               (4u << LM_AGB_WINDOW_HOLD_SHIFT));
+  env.write(LM_AGB_TARGET, (2u << LM_AGB_TARGET_LOW_SHIFT) | (16u << LM_AGB_TARGET_HIGH_SHIFT));
   const uint64_t failures_before = env.plant->timing_failures();
   set_guardbands(env, guard);
   h.step(length.adapt * env.cfg.interval_cycles);
   const Window window = measure(env, length.measure);
   failures = env.plant->timing_failures() - failures_before;
+  const std::vector<uint32_t> l2 = env.droop_events(1);
   for (unsigned r = 0; r < kNumRails; ++r) {
-    offset[r] = static_cast<int8_t>(env.read(kAgbRailAddr + 4 * r) & 0xFF);
+    const uint32_t status = env.read(LM_AGB_RAIL(r));
+    const uint32_t steps = env.read(LM_AGB_RAIL_STEPS(r));
+    offset[r] = static_cast<int8_t>(status & LM_AGB_RAIL_OFFSET_MASK);
+    h.note("rail %u: offset %d, last window count %u, steps up %u down %u, flags 0x%02x, level-2 events %u",
+           r, offset[r], status >> LM_AGB_RAIL_COUNT_SHIFT, steps & 0xFFFF, steps >> 16,
+           env.read(LM_RAIL_FLAGS(r)), l2[r]);
   }
+  h.note("adaptive run: %llu stretched core cycles",
+         static_cast<unsigned long long>(env.plant->stretch_cycles()));
   return window;
 }
 
@@ -166,8 +172,9 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
   TopEnv report_env(args);
   Harness& h = report_env.h;
   report_env.report("Guardband on the resonant workload at ratio 120, fixed against adaptive");
+  report_env.report("Voltages are interval means of the die voltage, with the regulator output in parentheses");
   report_env.report(
-      "resonance MHz  rail  fixed codes  fixed mV  adaptive mV  saved mV  offset  adaptive failures");
+      "resonance MHz  rail  fixed codes  fixed mV        adaptive mV     saved mV       offset  adaptive failures");
 
   bool pass = true;
   for (double mhz : resonances) {
@@ -188,8 +195,8 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
     // Adaptive run, the same workload and seed
     TopEnv adaptive_env(args);
     for (unsigned r = 0; r < kNumRails; ++r) {
-      adaptive_env.h.in().fuse_lm_agb_max[r] = 0;
-      adaptive_env.h.in().fuse_lm_agb_min[r] = -static_cast<int>(kGuardMax);
+      adaptive_env.fuse_agb_max[r] = 0;
+      adaptive_env.fuse_agb_min[r] = -static_cast<int32_t>(kGuardMax);
     }
     Workload adaptive_workload;
     std::vector<int> offset(kNumRails, 0);
@@ -204,8 +211,10 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
     for (unsigned r = 0; r < kNumRails; ++r) {
       const double saved = fixed.mean_mv[r] - adaptive.mean_mv[r];
       char line[200];
-      std::snprintf(line, sizeof(line), "%13.0f  %4u  %11u  %8.1f  %11.1f  %8.1f  %6d  %17llu", mhz, r,
-                    guard[r], fixed.mean_mv[r], adaptive.mean_mv[r], saved, offset[r],
+      std::snprintf(line, sizeof(line),
+                    "%13.0f  %4u  %11u  %6.1f (%6.1f) %6.1f (%6.1f) %5.1f (%5.1f)  %6d  %17llu", mhz, r,
+                    guard[r], fixed.mean_mv[r], fixed.vreg_mv[r], adaptive.mean_mv[r],
+                    adaptive.vreg_mv[r], saved, fixed.vreg_mv[r] - adaptive.vreg_mv[r], offset[r],
                     static_cast<unsigned long long>(adaptive_failures));
       report_env.report(line);
       pass &= h.check(saved >= kTargetMv, "%.0f MHz rail %u: adaptive %.1f mV below the fixed guardband",

@@ -7,6 +7,7 @@
 #include <fstream>
 
 #include "lm_regs.h"
+#include "top_char.h"
 
 namespace lm {
 
@@ -139,16 +140,7 @@ uint32_t TopEnv::code_at_mv(unsigned core, double mv) const {
 
 void TopEnv::default_config() {
   cfg = TopConfig();
-  cfg.tables.clear();
-  for (unsigned r = 0; r < kNumRails; ++r) {
-    VfTable table;
-    for (unsigned p = 0; p < 32; ++p) {
-      table.ratio[p] = 40 + 4 * p;
-      table.vcode[p] = 130 + (70 * p + 15) / 31;
-    }
-    cfg.tables.push_back(table);
-  }
-  plant->set_tables(cfg.tables);
+  cfg.tables = characterize_tables(h, params, kTableMarginMv);
 
   const double full = static_cast<double>((1u << kSensorW) - 1);
   const uint32_t k = static_cast<uint32_t>(std::lround(params.sensor_k * 256.0));
@@ -162,23 +154,12 @@ void TopEnv::default_config() {
   cfg.range_lo = static_cast<uint32_t>(std::max(1.0, std::floor(lo)));
   cfg.range_hi = static_cast<uint32_t>(std::min(full - 1, std::ceil(hi)));
 
-  // Coefficients and leakage follow the plant, so the meter can match it up
-  // to the die voltage it cannot see.
-  const double scale = 25e-6 * std::ldexp(1.0, static_cast<int>(cfg.dyn_shift));
-  for (unsigned e = 0; e < 16; ++e) {
-    cfg.coef[e] = static_cast<uint32_t>(
-        std::min(4095.0, std::round(params.event_nf[e] * scale)));
-  }
-  for (unsigned t = 0; t < 8; ++t) {
-    for (unsigned u = 0; u < 8; ++u) {
-      const double v = 0.16 * u;
-      const double temp = 16.0 * t;
-      const double watts = params.leak_a_ref * std::exp((v - 0.8) / params.leak_v_slope) *
-                           std::exp((temp - 60.0) / params.leak_t_slope) * v;
-      cfg.leak[t * 8 + u] =
-          static_cast<uint32_t>(std::min(65535.0, std::round(watts * 1000.0)));
-    }
-  }
+  // Meter coefficients and leakage table from a bench characterization of
+  // the die, not from the plant's constants.
+  const MeterFit fit = characterize_meter(h, params, cfg.dyn_shift);
+  for (unsigned e = 0; e < kNumEvents; ++e) cfg.coef[e] = fit.coef[e];
+  cfg.leak = fit.leak;
+  meter_fit = fit;
 
   const double codes_per_cycle =
       params.slew_mv_per_us[cfg.slew] / 5.0 * (kCyclePs * 1e-6);
@@ -188,14 +169,13 @@ void TopEnv::default_config() {
 void TopEnv::start(uint32_t vcode, uint32_t ratio) {
   std::vector<uint32_t> vcodes(kNumRails, vcode);
   std::vector<uint32_t> ratios(kNumCores, ratio);
-  plant->set_tables(cfg.tables);
   plant->init(vcodes, ratios, 60.0);
   plant->attach();
   checker->start(cfg.tables, vcodes, ratios);
   for (unsigned r = 0; r < kNumRails; ++r) {
-    h.in().fuse_lm_vf_offset[r] = 0;
-    h.in().fuse_lm_agb_min[r] = 0;
-    h.in().fuse_lm_agb_max[r] = 0;
+    h.in().fuse_lm_vf_offset[r] = fuse_vf_offset[r];
+    h.in().fuse_lm_agb_min[r] = fuse_agb_min[r];
+    h.in().fuse_lm_agb_max[r] = fuse_agb_max[r];
   }
   h.reset(8);
 }

@@ -12,6 +12,7 @@
 #include "lm_model.h"
 #include "model_hook.h"
 #include "plant.h"
+#include "top_char.h"
 #include "workload.h"
 
 namespace lm {
@@ -162,9 +163,15 @@ class TopEnv {
   const TestArgs& args;
   std::unique_ptr<model> reference;
   std::unique_ptr<ModelHook> hook;
+  MeterFit meter_fit;
 
-  // Tables, sensor gains and range, meter coefficients and leakage derived
-  // from the plant's physics.
+  // Fuse values, driven from the reset that start() applies
+  std::vector<int32_t> fuse_vf_offset = std::vector<int32_t>(kNumRails, 0);
+  std::vector<int32_t> fuse_agb_min = std::vector<int32_t>(kNumRails, 0);
+  std::vector<int32_t> fuse_agb_max = std::vector<int32_t>(kNumRails, 0);
+
+  // Tables, sensor gains and range from the plant's physics, meter
+  // coefficients and leakage from a bench characterization.
   void default_config();
 
   // Reset the block with the plant at the given state, then release.

@@ -10,15 +10,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_ctrl_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_safe_cfg_q'*"
 
-// Inputs of the di/dt scheduler, which is not in this release. The ports are
-// final, so they stay.
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'core_lm_wake_req'*"
+// The interval stamp and the di/dt violation pulse go to the supervisor,
+// which is not in this release.
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_units_stamp_q'*"
-
-// Configuration and commands of the di/dt scheduler, unused until lm_didt is
-// connected.
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cfg_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_didt_cmd_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'didt_safe_violation_q'*"
 
 // lm_agb is busy only in the cycle after a tick, so it cannot overrun and its
 // done cycle is always 1. The done-cycle array also has no fifth slot, since

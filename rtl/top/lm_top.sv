@@ -132,17 +132,14 @@ module lm_top
   logic           [NUM_CORES-1:0][THROTTLE_W-1:0] safe_droop_level_q;
   logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
   logic           [NUM_RAILS-1:0]                 safe_agb_hold_q;
+  logic           [NUM_RAILS-1:0]                 didt_safe_violation_q;
 
-  // IDLE VALUES OF UNITS NOT YET BUILT
-  // The di/dt scheduler and supervisor are not in this release, so their
-  // outputs sit at the values those units hold when disabled.
+  // IDLE VALUES OF THE SUPERVISOR
+  // The supervisor is not in this release, so its outputs sit at the values
+  // it holds when disabled.
   assign safe_droop_level_q = '0;
   assign safe_vfseq_force_q = '0;
   assign safe_agb_hold_q    = '0;
-  assign lm_core_wake_gnt   = '0;
-
-  // Status of the di/dt scheduler reads zero until it is connected.
-  assign didt_regs_stat_q   = '0;
 
   // REGISTER FILE
   lm_regs u_regs (
@@ -302,6 +299,19 @@ module lm_top
       .limit_alloc_pub_q(limit_units_pub_q),
       .alloc_units_pub_q(alloc_units_pub_q),
       .alloc_regs_busy_q(alloc_regs_busy_q)
+  );
+
+  // DI/DT SCHEDULER
+  lm_didt u_didt (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .regs_units_ctrl_q    (regs_units_ctrl_q),
+      .regs_didt_cfg_q      (regs_didt_cfg_q),
+      .regs_didt_cmd_q      (regs_didt_cmd_q),
+      .core_lm_wake_req     (core_lm_wake_req),
+      .lm_core_wake_gnt     (lm_core_wake_gnt),
+      .didt_regs_stat_q     (didt_regs_stat_q),
+      .didt_safe_violation_q(didt_safe_violation_q)
   );
 
   // ADAPTIVE GUARDBAND

@@ -69,7 +69,7 @@ module lm_regs
   lm_regs_rsp_t                       stat_apb_rsp;
   lm_regs_rsp_t                       count_apb_rsp;
   logic                               apb_regs_write_try;
-  logic                               apb_regs_read_ok;
+  logic                               apb_regs_read_try;
   logic                               apb_regs_write_q;
   logic         [        CYCLE_W-1:0] time_regs_cycle_q;
   logic                               time_regs_tick_q;
@@ -95,7 +95,7 @@ module lm_regs
       .apb_regs_req_q    (apb_regs_req_q),
       .regs_apb_rsp      (regs_apb_rsp),
       .apb_regs_write_try(apb_regs_write_try),
-      .apb_regs_read_ok  (apb_regs_read_ok),
+      .apb_regs_read_try (apb_regs_read_try),
       .apb_regs_write_q  (apb_regs_write_q)
   );
 
@@ -161,7 +161,7 @@ module lm_regs
       .rst_n                   (rst_n),
       .apb_regs_addr_q         (apb_regs_req_q.addr),
       .apb_regs_wdata_q        (apb_regs_req_q.wdata[NUM_IRQ-1:0]),
-      .apb_regs_read_ok        (apb_regs_read_ok),
+      .apb_regs_read_try       (apb_regs_read_try),
       .apb_regs_write_q        (apb_regs_write_q),
       .time_regs_tick_q        (time_regs_tick_q),
       .time_regs_cycle_q       (time_regs_cycle_q),

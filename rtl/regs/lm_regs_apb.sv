@@ -17,7 +17,7 @@ module lm_regs_apb
     output lm_regs_req_t                    apb_regs_req_q,
     input  lm_regs_rsp_t                    regs_apb_rsp,
     output logic                            apb_regs_write_try,
-    output logic                            apb_regs_read_ok,
+    output logic                            apb_regs_read_try,
     output logic                            apb_regs_write_q
 );
 
@@ -39,6 +39,7 @@ module lm_regs_apb
   logic                      pready_q;
   logic                      pslverr_q;
   logic                      write_q;
+  logic                      read_ok;
 
   // TRANSFER STATE
   // Any idle cycle with psel starts a transfer, so an access phase left open
@@ -85,7 +86,8 @@ module lm_regs_apb
   assign error = !regs_apb_rsp.hit || (addr_write_q && (!regs_apb_rsp.writable || !strb_full_q));
 
   assign apb_regs_write_try = (state_q == ST_ACCESS) && addr_write_q && strb_full_q;
-  assign apb_regs_read_ok = (state_q == ST_ACCESS) && !addr_write_q && !error;
+  assign read_ok = (state_q == ST_ACCESS) && !addr_write_q && !error;
+  assign apb_regs_read_try = (state_q == ST_ACCESS) && !addr_write_q;
 
   // RESPONSE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,7 +97,7 @@ module lm_regs_apb
       pslverr_q <= 1'b0;
       write_q   <= 1'b0;
     end else begin
-      prdata_q  <= apb_regs_read_ok ? regs_apb_rsp.rdata : '0;
+      prdata_q  <= read_ok ? regs_apb_rsp.rdata : '0;
       pready_q  <= (state_q == ST_ACCESS);
       pslverr_q <= (state_q == ST_ACCESS) && error;
       write_q   <= (state_q == ST_ACCESS) && addr_write_q && !error;

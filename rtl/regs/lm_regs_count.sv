@@ -8,7 +8,7 @@ module lm_regs_count
     input  logic                                                rst_n,
     input  lm_addr_t                                            apb_regs_addr_q,
     input  logic          [        NUM_IRQ-1:0]                 apb_regs_wdata_q,
-    input  logic                                                apb_regs_read_ok,
+    input  logic                                                apb_regs_read_try,
     input  logic                                                apb_regs_write_q,
     input  logic                                                time_regs_tick_q,
     input  logic          [        CYCLE_W-1:0]                 time_regs_cycle_q,
@@ -141,7 +141,9 @@ module lm_regs_count
     hi_sel[NUM_RAILS] = addr == ADDR_ENERGY_PKG_HI;
   end
 
-  assign snap_en = apb_regs_read_ok ? lo_sel : '0;
+  // A low-word address always decodes, so the snapshot does not wait for the
+  // error decision of the whole map.
+  assign snap_en = apb_regs_read_try ? lo_sel : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -248,6 +248,10 @@ module lm_didt_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid_q[0] && violation_past_q && !violation_clr_past_q |-> violation_q);
 
+  a_violation_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q[0] && violation_past_q && violation_clr_past_q |-> !violation_q);
+
   a_violation_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid_q[0] |-> violation_set_q == (violation_q && !violation_past_q));

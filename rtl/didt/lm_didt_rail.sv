@@ -100,8 +100,7 @@ module lm_didt_rail
 
   // WAIT COUNTERS
   // A counter runs only while its request waits with the scheduler enabled,
-  // so time spent disabled restarts it. It holds the finished wait for the one
-  // cycle after the grant edge, where the status stage reads it.
+  // so time spent disabled restarts it.
   logic [NUM_REQ-1:0][WAIT_W-1:0] wait_q;
   logic [NUM_REQ-1:0]             over_bound;
 
@@ -131,7 +130,9 @@ module lm_didt_rail
   // VIOLATION
   logic violation_d;
 
-  assign violation_d = !violation_clr && (violation_q || (didt_en && (over_bound != '0)));
+  // A clear drops a set flag even while the cause stays, so the flag and its
+  // pulse come back a cycle later. A clear never hides a flag that sets.
+  assign violation_d = violation_q ? !violation_clr : (didt_en && (over_bound != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,38 +145,33 @@ module lm_didt_rail
   end
 
   // STATUS
-  logic [NUM_REQ-1:0] grant_new_q;
-  logic               granted_q;
-  logic [ WAIT_W-1:0] granted_wait;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_new_q <= '0;
-      granted_q   <= 1'b0;
-    end else begin
-      grant_new_q <= grant_set;
-      granted_q   <= grant_set != '0;
-    end
-  end
+  // The wait of the oldest request is selected before the grant is known, so
+  // the status counts a grant at the same edge as its output rises.
+  logic [WAIT_W-1:0] oldest_wait;
+  logic [WAIT_W-1:0] granted_wait;
+  logic              granted;
 
   always_comb begin
-    granted_wait = '0;
+    oldest_wait = '0;
     for (int unsigned i = 0; i < NUM_REQ; i++) begin
-      granted_wait = granted_wait | ({WAIT_W{grant_new_q[i]}} & wait_q[i]);
+      oldest_wait = oldest_wait | ({WAIT_W{oldest[i]}} & wait_q[i]);
     end
   end
+
+  assign granted      = spend != '0;
+  assign granted_wait = (oldest_wait == '1) ? oldest_wait : oldest_wait + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grants_q     <= '0;
       worst_wait_q <= '0;
     end else begin
-      if (granted_q) begin
+      if (granted) begin
         grants_q <= grants_q + 1'b1;
       end
       if (worst_clr) begin
-        worst_wait_q <= granted_wait;
-      end else if (granted_q && (granted_wait > worst_wait_q)) begin
+        worst_wait_q <= granted ? granted_wait : '0;
+      end else if (granted && (oldest_wait >= worst_wait_q)) begin
         worst_wait_q <= granted_wait;
       end
     end

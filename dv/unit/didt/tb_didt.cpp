@@ -73,8 +73,7 @@ class Model {
     unsigned tokens, worst;
     uint32_t grants;
     bool violation, pulse;
-    bool pending;
-    unsigned pending_wait;
+    bool last_grant;
   } rail[kRails];
   int64_t t = 0;
   int64_t last_wait[kReq];  // wait of the latest grant decided per requester
@@ -90,8 +89,7 @@ class Model {
       r.order.clear();
       r.tokens = r.worst = 0;
       r.grants = 0;
-      r.violation = r.pulse = r.pending = false;
-      r.pending_wait = 0;
+      r.violation = r.pulse = r.last_grant = false;
     }
     for (auto& w : last_wait) w = -1;
     t = 0;
@@ -152,14 +150,13 @@ class Model {
       r.tokens = std::min(c.capacity, now - spent + c.refill);
       for (int i = 0; i < kN; ++i) r.gnt[i] = (r.gnt[i] && r.req[i]) || i == granted;
       if (in.worst_clr[ri]) {
-        r.worst = r.pending ? r.pending_wait : 0;
-      } else if (r.pending) {
-        r.worst = std::max(r.worst, r.pending_wait);
+        r.worst = granted >= 0 ? wait : 0;
+      } else if (granted >= 0) {
+        r.worst = std::max(r.worst, wait);
       }
-      if (r.pending) r.grants++;
-      r.pending = granted >= 0;
-      r.pending_wait = wait;
-      bool violation = !in.violation_clr[ri] && (r.violation || (en && over));
+      if (granted >= 0) r.grants++;
+      r.last_grant = granted >= 0;
+      bool violation = r.violation ? !in.violation_clr[ri] : (en && over);
       r.pulse = violation && !r.violation;
       r.violation = violation;
       for (int i = 0; i < kN; ++i) r.req[i] = in.req[ri * kN + i];
@@ -521,6 +518,7 @@ void directed_violation(Bench& b) {
   b.in.req[0] = true;
   b.run(11);
   b.expect(!b.violation(0), "no violation while the wait is within the bound");
+  b.in.violation_clr[0] = true;  // a clear in the cycle the violation appears
   b.step();
   b.expect(b.violation(0) && b.pulse(0), "violation and pulse when the wait passes the bound");
   b.step();
@@ -745,7 +743,7 @@ void random_run(Bench& b, int cycles) {
     }
     b.step();
     for (int r = 0; r < kRails; ++r) {
-      b.n_grants += b.model.rail[r].pending;
+      b.n_grants += b.model.rail[r].last_grant;
       violations += b.model.rail[r].pulse;
       if (b.in.en() && !b.model.rail[r].order.empty()) {
         int i = b.model.rail[r].order.front();

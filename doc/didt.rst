@@ -250,21 +250,23 @@ request that entered under the earlier configuration.
 Timing
 ------
 
-The rail's two deepest paths end in the bucket and grant flops. One runs
-from the matrix and the input flops through the AND-NOR of the oldest
-request, the grant and an OR over the rail into the select of the next
-bucket value. The other runs from the bucket register and the configuration
-through the sums of the next value. Each overflow past ``capacity`` is the
-sign of its own wider sum and the clamped and unclamped cases are computed
-side by side, so no compare waits for an adder. The status takes the wait of
-the oldest request before the grant is known, and the 32-bit grant count is
-the only add of its stage.
+Three paths set the cycle. The first runs from the matrix and the input
+flops through the AND-NOR of the oldest request, the grant and an OR over the
+rail into the select of the next bucket value. The second runs from the
+bucket register and the configuration through the sums of the next value.
+Each overflow past ``capacity`` is the sign of its own wider sum and the
+clamped and unclamped cases are computed side by side, so no compare waits
+for an adder. The third selects the wait of the oldest request, before the
+grant is known, and compares it with the worst wait. The 32-bit grant count
+is the only add of its stage.
 
-We elaborated ``lm_didt`` alone with Yosys and mapped it to two-input gates
-with ``abc``. The longest flop-to-flop path, leaving out the grant counter,
-is 27 gates at 32 x 4 (16 requesters per rail) and 30 gates at 64 x 1 (128
-requesters), against 62 for a 32-bit add in the same flow. The unit has not
-been synthesized to ASAP7 or timed.
+``make didt-depth`` maps ``lm_didt`` alone to two-input gates with Yosys and
+``abc`` and reports its longest flop-to-flop path. At 32 x 4 (16 requesters
+per rail) that path is the 32-bit grant counter, 31 gates, and without the
+counters it is 28 gates, from the bucket register through the next-value sums
+back into it. At 64 x 1 (128 requesters) it is 33 gates, from the grant flops
+through the oldest-request select and its wait into the worst-wait status.
+The unit has not been synthesized to ASAP7 or timed.
 
 Checks
 ------

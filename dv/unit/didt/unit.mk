@@ -27,3 +27,14 @@ $(BUILD)/unit/didt/%/Vtb_didt_top: $(DIDT_RTL) $(DIDT_TB)
 $(BUILD)/results/didt_%.res: $(BUILD)/unit/didt/%/Vtb_didt_top
 	$(call run_test,didt_$*,$< +verilator+rand+reset+2 +verilator+seed+$(DIDT_SEED_$*) \
 	  +seed=$(DIDT_SEED_$*) +cycles=$(DIDT_CYCLES_$*))
+
+# Longest flop-to-flop path of the scheduler in two-input gates, at 32 x 4
+# and 64 x 1, first in full and then without the grant counters.
+.PHONY: didt-depth
+
+didt-depth:
+	@mkdir -p $(BUILD)/didt-depth
+	@set -e; $(foreach s,default wide1, \
+	  DEFS="$(SIZE_DEFS_$(s))" TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/didt-depth/$(s).log \
+	    -c dv/unit/didt/depth.tcl > /dev/null; \
+	  echo "didt-depth $(s): $$(grep -o 'length=[0-9]*' $(BUILD)/didt-depth/$(s).log | tr '\n' ' ')";)

@@ -285,7 +285,7 @@ class Bench {
     if (fill) run(int(cfg.capacity / cfg.refill) + 2);
   }
 
-  int wait_seen(int g, int raised) const { return int(cycle) - (raised + 1); }
+  int wait_seen(int raised) const { return int(cycle) - (raised + 1); }
 };
 
 // Waits measured at the ports: the request is raised in cycle `raised` (sampled
@@ -300,7 +300,7 @@ struct PortWaits {
   }
   void sample(Bench& b) {
     for (int g = 0; g < kReq; ++g) {
-      if (raised[g] >= 0 && wait[g] < 0 && b.gnt(g)) wait[g] = b.wait_seen(g, raised[g]);
+      if (raised[g] >= 0 && wait[g] < 0 && b.gnt(g)) wait[g] = b.wait_seen(raised[g]);
     }
   }
 };
@@ -320,7 +320,7 @@ void directed_latency(Bench& b) {
     b.step();
     b.expect(!b.gnt(g), "no grant at the sampling edge plus one");
     b.step();
-    b.expect(b.gnt(g) && b.wait_seen(g, raised) == kLatency,
+    b.expect(b.gnt(g) && b.wait_seen(raised) == kLatency,
              "grant rises two edges after the sampling edge with tokens at hand");
     b.run(3);
     b.expect(b.gnt(g), "grant held while the request is held");

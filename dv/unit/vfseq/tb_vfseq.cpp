@@ -135,6 +135,7 @@ struct PortTrack {
   long rise = -1;
   long ack_pin = -1;          // cycle of the acknowledge that closed the transfer
   bool taken_pending = false; // acknowledge seen on the pin, taken next cycle
+  bool increase = false;      // the open clock request raises the ratio
 };
 
 struct Config {
@@ -152,6 +153,17 @@ struct Config {
   int vmean_spacing = 32;
   int fs_ratio = 40;
   int fs_vcode = 160;
+  int incr_spacing = 0;
+  int incr_step = 0;
+  int agb_max[kRails] = {};
+};
+
+// One frequency increase as seen on the clock port.
+struct IncreaseRise {
+  long cycle;
+  int core;
+  int ratio;
+  int from;
 };
 
 class Bench {
@@ -225,6 +237,11 @@ class Bench {
   long request_rises_ = 0;
   int increase_after_code_[kRails] = {};
   bool increase_to_target_ = false;
+  bool exact_increase_ = false;  // targets stable and taken, every increase is the step ratio
+  std::vector<IncreaseRise> increase_log_[kRails];
+  std::vector<std::pair<long, int>> vr_ack_log_[kRails];
+  long vr_decrease_rises_[kRails] = {};
+  long vr_decrease_clock_open_[kRails] = {};
   long vr_rises_[kRails] = {};
   int vr_rise_code_[kRails] = {};
 
@@ -246,7 +263,10 @@ class Bench {
       put(t->guardband, r * 8, 8, cfg_.guardband[r]);
       put(t->agb_offset, r * 8, 8, static_cast<uint32_t>(cfg_.agb[r]) & 0xff);
       put(t->fuse_offset, r * 8, 8, static_cast<uint32_t>(cfg_.table[r].offset) & 0xff);
+      put(t->agb_max, r * 8, 8, static_cast<uint32_t>(cfg_.agb_max[r]) & 0xff);
     }
+    t->incr_spacing = cfg_.incr_spacing;
+    t->incr_step = cfg_.incr_step;
     t->vmin = cfg_.vmin;
     t->vmax = cfg_.vmax;
     t->boot_vcode = cfg_.boot;
@@ -381,7 +401,10 @@ class Bench {
       vmean_check_[r] = false;
       rail_known_[r] = false;
     }
-    for (int c = 0; c < kCores; c++) first_clk_ratio_[c] = -1, first_clk_ack_[c] = -1;
+    for (int c = 0; c < kCores; c++) {
+      first_clk_ratio_[c] = -1, first_clk_ack_[c] = -1, first_clk_rise_[c] = -1;
+    }
+    for (int r = 0; r < kRails; r++) last_increase_[r] = -1000000, last_increase_core_[r] = -1;
     for (int r = 0; r < kRails; r++) first_vr_code_[r] = -1, first_vr_cycle_[r] = -1;
     droop_ready_cycle_ = -1;
     expect_unexp_clk_.clear();
@@ -420,6 +443,12 @@ class Bench {
     t = std::max(t, lowest(r));
     t = std::min(t, top_ratio(r));
     return t;
+  }
+
+  // Floor of the boot and fail-safe codes, the whole guardband at the lowest ratio.
+  int base_floor(int r) const {
+    const int need_lo = need_of(in_use_[r], lowest(r));
+    return std::max(need_lo, std::min(need_lo + cfg_.guardband[r] + cfg_.agb_max[r], cfg_.vmax));
   }
 
   int rail_vt(int r, int max_target) const {
@@ -470,6 +499,7 @@ class Bench {
   // Bring-up record since the last reset
   int first_clk_ratio_[kCores];
   long first_clk_ack_[kCores];
+  long first_clk_rise_[kCores];
   int first_vr_code_[kRails];
   long first_vr_cycle_[kRails];
   long droop_ready_cycle_ = -1;
@@ -486,7 +516,7 @@ class Bench {
       }
       check(first_vr_cycle_[r] > last_ack, "boot code after the core acknowledges", r,
             first_vr_cycle_[r], last_ack);
-      const int code = std::max(cfg_.boot, need_of(in_use_[r], lowest(r)));
+      const int code = std::max(cfg_.boot, std::max(need_of(in_use_[r], lowest(r)), base_floor(r)));
       check(first_vr_code_[r] == code, "boot code", r, first_vr_code_[r], code);
       check(droop_ready_cycle_ > last_ack, "droop ready after the core acknowledges", r,
             droop_ready_cycle_, last_ack);
@@ -511,6 +541,42 @@ class Bench {
   bool rst_prev_ = false;
   bool droop_applied_[kRails] = {};
   int slew_prev_ = 0;
+  int incr_spacing_prev_ = 0;
+  int incr_step_prev_ = 0;
+  long last_increase_[kRails] = {};
+  int last_increase_core_[kRails] = {};
+
+  // Pacing rules of one increase, and its ratio when the targets are stable.
+  void check_increase(int c, int ratio) {
+    const int r = c / kPerRail;
+    const int from = clk_[c].cur;
+    if (incr_step_prev_ > 0) {
+      check(ratio <= from + incr_step_prev_, "increase within the step", c, ratio,
+            from + incr_step_prev_);
+    }
+    if (incr_spacing_prev_ > 0) {
+      check(cycle_ - last_increase_[r] >= incr_spacing_prev_, "increase spacing", c,
+            cycle_ - last_increase_[r], incr_spacing_prev_);
+      // Lowest index first, so a core at or below the last one starts a new
+      // phase, which waits for every increase of the previous phase. A
+      // fail-safe request after a late acknowledge is not waited for.
+      if (c <= last_increase_core_[r]) {
+        for (int k = r * kPerRail; k < (r + 1) * kPerRail; k++) {
+          const PortTrack& q = clk_track_[k];
+          const bool live = k != c && q.open && q.increase && cycle_ - q.rise <= cfg_.clk_timeout;
+          check(!live, "new increase phase with a request open", k, cycle_ - q.rise, cfg_.clk_timeout);
+        }
+      }
+    }
+    if (exact_increase_) {
+      int expect = std::min(core_target(c), fmax_of(in_use_[r], vr_[r].safe()));
+      if (incr_step_prev_ > 0) expect = std::min(expect, from + incr_step_prev_);
+      check(ratio == expect, "increase to the step ratio", c, ratio, expect);
+    }
+    last_increase_[r] = cycle_;
+    last_increase_core_[r] = c;
+    increase_log_[r].push_back({cycle_, c, ratio, from});
+  }
   std::deque<std::pair<long, int>> expect_unexp_clk_;
   std::deque<std::pair<long, int>> expect_unexp_vr_;
 
@@ -640,6 +706,7 @@ class Bench {
         p.open = false;
         p.ack_pin = cycle_ - 1;
         p.taken_pending = true;
+        vr_ack_log_[r].push_back({p.ack_pin, p.data_prev});
       }
     }
 
@@ -683,10 +750,12 @@ class Bench {
         p.open = true;
         p.rise = cycle_;
         p.ack_pin = -1;
-        if (first_clk_ratio_[c] < 0) first_clk_ratio_[c] = ratio;
+        if (first_clk_ratio_[c] < 0) first_clk_ratio_[c] = ratio, first_clk_rise_[c] = cycle_;
         request_rises_++;
-        if (rail_known_[r] && ratio > clk_[c].cur) {
+        p.increase = rail_known_[r] && ratio > clk_[c].cur;
+        if (p.increase) {
           clk_increases_++;
+          check_increase(c, ratio);
           check(vr_[r].vack >= increase_after_code_[r], "increase after the voltage raise", c,
                 vr_[r].vack, increase_after_code_[r]);
           if (increase_to_target_) {
@@ -728,6 +797,11 @@ class Bench {
         vr_rise_code_[r] = code;
         if (rail_known_[r] && code < vr_[r].vack) {
           vr_decreases_++;
+          vr_decrease_rises_[r]++;
+          for (int k = r * kPerRail; k < (r + 1) * kPerRail; k++) {
+            const PortTrack& q = clk_track_[k];
+            if (q.open && cycle_ - q.rise <= cfg_.clk_timeout) vr_decrease_clock_open_[r]++;
+          }
           check(!droop_applied_[r], "voltage decrease after droop cycle", r, droop_applied_[r], 0);
         }
         if (!vm_synced_[r] && rst_n_) {
@@ -745,6 +819,8 @@ class Bench {
     check_vmodel(tick);
     check_events();
     slew_prev_ = cfg_.slew;
+    incr_spacing_prev_ = cfg_.incr_spacing;
+    incr_step_prev_ = cfg_.incr_step;
 
     for (int r = 0; r < kRails; r++) {
       need_hist_[r].push_back(static_cast<int>(get(t->need, r * 8, 8)));
@@ -888,6 +964,12 @@ void bring_up(Bench& b) {
   b.check(b.top_boot_done(), "boot done", 0, 0, 1);
 }
 
+// Spacing and step, each left off now and then.
+void random_pace(Bench& b, int spacing_max, int step_max) {
+  b.cfg_.incr_spacing = b.chance(0.25) ? 0 : static_cast<int>(b.rnd(1, spacing_max));
+  b.cfg_.incr_step = b.chance(0.25) ? 0 : static_cast<int>(b.rnd(4, step_max));
+}
+
 void set_targets_random(Bench& b, int lo, int hi) {
   for (int c = 0; c < kCores; c++) b.target_[c] = static_cast<int>(b.rnd(lo, hi));
 }
@@ -904,6 +986,8 @@ bool test_random(Bench& b) {
   b.droop_rate_ = 0.002;
   for (int r = 0; r < kRails; r++) b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 40));
   for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1;
+  for (int r = 0; r < kRails; r++) b.cfg_.agb_max[r] = static_cast<int>(b.rnd(0, 14)) - 4;
+  random_pace(b, 24, 64);
   bring_up(b);
   for (int it = 0; it < 40 && b.errors_ == 0; it++) {
     set_targets_random(b, 0, 160);
@@ -923,6 +1007,7 @@ bool test_random(Bench& b) {
       for (int i = 0; i < kPoints; i++) t.vcode[i] = sat8(t.vcode[i] + shift);
       b.commit_table(r, t);
     }
+    if (b.chance(0.3)) random_pace(b, 24, 64);
     if (b.chance(0.2)) {
       b.cfg_.vmean_log2 = static_cast<int>(b.rnd(0, 6));
       b.cfg_.vmean_spacing = static_cast<int>(b.rnd(0, 40));
@@ -956,8 +1041,10 @@ bool test_random(Bench& b) {
   b.spurious_rate_ = 0.0;
   for (int c = 0; c < kCores; c++) b.clk_[c].never_until = std::min(b.clk_[c].never_until, b.cycle_);
   for (int r = 0; r < kRails; r++) b.vr_[r].never_until = std::min(b.vr_[r].never_until, b.cycle_);
+  random_pace(b, 16, 64);
+  if (b.cfg_.incr_step != 0) b.cfg_.incr_step = std::max(b.cfg_.incr_step, 16);
   to_tick(b);
-  if (!b.settle(20000)) b.error("random: no settle");
+  if (!b.settle(60000)) b.error("random: no settle");
   b.check_settled("random settled ratio");
   std::printf("random: %ld clock increases, %ld voltage decreases checked\n", b.clk_increases_,
               b.vr_decreases_);
@@ -1081,7 +1168,8 @@ bool test_vr_timeout(Bench& b, bool late) {
     while (b.vr_rises_[0] == rises && guard++ < 3000) b.step();
     int max_ratio = 0;
     for (int k = 0; k < kPerRail; k++) max_ratio = std::max(max_ratio, b.clk_[k].exposure());
-    const int code = std::max(b.cfg_.fs_vcode, need_of(b.in_use_[0], max_ratio));
+    const int code =
+        std::max(b.cfg_.fs_vcode, std::max(need_of(b.in_use_[0], max_ratio), b.base_floor(0)));
     b.check(b.vr_rise_code_[0] == code, "fail-safe code after the late acknowledge", 0,
             b.vr_rise_code_[0], code);
   }
@@ -1301,6 +1389,333 @@ bool test_need(Bench& b) {
   return b.errors_ == 0;
 }
 
+// STAGGERED INCREASES AND FLOORS
+
+// Every core of every rail is sent to the lowest ratio and left there.
+void settle_low(Bench& b) {
+  for (int c = 0; c < kCores; c++) b.target_[c] = 0;
+  to_tick(b);
+  if (!b.settle(20000)) b.error("no settle at the lowest ratio");
+}
+
+void clear_logs(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.increase_log_[r].clear(), b.vr_ack_log_[r].clear();
+}
+
+// Waits until rail 0 has logged at least n increases.
+bool wait_increases(Bench& b, size_t n, long limit) {
+  for (long i = 0; i < limit && b.errors_ < 20; i++) {
+    if (b.increase_log_[0].size() >= n) return true;
+    b.step();
+  }
+  return false;
+}
+
+int steps_needed(int from, int to, int step) { return (to - from + step - 1) / step; }
+
+// One climb from the lowest ratio per spacing, one request per core in index order.
+bool test_stagger_spacing(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  bring_up(b);
+  for (const int spacing : {20, 1, 0, 7}) {
+    b.cfg_.incr_spacing = 0;
+    settle_low(b);
+    b.cfg_.incr_spacing = spacing;
+    for (int c = 0; c < kCores; c++) b.target_[c] = 60 + 5 * (c % kPerRail);
+    clear_logs(b);
+    to_tick(b);
+    b.exact_increase_ = true;
+    if (!b.settle(20000)) b.error("stagger_spacing: no settle");
+    b.exact_increase_ = false;
+    const long least = spacing == 0 ? 0 : std::max(spacing, 2);
+    const long most = spacing == 0 ? 0 : spacing + 2;
+    for (int r = 0; r < kRails; r++) {
+      const auto& log = b.increase_log_[r];
+      b.check(log.size() == static_cast<size_t>(kPerRail), "one increase per core", r,
+              static_cast<long>(log.size()), kPerRail);
+      for (size_t i = 0; i < log.size() && i < static_cast<size_t>(kPerRail); i++) {
+        const int core = r * kPerRail + static_cast<int>(i);
+        b.check(log[i].core == core, "lowest core index first", r, log[i].core, core);
+        if (i == 0) continue;
+        const long gap = log[i].cycle - log[i - 1].cycle;
+        b.check(gap >= least && gap <= most, "increase gap", log[i].core, gap, spacing);
+      }
+    }
+    b.check_settled("stagger_spacing settled ratio");
+  }
+  return b.errors_ == 0;
+}
+
+// A climb larger than the step is split into requests of at most the step.
+bool test_stagger_step(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  bring_up(b);
+  settle_low(b);
+  b.cfg_.incr_spacing = 6;
+  b.cfg_.incr_step = 12;
+  for (int c = 0; c < kCores; c++) b.target_[c] = 100 + 7 * (c % 5);
+  clear_logs(b);
+  to_tick(b);
+  b.exact_increase_ = true;
+  if (!b.settle(60000)) b.error("stagger_step: no settle");
+  b.exact_increase_ = false;
+  for (int c = 0; c < kCores; c++) {
+    const int r = c / kPerRail;
+    int count = 0;
+    for (const auto& e : b.increase_log_[r]) count += e.core == c;
+    const int expect = steps_needed(b.lowest(r), b.core_target(c), b.cfg_.incr_step);
+    b.check(count == expect, "requests of a split climb", c, count, expect);
+  }
+  b.check_settled("stagger_step settled ratio");
+  return b.errors_ == 0;
+}
+
+// A droop holds a staggered climb, which resumes at the next core; a new
+// target during a droop abandons it and the decreases are served.
+bool test_stagger_droop(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  bring_up(b);
+  settle_low(b);
+  for (int c = 0; c < kCores; c++) b.clk_[c].lat_min = 5, b.clk_[c].lat_max = 10;
+  b.cfg_.incr_spacing = 40;
+  b.cfg_.incr_step = 16;
+  for (int c = 0; c < kCores; c++) b.target_[c] = 120;
+  clear_logs(b);
+  to_tick(b);
+  if (!wait_increases(b, 3, 4000)) b.error("stagger_droop: no climb seen");
+  const IncreaseRise last = b.increase_log_[0].back();
+  for (int r = 0; r < kRails; r++) b.droop_[r] = true;
+  b.step();
+  const long increases = b.clk_increases_;
+  b.run(800);
+  if (b.clk_increases_ != increases) b.error("stagger_droop: increase during the droop");
+  for (int r = 0; r < kRails; r++) b.droop_[r] = false;
+  const size_t held = b.increase_log_[0].size();
+  if (!wait_increases(b, held + 1, 2000)) b.error("stagger_droop: no increase after the droop");
+  const IncreaseRise next = b.increase_log_[0][held];
+  b.check(next.core == last.core + 1, "climb resumes at the next core", 0, next.core, last.core + 1);
+
+  // Hold the climb again in the middle of a phase, then lower every target.
+  long guard = 0;
+  while (guard++ < 6000 && b.errors_ < 20) {
+    b.step();
+    const int core = b.increase_log_[0].back().core;
+    if (b.increase_log_[0].size() > held + 1 && core >= 1 && core <= kPerRail - 3) break;
+  }
+  if (guard >= 6000) b.error("stagger_droop: no second phase seen");
+  for (int r = 0; r < kRails; r++) b.droop_[r] = true;
+  b.step();
+  for (int c = 0; c < kCores; c++) b.target_[c] = 8;
+  to_tick(b);
+  const long decreases = b.vr_decreases_;
+  b.run(1500);
+  for (int c = 0; c < kCores; c++) {
+    b.check(b.clk_[c].cur == b.core_target(c), "decrease during the droop", c, b.clk_[c].cur,
+            b.core_target(c));
+  }
+  if (b.vr_decreases_ != decreases) b.error("stagger_droop: voltage decrease during the droop");
+  for (int r = 0; r < kRails; r++) b.droop_[r] = false;
+  set_targets_random(b, 60, 130);
+  to_tick(b);
+  if (!b.settle(60000)) b.error("stagger_droop: no settle");
+  b.check_settled("stagger_droop settled ratio");
+  return b.errors_ == 0;
+}
+
+// A force in the middle of a staggered phase limits the waiting cores and
+// does not restart the phase.
+bool test_stagger_target(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  b.cfg_.fs_ratio = 8;
+  bring_up(b);
+  settle_low(b);
+  for (int c = 0; c < kCores; c++) b.clk_[c].lat_min = 5, b.clk_[c].lat_max = 10;
+  b.cfg_.incr_spacing = 40;
+  b.cfg_.incr_step = 16;
+  for (int c = 0; c < kCores; c++) b.target_[c] = 120;
+  clear_logs(b);
+  to_tick(b);
+  b.exact_increase_ = true;
+  if (!wait_increases(b, 3, 4000)) b.error("stagger_target: no climb seen");
+  const size_t before = b.increase_log_[0].size();
+  const int first_forced = 5;
+  for (int c = 0; c < kCores; c++) b.therm_force_[c] = (c % kPerRail) >= first_forced;
+  b.run(400);
+  const auto& log = b.increase_log_[0];
+  b.check(log.size() >= before + 2, "waiting cores served after the force", 0,
+          static_cast<long>(log.size()), static_cast<long>(before + 2));
+  for (size_t i = before; i < log.size() && i < before + 2; i++) {
+    const int core = 3 + static_cast<int>(i - before);
+    b.check(log[i].core == core, "phase goes on after the force", 0, log[i].core, core);
+  }
+  if (!b.settle(60000)) b.error("stagger_target: no settle");
+  b.exact_increase_ = false;
+  b.check_settled("stagger_target settled ratio");
+  return b.errors_ == 0;
+}
+
+// Bring-up requests go out together and the climb after them is paced.
+bool test_stagger_bringup(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  b.cfg_.incr_spacing = 20;
+  b.cfg_.incr_step = 24;
+  for (int c = 0; c < kCores; c++) b.target_[c] = 100;
+  b.exact_increase_ = true;
+  bring_up(b);
+  for (int c = 0; c < kCores; c++) {
+    const int first = (c / kPerRail) * kPerRail;
+    b.check(b.first_clk_rise_[c] == b.first_clk_rise_[first], "bring-up requests together", c,
+            b.first_clk_rise_[c], b.first_clk_rise_[first]);
+  }
+  if (!b.settle(60000)) b.error("stagger_bringup: no settle");
+  b.exact_increase_ = false;
+  for (int c = 0; c < kCores; c++) {
+    const int r = c / kPerRail;
+    int count = 0;
+    for (const auto& e : b.increase_log_[r]) count += e.core == c;
+    const int expect = steps_needed(b.lowest(r), b.core_target(c), b.cfg_.incr_step);
+    b.check(count == expect, "requests of the climb after bring-up", c, count, expect);
+  }
+  b.check_settled("stagger_bringup settled ratio");
+  return b.errors_ == 0;
+}
+
+// Boot and fail-safe codes floored by the whole guardband at the lowest ratio,
+// and the paced climb after the fail-safe exit.
+bool test_floors(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  struct Case {
+    int boot;
+    int guardband;
+    int agb_max;
+    int vmax;
+  };
+  const Case cases[] = {{95, 10, 6, 255}, {95, 10, -20, 255}, {95, 10, 6, 108}, {200, 10, 6, 255}};
+  int floored = 0;
+  for (const Case& k : cases) {
+    b.cfg_.boot = k.boot;
+    b.cfg_.vmax = k.vmax;
+    for (int r = 0; r < kRails; r++) b.cfg_.guardband[r] = k.guardband, b.cfg_.agb_max[r] = k.agb_max;
+    b.en_ = false;
+    bring_up(b);
+    for (int r = 0; r < kRails; r++) {
+      floored += b.base_floor(r) > std::max(k.boot, need_of(b.in_use_[r], b.lowest(r)));
+    }
+  }
+  if (floored < 2 * kRails) b.error("floors: the base floor never decided the boot code");
+
+  b.cfg_.vmax = 255;
+  b.cfg_.fs_ratio = 8;
+  b.cfg_.fs_vcode = 95;
+  b.cfg_.vr_timeout = 300;
+  b.cfg_.incr_spacing = 20;
+  b.cfg_.incr_step = 24;
+  for (int r = 0; r < kRails; r++) b.cfg_.agb_max[r] = 6;
+  set_targets_random(b, 60, 100);
+  to_tick(b);
+  if (!b.settle(30000)) b.error("floors: no settle");
+  b.vr_[0].never_until = 100000000L;
+  set_targets_random(b, 110, 130);
+  to_tick(b);
+  long guard = 0;
+  while (b.vr_timeouts_ == 0 && guard++ < 5000) b.step();
+  b.run(400);
+  const long rises = b.vr_rises_[0];
+  b.vr_[0].never_until = b.cycle_ + 200;
+  guard = 0;
+  while (b.vr_rises_[0] == rises && guard++ < 3000) b.step();
+  int max_ratio = 0;
+  for (int k = 0; k < kPerRail; k++) max_ratio = std::max(max_ratio, b.clk_[k].exposure());
+  const int need_run = need_of(b.in_use_[0], max_ratio);
+  const int code = std::max(b.cfg_.fs_vcode, std::max(need_run, b.base_floor(0)));
+  b.check(b.vr_rise_code_[0] == code, "fail-safe code", 0, b.vr_rise_code_[0], code);
+  b.check(code > std::max(b.cfg_.fs_vcode, need_run), "fail-safe code decided by the base floor", 0,
+          code, need_run);
+  clear_logs(b);
+  b.exact_increase_ = true;
+  if (!b.settle(60000)) b.error("floors: no settle after the fail-safe exit");
+  b.exact_increase_ = false;
+  if (b.increase_log_[0].size() < static_cast<size_t>(2 * kPerRail)) {
+    b.error("floors: no paced climb after the fail-safe exit");
+  }
+  b.check_settled("floors settled ratio");
+  return b.errors_ == 0;
+}
+
+// An offset step up while a voltage decrease is open is raised before any
+// frequency increase.
+bool test_agb_raise(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  bring_up(b);
+  b.cfg_.incr_spacing = 8;
+  for (int c = 0; c < kCores; c++) b.target_[c] = (c % kPerRail == 0) ? 120 : 40;
+  to_tick(b);
+  if (!b.settle(30000)) b.error("agb_raise: no settle");
+  for (int r = 0; r < kRails; r++) b.vr_[r].lat_min = 300, b.vr_[r].lat_max = 300;
+  b.cfg_.vr_timeout = 2000;
+  for (int c = 0; c < kCores; c++) b.target_[c] = 60;
+  to_tick(b);
+  long guard = 0;
+  while (guard++ < 3000 && b.errors_ < 20) {
+    b.step();
+    bool all = true;
+    for (int r = 0; r < kRails; r++) all = all && b.vr_[r].busy && b.vr_[r].next < b.vr_[r].vack;
+    if (all) break;
+  }
+  if (guard >= 3000) b.error("agb_raise: no voltage decrease in flight");
+  clear_logs(b);
+  for (int r = 0; r < kRails; r++) b.cfg_.agb[r] += 5;
+  if (!b.settle(30000)) b.error("agb_raise: no settle");
+  for (int r = 0; r < kRails; r++) {
+    const auto& acks = b.vr_ack_log_[r];
+    if (acks.size() < 2 || acks[1].second <= acks[0].second) {
+      b.error("agb_raise: rail %d has no raise after the decrease", r);
+      continue;
+    }
+    const long raise_ack = acks[1].first;
+    bool after = false;
+    for (const auto& e : b.increase_log_[r]) {
+      b.check(e.cycle > raise_ack, "increase before the raise", e.core, e.cycle, raise_ack);
+      after = true;
+    }
+    if (!after) b.error("agb_raise: rail %d made no increase", r);
+  }
+  b.check_settled("agb_raise settled ratio");
+  return b.errors_ == 0;
+}
+
+// An offset step down during a droop waits for the droop to end and for the
+// frequency decreases.
+bool test_agb_lower(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  bring_up(b);
+  for (int c = 0; c < kCores; c++) b.target_[c] = 80;
+  to_tick(b);
+  if (!b.settle(30000)) b.error("agb_lower: no settle");
+  for (int c = 0; c < kCores; c++) b.clk_[c].lat_min = 60, b.clk_[c].lat_max = 100;
+  for (int r = 0; r < kRails; r++) b.droop_[r] = true;
+  b.step();
+  for (int r = 0; r < kRails; r++) b.cfg_.agb[r] -= 4;
+  for (int c = 0; c < kCores; c++) b.target_[c] = 40;
+  to_tick(b);
+  const long decreases = b.vr_decreases_;
+  b.run(1500);
+  if (b.vr_decreases_ != decreases) b.error("agb_lower: voltage decrease during the droop");
+  for (int c = 0; c < kCores; c++) {
+    b.check(b.clk_[c].cur == b.core_target(c), "frequency decrease during the droop", c,
+            b.clk_[c].cur, b.core_target(c));
+  }
+  for (int r = 0; r < kRails; r++) b.droop_[r] = false;
+  if (!b.settle(30000)) b.error("agb_lower: no settle");
+  for (int r = 0; r < kRails; r++) {
+    b.check(b.vr_decrease_clock_open_[r] == 0, "voltage decrease with a clock request open", r,
+            b.vr_decrease_clock_open_[r], 0);
+  }
+  if (b.vr_decreases_ < decreases + kRails) b.error("agb_lower: no voltage decrease after the droop");
+  b.check_settled("agb_lower settled ratio");
+  return b.errors_ == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1328,6 +1743,14 @@ int main(int argc, char** argv) {
   else if (test == "raise") ok = test_raise(b);
   else if (test == "wait_targets") ok = test_wait_targets(b);
   else if (test == "enable") ok = test_enable(b);
+  else if (test == "stagger_spacing") ok = test_stagger_spacing(b);
+  else if (test == "stagger_step") ok = test_stagger_step(b);
+  else if (test == "stagger_droop") ok = test_stagger_droop(b);
+  else if (test == "stagger_target") ok = test_stagger_target(b);
+  else if (test == "stagger_bringup") ok = test_stagger_bringup(b);
+  else if (test == "floors") ok = test_floors(b);
+  else if (test == "agb_raise") ok = test_agb_raise(b);
+  else if (test == "agb_lower") ok = test_agb_lower(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

@@ -615,15 +615,26 @@ from this specification. The table in use is taken to change when
 ``table_pending`` falls, and at that cycle the ratios must already fit the new
 table. The bound checker runs in every test.
 
+Every increase is also checked against the pacing rules. It must lie within
+``incr_step`` of the core's ratio and at least ``incr_spacing`` cycles after
+the previous increase of the rail. An increase to a core at or below the
+index of the previous one starts a new phase, so no increase of the rail may
+then be open unless it has timed out. While a test holds its targets steady
+and taken, every increase must equal the step ratio
+``min(T[c], fmax(Vs), ratio + incr_step)`` computed from the agents' state.
+The tests written before the stagger run with ``incr_spacing`` and
+``incr_step`` at 0, and ``vfseq_random`` draws both, with each left at 0 now
+and then.
+
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Stimulus
    * - ``vfseq_random``
-     - random targets, forces, guardbands, droops, need lag, table commits,
-       late agents, spurious acknowledges and mean settings on every rail at
-       once
+     - random targets, forces, guardbands, fused offset maxima, droops, need
+       lag, table commits, late agents, spurious acknowledges, mean settings,
+       spacings and steps on every rail at once
    * - ``vfseq_random_min``, ``vfseq_random_max``, ``vfseq_random_wide1``
      - the same at 4 cores on 1 rail, 64 cores on 8 rails and 64 cores on 1
        rail
@@ -659,5 +670,33 @@ table. The bound checker runs in every test.
    * - ``vfseq_wait_targets``
      - targets changed at every tick of a long wait after reset, where every
        increase after bring-up must go to the target in force
+   * - ``vfseq_stagger_spacing``
+     - climbs from the lowest ratio at spacings of 20, 1, 0 and 7, one
+       request per core in index order with gaps of ``max(incr_spacing, 2)``
+       to ``incr_spacing + 2`` cycles, or all in one cycle at 0
+   * - ``vfseq_stagger_step``
+     - climbs of 92 to 120 ratio codes at a step of 12, split into exactly
+       the number of requests the step gives
+   * - ``vfseq_stagger_droop``
+     - a droop in the middle of a phase, after which the next core in index
+       order is served, then a droop and lowered targets in the middle of a
+       phase, where the decreases must be served during the droop
+   * - ``vfseq_stagger_target``
+     - a force on the upper cores of every rail in the middle of a phase,
+       which must go on with the next core and skip the forced ones
+   * - ``vfseq_stagger_bringup``
+     - spacing and step set from reset, bring-up requests all in one cycle per
+       rail, then a paced climb to the targets
+   * - ``vfseq_floors``
+     - boot codes decided by the base floor, by the need, by ``vmax`` and by
+       ``boot_vcode``, then a regulator timeout whose fail-safe code is
+       decided by the base floor, and the paced climb after the fail-safe exit
+   * - ``vfseq_agb_raise``
+     - an offset step up while every rail has a voltage decrease open, where
+       no increase may rise before the raise is acknowledged
+   * - ``vfseq_agb_lower``
+     - an offset step down and lowered targets during a droop, where the
+       voltage decrease waits for the droop to end and for the clock
+       decreases
 
 Every test runs on a fixed seed from random initial state and passes.

@@ -87,10 +87,11 @@ Tests
        below the floor sum, bumpless changes, stale telemetry, floors above
        caps
    * - sequencer
-     - ``vfseq_*`` (17 tests)
+     - ``vfseq_*`` (25 tests)
      - random agent latency, droop during a change, table commit during a
        decrease, missing and late acknowledges, a dead clock generator, reset
-       bring-up, the need handshake with the sensor intake
+       bring-up, the need handshake with the sensor intake, increase spacing
+       and step, the boot and fail-safe floors, guardband offset steps
    * - top level
      - ``top_*`` (15 tests)
      - register smoke, reset in traffic, reset protection, latency, vote,

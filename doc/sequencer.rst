@@ -318,10 +318,10 @@ ratio. The queue of an increase phase is served as follows.
   queue without a request. The next core still counts its spacing from the
   last request that went out.
 - The unit takes two cycles per queued core, so a spacing of 1 gives
-  requests two cycles apart. A request rises at most 2 cycles after the first
-  cycle in which the spacing, the droop, the need and the enable allow it,
-  plus 2 cycles for every queued core before it that left the queue without
-  a request.
+  requests two cycles apart. After the first request of a phase, each
+  request rises at most 2 cycles after the first cycle in which the
+  spacing, the droop, the need and the enable allow it, plus 2 cycles for
+  every queued core before it that left the queue without a request.
 
 Decreases are never spaced or split. This covers the decrease phase, the
 bring-up requests to ``lo[r]`` and the fail-safe requests, and none of them

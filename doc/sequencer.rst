@@ -314,9 +314,9 @@ ratio. The queue of an increase phase is served as follows.
   request, so the first increase is not held.
 - The ratio requested for a queued core is ``min(d[c], T[c], ratio +
   incr_step)``, with ``incr_step`` as configured in the cycle before the
-  request rises and ``T[c]`` as it stood one cycle earlier. A core for which this is not above its ratio leaves the
-  queue without a request. The next core still counts its spacing from the
-  last request that went out.
+  request rises and ``T[c]`` as it stood one cycle earlier. A core for which
+  this is not above its ratio leaves the queue without a request. The next
+  core still counts its spacing from the last request that went out.
 - The unit takes two cycles per queued core, so a spacing of 1 gives
   requests two cycles apart. After the first request of a phase, each
   request rises at most 2 cycles after the first cycle in which the

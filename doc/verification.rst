@@ -120,10 +120,11 @@ Tests
        a whole window of stretch, hold-down, every hold cause, configuration
        at ticks, reset in mid-operation, random runs
    * - sequencer
-     - ``vfseq_*`` (17 tests)
+     - ``vfseq_*`` (25 tests)
      - random agent latency, droop during a change, table commit during a
        decrease, missing and late acknowledges, a dead clock generator, reset
-       bring-up, the need handshake with the sensor intake
+       bring-up, the need handshake with the sensor intake, increase spacing
+       and step, the boot and fail-safe floors, guardband offset steps
    * - top level
      - ``top_*`` (15 tests)
      - register smoke, reset in traffic, reset protection, latency, vote,

@@ -214,9 +214,8 @@ An apply that lowers the guardband can lift ``lo`` above the offset. The unit
 raises the offset to the new ``lo`` at the next tick, whether or not that
 tick ends a window, and does not count the raise as a step. For the one
 interval between the apply and that tick the sequencer sees the new static
-guardband with the old offset, so the total can be negative for that
-interval. Firmware that lowers the guardband by more than the current margin
-can avoid this by disabling the unit for one interval first.
+guardband with the old offset. The sum can then be negative, and the
+sequencer floors it at zero in its target.
 
 Hold causes
 -----------

@@ -177,13 +177,18 @@ increases about to be requested (see below).
 
 The rail target is
 
-- ``Vt = min(max(need(max T[c]) + guardband[r] + agb_vfseq_offset_q[r],
+- ``Vt = min(max(need(max T[c]) + max(guardband[r] + agb_vfseq_offset_q[r], 0),
   vmin), vmax)``, computed without overflow in signed arithmetic,
 - ``Vt = max(Vt, min(need_new(M[r]), vmax))`` while a new table is pending,
   where ``need_new`` uses the pending table and the current fuse value,
 - ``Vf = max(need_run[r], min(need_run[r] + guardband[r] +
   agb_vfseq_offset_q[r], vmax))``, the floor,
 - ``Vreq = max(Vt, Vf)``.
+
+The sum of the static guardband and the adaptive offset is floored at zero
+in ``Vt``. An apply that lowers ``guardband[r]`` reaches the sequencer an
+interval before ``lm_agb`` can raise its offset to the new lower bound, and
+the floor keeps the target from dropping below the need in that interval.
 
 ``Vreq`` is the code of every normal regulator request. The floor covers
 cores whose ratio is above their target, in particular cores whose clock

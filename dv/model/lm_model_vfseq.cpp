@@ -149,8 +149,8 @@ uint32_t vfseq_model::rail_vt(const config& cfg, int r, const std::vector<uint32
   for (int c = r * size_.cores_per_rail(); c < (r + 1) * size_.cores_per_rail(); c++) {
     max_t = std::max(max_t, core_target(cfg, c, target, force));
   }
-  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + cfg.vfseq.guardband[r] +
-                      agb_offset_[r];
+  const int64_t guard = std::max<int64_t>(int64_t(cfg.vfseq.guardband[r]) + agb_offset_[r], 0);
+  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + guard;
   return uint32_t(clamp64(raw, cfg.vfseq.vmin, cfg.vfseq.vmax));
 }
 

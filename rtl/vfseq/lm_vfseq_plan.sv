@@ -44,7 +44,8 @@ module lm_vfseq_plan
   logic        [     RATIO_W-1:0]              reach_max_q;
   logic        [     RATIO_W-1:0]              target_max_q;
   logic        [     VCODE_W-1:0]              need_target_q;
-  logic signed [      VSUM_W-1:0]              need_guarded;
+  logic signed [      VSUM_W-1:0]              guard_sum;
+  logic signed [      VSUM_W-1:0]              guard_total;
   logic signed [      VSUM_W-1:0]              vt_sum;
   logic signed [      VSUM_W-1:0]              floor_guarded;
   logic signed [      VSUM_W-1:0]              floor_sum;
@@ -159,8 +160,11 @@ module lm_vfseq_plan
       .need_q   (need_target_q)
   );
 
-  assign need_guarded = $signed({3'b000, need_target_q}) + $signed({3'b000, guardband});
-  assign vt_sum       = need_guarded + VSUM_W'($signed(agb_offset));
+  // The adaptive offset can take the sum below zero for the interval after an
+  // apply lowers the static guardband, so the sum is floored at zero.
+  assign guard_sum   = $signed({3'b000, guardband}) + VSUM_W'($signed(agb_offset));
+  assign guard_total = guard_sum[VSUM_W-1] ? $signed({VSUM_W{1'b0}}) : guard_sum;
+  assign vt_sum      = $signed({3'b000, need_target_q}) + guard_total;
 
   always_comb begin
     if (vt_sum < $signed({3'b000, vmin})) begin

@@ -452,7 +452,7 @@ class Bench {
   }
 
   int rail_vt(int r, int max_target) const {
-    int v = need_of(in_use_[r], max_target) + cfg_.guardband[r] + cfg_.agb[r];
+    int v = need_of(in_use_[r], max_target) + std::max(cfg_.guardband[r] + cfg_.agb[r], 0);
     return std::min(std::max(v, cfg_.vmin), cfg_.vmax);
   }
 

@@ -3,7 +3,7 @@
 #include <sstream>
 
 #include "lm_model_impl.h"
-#include "lm_regs_added.h"
+#include "lm_regs.h"
 
 namespace lm {
 

@@ -2,7 +2,7 @@
 #include <algorithm>
 
 #include "lm_model_impl.h"
-#include "lm_regs_added.h"
+#include "lm_regs.h"
 
 namespace lm {
 
@@ -345,10 +345,10 @@ bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effe
       if (data & 1) lock = true;
       return true;
     case LM_IRQ_STATUS:
-      effect.irq_clear = data & LM_MODEL_IRQ_MASK;
+      effect.irq_clear = data & LM_IRQ_ALL_MASK;
       return true;
     case LM_IRQ_ENABLE:
-      irq_enable = data & LM_MODEL_IRQ_MASK;
+      irq_enable = data & LM_IRQ_ALL_MASK;
       return true;
     case LM_DIDT_CLR:
       for (int r = 0; r < size_.rails; r++) {

@@ -1,6 +1,6 @@
 // Register reads: global, configuration and status registers.
 #include "lm_model_impl.h"
-#include "lm_regs_added.h"
+#include "lm_regs.h"
 
 namespace lm {
 
@@ -247,7 +247,7 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
 }
 
 uint32_t model_impl::irq_known_mask() const {
-  uint32_t known = LM_MODEL_IRQ_MASK;
+  uint32_t known = LM_IRQ_ALL_MASK;
   if (irq_didt_unknown) known &= ~(1u << LM_IRQ_DIDT_VIOLATION_SHIFT);
   if (!pub_known) {
     known &= ~((1u << LM_IRQ_THERM_WARN_SHIFT) | (1u << LM_IRQ_THERM_HIGH_SHIFT) |
@@ -259,7 +259,7 @@ uint32_t model_impl::irq_known_mask() const {
                (1u << LM_IRQ_UNEXPECTED_ACK_SHIFT));
   }
   if (fast.untracked) known &= ~(1u << LM_IRQ_SNS_BLIND_SHIFT);
-  return known | ~LM_MODEL_IRQ_MASK;
+  return known | ~LM_IRQ_ALL_MASK;
 }
 
 }  // namespace lm

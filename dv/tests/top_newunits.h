@@ -6,7 +6,7 @@
 #include <random>
 #include <vector>
 
-#include "lm_regs_added.h"
+#include "lm_regs.h"
 #include "top_env.h"
 #include "wake_checker.h"
 

@@ -333,7 +333,7 @@ int sensors_off_increase(const TestArgs& args) {
   env.set_requests(std::vector<uint32_t>(kNumCores, 60));
   h.check(env.wait_settled(300000), "settled at ratio 60");
 
-  env.write(LM_IRQ_STATUS, LM_MODEL_IRQ_MASK);
+  env.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
   env.write(LM_SNS_OFF(0), (1u << kCoresPerRail) - 1);
   env.commit();
   h.step(20);

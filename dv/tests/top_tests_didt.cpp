@@ -107,7 +107,7 @@ int didt_review(const TestArgs& args) {
   WakeChecker checker(h);
   WakeTraffic traffic(h, args.seed);
   if (!env.bring_up(kWakeEnables)) return env.finish();
-  env.write(LM_IRQ_STATUS, LM_MODEL_IRQ_MASK);
+  env.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
 
   WakeBucket review;
   review.cost[0] = review.cost[1] = 10;
@@ -272,7 +272,7 @@ int didt_violation(const TestArgs& args) {
   slow.capacity = 48;
   slow.wait_bound = legal_bound(slow);
   apply_bucket(env, checker, slow);
-  env.write(LM_IRQ_STATUS, LM_MODEL_IRQ_MASK);
+  env.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
   env.write(LM_IRQ_ENABLE, 1u << LM_IRQ_DIDT_VIOLATION_SHIFT);
   traffic.raise_all();
   h.step(50);
@@ -343,8 +343,8 @@ int newregs(const TestArgs& args) {
     h.check((env.read(LM_RAIL_FLAGS(r)) >> LM_RAIL_FLAGS_AGB_FROZEN_SHIFT) & 1, "rail %u guardband frozen", r);
     h.check((env.read(LM_AGB_RAIL(r)) & 0xFF) == 0, "rail %u offset at the fused maximum 0", r);
   }
-  env.write(LM_IRQ_ENABLE, LM_MODEL_IRQ_MASK);
-  h.check(env.read(LM_IRQ_ENABLE) == LM_MODEL_IRQ_MASK, "IRQ_ENABLE holds 15 sources");
+  env.write(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK);
+  h.check(env.read(LM_IRQ_ENABLE) == LM_IRQ_ALL_MASK, "IRQ_ENABLE holds 15 sources");
   env.write(LM_IRQ_ENABLE, 0);
 
   // Every new check rejects the whole apply, first failing check wins
@@ -426,7 +426,7 @@ int regs_defer(const TestArgs& args) {
   };
   uint32_t value = 0x100;
   for (const Case& c : {Case{0, true}, Case{-7, true}, Case{-8, false}, Case{-3, true}, Case{-20, false}}) {
-    env.write(LM_IRQ_STATUS, LM_MODEL_IRQ_MASK);
+    env.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
     env.write(LM_COMMIT, 1);
     const uint32_t before = count();
     next_tick();

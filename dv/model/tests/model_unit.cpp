@@ -5,7 +5,7 @@
 
 #include "lm_model.h"
 #include "lm_model_impl.h"
-#include "lm_regs_added.h"
+#include "lm_regs.h"
 
 namespace {
 

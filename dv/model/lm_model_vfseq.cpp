@@ -597,12 +597,14 @@ void vfseq_model::commit() {
   vmodel_tick_ = vmodel;
   for (int r = 0; r < size_.rails; r++) {
     vmodel[r] = uint32_t(vm_[r] >> 12);
-    // The valid bit rises one or two cycles after the acknowledge at the
-    // port, depending on whether the taken acknowledge is the registered one.
+    // The valid bit rises in the cycle after the acknowledge is taken, and it
+    // is taken from the input register, so two cycles after it is high at the
+    // port. Taking it a cycle earlier would leave the admission of the rail's
+    // sensors undecided for the rest of the run.
     const rail_port& rail = rail_[r];
     if (!rail.valid_seen) valid[r] = 0;
     else if (cycles_ - rail.valid_at >= 1) valid[r] = 1;
-    else valid[r] = 2;
+    else valid[r] = 0;
   }
   if (wait_left_ > 0) wait_left_--;
   cycles_++;

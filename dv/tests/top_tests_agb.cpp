@@ -44,6 +44,15 @@ bool agb_bring_up(TopEnv& env, uint32_t enables, int32_t fuse_min, int32_t fuse_
   return off;
 }
 
+// Reads whose value the model left undecided, shown with the verdict
+int finish_agb(TopEnv& env) {
+  if (env.reference) {
+    env.h.note("model left %llu register reads undecided",
+               static_cast<unsigned long long>(env.reference->unchecked_reads()));
+  }
+  return env.finish();
+}
+
 // Settled state with each rail's published offset added to its guardband
 bool settle(TopEnv& env, uint64_t limit) {
   const std::vector<uint32_t> guardband = env.cfg.guardband;
@@ -74,7 +83,7 @@ uint64_t droop_events_total(TopEnv& env) {
 int agb_quiet_down(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
-  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, -2, 10)) return env.finish();
+  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, -2, 10)) return finish_agb(env);
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
   h.check(settle(env, 400000), "settled with the guardband held");
   const uint64_t events = droop_events_total(env);
@@ -105,14 +114,14 @@ int agb_quiet_down(const TestArgs& args) {
   }
   h.check(settle(env, 200000), "settled at the lowered voltage");
   h.check(droop_events_total(env) == events, "no droop event on the way down");
-  return env.finish();
+  return finish_agb(env);
 }
 
 // A SINGLE CORE STRETCHING OFTEN STEPS THE OFFSET UP
 int agb_stretch_up(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
-  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, -10, 10)) return env.finish();
+  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, -10, 10)) return finish_agb(env);
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
   h.check(settle(env, 400000), "settled");
   write_agb(env, 2, 2, 2, 2, 16);
@@ -150,7 +159,7 @@ int agb_stretch_up(const TestArgs& args) {
   h.check(high.count > 16, "window count %u above the high target", high.count);
   const RailGuard other = read_guard(env, 1);
   h.check(other.steps_up == 0, "rail 1 without stretches took no step up");
-  return env.finish();
+  return finish_agb(env);
 }
 
 // EVERY HOLD CAUSE RETURNS THE FUSED MAXIMUM
@@ -159,7 +168,7 @@ int agb_hold(const TestArgs& args) {
   Harness& h = env.h;
   env.cfg.vr_timeout = 6000;
   env.cfg.clk_timeout = 2000;
-  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, -2, 10)) return env.finish();
+  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, -2, 10)) return finish_agb(env);
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
   h.check(settle(env, 400000), "settled");
   write_agb(env, 1, 2, 0, 2, 16);
@@ -225,14 +234,14 @@ int agb_hold(const TestArgs& args) {
   h.check(h.step_until([&] { return ((env.read(LM_RAIL_FLAGS(0)) >> 4) & 1) == 0; }, 400000),
           "vr_fault clears after the late acknowledge");
   stepped_down(0);
-  return env.finish();
+  return finish_agb(env);
 }
 
 // A COMMANDED 50 MV DECREASE AND INCREASE WITH NO DROOP EVENT
 int agb_commanded(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
-  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, 0, 10)) return env.finish();
+  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, 0, 10)) return finish_agb(env);
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
   h.check(settle(env, 400000), "settled");
   h.step(20000);
@@ -274,7 +283,7 @@ int agb_commanded(const TestArgs& args) {
   h.check(active == 0, "no stretch or throttle during the moves (%llu core cycles)",
           static_cast<unsigned long long>(active));
   h.check(droop_events_total(env) == events, "no droop event");
-  return env.finish();
+  return finish_agb(env);
 }
 
 // THE STRETCH RATE RISES AS THE OFFSET STEPS DOWN
@@ -284,7 +293,7 @@ int agb_commanded(const TestArgs& args) {
 int agb_stretch_rate(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
-  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, -2, 10)) return env.finish();
+  if (!agb_bring_up(env, kAgbEnables & ~kEnAgb, -2, 10)) return finish_agb(env);
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
   h.check(settle(env, 400000), "settled");
   env.checker->set_timing_check(true);
@@ -321,7 +330,7 @@ int agb_stretch_rate(const TestArgs& args) {
   h.check(running == -2, "offset reached the fused minimum");
   h.check(at_bottom > at_top + 4, "stretch starts per window rise from %u at offset 10 to %u at offset -2",
           at_top, at_bottom);
-  return env.finish();
+  return finish_agb(env);
 }
 
 // AN INCREASE ON A RAIL WITH EVERY SENSOR OFF COMPLETES

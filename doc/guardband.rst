@@ -245,7 +245,7 @@ values at the tick that ends the interval:
    offset' = fuse_max[r]   position' = 0   count' = 0   stretch_all' = 1
    holddown' = 0           frozen = 1
 
-The counters, the count status and the step counts keep their values. The
+The count status and the step counts keep their values. The
 first interval without a hold starts a fresh window from the fused maximum,
 and ``frozen`` is 0 after the tick that ends it. So a single cycle of hold
 anywhere in an interval costs the rail its window and its offset.
@@ -442,5 +442,10 @@ raise to ``lo`` and a ``stretch_all`` that is not restarted at a window end.
 Each fault was caught by the model comparison, and the missing raise also
 by ``a_offset_above_lo``.
 
-``lm_agb`` is not yet instantiated in ``lm_top``, so no top-level test has run
-it, and the guardband figure of the README is still not measured.
+The top-level tests run the unit inside ``lm_top`` against the reference
+model and the plant. ``top_agb_quiet_down``, ``top_agb_stretch_up``,
+``top_agb_commanded`` and ``top_agb_stretch_rate`` pass. ``top_agb_hold`` is
+listed in ``dv/known_failing.txt``. Its one mismatch is the regulator-fault
+bit of ``RAIL_FLAGS`` read just after the late acknowledge, which the
+sequencer drives, while the guardband fields of every read agree with the
+model. The guardband figure of the README is still not measured.

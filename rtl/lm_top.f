@@ -37,4 +37,8 @@ rtl/vfseq/lm_vfseq_plan.sv
 rtl/vfseq/lm_vfseq_rail.sv
 rtl/vfseq/lm_vfseq.sv
 rtl/agb/lm_agb.sv
+rtl/didt/lm_didt_age.sv
+rtl/didt/lm_didt_bucket.sv
+rtl/didt/lm_didt_rail.sv
+rtl/didt/lm_didt.sv
 rtl/top/lm_top.sv

@@ -82,6 +82,8 @@ void model_impl::reset_all() {
   agb.reset(size);
   fuses_loaded = false;
   irq_didt_unknown = false;
+  irq_didt_latched = false;
+  irq_didt_settle = 0;
   count = 0;
   stamp = 0;
   act_idx_q = 0;
@@ -265,10 +267,18 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (didt.violation_state[r] == 2) violation_undecided = true;
     if (rising(prev_violation, r, didt.stat.violation[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   }
+  // The interrupt line follows the status a cycle later, so it stays
+  // undecided for two cycles after the flag is decided again.
   const uint32_t didt_bit = 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
-  if (violation_undecided) irq_didt_unknown = true;
-  else if (events & didt_bit) irq_didt_unknown = false;
-  else if ((effect.irq_clear & didt_bit) && !(events & didt_bit)) irq_didt_unknown = false;
+  if (violation_undecided) {
+    irq_didt_latched = true;
+    irq_didt_settle = 3;
+  } else {
+    if (events & didt_bit) irq_didt_latched = false;
+    else if (effect.irq_clear & didt_bit) irq_didt_latched = false;
+    if (irq_didt_settle > 0) irq_didt_settle--;
+  }
+  irq_didt_unknown = irq_didt_latched || irq_didt_settle > 0;
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;
   if (vfseq.evt_unexpected) events |= 1u << LM_IRQ_UNEXPECTED_ACK_SHIFT;

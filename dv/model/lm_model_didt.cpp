@@ -7,6 +7,7 @@ namespace lm {
 
 namespace {
 constexpr uint32_t kWaitMax = 1023;
+constexpr uint32_t kFlagSlack = 3;   // cycles the flag may take after its cause
 }  // namespace
 
 void didt_model::reset(const model_size& size) {
@@ -20,6 +21,8 @@ void didt_model::reset(const model_size& size) {
   tokens_known.assign(size.rails, true);
   worst_known.assign(size.rails, true);
   violation_state.assign(size.rails, 0);
+  grants_known.assign(size.rails, true);
+  certain_run_.assign(size.rails, 0);
   req_.assign(2 * size.cores, requester());
   tokens_.assign(size.rails, 0);
   worst_full_.assign(size.rails, 0);
@@ -81,6 +84,9 @@ void didt_model::cycle(const config& cfg, const port_in& in, const std::vector<b
       req_[oldest].queued = false;
       stat.grants[r]++;
     }
+
+    // The count may step at the grant edge or a cycle later
+    grants_known[r] = !grant_now;
     tokens_[r] = std::min<int64_t>(capacity, tokens - spent + cfg.didt.refill);
     stat.tokens[r] = uint32_t(tokens_[r]);
 
@@ -98,11 +104,14 @@ void didt_model::cycle(const config& cfg, const port_in& in, const std::vector<b
     stat.worst_wait[r] = uint32_t(worst_full_[r]);
 
     // A clear loses to a flag that sets in the same cycle, and a set flag
-    // that is cleared while its cause stays sets again a cycle later.
+    // that is cleared while its cause stays sets again a cycle later. The
+    // flag's own latency is not given, so it is undecided for a few cycles
+    // after its cause is certain.
+    certain_run_[r] = certain ? certain_run_[r] + 1 : 0;
     int& state = violation_state[r];
     if (violation_clr[r] && state != 0) state = 0;
-    else if (certain) state = 1;
-    else if (possible && state == 0) state = 2;
+    else if (certain_run_[r] >= kFlagSlack) state = 1;
+    else if ((certain || possible) && state == 0) state = 2;
     stat.violation[r] = state == 1;
 
     // Releases, withdrawals and new entries in requester order

@@ -366,6 +366,7 @@ class didt_model {
   std::vector<uint32_t> grant_q;       // lm_core_wake_gnt this cycle
   std::vector<bool> tokens_known, worst_known;
   std::vector<int> violation_state;    // 0 clear, 1 set, 2 undecided
+  std::vector<bool> grants_known;
 
   void reset(const model_size& size);
   void cycle(const config& cfg, const port_in& in, const std::vector<bool>& violation_clr,
@@ -382,6 +383,7 @@ class didt_model {
   std::vector<requester> req_;         // core x 2 + kind
   std::vector<int64_t> tokens_;
   std::vector<uint64_t> worst_full_, worst_enabled_;
+  std::vector<uint32_t> certain_run_;
   bool enabled_ = false;
   uint64_t enable_start_ = 0;
   uint64_t cycles_ = 0;
@@ -503,6 +505,8 @@ class model_impl {
   std::vector<bool> prev_warn, prev_high, prev_crit, prev_fault, prev_bad, prev_blind, prev_stale,
       prev_infeasible, prev_violation;
   bool irq_didt_unknown = false;       // IRQ bit 14 follows an undecided violation bit
+  bool irq_didt_latched = false;
+  int irq_didt_settle = 0;
   bool fuses_loaded = false;
 
   void cycle(const port_in& in, const port_out& out);

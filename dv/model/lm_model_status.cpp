@@ -174,6 +174,7 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
   }
   if (in_array(addr, LM_DIDT_RAIL_GRANTS(0), size.rails, i)) {
     data = didt.stat.grants[i];
+    known = didt.grants_known[i] ? 0xffffffffu : 0u;
     return true;
   }
   if (in_array(addr, LM_AGB_RAIL(0), size.rails, i)) {

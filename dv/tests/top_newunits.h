@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <cstdio>
 #include <random>
 #include <vector>
 
@@ -19,6 +20,20 @@ enum : uint32_t {
 
 constexpr uint32_t kDidtLatency = 2;
 constexpr uint32_t kWakePerRail = 2 * kCoresPerRail;
+
+// Prints the first model mismatches ahead of the verdict
+inline int finish_with_mismatches(TopEnv& env) {
+  if (env.reference) {
+    size_t shown = 0;
+    for (const mismatch& m : env.reference->mismatches()) {
+      if (shown++ == 12) break;
+      std::printf("mismatch at model cycle %llu: %s expected 0x%llx seen 0x%llx\n",
+                  static_cast<unsigned long long>(m.cycle), m.name.c_str(),
+                  static_cast<unsigned long long>(m.expected), static_cast<unsigned long long>(m.seen));
+    }
+  }
+  return env.finish();
+}
 
 inline void write_bucket(TopEnv& env, const WakeBucket& bucket) {
   env.write(LM_DIDT_BUCKET, (bucket.capacity & 0xFF) | ((bucket.refill & 0xFF) << 8));

@@ -50,7 +50,7 @@ int finish_agb(TopEnv& env) {
     env.h.note("model left %llu register reads undecided",
                static_cast<unsigned long long>(env.reference->unchecked_reads()));
   }
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 // Settled state with each rail's published offset added to its guardband

@@ -55,7 +55,7 @@ int didt_burst(const TestArgs& args) {
   Harness& h = env.h;
   WakeChecker checker(h);
   WakeTraffic traffic(h, args.seed);
-  if (!env.bring_up(kWakeEnables)) return env.finish();
+  if (!env.bring_up(kWakeEnables)) return finish_with_mismatches(env);
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
 
   // Capacity at cmax + refill - 1 and (B - L) x refill at exactly N x cmax
@@ -97,7 +97,7 @@ int didt_burst(const TestArgs& args) {
   h.check(checker.violations() == 0, "wake checker held (%llu violations, %llu grants)",
           static_cast<unsigned long long>(checker.violations()),
           static_cast<unsigned long long>(checker.grants()));
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 // REVIEW CASE
@@ -106,7 +106,7 @@ int didt_review(const TestArgs& args) {
   Harness& h = env.h;
   WakeChecker checker(h);
   WakeTraffic traffic(h, args.seed);
-  if (!env.bring_up(kWakeEnables)) return env.finish();
+  if (!env.bring_up(kWakeEnables)) return finish_with_mismatches(env);
   env.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
 
   WakeBucket review;
@@ -130,7 +130,7 @@ int didt_review(const TestArgs& args) {
   burst(env, traffic, checker, review, "review case");
   h.check(checker.violations() == 0, "wake checker held (%llu violations)",
           static_cast<unsigned long long>(checker.violations()));
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 // RANDOM TRAFFIC WITH WITHDRAWALS AND A DISABLED SPELL
@@ -139,7 +139,7 @@ int didt_random(const TestArgs& args) {
   Harness& h = env.h;
   WakeChecker checker(h);
   WakeTraffic traffic(h, args.seed);
-  if (!env.bring_up(kWakeEnables)) return env.finish();
+  if (!env.bring_up(kWakeEnables)) return finish_with_mismatches(env);
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
   traffic.set_random(true);
   traffic.set_rates(0.02, 0.01, 40);
@@ -176,7 +176,7 @@ int didt_random(const TestArgs& args) {
   h.check(checker.grants() > 2000, "traffic granted");
   h.check(checker.worst_wait() <= reset_bucket.wait_bound, "waits within the reset bound");
   h.check(checker.violations() == 0, "wake checker held");
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 // BLOCK RESET IN MID-TRAFFIC
@@ -185,7 +185,7 @@ int didt_reset(const TestArgs& args) {
   Harness& h = env.h;
   WakeChecker checker(h);
   WakeTraffic traffic(h, args.seed);
-  if (!env.bring_up(kWakeEnables)) return env.finish();
+  if (!env.bring_up(kWakeEnables)) return finish_with_mismatches(env);
   traffic.set_random(true);
   traffic.set_rates(0.05, 0.005, 30);
   h.step(3000);
@@ -224,7 +224,7 @@ int didt_reset(const TestArgs& args) {
   read_wake_status(env);
   h.check(checker.grants() > 100, "grants resume after the apply");
   h.check(checker.violations() == 0, "wake checker held");
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 // WAKE REQUESTS DURING A DROOP AND A FREQUENCY CHANGE
@@ -233,7 +233,7 @@ int didt_droop_freq(const TestArgs& args) {
   Harness& h = env.h;
   WakeChecker checker(h);
   WakeTraffic traffic(h, args.seed);
-  if (!env.bring_up(kWakeEnables | kEnTherm | kEnPmeter)) return env.finish();
+  if (!env.bring_up(kWakeEnables | kEnTherm | kEnPmeter)) return finish_with_mismatches(env);
   env.set_requests(std::vector<uint32_t>(kNumCores, 60));
   h.check(env.wait_settled(300000), "settled at ratio 60");
   traffic.set_random(true);
@@ -253,7 +253,7 @@ int didt_droop_freq(const TestArgs& args) {
     read_wake_status(env);
   }
   h.check(checker.violations() == 0, "wake checker held");
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 // VIOLATION, ITS INTERRUPT AND THE CLEAR COMMANDS
@@ -264,7 +264,7 @@ int didt_violation(const TestArgs& args) {
   Harness& h = env.h;
   WakeChecker checker(h);
   WakeTraffic traffic(h, args.seed);
-  if (!env.bring_up(kWakeEnables)) return env.finish();
+  if (!env.bring_up(kWakeEnables)) return finish_with_mismatches(env);
 
   WakeBucket slow;
   slow.cost[0] = slow.cost[1] = 48;
@@ -303,7 +303,7 @@ int didt_violation(const TestArgs& args) {
   h.check(!h.out().lm_irq, "interrupt line low after the clear");
   traffic.drop_all();
   h.step(20);
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 // NEW REGISTERS: RESET VALUES, LOCK AND THE CHECKS 20 TO 26
@@ -390,7 +390,7 @@ int newregs(const TestArgs& args) {
   h.check(!error, "DIDT_BUCKET still writable under LOCK");
   error = h.apb_write(LM_VF_STAGGER, LM_VF_STAGGER_RESET);
   h.check(!error, "VF_STAGGER still writable under LOCK");
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 // DEFERRED APPLY
@@ -455,7 +455,7 @@ int regs_defer(const TestArgs& args) {
   write_at(tick, LM_COMMIT, 1);
   h.step(2);
   h.check(count() == before + 1, "COMMIT in the tick cycle applied at that tick");
-  return env.finish();
+  return finish_with_mismatches(env);
 }
 
 RegisterTest register_didt_burst("didt_burst", didt_burst);

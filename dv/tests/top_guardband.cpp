@@ -138,17 +138,18 @@ Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_
 }
 
 // ADAPTIVE GUARDBAND
-// Static guardband as found for the fixed run, fused maximum 0 so the offset
-// starts there, and a fused minimum that lets it reach the whole guardband.
-Window adaptive_guardband(TopEnv& env, const RunLength& length, const std::vector<uint32_t>& guard,
-                          std::vector<int>& offset, uint64_t& failures) {
+// The static guardband stays at its reset value, which sits above both droop
+// release margins, with the fused maximum at 0 so that the offset starts
+// there and a fused minimum that lets it trim the whole guardband. The
+// fixed run's answer is not used.
+Window adaptive_guardband(TopEnv& env, const RunLength& length, std::vector<int>& offset,
+                          uint64_t& failures) {
   Harness& h = env.h;
-  for (unsigned r = 0; r < kNumRails; ++r) env.cfg.guardband[r] = guard[r];
   env.write(LM_AGB_WINDOW, (16u << LM_AGB_WINDOW_WINDOW_SHIFT) | (1u << LM_AGB_WINDOW_STEP_SHIFT) |
                                (4u << LM_AGB_WINDOW_HOLD_SHIFT));
   env.write(LM_AGB_TARGET, (2u << LM_AGB_TARGET_LOW_SHIFT) | (16u << LM_AGB_TARGET_HIGH_SHIFT));
   const uint64_t failures_before = env.plant->timing_failures();
-  set_guardbands(env, guard);
+  env.commit();
   h.step(length.adapt * env.cfg.interval_cycles);
   const Window window = measure(env, length.measure);
   failures = env.plant->timing_failures() - failures_before;
@@ -203,7 +204,7 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
     uint64_t adaptive_failures = 0;
     Window adaptive;
     if (start(adaptive_env, mhz, base_ctrl | kEnDroop | kEnAgb, adaptive_workload)) {
-      adaptive = adaptive_guardband(adaptive_env, length, guard, offset, adaptive_failures);
+      adaptive = adaptive_guardband(adaptive_env, length, offset, adaptive_failures);
     }
     pass &= h.check(adaptive_env.h.failures() == 0, "%.0f MHz adaptive run: %llu failed checks", mhz,
                     static_cast<unsigned long long>(adaptive_env.h.failures()));

@@ -14,7 +14,7 @@ constexpr uint32_t kStepRatio = 120;
 // Largest activity scale of the vector workload, stepped onto every core in
 // one cycle from idle, that make current_step found covered. The test steps
 // up to it.
-constexpr double kCoveredScale = 0.96;
+constexpr double kCoveredScale = 0.92;
 
 struct StepResult {
   double rail_amps = 0;  // demanded step per rail
@@ -77,10 +77,10 @@ int current_step(const TestArgs& args) {
   Workload idle, heavy;
   if (!start(env, idle, heavy)) return env.finish();
 
-  // Scales in steps of 0.02 from a covered one upward, each stepped three
+  // Scales in steps of 0.02 from a covered one upward, each stepped five
   // times. The figure is the largest scale below the first one with any
   // failure, because the edge is noisy.
-  const unsigned repeats = args.full ? 3 : 1;
+  const unsigned repeats = args.full ? 5 : 1;
   double covered = 0.0, failing = 0.0;
   StepResult covered_step;
   for (double scale = 0.70; scale <= 1.5001 && failing == 0.0; scale += 0.02) {
@@ -118,7 +118,7 @@ int current_step_short(const TestArgs& args) {
   Harness& h = env.h;
   Workload idle, heavy;
   if (!start(env, idle, heavy)) return env.finish();
-  for (double fraction : {0.5, 0.75, 0.9, 1.0}) {
+  for (double fraction : {0.5, 0.75, 0.9, 1.0, 1.0, 1.0}) {
     const StepResult result = step(env, idle, heavy, fraction * kCoveredScale);
     h.note("scale %.2f: %.1f A per rail, %llu failures", fraction * kCoveredScale, result.rail_amps,
            static_cast<unsigned long long>(result.failures));
@@ -127,7 +127,51 @@ int current_step_short(const TestArgs& args) {
   return env.finish();
 }
 
+// WHOLE-RAIL FREQUENCY INCREASES
+// Every core under the compute workload climbs from the lowest ratio to 140,
+// at bring-up and then three more times, with the sequencer's reset pacing
+// of increases. The vector workload at that ratio holds every rail in
+// level-1 droop at the reset guardband, and the last core of each rail then
+// never climbs, so the compute workload is used.
+int stagger_switch(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  Workload heavy;
+  if (!env.load_workload("compute", heavy)) return env.finish();
+  env.plant->set_clk_mode(ClkMode::kSwitch);
+  env.plant->set_workload(&heavy);
+  const uint32_t lowest = env.cfg.tables[0].ratio[0];
+  const uint32_t top = 140;
+  env.cfg.request.assign(kNumCores, top);
+  if (!env.bring_up(kEnBlock | kEnDroop | kEnTherm | kEnVfseq | kEnAlloc)) return env.finish();
+  const uint32_t stagger = env.read(LM_VF_STAGGER);
+  h.note("VF_STAGGER 0x%08x: spacing %u, step %u", stagger, stagger & 0xFFFF, (stagger >> 16) & 0xFF);
+  if (!h.check(env.wait_settled(600000), "every core at ratio %u after bring-up", top)) {
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      if (env.checker->exposure(c) != top || h.out().lm_clk_req[c]) {
+        h.note("core %u at %u, request %u, CORE_FLAGS 0x%02x, %.1f C", c, env.checker->exposure(c),
+               h.out().lm_clk_req[c], env.read(LM_CORE_FLAGS(c)), env.plant->temperature_c(c));
+      }
+    }
+  }
+  h.check(env.plant->timing_failures() == 0, "no timing failure through bring-up (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures()));
+
+  for (unsigned n = 0; n < 3; ++n) {
+    env.set_requests(std::vector<uint32_t>(kNumCores, lowest));
+    h.check(env.wait_settled(400000), "every core down at ratio %u", lowest);
+    h.step(5000);
+    env.set_requests(std::vector<uint32_t>(kNumCores, top));
+    h.check(env.wait_settled(600000), "every core back up at ratio %u", top);
+    h.step(5000);
+  }
+  h.check(env.plant->timing_failures() == 0, "no timing failure in the increases (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures()));
+  return env.finish();
+}
+
 RegisterTest register_current_step("current_step", current_step);
+RegisterTest register_stagger_switch("stagger_switch", stagger_switch);
 RegisterTest register_current_step_short("current_step_short", current_step_short);
 
 }  // namespace

@@ -1,5 +1,6 @@
 rtl/agb/lm_agb_chk.sv
 rtl/alloc/lm_alloc_chk.sv
+rtl/didt/lm_didt_chk.sv
 rtl/droop/lm_droop_chk.sv
 rtl/droop/lm_droop_core_chk.sv
 rtl/limit/lm_limit_chk.sv
@@ -11,6 +12,7 @@ rtl/therm/lm_therm_chk.sv
 rtl/vfseq/lm_vfseq_chk.sv
 rtl/agb/lm_agb_bind.sv
 rtl/alloc/lm_alloc_bind.sv
+rtl/didt/lm_didt_bind.sv
 rtl/droop/lm_droop_bind.sv
 rtl/limit/lm_limit_bind.sv
 rtl/pmeter/lm_pmeter_bind.sv

@@ -60,15 +60,73 @@ looser of the old and new configuration until the test confirms the apply.
 Plant
 -----
 
-``dv/plant`` holds a second-order PDN per rail with its resonance at 100 MHz,
-core current from activity, frequency and voltage, a delay-line sensor per
-core with offset, drift, noise and five fault types, a thermal RC network, a
-regulator per rail with finite slew, acknowledge on arrival and interval
-telemetry, and clock generators with a lock delay. A core running above what
-its rail's die voltage supports without a stretch in that cycle raises the
-timing-failure flag. The plant's timing truth is the programmed V-F table less
-5 mV, so a wrong table is not detected by it. Workloads are in
+``dv/plant`` is the chip around the block. It holds a second-order PDN per
+rail, the cores' current, a droop sensor and a thermal sensor per core, a
+regulator per rail and a clock generator per core. Workloads are in
 ``dv/tests/cases``.
+
+- The PDN of each rail has its own resonance, about 100 MHz by default. A
+  test can move it, and the inductance and capacitance then scale together so
+  that the characteristic impedance and the damping stay the same.
+- Core current comes from the activity of the workload at the core's running
+  ratio and its own voltage. Every event has a true energy that differs from
+  the nominal table by a few percent, drawn once per die, and every core
+  scales all of its events by its own factor. Energy per event rises by 0.3
+  of itself per volt above 0.8 V, a short-circuit share the meter's V² does
+  not follow.
+- Leakage is a subthreshold term, exponential in voltage and temperature,
+  plus a gate term cubic in voltage. Each core carries its own log-normal
+  factor on both.
+- A vector or matrix unit draws 3 A or 6 A on its core from the cycle its
+  grant on ``lm_core_wake_gnt`` rises to the cycle it falls. The workload
+  raises and drops the wake requests.
+- Each core sits behind a local resistance of 0.5 mΩ from its rail's die
+  node, so its own current droops its own sensor and timing more than its
+  neighbours'.
+- Each core has its own silicon, an fmax curve
+  ``k (V - vt)^1.3 / V`` in ratio units whose threshold falls by 0.8 mV/°C
+  and whose ``k`` falls by 0.2%/°C, with a spread of 2% in ``k`` and 8 mV in
+  ``vt`` across cores.
+- A clock generator either ramps its frequency over its 40-cycle lock time or
+  switches to the larger of the old and new ratios at the request, the worst
+  the interface allows.
+
+The die is drawn from its own seed (``silicon_seed``), so every test sees
+the same part whatever its stimulus seed.
+
+A timing failure is counted for every core and cycle in which the core runs
+above fmax of its lowest voltage in that cycle, after its local drop, at its
+own temperature, without a stretch. The truth never reads the programmed V-F
+table, so a wrong table, a wrong fused offset or a core run above its voltage
+all show up as failures.
+
+Characterization
+~~~~~~~~~~~~~~~~
+
+The environment programs the block from a characterization of the die, as
+firmware tables are made, and never from the plant's constants. A second,
+unattached copy of the plant is run on a bench with every rail at one supply,
+every core at one ratio and every core held at one temperature. Its current
+and voltage readings carry a 0.5% error.
+
+- Leakage is measured with the clocks stopped at six supplies from 0.6 V to
+  1.1 V and four temperatures from 30 °C to 110 °C, and fitted as
+  log-quadratic in voltage, log-linear in temperature with a cross term. The
+  meter's table entries are then fitted to that model over the measured range
+  with relative weights, because bilinear interpolation of sampled points on
+  the 160 mV grid overestimates an exponential by up to a tenth between
+  points.
+- Event energies come from one kernel per event on top of the clock, at
+  0.75 V and 0.95 V, each rail one equation, solved by least squares after
+  subtracting the leakage measured at the same point.
+- Each rail's V-F table keeps the ratios 40 + 4p. The code of each point is
+  the supply at which the slowest core of the rail passes a shmoo at its
+  worst temperature from 40 °C to 110 °C, plus a margin of 10 mV, rounded up
+  to a whole code.
+
+``top_plant_check`` reports the fit. The fitted event energies lie within 3%
+of the die's mean at 0.8 V, the leakage fit leaves 3.5% rms, and the tables
+run from about code 139 at ratio 40 to code 206 to 211 at ratio 164.
 
 Tests
 -----
@@ -157,6 +215,21 @@ Tests
        increase on a rail with every sensor off, and a climb of every core
        from ratio 40 to 140 with a spacing of 64 and steps of 16, checked at
        the ports for spacing, step size and lowest index first
+   * - plant
+     - ``top_plant_check``, ``top_wrong_fuse``, ``top_wake_current``,
+       ``top_current_step_short``, ``top_stagger_switch``,
+       ``top_guardband_short``
+     - the plant against its own parameters (DC drop, resonance and a moved
+       resonance, local drop of one looping core, sensor and thermal codes,
+       telemetry, wake current only while granted), the characterization
+       against the die, a fused offset 100 mV low on one rail failing timing
+       on that rail alone, the wake workload with the scheduler at its reset
+       bucket (each rail's wake current rising over 1, 4, 16 and 64 cycles by
+       no more than the bucket allows, no timing failure), all-core current
+       steps up to the covered figure with switching clock generators, a
+       climb of every core from ratio 40 to 140 under the compute workload
+       with switching clock generators at bring-up and three times more with
+       no timing failure, and the guardband target at 100 MHz
    * - model comparison
      - ``model_*`` (12 tests)
      - the model alone on worked cases, the k+3 pipeline latency, random
@@ -176,6 +249,49 @@ the limit down and up by 10% and the workload from light to heavy. The
 metering run covers idle, compute, vector-heavy, bursty and resonant
 workloads after gain calibration.
 
+``make guardband`` runs the resonant workload at ratio 120 with every rail's
+resonance at 50, 100 and 150 MHz in turn. For each, a fixed run with the
+droop response and ``lm_agb`` off bisects the static guardband of every rail
+at once, each rail on its own failures, for the smallest one whose 200
+intervals record no timing failure, and measures that again. An adaptive run
+with the same workload and seed then enables the droop response and
+``lm_agb`` at the reset guardband of 12 codes, fused maximum 0 and fused
+minimum -40, with the reset window, targets, step and hold. After 600
+intervals it measures 200 more. The target passes when every rail's mean die
+voltage is at least 30 mV below the fixed run's with no timing failure in the
+adaptive run. The report ``build/reports/guardband.txt`` gives the die and
+regulator means per rail and resonance.
+
+``make current_step`` sets the clock generators to switch at the request and
+steps every core from the idle workload to a scaled vector workload in one
+cycle, at ratio 120 with the droop response on. It climbs in scale steps of
+0.02, five steps at each, until one fails. The step is the current the cores
+demand, measured on the bench copy at the rails' code, so the block's own
+throttle does not shrink it.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Target
+   * - metering, worst interval
+     - within 3%
+     - RESULT_METERING
+     - ``make metering``
+   * - guardband saved, die mean per rail, 50 / 100 / 150 MHz
+     - at least 30 mV, no timing failure
+     - RESULT_GUARDBAND
+     - ``make guardband``
+   * - largest all-core current step covered, switching clock generators
+     - none stated
+     - RESULT_STEP
+     - ``make current_step``
+
 Mutants
 -------
 
@@ -187,9 +303,6 @@ by eqy, recorded in the table.
 Test plan for work not yet done
 -------------------------------
 
-- ``lm_agb``: the guardband target run, which compares the mean rail voltage
-  of an adaptive run on the resonant workload with a fixed-guardband run with
-  no timing failure, is not written yet.
 - ``lm_safe``: every watchdog firing, fault scopes and the fault log FIFO
   overflow.
 

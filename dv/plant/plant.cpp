@@ -39,16 +39,6 @@ uint32_t VfTable::fmax(uint32_t code, int offset) const {
   return best;
 }
 
-VfTable VfTable::linear(uint32_t ratio0, uint32_t ratio_step, uint32_t code0,
-                        uint32_t code_step) {
-  VfTable table;
-  for (unsigned i = 0; i < 32; ++i) {
-    table.ratio[i] = std::min<uint32_t>(255, ratio0 + ratio_step * i);
-    table.vcode[i] = std::min<uint32_t>(255, code0 + code_step * i);
-  }
-  return table;
-}
-
 // PARAMETERS
 PlantParams::PlantParams() {
   // A rail of eight cores is the reference; a rail with more cores has more

@@ -27,8 +27,6 @@ struct VfTable {
   // Highest point ratio whose need is at most the code, 0 if none.
   uint32_t fmax(uint32_t code, int offset) const;
 
-  static VfTable linear(uint32_t ratio0, uint32_t ratio_step, uint32_t code0,
-                        uint32_t code_step);
 };
 
 enum class ClkMode { kRamp, kSwitch };

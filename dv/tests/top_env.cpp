@@ -334,8 +334,9 @@ int TopEnv::finish() {
                 static_cast<unsigned long long>(reference->mismatch_count()));
     h.check(reference->ok(), "reference model agrees: %s", reference->first_mismatch_text().c_str());
   }
-  std::printf("plant: %llu timing failures, %llu stretched core cycles\n",
+  std::printf("plant: %llu timing failures in %llu cycles, %llu stretched core cycles\n",
               static_cast<unsigned long long>(plant->timing_failures()),
+              static_cast<unsigned long long>(plant->failure_cycles()),
               static_cast<unsigned long long>(plant->stretch_cycles()));
   return h.finish(args.test);
 }

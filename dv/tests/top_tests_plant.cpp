@@ -198,7 +198,36 @@ int plant_check(const TestArgs& args) {
   return env.finish();
 }
 
+// A fused offset 100 mV below the silicon on one rail must show up as
+// timing failures on that rail alone, because the truth is each core's own
+// curve and not the programmed table.
+int wrong_fuse(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  env.checker->set_timing_check(false);
+  env.fuse_vf_offset[0] = -20;
+  env.cfg.request.assign(kNumCores, 120);
+  Workload compute;
+  if (!env.load_workload("compute", compute)) return env.finish();
+  if (!env.bring_up(kEnBlock | kEnDroop | kEnTherm | kEnVfseq | kEnAlloc)) return env.finish();
+  env.plant->set_workload(&compute);
+  h.check(env.wait_settled(400000), "settled at ratio 120");
+  env.plant->clear_timing_failures();
+  h.step(20 * env.cfg.interval_cycles);
+  const std::vector<uint64_t> failures = env.plant->rail_failures();
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    h.note("rail %u: %llu timing failures", r, static_cast<unsigned long long>(failures[r]));
+    if (r == 0) {
+      h.check(failures[r] > 0, "rail 0 with the low fuse fails timing");
+    } else {
+      h.check(failures[r] == 0, "rail %u with the right fuse meets timing", r);
+    }
+  }
+  return env.finish();
+}
+
 RegisterTest register_plant_check("plant_check", plant_check);
+RegisterTest register_wrong_fuse("wrong_fuse", wrong_fuse);
 
 }  // namespace
 }  // namespace lm

@@ -481,7 +481,9 @@ int windup(const TestArgs& args) {
     return (env.read(LM_CORE_RATIO(c)) & LM_CORE_RATIO_LIM_THERM_CEIL_MASK) >>
            LM_CORE_RATIO_LIM_THERM_CEIL_SHIFT;
   };
-  for (unsigned n = 0; n < hold; ++n) {
+  // The hold is not shortened in the short run, because the hot cores must
+  // cool below the release limit through the 100 us thermal pole first.
+  for (unsigned n = 0; n < 400; ++n) {
     next_interval(h);
     for (unsigned c = 0; c < kNumCores; c += 4) therm_ceilings[c].push_back(therm_ceiling(c));
   }
@@ -493,15 +495,17 @@ int windup(const TestArgs& args) {
   cfg.temp_limit.assign(kNumCores, temp_code(release_c));
   run.apply_requests();
   std::vector<std::vector<double>> temps(kNumCores);
-  bool rising = true;
   for (unsigned n = 0; n < release; ++n) {
     next_interval(h);
     for (unsigned c = 0; c < kNumCores; c += 4) {
       temps[c].push_back(probe.temp_c(c));
-      if (n == 0) rising &= therm_ceiling(c) > 0;
+      if (n == 0) {
+        const uint32_t ceiling = therm_ceiling(c);
+        run.pass &= h.check(ceiling > 0, "thermal released: core %u ceiling rises in the first pass (%u, %.2f C)",
+                            c, ceiling, probe.temp_c(c));
+      }
     }
   }
-  run.pass &= h.check(rising, "thermal released: every ceiling rises in the first pass");
   Settling worst;
   worst.settled = true;
   double worst_peak = 0;

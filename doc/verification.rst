@@ -150,19 +150,230 @@ Tests
      - the model alone on worked cases, the k+3 pipeline latency, random
        configurations, random fast-path stimulus, random register traffic,
        late acknowledges
+   * - target runs
+     - ``target_latency``, ``target_capping``, ``target_limits``,
+       ``target_windup``, ``target_metering``
+     - the short versions of the target runs below, each failing when a
+       figure is missed
 
 Targets
 -------
 
-``make latency``, ``make capping`` and ``make metering`` measure the
-requirement's figures on the plant and fail when one is missed. The latency
-run crosses one sensor at a time on every core, then whole rails, then all
-cores, 512 crossings in all. The capping run uses a sustained window of 2^10
-intervals, a burst window of 2^5, a burst limit of 1.2 times the sustained
-limit, floors under half the limit and a demand above 1.5 times it, and steps
-the limit down and up by 10% and the workload from light to heavy. The
-metering run covers idle, compute, vector-heavy, bursty and resonant
-workloads after gain calibration.
+``make latency``, ``make capping``, ``make limits``, ``make windup`` and
+``make metering`` measure the requirement's figures on the plant, write them
+to ``build/reports`` and fail when one is missed. Their short versions run in
+``make test`` as ``target_latency``, ``target_capping``, ``target_limits``,
+``target_windup`` and ``target_metering``. They check the same figures on a
+quarter of the intervals (one round of crossings for latency), so a late
+excursion that only a long phase shows is caught by the full run alone.
+
+The latency run crosses one sensor at a time on every core, then whole
+rails, then all cores, 512 crossings in all.
+
+Every loop run measures a step the same way. The step has settled at the
+first interval from which every mean over 8 intervals stays inside the band
+to the end of the phase, and the settling time counts the 8 intervals of
+that first window. The band is 2% of the limit for power and current and
+from 3 C below to 1 C above the limit for temperature. The mean after
+settling must lie in the same band. Power is the plant's true package
+energy per interval, current the plant's rail current and temperature the
+plant's core temperature, each averaged over the interval.
+
+Capping
+~~~~~~~
+
+The capping run uses a sustained window of 2^10 intervals, a burst window of
+2^5, floors under half the limit and the vector workload, whose demand is
+1.94 times the 250 W limit. The gains are those of the tuning table in Limit
+Loops and Budget Allocator.
+
+- In the sustained phases the burst limit is 1.2 times the sustained limit.
+  The limit steps down and up by 10%, and the workload steps from idle to
+  vector.
+- In the burst phases the sustained limit is 700 W, above the demand, so only
+  the burst loop binds at 250 W. The workload steps from idle to vector, and
+  the burst limit steps down and up by 10%.
+
+Burst overshoot is the peak of a 2^5-interval window over the plant's power,
+above the burst limit. After a lowered limit it counts from the interval in
+which the window first comes down to the limit. The run also reads the
+block's own window, budgets and trim every interval, so a run with
+``--model`` checks each of them against the reference model.
+
+Current, thermal and critical temperature
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The limits run lifts the package limits. Limit Loops and Budget Allocator
+states no figure for the current loop, so it is held to the capping figures
+(2% and 200 us). For the thermal loops we use the band that document gives
+for its thermal unit test (1 C above, 3 C below) and the capping settling
+time of 200 us, since no time is stated.
+
+- Rail 0's current limit is set to 0.8 of its measured demand on the vector
+  workload, then stepped down and up by 10%. The cores of the other rails
+  must keep their requests.
+- Every fourth core runs the vector workload and the others idle. The hot
+  cores heat from a cool package against a 75 C limit, which then steps to
+  70 C and back. The cool cores must keep their requests and stay below the
+  limit.
+- Core 0's thermal limit is lifted with the critical point lowered to 85 C.
+  A checker follows the critical flag from the thermal code at the port and
+  requires the emergency throttle level on ``lm_core_throttle`` three cycles
+  after each code that holds the flag. ``THERM_CRIT`` and ``lm_irq`` must be
+  raised, and no other core may reach the critical point.
+
+The current loop uses the harness's gains (kp 16, ki 64), which are the
+package tuning scaled to a rail gain of about 110 telemetry steps per ratio
+code. No thermal tuning is documented, so the thermal gains (kp
+11000, ki 400) are placed for the plant's hot core, which moves about 0.3 C
+per code through a 100 us pole.
+
+Saturation and release
+~~~~~~~~~~~~~~~~~~~~~~
+
+The windup run holds each loop in saturation for 400 intervals and then
+releases it.
+
+- Sustained and burst loops, each with its limit at 40 W, below the power of
+  the floors. Every core must sit at its floor, the
+  allocation must report infeasible with ``ALLOC_INFEASIBLE`` and
+  ``lm_irq`` raised, the loop's budget must sit exactly one margin below the
+  floor sum and, for the sustained loop, the trim must hold.
+- Rail 0's current loop with a 1 A limit and the hot cores' thermal loops
+  with a 35 C limit, below ambient. Their ceilings must be 0 over the second
+  half of the hold.
+
+On release the output must move in the first pass, which shows that no
+stored integral is being unwound, and the step must settle as above. The
+package loops must also keep the burst window under 1.05 times the burst
+limit.
+
+Metering
+~~~~~~~~
+
+The metering run covers idle, compute, vector-heavy, bursty and resonant
+workloads and compares the package estimate of every interval with the
+plant's true energy over 320 intervals per workload. The meter is programmed
+from a bench characterization of the die. Calibration moves a rail's gain by
+its mean telemetry difference shifted by ``cal_step_shift`` once per window,
+so each window removes a fraction of about ``P / (g x 2^cal_step_shift)`` of
+the rail's error, with ``P`` the rail power in nJ and ``g`` the gain in
+2^-14 steps. Each workload is calibrated for the number of windows that
+brings the slowest rail below 1% of its starting error.
+
+Results
+~~~~~~~
+
+All figures are from the default size on seed 1. A dash marks a step that
+did not settle within its phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Target
+   * - mean power after settling, sustained phases, worst
+     - within 2%
+     - -0.02%
+     - ``make capping``
+   * - settling, sustained limit down, up, idle to vector
+     - within 200 us
+     - 16, 17, 66 us
+     - ``make capping``
+   * - burst window peak, sustained phases
+     - under 1.05 of the burst limit
+     - 0.836
+     - ``make capping``
+   * - settling, burst phases (idle to vector, limit down, limit up)
+     - within 200 us
+     - not settled in 600 us, 561 us, 557 us
+     - ``make capping``
+   * - burst window peak, burst phases
+     - under 1.05 of the burst limit
+     - 1.558, 1.084, 1.074
+     - ``make capping``
+   * - mean power after settling, burst phases
+     - within 2%
+     - -0.49%, 0.55%, -0.91%
+     - ``make capping``
+   * - rail current, settling at 0.8 of demand, down, up
+     - within 200 us
+     - 363, 86, 384 us
+     - ``make limits``
+   * - rail current, mean after settling
+     - within 2%
+     - -0.75%, 0.02%, -1.19%
+     - ``make limits``
+   * - hot-core temperature, settling at 75 C, 70 C, 75 C
+     - within 200 us
+     - 53, 54, 25 us
+     - ``make limits``
+   * - hot-core temperature, mean after settling
+     - 3 C below to 1 C above
+     - 74.99, 70.00, 74.99 C
+     - ``make limits``
+   * - cool cores
+     - keep their requests
+     - kept, 53.7 C at most
+     - ``make limits``
+   * - emergency throttle while critical
+     - every critical cycle
+     - 8 crossings, 68,224 cycles, none missed
+     - ``make limits``
+   * - state held in saturation (sustained, burst, current, thermal)
+     - bounded by the tracking clamp and range
+     - exact in every loop
+     - ``make windup``
+   * - settling after release (sustained, burst, current, thermal)
+     - within 200 us
+     - 76 us, not settled in 400 us, not settled in 400 us, 46 us
+     - ``make windup``
+   * - burst window peak after release (sustained, burst)
+     - under 1.05 of the burst limit
+     - 0.836, 1.483
+     - ``make windup``
+   * - highest 8-interval mean after release (sustained, current)
+     - none stated
+     - 2.05 and 1.22 times the limit
+     - ``make windup``
+   * - metering, worst interval (compute, vector, bursty, resonant, idle)
+     - within 3%
+     - 0.10%, 0.15%, 1.49%, 4.15%, 0.09%
+     - ``make metering``
+   * - metering, mean error on idle
+     - none stated
+     - 0.00%
+     - ``make metering``
+
+The burst loop uses the gains of the tuning table, which were chosen for the
+sustained loop. Its measurement is the burst window, a pole of 32 intervals,
+so the closed loop is lightly damped and overshoots its limit. In the short
+capping run with ``--model`` every budget, trim and window read through the
+registers matched the reference model, so we hold the tuning, not the block,
+responsible. A full capping run with ``burst_kp`` at 2048 and the other
+gains unchanged met every burst figure (settling in 71, 43 and 41 us, window
+peaks under 1.005), but ``make capping`` keeps the documented gains. The
+model comparison of these long closed-loop runs also reports sequencer
+mismatches (stalled rails, changes after a droop cycle), which are open.
+
+The current loop approaches its limit in steps of the rail's V-F table, and
+its integral step near the limit is below one code per pass, so the mean over
+8 intervals crosses the 2% band for several hundred intervals. On release
+from saturation the ceiling climbs while the sequencer still raises the
+voltage, and the current then runs 22% above the limit for about 10 us.
+
+The idle error of earlier runs was calibration that had not converged. On an
+idle rail of about 3 W a window removes less than 5% of the gain error, and
+96 intervals left most of the error of the previous workload. With the
+calibration sized as above the idle error is below 0.1%.
+
+The resonant workload alternates the rails between about 825 and 990 mV every
+few intervals. The die's energy per event rises faster than the square of the
+voltage, while the meter scales every coefficient by the square, so a rail
+gain calibrated over both points leaves errors of opposite sign at the two
+ends, 3.4% at worst.
 
 Mutants
 -------

@@ -196,7 +196,7 @@ Capping
 
 The capping run uses a sustained window of 2^10 intervals, a burst window of
 2^5, floors under half the limit and the vector workload, whose demand is
-1.94 times the 250 W limit. The gains are those of the tuning table in Limit
+2.05 times the 250 W limit. The gains are those of the tuning table in Limit
 Loops and Budget Allocator.
 
 - In the sustained phases the burst limit is 1.2 times the sustained limit.
@@ -288,51 +288,51 @@ did not settle within its phase.
      - Target
    * - mean power after settling, sustained phases, worst
      - within 2%
-     - -0.02%
+     - 0.01%
      - ``make capping``
    * - settling, sustained limit down, up, idle to vector
      - within 200 us
-     - 16, 17, 66 us
+     - 16, 16, 60 us
      - ``make capping``
    * - burst window peak, sustained phases
      - under 1.05 of the burst limit
-     - 0.836
+     - 0.834
      - ``make capping``
    * - settling, burst phases (idle to vector, limit down, limit up)
      - within 200 us
-     - not settled in 600 us, 561 us, 557 us
+     - not settled in 600 us, 584 us, 560 us
      - ``make capping``
    * - burst window peak, burst phases
      - under 1.05 of the burst limit
-     - 1.558, 1.084, 1.074
+     - 1.635, 1.084, 1.082
      - ``make capping``
    * - mean power after settling, burst phases
      - within 2%
-     - -0.49%, 0.55%, -0.91%
+     - -0.55%, 1.13%, -0.72%
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us
-     - 363, 86, 384 us
+     - 31, 37, 384 us
      - ``make limits``
    * - rail current, mean after settling
      - within 2%
-     - -0.75%, 0.02%, -1.19%
+     - 0.03%, -0.05%, 0.55%
      - ``make limits``
    * - hot-core temperature, settling at 75 C, 70 C, 75 C
      - within 200 us
-     - 53, 54, 25 us
+     - 46, 67, 25 us
      - ``make limits``
    * - hot-core temperature, mean after settling
      - 3 C below to 1 C above
-     - 74.99, 70.00, 74.99 C
+     - 74.99, 70.00, 75.00 C
      - ``make limits``
    * - cool cores
      - keep their requests
-     - kept, 53.7 C at most
+     - kept, 55.8 C at most
      - ``make limits``
    * - emergency throttle while critical
      - every critical cycle
-     - 8 crossings, 68,224 cycles, none missed
+     - 9 crossings, 81,027 cycles, none missed
      - ``make limits``
    * - state held in saturation (sustained, burst, current, thermal)
      - bounded by the tracking clamp and range
@@ -340,23 +340,23 @@ did not settle within its phase.
      - ``make windup``
    * - settling after release (sustained, burst, current, thermal)
      - within 200 us
-     - 76 us, not settled in 400 us, not settled in 400 us, 46 us
+     - 78 us, not settled in 400 us, 104 us, 41 us
      - ``make windup``
    * - burst window peak after release (sustained, burst)
      - under 1.05 of the burst limit
-     - 0.836, 1.483
+     - 0.834, 1.461
      - ``make windup``
    * - highest 8-interval mean after release (sustained, current)
      - none stated
-     - 2.05 and 1.22 times the limit
+     - 1.86 and 1.19 times the limit
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
-     - 0.10%, 0.15%, 1.49%, 4.15%, 0.09%
+     - 0.03%, 0.13%, 1.58%, 3.91%, 0.12%
      - ``make metering``
    * - metering, mean error on idle
      - none stated
-     - 0.00%
+     - -0.07%
      - ``make metering``
 
 The burst loop uses the gains of the tuning table, which were chosen for the
@@ -364,28 +364,32 @@ sustained loop. Its measurement is the burst window, a pole of 32 intervals,
 so the closed loop is lightly damped and overshoots its limit. In the short
 capping run with ``--model`` every budget, trim and window read through the
 registers matched the reference model, so we hold the tuning, not the block,
-responsible. A full capping run with ``burst_kp`` at 2048 and the other
-gains unchanged met every burst figure (settling in 71, 43 and 41 us, window
-peaks under 1.005), but ``make capping`` keeps the documented gains. The
+responsible. On the plant as it stood before its V-F tables came from a
+shmoo, a full capping run with ``burst_kp`` at 2048 and the other gains
+unchanged met every burst figure (settling in 71, 43 and 41 us, window peaks
+under 1.005). ``make capping`` keeps the documented gains. The
 model comparison of these long closed-loop runs also reports sequencer
 mismatches (stalled rails, changes after a droop cycle), which are open.
 
 The current loop approaches its limit in steps of the rail's V-F table, and
-its integral step near the limit is below one code per pass, so the mean over
-8 intervals crosses the 2% band for several hundred intervals. On release
-from saturation the ceiling climbs while the sequencer still raises the
-voltage, and the current then runs 22% above the limit for about 10 us.
+its integral step near the limit is below one code per pass, so after the
+step up the mean over 8 intervals kept crossing the 2% band for 384 us. On
+the earlier plant a full run with kp 32 and ki 160 settled in 54, 270 and
+more than 400 us, so faster gains alone do not help. On release from saturation the ceiling climbs
+while the sequencer still raises the voltage, and the current then runs 19%
+above the limit for about 10 us.
 
 The idle error of earlier runs was calibration that had not converged. On an
-idle rail of about 3 W a window removes less than 5% of the gain error, and
+idle rail of about 3.5 W a window removes about 5% of the gain error, and
 96 intervals left most of the error of the previous workload. With the
-calibration sized as above the idle error is below 0.1%.
+calibration sized as above the worst idle interval is 0.12% off.
 
-The resonant workload alternates the rails between about 825 and 990 mV every
-few intervals. The die's energy per event rises faster than the square of the
-voltage, while the meter scales every coefficient by the square, so a rail
-gain calibrated over both points leaves errors of opposite sign at the two
-ends, 3.4% at worst.
+The resonant run moves every core between ratios 80 and 140 every six
+intervals, so the rails swing by about 165 mV. The die's energy per event
+rises faster than the square of the voltage, while the meter scales every
+coefficient by the square, so a rail gain calibrated over both points leaves
+errors of opposite sign at the two ends, 3.91% at worst. The bursty run stays
+at one ratio and is within 1.6%.
 
 Mutants
 -------

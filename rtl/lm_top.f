@@ -5,6 +5,7 @@ rtl/lib/lm_rst_sync.sv
 rtl/lib/lm_first_set.sv
 rtl/regs/lm_regs_apb.sv
 rtl/regs/lm_regs_time.sv
+rtl/regs/lm_regs_cfg_decode.sv
 rtl/regs/lm_regs_cfg_write.sv
 rtl/regs/lm_regs_cfg_read.sv
 rtl/regs/lm_regs_cfg.sv
@@ -37,4 +38,8 @@ rtl/vfseq/lm_vfseq_plan.sv
 rtl/vfseq/lm_vfseq_rail.sv
 rtl/vfseq/lm_vfseq.sv
 rtl/agb/lm_agb.sv
+rtl/didt/lm_didt_age.sv
+rtl/didt/lm_didt_bucket.sv
+rtl/didt/lm_didt_rail.sv
+rtl/didt/lm_didt.sv
 rtl/top/lm_top.sv

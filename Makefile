@@ -148,7 +148,7 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_DIR)/flow)
 SYNTH_NETLIST := $(SYNTH_DIR)/flow/results/asap7/lm_top/base/1_2_yosys.v
 SYNTH_INPUTS := $(shell sed 's/#.*//' $(RTL_F)) syn/config.mk syn/constraints.sdc \
-  syn/lm_clk_gate_asap7.sv
+  syn/lm_clk_gate.sv
 SYNTH_CORES ?= 2
 
 .PHONY: synth

@@ -10,7 +10,7 @@ export PLATFORM = asap7
 # library view from syn/, so the behavioural latch model is left out.
 RTL_FILES := $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(REPO_DIR)/rtl/lm_top.f)
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out rtl/lib/lm_clk_gate.sv,$(RTL_FILES))) \
-  $(SYN_DIR)/lm_clk_gate_asap7.sv
+  $(SYN_DIR)/lm_clk_gate.sv
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # Size macros at their defaults

@@ -134,14 +134,16 @@ int agb_stretch_up(const TestArgs& args) {
 
   // Core 1 alone dips below its level-2 threshold every 24 cycles, so the
   // rail vote never rises but the rail starts about 40 stretches an interval.
+  // The dip goes 10 codes under the threshold, because a visit that samples
+  // it pulls the baseline down by about a code.
   const unsigned core = 1;
-  const uint32_t code = env.assert_threshold(core, 1) - 2;
+  const uint32_t code = env.assert_threshold(core, 1) - 10;
   const uint32_t released = h.in().sns_lm_code[core];
   unsigned phase = 0;
   const int pulse = h.add_callback(Stage::kStimulus, [&](Harness& hh) {
-    if (phase % 24 < 3) {
+    if (phase % 24 < 2) {
       env.force_code(core, code);
-    } else if (phase % 24 == 3) {
+    } else if (phase % 24 == 2) {
       env.release_code(core);
     }
     ++phase;

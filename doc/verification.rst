@@ -38,10 +38,12 @@ stretch and throttle every cycle on every core.
 
 The wake scheduler is modelled cycle by cycle (input flops, age order, token
 buckets, grants, releases, withdrawals and status), and ``lm_core_wake_gnt``
-is compared on every core in every cycle. The documents leave open whether a
-request's wait counter reads one or two in its first waiting cycle, so the
-violation flag and its interrupt are left undecided for the one cycle in which
-the two readings differ. The adaptive guardband is modelled interval by
+is compared on every core in every cycle. The documents do not give the
+latency of the status, so the model leaves a value undecided (not compared)
+only where a reading one cycle either way is possible: the grant count in the
+cycle after a grant, and the violation flag and its interrupt from the first
+cycle a wait may exceed the bound until three cycles after it certainly
+does. The adaptive guardband is modelled interval by
 interval. Its stretch-start and stretch inputs come from the model's own fast
 path, its blind input from the model's sensor intake and its fault input from
 the sequencer model, and its offset feeds the model's voltage target. For the
@@ -56,6 +58,14 @@ cycle and pays the cost of every grant seen rising. A grant rising above the
 bound, two grants on a rail in one cycle, a grant with no request two cycles
 earlier or a wait above the bound fails the test. Around an apply it takes the
 looser of the old and new configuration until the test confirms the apply.
+
+The model takes a rail's valid bit as rising two cycles after the first
+regulator acknowledge at the port, because the acknowledge is taken from its
+input register. With the other reading the admission of the rail's sensors
+stayed undecided after bring-up, and the fast path and the guardband went
+unchecked for the rest of a run. The regulator fault flag is undecided for a
+few cycles around a timeout and over the phase wait after a late acknowledge
+that needs no voltage move.
 
 Plant
 -----
@@ -195,6 +205,10 @@ Test plan for work not yet done
 
 Not run yet
 -----------
+
+The new top-level tests above run at the default size only (32 cores on 4
+rails). The stagger reset values have not been run against the plant with
+clock generators that switch at the request.
 
 Coverage, formal proofs, synthesis and layout have not been run on the whole
 block. No top-level test commits a V-F table during a voltage decrease, which

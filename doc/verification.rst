@@ -70,15 +70,73 @@ that needs no voltage move.
 Plant
 -----
 
-``dv/plant`` holds a second-order PDN per rail with its resonance at 100 MHz,
-core current from activity, frequency and voltage, a delay-line sensor per
-core with offset, drift, noise and five fault types, a thermal RC network, a
-regulator per rail with finite slew, acknowledge on arrival and interval
-telemetry, and clock generators with a lock delay. A core running above what
-its rail's die voltage supports without a stretch in that cycle raises the
-timing-failure flag. The plant's timing truth is the programmed V-F table less
-5 mV, so a wrong table is not detected by it. Workloads are in
+``dv/plant`` is the chip around the block. It holds a second-order PDN per
+rail, the cores' current, a droop sensor and a thermal sensor per core, a
+regulator per rail and a clock generator per core. Workloads are in
 ``dv/tests/cases``.
+
+- The PDN of each rail has its own resonance, about 100 MHz by default. A
+  test can move it, and the inductance and capacitance then scale together so
+  that the characteristic impedance and the damping stay the same.
+- Core current comes from the activity of the workload at the core's running
+  ratio and its own voltage. Every event has a true energy that differs from
+  the nominal table by a few percent, drawn once per die, and every core
+  scales all of its events by its own factor. Energy per event rises by 0.3
+  of itself per volt above 0.8 V, a short-circuit share the meter's V² does
+  not follow.
+- Leakage is a subthreshold term, exponential in voltage and temperature,
+  plus a gate term cubic in voltage. Each core carries its own log-normal
+  factor on both.
+- A vector or matrix unit draws 3 A or 6 A on its core from the cycle its
+  grant on ``lm_core_wake_gnt`` rises to the cycle it falls. The workload
+  raises and drops the wake requests.
+- Each core sits behind a local resistance of 0.5 mΩ from its rail's die
+  node, so its own current droops its own sensor and timing more than its
+  neighbours'.
+- Each core has its own silicon, an fmax curve
+  ``k (V - vt)^1.3 / V`` in ratio units whose threshold falls by 0.8 mV/°C
+  and whose ``k`` falls by 0.2%/°C, with a spread of 2% in ``k`` and 8 mV in
+  ``vt`` across cores.
+- A clock generator either ramps its frequency over its 40-cycle lock time or
+  switches to the larger of the old and new ratios at the request, the worst
+  the interface allows.
+
+The die is drawn from its own seed (``silicon_seed``), so every test sees
+the same part whatever its stimulus seed.
+
+A timing failure is counted for every core and cycle in which the core runs
+above fmax of its lowest voltage in that cycle, after its local drop, at its
+own temperature, without a stretch. The truth never reads the programmed V-F
+table, so a wrong table, a wrong fused offset or a core run above its voltage
+all show up as failures.
+
+Characterization
+~~~~~~~~~~~~~~~~
+
+The environment programs the block from a characterization of the die, as
+firmware tables are made, and never from the plant's constants. A second,
+unattached copy of the plant is run on a bench with every rail at one supply,
+every core at one ratio and every core held at one temperature. Its current
+and voltage readings carry a 0.5% error.
+
+- Leakage is measured with the clocks stopped at six supplies from 0.6 V to
+  1.1 V and four temperatures from 30 °C to 110 °C, and fitted as
+  log-quadratic in voltage, log-linear in temperature with a cross term. The
+  meter's table entries are then fitted to that model over the measured range
+  with relative weights, because bilinear interpolation of sampled points on
+  the 160 mV grid overestimates an exponential by up to a tenth between
+  points.
+- Event energies come from one kernel per event on top of the clock, at
+  0.75 V and 0.95 V, each rail one equation, solved by least squares after
+  subtracting the leakage measured at the same point.
+- Each rail's V-F table keeps the ratios 40 + 4p. The code of each point is
+  the supply at which the slowest core of the rail passes a shmoo at its
+  worst temperature from 40 °C to 110 °C, plus a margin of 10 mV, rounded up
+  to a whole code.
+
+``top_plant_check`` reports the fit. The fitted event energies lie within 3%
+of the die's mean at 0.8 V, the leakage fit leaves 3.5% rms, and the tables
+run from about code 139 at ratio 40 to code 206 to 211 at ratio 164.
 
 Tests
 -----
@@ -130,10 +188,11 @@ Tests
        a whole window of stretch, hold-down, every hold cause, configuration
        at ticks, reset in mid-operation, random runs
    * - sequencer
-     - ``vfseq_*`` (17 tests)
+     - ``vfseq_*`` (25 tests)
      - random agent latency, droop during a change, table commit during a
        decrease, missing and late acknowledges, a dead clock generator, reset
-       bring-up, the need handshake with the sensor intake
+       bring-up, the need handshake with the sensor intake, increase spacing
+       and step, the boot and fail-safe floors, guardband offset steps
    * - top level
      - ``top_*`` (15 tests)
      - register smoke, reset in traffic, reset protection, latency, vote,
@@ -167,24 +226,297 @@ Tests
        increase on a rail with every sensor off, and a climb of every core
        from ratio 40 to 140 with a spacing of 64 and steps of 16, checked at
        the ports for spacing, step size and lowest index first
+   * - plant
+     - ``top_plant_check``, ``top_wrong_fuse``, ``top_wake_current``,
+       ``top_current_step_short``, ``top_stagger_switch``,
+       ``top_guardband_short``
+     - the plant against its own parameters (DC drop, resonance and a moved
+       resonance, local drop of one looping core, sensor and thermal codes,
+       telemetry, wake current only while granted), the characterization
+       against the die, a fused offset 100 mV low on one rail failing timing
+       on that rail alone, the wake workload with the scheduler at its reset
+       bucket (each rail's wake current rising over 1, 4, 16 and 64 cycles by
+       no more than the bucket allows, no timing failure), all-core current
+       steps up to the covered figure with switching clock generators, a
+       climb of every core from ratio 40 to 140 under the compute workload
+       with switching clock generators at bring-up and three times more with
+       no timing failure, and the guardband target at 100 MHz
    * - model comparison
      - ``model_*`` (12 tests)
      - the model alone on worked cases, the k+3 pipeline latency, random
        configurations, random fast-path stimulus, random register traffic,
        late acknowledges
+   * - target runs
+     - ``target_latency``, ``target_capping``, ``target_limits``,
+       ``target_windup``, ``target_metering``
+     - the short versions of the target runs below, each failing when a
+       figure is missed
 
 Targets
 -------
 
-``make latency``, ``make capping`` and ``make metering`` measure the
-requirement's figures on the plant and fail when one is missed. The latency
-run crosses one sensor at a time on every core, then whole rails, then all
-cores, 512 crossings in all. The capping run uses a sustained window of 2^10
-intervals, a burst window of 2^5, a burst limit of 1.2 times the sustained
-limit, floors under half the limit and a demand above 1.5 times it, and steps
-the limit down and up by 10% and the workload from light to heavy. The
-metering run covers idle, compute, vector-heavy, bursty and resonant
-workloads after gain calibration.
+``make latency``, ``make capping``, ``make limits``, ``make windup`` and
+``make metering`` measure the requirement's figures on the plant, write them
+to ``build/reports`` and fail when one is missed. Their short versions run in
+``make test`` as ``target_latency``, ``target_capping``, ``target_limits``,
+``target_windup`` and ``target_metering``. They check the same figures on a
+quarter of the intervals (one round of crossings for latency), so a late
+excursion that only a long phase shows is caught by the full run alone.
+
+The latency run crosses one sensor at a time on every core, then whole
+rails, then all cores, 512 crossings in all.
+
+Every loop run measures a step the same way. The step has settled at the
+first interval from which every mean over 8 intervals stays inside the band
+to the end of the phase, and the settling time counts the 8 intervals of
+that first window. The band is 2% of the limit for power and current and
+from 3 C below to 1 C above the limit for temperature. The mean after
+settling must lie in the same band. Power is the plant's true package
+energy per interval, current the plant's rail current and temperature the
+plant's core temperature, each averaged over the interval.
+
+Capping
+~~~~~~~
+
+The capping run uses a sustained window of 2^10 intervals, a burst window of
+2^5, floors under half the limit and the vector workload, whose demand is
+2.05 times the 250 W limit. The gains are those of the tuning table in Limit
+Loops and Budget Allocator.
+
+- In the sustained phases the burst limit is 1.2 times the sustained limit.
+  The limit steps down and up by 10%, and the workload steps from idle to
+  vector.
+- In the burst phases the sustained limit is 700 W, above the demand, so only
+  the burst loop binds at 250 W. The workload steps from idle to vector, and
+  the burst limit steps down and up by 10%.
+
+Burst overshoot is the peak of a 2^5-interval window over the plant's power,
+above the burst limit. After a lowered limit it counts from the interval in
+which the window first comes down to the limit. The run also reads the
+block's own window, budgets and trim every interval, so a run with
+``--model`` checks each of them against the reference model.
+
+Current, thermal and critical temperature
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The limits run lifts the package limits. Limit Loops and Budget Allocator
+states no figure for the current loop, so it is held to the capping figures
+(2% and 200 us). For the thermal loops we use the band that document gives
+for its thermal unit test (1 C above, 3 C below) and the capping settling
+time of 200 us, since no time is stated.
+
+- Rail 0's current limit is set to 0.8 of its measured demand on the vector
+  workload, then stepped down and up by 10%. The cores of the other rails
+  must keep their requests.
+- Every fourth core runs the vector workload and the others idle. The hot
+  cores heat from a cool package against a 75 C limit, which then steps to
+  70 C and back. The cool cores must keep their requests and stay below the
+  limit.
+- Core 0's thermal limit is lifted with the critical point lowered to 85 C.
+  A checker follows the critical flag from the thermal code at the port and
+  requires the emergency throttle level on ``lm_core_throttle`` three cycles
+  after each code that holds the flag. ``THERM_CRIT`` and ``lm_irq`` must be
+  raised, and no other core may reach the critical point.
+
+The current loop uses the harness's gains (kp 16, ki 64), which are the
+package tuning scaled to a rail gain of about 110 telemetry steps per ratio
+code. No thermal tuning is documented, so the thermal gains (kp
+11000, ki 400) are placed for the plant's hot core, which moves about 0.3 C
+per code through a 100 us pole.
+
+Saturation and release
+~~~~~~~~~~~~~~~~~~~~~~
+
+The windup run holds each loop in saturation for 400 intervals and then
+releases it.
+
+- Sustained and burst loops, each with its limit at 40 W, below the power of
+  the floors. Every core must sit at its floor, the
+  allocation must report infeasible with ``ALLOC_INFEASIBLE`` and
+  ``lm_irq`` raised, the loop's budget must sit exactly one margin below the
+  floor sum and, for the sustained loop, the trim must hold.
+- Rail 0's current loop with a 1 A limit and the hot cores' thermal loops
+  with a 35 C limit, below ambient. Their ceilings must be 0 over the second
+  half of the hold.
+
+On release the output must move in the first pass, which shows that no
+stored integral is being unwound, and the step must settle as above. The
+package loops must also keep the burst window under 1.05 times the burst
+limit.
+
+Metering
+~~~~~~~~
+
+The metering run covers idle, compute, vector-heavy, bursty and resonant
+workloads and compares the package estimate of every interval with the
+plant's true energy over 320 intervals per workload. The meter is programmed
+from a bench characterization of the die. Calibration moves a rail's gain by
+its mean telemetry difference shifted by ``cal_step_shift`` once per window,
+so each window removes a fraction of about ``P / (g x 2^cal_step_shift)`` of
+the rail's error, with ``P`` the rail power in nJ and ``g`` the gain in
+2^-14 steps. Each workload is calibrated for the number of windows that
+brings the slowest rail below 1% of its starting error.
+
+Results
+~~~~~~~
+
+All figures are from the default size on seed 1. A dash marks a step that
+did not settle within its phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Target
+   * - mean power after settling, sustained phases, worst
+     - within 2%
+     - 0.01%
+     - ``make capping``
+   * - settling, sustained limit down, up, idle to vector
+     - within 200 us
+     - 16, 16, 60 us
+     - ``make capping``
+   * - burst window peak, sustained phases
+     - under 1.05 of the burst limit
+     - 0.834
+     - ``make capping``
+   * - settling, burst phases (idle to vector, limit down, limit up)
+     - within 200 us
+     - not settled in 600 us, 584 us, 560 us
+     - ``make capping``
+   * - burst window peak, burst phases
+     - under 1.05 of the burst limit
+     - 1.635, 1.084, 1.082
+     - ``make capping``
+   * - mean power after settling, burst phases
+     - within 2%
+     - -0.55%, 1.13%, -0.72%
+     - ``make capping``
+   * - rail current, settling at 0.8 of demand, down, up
+     - within 200 us
+     - 31, 37, 384 us
+     - ``make limits``
+   * - rail current, mean after settling
+     - within 2%
+     - 0.03%, -0.05%, 0.55%
+     - ``make limits``
+   * - hot-core temperature, settling at 75 C, 70 C, 75 C
+     - within 200 us
+     - 46, 67, 25 us
+     - ``make limits``
+   * - hot-core temperature, mean after settling
+     - 3 C below to 1 C above
+     - 74.99, 70.00, 75.00 C
+     - ``make limits``
+   * - cool cores
+     - keep their requests
+     - kept, 55.8 C at most
+     - ``make limits``
+   * - emergency throttle while critical
+     - every critical cycle
+     - 9 crossings, 81,027 cycles, none missed
+     - ``make limits``
+   * - state held in saturation (sustained, burst, current, thermal)
+     - bounded by the tracking clamp and range
+     - exact in every loop
+     - ``make windup``
+   * - settling after release (sustained, burst, current, thermal)
+     - within 200 us
+     - 78 us, not settled in 400 us, 104 us, 41 us
+     - ``make windup``
+   * - burst window peak after release (sustained, burst)
+     - under 1.05 of the burst limit
+     - 0.834, 1.461
+     - ``make windup``
+   * - highest 8-interval mean after release (sustained, current)
+     - none stated
+     - 1.86 and 1.19 times the limit
+     - ``make windup``
+   * - metering, worst interval (compute, vector, bursty, resonant, idle)
+     - within 3%
+     - 0.03%, 0.13%, 1.58%, 3.91%, 0.12%
+     - ``make metering``
+   * - metering, mean error on idle
+     - none stated
+     - -0.07%
+     - ``make metering``
+
+The burst loop uses the gains of the tuning table, which were chosen for the
+sustained loop. Its measurement is the burst window, a pole of 32 intervals,
+so the closed loop is lightly damped and overshoots its limit. In the short
+capping run with ``--model`` every budget, trim and window read through the
+registers matched the reference model, so we hold the tuning, not the block,
+responsible. On the plant as it stood before its V-F tables came from a
+shmoo, a full capping run with ``burst_kp`` at 2048 and the other gains
+unchanged met every burst figure (settling in 71, 43 and 41 us, window peaks
+under 1.005). ``make capping`` keeps the documented gains. The
+model comparison of these long closed-loop runs also reports sequencer
+mismatches (stalled rails, changes after a droop cycle), which are open.
+
+The current loop approaches its limit in steps of the rail's V-F table, and
+its integral step near the limit is below one code per pass, so after the
+step up the mean over 8 intervals kept crossing the 2% band for 384 us. On
+the earlier plant a full run with kp 32 and ki 160 settled in 54, 270 and
+more than 400 us, so faster gains alone do not help. On release from saturation the ceiling climbs
+while the sequencer still raises the voltage, and the current then runs 19%
+above the limit for about 10 us.
+
+The idle error of earlier runs was calibration that had not converged. On an
+idle rail of about 3.5 W a window removes about 5% of the gain error, and
+96 intervals left most of the error of the previous workload. With the
+calibration sized as above the worst idle interval is 0.12% off.
+
+The resonant run moves every core between ratios 80 and 140 every six
+intervals, so the rails swing by about 165 mV. The die's energy per event
+rises faster than the square of the voltage, while the meter scales every
+coefficient by the square, so a rail gain calibrated over both points leaves
+errors of opposite sign at the two ends, 3.91% at worst. The bursty run stays
+at one ratio and is within 1.6%.
+
+``make guardband`` runs the resonant workload at ratio 120 with every rail's
+resonance at 50, 100 and 150 MHz in turn. For each, a fixed run with the
+droop response and ``lm_agb`` off bisects the static guardband of every rail
+at once, each rail on its own failures, for the smallest one whose 200
+intervals record no timing failure, and measures that again. An adaptive run
+with the same workload and seed then enables the droop response and
+``lm_agb`` at the reset guardband of 12 codes, fused maximum 0 and fused
+minimum -40, with the reset window, targets, step and hold. After 600
+intervals it measures 200 more. The target passes when every rail's mean die
+voltage is at least 30 mV below the fixed run's with no timing failure in the
+adaptive run. The report ``build/reports/guardband.txt`` gives the die and
+regulator means per rail and resonance.
+
+``make current_step`` sets the clock generators to switch at the request and
+steps every core from the idle workload to a scaled vector workload in one
+cycle, at ratio 120 with the droop response on. It climbs in scale steps of
+0.02, five steps at each, until one fails. The step is the current the cores
+demand, measured on the bench copy at the rails' code, so the block's own
+throttle does not shrink it.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Target
+   * - metering, worst interval
+     - within 3%
+     - RESULT_METERING
+     - ``make metering``
+   * - guardband saved, die mean per rail, 50 / 100 / 150 MHz
+     - at least 30 mV, no timing failure
+     - RESULT_GUARDBAND
+     - ``make guardband``
+   * - largest all-core current step covered, switching clock generators
+     - none stated
+     - RESULT_STEP
+     - ``make current_step``
 
 Mutants
 -------
@@ -197,9 +529,6 @@ by eqy, recorded in the table.
 Test plan for work not yet done
 -------------------------------
 
-- ``lm_agb``: the guardband target run, which compares the mean rail voltage
-  of an adaptive run on the resonant workload with a fixed-guardband run with
-  no timing failure, is not written yet.
 - ``lm_safe``: every watchdog firing, fault scopes and the fault log FIFO
   overflow.
 

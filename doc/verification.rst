@@ -465,6 +465,9 @@ coefficient by the square, so a rail gain calibrated over both points leaves
 errors of opposite sign at the two ends, 3.91% at worst. The bursty run stays
 at one ratio and is within 1.6%.
 
+Guardband and current steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 ``make guardband`` runs the resonant workload at ratio 120 with every rail's
 resonance at 50, 100 and 150 MHz in turn. For each, a fixed run with the
 droop response and ``lm_agb`` off bisects the static guardband of every rail
@@ -485,9 +488,6 @@ cycle, at ratio 120 with the droop response on. It climbs in scale steps of
 demand, measured on the bench copy at the rails' code, so the block's own
 throttle does not shrink it.
 
-Results
-~~~~~~~
-
 .. list-table::
    :header-rows: 1
 
@@ -495,18 +495,36 @@ Results
      - Requirement
      - Measured
      - Target
-   * - metering, worst interval
-     - within 3%
-     - RESULT_METERING
-     - ``make metering``
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz
      - at least 30 mV, no timing failure
-     - RESULT_GUARDBAND
+     - -32 mV, 9 to 14 mV and -13 to -9 mV, missed, with no timing failure
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
-     - RESULT_STEP
+     - 100.6 A per rail (402 A), 0.92 of the vector workload, and 0.94 fails
      - ``make current_step``
+
+The guardband target is missed at every resonance. The resonant workload
+keeps its ripple up all the time, so the fixed run only has to cover that
+ripple, while the adaptive run settles where the ripple starts stretches,
+above the level-2 assert margin of 4 codes. At 100 MHz the fixed run needs
+11 codes and the adaptive offset settles at -5 or -6 from 12, which saves 9 to
+14 mV at the die and 19 to 23 mV at the regulator. At 50 and 150 MHz the
+fixed run needs only 3 and 8 codes. At 50 MHz the adaptive rail sits in
+level-1 droop, which starts no stretch, so the offset walks down to -12 while
+every voltage decrease waits for the end of the droop, and the rail stays 30
+mV above the fixed one.
+
+A climb of every core from ratio 40 to 140 under the compute workload with
+switching clock generators records no timing failure, at bring-up and after
+it (``top_stagger_switch``). A one-off run of the same climb with
+``incr_spacing`` at 0 recorded none either, because that step is below the
+covered figure above, so the test does not show that the pacing is needed.
+In one-off runs under the vector workload at ratio 140 and 164 every rail
+held level-1 droop at the reset guardband once seven of its cores ran, and
+the last core of each rail stayed at ratio 40 for over a millisecond, since
+an increase waits for the end of droop. The test therefore uses the compute
+workload.
 
 Mutants
 -------

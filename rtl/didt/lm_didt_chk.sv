@@ -201,8 +201,11 @@ module lm_didt_chk
   a_one_decision :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_set));
 
+  // A reset that is low from time zero has no falling edge in simulation, so
+  // the grant flops take it at the first clock edge. The check therefore
+  // starts at the second edge of a reset.
   a_grant_reset :
-  assert property (@(posedge clk) !rst_n |-> lm_core_wake_gnt == '0);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> lm_core_wake_gnt == '0);
 
   a_oldest_first :
   assert property (@(posedge clk) disable iff (!rst_n)

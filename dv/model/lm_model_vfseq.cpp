@@ -149,8 +149,8 @@ uint32_t vfseq_model::rail_vt(const config& cfg, int r, const std::vector<uint32
   for (int c = r * size_.cores_per_rail(); c < (r + 1) * size_.cores_per_rail(); c++) {
     max_t = std::max(max_t, core_target(cfg, c, target, force));
   }
-  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + cfg.vfseq.guardband[r] +
-                      agb_offset_[r];
+  const int64_t guard = std::max<int64_t>(int64_t(cfg.vfseq.guardband[r]) + agb_offset_[r], 0);
+  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + guard;
   return uint32_t(clamp64(raw, cfg.vfseq.vmin, cfg.vfseq.vmax));
 }
 
@@ -597,12 +597,14 @@ void vfseq_model::commit() {
   vmodel_tick_ = vmodel;
   for (int r = 0; r < size_.rails; r++) {
     vmodel[r] = uint32_t(vm_[r] >> 12);
-    // The valid bit rises one or two cycles after the acknowledge at the
-    // port, depending on whether the taken acknowledge is the registered one.
+    // The valid bit rises in the cycle after the acknowledge is taken, and it
+    // is taken from the input register, so two cycles after it is high at the
+    // port. Taking it a cycle earlier would leave the admission of the rail's
+    // sensors undecided for the rest of the run.
     const rail_port& rail = rail_[r];
     if (!rail.valid_seen) valid[r] = 0;
     else if (cycles_ - rail.valid_at >= 1) valid[r] = 1;
-    else valid[r] = 2;
+    else valid[r] = 0;
   }
   if (wait_left_ > 0) wait_left_--;
   cycles_++;

@@ -509,7 +509,7 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
    * - 0x0730
      - ``VF_STAGGER``
      - RW
-     - 0x00000010
+     - 0x00200020
      - ``incr_spacing`` [15:0], ``incr_step`` [23:16]
    * - 0x0780
      - ``SAFE``
@@ -705,8 +705,8 @@ number of requesters on a rail, N = 2 x ``NUM_CORES`` / ``NUM_RAILS``. It is
 2 + 4N rounded up to a multiple of 16, the smallest bound that passes checks
 23 and 24 with these costs, rounded up. That is 80 at the default size, 48
 at 4 cores on one rail and 528 at 64 cores on one rail. The stagger reset
-(``incr_spacing`` 16, ``incr_step`` 0) is the sequencer's to choose and may
-change.
+(``incr_spacing`` 32, ``incr_step`` 32) is chosen by the sequencer notes
+from the power-delivery network.
 
 Timebase
 ~~~~~~~~

@@ -391,8 +391,8 @@ package lm_regs_pkg;
     cfg.vfseq.clk_timeout = CYCLE_W'(4096);
     cfg.vfseq.vmean_log2 = 4'd4;
     cfg.vfseq.vmean_spacing = CYCLE_W'(32);
-    cfg.vfseq.incr_spacing = CYCLE_W'(16);
-    cfg.vfseq.incr_step = '0;
+    cfg.vfseq.incr_spacing = CYCLE_W'(32);
+    cfg.vfseq.incr_step = RATIO_W'(32);
 
     cfg.agb.window = 8'd16;
     cfg.agb.low_target = AGB_COUNT_W'(2);

@@ -911,15 +911,23 @@ static void test_didt_agb(Tb& tb) {
   tb.check(phase == 2, "violation_clr pulse seen");
   tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_DIDT_VIOLATION_SHIFT), "violation raised again");
 
-  // A clear in the cycle the flag is set again: the flag never falls, no new interrupt
+  // A clear in the cycle a low flag sets: the set wins and its edge raises the interrupt
+  tb.in.didt.set("violation", rail, 0);
+  tb.idle(2);
   tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
   bool pulsed = false;
-  tb.on_cycle = [&]() { pulsed = pulsed || tb.model.violation_clr()[rail]; };
+  tb.on_cycle = [&]() {
+    if (!pulsed && tb.model.violation_clr()[rail]) {
+      pulsed = true;
+    } else if (pulsed) {
+      tb.in.didt.set("violation", rail, 1);
+    }
+  };
   tb.write(LM_DIDT_CLR, 1u << rail);
   tb.idle(4);
   tb.on_cycle = nullptr;
   tb.check(pulsed, "violation_clr pulse seen");
-  tb.check(tb.read(LM_IRQ_STATUS) == 0, "set wins, no new edge");
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_DIDT_VIOLATION_SHIFT), "set wins, edge seen");
   tb.check((tb.read(LM_RAIL_FLAGS(rail)) >> LM_RAIL_FLAGS_DIDT_VIOLATION_SHIFT) & 1u, "flag high");
 
   // worst_clr against a new worst wait: the stand-in takes the new wait

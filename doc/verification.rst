@@ -38,12 +38,9 @@ stretch and throttle every cycle on every core.
 
 The wake scheduler is modelled cycle by cycle (input flops, age order, token
 buckets, grants, releases, withdrawals and status), and ``lm_core_wake_gnt``
-is compared on every core in every cycle. The documents do not give the
-latency of the status, so the model leaves a value undecided (not compared)
-only where a reading one cycle either way is possible: the grant count in the
-cycle after a grant, and the violation flag and its interrupt from the first
-cycle a wait may exceed the bound until three cycles after it certainly
-does. The adaptive guardband is modelled interval by
+is compared on every core in every cycle, and its status (tokens, worst
+wait, grant count, violation flag and interrupt) is predicted exactly as the
+di/dt scheduler notes give it. The adaptive guardband is modelled interval by
 interval. Its stretch-start and stretch inputs come from the model's own fast
 path, its blind input from the model's sensor intake and its fault input from
 the sequencer model, and its offset feeds the model's voltage target. For the

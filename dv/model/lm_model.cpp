@@ -81,9 +81,6 @@ void model_impl::reset_all() {
   didt.reset(size);
   agb.reset(size);
   fuses_loaded = false;
-  irq_didt_unknown = false;
-  irq_didt_latched = false;
-  irq_didt_settle = 0;
   count = 0;
   stamp = 0;
   act_idx_q = 0;
@@ -262,23 +259,9 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (rising(prev_stale, r, pmeter.pub.tel_stale[r])) events |= 1u << LM_IRQ_TEL_STALE_SHIFT;
   }
   if (rising(prev_infeasible, 0, alloc.pub.infeasible)) events |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;
-  bool violation_undecided = false;
   for (int r = 0; r < size.rails; r++) {
-    if (didt.violation_state[r] == 2) violation_undecided = true;
     if (rising(prev_violation, r, didt.stat.violation[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   }
-  // The interrupt line follows the status a cycle later, so it stays
-  // undecided for two cycles after the flag is decided again.
-  const uint32_t didt_bit = 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
-  if (violation_undecided) {
-    irq_didt_latched = true;
-    irq_didt_settle = 3;
-  } else {
-    if (events & didt_bit) irq_didt_latched = false;
-    else if (effect.irq_clear & didt_bit) irq_didt_latched = false;
-    if (irq_didt_settle > 0) irq_didt_settle--;
-  }
-  irq_didt_unknown = irq_didt_latched || irq_didt_settle > 0;
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;
   if (vfseq.evt_unexpected) events |= 1u << LM_IRQ_UNEXPECTED_ACK_SHIFT;
@@ -379,9 +362,7 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
     idx = uint32_t(meter_pass_cycle % size.events);
   }
   check.expect(check_group::snapshot, "lm_core_act_idx", idx, out.act_idx);
-  if (!(irq_didt_unknown && (regs.irq_enable >> LM_IRQ_DIDT_VIOLATION_SHIFT) & 1)) {
-    check.expect(check_group::apb, "lm_irq", regs.irq_q, out.irq);
-  }
+  check.expect(check_group::apb, "lm_irq", regs.irq_q, out.irq);
 }
 
 // The slave starts a transfer in any idle cycle with psel high, whatever

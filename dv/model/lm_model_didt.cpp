@@ -7,7 +7,6 @@ namespace lm {
 
 namespace {
 constexpr uint32_t kWaitMax = 1023;
-constexpr uint32_t kFlagSlack = 3;   // cycles the flag may take after its cause
 }  // namespace
 
 void didt_model::reset(const model_size& size) {
@@ -18,15 +17,10 @@ void didt_model::reset(const model_size& size) {
   stat.grants.assign(size.rails, 0);
   stat.violation.assign(size.rails, false);
   grant_q.assign(size.cores, 0);
-  tokens_known.assign(size.rails, true);
-  worst_known.assign(size.rails, true);
-  violation_state.assign(size.rails, 0);
-  grants_known.assign(size.rails, true);
-  certain_run_.assign(size.rails, 0);
+
   req_.assign(2 * size.cores, requester());
   tokens_.assign(size.rails, 0);
-  worst_full_.assign(size.rails, 0);
-  worst_enabled_.assign(size.rails, 0);
+  worst_.assign(size.rails, 0);
   enabled_ = false;
   enable_start_ = 0;
   cycles_ = 0;
@@ -54,65 +48,52 @@ void didt_model::cycle(const config& cfg, const port_in& in, const std::vector<b
       if (oldest < 0 || q.order < req_[oldest].order) oldest = i;
     }
 
-    // Violation from the wait counters of every waiting request
-    bool certain = false, possible = false;
+    // Violation from the wait counters, which read 1 in the first waiting
+    // cycle and restart at an enable
+    bool over = false;
     if (enabled) {
       for (int i = first; i < first + per_rail; i++) {
         const requester& q = req_[i];
         if (!q.req_q || granted(i)) continue;
         const uint64_t enter = q.queued ? q.enter : cycles_;
         const uint64_t counter = cycles_ - std::max(enter, enable_start_) + 1;
-        if (counter > uint64_t(cfg.didt.wait_bound) + 1) certain = true;
-        else if (counter > cfg.didt.wait_bound) possible = true;
+        if (counter > cfg.didt.wait_bound) over = true;
       }
     }
 
     // Bucket and the grant decision, on the tokens of this cycle
     const int64_t tokens = std::min<int64_t>(tokens_[r], capacity);
-    // A register above a lowered capacity reads either way in the first cycle
-    tokens_known[r] = tokens == tokens_[r];
+    // A lowered capacity clamps the register in its first active cycle
     int64_t spent = 0;
     bool grant_now = false;
-    uint64_t wait_full = 0, wait_enabled = 0;
+    uint64_t wait = 0;
     if (enabled && oldest >= 0 && tokens >= int64_t(cfg.didt.cost[oldest % 2])) {
       spent = cfg.didt.cost[oldest % 2];
       grant_now = true;
       grant_next[oldest / 2] |= 1u << (oldest % 2);
       const requester& q = req_[oldest];
-      wait_full = cycles_ + 1 - q.enter;
-      wait_enabled = cycles_ + 1 - std::max(q.enter, enable_start_);
+      wait = cycles_ + 1 - std::max(q.enter, enable_start_);
       req_[oldest].queued = false;
       stat.grants[r]++;
     }
 
-    // The count may step at the grant edge or a cycle later
-    grants_known[r] = !grant_now;
     tokens_[r] = std::min<int64_t>(capacity, tokens - spent + cfg.didt.refill);
     stat.tokens[r] = uint32_t(tokens_[r]);
 
     // Status flops
     // A clear in the cycle of a grant leaves that grant's wait
+    // The wait counts from the enable for a request that waited while disabled
     if (worst_clr[r]) {
-      worst_full_[r] = grant_now ? std::min<uint64_t>(wait_full, kWaitMax) : 0;
-      worst_enabled_[r] = grant_now ? std::min<uint64_t>(wait_enabled, kWaitMax) : 0;
-      worst_known[r] = true;
+      worst_[r] = grant_now ? std::min<uint64_t>(wait, kWaitMax) : 0;
     } else if (grant_now) {
-      worst_full_[r] = std::max<uint64_t>(worst_full_[r], std::min<uint64_t>(wait_full, kWaitMax));
-      worst_enabled_[r] = std::max<uint64_t>(worst_enabled_[r], std::min<uint64_t>(wait_enabled, kWaitMax));
+      worst_[r] = std::max<uint64_t>(worst_[r], std::min<uint64_t>(wait, kWaitMax));
     }
-    if (worst_full_[r] != worst_enabled_[r]) worst_known[r] = false;
-    stat.worst_wait[r] = uint32_t(worst_full_[r]);
+    stat.worst_wait[r] = uint32_t(worst_[r]);
 
     // A clear loses to a flag that sets in the same cycle, and a set flag
-    // that is cleared while its cause stays sets again a cycle later. The
-    // flag's own latency is not given, so it is undecided for a few cycles
-    // after its cause is certain.
-    certain_run_[r] = certain ? certain_run_[r] + 1 : 0;
-    int& state = violation_state[r];
-    if (violation_clr[r] && state != 0) state = 0;
-    else if (certain_run_[r] >= kFlagSlack) state = 1;
-    else if ((certain || possible) && state == 0) state = 2;
-    stat.violation[r] = state == 1;
+    // that is cleared while its cause stays sets again a cycle later.
+    if (violation_clr[r] && stat.violation[r]) stat.violation[r] = false;
+    else if (over) stat.violation[r] = true;
 
     // Releases, withdrawals and new entries in requester order
     const int just_granted = grant_now ? oldest : -1;

@@ -358,15 +358,11 @@ class vfseq_model {
   std::vector<event> events_;
 };
 
-// Wake scheduler, cycle by cycle. A status bit whose set cycle depends on a
-// counter convention the documents leave open is kept undecided for that cycle.
+// Wake scheduler, cycle by cycle
 class didt_model {
  public:
   didt_stat stat;
   std::vector<uint32_t> grant_q;       // lm_core_wake_gnt this cycle
-  std::vector<bool> tokens_known, worst_known;
-  std::vector<int> violation_state;    // 0 clear, 1 set, 2 undecided
-  std::vector<bool> grants_known;
 
   void reset(const model_size& size);
   void cycle(const config& cfg, const port_in& in, const std::vector<bool>& violation_clr,
@@ -382,8 +378,7 @@ class didt_model {
   model_size size_;
   std::vector<requester> req_;         // core x 2 + kind
   std::vector<int64_t> tokens_;
-  std::vector<uint64_t> worst_full_, worst_enabled_;
-  std::vector<uint32_t> certain_run_;
+  std::vector<uint64_t> worst_;
   bool enabled_ = false;
   uint64_t enable_start_ = 0;
   uint64_t cycles_ = 0;
@@ -504,9 +499,6 @@ class model_impl {
   uint32_t read_data = 0, read_mask = 0;
   std::vector<bool> prev_warn, prev_high, prev_crit, prev_fault, prev_bad, prev_blind, prev_stale,
       prev_infeasible, prev_violation;
-  bool irq_didt_unknown = false;       // IRQ bit 14 follows an undecided violation bit
-  bool irq_didt_latched = false;
-  int irq_didt_settle = 0;
   bool fuses_loaded = false;
 
   void cycle(const port_in& in, const port_out& out);

@@ -162,19 +162,18 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
            bit(agb.stat.frozen[i], LM_RAIL_FLAGS_AGB_FROZEN_SHIFT);
     known = 0xffffff00u | (fast.untracked ? 0u : 0x1u) | (fast.rail_known[i] && !fast.untracked ? 0x2u : 0u) |
             (pub_known ? 0x4u : 0u) | (vfseq.rail_status_known(i) ? 0x18u : 0u) |
-            (vfseq.table_known(i) ? 0x20u : 0u) | (didt.violation_state[i] != 2 ? 0x40u : 0u) |
+            (vfseq.table_known(i) ? 0x20u : 0u) | 0x40u |
             (agb.known[i] ? 0x80u : 0u);
     return true;
   }
   if (in_array(addr, LM_DIDT_RAIL_WAIT(0), size.rails, i)) {
     data = didt.stat.worst_wait[i] | (didt.stat.tokens[i] << 16);
-    known = 0xff00fc00u | (didt.worst_known[i] ? 0x3ffu : 0u) |
+    known = 0xff00ffffu |
             (didt.stat.tokens[i] <= regs.active.didt.capacity ? 0x00ff0000u : 0u);
     return true;
   }
   if (in_array(addr, LM_DIDT_RAIL_GRANTS(0), size.rails, i)) {
     data = didt.stat.grants[i];
-    known = didt.grants_known[i] ? 0xffffffffu : 0u;
     return true;
   }
   if (in_array(addr, LM_AGB_RAIL(0), size.rails, i)) {
@@ -249,7 +248,6 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
 
 uint32_t model_impl::irq_known_mask() const {
   uint32_t known = LM_IRQ_ALL_MASK;
-  if (irq_didt_unknown) known &= ~(1u << LM_IRQ_DIDT_VIOLATION_SHIFT);
   if (!pub_known) {
     known &= ~((1u << LM_IRQ_THERM_WARN_SHIFT) | (1u << LM_IRQ_THERM_HIGH_SHIFT) |
                (1u << LM_IRQ_THERM_CRIT_SHIFT) | (1u << LM_IRQ_THERM_FAULT_SHIFT) |

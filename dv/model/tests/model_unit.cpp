@@ -381,14 +381,14 @@ void test_didt() {
   in.wake_req[0] = 1;
   for (int i = 0; i < 30; i++) step();
   expect("no grant while disabled", 0, didt.grant_q[1] & 1);
-  expect("no violation while disabled", 0, didt.violation_state[0]);
+  expect("no violation while disabled", 0, didt.stat.violation[0]);
   cfg.ctrl.en_didt = true;
   step();
   expect("oldest waiting request served at enable", 1, didt.grant_q[0] & 1);
   step();
   expect("younger one still waiting", 0, didt.grant_q[1] & 1);
   for (int i = 0; i < 8; i++) step();
-  expect("a wait over the bound sets the violation", 1, didt.violation_state[0]);
+  expect("a wait over the bound sets the violation", 1, didt.stat.violation[0]);
   violation_clr[0] = true;
   step();
   violation_clr[0] = false;

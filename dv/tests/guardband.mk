@@ -1,5 +1,3 @@
-# Guardband target: the adaptive guardband against the smallest fixed one.
-
 .PHONY: guardband
 
 TESTS += top_guardband_short

@@ -1,6 +1,3 @@
-# Plant-level runs: wake current, all-core current steps and frequency
-# increases with switching clock generators.
-
 .PHONY: current_step
 
 PLANT_TESTS := top_current_step_short top_stagger_switch top_wake_current top_wrong_fuse

@@ -1,4 +1,3 @@
-// Characterization of the die on a bench, as the part's firmware tables are made.
 #include "top_char.h"
 
 #include <algorithm>

@@ -1,4 +1,3 @@
-// Characterization of the die on a bench, as the part's firmware tables are made.
 #pragma once
 
 #include <cstdint>

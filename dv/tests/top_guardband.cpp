@@ -1,4 +1,3 @@
-// Guardband target: the adaptive guardband against the smallest fixed one.
 #include <algorithm>
 #include <cstdio>
 #include <string>

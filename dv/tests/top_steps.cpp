@@ -1,4 +1,3 @@
-// All-core current steps and frequency increases with switching clock generators.
 #include <algorithm>
 #include <cstdio>
 #include <string>

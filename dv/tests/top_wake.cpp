@@ -1,4 +1,3 @@
-// Wake-unit current seen by the power-delivery network under the di/dt scheduler.
 #include <algorithm>
 #include <cstdio>
 #include <deque>

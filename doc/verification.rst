@@ -551,7 +551,13 @@ Not run yet
 -----------
 
 The new top-level tests above run at the default size only (32 cores on 4
-rails). The stagger reset values have not been run against the plant with
+rails). Against the integrated block every one of them passes except
+``top_didt_violation``, where ``lm_irq`` rises one cycle after the documents
+place it when an apply lowers ``wait_bound`` under waiting requests. Since the
+model decides the rail valid bit, it also checks ``RESID(c)`` after bring-up,
+and ``model_pipeline`` and ``model_randcfg_seed3`` find it one below the count
+of throttled cycles on every core. The three are listed in
+``dv/known_failing.txt``. The stagger reset values have not been run against the plant with
 clock generators that switch at the request.
 
 Coverage, formal proofs, synthesis and layout have not been run on the whole

@@ -184,8 +184,8 @@ itself, so saturation and anti-windup act on one register.
      - ``aw_margin``
      - 255
    * - burst
-     - ``burst_ewma`` of this pass
-     - ``burst_limit``
+     - ``pkg_power``
+     - ``s_b`` of this pass
      - ``burst_kp``, ``burst_ki``
      - alloc ``sum``
      - ``M_pkg``
@@ -231,8 +231,32 @@ shift (``sust_shift`` up to 20, ``burst_shift`` up to 12)::
 
 The difference is a signed 45-bit value. The new state always lies between the
 old state and ``P << 20``, so no saturation is needed. The published
-``sust_ewma`` and ``burst_ewma`` are ``S >> 20`` of the new states, and
-``burst_ewma`` is the measurement of the burst loop in the same pass.
+``sust_ewma`` and ``burst_ewma`` are ``S >> 20`` of the new states, and the
+burst setpoint of the same pass is formed from this ``burst_ewma``.
+
+Burst setpoint
+~~~~~~~~~~~~~~
+
+The burst loop holds interval power at a setpoint ``s_b`` that closes a fixed
+fraction of the headroom left in the burst window. With ``E = burst_ewma`` of
+this pass, all values exact signed integers::
+
+    h   = burst_limit - E
+    k   = max(burst_shift - 4, 0)
+    s_b = clamp(E + h x 2^k, 0, 2^24 - 1)
+
+Power held at ``s_b`` moves the window by ``h x 2^(k - burst_shift)`` in one
+interval, which is 1/16 of the headroom for ``burst_shift`` of 4 or more. The
+window therefore approaches ``burst_limit`` from either side with a time
+constant of 16 intervals and never needs to cross it. While the window is low
+the loop grants power above ``burst_limit``, and once the window is above the
+limit the setpoint falls below it to pull the window back.
+
+We do not use ``k = burst_shift``, the largest power that keeps the next
+window value at the limit. The budget reaches the metered power about four
+intervals later, so a loop aiming at the window one interval ahead overshoots
+it by several intervals of excess power, and its gain from headroom to power
+is 2^burst_shift. Sixteen intervals is four times that delay.
 
 Trim
 ~~~~
@@ -263,9 +287,9 @@ inner loop has settled, the mean interval power is therefore within
 never runs more than 2% above the limit.
 
 A burst above the sustained limit is never granted, so the burst loop binds
-only where ``burst_limit`` is below ``sust_limit + trim``. The burst loop
-controls its window, not the interval power, so interval power can run above
-``burst_limit`` while the burst window is below it.
+only where ``burst_limit`` is below ``sust_limit + trim``. Interval power can
+run above ``burst_limit`` while the burst window is below it, by up to
+``2^k`` times the headroom of the window.
 
 We measure settling on interval power in both cases. A step has settled once
 the mean package power over every 8 intervals stays within 2% of the limit
@@ -278,15 +302,15 @@ Order of a pass
 Within a pass the results are as if the steps ran in this order:
 
 #. both EWMAs,
-#. the trim,
+#. the trim and the burst setpoint,
 #. the thermal loops, core 0 first,
 #. the current loops, rail 0 first,
 #. the burst loop,
 #. the sustained loop.
 
-Loops share no state except that the burst loop uses the new ``burst_ewma``
-and the sustained loop uses the new ``trim``. The order therefore matters only
-for those two.
+Loops share no state except that the burst setpoint uses the new
+``burst_ewma`` and the sustained loop uses the new ``trim``. The order
+therefore matters only for those two.
 
 Telemetry and enable
 ~~~~~~~~~~~~~~~~~~~~
@@ -325,8 +349,9 @@ Bumpless change
 
 Because the proportional term acts on the change of the measurement, a change
 of ``kp`` at an apply scales only future measurement steps, and a change of
-``ki`` or of a limit changes only the integral step of the next pass. No loop
-output steps at an apply, so no integrator correction is needed. The integral
+``ki``, of a limit or of ``burst_shift`` changes only the integral step of
+the next pass. No loop output steps at an apply, so no integrator correction
+is needed. The integral
 step of one pass is at most ``sat34(ki x 2^23) x 2^-16``.
 
 Published record
@@ -444,10 +469,15 @@ pipelined datapath that accepts one update per cycle, in the order of the
 pass above. Each product is formed from two 16 x 12 partial products of the
 high and low halves of the 24-bit operand, and the two pairs of multipliers
 sit alone in their stages with registered operands. An update is written back
-eight cycles after it is issued. The EWMAs, the trim and the rail maxima of the targets are formed by a
-short prelude while the thermal updates run. The EWMA state update is split
-over two stages, and the sustained update waits for the trim, which is ready
-after cycle 9, so it issues in cycle ``max(N, 10)``.
+eight cycles after it is issued. The EWMAs, the trim, the burst setpoint and
+the rail maxima of the targets are formed by a short prelude while the thermal
+updates run. The EWMA state update is split over two stages and the new
+windows are ready in cycle 5. The burst setpoint takes three more stages
+(headroom, shift, then add and clamp), so the burst update issues in cycle
+``max(N - 1, 8)``. The shifted headroom is saturated to a signed 26-bit value
+before the add, which leaves the clamped setpoint unchanged. The sustained
+update waits for the trim, which is ready after cycle 9, so it issues in cycle
+``max(N, 10)``.
 
 ``lm_alloc`` evaluates eight cores per cycle with eight 8 x 16 multipliers.
 A clamp stage also adds the lanes in pairs, the next stage adds the pairs, and

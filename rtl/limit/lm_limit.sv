@@ -24,6 +24,9 @@ module lm_limit
   localparam int unsigned SUST_INDEX = NUM_CORES + NUM_RAILS + 1;
 
   localparam int unsigned PI_DEPTH = 8;  // issue to write-back
+  localparam int unsigned BURST_READY_STEP = 7;
+  localparam int unsigned BURST_ISSUE_STEP =
+      (NUM_UPDATES - 1 > BURST_READY_STEP) ? NUM_UPDATES - 1 : BURST_READY_STEP + 1;
   localparam int unsigned TRIM_READY_STEP = 9;
   localparam int unsigned SUST_ISSUE_STEP =
       (NUM_UPDATES > TRIM_READY_STEP) ? NUM_UPDATES : TRIM_READY_STEP + 1;
@@ -41,6 +44,14 @@ module lm_limit
   localparam int unsigned PROD_W = ERR_W + GAIN_CTRL_W + 1;
   localparam int unsigned MARGIN_PROD_W = BUDGET_W + CORE_IDX_W + 1;
 
+  localparam int unsigned BURST_SHIFT_W = 4;
+  localparam logic [BURST_SHIFT_W-1:0] WINDOW_LEAD_SHIFT = 4;  // 16 intervals to the limit
+  localparam int unsigned LEAD_MAX = (1 << BURST_SHIFT_W) - 1 - int'(WINDOW_LEAD_SHIFT);
+  localparam int unsigned HEADROOM_W = POWER_W + 1;
+  localparam int unsigned SCALED_W = HEADROOM_W + LEAD_MAX;
+  localparam int unsigned BOOST_W = POWER_W + 2;
+  localparam int unsigned BURST_SUM_W = POWER_W + 3;
+
   localparam int unsigned CHUNK = 8;  // targets per max-tree chunk
   localparam int unsigned CHUNKS_PER_RAIL = (CORES_PER_RAIL + CHUNK - 1) / CHUNK;
   localparam int unsigned CHUNK_LEVELS = $clog2(CHUNK);
@@ -51,6 +62,8 @@ module lm_limit
 
   localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERR_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
+  localparam logic signed [BOOST_W-1:0] BOOST_MAX = {1'b0, {(BOOST_W - 1) {1'b1}}};
+  localparam logic signed [BOOST_W-1:0] BOOST_MIN = $signed({1'b1, {(BOOST_W - 1) {1'b0}}});
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [STEP_W-1:0] step_t;
@@ -94,6 +107,14 @@ module lm_limit
   logic signed [TRIM_SUM_W-1:0] trim_range;
   logic signed [POWER_W:0] trim_error_raw;
   logic sust_unclamped_q;
+
+  // Burst setpoint
+  logic [BURST_SHIFT_W-1:0] headroom_shift;
+  logic signed [HEADROOM_W-1:0] burst_headroom_q;
+  logic signed [SCALED_W-1:0] headroom_scaled;
+  logic signed [BOOST_W-1:0] burst_boost_q;
+  logic signed [BURST_SUM_W-1:0] burst_sum;
+  logic signed [SETP_W-1:0] burst_setpoint_q;
 
   // Loop states
   state_t [NUM_CORES-1:0] therm_state_q;
@@ -332,11 +353,61 @@ module lm_limit
     end
   end
 
+  // BURST SETPOINT
+  assign headroom_shift = (regs_limit_cfg_q.burst_shift > WINDOW_LEAD_SHIFT) ?
+      regs_limit_cfg_q.burst_shift - WINDOW_LEAD_SHIFT : '0;
+
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(5))) begin
+      burst_headroom_q <= $signed({1'b0, regs_limit_cfg_q.burst_limit}) -
+          $signed({1'b0, burst_ewma});
+    end
+  end
+
+  assign headroom_scaled = SCALED_W'(burst_headroom_q) <<< headroom_shift;
+
+  // A boost outside 26 bits drives the sum past the power range either way,
+  // so saturating it here leaves the clamped setpoint exact.
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(6))) begin
+      if (headroom_scaled > SCALED_W'(BOOST_MAX)) begin
+        burst_boost_q <= BOOST_MAX;
+      end else if (headroom_scaled < SCALED_W'(BOOST_MIN)) begin
+        burst_boost_q <= BOOST_MIN;
+      end else begin
+        burst_boost_q <= BOOST_W'(headroom_scaled);
+      end
+    end
+  end
+
+  assign burst_sum = $signed(BURST_SUM_W'(burst_ewma)) + BURST_SUM_W'(burst_boost_q);
+
+  always_ff @(posedge clk_gated) begin
+    if (busy_q && (step_q == step_t'(BURST_READY_STEP))) begin
+      if (burst_sum < 0) begin
+        burst_setpoint_q <= '0;
+      end else if (burst_sum > $signed(BURST_SUM_W'({POWER_W{1'b1}}))) begin
+        burst_setpoint_q <= SETP_W'({POWER_W{1'b1}});
+      end else begin
+        burst_setpoint_q <= SETP_W'(burst_sum);
+      end
+    end
+  end
+
   // ISSUE
   assign issue_valid = busy_q && enable && (step_q != '0) &&
-      ((step_q < step_t'(NUM_UPDATES)) || (step_q == step_t'(SUST_ISSUE_STEP)));
-  assign issue_index = (step_q == step_t'(SUST_ISSUE_STEP)) ? index_t'(SUST_INDEX) :
-      index_t'(step_q - step_t'(1));
+      ((step_q < step_t'(NUM_UPDATES - 1)) || (step_q == step_t'(BURST_ISSUE_STEP)) ||
+       (step_q == step_t'(SUST_ISSUE_STEP)));
+
+  always_comb begin
+    if (step_q == step_t'(SUST_ISSUE_STEP)) begin
+      issue_index = index_t'(SUST_INDEX);
+    end else if (step_q == step_t'(BURST_ISSUE_STEP)) begin
+      issue_index = index_t'(BURST_INDEX);
+    end else begin
+      issue_index = index_t'(step_q - step_t'(1));
+    end
+  end
 
   always_comb begin
     if (issue_index < index_t'(NUM_CORES)) begin
@@ -384,9 +455,9 @@ module lm_limit
         issue_applied  = BUDGET_W'(rail_max_q[issue_rail]);
       end
       KIND_BURST: begin
-        issue_meas     = burst_ewma;
+        issue_meas     = pmeter_limit_pub_q.pkg_power;
         issue_prev     = burst_prev_q;
-        issue_setpoint = $signed(SETP_W'(regs_limit_cfg_q.burst_limit));
+        issue_setpoint = burst_setpoint_q;
         issue_kp       = regs_limit_cfg_q.burst_kp;
         issue_ki       = regs_limit_cfg_q.burst_ki;
         issue_state    = burst_state_q;
@@ -497,7 +568,7 @@ module lm_limit
         burst_state_q <= wb_state;
       end
       if (issue_valid && (issue_index == index_t'(BURST_INDEX))) begin
-        burst_prev_q <= burst_ewma;
+        burst_prev_q <= pmeter_limit_pub_q.pkg_power;
       end
     end
   end

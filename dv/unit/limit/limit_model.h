@@ -110,8 +110,13 @@ class LimitModel {
       update(rail_u_[r], rail_prev_[r], in.rail_curr[r], cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki,
              high, cfg.aw_margin, 255);
     }
-    update(burst_u_, burst_prev_, burst_ewma, cfg.burst_limit, cfg.burst_kp, cfg.burst_ki, alloc_sum,
-           m_pkg, cfg.pkg_max);
+    // Burst setpoint
+    const int64_t lead = std::max<int64_t>(int64_t(cfg.burst_shift) - 4, 0);
+    const int64_t headroom = int64_t(cfg.burst_limit) - burst_ewma;
+    const int64_t burst_setpoint =
+        std::clamp<int64_t>(burst_ewma + headroom * (int64_t(1) << lead), 0, (int64_t(1) << 24) - 1);
+    update(burst_u_, burst_prev_, p, burst_setpoint, cfg.burst_kp, cfg.burst_ki, alloc_sum, m_pkg,
+           cfg.pkg_max);
     unclamped_ = update(sust_u_, sust_prev_, p, int64_t(cfg.sust_limit) + trim_, cfg.sust_kp,
                         cfg.sust_ki, alloc_sum, m_pkg, cfg.pkg_max);
     primed_ = true;

@@ -242,21 +242,26 @@ fraction of the headroom left in the burst window. With ``E = burst_ewma`` of
 this pass, all values exact signed integers::
 
     h   = burst_limit - E
-    k   = max(burst_shift - 4, 0)
+    k   = max(burst_shift - 5, 0)
     s_b = clamp(E + h x 2^k, 0, 2^24 - 1)
 
 Power held at ``s_b`` moves the window by ``h x 2^(k - burst_shift)`` in one
-interval, which is 1/16 of the headroom for ``burst_shift`` of 4 or more. The
+interval, which is 1/32 of the headroom for ``burst_shift`` of 5 or more. The
 window therefore approaches ``burst_limit`` from either side with a time
-constant of 16 intervals and never needs to cross it. While the window is low
+constant of 32 intervals and never needs to cross it. While the window is low
 the loop grants power above ``burst_limit``, and once the window is above the
-limit the setpoint falls below it to pull the window back.
+limit the setpoint falls below it to pull the window back. For
+``burst_shift`` of 5 or less ``k`` is zero and ``s_b`` equals ``burst_limit``,
+so the loop holds interval power at the limit as the sustained loop does.
 
 We do not use ``k = burst_shift``, the largest power that keeps the next
 window value at the limit. The budget reaches the metered power about four
-intervals later, so a loop aiming at the window one interval ahead overshoots
-it by several intervals of excess power, and its gain from headroom to power
-is 2^burst_shift. Sixteen intervals is four times that delay.
+intervals later, and an activity step at fixed targets can double the power
+before the loop has cut the budget. The excess of those intervals has to fit
+in the headroom left by the setpoint. With a time constant of 16 intervals
+(``k = burst_shift - 4``) the 2^5 window of ``target_capping`` still peaked at
+1.085 of the burst limit after the step to heavy work, against 0.999 with the
+rule above.
 
 Trim
 ~~~~

@@ -45,7 +45,7 @@ module lm_limit
   localparam int unsigned MARGIN_PROD_W = BUDGET_W + CORE_IDX_W + 1;
 
   localparam int unsigned BURST_SHIFT_W = 4;
-  localparam logic [BURST_SHIFT_W-1:0] WINDOW_LEAD_SHIFT = 4;  // 16 intervals to the limit
+  localparam logic [BURST_SHIFT_W-1:0] WINDOW_LEAD_SHIFT = 5;  // 32 intervals to the limit
   localparam int unsigned LEAD_MAX = (1 << BURST_SHIFT_W) - 1 - int'(WINDOW_LEAD_SHIFT);
   localparam int unsigned HEADROOM_W = POWER_W + 1;
   localparam int unsigned SCALED_W = HEADROOM_W + LEAD_MAX;

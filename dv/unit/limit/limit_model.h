@@ -111,7 +111,7 @@ class LimitModel {
              high, cfg.aw_margin, 255);
     }
     // Burst setpoint
-    const int64_t lead = std::max<int64_t>(int64_t(cfg.burst_shift) - 4, 0);
+    const int64_t lead = std::max<int64_t>(int64_t(cfg.burst_shift) - 5, 0);
     const int64_t headroom = int64_t(cfg.burst_limit) - burst_ewma;
     const int64_t burst_setpoint =
         std::clamp<int64_t>(burst_ewma + headroom * (int64_t(1) << lead), 0, (int64_t(1) << 24) - 1);

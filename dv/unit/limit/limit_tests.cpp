@@ -310,6 +310,64 @@ bool test_capping(Bench& b) {
   return b.verdict("limit_capping");
 }
 
+// BURST LIMIT BINDING
+// Runs n intervals and raises peak to the highest burst window seen from the
+// interval at which the window is first at or under the burst limit.
+std::vector<double> run_burst(Bench& b, Plant& p, int n, double& peak) {
+  bool down = p.burst() <= b.cfg.burst_limit;
+  std::vector<double> out;
+  for (int i = 0; i < n; ++i) {
+    p.update();
+    b.run_interval();
+    check_timing(b);
+    out.push_back(p.power());
+    down |= p.burst() <= b.cfg.burst_limit;
+    if (down) peak = std::max(peak, p.burst());
+  }
+  return out;
+}
+
+bool test_burst(Bench& b) {
+  tuned_cfg(b);
+  const double full = full_power(b);
+  b.cfg.sust_limit = uint32_t(1.2 * full);
+  b.cfg.trim_range = b.cfg.sust_limit / 50;
+  b.cfg.burst_limit = uint32_t(0.5 * full);
+  b.reset();
+  Plant p(b);
+  const double b0 = b.cfg.burst_limit;
+
+  b.cfg.request.assign(b.cores(), 60);
+  double light_peak = 0;
+  run_burst(b, p, 300, light_peak);
+  b.check(p.burst() < 0.6 * b0, "light workload window not below the burst limit");
+
+  struct Step {
+    const char* name;
+    double limit;
+    uint32_t request;
+  };
+  const Step steps[] = {
+      {"light to heavy", b0, 255},
+      {"burst limit down 10%", 0.9 * b0, 255},
+      {"burst limit up 10%", b0, 255},
+  };
+  for (const Step& s : steps) {
+    b.cfg.burst_limit = uint32_t(s.limit);
+    b.cfg.request.assign(b.cores(), s.request);
+    double step_peak = 0;
+    const std::vector<double> v = run_burst(b, p, 400, step_peak);
+    report_settle(b, s.name, v, b.cfg.burst_limit);
+    std::printf("  %s: burst window peak %.3f of the burst limit\n", s.name,
+                step_peak / b.cfg.burst_limit);
+    char msg[160];
+    std::snprintf(msg, sizeof msg, "%s: burst window peak %.3f of the burst limit", s.name,
+                  step_peak / b.cfg.burst_limit);
+    b.check(step_peak < 1.05 * b.cfg.burst_limit, msg);
+  }
+  return b.verdict("limit_burst");
+}
+
 // FLOORS ABOVE THE LIMIT
 bool test_floor(Bench& b) {
   tuned_cfg(b);
@@ -456,6 +514,7 @@ bool test_thermal(Bench& b) {
 bool run_limit_test(const std::string& name, Bench& bench) {
   if (name == "limit_random") return test_random(bench);
   if (name == "limit_capping") return test_capping(bench);
+  if (name == "limit_burst") return test_burst(bench);
   if (name == "limit_floor") return test_floor(bench);
   if (name == "limit_bumpless") return test_bumpless(bench);
   if (name == "limit_stale") return test_stale(bench);

@@ -246,9 +246,9 @@ this pass, all values exact signed integers::
     s_b = clamp(E + h x 2^k, 0, 2^24 - 1)
 
 Power held at ``s_b`` moves the window by ``h x 2^(k - burst_shift)`` in one
-interval, which is 1/32 of the headroom for ``burst_shift`` of 5 or more. The
-window therefore approaches ``burst_limit`` from either side with a time
-constant of 32 intervals and never needs to cross it. While the window is low
+interval, which is 1/32 of the headroom for ``burst_shift`` of 5 or more.
+For those shifts the window approaches ``burst_limit`` from either side with a
+time constant of 32 intervals and never needs to cross it. While the window is low
 the loop grants power above ``burst_limit``, and once the window is above the
 limit the setpoint falls below it to pull the window back. For
 ``burst_shift`` of 5 or less ``k`` is zero and ``s_b`` equals ``burst_limit``,
@@ -578,6 +578,11 @@ first-order thermal model per core.
        idle-to-vector activity step at fixed requests settle within 200
        intervals, average within 2% of the limit, and keep the burst window
        under 105% of the burst limit
+   * - ``limit_burst``
+     - with the burst limit at half the full power and the sustained limit
+       above demand, a light-to-heavy request step and 10% burst limit steps
+       down and up settle within 200 intervals, average within 2% of the
+       burst limit, and keep the burst window under 105% of it
    * - ``limit_floor``
      - a limit below the floor sum is held with the allocation infeasible and
        the sustained loop within its tracking window, then recovers
@@ -624,3 +629,20 @@ Each test runs at 4 x 1, 32 x 4 and 64 x 8 on a fixed seed.
      - 27
      - 28
      - 27
+   * - burst, light to heavy requests
+     - 24
+     - 24
+     - 24
+   * - burst limit 10% down
+     - 16
+     - 17
+     - 17
+   * - burst limit 10% up
+     - 16
+     - 17
+     - 16
+
+The burst window peaks at 1.001 of the burst limit in every ``limit_burst``
+step. With the burst loop acting on the window, as before the burst setpoint
+was introduced, the same test at 32 x 4 settled the light-to-heavy step in
+362 intervals with the window at 1.293 of the limit.

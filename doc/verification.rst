@@ -38,10 +38,12 @@ stretch and throttle every cycle on every core.
 
 The wake scheduler is modelled cycle by cycle (input flops, age order, token
 buckets, grants, releases, withdrawals and status), and ``lm_core_wake_gnt``
-is compared on every core in every cycle. The documents leave open whether a
-request's wait counter reads one or two in its first waiting cycle, so the
-violation flag and its interrupt are left undecided for the one cycle in which
-the two readings differ. The adaptive guardband is modelled interval by
+is compared on every core in every cycle. The documents do not give the
+latency of the status, so the model leaves a value undecided (not compared)
+only where a reading one cycle either way is possible: the grant count in the
+cycle after a grant, and the violation flag and its interrupt from the first
+cycle a wait may exceed the bound until three cycles after it certainly
+does. The adaptive guardband is modelled interval by
 interval. Its stretch-start and stretch inputs come from the model's own fast
 path, its blind input from the model's sensor intake and its fault input from
 the sequencer model, and its offset feeds the model's voltage target. For the
@@ -56,6 +58,14 @@ cycle and pays the cost of every grant seen rising. A grant rising above the
 bound, two grants on a rail in one cycle, a grant with no request two cycles
 earlier or a wait above the bound fails the test. Around an apply it takes the
 looser of the old and new configuration until the test confirms the apply.
+
+The model takes a rail's valid bit as rising two cycles after the first
+regulator acknowledge at the port, because the acknowledge is taken from its
+input register. With the other reading the admission of the rail's sensors
+stayed undecided after bring-up, and the fast path and the guardband went
+unchecked for the rest of a run. The regulator fault flag is undecided for a
+few cycles around a timeout and over the phase wait after a late acknowledge
+that needs no voltage move.
 
 Plant
 -----
@@ -465,6 +475,9 @@ coefficient by the square, so a rail gain calibrated over both points leaves
 errors of opposite sign at the two ends, 3.91% at worst. The bursty run stays
 at one ratio and is within 1.6%.
 
+Guardband and current steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 ``make guardband`` runs the resonant workload at ratio 120 with every rail's
 resonance at 50, 100 and 150 MHz in turn. For each, a fixed run with the
 droop response and ``lm_agb`` off bisects the static guardband of every rail
@@ -485,9 +498,6 @@ cycle, at ratio 120 with the droop response on. It climbs in scale steps of
 demand, measured on the bench copy at the rails' code, so the block's own
 throttle does not shrink it.
 
-Results
-~~~~~~~
-
 .. list-table::
    :header-rows: 1
 
@@ -495,18 +505,36 @@ Results
      - Requirement
      - Measured
      - Target
-   * - metering, worst interval
-     - within 3%
-     - RESULT_METERING
-     - ``make metering``
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz
      - at least 30 mV, no timing failure
-     - RESULT_GUARDBAND
+     - -32 mV, 9 to 14 mV and -13 to -9 mV, missed, with no timing failure
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
-     - RESULT_STEP
+     - 100.6 A per rail (402 A), 0.92 of the vector workload, and 0.94 fails
      - ``make current_step``
+
+The guardband target is missed at every resonance. The resonant workload
+keeps its ripple up all the time, so the fixed run only has to cover that
+ripple, while the adaptive run settles where the ripple starts stretches,
+above the level-2 assert margin of 4 codes. At 100 MHz the fixed run needs
+11 codes and the adaptive offset settles at -5 or -6 from 12, which saves 9 to
+14 mV at the die and 19 to 23 mV at the regulator. At 50 and 150 MHz the
+fixed run needs only 3 and 8 codes. At 50 MHz the adaptive rail sits in
+level-1 droop, which starts no stretch, so the offset walks down to -12 while
+every voltage decrease waits for the end of the droop, and the rail stays 30
+mV above the fixed one.
+
+A climb of every core from ratio 40 to 140 under the compute workload with
+switching clock generators records no timing failure, at bring-up and after
+it (``top_stagger_switch``). A one-off run of the same climb with
+``incr_spacing`` at 0 recorded none either, because that step is below the
+covered figure above, so the test does not show that the pacing is needed.
+In one-off runs under the vector workload at ratio 140 and 164 every rail
+held level-1 droop at the reset guardband once seven of its cores ran, and
+the last core of each rail stayed at ratio 40 for over a millisecond, since
+an increase waits for the end of droop. The test therefore uses the compute
+workload.
 
 Mutants
 -------
@@ -524,6 +552,10 @@ Test plan for work not yet done
 
 Not run yet
 -----------
+
+The new top-level tests above run at the default size only (32 cores on 4
+rails). The stagger reset values have not been run against the plant with
+clock generators that switch at the request.
 
 Coverage, formal proofs, synthesis and layout have not been run on the whole
 block. No top-level test commits a V-F table during a voltage decrease, which

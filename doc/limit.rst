@@ -184,8 +184,8 @@ itself, so saturation and anti-windup act on one register.
      - ``aw_margin``
      - 255
    * - burst
-     - ``burst_ewma`` of this pass
-     - ``burst_limit``
+     - ``pkg_power``
+     - ``s_b`` of this pass
      - ``burst_kp``, ``burst_ki``
      - alloc ``sum``
      - ``M_pkg``
@@ -231,8 +231,37 @@ shift (``sust_shift`` up to 20, ``burst_shift`` up to 12)::
 
 The difference is a signed 45-bit value. The new state always lies between the
 old state and ``P << 20``, so no saturation is needed. The published
-``sust_ewma`` and ``burst_ewma`` are ``S >> 20`` of the new states, and
-``burst_ewma`` is the measurement of the burst loop in the same pass.
+``sust_ewma`` and ``burst_ewma`` are ``S >> 20`` of the new states, and the
+burst setpoint of the same pass is formed from this ``burst_ewma``.
+
+Burst setpoint
+~~~~~~~~~~~~~~
+
+The burst loop holds interval power at a setpoint ``s_b`` that closes a fixed
+fraction of the headroom left in the burst window. With ``E = burst_ewma`` of
+this pass, all values exact signed integers::
+
+    h   = burst_limit - E
+    k   = max(burst_shift - 5, 0)
+    s_b = clamp(E + h x 2^k, 0, 2^24 - 1)
+
+Power held at ``s_b`` moves the window by ``h x 2^(k - burst_shift)`` in one
+interval, which is 1/32 of the headroom for ``burst_shift`` of 5 or more.
+For those shifts the window approaches ``burst_limit`` from either side with a
+time constant of 32 intervals and never needs to cross it. While the window is low
+the loop grants power above ``burst_limit``, and once the window is above the
+limit the setpoint falls below it to pull the window back. For
+``burst_shift`` of 5 or less ``k`` is zero and ``s_b`` equals ``burst_limit``,
+so the loop holds interval power at the limit as the sustained loop does.
+
+We do not use ``k = burst_shift``, the largest power that keeps the next
+window value at the limit. The budget reaches the metered power about four
+intervals later, and an activity step at fixed targets can double the power
+before the loop has cut the budget. The excess of those intervals has to fit
+in the headroom left by the setpoint. With a time constant of 16 intervals
+(``k = burst_shift - 4``) the 2^5 window of ``target_capping`` still peaked at
+1.085 of the burst limit after the step to heavy work, against 0.999 with the
+rule above.
 
 Trim
 ~~~~
@@ -263,9 +292,9 @@ inner loop has settled, the mean interval power is therefore within
 never runs more than 2% above the limit.
 
 A burst above the sustained limit is never granted, so the burst loop binds
-only where ``burst_limit`` is below ``sust_limit + trim``. The burst loop
-controls its window, not the interval power, so interval power can run above
-``burst_limit`` while the burst window is below it.
+only where ``burst_limit`` is below ``sust_limit + trim``. Interval power can
+run above ``burst_limit`` while the burst window is below it, by up to
+``2^k`` times the headroom of the window.
 
 We measure settling on interval power in both cases. A step has settled once
 the mean package power over every 8 intervals stays within 2% of the limit
@@ -278,15 +307,15 @@ Order of a pass
 Within a pass the results are as if the steps ran in this order:
 
 #. both EWMAs,
-#. the trim,
+#. the trim and the burst setpoint,
 #. the thermal loops, core 0 first,
 #. the current loops, rail 0 first,
 #. the burst loop,
 #. the sustained loop.
 
-Loops share no state except that the burst loop uses the new ``burst_ewma``
-and the sustained loop uses the new ``trim``. The order therefore matters only
-for those two.
+Loops share no state except that the burst setpoint uses the new
+``burst_ewma`` and the sustained loop uses the new ``trim``. The order
+therefore matters only for those two.
 
 Telemetry and enable
 ~~~~~~~~~~~~~~~~~~~~
@@ -325,8 +354,9 @@ Bumpless change
 
 Because the proportional term acts on the change of the measurement, a change
 of ``kp`` at an apply scales only future measurement steps, and a change of
-``ki`` or of a limit changes only the integral step of the next pass. No loop
-output steps at an apply, so no integrator correction is needed. The integral
+``ki``, of a limit or of ``burst_shift`` changes only the integral step of
+the next pass. No loop output steps at an apply, so no integrator correction
+is needed. The integral
 step of one pass is at most ``sat34(ki x 2^23) x 2^-16``.
 
 Published record
@@ -444,10 +474,15 @@ pipelined datapath that accepts one update per cycle, in the order of the
 pass above. Each product is formed from two 16 x 12 partial products of the
 high and low halves of the 24-bit operand, and the two pairs of multipliers
 sit alone in their stages with registered operands. An update is written back
-eight cycles after it is issued. The EWMAs, the trim and the rail maxima of the targets are formed by a
-short prelude while the thermal updates run. The EWMA state update is split
-over two stages, and the sustained update waits for the trim, which is ready
-after cycle 9, so it issues in cycle ``max(N, 10)``.
+eight cycles after it is issued. The EWMAs, the trim, the burst setpoint and
+the rail maxima of the targets are formed by a short prelude while the thermal
+updates run. The EWMA state update is split over two stages and the new
+windows are ready in cycle 5. The burst setpoint takes three more stages
+(headroom, shift, then add and clamp), so the burst update issues in cycle
+``max(N - 1, 8)``. The shifted headroom is saturated to a signed 26-bit value
+before the add, which leaves the clamped setpoint unchanged. The sustained
+update waits for the trim, which is ready after cycle 9, so it issues in cycle
+``max(N, 10)``.
 
 ``lm_alloc`` evaluates eight cores per cycle with eight 8 x 16 multipliers.
 A clamp stage also adds the lanes in pairs, the next stage adds the pairs, and
@@ -543,6 +578,11 @@ first-order thermal model per core.
        idle-to-vector activity step at fixed requests settle within 200
        intervals, average within 2% of the limit, and keep the burst window
        under 105% of the burst limit
+   * - ``limit_burst``
+     - with the burst limit at half the full power and the sustained limit
+       above demand, a light-to-heavy request step and 10% burst limit steps
+       down and up settle within 200 intervals, average within 2% of the
+       burst limit, and keep the burst window under 105% of it
    * - ``limit_floor``
      - a limit below the floor sum is held with the allocation infeasible and
        the sustained loop within its tracking window, then recovers
@@ -589,3 +629,20 @@ Each test runs at 4 x 1, 32 x 4 and 64 x 8 on a fixed seed.
      - 27
      - 28
      - 27
+   * - burst, light to heavy requests
+     - 24
+     - 24
+     - 24
+   * - burst limit 10% down
+     - 16
+     - 17
+     - 17
+   * - burst limit 10% up
+     - 16
+     - 17
+     - 16
+
+The burst window peaks at 1.001 of the burst limit in every ``limit_burst``
+step. With the burst loop acting on the window, as before the burst setpoint
+was introduced, the same test at 32 x 4 settled the light-to-heavy step in
+362 intervals with the window at 1.293 of the limit.

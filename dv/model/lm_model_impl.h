@@ -157,6 +157,7 @@ class limit_model {
     int64_t m_prev;
   };
   void clear_states();
+  int64_t burst_setpoint(const limit_cfg& lim) const;
   bool update(loop& state, int64_t measure, int64_t setpoint, uint32_t kp, uint32_t ki, int64_t applied,
               int64_t margin, int64_t range, bool first);
   model_size size_;

@@ -45,6 +45,14 @@ bool limit_model::update(loop& state, int64_t measure, int64_t setpoint, uint32_
   return u3 == u1;
 }
 
+// Burst setpoint: close 1/32 of the window's headroom per interval
+int64_t limit_model::burst_setpoint(const limit_cfg& lim) const {
+  const int64_t window = burst_ewma_ >> 20;
+  const int64_t headroom = int64_t(lim.burst_limit) - window;
+  const int shift = std::max(int(lim.burst_shift) - 5, 0);
+  return clamp64(window + headroom * (int64_t(1) << shift), 0, (int64_t(1) << 24) - 1);
+}
+
 void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& power,
                              const therm_pub& therm, const alloc_pub& alloc) {
   if (!(cfg.ctrl.en_block && cfg.ctrl.en_limit)) {
@@ -91,8 +99,8 @@ void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& 
 
   // Package loops
   const int64_t margin = std::min<int64_t>(int64_t(lim.aw_margin) * size_.cores, 65535);
-  update(burst_, burst_ewma_ >> 20, lim.burst_limit, lim.burst_kp, lim.burst_ki, alloc.sum, margin,
-         lim.pkg_max, first);
+  update(burst_, pkg, burst_setpoint(lim), lim.burst_kp, lim.burst_ki, alloc.sum, margin, lim.pkg_max,
+         first);
   unclamped_ = update(sust_, pkg, int64_t(lim.sust_limit) + trim_, lim.sust_kp, lim.sust_ki, alloc.sum,
                       margin, lim.pkg_max, first);
   primed_ = true;

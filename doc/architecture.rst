@@ -49,7 +49,7 @@ Units
      - adaptive guardband offset per rail
    * - ``lm_didt``
      - cycle
-     - wake token buckets (not in this release)
+     - wake token buckets
    * - ``lm_safe``
      - cycle
      - watchdogs, fail-safe forcing, fault log (not in this release)
@@ -299,6 +299,15 @@ packed structs of ``lm_pkg``.
    * - ``safe_droop_level_q``, ``safe_vfseq_force_q``
      - cores
      - fail-safe throttle and ratio force (zero in this release)
+   * - ``safe_agb_hold_q``
+     - rails
+     - rail in fail-safe, holds the guardband offset (zero in this release)
+   * - ``didt_regs_stat_q``, ``agb_regs_stat_q``
+     - ``lm_didt_stat_t``, ``lm_agb_stat_t``
+     - bucket, wait and grant status per rail; offset, window count and steps per rail
+   * - ``didt_safe_violation_q``
+     - rails
+     - one-cycle pulse when a rail's wait-bound violation flag sets
    * - ``<unit>_regs_busy_q``
      - 1
      - interval-rate unit is working
@@ -342,16 +351,9 @@ decides in the tick cycle behind a gate open only then, publishes in the
 cycle after, and is busy for that one cycle. The Adaptive guardband document
 gives the exact rules.
 
-Units planned for a later release
----------------------------------
+Unit planned for a later release
+--------------------------------
 
-The di/dt scheduler and the supervisor are not in this release. Their outputs
-sit at the values the units hold when disabled (wake grants low, no fail-safe
-force or throttle). The rules below are fixed now so that the interfaces
-already carry what they need.
-
-- ``lm_didt`` rejects a configuration at apply unless refill >= 1, capacity
-  >= the larger cost + refill - 1, B - L >= N and (B - L) x refill >= N x the
-  larger cost, where N is the number of requesters on a rail and L the grant
-  latency. The capacity term keeps the bucket from losing tokens to
-  saturation while a request waits, which would otherwise break the bound.
+The supervisor is not in this release. Its outputs sit at the values it holds
+when disabled (no fail-safe force or throttle, no guardband hold), and the
+di/dt violation pulse and the interval stamp that it will log are not used.

@@ -35,7 +35,7 @@ First review
      - high
      - The baseline tracks the residual of the code after the modelled
        voltage is taken out, and thresholds sit a fixed voltage above need.
-     - ``top_commanded_step`` (a 50 mV decrease and increase, no droop event). The guardband run waits for ``lm_agb``
+     - ``top_commanded_step`` (a 50 mV decrease and increase, no droop event). ``top_agb_commanded`` (the same with ``lm_agb`` enabled); ``top_agb_stretch_rate`` (the stretch rate rises as the offset steps down); ``make guardband`` (misses its 30 mV figure, see the README)
    * - DR-3
      - Settling measured on the 2^10-interval window cannot meet 200 us for a
        10% step.
@@ -58,7 +58,11 @@ First review
      - The apply checks refill, capacity, the bound against the requester
        count and the bound times refill against the requester count times
        the cost.
-     - not built yet (``lm_didt``)
+     - ``regs_didt_agb_*`` (each di/dt check rejects an apply whole);
+       ``didt_min``, ``didt_default``, ``didt_wide1`` (every requester raised
+       in one cycle at the legal edge, worst wait within the bound, tokens in
+       range); ``top_didt_burst`` (all 32 cores, both units, buckets empty and
+       full, with the harness's token-budget checker)
    * - DR-6
      - With a vote of two, one crossing sensor gave no stretch, and two
        crossings a cycle apart gave stretch at cycle 3.
@@ -149,11 +153,15 @@ Second review
      - high
      - Any core starting a stretch counts, and a stretch lasting a whole
        window counts as over the high target.
-     - not built yet (``lm_agb``); the counting signals are in ``lm_droop``
+     - ``agb_default``, ``agb_min``, ``agb_max`` (single-core starts counted,
+       a rail stretching for a whole window steps up); ``top_agb_stretch_up``,
+       ``top_agb_stretch_rate``
    * - SR-6
      - The di/dt apply check accepted a capacity at which the bucket loses
        tokens to saturation, so the wait bound broke.
      - high
      - The apply also requires the capacity to be at least the larger cost
        plus the refill minus one.
-     - not built yet (``lm_didt``)
+     - ``regs_didt_agb_default`` (16 requesters, cost 10, refill 3, B - L = 54:
+       capacity 10 rejected, 12 accepted); ``top_didt_review`` (the accepted
+       set meets its bound with every requester raised at once)

@@ -376,7 +376,7 @@ did not settle within its phase.
      - ``make capping``
    * - settling, sustained limit down, up, idle to vector
      - within 200 us
-     - 16, 16, 60 us
+     - 16, 16, 53 us
      - ``make capping``
    * - burst window peak, sustained phases
      - under 1.05 of the burst limit
@@ -384,15 +384,15 @@ did not settle within its phase.
      - ``make capping``
    * - settling, burst phases (idle to vector, limit down, limit up)
      - within 200 us
-     - not settled in 600 us, 584 us, 560 us
+     - 74, 10, 10 us
      - ``make capping``
    * - burst window peak, burst phases
      - under 1.05 of the burst limit
-     - 1.635, 1.084, 1.082
+     - 1.001, 1.003, 1.001
      - ``make capping``
    * - mean power after settling, burst phases
      - within 2%
-     - -0.55%, 1.13%, -0.72%
+     - 0.00%, -0.02%, 0.01%
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us

@@ -424,15 +424,15 @@ did not settle within its phase.
      - ``make windup``
    * - settling after release (sustained, burst, current, thermal)
      - within 200 us
-     - 78 us, not settled in 400 us, 104 us, 41 us
+     - 78 us, 76 us, not settled in 400 us, 41 us
      - ``make windup``
    * - burst window peak after release (sustained, burst)
      - under 1.05 of the burst limit
-     - 0.834, 1.461
+     - 0.834, 1.001
      - ``make windup``
    * - highest 8-interval mean after release (sustained, current)
      - none stated
-     - 1.86 and 1.19 times the limit
+     - 1.86 and 1.21 times the limit
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
@@ -443,17 +443,23 @@ did not settle within its phase.
      - -0.07%
      - ``make metering``
 
-The burst loop uses the gains of the tuning table, which were chosen for the
-sustained loop. Its measurement is the burst window, a pole of 32 intervals,
-so the closed loop is lightly damped and overshoots its limit. In the short
-capping run with ``--model`` every budget, trim and window read through the
-registers matched the reference model, so we hold the tuning, not the block,
-responsible. On the plant as it stood before its V-F tables came from a
-shmoo, a full capping run with ``burst_kp`` at 2048 and the other gains
-unchanged met every burst figure (settling in 71, 43 and 41 us, window peaks
-under 1.005). ``make capping`` keeps the documented gains. The
-model comparison of these long closed-loop runs also reports sequencer
-mismatches (stalled rails, changes after a droop cycle), which are open.
+The burst loop now holds interval power at a setpoint formed from the
+headroom of its window (Limit Loops and Budget Allocator, Burst setpoint). It
+used to act on the window itself, a pole of 32 intervals, and with the
+documented gains the window then peaked at 1.635 of the burst limit and the
+step to heavy work did not settle in 600 us. The figures above are from the
+new rule with the documented gains. Until the reference model follows that
+rule, a run with ``--model`` reports mismatches in the burst half of
+``LIM_SUB_BUDGET`` and in everything downstream of the budget. The model
+comparison of these long closed-loop runs also reports sequencer mismatches
+(stalled rails, changes after a droop cycle), which are open.
+
+The current release of ``make windup`` now starts from a different plant
+state, because the burst phase before it settles. Its limit, 0.8 of the
+measured demand, is 99.14 A instead of 95.51 A, and the mean over 8 intervals
+kept crossing the 2% band for the whole 400 us, with the mean at 99.12 A. The
+current loop itself is unchanged, and ``make limits`` gives the same figures
+as before the burst change.
 
 The current loop approaches its limit in steps of the rail's V-F table, and
 its integral step near the limit is below one code per pass, so after the

@@ -263,6 +263,10 @@ in the headroom left by the setpoint. With a time constant of 16 intervals
 1.085 of the burst limit after the step to heavy work, against 0.999 with the
 rule above.
 
+Gains alone do not meet the target. With the loop still acting on the window
+and ``burst_kp`` raised to 2048, every step of ``target_capping`` settled but
+the window peaked at 1.116 of the burst limit after the step to heavy work.
+
 Trim
 ~~~~
 

@@ -542,8 +542,10 @@ workload.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 30 one-line faults drawn with ``shuf`` over the
-built units, half in control logic. ``make mutants`` applies each to a copy
+``dv/mutants/table.csv`` holds one-line faults drawn with ``shuf`` over the
+built units, half in control logic: the first 30 over the units of the first
+release, then the shares of ``lm_didt`` and ``lm_agb``. Rows whose lines are
+gone are moved to ``dropped.csv`` and a replacement is drawn for their unit. ``make mutants`` applies each to a copy
 and runs its catching test. A survivor gets a new test or an equivalence proof
 by eqy, recorded in the table.
 
@@ -563,9 +565,10 @@ place it when an apply lowers ``wait_bound`` under waiting requests. Since the
 model decides the rail valid bit, it also checks ``RESID(c)`` after bring-up,
 and ``model_pipeline`` and ``model_randcfg_seed3`` find it one below the count
 of throttled cycles on every core. The three are listed in
-``dv/known_failing.txt``. The stagger reset values have not been run against the plant with
-clock generators that switch at the request.
+``dv/known_failing.txt``. With clock generators that switch at the request,
+``top_stagger_switch`` records no timing failure at the stagger reset values,
+but it records none without the stagger either.
 
-Coverage, formal proofs, synthesis and layout have not been run on the whole
-block. No top-level test commits a V-F table during a voltage decrease, which
+Coverage, formal proofs and layout have not been run on the whole block.
+Synthesis and pre-placement timing have (``make synth``). No top-level test commits a V-F table during a voltage decrease, which
 is covered in the sequencer's own testbench only.

@@ -564,9 +564,10 @@ rails). Against the integrated block every one of them passes except
 place it when an apply lowers ``wait_bound`` under waiting requests. Since the
 model decides the rail valid bit, it also checks ``RESID(c)`` after bring-up,
 and ``model_pipeline``, ``model_randcfg_seed3`` and ``model_randcfg_min``
-find it one below the count of throttled cycles on every core. The four are
-listed in
-``dv/known_failing.txt``. With clock generators that switch at the request,
+find it one below the count of throttled cycles on every core. These four,
+``top_guardband_short``, ``target_limits``, ``target_windup`` and
+``top_droop_freq_change`` are listed in ``dv/known_failing.txt`` with their
+reasons, and the README's known issues give the figures. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 

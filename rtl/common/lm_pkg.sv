@@ -342,6 +342,66 @@ package lm_pkg;
     logic [THROTTLE_W-1:0] failsafe_throttle;
   } lm_safe_cfg_t;
 
+  localparam int unsigned SAFE_CORE_KINDS = 4;  // clock timeout, thermal fault, critical, clock ack
+  localparam int unsigned SAFE_RAIL_KINDS = 5;  // regulator timeout, telemetry, blind, wake bound, ack
+  localparam int unsigned SAFE_UNITS = 5;  // overrun sources: therm, pmeter, limit, alloc, agb
+  localparam int unsigned FAULT_CODE_W = 4;
+  localparam int unsigned FAULT_INDEX_W = 6;
+  localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+  localparam int unsigned LOG_OVERFLOW_W = 16;
+
+  // Bit positions in the per-core and per-rail fault records
+  localparam int unsigned CORE_FAULT_CLK_TIMEOUT = 0;
+  localparam int unsigned CORE_FAULT_THERM = 1;
+  localparam int unsigned CORE_FAULT_CRIT = 2;
+  localparam int unsigned CORE_FAULT_CLK_ACK = 3;
+  localparam int unsigned RAIL_FAULT_VR_TIMEOUT = 0;
+  localparam int unsigned RAIL_FAULT_TEL_STALE = 1;
+  localparam int unsigned RAIL_FAULT_BLIND = 2;
+  localparam int unsigned RAIL_FAULT_WAKE_BOUND = 3;
+  localparam int unsigned RAIL_FAULT_VR_ACK = 4;
+
+  // Fault codes of the log, in logging priority order
+  localparam logic [FAULT_CODE_W-1:0] FAULT_OVERRUN = 4'd1;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_VR_TIMEOUT = 4'd2;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_TEL_STALE = 4'd3;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_BLIND = 4'd4;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_WAKE_BOUND = 4'd5;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_VR_ACK = 4'd6;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_CLK_TIMEOUT = 4'd7;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_THERM = 4'd8;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_CRIT = 4'd9;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_CLK_ACK = 4'd10;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    logic [FAULT_CODE_W-1:0] code;
+    logic [FAULT_INDEX_W-1:0] index;
+  } lm_fault_entry_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0][SAFE_CORE_KINDS-1:0] core_clr;  // one-cycle pulses
+    logic [NUM_RAILS-1:0][SAFE_RAIL_KINDS-1:0] rail_clr;
+    logic [SAFE_UNITS-1:0] pkg_clr;
+    logic log_pop;
+    logic overflow_clr;
+  } lm_safe_cmd_t;
+
+  typedef struct packed {
+    logic [NUM_CORES-1:0][SAFE_CORE_KINDS-1:0] core_fault;  // sticky
+    logic [NUM_RAILS-1:0][SAFE_RAIL_KINDS-1:0] rail_fault;
+    logic [SAFE_UNITS-1:0] pkg_fault;
+    logic [NUM_CORES-1:0] core_failsafe;
+    logic [NUM_RAILS-1:0] rail_failsafe;
+    logic pkg_failsafe;
+    logic raise;  // one-cycle pulse, some fault bit set
+    lm_fault_entry_t log_head;
+    logic [LOG_COUNT_W-1:0] log_count;
+    logic [LOG_OVERFLOW_W-1:0] log_overflow;
+    logic log_drop;  // one-cycle pulse, an entry was lost to a full log
+  } lm_safe_stat_t;
+
   // Events reported to the fault log and interrupt logic, one-cycle pulses
   typedef struct packed {
     logic [NUM_RAILS-1:0] vr_timeout;

@@ -80,6 +80,7 @@ void model_impl::reset_all() {
   vfseq.reset(size);
   didt.reset(size);
   agb.reset(size);
+  safe.reset(size);
   fuses_loaded = false;
   count = 0;
   stamp = 0;
@@ -140,8 +141,8 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<uint32_t> need_lo = vfseq.need_lo;
   const std::vector<uint32_t> need_hi = vfseq.need_hi;
   const std::vector<bool> rail_droop = fast.rail_droop_q;
-  const std::vector<uint32_t> therm_level = therm.droop_level;
-  const std::vector<bool> therm_force = therm.force;
+  std::vector<uint32_t> therm_level = therm.droop_level;
+  std::vector<bool> therm_force = therm.force;
   const std::vector<uint32_t> rail_curr = pmeter.pub.rail_curr;
   const int vfseq_ready = vfseq.ready;
   const std::vector<int> valid = vfseq.valid;
@@ -149,6 +150,28 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<bool> fault_clr = regs.therm_fault_clr;
   const std::vector<bool> violation_clr = regs.violation_clr;
   const std::vector<bool> worst_clr = regs.worst_clr;
+  const std::vector<bool> bad_now = fast.snsif.bad;
+  const bool bad_known = !fast.untracked;
+  const std::vector<bool> violation_now = didt.stat.violation;
+
+  // Supervisor outputs of this cycle into the throttle, the forces and the holds
+  std::vector<bool> safe_hold(size.rails, false), safe_hold_known(size.rails, true);
+  fast.level_unknown.assign(size.cores, false);
+  for (int c = 0; c < size.cores; c++) {
+    bool known = true;
+    const uint32_t level = safe.level(c, known);
+    if (known) therm_level[c] = std::max(therm_level[c], level);
+    else fast.level_unknown[c] = true;
+    const bool force = safe.force(c, known);
+    if (known && force) therm_force[c] = true;
+  }
+  for (int r = 0; r < size.rails; r++) {
+    bool known = true;
+    const bool hold = safe.rail(r, known);
+    safe_hold[r] = known && hold;
+    safe_hold_known[r] = known;
+    vfseq.safe_rail[r] = known ? (hold ? 1 : 0) : 2;
+  }
   const std::vector<bool> blind = fast.snsif.blind;
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
   const std::vector<bool> agb_stretch = fast.agb_stretch_q;
@@ -161,7 +184,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<uint32_t> throttle_now = fast.throttle_q;
   std::vector<bool> throttle_known = fast.core_known;
   for (int c = 0; c < size.cores; c++) {
-    if (fast.prot_q_ == 2 || fast.untracked) throttle_known[c] = false;
+    if (fast.prot_q_ == 2 || fast.untracked || fast.level_unknown_q[c]) throttle_known[c] = false;
   }
 
   // The sequencer status follows its ports in the same cycle, so the ports
@@ -169,8 +192,10 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   vfseq.set_snsif_need(fast.snsif_need_hi);
   vfseq.cycle(cfg, in, out, rail_droop, therm_force, agb_offset, count, check);
   const std::vector<bool> vr_fault = vfseq.stat.vr_fault;
+  std::vector<bool> agb_hold = vr_fault;
   for (int r = 0; r < size.rails; r++) {
-    if (!vfseq.fault_known(r)) agb_inputs_known[r] = false;
+    if (!vfseq.fault_known(r) || !safe_hold_known[r]) agb_inputs_known[r] = false;
+    if (safe_hold[r]) agb_hold[r] = true;
   }
 
   const uint32_t irq_enable_before = regs.irq_enable;
@@ -189,7 +214,10 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   fast.cycle(cfg, in, vmodel, need_lo, need_hi, rail_curr, therm_level, vfseq_ready, valid, bad_clr);
   vfseq.commit();
   didt.cycle(cfg, in, violation_clr, worst_clr);
-  agb.cycle(cfg, agb_mitig, agb_stretch, agb_inputs_known, blind, vr_fault);
+  agb.cycle(cfg, agb_mitig, agb_stretch, agb_inputs_known, blind, agb_hold);
+
+  // Supervisor, from the unit outputs of this cycle
+  safe_cycle(cfg, effect, irq_enable_before, bad_now, bad_known, violation_now);
 
   // Register file counters and events
   regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before);
@@ -220,6 +248,16 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
   regs.worst_clr = regs.worst_clr_next;
   regs.violation_clr_next.assign(size.rails, false);
   regs.worst_clr_next.assign(size.rails, false);
+  regs.safe_core_clr = regs.safe_core_clr_next;
+  regs.safe_rail_clr = regs.safe_rail_clr_next;
+  regs.safe_pkg_clr = regs.safe_pkg_clr_next;
+  regs.safe_pop = regs.safe_pop_next;
+  regs.safe_overflow_clr = regs.safe_overflow_clr_next;
+  regs.safe_core_clr_next.assign(size.cores, 0);
+  regs.safe_rail_clr_next.assign(size.rails, 0);
+  regs.safe_pkg_clr_next = 0;
+  regs.safe_pop_next = false;
+  regs.safe_overflow_clr_next = false;
 
   // Residency counters
   for (int c = 0; c < size.cores; c++) {
@@ -269,6 +307,65 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
   regs.irq_q = (regs.irq_status & irq_enable) != 0;
   regs.irq_status = (regs.irq_status & ~effect.irq_clear) | events;
   regs.overrun &= ~effect.overrun_clear;
+}
+
+// Causes as lm_safe sees them in this cycle. A cause the model cannot decide
+// is passed as unknown and followed both ways.
+void model_impl::safe_cycle(const config& cfg, const write_effect& effect, uint32_t irq_enable,
+                            const std::vector<bool>& bad, bool bad_known,
+                            const std::vector<bool>& violation) {
+  safe_inputs s;
+  s.enabled = cfg.ctrl.en_block && cfg.ctrl.en_safe;
+  s.stamp = uint32_t(stamp);
+  s.throttle = cfg.safe.failsafe_throttle;
+  s.core_cause.assign(size.cores, 0);
+  s.core_unknown.assign(size.cores, 0);
+  s.rail_cause.assign(size.rails, 0);
+  s.rail_unknown.assign(size.rails, 0);
+  for (int c = 0; c < size.cores; c++) {
+    uint8_t cause = 0, unknown = 0;
+    if (vfseq.stat.clk_fault[c]) cause |= 1u << kCoreClkTimeout;
+    if (!vfseq.clk_fault_known(c)) unknown |= 1u << kCoreClkTimeout;
+    if (therm.pub.fault[c]) cause |= 1u << kCoreTherm;
+    if (therm.pub.crit[c]) cause |= 1u << kCoreCrit;
+    if (!pub_known) unknown |= (1u << kCoreTherm) | (1u << kCoreCrit);
+    if (vfseq.evt_clk_ack[c]) cause |= 1u << kCoreClkAck;
+    s.core_cause[c] = cause;
+    s.core_unknown[c] = unknown;
+  }
+  const int per_rail = size.cores_per_rail();
+  for (int r = 0; r < size.rails; r++) {
+    uint8_t cause = 0, unknown = 0;
+    if (vfseq.stat.vr_fault[r]) cause |= 1u << kRailVrTimeout;
+    if (!vfseq.fault_known(r)) unknown |= 1u << kRailVrTimeout;
+    if (pmeter.pub.tel_stale[r]) cause |= 1u << kRailTelStale;
+    if (!pub_known) unknown |= 1u << kRailTelStale;
+    bool any_on = false, all_bad = true;
+    for (int c = r * per_rail; c < (r + 1) * per_rail; c++) {
+      if (cfg.snsif.sensor_off[c]) continue;
+      any_on = true;
+      all_bad = all_bad && bad[c];
+    }
+    if (any_on && all_bad) cause |= 1u << kRailBlind;
+    if (!bad_known) unknown |= 1u << kRailBlind;
+    if (violation[r]) cause |= 1u << kRailWakeBound;
+    if (vfseq.evt_vr_ack[r]) cause |= 1u << kRailVrAck;
+    s.rail_cause[r] = cause;
+    s.rail_unknown[r] = unknown;
+  }
+  // No overrun at a legal configuration: every unit is done within the minimum interval
+  s.pkg_cause = 0;
+  s.pkg_unknown = 0;
+  s.core_clr = regs.safe_core_clr;
+  s.rail_clr = regs.safe_rail_clr;
+  s.pkg_clr = regs.safe_pkg_clr;
+  s.pop = regs.safe_pop;
+  s.overflow_clr = regs.safe_overflow_clr;
+  s.irq_enable = irq_enable;
+  s.irq_clear = effect.irq_clear;
+  const bool was_lost = safe.lost;
+  safe.cycle(s);
+  if (safe.lost && !was_lost) check.rule(check_group::apb, "supervisor states beyond what the model follows", false);
 }
 
 void model_impl::take_tick(const port_in& in) {
@@ -351,7 +448,11 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
       check.expect(check_group::fast, "lm_core_throttle in reset protection", c, 7, out.throttle[c]);
     } else {
       check.expect(check_group::fast, "lm_core_stretch", c, fast.stretch_no_prot[c], out.stretch[c]);
-      check.expect(check_group::fast, "lm_core_throttle", c, fast.throttle_no_prot[c], out.throttle[c]);
+      if (fast.level_unknown_q[c]) {
+        fast_skipped++;
+      } else {
+        check.expect(check_group::fast, "lm_core_throttle", c, fast.throttle_no_prot[c], out.throttle[c]);
+      }
     }
     check.expect(check_group::didt, "lm_core_wake_gnt", c, didt.grant_q[c], out.wake_gnt[c]);
   }
@@ -362,7 +463,13 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
     idx = uint32_t(meter_pass_cycle % size.events);
   }
   check.expect(check_group::snapshot, "lm_core_act_idx", idx, out.act_idx);
-  check.expect(check_group::apb, "lm_irq", regs.irq_q, out.irq);
+  bool irq_known = true;
+  const bool irq_safe = safe.irq_q(irq_known);
+  if (regs.irq_q || irq_known) {
+    check.expect(check_group::apb, "lm_irq", regs.irq_q || irq_safe, out.irq);
+  } else if (!safe.observe_irq(false, out.irq)) {
+    check.expect(check_group::apb, "lm_irq", !out.irq, out.irq);
+  }
 }
 
 // The slave starts a transfer in any idle cycle with psel high, whatever
@@ -398,6 +505,13 @@ write_effect model_impl::check_apb(const port_in& in, const port_out& out) {
   if (read_error) {
     check.expect(check_group::apb, "prdata of an errored read", 0, out.apb_prdata);
     return effect;
+  }
+  if (safe.is_register(addr) || addr == LM_IRQ_STATUS) {
+    const uint32_t bits = addr == LM_IRQ_STATUS ? kIrqSafeMask : 0xffffffffu;
+    const uint32_t predicted = read_data;
+    std::snprintf(name, sizeof name, "prdata 0x%04x, every supervisor state", addr);
+    if (!safe.observe_read(addr, bits, out.apb_prdata)) check.expect(check_group::apb, name, predicted & bits,
+                                                                      out.apb_prdata & bits);
   }
   if (read_mask == 0) {
     unchecked_reads++;

@@ -54,6 +54,8 @@ void fast_model::reset(const model_size& size) {
   active_prev_.assign(size.rails, 0);
   rail_droop_before_.assign(size.rails, false);
   stretch_no_prot.assign(size.cores, false);
+  level_unknown.assign(size.cores, false);
+  level_unknown_q.assign(size.cores, false);
   throttle_no_prot.assign(size.cores, 0);
   prot_q_ = 1;
   quiet_.assign(size.cores, 0);
@@ -168,6 +170,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     throttle_q[c] = prot != 0 ? 7 : level;
     throttle_no_prot[c] = level;
     stretch_no_prot[c] = next_core[c].str;
+    level_unknown_q[c] = c < int(level_unknown.size()) && level_unknown[c];
   }
   prot_q_ = prot;
 

@@ -32,6 +32,20 @@ inline int32_t sext(uint32_t value, int bits) {
   return int32_t(value ^ sign) - int32_t(sign);
 }
 
+// SUPERVISION CONSTANTS
+constexpr int kSafeCoreKinds = 4;
+constexpr int kSafeRailKinds = 5;
+constexpr int kSafeUnits = 5;
+constexpr int kCoreClkTimeout = 0, kCoreTherm = 1, kCoreCrit = 2, kCoreClkAck = 3;
+constexpr int kRailVrTimeout = 0, kRailTelStale = 1, kRailBlind = 2, kRailWakeBound = 3, kRailVrAck = 4;
+constexpr uint32_t kIrqFault = 15, kIrqLogNotEmpty = 16, kIrqLogOverflow = 17, kIrqFailsafe = 18;
+constexpr uint32_t kIrqSafeMask = 0xfu << kIrqFault;
+constexpr uint32_t kIrqAllMask = 0x7ffff;
+constexpr int kSafePickStages = 0;     // picker stages between the pick and the log write
+constexpr uint32_t kSafeCoreBase = 0x8A00, kSafeRailBase = 0x8B00, kSafePkgAddr = 0x8B20;
+constexpr uint32_t kSafeLogStampAddr = 0x8B24, kSafeLogEntryAddr = 0x8B28, kSafeLogPopAddr = 0x8B2C;
+constexpr uint32_t kSafeLogOverflowAddr = 0x8B30;
+
 // REPORTING
 class checker {
  public:
@@ -204,6 +218,8 @@ class fast_model {
   std::vector<bool> agb_mitig_q;      // droop_agb_mitig_q
   std::vector<bool> agb_known;        // both are decided on the rail this cycle
   std::vector<bool> core_known, rail_known, counters_known;
+  std::vector<bool> level_unknown;    // a fail-safe level the model cannot decide, this cycle
+  std::vector<bool> level_unknown_q;  // the same for the outputs of this cycle
 
   void reset(const model_size& size);
   void cycle(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmodel,
@@ -285,6 +301,8 @@ class vfseq_model {
   bool boot_done_known = true;
   bool events_known = true;
   bool evt_vr_timeout = false, evt_clk_timeout = false, evt_unexpected = false;
+  std::vector<bool> evt_vr_ack, evt_clk_ack;   // unexpected acknowledges, per rail and core
+  std::vector<int> safe_rail;                  // safe_vfseq_rail_q: 0, 1, or 2 while undecided
 
   void reset(const model_size& size);
   void start(const config& cfg);
@@ -301,12 +319,14 @@ class vfseq_model {
   bool target_known(int rail) const;
   bool table_known(int rail) const;
   bool fault_known(int rail) const;
+  bool clk_fault_known(int core) const;
 
  private:
   struct core_port {
     bool known = false, open = false, timed_out = false, fault = false, bringup = false, recover = false;
     uint32_t ratio = 0, req_ratio = 0;
     uint64_t rise = 0, last_edge = 0;
+    int64_t fault_edge = -1000;
     int drop = 0;
   };
   struct rail_port {
@@ -323,6 +343,7 @@ class vfseq_model {
   struct event {
     uint64_t at;
     bool vr_timeout, clk_timeout, unexpected;
+    int rail = -1, core = -1;          // source of an unexpected acknowledge
   };
 
   uint32_t exposure(int core) const;
@@ -332,9 +353,16 @@ class vfseq_model {
   uint32_t rail_vt(const config& cfg, int rail, const std::vector<uint32_t>& target,
                    const std::vector<bool>& force) const;
   uint32_t boot_floor(const config& cfg, int rail, const port_in& in) const;
+  uint32_t failsafe_floor(const config& cfg, int rail, const port_in& in) const;
+  void adopt_tables(const config& cfg, const port_in& in);
+  uint32_t fmax_either(int rail, uint32_t vcode) const;
 
   model_size size_;
   vfseq_cfg table_;
+  vfseq_cfg alt_table_;                // pending table while its adoption is undecided
+  std::vector<int32_t> alt_offset_;
+  std::vector<int64_t> adopt_from_;    // first cycle a pending table could be adopted
+  std::vector<int64_t> adopt_unsure_;  // the adoption cycle is undecided until here
   std::vector<int32_t> offset_;
   std::vector<core_port> core_;
   std::vector<rail_port> rail_;
@@ -352,7 +380,7 @@ class vfseq_model {
   bool started_ = false, loaded_ = false;
   uint32_t slew_prev_ = 0;
   uint32_t spacing_prev_ = 0, step_prev_ = 0;
-  uint64_t vr_timeout_ = 0;
+  uint64_t vr_timeout_ = 0, clk_timeout_ = 0;
   int64_t wait_left_ = -1;
   uint64_t cycles_ = 0, last_tick_ = 0, target_change_ = 0;
   int64_t ready_at_ = -1, boot_at_ = -1;
@@ -413,6 +441,88 @@ class agb_model {
   std::vector<rail_state> rail_;
 };
 
+// Supervision. Some fault causes reach lm_safe at a cycle the documents bound
+// but do not fix (the sequencer's fault flags around a timeout), so the model
+// keeps every state that a legal timing could have produced. A register read
+// or the interrupt port removes the states it contradicts, and a mismatch is
+// reported only when no state is left.
+struct safe_entry {
+  uint32_t stamp = 0, code = 0, index = 0;
+  bool operator==(const safe_entry& other) const {
+    return stamp == other.stamp && code == other.code && index == other.index;
+  }
+};
+
+struct safe_view {
+  std::vector<uint8_t> core_fault, rail_fault;
+  uint8_t pkg_fault = 0;
+  std::vector<bool> core_failsafe, rail_failsafe;
+  bool pkg_failsafe = false;
+  bool raise = false, drop = false;
+  safe_entry head;
+  uint32_t count = 0, overflow = 0;
+};
+
+struct safe_state {
+  std::vector<uint8_t> core_rec, rail_rec, core_pend, rail_pend;
+  uint8_t pkg_rec = 0, pkg_pend = 0;
+  std::vector<int> stage_code, stage_index;   // picker stages, code 0 when empty
+  std::vector<safe_entry> log;                // oldest first
+  uint32_t overflow = 0;
+  bool raise_q = false, drop_q = false;
+  std::vector<bool> core_fs_q, rail_fs_q;
+  bool pkg_fs_q = false;
+  std::vector<uint32_t> level_q;
+  uint32_t irq = 0;                           // IRQ_STATUS bits of the supervisor sources
+  bool irq_q = false;                         // their share of lm_irq
+  bool prev_nonempty = false;
+  std::vector<bool> prev_core_fs;
+  uint32_t read_value = 0;                    // read in flight, as this state predicts it
+  bool operator==(const safe_state& other) const;
+};
+
+struct safe_inputs {
+  bool enabled = false;
+  uint32_t stamp = 0;
+  uint32_t throttle = 0;
+  std::vector<uint8_t> core_cause, core_unknown, rail_cause, rail_unknown;
+  uint8_t pkg_cause = 0, pkg_unknown = 0;
+  std::vector<uint8_t> core_clr, rail_clr;
+  uint8_t pkg_clr = 0;
+  bool pop = false, overflow_clr = false;
+  uint32_t irq_enable = 0, irq_clear = 0;
+};
+
+class safe_model {
+ public:
+  std::vector<safe_state> states;
+  bool lost = false;                          // too many states to follow
+
+  void reset(const model_size& size);
+  void cycle(const safe_inputs& in);
+  safe_view view(const safe_state& state) const;
+
+  // Outputs of this cycle, decided when every state agrees
+  bool force(int core, bool& known) const;
+  uint32_t level(int core, bool& known) const;
+  bool rail(int rail, bool& known) const;
+  bool irq_q(bool& known) const;
+
+  // Register reads and the interrupt port
+  bool is_register(uint32_t addr) const;
+  uint32_t read(const safe_state& state, uint32_t addr) const;
+  bool predict(uint32_t addr, uint32_t& data, uint32_t& known) const;
+  void start_read(uint32_t addr);
+  bool observe_read(uint32_t addr, uint32_t mask_bits, uint32_t seen);
+  bool observe_irq(bool low_part, bool seen);
+
+ private:
+  void step(safe_state& state, const safe_inputs& in, const std::vector<uint8_t>& core_raise,
+            const std::vector<uint8_t>& rail_raise, uint8_t pkg_raise) const;
+  void merge();
+  model_size size_;
+};
+
 // Register file: shadow and active copies, apply, status and counters
 struct write_effect {
   uint32_t irq_clear = 0;
@@ -441,6 +551,9 @@ class regs_model {
   std::vector<bool> bad_clr_next, fault_clr_next;
   std::vector<bool> violation_clr, worst_clr;         // lm_didt_cmd_t of this cycle
   std::vector<bool> violation_clr_next, worst_clr_next;
+  std::vector<uint8_t> safe_core_clr, safe_rail_clr, safe_core_clr_next, safe_rail_clr_next;
+  uint8_t safe_pkg_clr = 0, safe_pkg_clr_next = 0;
+  bool safe_pop = false, safe_pop_next = false, safe_overflow_clr = false, safe_overflow_clr_next = false;
   int64_t last_config_write = -1000;                   // cycle a shadow write last completed
   uint32_t deferrals = 0;
 
@@ -480,6 +593,7 @@ class model_impl {
   vfseq_model vfseq;
   didt_model didt;
   agb_model agb;
+  safe_model safe;
 
   bool in_reset = true;
   uint64_t edges_seen = 0;
@@ -514,6 +628,8 @@ class model_impl {
   void regs_cycle(const port_in& in, const write_effect& effect, const std::vector<uint32_t>& throttle_now,
                   const std::vector<bool>& throttle_known, uint32_t irq_enable);
   void take_tick(const port_in& in);
+  void safe_cycle(const config& cfg, const write_effect& effect, uint32_t irq_enable, const std::vector<bool>& bad,
+                  bool bad_known, const std::vector<bool>& violation);
 };
 
 }  // namespace lm

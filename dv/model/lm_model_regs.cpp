@@ -304,6 +304,13 @@ void regs_model::reset(const model_size& size) {
   worst_clr.assign(size.rails, false);
   violation_clr_next.assign(size.rails, false);
   worst_clr_next.assign(size.rails, false);
+  safe_core_clr.assign(size.cores, 0);
+  safe_core_clr_next.assign(size.cores, 0);
+  safe_rail_clr.assign(size.rails, 0);
+  safe_rail_clr_next.assign(size.rails, 0);
+  safe_pkg_clr = safe_pkg_clr_next = 0;
+  safe_pop = safe_pop_next = false;
+  safe_overflow_clr = safe_overflow_clr_next = false;
   last_config_write = -1000;
   deferrals = 0;
   apply_check = 0;
@@ -345,10 +352,10 @@ bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effe
       if (data & 1) lock = true;
       return true;
     case LM_IRQ_STATUS:
-      effect.irq_clear = data & LM_IRQ_ALL_MASK;
+      effect.irq_clear = data & kIrqAllMask;
       return true;
     case LM_IRQ_ENABLE:
-      irq_enable = data & LM_IRQ_ALL_MASK;
+      irq_enable = data & kIrqAllMask;
       return true;
     case LM_DIDT_CLR:
       for (int r = 0; r < size_.rails; r++) {
@@ -383,7 +390,29 @@ bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effe
       return true;
     }
   }
-  return false;
+
+  // Supervision: W1C records, log pop and overflow clear, pulsed in the next cycle
+  if (addr >= kSafeCoreBase && addr < kSafeCoreBase + 4u * uint32_t(size_.cores)) {
+    safe_core_clr_next[(addr - kSafeCoreBase) / 4] |= uint8_t(data & ((1u << kSafeCoreKinds) - 1));
+    return true;
+  }
+  if (addr >= kSafeRailBase && addr < kSafeRailBase + 4u * uint32_t(size_.rails)) {
+    safe_rail_clr_next[(addr - kSafeRailBase) / 4] |= uint8_t(data & ((1u << kSafeRailKinds) - 1));
+    return true;
+  }
+  switch (addr) {
+    case kSafePkgAddr:
+      safe_pkg_clr_next |= uint8_t(data & ((1u << kSafeUnits) - 1));
+      return true;
+    case kSafeLogPopAddr:
+      if (data & 1) safe_pop_next = true;
+      return true;
+    case kSafeLogOverflowAddr:
+      safe_overflow_clr_next = true;
+      return true;
+    default:
+      return false;
+  }
 }
 
 bool regs_model::apply() {

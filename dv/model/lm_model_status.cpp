@@ -50,10 +50,17 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
     case LM_STAMP:
       data = uint32_t(stamp);
       return true;
-    case LM_IRQ_STATUS:
-      data = regs.irq_status;
-      known = irq_known_mask();
+    case LM_IRQ_STATUS: {
+      data = regs.irq_status & ~kIrqSafeMask;
+      known = irq_known_mask() & ~kIrqSafeMask;
+      const uint32_t hi = safe.states.front().irq;
+      uint32_t agree = safe.lost ? 0u : kIrqSafeMask;
+      for (const safe_state& state : safe.states) agree &= ~(state.irq ^ hi);
+      data |= hi & kIrqSafeMask;
+      known |= agree | ~kIrqAllMask;
+      if (effects) safe.start_read(~0u);
       return true;
+    }
     case LM_IRQ_ENABLE:
       data = regs.irq_enable;
       return true;
@@ -223,6 +230,11 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
     known = vfseq.need_lo[i] == vfseq.need_hi[i] ? 0xffffffffu : 0xffffff00u;
     return true;
   }
+  if (safe.is_register(addr)) {
+    safe.predict(addr, data, known);
+    if (effects) safe.start_read(addr);
+    return true;
+  }
   if (in_array(addr, LM_LIM_RAIL_CEIL(0), size.rails, i)) {
     data = limit.pub.rail_ceil[i];
     known = pub_known ? 0xffffffffu : 0;
@@ -247,7 +259,7 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
 }
 
 uint32_t model_impl::irq_known_mask() const {
-  uint32_t known = LM_IRQ_ALL_MASK;
+  uint32_t known = kIrqAllMask;
   if (!pub_known) {
     known &= ~((1u << LM_IRQ_THERM_WARN_SHIFT) | (1u << LM_IRQ_THERM_HIGH_SHIFT) |
                (1u << LM_IRQ_THERM_CRIT_SHIFT) | (1u << LM_IRQ_THERM_FAULT_SHIFT) |
@@ -258,7 +270,7 @@ uint32_t model_impl::irq_known_mask() const {
                (1u << LM_IRQ_UNEXPECTED_ACK_SHIFT));
   }
   if (fast.untracked) known &= ~(1u << LM_IRQ_SNS_BLIND_SHIFT);
-  return known | ~LM_IRQ_ALL_MASK;
+  return known | ~kIrqAllMask;
 }
 
 }  // namespace lm

@@ -11,6 +11,8 @@ constexpr int kReadyWindow = 32;     // cycles in which the ready flag may rise
 constexpr int kStatusWindow = 4;     // status follows a handshake edge within this
 constexpr int kTargetWindow = 32;    // old targets may still drive a step
 constexpr int kRecoverWindow = 32;   // a fault with nothing to move clears within this
+constexpr int kAdoptSettle = 32;     // a rail at a boundary adopts a pending table within this
+constexpr uint32_t kAdoptAfterTick = 16;
 }  // namespace
 
 // TABLE FUNCTIONS
@@ -60,6 +62,13 @@ void vfseq_model::reset(const model_size& size) {
   boot_done_known = true;
   events_known = true;
   evt_vr_timeout = evt_clk_timeout = evt_unexpected = false;
+  evt_vr_ack.assign(size.rails, false);
+  evt_clk_ack.assign(size.cores, false);
+  safe_rail.assign(size.rails, 0);
+  alt_table_ = vfseq_cfg();
+  alt_offset_.assign(size.rails, 0);
+  adopt_from_.assign(size.rails, -1);
+  adopt_unsure_.assign(size.rails, 0);
   valid.assign(size.rails, 0);
   slew_prev_ = 0;
   spacing_prev_ = 0;
@@ -110,14 +119,20 @@ bool vfseq_model::rail_status_known(int rail) const {
   const rail_port& port = rail_[rail];
   return cycles_ - port.last_edge > kStatusWindow && loaded_ && !port.recover && fault_known(rail);
 }
-// Adoption of a new table is not modelled, so a pending table is unknown
-bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && !stat.table_pending[rail]; }
+// The pending flag is undecided while the model cannot place the adoption
+bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && adopt_from_[rail] < 0; }
 
 // The fault flag follows its timeout or acknowledge within the status window
 bool vfseq_model::fault_known(int rail) const {
   const rail_port& port = rail_[rail];
   const bool near_timeout = port.open && !port.timed_out && cycles_ - port.rise + kStatusWindow >= vr_timeout_;
   return int64_t(cycles_) - int64_t(port.fault_edge) > kStatusWindow && !near_timeout;
+}
+
+bool vfseq_model::clk_fault_known(int core) const {
+  const core_port& port = core_[core];
+  const bool near_timeout = port.open && !port.timed_out && cycles_ - port.rise + kStatusWindow >= clk_timeout_;
+  return int64_t(cycles_) - port.fault_edge > kStatusWindow && !near_timeout;
 }
 
 bool vfseq_model::target_known(int rail) const {
@@ -162,6 +177,19 @@ uint32_t vfseq_model::boot_floor(const config& cfg, int r, const port_in& in) co
   return uint32_t(std::max(need_lo, guarded));
 }
 
+// Fail-safe floor of a rail held by the supervisor
+uint32_t vfseq_model::failsafe_floor(const config& cfg, int r, const port_in& in) const {
+  return std::min(std::max(cfg.safe.failsafe_vcode, boot_floor(cfg, r, in)), cfg.vfseq.vmax);
+}
+
+// fmax of a rail under the table in use, or under either table while the
+// adoption of a pending table is undecided
+uint32_t vfseq_model::fmax_either(int r, uint32_t vcode) const {
+  uint32_t fmax = vf_fmax(table_, r, offset_[r], vcode);
+  if (adopt_from_[r] >= 0) fmax = std::max(fmax, vf_fmax(alt_table_, r, alt_offset_[r], vcode));
+  return fmax;
+}
+
 // Floor of the rail voltage: the need of the exposures plus the guardband
 uint32_t vfseq_model::rail_floor(const config& cfg, int r, uint32_t exposure_max) const {
   const int64_t need_run = vf_need(table_, r, offset_[r], exposure_max);
@@ -174,6 +202,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
                         const std::vector<int32_t>& agb_offset, uint32_t count, checker& check) {
   const int per_rail = size_.cores_per_rail();
   vr_timeout_ = cfg.vfseq.vr_timeout;
+  clk_timeout_ = cfg.vfseq.clk_timeout;
 
   // A request may still carry the offset from before a step for a few cycles
   for (int r = 0; r < size_.rails; r++) {
@@ -186,6 +215,8 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
   const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
   const bool waiting = wait_left_ > 0;
   evt_vr_timeout = evt_clk_timeout = evt_unexpected = false;
+  std::fill(evt_vr_ack.begin(), evt_vr_ack.end(), false);
+  std::fill(evt_clk_ack.begin(), evt_clk_ack.end(), false);
 
   // Events registered two cycles after their cause
   for (auto it = events_.begin(); it != events_.end();) {
@@ -193,6 +224,8 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       evt_vr_timeout |= it->vr_timeout;
       evt_clk_timeout |= it->clk_timeout;
       evt_unexpected |= it->unexpected;
+      if (it->unexpected && it->rail >= 0) evt_vr_ack[it->rail] = true;
+      if (it->unexpected && it->core >= 0) evt_clk_ack[it->core] = true;
       it = events_.erase(it);
     } else {
       ++it;
@@ -246,7 +279,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       check.rule(check_group::vfseq, "lm_vr_req during the wait after reset", r, !waiting);
       check.rule(check_group::vfseq, "lm_vr_req while the unit is disabled", r, enabled);
       check.expect(check_group::vfseq, "lm_vr_slew", r, slew_prev_, out.vr_slew[r]);
-      if (loaded_ && rail.recover) {
+      if (loaded_ && rail.recover && adopt_from_[r] < 0) {
         uint32_t m = 0;
         for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
         const uint32_t floor = boot_floor(cfg, r, in);
@@ -278,6 +311,14 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
             floor = rail_floor(cfg, r, m);
             agb_offset_[r] = now;
           }
+          if (adopt_from_[r] >= 0) {
+            std::swap(table_, alt_table_);
+            std::swap(offset_, alt_offset_);
+            floor = std::min(floor, rail.recover ? vf_need(table_, r, offset_[r], m) : rail_floor(cfg, r, m));
+            std::swap(table_, alt_table_);
+            std::swap(offset_, alt_offset_);
+          }
+          if (!rail.recover && safe_rail[r] == 1) floor = std::max(floor, failsafe_floor(cfg, r, in));
           check.rule(check_group::vfseq, "voltage decrease below the rail floor", r, code >= floor, floor, code);
           check.rule(check_group::vfseq, indexed("voltage decrease with a frequency decrease open", r),
                      !decrease_open);
@@ -330,7 +371,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       } else if (rail.open && waiting) {
         rail.open = false;
       } else if (!waiting) {
-        events_.push_back({cycles_ + 2, false, false, true});
+        events_.push_back({cycles_ + 2, false, false, true, r, -1});
       }
     }
     if (rail.recover && !rail.open && cycles_ - rail.recover_at > kRecoverWindow) {
@@ -342,7 +383,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       rail.timed_out = true;
       rail.fault = true;
       rail.fault_edge = cycles_;
-      events_.push_back({cycles_ + 1, true, false, false});
+      events_.push_back({cycles_ + 1, true, false, false, -1, -1});
     }
 
     vm_[r] = vm;
@@ -372,7 +413,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       check.rule(check_group::vfseq, "lm_clk_req during the wait after reset", c, !waiting);
       const uint32_t fail = loaded_ ? std::max(cfg.safe.failsafe_ratio, table_.vf_ratio[r][0]) : 0;
       check.rule(check_group::vfseq, "request to a core in clock fault", c, !core.fault || core.recover);
-      if (core.recover) {
+      if (core.recover && adopt_from_[r] < 0) {
         check.expect(check_group::vfseq, "fail-safe ratio after a late acknowledge", c, fail, ratio);
       } else if (loaded_ && core.bringup) {
         check.expect(check_group::vfseq, "bring-up ratio", c, table_.vf_ratio[r][0], ratio);
@@ -380,7 +421,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         check.rule(check_group::vfseq, "lm_clk_req while the unit is disabled", c, enabled);
       }
       if (core.known && ratio > core.ratio && loaded_) {
-        const uint32_t fmax = vf_fmax(table_, r, offset_[r], stat.vcode_safe[r]);
+        const uint32_t fmax = fmax_either(r, stat.vcode_safe[r]);
         check.rule(check_group::vfseq, indexed("frequency increase above fmax(safe voltage)", c),
                    rail_[r].known && ratio <= fmax, fmax, ratio);
         check.rule(check_group::vfseq, "frequency increase after a droop cycle", c, !droop_prev_[r]);
@@ -389,9 +430,11 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
                    !rail_[r].open);
         uint32_t bound = std::max(step_bound_[c], core_target(cfg, c, tick_target, force));
         if (cycles_ - last_tick_ < kTargetWindow) bound = std::max(bound, core_target(cfg, c, prev_target, force));
+        if (adopt_from_[r] >= 0) bound = std::max(bound, alt_table_.vf_ratio[r][31]);
         check.rule(check_group::vfseq, "frequency increase above the core target", c, ratio <= bound,
                    bound, ratio);
-        const uint32_t need = vf_need(table_, r, offset_[r], ratio);
+        uint32_t need = vf_need(table_, r, offset_[r], ratio);
+        if (adopt_from_[r] >= 0) need = std::min(need, vf_need(alt_table_, r, alt_offset_[r], ratio));
         check.rule(check_group::vfseq, indexed("frequency increase before the thresholds cover it", c),
                    snsif_need_hi_prev_.empty() || snsif_need_hi_prev_[r] >= need, need,
                    snsif_need_hi_prev_.empty() ? 0 : snsif_need_hi_prev_[r]);
@@ -423,20 +466,22 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         if (core.timed_out && core.ratio > fail) {
           core.recover = true;
         } else {
+          if (core.fault) core.fault_edge = int64_t(cycles_);
           core.recover = false;
           core.fault = false;
         }
       } else if (core.open && waiting) {
         core.open = false;
       } else if (!waiting) {
-        events_.push_back({cycles_ + 2, false, false, true});
+        events_.push_back({cycles_ + 2, false, false, true, -1, c});
       }
     }
     if (core.open && !core.timed_out && cycles_ - core.rise >= cfg.vfseq.clk_timeout) {
       core.timed_out = true;
       core.fault = true;
+      core.fault_edge = int64_t(cycles_);
       if (core.bringup) core.bringup = false;
-      events_.push_back({cycles_ + 1, false, true, false});
+      events_.push_back({cycles_ + 1, false, true, false, -1, -1});
     }
     if (loaded_ && (core.bringup || !core.known) && !core.fault) all_stepped = false;
   }
@@ -465,6 +510,8 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
   stat.boot_done = booted;
   boot_done_known = !(boot_at_ >= 0 && int64_t(cycles_) - boot_at_ < kReadyWindow);
 
+  adopt_tables(cfg, in);
+
   // Safe voltage and status seen from the ports
   for (int r = 0; r < size_.rails; r++) {
     const rail_port& rail = rail_[r];
@@ -487,7 +534,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     for (int c = 0; c < size_.cores; c++) {
       const int r = size_.rail_of(c);
       if (!rail_[r].known || !core_[c].known) continue;
-      const uint32_t fmax = vf_fmax(table_, r, offset_[r], stat.vcode_safe[r]);
+      const uint32_t fmax = fmax_either(r, stat.vcode_safe[r]);
       check.rule(check_group::vfseq, indexed("core exposure above fmax(safe voltage)", c),
                  exposure(c) <= fmax, fmax, exposure(c));
     }
@@ -554,8 +601,13 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     }
     uint32_t m = 0;
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
+    if (safe_rail[r] == 2) {
+      work_[r] = 0;
+      continue;
+    }
     const uint32_t vt = rail_vt(cfg, r, tick_target, force);
-    const uint32_t vreq = std::max(vt, rail_floor(cfg, r, m));
+    uint32_t vreq = std::max(vt, rail_floor(cfg, r, m));
+    if (safe_rail[r] == 1) vreq = std::max(vreq, failsafe_floor(cfg, r, in));
     const uint32_t fmax = vf_fmax(table_, r, offset_[r], rail_[r].ack_code);
     int core_work = -1;
     for (int c = r * per_rail; c < (r + 1) * per_rail && core_work < 0; c++) {
@@ -626,6 +678,58 @@ void vfseq_model::publish_mean(const config& cfg) {
     vmean_count_[r] = 0;
   }
   stat.vmean = vmean_pub;
+}
+
+// TABLE ADOPTION
+// A pending table is adopted at a boundary once the new need of the
+// exposures is covered by the safe voltage. The model cannot see the
+// boundary, so from the first cycle in which adoption is allowed with the
+// rail idle it accepts requests under either table, and it takes the new
+// table for certain once the rail has sat idle and adoptable for a while.
+void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
+  const int per_rail = size_.cores_per_rail();
+  for (int r = 0; r < size_.rails; r++) {
+    const bool pending = loaded_ && (cfg.vfseq.vf_ratio[r] != table_.vf_ratio[r] ||
+                                     cfg.vfseq.vf_vcode[r] != table_.vf_vcode[r] ||
+                                     in.fuse_vf_offset[r] != offset_[r]);
+    const rail_port& rail = rail_[r];
+    if (!pending || rail.bringup != 3) {
+      adopt_from_[r] = -1;
+      adopt_unsure_[r] = 0;
+      continue;
+    }
+    bool idle = rail.known && !rail.open && !rail.fault;
+    uint32_t m = 0;
+    for (int c = r * per_rail; c < (r + 1) * per_rail; c++) {
+      m = std::max(m, exposure(c));
+      if (core_[c].open && !core_[c].timed_out) idle = false;
+    }
+    const uint32_t need_new = vf_need(cfg.vfseq, r, in.fuse_vf_offset[r], m);
+    const uint32_t need_lo = vf_need(cfg.vfseq, r, in.fuse_vf_offset[r], cfg.vfseq.vf_ratio[r][0]);
+    const bool allowed = idle && need_new <= rail.ack_code && need_lo <= cfg.vfseq.vmax &&
+                         cycles_ - last_tick_ > kAdoptAfterTick;
+    if (allowed && adopt_from_[r] < 0) {
+      adopt_from_[r] = int64_t(cycles_);
+      adopt_unsure_[r] = 0;
+      if (alt_table_.vf_ratio.empty()) alt_table_ = table_;
+      alt_table_.vf_ratio[r] = cfg.vfseq.vf_ratio[r];
+      alt_table_.vf_vcode[r] = cfg.vfseq.vf_vcode[r];
+      alt_offset_[r] = in.fuse_vf_offset[r];
+    }
+    if (adopt_from_[r] < 0) continue;
+    if (cfg.vfseq.vf_ratio[r] != alt_table_.vf_ratio[r] || cfg.vfseq.vf_vcode[r] != alt_table_.vf_vcode[r]) {
+      adopt_from_[r] = -1;
+      continue;
+    }
+    adopt_unsure_[r] = allowed ? adopt_unsure_[r] + 1 : 0;
+    if (adopt_unsure_[r] >= kAdoptSettle) {
+      table_.vf_ratio[r] = cfg.vfseq.vf_ratio[r];
+      table_.vf_vcode[r] = cfg.vfseq.vf_vcode[r];
+      offset_[r] = in.fuse_vf_offset[r];
+      adopt_from_[r] = -1;
+      adopt_unsure_[r] = 0;
+    }
+  }
 }
 
 void vfseq_model::take_targets(const config& cfg, const alloc_pub& alloc, uint64_t stamp) {

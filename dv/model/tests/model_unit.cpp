@@ -539,6 +539,187 @@ void test_checks() {
 
 }  // namespace
 
+
+// SUPERVISOR
+// Cycle 0 is the cycle in which lm_safe sees the cause at its input.
+void test_safe() {
+  lm::model_size size;
+  size.cores = 8;
+  size.rails = 2;
+  lm::safe_model safe;
+  safe.reset(size);
+  lm::safe_inputs in;
+  in.enabled = true;
+  in.throttle = 4;
+  in.irq_enable = lm::kIrqSafeMask;
+  auto clear_inputs = [&]() {
+    in.core_cause.assign(size.cores, 0);
+    in.core_unknown.assign(size.cores, 0);
+    in.rail_cause.assign(size.rails, 0);
+    in.rail_unknown.assign(size.rails, 0);
+    in.core_clr.assign(size.cores, 0);
+    in.rail_clr.assign(size.rails, 0);
+    in.pkg_cause = in.pkg_unknown = in.pkg_clr = 0;
+    in.pop = in.overflow_clr = false;
+    in.irq_clear = 0;
+  };
+  clear_inputs();
+  auto view = [&]() { return safe.view(safe.states.front()); };
+  const uint8_t clk_timeout = 1u << lm::kCoreClkTimeout, clk_ack = 1u << lm::kCoreClkAck;
+  const uint8_t vr_ack = 1u << lm::kRailVrAck;
+
+  // A clock timeout on core 5 and an unexpected regulator acknowledge on
+  // rail 1 in the same cycle, stamp 7
+  in.stamp = 7;
+  in.core_cause[5] = clk_timeout;
+  in.rail_cause[1] = vr_ack;
+  safe.cycle(in);
+  in.rail_cause[1] = 0;
+  lm::safe_view v = view();
+  expect("clock timeout recorded in the next cycle", clk_timeout, v.core_fault[5]);
+  expect("regulator acknowledge recorded", vr_ack, v.rail_fault[1]);
+  expect("raise pulse", 1, v.raise);
+  expect("fail-safe follows the record a cycle later", 0, v.core_failsafe[5]);
+  expect("log still empty", 0, v.count);
+  safe.cycle(in);
+  v = view();
+  expect("raise is a pulse", 0, v.raise);
+  expect("core 5 in fail-safe", 1, v.core_failsafe[5]);
+  expect("core 4 not in fail-safe", 0, v.core_failsafe[4]);
+  expect("rail 1 not in fail-safe from an acknowledge", 0, v.rail_failsafe[1]);
+  expect("first entry written", 1, v.count);
+  expect("rail entry first (code 6)", 6, v.head.code);
+  expect("rail entry index", 1, v.head.index);
+  expect("stamp of the write cycle", 7, v.head.stamp);
+  expect("FAULT interrupt", 1u << lm::kIrqFault, safe.states.front().irq);
+  safe.cycle(in);
+  v = view();
+  expect("second entry written", 2, v.count);
+  expect("LOG_NOT_EMPTY and FAILSAFE follow", 0xfu << lm::kIrqFault & ~(1u << lm::kIrqLogOverflow),
+         safe.states.front().irq);
+
+  // Pop, then clear while the cause is still present: the record is low for
+  // one cycle and raised again, and logged again
+  in.pop = true;
+  safe.cycle(in);
+  in.pop = false;
+  v = view();
+  expect("pop removes the head", 1, v.count);
+  expect("core entry is the head (code 7)", 7, v.head.code);
+  expect("core entry index", 5, v.head.index);
+  in.core_clr[5] = clk_timeout;
+  safe.cycle(in);
+  in.core_clr[5] = 0;
+  expect("cleared for one cycle", 0, view().core_fault[5]);
+  safe.cycle(in);
+  expect("raised again", clk_timeout, view().core_fault[5]);
+  safe.cycle(in);
+  expect("logged again", 2, view().count);
+
+  // A clear and a raise of the same bit in one cycle: the raise wins
+  in.core_cause[5] = 0;
+  in.core_clr[5] = clk_timeout;
+  safe.cycle(in);
+  in.core_clr[5] = 0;
+  expect("cleared with the cause gone", 0, view().core_fault[5]);
+  in.core_cause[2] = clk_ack;
+  in.core_clr[2] = clk_ack;
+  safe.cycle(in);
+  in.core_cause[2] = 0;
+  in.core_clr[2] = 0;
+  expect("raise wins over a clear", clk_ack, view().core_fault[2]);
+  safe.cycle(in);
+  expect("entry of the raise that won", 3, view().count);
+
+  // Fill the log with 17 raises in one cycle: 16 are written, the last dropped
+  in.pop = true;
+  for (int k = 0; k < 3; k++) safe.cycle(in);
+  in.pop = false;
+  expect("log emptied", 0, view().count);
+  in.pop = true;
+  safe.cycle(in);
+  in.pop = false;
+  expect("pop of an empty log does nothing", 0, view().count);
+  for (int c = 0; c < size.cores; c++) in.core_clr[c] = 0xf;
+  for (int r = 0; r < size.rails; r++) in.rail_clr[r] = 0x1f;
+  safe.cycle(in);
+  clear_inputs();
+  in.stamp = 9;
+  for (int c = 0; c < size.cores; c++) in.core_cause[c] = clk_ack | (1u << lm::kCoreCrit);
+  in.rail_cause[0] = vr_ack;
+  safe.cycle(in);
+  clear_inputs();
+  for (int k = 0; k < 17; k++) safe.cycle(in);
+  v = view();
+  expect("log full", 16, v.count);
+  expect("one entry dropped", 1, v.overflow);
+  expect("head is the rail entry", 6, v.head.code);
+
+  // Full, a write and a pop in one cycle: both take effect, no drop
+  in.core_cause[0] = 1u << lm::kCoreTherm;
+  safe.cycle(in);
+  expect("LOG_OVERFLOW interrupt", 1u << lm::kIrqLogOverflow, safe.states.front().irq & (1u << lm::kIrqLogOverflow));
+  in.core_cause[0] = 0;
+  in.pop = true;
+  safe.cycle(in);
+  in.pop = false;
+  v = view();
+  expect("write and pop in one cycle on a full log", 16, v.count);
+  expect("no drop with the pop", 1, v.overflow);
+
+  // A drop in the cycle of the overflow clear leaves one
+  in.core_cause[1] = 1u << lm::kCoreTherm;
+  safe.cycle(in);
+  in.core_cause[1] = 0;
+  in.overflow_clr = true;
+  safe.cycle(in);
+  in.overflow_clr = false;
+  expect("drop wins over the overflow clear", 1, view().overflow);
+  in.overflow_clr = true;
+  safe.cycle(in);
+  in.overflow_clr = false;
+  expect("overflow cleared", 0, view().overflow);
+
+  // Disabled: no raise, records hold, a clear still works
+  in.enabled = false;
+  in.core_cause[3] = 1u << lm::kCoreTherm;
+  safe.cycle(in);
+  expect("no raise while disabled", 0, view().core_fault[3] & (1u << lm::kCoreTherm));
+  expect("record held while disabled", 1u << lm::kCoreTherm, view().core_fault[0] & (1u << lm::kCoreTherm));
+  expect("no fail-safe while disabled", 0, view().core_failsafe[0]);
+  in.core_cause[3] = 0;
+  in.core_clr[0] = 0xf;
+  safe.cycle(in);
+  in.core_clr[0] = 0;
+  expect("clear works while disabled", 0, view().core_fault[0]);
+  in.enabled = true;
+
+  // An undecided cause is followed both ways until a read decides it
+  for (int k = 0; k < 20; k++) {
+    in.pop = true;
+    safe.cycle(in);
+  }
+  in.pop = false;
+  in.rail_unknown[0] = 1u << lm::kRailVrTimeout;
+  safe.cycle(in);
+  expect("two states while the cause is undecided", 2, safe.states.size());
+  uint32_t data = 0, known = 0;
+  safe.predict(lm::kSafeRailBase, data, known);
+  expect("the record bit is undecided", 0, known & 1);
+  in.rail_unknown[0] = 0;
+  in.rail_cause[0] = 1u << lm::kRailVrTimeout;
+  safe.cycle(in);
+  expect("raised for certain once the cause is known", 1, safe.states.front().rail_rec[0] & 1);
+  expect("the two raise cycles differ", 2, safe.states.size());
+  for (int k = 0; k < 4; k++) safe.cycle(in);
+  expect("states merge once their logs agree", 1, safe.states.size());
+  safe.start_read(lm::kSafeRailBase);
+  expect("a read matching no state fails", 0, safe.observe_read(lm::kSafeRailBase, 0xffffffffu, 0));
+  safe.start_read(lm::kSafeRailBase);
+  expect("a read matching every state passes", 1,
+         safe.observe_read(lm::kSafeRailBase, 0xffffffffu, safe.read(safe.states.front(), lm::kSafeRailBase)));
+}
+
 int main() {
   test_table();
   test_alloc();
@@ -549,6 +730,7 @@ int main() {
   test_didt();
   test_agb();
   test_checks();
+  test_safe();
   if (failures == 0 && checks > 0) {
     std::printf("PASS model_unit: %d checks\n", checks);
     return 0;

@@ -41,7 +41,7 @@ constexpr int kRailVrTimeout = 0, kRailTelStale = 1, kRailBlind = 2, kRailWakeBo
 constexpr uint32_t kIrqFault = 15, kIrqLogNotEmpty = 16, kIrqLogOverflow = 17, kIrqFailsafe = 18;
 constexpr uint32_t kIrqSafeMask = 0xfu << kIrqFault;
 constexpr uint32_t kIrqAllMask = 0x7ffff;
-constexpr int kSafePickStages = 0;     // picker stages between the pick and the log write
+constexpr int kSafePickStages = 1;     // pick register between the picker and the log write
 constexpr uint32_t kSafeCoreBase = 0x8A00, kSafeRailBase = 0x8B00, kSafePkgAddr = 0x8B20;
 constexpr uint32_t kSafeLogStampAddr = 0x8B24, kSafeLogEntryAddr = 0x8B28, kSafeLogPopAddr = 0x8B2C;
 constexpr uint32_t kSafeLogOverflowAddr = 0x8B30;
@@ -363,6 +363,7 @@ class vfseq_model {
   std::vector<int32_t> alt_offset_;
   std::vector<int64_t> adopt_from_;    // first cycle a pending table could be adopted
   std::vector<int64_t> adopt_unsure_;  // the adoption cycle is undecided until here
+  std::vector<uint32_t> safe_held_;    // cycles the supervisor has held the rail
   std::vector<int32_t> offset_;
   std::vector<core_port> core_;
   std::vector<rail_port> rail_;

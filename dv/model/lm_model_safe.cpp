@@ -94,28 +94,32 @@ void safe_model::step(safe_state& s, const safe_inputs& in, const std::vector<ui
   s.irq_q = (s.irq & in.irq_enable & kIrqSafeMask) != 0;
   s.irq = (s.irq & ~in.irq_clear & kIrqSafeMask) | events;
 
-  // Fail-safe, registered from the records of this cycle
-  const bool pkg_fs = in.enabled && s.pkg_rec != 0;
+  // Fail-safe, registered from the records and the raises of this cycle
+  const bool pkg_fs = in.enabled && (s.pkg_rec | pkg_raise) != 0;
   std::vector<bool> rail_fs(size_.rails);
   for (int r = 0; r < size_.rails; r++) {
-    rail_fs[r] = in.enabled && ((s.rail_rec[r] & kRailFailsafeBits) != 0 || pkg_fs);
+    rail_fs[r] = in.enabled && (((s.rail_rec[r] | rail_raise[r]) & kRailFailsafeBits) != 0 || pkg_fs);
   }
   for (int c = 0; c < size_.cores; c++) {
-    const bool fs = in.enabled && ((s.core_rec[c] & kCoreFailsafeBits) != 0 || rail_fs[c / per_rail]);
+    const bool fs =
+        in.enabled && (((s.core_rec[c] | core_raise[c]) & kCoreFailsafeBits) != 0 || rail_fs[c / per_rail]);
     s.core_fs_q[c] = fs;
     s.level_q[c] = fs ? in.throttle : 0;
   }
   s.rail_fs_q = rail_fs;
   s.pkg_fs_q = pkg_fs;
 
-  // Fault log: the write leaving the picker and the pop of this cycle
+  // Fault log: the pick register is written and the next flag picked in an
+  // enabled cycle only
   int write_code = 0, write_index = 0;
-  if (kSafePickStages > 0) {
+  if (!in.enabled) {
+    // picker and pick register hold
+  } else if (kSafePickStages > 0) {
     write_code = s.stage_code.back();
     write_index = s.stage_index.back();
   }
   int pick_code = 0, pick_index = 0;
-  if (s.pkg_pend) {
+  if (in.enabled && s.pkg_pend) {
     for (int u = 0; u < kSafeUnits; u++) {
       if (s.pkg_pend >> u & 1) {
         pick_code = kPkgCode;
@@ -125,7 +129,7 @@ void safe_model::step(safe_state& s, const safe_inputs& in, const std::vector<ui
       }
     }
   }
-  for (int f = 0; f < kSafeRailKinds && pick_code == 0; f++) {
+  for (int f = 0; f < kSafeRailKinds && pick_code == 0 && in.enabled; f++) {
     for (int r = 0; r < size_.rails; r++) {
       if (s.rail_pend[r] >> f & 1) {
         pick_code = kRailCode[f];
@@ -135,7 +139,7 @@ void safe_model::step(safe_state& s, const safe_inputs& in, const std::vector<ui
       }
     }
   }
-  for (int f = 0; f < kSafeCoreKinds && pick_code == 0; f++) {
+  for (int f = 0; f < kSafeCoreKinds && pick_code == 0 && in.enabled; f++) {
     for (int c = 0; c < size_.cores; c++) {
       if (s.core_pend[c] >> f & 1) {
         pick_code = kCoreCode[f];
@@ -145,7 +149,9 @@ void safe_model::step(safe_state& s, const safe_inputs& in, const std::vector<ui
       }
     }
   }
-  if (kSafePickStages == 0) {
+  if (!in.enabled) {
+    // held
+  } else if (kSafePickStages == 0) {
     write_code = pick_code;
     write_index = pick_index;
   } else {

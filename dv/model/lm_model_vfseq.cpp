@@ -65,6 +65,7 @@ void vfseq_model::reset(const model_size& size) {
   evt_vr_ack.assign(size.rails, false);
   evt_clk_ack.assign(size.cores, false);
   safe_rail.assign(size.rails, 0);
+  safe_held_.assign(size.rails, 0);
   alt_table_ = vfseq_cfg();
   alt_offset_.assign(size.rails, 0);
   adopt_from_.assign(size.rails, -1);
@@ -214,6 +215,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
   agb_offset_ = agb_offset;
   const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
   const bool waiting = wait_left_ > 0;
+  for (int r = 0; r < size_.rails; r++) safe_held_[r] = safe_rail[r] == 1 ? safe_held_[r] + 1 : 0;
   evt_vr_timeout = evt_clk_timeout = evt_unexpected = false;
   std::fill(evt_vr_ack.begin(), evt_vr_ack.end(), false);
   std::fill(evt_clk_ack.begin(), evt_clk_ack.end(), false);
@@ -318,7 +320,8 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
             std::swap(table_, alt_table_);
             std::swap(offset_, alt_offset_);
           }
-          if (!rail.recover && safe_rail[r] == 1) floor = std::max(floor, failsafe_floor(cfg, r, in));
+          // Vreq follows the supervisor's rail input two cycles later
+          if (!rail.recover && safe_held_[r] > 2) floor = std::max(floor, failsafe_floor(cfg, r, in));
           check.rule(check_group::vfseq, "voltage decrease below the rail floor", r, code >= floor, floor, code);
           check.rule(check_group::vfseq, indexed("voltage decrease with a frequency decrease open", r),
                      !decrease_open);
@@ -601,13 +604,13 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     }
     uint32_t m = 0;
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) m = std::max(m, exposure(c));
-    if (safe_rail[r] == 2) {
+    if (safe_rail[r] == 2 || (safe_rail[r] == 1 && safe_held_[r] < 3)) {
       work_[r] = 0;
       continue;
     }
     const uint32_t vt = rail_vt(cfg, r, tick_target, force);
     uint32_t vreq = std::max(vt, rail_floor(cfg, r, m));
-    if (safe_rail[r] == 1) vreq = std::max(vreq, failsafe_floor(cfg, r, in));
+    if (safe_held_[r] > 2) vreq = std::max(vreq, failsafe_floor(cfg, r, in));
     const uint32_t fmax = vf_fmax(table_, r, offset_[r], rail_[r].ack_code);
     int core_work = -1;
     for (int c = r * per_rail; c < (r + 1) * per_rail && core_work < 0; c++) {

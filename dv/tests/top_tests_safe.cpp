@@ -6,6 +6,7 @@
 #include "lm_regs.h"
 #include "top_env.h"
 #include "top_loops.h"
+#include "top_newunits.h"
 
 namespace lm {
 namespace {
@@ -832,6 +833,79 @@ int safe_reset(const TestArgs& args) {
   return bench.finish();
 }
 
+
+// WAKE WAIT BOUND VIOLATED
+// An apply that lowers the wait bound under waiting requests violates it on
+// every rail. Every rail goes to fail-safe. A record cleared before the
+// violation is cleared in lm_didt is raised again, and after DIDT_CLR the
+// clear takes the rails out of fail-safe.
+int safe_wake_bound(const TestArgs& args) {
+  SafeBench bench(args);
+  TopEnv& env = bench.env;
+  Harness& h = bench.h;
+  WakeChecker checker(h);
+  WakeTraffic traffic(h, args.seed);
+  env.cfg.ctrl = kEnBlock | kEnDroop | kEnVfseq | kEnAlloc | kEnDidt;
+  if (!bench.start()) return bench.finish();
+
+  WakeBucket slow;
+  slow.cost[0] = slow.cost[1] = 48;
+  slow.refill = 1;
+  slow.capacity = 48;
+  slow.wait_bound = legal_bound(slow);
+  apply_bucket(env, checker, slow);
+  traffic.raise_all();
+  h.step(50);
+  for (unsigned r = 0; r < kNumRails; ++r) h.check(env.read(safe_rail(r)) == 0, "rail %u without record", r);
+
+  WakeBucket fast;
+  fast.cost[0] = fast.cost[1] = 48;
+  fast.refill = 16;
+  fast.capacity = 63;
+  fast.wait_bound = legal_bound(fast);
+  checker.set_wait_check(false);
+  apply_bucket(env, checker, fast);
+  h.step(8);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    h.check((env.read(safe_rail(r)) & (kFailsafeBit | 8)) == (kFailsafeBit | 8),
+            "WAKE_BOUND recorded on rail %u, rail in fail-safe", r);
+  }
+  h.check(env.read(LM_IRQ_STATUS) & kIrqFailsafe, "FAILSAFE interrupt");
+  h.check(h.step_until([&] { return traffic.all_granted(); }, 4000), "every request granted");
+  h.step(3 * env.cfg.clk_timeout);
+  for (unsigned r = 0; r < kNumRails; ++r) bench.check_rail_held(r, "wait bound violated");
+  std::vector<LogEntry> entries = bench.drain();
+  bench.show(entries);
+  h.check(entries.size() == kNumRails, "one entry per rail (%zu)", entries.size());
+  for (size_t k = 0; k < entries.size() && k < kNumRails; ++k) {
+    h.check(entries[k].code == kWakeBound && entries[k].index == k, "entry %zu is WAKE_BOUND of rail %zu", k, k);
+  }
+
+  // Clear before DIDT_CLR: raised again
+  env.write(safe_rail(0), 8);
+  h.step(4);
+  h.check(env.read(safe_rail(0)) & 8, "raised again while lm_didt holds its flag");
+  h.check(env.read(safe_rail(0)) & kFailsafeBit, "rail 0 still in fail-safe");
+  entries = bench.drain();
+  h.check(entries.size() == 1 && bench.find(entries, kWakeBound, 0), "logged again");
+
+  // DIDT_CLR, then the clears end the fail-safe
+  traffic.drop_all();
+  h.step(20);
+  env.write(LM_DIDT_CLR, 0xFFFF);
+  h.step(4);
+  for (unsigned r = 0; r < kNumRails; ++r) env.write(safe_rail(r), 8);
+  h.step(8);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    h.check(env.read(safe_rail(r)) == 0, "rail %u cleared and out of fail-safe", r);
+  }
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    h.check((env.read(safe_core(c)) & kFailsafeBit) == 0, "core %u out of fail-safe", c);
+  }
+  h.check(bench.log_count() == 0, "no entry after the clears");
+  return bench.finish();
+}
+
 RegisterTest register_vr_timeout("safe_vr_timeout", safe_vr_timeout);
 RegisterTest register_clk_timeout("safe_clk_timeout", safe_clk_timeout);
 RegisterTest register_tel_stale("safe_tel_stale", safe_tel_stale);
@@ -843,6 +917,7 @@ RegisterTest register_log_overflow("safe_log_overflow", safe_log_overflow);
 RegisterTest register_capping_silent_rail("safe_capping_silent_rail", safe_capping_silent_rail);
 RegisterTest register_dr7("safe_dr7", safe_dr7);
 RegisterTest register_reset("safe_reset", safe_reset);
+RegisterTest register_wake_bound("safe_wake_bound", safe_wake_bound);
 
 }  // namespace
 }  // namespace lm

@@ -573,30 +573,35 @@ void test_safe() {
   in.stamp = 7;
   in.core_cause[5] = clk_timeout;
   in.rail_cause[1] = vr_ack;
+  auto run = [&](int cycles) {
+    for (int k = 0; k < cycles; k++) safe.cycle(in);
+  };
   safe.cycle(in);
   in.rail_cause[1] = 0;
   lm::safe_view v = view();
-  expect("clock timeout recorded in the next cycle", clk_timeout, v.core_fault[5]);
+  expect("clock timeout recorded in cycle 1", clk_timeout, v.core_fault[5]);
   expect("regulator acknowledge recorded", vr_ack, v.rail_fault[1]);
   expect("raise pulse", 1, v.raise);
-  expect("fail-safe follows the record a cycle later", 0, v.core_failsafe[5]);
-  expect("log still empty", 0, v.count);
+  expect("fail-safe with the record in cycle 1", 1, v.core_failsafe[5]);
+  expect("core 4 not in fail-safe", 0, v.core_failsafe[4]);
+  expect("rail 1 not in fail-safe from an acknowledge", 0, v.rail_failsafe[1]);
+  expect("fail-safe level", 4, safe.states.front().level_q[5]);
   safe.cycle(in);
   v = view();
   expect("raise is a pulse", 0, v.raise);
-  expect("core 5 in fail-safe", 1, v.core_failsafe[5]);
-  expect("core 4 not in fail-safe", 0, v.core_failsafe[4]);
-  expect("rail 1 not in fail-safe from an acknowledge", 0, v.rail_failsafe[1]);
-  expect("first entry written", 1, v.count);
+  expect("log empty while the pick register holds the first flag", 0, v.count);
+  expect("FAULT and FAILSAFE interrupts in cycle 2", (1u << lm::kIrqFault) | (1u << lm::kIrqFailsafe),
+         safe.states.front().irq);
+  safe.cycle(in);
+  v = view();
+  expect("first entry in the log in cycle 3", 1, v.count);
   expect("rail entry first (code 6)", 6, v.head.code);
   expect("rail entry index", 1, v.head.index);
   expect("stamp of the write cycle", 7, v.head.stamp);
-  expect("FAULT interrupt", 1u << lm::kIrqFault, safe.states.front().irq);
   safe.cycle(in);
   v = view();
-  expect("second entry written", 2, v.count);
-  expect("LOG_NOT_EMPTY and FAILSAFE follow", 0xfu << lm::kIrqFault & ~(1u << lm::kIrqLogOverflow),
-         safe.states.front().irq);
+  expect("second entry a cycle later", 2, v.count);
+  expect("LOG_NOT_EMPTY follows", 0xfu << lm::kIrqFault & ~(1u << lm::kIrqLogOverflow), safe.states.front().irq);
 
   // Pop, then clear while the cause is still present: the record is low for
   // one cycle and raised again, and logged again
@@ -611,9 +616,11 @@ void test_safe() {
   safe.cycle(in);
   in.core_clr[5] = 0;
   expect("cleared for one cycle", 0, view().core_fault[5]);
+  expect("fail-safe held across the clear", 1, view().core_failsafe[5]);
   safe.cycle(in);
   expect("raised again", clk_timeout, view().core_fault[5]);
-  safe.cycle(in);
+  expect("fail-safe still held", 1, view().core_failsafe[5]);
+  run(2);
   expect("logged again", 2, view().count);
 
   // A clear and a raise of the same bit in one cycle: the raise wins
@@ -622,13 +629,16 @@ void test_safe() {
   safe.cycle(in);
   in.core_clr[5] = 0;
   expect("cleared with the cause gone", 0, view().core_fault[5]);
+  expect("fail-safe drops a cycle after the record", 1, view().core_failsafe[5]);
+  safe.cycle(in);
+  expect("fail-safe dropped", 0, view().core_failsafe[5]);
   in.core_cause[2] = clk_ack;
   in.core_clr[2] = clk_ack;
   safe.cycle(in);
   in.core_cause[2] = 0;
   in.core_clr[2] = 0;
   expect("raise wins over a clear", clk_ack, view().core_fault[2]);
-  safe.cycle(in);
+  run(2);
   expect("entry of the raise that won", 3, view().count);
 
   // Fill the log with 17 raises in one cycle: 16 are written, the last dropped
@@ -649,7 +659,7 @@ void test_safe() {
   in.rail_cause[0] = vr_ack;
   safe.cycle(in);
   clear_inputs();
-  for (int k = 0; k < 17; k++) safe.cycle(in);
+  run(18);
   v = view();
   expect("log full", 16, v.count);
   expect("one entry dropped", 1, v.overflow);
@@ -660,6 +670,7 @@ void test_safe() {
   safe.cycle(in);
   expect("LOG_OVERFLOW interrupt", 1u << lm::kIrqLogOverflow, safe.states.front().irq & (1u << lm::kIrqLogOverflow));
   in.core_cause[0] = 0;
+  safe.cycle(in);
   in.pop = true;
   safe.cycle(in);
   in.pop = false;
@@ -671,6 +682,7 @@ void test_safe() {
   in.core_cause[1] = 1u << lm::kCoreTherm;
   safe.cycle(in);
   in.core_cause[1] = 0;
+  safe.cycle(in);
   in.overflow_clr = true;
   safe.cycle(in);
   in.overflow_clr = false;

@@ -79,14 +79,14 @@ First review
      - The safe voltage is the lower of the acknowledged and requested codes
        while a request is open. A timed-out request stays held and cores only
        go down.
-     - ``vfseq_table`` (table commit during a voltage decrease), ``vfseq_vr_never``, ``vfseq_vr_late``, ``top_vr_noack``, with the invariant checker on
+     - ``vfseq_table`` (table commit during a voltage decrease), ``vfseq_vr_never``, ``vfseq_vr_late``, ``top_vr_noack``, ``top_safe_vr_timeout`` (a regulator that never acknowledges, then late, with the supervisor on), ``top_safe_dr7`` (a table commit during a voltage decrease at the top level with one regulator silent and one late, under a strict invariant on the table in use), with the invariant checker on
    * - DR-8
      - One clock generator that never acknowledged stopped all sequencing on
        its rail.
      - high
      - A timed-out core leaves the set the rail waits for, and its need stays
        a floor on the rail voltage.
-     - ``vfseq_clk_dead``, ``top_clk_noack``
+     - ``vfseq_clk_dead``, ``top_clk_noack``, ``top_safe_clk_timeout`` (the same with the supervisor on, the stuck core alone in fail-safe)
    * - DR-9
      - After a reset in mid-traffic the block assumed the boot point, and a
        stale acknowledge paired with the first new request.

@@ -49,6 +49,31 @@ requests on a rail and the size of each step. The model also holds the new
 registers, the legality checks 20 to 26, ``LOCK`` over ``AGB_WINDOW`` and
 ``AGB_TARGET``, interrupt 14 and the deferred apply.
 
+The supervisor is modelled cycle by cycle as the Supervision document gives
+it: records, raises and clears, the fail-safe flags with the raise of the
+same cycle counted in, the pick register, the log with its stamp, pops,
+drops and the overflow count, and interrupts 15 to 18. Its throttle level
+enters the model's throttle output, its forces and rail holds enter the
+sequencer model and the guardband hold, and the rail fail-safe floor enters
+the sequencer model's checks of voltage decreases and stalled rails from the
+third cycle the rail is held.
+
+Some causes reach ``lm_safe`` at a cycle the documents bound but do not fix,
+mainly the sequencer's ``vr_fault`` and ``clk_fault`` flags around a
+timeout. For these the model keeps every supervisor state that a legal
+timing could give. A register read or ``lm_irq`` removes the states it
+contradicts, and a mismatch is reported only when none is left. A run that
+would need more than 256 states, or more than four undecided raises in one
+cycle, is reported as a mismatch rather than left unchecked.
+
+The sequencer model also takes a V-F table committed after bring-up. From the
+first cycle in which a rail could adopt it (no request of its own open and no
+fault, the new need of its exposures at most the acknowledged code, more than
+16 cycles after a tick) it accepts requests and the invariant under either
+table, and it takes the new table for certain once the rail has been idle
+and able to adopt for 32 cycles. ``table_pending`` is not predicted in
+between.
+
 A wake checker in the test environment keeps its own upper bound of each
 rail's tokens from the ports alone. It starts at zero at reset, refills every
 cycle and pays the cost of every grant seen rising. A grant rising above the
@@ -238,9 +263,36 @@ Tests
        climb of every core from ratio 40 to 140 under the compute workload
        with switching clock generators at bring-up and three times more with
        no timing failure, and the guardband target at 100 MHz
+   * - supervisor
+     - ``top_safe_vr_timeout``, ``top_safe_clk_timeout``,
+       ``top_safe_tel_stale``, ``top_safe_therm``, ``top_safe_blind``,
+       ``top_safe_unexpected_ack``, ``top_safe_wake_bound``,
+       ``top_safe_raise_again``, ``top_safe_log_overflow``,
+       ``top_safe_capping_silent_rail``, ``top_safe_dr7``,
+       ``top_safe_reset``
+     - each watchdog fired with the block in traffic and the supervisor
+       enabled: a regulator that never acknowledges a raise and then
+       acknowledges late (rail fail-safe, fail-safe throttle and ratio on its
+       cores only, the fail-safe floor held after the late acknowledge, log
+       entry and interrupts, exit on the firmware clear with every increase
+       at most ``incr_step`` and ``incr_spacing`` apart), a clock generator
+       that never acknowledges (its core alone in fail-safe, the rest of the
+       rail going down and up), telemetry withheld on one rail, a thermal
+       code out of range, a stuck one and a critical one with their log
+       order, every sensor of a rail bad, unexpected regulator and clock
+       acknowledges in one cycle with their log order, a wait-bound
+       violation on every rail, a clear with the cause present (raised and
+       logged again, fail-safe held), more raises than the log holds and
+       pops around the writes, 100 intervals of capping at 150 W and
+       metering of the other rails with one rail's regulator silent, a table
+       commit during a voltage decrease with one regulator silent and one
+       late under a strict invariant on the table in use, and a reset with
+       faults active followed by an access in the first cycle after it
    * - model comparison
      - ``model_*`` (12 tests)
-     - the model alone on worked cases, the k+3 pipeline latency, random
+     - the model alone on worked cases (the supervisor's records, fail-safe,
+       log order, collisions and undecided causes among them), the k+3
+       pipeline latency, random
        configurations, random fast-path stimulus, random register traffic,
        late acknowledges
    * - target runs
@@ -552,8 +604,10 @@ by eqy, recorded in the table.
 Test plan for work not yet done
 -------------------------------
 
-- ``lm_safe``: every watchdog firing, fault scopes and the fault log FIFO
-  overflow.
+- An interval overrun at the top level. No legal configuration overruns
+  (the worst done cycle at 64 x 8 is 276 against the minimum interval of
+  384), so the supervisor's ``OVERRUN`` code and the package fail-safe are
+  covered by the unit testbench of ``lm_safe`` alone.
 
 Not run yet
 -----------
@@ -572,5 +626,5 @@ reasons, and the README's known issues give the figures. With clock generators t
 but it records none without the stagger either.
 
 Coverage, formal proofs and layout have not been run on the whole block.
-Synthesis and pre-placement timing have (``make synth``). No top-level test commits a V-F table during a voltage decrease, which
-is covered in the sequencer's own testbench only.
+Synthesis and pre-placement timing have (``make synth``). The supervisor
+tests run at the default size only.

@@ -227,8 +227,10 @@ class IncreaseWatch {
     id_ = env.h.add_callback(Stage::kChecker, [this](Harness& h) {
       for (unsigned c = rail_ * kCoresPerRail; c < (rail_ + 1) * kCoresPerRail; ++c) {
         const bool req = h.out().lm_clk_req[c] != 0;
-        if (req && !was_[c] && h.out().lm_clk_ratio[c] > env_.checker->exposure(c)) {
-          rises.push_back({h.cycle(), c, h.out().lm_clk_ratio[c] - env_.checker->exposure(c)});
+        // The plant keeps the old ratio until its acknowledge
+        const uint32_t ratio = env_.plant->core_ratio_settled(c);
+        if (req && !was_[c] && h.out().lm_clk_ratio[c] > ratio) {
+          rises.push_back({h.cycle(), c, h.out().lm_clk_ratio[c] - ratio});
         }
         was_[c] = req;
       }
@@ -429,7 +431,7 @@ int safe_therm(const TestArgs& args) {
   h.check(bench.log_count() == 0, "no fault with the codes moving");
 
   const unsigned range_core = 5 % kNumCores, stuck_core = 9 % kNumCores, crit_core = 12 % kNumCores;
-  bench.therm_hold[range_core] = 1020;  // above range_hi of 1000
+  bench.therm_hold[range_core] = 4;  // below range_lo of 8, far from the critical point
   h.check(h.step_until([&] { return (env.read(safe_core(range_core)) & 2) != 0; }, 4 * env.cfg.interval_cycles),
           "THERM recorded on core %u (out of range)", range_core);
   h.step(8);
@@ -776,7 +778,6 @@ int safe_dr7(const TestArgs& args) {
     if (r == never && never != 0) continue;
     h.check(adopted[r], "rail %u adopted the new table", r);
   }
-  env.checker->set_tables(raised.tables);
   h.check(env.read(safe_rail(never)) & 1, "VR_TIMEOUT recorded on rail %u", never);
   if (late != never) h.check(env.read(safe_rail(late)) & 1, "VR_TIMEOUT recorded on rail %u", late);
   h.remove_callback(strict);

@@ -613,12 +613,14 @@ Not run yet
 -----------
 
 The new top-level tests above run at the default size only (32 cores on 4
-rails). Against the integrated block every one of them passes except
-``top_didt_violation``, where ``lm_irq`` rises one cycle after the documents
-place it when an apply lowers ``wait_bound`` under waiting requests. Since the
+rails). ``top_didt_violation`` used to fail by one cycle of ``lm_irq``. The
+model took the violation flag after its own update, one cycle before
+``lm_regs`` sees it, and did the same for the sensor ``bad`` and ``blind``
+flags. It now takes all three as they stand in the cycle, as the Interface
+document places them, and the test passes. Since the
 model decides the rail valid bit, it also checks ``RESID(c)`` after bring-up,
 and ``model_pipeline``, ``model_randcfg_seed3`` and ``model_randcfg_min``
-find it one below the count of throttled cycles on every core. These four,
+find it one below the count of throttled cycles on every core. These three,
 ``top_guardband_short``, ``target_limits``, ``target_windup`` and
 ``top_droop_freq_change`` are listed in ``dv/known_failing.txt`` with their
 reasons, and the README's known issues give the figures. With clock generators that switch at the request,

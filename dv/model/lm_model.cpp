@@ -220,6 +220,9 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   safe_cycle(cfg, effect, irq_enable_before, bad_now, bad_known, violation_now);
 
   // Register file counters and events
+  irq_bad_ = &bad_now;
+  irq_blind_ = &blind;
+  irq_violation_ = &violation_now;
   regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before);
 
   // Interval boundary
@@ -290,15 +293,15 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (rising(prev_high, c, therm.pub.high[c])) events |= 1u << LM_IRQ_THERM_HIGH_SHIFT;
     if (rising(prev_crit, c, therm.pub.crit[c])) events |= 1u << LM_IRQ_THERM_CRIT_SHIFT;
     if (rising(prev_fault, c, therm.pub.fault[c])) events |= 1u << LM_IRQ_THERM_FAULT_SHIFT;
-    if (rising(prev_bad, c, fast.snsif.bad[c])) events |= 1u << LM_IRQ_SNS_BAD_SHIFT;
+    if (rising(prev_bad, c, (*irq_bad_)[c])) events |= 1u << LM_IRQ_SNS_BAD_SHIFT;
   }
   for (int r = 0; r < size.rails; r++) {
-    if (rising(prev_blind, r, fast.snsif.blind[r])) events |= 1u << LM_IRQ_SNS_BLIND_SHIFT;
+    if (rising(prev_blind, r, (*irq_blind_)[r])) events |= 1u << LM_IRQ_SNS_BLIND_SHIFT;
     if (rising(prev_stale, r, pmeter.pub.tel_stale[r])) events |= 1u << LM_IRQ_TEL_STALE_SHIFT;
   }
   if (rising(prev_infeasible, 0, alloc.pub.infeasible)) events |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;
   for (int r = 0; r < size.rails; r++) {
-    if (rising(prev_violation, r, didt.stat.violation[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
+    if (rising(prev_violation, r, (*irq_violation_)[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   }
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;

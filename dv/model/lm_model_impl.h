@@ -624,6 +624,10 @@ class model_impl {
   uint32_t irq_known_mask() const;
 
  private:
+  // Status flags of this cycle as lm_regs sees them, before the units update
+  const std::vector<bool>* irq_bad_ = nullptr;
+  const std::vector<bool>* irq_blind_ = nullptr;
+  const std::vector<bool>* irq_violation_ = nullptr;
   void check_outputs(const port_in& in, const port_out& out);
   write_effect check_apb(const port_in& in, const port_out& out);
   void regs_cycle(const port_in& in, const write_effect& effect, const std::vector<uint32_t>& throttle_now,

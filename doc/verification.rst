@@ -264,14 +264,16 @@ Tests
        with switching clock generators at bring-up and three times more with
        no timing failure, and the guardband target at 100 MHz
    * - supervisor
-     - ``top_safe_vr_timeout``, ``top_safe_clk_timeout``,
+     - ``top_safe_regs``, ``top_safe_vr_timeout``, ``top_safe_clk_timeout``,
        ``top_safe_tel_stale``, ``top_safe_therm``, ``top_safe_blind``,
        ``top_safe_unexpected_ack``, ``top_safe_wake_bound``,
        ``top_safe_raise_again``, ``top_safe_log_overflow``,
        ``top_safe_capping_silent_rail``, ``top_safe_dr7``,
        ``top_safe_reset``
-     - each watchdog fired with the block in traffic and the supervisor
-       enabled: a regulator that never acknowledges a raise and then
+     - reset values and access rules of the supervision registers, the
+       19-bit interrupt enable and ``LOCK`` over ``SAFE`` only, then each
+       watchdog fired with the block in traffic and the supervisor enabled:
+       a regulator that never acknowledges a raise and then
        acknowledges late (rail fail-safe, fail-safe throttle and ratio on its
        cores only, the fail-safe floor held after the late acknowledge, log
        entry and interrupts, exit on the firmware clear with every increase

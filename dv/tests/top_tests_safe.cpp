@@ -907,6 +907,65 @@ int safe_wake_bound(const TestArgs& args) {
   return bench.finish();
 }
 
+
+// SUPERVISION REGISTERS
+// Reset values, access rules and LOCK, with the supervisor disabled.
+int safe_regs(const TestArgs& args) {
+  SafeBench bench(args);
+  TopEnv& env = bench.env;
+  Harness& h = bench.h;
+  env.start(env.cfg.boot_vcode, 40);
+  bool error = false;
+  auto read_ok = [&](uint32_t addr, uint32_t expected, const char* name) {
+    const uint32_t value = h.apb_read(addr, &error);
+    h.check(!error && value == expected, "%s reads 0x%08x without error (0x%08x, error %d)", name, expected, value,
+            error);
+  };
+  read_ok(safe_core(0), 0, "SAFE_CORE(0)");
+  read_ok(safe_core(kNumCores - 1), 0, "SAFE_CORE(last)");
+  read_ok(safe_rail(kNumRails - 1), 0, "SAFE_RAIL(last)");
+  read_ok(kSafePkgReg, 0, "SAFE_PKG");
+  read_ok(kSafeLogStamp, 0, "SAFE_LOG_STAMP");
+  read_ok(kSafeLogEntry, 0, "SAFE_LOG_ENTRY");
+  read_ok(kSafeLogPop, 0, "SAFE_LOG_POP");
+  read_ok(kSafeLogOverflow, 0, "SAFE_LOG_OVERFLOW");
+
+  // Elements beyond the size and the read-only log words
+  if (kNumCores < 64) {
+    h.apb_read(safe_core(kNumCores), &error);
+    h.check(error, "SAFE_CORE(NUM_CORES) is not a register");
+  }
+  if (kNumRails < 8) {
+    h.apb_read(safe_rail(kNumRails), &error);
+    h.check(error, "SAFE_RAIL(NUM_RAILS) is not a register");
+  }
+  h.check(h.apb_write(kSafeLogStamp, 1), "write to SAFE_LOG_STAMP refused");
+  h.check(h.apb_write(kSafeLogEntry, 1), "write to SAFE_LOG_ENTRY refused");
+  h.check(h.apb_write(safe_core(0), 0xF, 0x3), "partial strobe refused");
+
+  // W1C with the read-only bit, pop and overflow clear need no error
+  h.check(!h.apb_write(safe_core(0), 0xFFFFFFFFu), "SAFE_CORE(0) write of ones accepted");
+  h.check(!h.apb_write(safe_rail(0), 0xFFFFFFFFu), "SAFE_RAIL(0) write of ones accepted");
+  h.check(!h.apb_write(kSafePkgReg, 0xFFFFFFFFu), "SAFE_PKG write of ones accepted");
+  h.check(!h.apb_write(kSafeLogPop, 1), "pop of an empty log accepted");
+  h.check(!h.apb_write(kSafeLogOverflow, 0x1234), "SAFE_LOG_OVERFLOW write accepted");
+  read_ok(safe_core(0), 0, "SAFE_CORE(0) after the write");
+  read_ok(kSafeLogEntry, 0, "SAFE_LOG_ENTRY after the pop");
+
+  // Interrupt enables are 19 bits wide
+  env.write(LM_IRQ_ENABLE, 0xFFFFFFFFu);
+  read_ok(LM_IRQ_ENABLE, 0x7FFFF, "IRQ_ENABLE");
+  env.write(LM_IRQ_ENABLE, 0);
+
+  // LOCK covers SAFE and not the supervision registers
+  env.write(LM_LOCK, 1);
+  h.check(h.apb_write(LM_SAFE, env.cfg.failsafe_ratio), "SAFE write refused under LOCK");
+  h.check(!h.apb_write(safe_core(1), 0xF), "SAFE_CORE write accepted under LOCK");
+  h.check(!h.apb_write(kSafeLogPop, 1), "pop accepted under LOCK");
+  h.check(!h.apb_write(kSafeLogOverflow, 0), "overflow clear accepted under LOCK");
+  return bench.finish();
+}
+
 RegisterTest register_vr_timeout("safe_vr_timeout", safe_vr_timeout);
 RegisterTest register_clk_timeout("safe_clk_timeout", safe_clk_timeout);
 RegisterTest register_tel_stale("safe_tel_stale", safe_tel_stale);
@@ -919,6 +978,7 @@ RegisterTest register_capping_silent_rail("safe_capping_silent_rail", safe_cappi
 RegisterTest register_dr7("safe_dr7", safe_dr7);
 RegisterTest register_reset("safe_reset", safe_reset);
 RegisterTest register_wake_bound("safe_wake_bound", safe_wake_bound);
+RegisterTest register_regs("safe_regs", safe_regs);
 
 }  // namespace
 }  // namespace lm

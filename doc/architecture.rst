@@ -52,7 +52,7 @@ Units
      - wake token buckets
    * - ``lm_safe``
      - cycle
-     - watchdogs, fail-safe forcing, fault log (not in this release)
+     - fault records, fail-safe forcing, fault log
 
 Sizes and formats
 -----------------
@@ -235,7 +235,7 @@ packed structs of ``lm_pkg``.
    * - ``regs_units_safe_cfg_q``
      - ``lm_safe_cfg_t``
      - fail-safe ratio, code and throttle level
-   * - ``regs_snsif_cmd_q``, ``regs_therm_cmd_q``
+   * - ``regs_snsif_cmd_q``, ``regs_therm_cmd_q``, ``regs_safe_cmd_q``
      - command records
      - one-cycle clear pulses written by firmware
    * - ``snsif_droop_set_s1``, ``snsif_droop_hold_s1``
@@ -298,17 +298,24 @@ packed structs of ``lm_pkg``.
      - adaptive guardband offset
    * - ``safe_droop_level_q``, ``safe_vfseq_force_q``
      - cores
-     - fail-safe throttle and ratio force (zero in this release)
+     - fail-safe throttle and ratio force
+   * - ``safe_vfseq_rail_q``
+     - rails
+     - rail in fail-safe, requests at least the fail-safe code
    * - ``safe_agb_hold_q``
      - rails
-     - rail in fail-safe, holds the guardband offset (zero in this release)
+     - rail in fail-safe, holds the guardband offset
+   * - ``safe_regs_stat_q``
+     - ``lm_safe_stat_t``
+     - fault records, fail-safe flags, raise and drop pulses, log head, count
+       and overflow
    * - ``didt_regs_stat_q``, ``agb_regs_stat_q``
      - ``lm_didt_stat_t``, ``lm_agb_stat_t``
      - bucket, wait and grant status per rail; offset, window count and steps per rail
    * - ``didt_safe_violation_q``
      - rails
      - one-cycle pulse when a rail's wait-bound violation flag sets
-   * - ``<unit>_regs_busy_q``
+   * - ``<unit>_regs_busy_q``, ``<unit>_safe_busy_q``
      - 1
      - interval-rate unit is working
 
@@ -351,9 +358,37 @@ decides in the tick cycle behind a gate open only then, publishes in the
 cycle after, and is busy for that one cycle. The Adaptive guardband document
 gives the exact rules.
 
-Unit planned for a later release
---------------------------------
+Supervision
+-----------
 
-The supervisor is not in this release. Its outputs sit at the values it holds
-when disabled (no fail-safe force or throttle, no guardband hold), and the
-di/dt violation pulse and the interval stamp that it will log are not used.
+``lm_safe`` keeps a sticky record of every fault it sees, forces the cores
+and rails that a fault endangers into fail-safe, and logs each raised fault
+with the interval stamp in a 16-entry FIFO that firmware pops. Detection runs
+only while ``en_block`` and ``en_safe`` are set, and nothing is forced while
+either is low. A fail-safe lasts until firmware clears the fault record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Faults that force
+     - Faults only recorded
+     - Forced
+   * - package
+     - ``OVERRUN`` of therm, pmeter, limit, alloc or agb
+     -
+     - every rail and core
+   * - rail
+     - ``VR_TIMEOUT``, ``WAKE_BOUND``
+     - ``TEL_STALE``, ``BLIND``, ``VR_ACK``
+     - the rail and its cores
+   * - core
+     - ``CLK_TIMEOUT``, ``THERM``
+     - ``CRIT``, ``CLK_ACK``
+     - the core
+
+A core in fail-safe runs no higher than the fail-safe ratio and is throttled
+at least at ``failsafe_throttle``. A rail in fail-safe requests at least the
+fail-safe code and holds its guardband offset. The faults that are only
+recorded already have a response in the unit that reports them. The
+Supervision document gives the codes, the cycle-exact rules and the log.

@@ -7,6 +7,7 @@ rtl/limit/lm_limit_chk.sv
 rtl/limit/lm_limit_pi_chk.sv
 rtl/pmeter/lm_pmeter_chk.sv
 rtl/regs/lm_regs_chk.sv
+rtl/safe/lm_safe_chk.sv
 rtl/snsif/lm_snsif_chk.sv
 rtl/therm/lm_therm_chk.sv
 rtl/vfseq/lm_vfseq_chk.sv
@@ -17,6 +18,7 @@ rtl/droop/lm_droop_bind.sv
 rtl/limit/lm_limit_bind.sv
 rtl/pmeter/lm_pmeter_bind.sv
 rtl/regs/lm_regs_bind.sv
+rtl/safe/lm_safe_bind.sv
 rtl/snsif/lm_snsif_bind.sv
 rtl/therm/lm_therm_bind.sv
 rtl/vfseq/lm_vfseq_bind.sv

@@ -42,4 +42,8 @@ rtl/didt/lm_didt_age.sv
 rtl/didt/lm_didt_bucket.sv
 rtl/didt/lm_didt_rail.sv
 rtl/didt/lm_didt.sv
+rtl/safe/lm_safe_record.sv
+rtl/safe/lm_safe_pick.sv
+rtl/safe/lm_safe_log.sv
+rtl/safe/lm_safe.sv
 rtl/top/lm_top.sv

@@ -43,3 +43,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/regs/lm_regs.sv" -match "*'rst_n'*"
 
 // The bound lm_agb_chk disables its assertions on the block reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/agb/lm_agb.sv" -match "*'rst_n'*"
+
+// lm_safe records regulator and clock timeouts from the sequencer's fault
+// levels, so the timeout pulses of the event record are not used there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/safe/lm_safe.sv" -match "*'vfseq_safe_evt_q'*"

@@ -308,16 +308,20 @@ therefore sees:
      - entry in the log, ``log_count`` stepped, ``log_head`` shows it if the
        log was empty
 
-With several flags pending the picker takes one per enabled cycle, so the
-``n``-th flag in order (from 0) of a set raised together in cycle ``t`` is
+With several flags pending the picker takes one per enabled cycle. When a
+set of faults is raised together in cycle ``t``, with nothing else pending
+and the unit enabled throughout, the ``n``-th of them in order (from 0) is
 written in ``t+2+n``. A raise of a lower code meanwhile goes ahead of the
 flags still pending.
 
-The pick is registered because the lowest-set tree over 301 flags and the
-log write together would make a long path, and the extra cycle costs nothing
-in throughput. ``make safe-depth`` maps ``lm_safe`` to two-input gates with
-Yosys and ``abc``. Its longest flop-to-flop path is 26 gates at 32 x 4 and
-27 at 64 x 8, which is shorter than the paths of ``lm_didt``. The unit has not
+We register the pick so that the lowest-set tree over up to 301 flags and
+the log write never share a path. The extra cycle costs latency only, not
+throughput. The remaining loop runs from the pending flags through the two
+lowest-set trees and the decode of the taken flag back into the pending
+flags. ``make safe-depth`` maps ``lm_safe`` alone to two-input gates with
+Yosys and ``abc``, and its longest flop-to-flop path is that loop, 26 gates at
+32 x 4 and 28 at 64 x 8. The paths of ``lm_didt`` measured the same way are
+28 to 33 gates, so we do not pipeline the pick further. The unit has not
 been synthesized to ASAP7 or timed.
 
 A pending flag stands for its code and index, not for one raise. A raise

@@ -184,6 +184,15 @@ Tests
        count saturation, every bound and clamp, steps up on the count and on
        a whole window of stretch, hold-down, every hold cause, configuration
        at ticks, reset in mid-operation, random runs
+   * - supervisor unit
+     - ``safe_min``, ``safe_default``, ``safe_max``
+     - every output against the unit model in every cycle at 4 x 1, 32 x 4
+       and 64 x 8, each fault code from its cause or event, containment of
+       core, rail and package faults, raise again after a clear, clear and
+       raise together, fail-safe entry, exit and throttle, the log order of
+       every fault raised in one cycle, pop of an empty log, write and pop on
+       a full log, overflow saturation and clear, the disabled unit, reset in
+       traffic and the first cycle after it, random runs
    * - sequencer
      - ``vfseq_*`` (25 tests)
      - random agent latency, droop during a change, table commit during a

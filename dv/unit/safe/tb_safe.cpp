@@ -347,7 +347,8 @@ class Bench {
     const Model& m = model;
     for (int c = 0; c < kCores; ++c) {
       for (int k = 0; k < kCoreKinds; ++k) {
-        check(core_fault(c, k) == m.core[c][k], "core_fault", c * kCoreKinds + k, m.core[c][k], core_fault(c, k));
+        bool seen = core_fault(c, k);
+        check(seen == m.core[c][k], "core_fault", c * kCoreKinds + k, m.core[c][k], seen);
       }
       check(core_fs(c) == m.core_fs[c], "core_failsafe", c, m.core_fs[c], core_fs(c));
       check(force(c) == m.core_fs[c], "safe_vfseq_force_q", c, m.core_fs[c], force(c));
@@ -355,7 +356,8 @@ class Bench {
     }
     for (int r = 0; r < kRails; ++r) {
       for (int k = 0; k < kRailKinds; ++k) {
-        check(rail_fault(r, k) == m.rail[r][k], "rail_fault", r * kRailKinds + k, m.rail[r][k], rail_fault(r, k));
+        bool seen = rail_fault(r, k);
+        check(seen == m.rail[r][k], "rail_fault", r * kRailKinds + k, m.rail[r][k], seen);
       }
       check(rail_fs(r) == m.rail_fs[r], "rail_failsafe", r, m.rail_fs[r], rail_fs(r));
       check(vfseq_rail(r) == m.rail_fs[r], "safe_vfseq_rail_q", r, m.rail_fs[r], vfseq_rail(r));
@@ -673,9 +675,12 @@ void directed_log_order(Bench& b) {
   auto raise_all = [&b]() {
     b.in.tick = true;
     for (int u = 0; u < kUnits; ++u) b.in.busy[u] = true;
-    for (int r = 0; r < kRails; ++r) b.in.vr_fault[r] = b.in.tel_stale[r] = b.in.didt_flag[r] = b.in.vr_ack[r] = true;
+    for (int r = 0; r < kRails; ++r) {
+      b.in.vr_fault[r] = b.in.tel_stale[r] = b.in.didt_flag[r] = b.in.vr_ack[r] = true;
+    }
     for (int c = 0; c < kCores; ++c) {
-      b.in.sensor_bad[c] = b.in.clk_fault[c] = b.in.therm_fault[c] = b.in.therm_crit[c] = b.in.clk_ack[c] = true;
+      b.in.sensor_bad[c] = b.in.clk_fault[c] = b.in.therm_fault[c] = true;
+      b.in.therm_crit[c] = b.in.clk_ack[c] = true;
     }
   };
   auto clear_all = [&b]() {
@@ -716,11 +721,13 @@ void directed_log_order(Bench& b) {
   b.in.clear_causes();
   b.run(int(order.size()) + 4);
   b.check(b.count() == kDepth, "full log count", 0, kDepth, b.count());
-  b.check(b.dut->log_overflow == order.size() - kDepth, "drops of one burst", 0, int64_t(order.size() - kDepth),
-          b.dut->log_overflow);
+  int64_t burst_drops = int64_t(order.size()) - kDepth;
+  b.check(b.dut->log_overflow == burst_drops, "drops of one burst", 0, burst_drops, b.dut->log_overflow);
   seen = b.drain();
   same = seen.size() == size_t(kDepth);
-  for (int i = 0; same && i < kDepth; ++i) same = seen[i].code == order[i].first && seen[i].index == order[i].second;
+  for (int i = 0; same && i < kDepth; ++i) {
+    same = seen[i].code == order[i].first && seen[i].index == order[i].second;
+  }
   b.expect(same, "the kept entries are the first 16 in order");
   clear_all();
   b.in.overflow_clr = true;

@@ -421,6 +421,12 @@ The bound checker ``lm_safe_chk`` keeps its own past values and asserts:
   raises, enable and throttle of the previous cycle, and all are low after a
   disabled cycle.
 
+A second checker, ``lm_safe_pick_chk``, sits on the picker. It searches the
+pending flags in code and index order and asserts that every enabled cycle
+takes exactly the lowest flag into the pick register, that a disabled cycle
+leaves the pick register as it was, and that a pending flag clears only when
+it is taken and stays set when it is raised.
+
 Testbench
 ---------
 

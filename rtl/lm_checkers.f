@@ -8,6 +8,7 @@ rtl/limit/lm_limit_pi_chk.sv
 rtl/pmeter/lm_pmeter_chk.sv
 rtl/regs/lm_regs_chk.sv
 rtl/safe/lm_safe_chk.sv
+rtl/safe/lm_safe_pick_chk.sv
 rtl/snsif/lm_snsif_chk.sv
 rtl/therm/lm_therm_chk.sv
 rtl/vfseq/lm_vfseq_chk.sv

@@ -1,4 +1,4 @@
-// Checker binding for the supervisor.
+// Checker bindings for the supervisor and its log picker.
 
 bind lm_safe lm_safe_chk u_safe_chk (
     .clk                  (clk),
@@ -25,4 +25,19 @@ bind lm_safe lm_safe_chk u_safe_chk (
     .log_count_q          (log_count_q),
     .log_overflow_q       (log_overflow_q),
     .log_drop_q           (log_drop_q)
+);
+
+bind lm_safe_pick lm_safe_pick_chk u_pick_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .safe_en       (safe_en),
+    .core_raise    (core_raise),
+    .rail_raise    (rail_raise),
+    .pkg_raise     (pkg_raise),
+    .core_pending_q(core_pending_q),
+    .rail_pending_q(rail_pending_q),
+    .pkg_pending_q (pkg_pending_q),
+    .pick_valid_q  (pick_valid_q),
+    .pick_code_q   (pick_code_q),
+    .pick_index_q  (pick_index_q)
 );

@@ -860,19 +860,27 @@ void directed_disabled(Bench& b) {
   b.in.core_clr[0][kCoreTherm] = true;
   b.step();
   b.expect(b.count() == 0 && !b.core_fault(0, kCoreTherm), "pop and clear act while disabled");
-  // a fault raised just before the disable waits in the pick register
+  // Two faults raised just before the disable: the first waits in the pick
+  // register and the second in its pending flag.
   b.in.clear_causes();
   b.in.en_safe = true;
   b.in.clk_ack[1 % kCores] = true;
+  b.in.vr_ack[0] = true;
   b.step();
-  b.step();  // picked in this cycle
+  b.step();  // VR_ACK picked in this cycle
   b.in.en_safe = false;
   b.run(6);
   b.expect(b.count() == 0, "nothing written while disabled");
   b.in.en_safe = true;
   uint32_t stamp = b.in.stamp;
   b.step();
-  b.expect(b.count() == 1 && b.head().stamp == stamp, "written at enable with the stamp of that cycle");
+  b.expect(b.count() == 1 && b.head() == (Entry{stamp, kVrAck, 0}),
+           "pick register written at enable with the stamp of that cycle");
+  b.step();
+  b.expect(b.count() == 2, "the flag pending over the disable is logged after it");
+  std::vector<Entry> seen = b.drain();
+  b.expect(seen.size() == 2 && seen[1] == (Entry{stamp + 1, kClkAck, unsigned(1 % kCores)}),
+           "second entry in the cycle after the first");
   b.in.clear_causes();
   b.drain();
 }

@@ -906,6 +906,14 @@ has been read.
 ``RESID(c)`` counts the cycles in which ``lm_core_throttle`` of core c is not
 zero, wraps at 2^32, and is cleared by any write.
 
+After reset the counters start in the first cycle after reset, the cycle in
+which ``CYCLE`` is 0. The throttle outputs are already at the deepest level
+while the reset synchronizer still holds the block in reset, but the counters
+are held in reset with it and do not count those cycles. The outputs stay at
+that level until the reset protection ends, so ``RESID(c)`` read after
+bring-up is the number of cycles from the first cycle after reset to the last
+protected cycle, plus every cycle in which core c was throttled since.
+
 For each of therm, pmeter, limit and alloc, a busy flag still high in a tick
 cycle sets that unit's ``OVERRUN`` bit and ``IRQ_STATUS.OVERRUN``. The done
 cycle of a unit is the value of ``CYCLE`` in the first cycle in which its busy

@@ -339,6 +339,11 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
       fast.prot = 0;
       fast.prot_q_ = 0;
       prot_release_cycle = cycles;
+
+      // The outputs of this cycle are already the unprotected ones, and the
+      // residency counters count them.
+      fast.throttle_q = fast.throttle_no_prot;
+      fast.stretch_q = fast.stretch_no_prot;
     }
   }
   for (int c = 0; c < size.cores; c++) {

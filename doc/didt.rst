@@ -247,6 +247,13 @@ A wait counter does not restart at an apply. An apply that lowers ``B``, or
 that slows the bucket while requests wait, can therefore set the flag for a
 request that entered under the earlier configuration.
 
+For example, take an apply at the tick in cycle T that lowers ``B`` below the
+counter of a waiting request. The new ``B`` is active in cycle T + 1, so the
+flag sets at the end of T + 1 and reads 1 from T + 2, which is also the cycle
+of ``didt_safe_violation_q``. ``lm_regs`` sees the rise in T + 2, so
+``IRQ_STATUS.DIDT_VIOLATION`` is set from T + 3, and with the source enabled
+``lm_irq`` rises in T + 4.
+
 Timing
 ------
 

@@ -260,7 +260,7 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
   }
   if (rising(prev_infeasible, 0, alloc.pub.infeasible)) events |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;
   for (int r = 0; r < size.rails; r++) {
-    if (rising(prev_violation, r, didt.stat.violation[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
+    if (rising(prev_violation, r, didt.violation_q[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   }
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;

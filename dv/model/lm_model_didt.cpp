@@ -16,6 +16,7 @@ void didt_model::reset(const model_size& size) {
   stat.worst_wait.assign(size.rails, 0);
   stat.grants.assign(size.rails, 0);
   stat.violation.assign(size.rails, false);
+  violation_q.assign(size.rails, false);
   grant_q.assign(size.cores, 0);
 
   req_.assign(2 * size.cores, requester());
@@ -29,6 +30,9 @@ void didt_model::reset(const model_size& size) {
 
 void didt_model::cycle(const config& cfg, const port_in& in, const std::vector<bool>& violation_clr,
                        const std::vector<bool>& worst_clr) {
+  // The status below is computed for the next cycle, and the interrupt edge
+  // of this cycle is taken from the flags as they stand now.
+  violation_q = stat.violation;
   const int per_rail = 2 * size_.cores_per_rail();
   const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_didt;
   if (enabled && !enabled_) enable_start_ = cycles_;

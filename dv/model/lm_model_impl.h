@@ -364,6 +364,7 @@ class didt_model {
  public:
   didt_stat stat;
   std::vector<uint32_t> grant_q;       // lm_core_wake_gnt this cycle
+  std::vector<bool> violation_q;       // violation flags at lm_regs this cycle
 
   void reset(const model_size& size);
   void cycle(const config& cfg, const port_in& in, const std::vector<bool>& violation_clr,

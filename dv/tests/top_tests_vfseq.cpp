@@ -75,11 +75,15 @@ int droop_freq_change(const TestArgs& args) {
   for (uint32_t target : steps) {
     env.set_requests(std::vector<uint32_t>(kNumCores, target));
 
-    // Wait for the first clock request on rail 0 and drop the rail while it is open
+    // Wait for a clock request on rail 0 that reaches the target and drop the
+    // rail while it is open. Increases climb in steps of incr_step, and under
+    // the earlier steps the thresholds follow the step ratio while the rail
+    // already sits at the target's voltage, too far above them for the pulse
+    // to reach level 2.
     const bool seen = h.step_until(
         [&] {
           for (unsigned c = 0; c < kCoresPerRail; ++c) {
-            if (h.out().lm_clk_req[c]) return true;
+            if (h.out().lm_clk_req[c] && h.out().lm_clk_ratio[c] == target) return true;
           }
           return false;
         },

@@ -64,6 +64,12 @@ unchecked for the rest of a run. The regulator fault flag is undecided for a
 few cycles around a timeout and over the phase wait after a late acknowledge
 that needs no voltage move.
 
+The end of the reset protection follows the sequencer's ready flag, which the
+model does not place exactly. The model ends it in the first cycle whose
+stretch and throttle outputs only the unprotected values explain, and takes
+the unprotected values for that cycle as well, so ``RESID(c)`` does not count
+it as throttled.
+
 Plant
 -----
 
@@ -539,6 +545,15 @@ the last core of each rail stayed at ratio 40 for over a millisecond, since
 an increase waits for the end of droop. The test therefore uses the compute
 workload.
 
+``top_droop_freq_change`` injects each of its droops under a clock request on
+rail 0 that reaches the new target. In a staggered climb the earlier requests
+raise the thresholds only to the need of their step ratio, while the rail
+already sits at the voltage of the target. In a one-off run at the reset
+stagger the level-2 thresholds then lay 34 codes below the sensor codes, and
+the pulse took about 11 codes (54 mV), so only the droop during the regulator
+raise crossed. With ``incr_step`` at 0 the first request of a climb is the
+whole climb, which is what the test had used before.
+
 Mutants
 -------
 
@@ -559,15 +574,10 @@ Not run yet
 -----------
 
 The new top-level tests above run at the default size only (32 cores on 4
-rails). Against the integrated block every one of them passes except
-``top_didt_violation``, where ``lm_irq`` rises one cycle after the documents
-place it when an apply lowers ``wait_bound`` under waiting requests. Since the
-model decides the rail valid bit, it also checks ``RESID(c)`` after bring-up,
-and ``model_pipeline``, ``model_randcfg_seed3`` and ``model_randcfg_min``
-find it one below the count of throttled cycles on every core. These four,
-``top_guardband_short``, ``target_limits``, ``target_windup`` and
-``top_droop_freq_change`` are listed in ``dv/known_failing.txt`` with their
-reasons, and the README's known issues give the figures. With clock generators that switch at the request,
+rails), and against the integrated block every one of them passes.
+``top_guardband_short``, ``target_limits`` and ``target_windup`` are listed in
+``dv/known_failing.txt`` with their reasons, and the README's known issues
+give the figures. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 

@@ -260,7 +260,7 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
   }
   if (rising(prev_infeasible, 0, alloc.pub.infeasible)) events |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;
   for (int r = 0; r < size.rails; r++) {
-    if (rising(prev_violation, r, didt.stat.violation[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
+    if (rising(prev_violation, r, didt.violation_q[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   }
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;
@@ -339,6 +339,11 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
       fast.prot = 0;
       fast.prot_q_ = 0;
       prot_release_cycle = cycles;
+
+      // The outputs of this cycle are already the unprotected ones, and the
+      // residency counters count them.
+      fast.throttle_q = fast.throttle_no_prot;
+      fast.stretch_q = fast.stretch_no_prot;
     }
   }
   for (int c = 0; c < size.cores; c++) {

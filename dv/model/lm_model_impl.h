@@ -393,6 +393,7 @@ class didt_model {
  public:
   didt_stat stat;
   std::vector<uint32_t> grant_q;       // lm_core_wake_gnt this cycle
+  std::vector<bool> violation_q;       // violation flags at lm_regs this cycle
 
   void reset(const model_size& size);
   void cycle(const config& cfg, const port_in& in, const std::vector<bool>& violation_clr,
@@ -627,7 +628,6 @@ class model_impl {
   // Status flags of this cycle as lm_regs sees them, before the units update
   const std::vector<bool>* irq_bad_ = nullptr;
   const std::vector<bool>* irq_blind_ = nullptr;
-  const std::vector<bool>* irq_violation_ = nullptr;
   void check_outputs(const port_in& in, const port_out& out);
   write_effect check_apb(const port_in& in, const port_out& out);
   void regs_cycle(const port_in& in, const write_effect& effect, const std::vector<uint32_t>& throttle_now,

@@ -431,6 +431,7 @@ int safe_therm(const TestArgs& args) {
   h.check(bench.log_count() == 0, "no fault with the codes moving");
 
   const unsigned range_core = 5 % kNumCores, stuck_core = 9 % kNumCores, crit_core = 12 % kNumCores;
+  env.write(LM_IRQ_ENABLE, kIrqFailsafe);
   bench.therm_hold[range_core] = 4;  // below range_lo of 8, far from the critical point
   h.check(h.step_until([&] { return (env.read(safe_core(range_core)) & 2) != 0; }, 4 * env.cfg.interval_cycles),
           "THERM recorded on core %u (out of range)", range_core);
@@ -532,6 +533,10 @@ int safe_unexpected_ack(const TestArgs& args) {
   env.write(safe_core(high), 8);
   env.write(safe_rail(rail), 1u << 4);
   bench.drain();
+  // LOG_NOT_EMPTY alone drives lm_irq, so the model checks the cycle of the
+  // first log write through the port
+  env.write(LM_IRQ_ENABLE, kIrqLogNotEmpty);
+  env.write(LM_IRQ_STATUS, 0xFFFFFFFFu);
   bench.clk_ack_arm[high] = true;
   bench.clk_ack_arm[low] = true;
   bench.vr_ack_arm[rail] = true;
@@ -540,6 +545,7 @@ int safe_unexpected_ack(const TestArgs& args) {
   const std::vector<LogEntry> entries = bench.drain();
   bench.show(entries);
   h.check(entries.size() == 3, "three log entries (%zu)", entries.size());
+  h.check(env.read(LM_IRQ_STATUS) & kIrqLogNotEmpty, "LOG_NOT_EMPTY interrupt");
   if (entries.size() == 3) {
     h.check(entries[0].code == kVrAck && entries[0].index == rail, "VR_ACK of rail %u logged first", rail);
     h.check(entries[1].code == kClkAck && entries[1].index == low && entries[2].code == kClkAck &&
@@ -562,6 +568,7 @@ int safe_raise_again(const TestArgs& args) {
   h.check(env.wait_settled(300000), "settled at ratio 100");
 
   const unsigned core = 3 % kNumCores;
+  env.write(LM_IRQ_ENABLE, kIrqFault);
   bench.therm_hold[core] = 4;  // below range_lo of 8
   h.check(h.step_until([&] { return (env.read(safe_core(core)) & 2) != 0; }, 4 * env.cfg.interval_cycles),
           "THERM recorded on core %u", core);
@@ -570,7 +577,9 @@ int safe_raise_again(const TestArgs& args) {
   h.check(env.checker->exposure(core) <= bench.failsafe_ratio(rail_of_core(core)), "core %u forced to %u", core,
           env.checker->exposure(core));
 
-  // Clear while lm_therm still holds its fault
+  // Clear while lm_therm still holds its fault. The new raise pulses FAULT
+  // again, which lm_irq shows once the status is cleared.
+  env.write(LM_IRQ_STATUS, kIrqSafe);
   env.write(safe_core(core), 2);
   h.step(4);
   h.check(env.read(safe_core(core)) & 2, "raised again after a clear with the cause present");
@@ -606,6 +615,7 @@ int safe_log_overflow(const TestArgs& args) {
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
   h.check(env.wait_settled(300000), "settled at ratio 100");
 
+  env.write(LM_IRQ_ENABLE, kIrqLogOverflow);
   for (unsigned c = 0; c < kNumCores; ++c) bench.clk_ack_arm[c] = true;
   h.step_until([&] { return bench.clk_injected == kNumCores; }, 10000);
   h.step(kNumCores + 64);
@@ -628,10 +638,9 @@ int safe_log_overflow(const TestArgs& args) {
   // Second burst with a pop posted in every other cycle around the writes.
   // The posted pops are back to back, three cycles each, so they fall on a
   // write cycle at some offset whatever the picker latency.
-  for (unsigned c = 0; c < kNumCores; ++c) {
-    env.write(safe_core(c), 8);
-    bench.clk_ack_arm[c] = true;
-  }
+  for (unsigned c = 0; c < kNumCores; ++c) env.write(safe_core(c), 8);
+  h.step(4);
+  for (unsigned c = 0; c < kNumCores; ++c) bench.clk_ack_arm[c] = true;
   h.step(4);
   std::vector<std::shared_ptr<ApbTransfer>> pops;
   for (unsigned k = 0; k < 24; ++k) {
@@ -667,6 +676,10 @@ int safe_capping_silent_rail(const TestArgs& args) {
   Harness& h = bench.h;
   TopConfig& cfg = env.cfg;
   cfg.ctrl = kEnBlock | kEnDroop | kEnTherm | kEnPmeter | kEnCal | kEnLimit | kEnAlloc | kEnVfseq;
+  // Timeouts of the capping run, so that only the silent rail times out on
+  // the long voltage moves of a climb to full demand
+  cfg.vr_timeout = 0x4000;
+  cfg.clk_timeout = 0x1000;
   const double limit = 150000.0;
   cfg.sust_limit = static_cast<uint32_t>(limit);
   cfg.burst_limit = static_cast<uint32_t>(1.2 * limit);
@@ -723,6 +736,10 @@ int safe_dr7(const TestArgs& args) {
   SafeBench bench(args);
   TopEnv& env = bench.env;
   Harness& h = bench.h;
+  // The climb to 140 and the decrease to 60 move the rails by 50 codes or
+  // more, longer than the short timeouts of the other tests
+  env.cfg.vr_timeout = 0x4000;
+  env.cfg.clk_timeout = 0x1000;
   if (!bench.start()) return bench.finish();
   env.set_requests(std::vector<uint32_t>(kNumCores, 140));
   h.check(env.wait_settled(300000), "settled at ratio 140");

@@ -1,6 +1,8 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "lm_regs.h"
 #include "top_env.h"
@@ -13,6 +15,14 @@ constexpr uint32_t kRatio = 120;
 constexpr uint32_t kGuardMax = 40;
 constexpr double kTargetMv = 30.0;
 
+// Adaptive run firmware
+constexpr uint32_t kMarginSet = 4;  // both levels, voltage codes above need
+constexpr uint32_t kMarginRelease = 5;
+constexpr uint32_t kAgbWindow = 16;
+constexpr uint32_t kAgbTarget = 32;  // low and high
+constexpr uint32_t kAgbStep = 1;
+constexpr uint32_t kAgbHold = 4;
+
 struct RunLength {
   unsigned settle;  // intervals after a guardband change
   unsigned measure;  // intervals of each search trial and of the measurement
@@ -23,6 +33,26 @@ struct Window {
   std::vector<double> mean_mv = std::vector<double>(kNumRails, 0.0);  // die
   std::vector<double> vreg_mv = std::vector<double>(kNumRails, 0.0);  // regulator output
   std::vector<uint64_t> failures = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<double> lowest_mv = std::vector<double>(kNumRails, 0.0);  // die, lowest cycle
+};
+
+// Lowest die voltage of each rail since the last restart
+class LowestVoltage {
+ public:
+  LowestVoltage(Harness& harness, const Plant& plant) : harness_(harness), plant_(plant) {
+    id_ = harness_.add_callback(Stage::kChecker, [this](Harness&) {
+      for (unsigned r = 0; r < kNumRails; ++r) lowest_[r] = std::min(lowest_[r], plant_.vdie_min_cycle_mv(r));
+    });
+  }
+  ~LowestVoltage() { harness_.remove_callback(id_); }
+  void restart() { std::fill(lowest_.begin(), lowest_.end(), 1e9); }
+  const std::vector<double>& lowest() const { return lowest_; }
+
+ private:
+  Harness& harness_;
+  const Plant& plant_;
+  int id_ = -1;
+  std::vector<double> lowest_ = std::vector<double>(kNumRails, 1e9);
 };
 
 void next_interval(Harness& h) {
@@ -33,7 +63,9 @@ void next_interval(Harness& h) {
 // Mean die voltage and timing failures per rail over whole intervals.
 Window measure(TopEnv& env, unsigned intervals) {
   Window window;
+  LowestVoltage lowest(env.h, *env.plant);
   next_interval(env.h);
+  lowest.restart();
   const std::size_t first = env.plant->intervals().size();
   const std::vector<uint64_t> before = env.plant->rail_failures();
   for (unsigned n = 0; n < intervals; ++n) next_interval(env.h);
@@ -45,15 +77,18 @@ Window measure(TopEnv& env, unsigned intervals) {
       window.vreg_mv[r] += records[k].rail_vreg_mv[r] / (records.size() - first);
     }
     window.failures[r] = after[r] - before[r];
+    window.lowest_mv[r] = lowest.lowest()[r];
   }
   return window;
 }
 
-// Brings the block up on the resonant workload with every rail's PDN at the
-// given resonance. Returns false when the bring-up failed.
+// Brings the block up on the resonant-droop workload of the given resonance,
+// with every rail's PDN at that resonance. Returns false when the bring-up
+// failed.
 bool start(TopEnv& env, double resonance_mhz, uint32_t ctrl, Workload& workload) {
   for (unsigned r = 0; r < kNumRails; ++r) env.plant->set_resonance(r, resonance_mhz);
-  if (!env.load_workload("resonant", workload)) return false;
+  const std::string name = "resonant_droop_" + std::to_string(std::lround(resonance_mhz));
+  if (!env.load_workload(name, workload)) return false;
   env.cfg.request.assign(kNumCores, kRatio);
   env.cfg.floor.assign(kNumCores, 40);
   if (!env.bring_up(ctrl)) return false;
@@ -137,16 +172,30 @@ Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_
 }
 
 // ADAPTIVE GUARDBAND
-// The static guardband stays at its reset value, which sits above both droop
-// release margins, with the fused maximum at 0 so that the offset starts
-// there and a fused minimum that lets it trim the whole guardband. The
-// fixed run's answer is not used.
+// The static guardband stays at its reset value, with the fused maximum at 0
+// so that the offset starts there and a fused minimum that lets it trim the
+// whole guardband. The fixed run's answer is not used.
+//
+// Both droop levels assert 4 codes above need and release at 5. A level-1
+// band above the level-2 one would sit over the trimmed rail and throttle it
+// without a stretch for lm_agb to count. The bursts of the workload start 5
+// to 10 stretches a window even at the reset guardband, so the step-down
+// target must be above that or the offset never leaves the fused maximum.
+void program_adaptive(TopEnv& env) {
+  for (unsigned level = 0; level < 2; ++level) {
+    env.cfg.margin_set[level] = kMarginSet;
+    env.cfg.margin_rel[level] = kMarginRelease;
+  }
+}
+
 Window adaptive_guardband(TopEnv& env, const RunLength& length, std::vector<int>& offset,
                           uint64_t& failures) {
   Harness& h = env.h;
-  env.write(LM_AGB_WINDOW, (16u << LM_AGB_WINDOW_WINDOW_SHIFT) | (1u << LM_AGB_WINDOW_STEP_SHIFT) |
-                               (4u << LM_AGB_WINDOW_HOLD_SHIFT));
-  env.write(LM_AGB_TARGET, (2u << LM_AGB_TARGET_LOW_SHIFT) | (16u << LM_AGB_TARGET_HIGH_SHIFT));
+  env.write(LM_AGB_WINDOW, (kAgbWindow << LM_AGB_WINDOW_WINDOW_SHIFT) |
+                               (kAgbStep << LM_AGB_WINDOW_STEP_SHIFT) |
+                               (kAgbHold << LM_AGB_WINDOW_HOLD_SHIFT));
+  env.write(LM_AGB_TARGET, (kAgbTarget << LM_AGB_TARGET_LOW_SHIFT) |
+                               (kAgbTarget << LM_AGB_TARGET_HIGH_SHIFT));
   const uint64_t failures_before = env.plant->timing_failures();
   env.commit();
   h.step(length.adapt * env.cfg.interval_cycles);
@@ -171,10 +220,11 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
                   const RunLength& length) {
   TopEnv report_env(args);
   Harness& h = report_env.h;
-  report_env.report("Guardband on the resonant workload at ratio 120, fixed against adaptive");
+  report_env.report("Guardband on the resonant-droop workload at ratio 120, fixed against adaptive");
   report_env.report("Voltages are interval means of the die voltage, with the regulator output in parentheses");
+  report_env.report("Lowest is the lowest die voltage of any cycle in the measurement, fixed / adaptive");
   report_env.report(
-      "resonance MHz  rail  fixed codes  fixed mV        adaptive mV     saved mV       offset  adaptive failures");
+      "resonance MHz  rail  fixed codes  fixed mV        adaptive mV     saved mV       offset  adaptive failures  lowest mV");
 
   bool pass = true;
   for (double mhz : resonances) {
@@ -202,6 +252,7 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
     std::vector<int> offset(kNumRails, 0);
     uint64_t adaptive_failures = 0;
     Window adaptive;
+    program_adaptive(adaptive_env);
     if (start(adaptive_env, mhz, base_ctrl | kEnDroop | kEnAgb, adaptive_workload)) {
       adaptive = adaptive_guardband(adaptive_env, length, offset, adaptive_failures);
     }
@@ -210,12 +261,13 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
 
     for (unsigned r = 0; r < kNumRails; ++r) {
       const double saved = fixed.mean_mv[r] - adaptive.mean_mv[r];
-      char line[200];
+      char line[240];
       std::snprintf(line, sizeof(line),
-                    "%13.0f  %4u  %11u  %6.1f (%6.1f) %6.1f (%6.1f) %5.1f (%5.1f)  %6d  %17llu", mhz, r,
-                    guard[r], fixed.mean_mv[r], fixed.vreg_mv[r], adaptive.mean_mv[r],
+                    "%13.0f  %4u  %11u  %6.1f (%6.1f) %6.1f (%6.1f) %5.1f (%5.1f)  %6d  %17llu  %5.1f / %5.1f",
+                    mhz, r, guard[r], fixed.mean_mv[r], fixed.vreg_mv[r], adaptive.mean_mv[r],
                     adaptive.vreg_mv[r], saved, fixed.vreg_mv[r] - adaptive.vreg_mv[r], offset[r],
-                    static_cast<unsigned long long>(adaptive_failures));
+                    static_cast<unsigned long long>(adaptive_failures), fixed.lowest_mv[r],
+                    adaptive.lowest_mv[r]);
       report_env.report(line);
       pass &= h.check(saved >= kTargetMv, "%.0f MHz rail %u: adaptive %.1f mV below the fixed guardband",
                       mhz, r, saved);

@@ -354,6 +354,24 @@ floor and its safe-voltage invariant do not include the guardband. The boot
 and fail-safe codes use ``fuse_lm_agb_max`` rather than the offset, so they do
 not depend on the state of this unit.
 
+Thresholds and targets
+----------------------
+
+The offset settles where the rail's droops start stretches at the target
+rate, so the droop thresholds, not the unit, set how far a rail comes down.
+We keep these rules for firmware that enables the unit:
+
+- The level-1 margins should not be above the level-2 ones. A rail trimmed
+  to its level-2 thresholds otherwise sits inside the level-1 band, where it
+  is throttled without a stretch, the unit counts nothing and every voltage
+  decrease waits for the droop to end.
+- ``low_target`` must be above the stretch starts that the workload's own
+  droops cause at any guardband, or the offset never leaves the fused
+  maximum. ``high_target`` bounds the stretch rate that is accepted.
+- The level-2 assert margin must cover the fall of a droop in the three
+  cycles from the sensor sample to the stretch. A droop that falls faster is
+  never stretched, and the static guardband plus the offset must cover it.
+
 Checks
 ------
 
@@ -447,4 +465,46 @@ model and the plant. ``top_agb_quiet_down``, ``top_agb_stretch_up``,
 listed in ``dv/known_failing.txt``. Its one mismatch is the regulator-fault
 bit of ``RAIL_FLAGS`` read just after the late acknowledge, which the
 sequencer drives, while the guardband fields of every read agree with the
-model. The guardband figure of the README is still not measured.
+model.
+
+Guardband target
+~~~~~~~~~~~~~~~~
+
+``make guardband`` compares the unit with the smallest fixed guardband that
+records no timing failure, on the resonant-droop workload at 50, 100 and
+150 MHz. The runs are described in Verification, under Guardband and
+current steps. Both droop levels assert 4 codes above need and release at
+5, and the unit runs a window of 16 intervals with both targets at 32, step
+1 and hold 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resonance
+     - Fixed guardband
+     - Offset at the end
+     - Die voltage saved
+     - Timing failures
+   * - 50 MHz
+     - 12 codes
+     - -5 or -6
+     - 21.9 to 24.4 mV
+     - 0
+   * - 100 MHz
+     - 13 or 14 codes
+     - -5
+     - 29.1 to 34.1 mV
+     - 0
+   * - 150 MHz
+     - 15 codes
+     - -5
+     - 38.8 to 39.0 mV
+     - 0
+
+The target of 30 mV on every rail is met at 150 MHz only.
+``top_guardband_short``, the 100 MHz case with shorter runs, saves 28.5 mV
+and is listed in ``dv/known_failing.txt``. The first droop of each burst
+falls about 30 mV before the stretch can start and is never stretched, so
+the adaptive rail keeps a static margin for it, and its quiet die voltage
+must stay above the level-2 release threshold. Both limits hold the offset
+near -5, while the fixed run at 50 MHz needs only 12 codes.

@@ -97,6 +97,12 @@ regulator per rail and a clock generator per core. Workloads are in
 - A clock generator either ramps its frequency over its 40-cycle lock time or
   switches to the larger of the old and new ratios at the request, the worst
   the interface allows.
+- The resonant-droop workloads (``resonant_droop_50``, ``_100`` and ``_150``)
+  run scalar code on every core and, once every 2,132 cycles (four
+  intervals), swing every core between vector issue and scalar code at the
+  named resonance for 128 cycles. Each cycle takes the profile of its phase
+  in the resonance period. The profiles are those of the ``resonant``
+  workload. ``dv/tests/cases/resonant_droop.py`` writes the files.
 
 The die is drawn from its own seed (``silicon_seed``), so every test sees
 the same part whatever its stimulus seed.
@@ -481,18 +487,20 @@ at one ratio and is within 1.6%.
 Guardband and current steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make guardband`` runs the resonant workload at ratio 120 with every rail's
-resonance at 50, 100 and 150 MHz in turn. For each, a fixed run with the
-droop response and ``lm_agb`` off bisects the static guardband of every rail
-at once, each rail on its own failures, for the smallest one whose 200
-intervals record no timing failure, and measures that again. An adaptive run
-with the same workload and seed then enables the droop response and
-``lm_agb`` at the reset guardband of 12 codes, fused maximum 0 and fused
-minimum -40, with the reset window, targets, step and hold. After 600
-intervals it measures 200 more. The target passes when every rail's mean die
-voltage is at least 30 mV below the fixed run's with no timing failure in the
-adaptive run. The report ``build/reports/guardband.txt`` gives the die and
-regulator means per rail and resonance.
+``make guardband`` runs the resonant-droop workload of each resonance (50,
+100 and 150 MHz) at ratio 120, with every rail's PDN at that resonance. For
+each, a fixed run with the droop response and ``lm_agb`` off bisects the
+static guardband of every rail at once, each rail on its own failures, for
+the smallest one whose 200 intervals record no timing failure, and measures
+that again. An adaptive run with the same workload and seed then enables the
+droop response and ``lm_agb`` at the reset guardband of 12 codes, fused
+maximum 0 and fused minimum -40. Its firmware sets both droop levels to
+assert 4 codes above need and release at 5, and ``lm_agb`` to a window of 16
+intervals, both targets at 32, step 1 and hold 4. After 600 intervals it
+measures 200 more. The target passes when every rail's mean die voltage is
+at least 30 mV below the fixed run's with no timing failure in the adaptive
+run. The report ``build/reports/guardband.txt`` gives the die and regulator
+means and the lowest die voltage per rail and resonance.
 
 ``make current_step`` sets the clock generators to switch at the request and
 steps every core from the idle workload to a scaled vector workload in one
@@ -510,23 +518,48 @@ throttle does not shrink it.
      - Target
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz
      - at least 30 mV, no timing failure
-     - -32 mV, 9 to 14 mV and -13 to -9 mV, missed, with no timing failure
+     - 21.9 to 24.4 mV, 29.1 to 34.1 mV and 38.8 to 39.0 mV, missed at 50
+       and 100 MHz, with no timing failure
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
      - 100.6 A per rail (402 A), 0.92 of the vector workload, and 0.94 fails
      - ``make current_step``
 
-The guardband target is missed at every resonance. The resonant workload
-keeps its ripple up all the time, so the fixed run only has to cover that
-ripple, while the adaptive run settles where the ripple starts stretches,
-above the level-2 assert margin of 4 codes. At 100 MHz the fixed run needs
-11 codes and the adaptive offset settles at -5 or -6 from 12, which saves 9 to
-14 mV at the die and 19 to 23 mV at the regulator. At 50 and 150 MHz the
-fixed run needs only 3 and 8 codes. At 50 MHz the adaptive rail sits in
-level-1 droop, which starts no stretch, so the offset walks down to -12 while
-every voltage decrease waits for the end of the droop, and the rail stays 30
-mV above the fixed one.
+The earlier ``resonant`` workload swung at 107 MHz without a pause, so it
+excited only the 100 MHz PDN, and at 50 MHz the fixed run needed 3 codes,
+little more than the IR drop. It also left no quiet time for the adaptive
+guardband to take back. The resonant-droop workloads excite each resonance
+in turn. Without the droop response their bursts take the die 62 to 77 mV
+below its mean, and the fixed run needs 12 codes at 50 MHz, 13 or 14 at
+100 MHz and 15 at 150 MHz.
+
+The guardband target is met at 150 MHz and missed at 50 and 100 MHz:
+
+- The first droop of a burst falls about 30 mV within the three cycles from
+  the sensor sample to the stretch (from 926 to 895 mV at 50 MHz, and the
+  same fall in one cycle at 150 MHz), so it is never stretched. The adaptive
+  rail keeps a static margin for it, and saves only the part of the resonant
+  build-up that the stretch covers.
+- The quiet die sits about 8 mV below the regulator, and must stay above the
+  level-2 release margin with room for sensor noise. The offset therefore
+  ends at -5 or -6 from the reset guardband of 12, after 13 to 15 steps down
+  and 8 to 10 up.
+- With a level-2 margin of 3 codes, short runs at 150 MHz took the offset
+  to -5 and -6 and recorded 35 to 48 timing failures, in the first droops
+  of bursts. At 50 MHz the same margins saved 26.0 to 29.5 mV, still short
+  of the target.
+
+The reset targets of ``lm_agb`` (2 and 16) keep the offset at the fused
+maximum on this workload, because its bursts start 5 to 10 stretches a
+window even at the reset guardband, and 10 to 30 once the offset is near
+-5. Both targets are therefore 32. The level-1 margins are set equal to the
+level-2 ones.
+In short runs at 100 MHz with the reset level-1 margins (8 and 10 codes)
+the offset still reached -5, but the rail then held level 1 and its cores
+were throttled in 91% of the cycles of the adaptive run, against 28% with
+the margins above. A level-1 throttle starts no stretch, so ``lm_agb`` does
+not see it.
 
 A climb of every core from ratio 40 to 140 under the compute workload with
 switching clock generators records no timing failure, at bring-up and after

@@ -532,7 +532,11 @@ little more than the IR drop. It also left no quiet time for the adaptive
 guardband to take back. The resonant-droop workloads excite each resonance
 in turn. Without the droop response their bursts take the die 62 to 77 mV
 below its mean, and the fixed run needs 12 codes at 50 MHz, 13 or 14 at
-100 MHz and 15 at 150 MHz.
+100 MHz and 15 at 150 MHz. A calculation of the PDN alone with the swing of
+about 48 A per rail between the two profiles gives about 60 mV at every
+resonance. The rest comes from the cycle-to-cycle noise of the cores' whole
+event counts, which rings a higher resonance more because its band is
+wider.
 
 The guardband target is met at 150 MHz and missed at 50 and 100 MHz:
 

@@ -67,14 +67,24 @@ module lm_therm
   logic enable;
   logic clk_gated;
   logic gate_en;
+  logic gate_reset_q;
 
-  assign enable  = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_therm;
+  assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_therm;
 
   // CLOCK GATE
-  // The gate is also open during reset. A reset that is already low at time
-  // zero has no falling edge in simulation, so the gated flops only see it on
-  // a clock edge.
-  assign gate_en = regs_units_tick_q || therm_regs_busy_q || !rst_n;
+  // The gate is held open by a flop through reset and the first cycle after
+  // it. A reset that is low from time zero has no falling edge in simulation,
+  // so the gated flops take it on a clock edge, and the reset itself stays off
+  // the enable path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_reset_q <= 1'b1;
+    end else begin
+      gate_reset_q <= 1'b0;
+    end
+  end
+
+  assign gate_en = regs_units_tick_q || therm_regs_busy_q || gate_reset_q;
 
   lm_clk_gate u_clk_gate (
       .clk      (clk),
@@ -196,11 +206,12 @@ module lm_therm
 
   assign issue_core = core_idx_t'(issue_core_q);
 
+  // A tick empties the pipeline, so a pass cut short writes nothing after it.
   always_ff @(posedge clk_gated or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= '0;
     end else begin
-      read_q.valid <= issue_valid;
+      read_q.valid <= issue_valid && !regs_units_tick_q;
       if (issue_valid) begin
         read_q.last  <= issue_last;
         read_q.core  <= issue_core;
@@ -244,7 +255,7 @@ module lm_therm
     if (!rst_n) begin
       step_q <= '0;
     end else begin
-      step_q.valid <= read_q.valid;
+      step_q.valid <= read_q.valid && !regs_units_tick_q;
       if (read_q.valid) begin
         step_q.last <= read_q.last;
         step_q.core <= read_q.core;
@@ -282,7 +293,7 @@ module lm_therm
     if (!rst_n) begin
       write_q <= '0;
     end else begin
-      write_q.valid <= step_q.valid;
+      write_q.valid <= step_q.valid && !regs_units_tick_q;
       if (step_q.valid) begin
         write_q.last  <= step_q.last;
         write_q.core  <= step_q.core;
@@ -333,10 +344,11 @@ module lm_therm
   end
 
   // PUBLISH
+  // A tick that finds the pass still running leaves the whole record as it was.
   always_ff @(posedge clk_gated or negedge rst_n) begin
     if (!rst_n) begin
       therm_units_pub_q <= '0;
-    end else if (regs_units_tick_q) begin
+    end else if (regs_units_tick_q && !therm_regs_busy_q) begin
       if (pass_ran_q) begin
         therm_units_pub_q.temp <= temp_q;
         therm_units_pub_q.warn <= warn_q;

@@ -26,8 +26,23 @@ module lm_therm_chk
   assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_therm;
 
   // INTERVAL PASS
-  a_busy_low_at_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |-> !therm_regs_busy_q);
+  // Unit testbenches that drive early ticks on purpose run with +lm_early_ticks.
+  logic early_ticks;
+
+  initial early_ticks = $test$plusargs("lm_early_ticks");
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n || early_ticks)
+    regs_units_tick_q |-> !therm_regs_busy_q);
+
+  a_busy_after_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |=> therm_regs_busy_q);
+
+  a_overrun_holds_pub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q && therm_regs_busy_q |=> $stable(
+      therm_units_pub_q
+  ));
 
   a_pub_only_at_tick :
   assert property (@(posedge clk) disable iff (!rst_n) !regs_units_tick_q |=> $stable(

@@ -27,15 +27,25 @@ module lm_pmeter
   logic cal_on;
   logic clk_gated;
   logic gate_en;
+  logic gate_reset_q;
 
-  assign enable  = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_pmeter;
-  assign cal_on  = enable && regs_units_ctrl_q.en_cal;
+  assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_pmeter;
+  assign cal_on = enable && regs_units_ctrl_q.en_cal;
 
   // CLOCK GATE
-  // The gate is also open during reset. A reset that is already low at time
-  // zero has no falling edge in simulation, so the gated flops only see it on
-  // a clock edge.
-  assign gate_en = regs_units_tick_q || pmeter_regs_busy_q || !rst_n;
+  // The gate is held open by a flop through reset and the first cycle after
+  // it. A reset that is low from time zero has no falling edge in simulation,
+  // so the gated flops take it on a clock edge, and the reset itself stays off
+  // the enable path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_reset_q <= 1'b1;
+    end else begin
+      gate_reset_q <= 1'b0;
+    end
+  end
+
+  assign gate_en = regs_units_tick_q || pmeter_regs_busy_q || gate_reset_q;
 
   lm_clk_gate u_clk_gate (
       .clk      (clk),
@@ -50,14 +60,19 @@ module lm_pmeter
   assign lm_core_act_snap = regs_units_tick_q;
 
   // PASS CONTROL
+  // Every tick empties the pipelines, and one that finds a pass still running
+  // also taints the calibration window, because the pass may have written the
+  // sums of some rails and not of others.
   logic start_q;
   logic pass_ran_q;
   logic read_start;
   logic post_done_q;
   logic cal_done;
   logic pass_done;
+  logic cal_taint;
 
   assign read_start = start_q && enable;
+  assign cal_taint  = regs_units_tick_q && pmeter_regs_busy_q && cal_on;
   assign pass_done  = (start_q && !enable) || (post_done_q && !cal_on) || cal_done;
 
   always_ff @(posedge clk_gated or negedge rst_n) begin
@@ -92,6 +107,7 @@ module lm_pmeter
   ) u_mac (
       .clk              (clk_gated),
       .rst_n            (rst_n),
+      .flush            (regs_units_tick_q),
       .read_start       (read_start),
       .coef             (regs_pmeter_cfg_q.coef),
       .core_lm_act_count(core_lm_act_count),
@@ -116,6 +132,7 @@ module lm_pmeter
   ) u_post (
       .clk                 (clk_gated),
       .rst_n               (rst_n),
+      .flush               (regs_units_tick_q),
       .stream_valid        (stream_valid),
       .stream_first        (stream_first),
       .stream_last         (stream_last),
@@ -158,6 +175,8 @@ module lm_pmeter
   lm_pmeter_cal u_cal (
       .clk           (clk_gated),
       .rst_n         (rst_n),
+      .flush         (regs_units_tick_q),
+      .taint         (cal_taint),
       .start_q       (start_q),
       .cal_on        (cal_on),
       .cal_start     (post_done_q && cal_on),
@@ -173,10 +192,11 @@ module lm_pmeter
   );
 
   // PUBLISH
+  // A tick that finds the pass still running leaves the whole record as it was.
   always_ff @(posedge clk_gated or negedge rst_n) begin
     if (!rst_n) begin
       pmeter_units_pub_q <= '0;
-    end else if (regs_units_tick_q) begin
+    end else if (regs_units_tick_q && !pmeter_regs_busy_q) begin
       if (pass_ran_q) begin
         pmeter_units_pub_q.core_power <= core_power_q;
         pmeter_units_pub_q.rail_power <= rail_power_q;

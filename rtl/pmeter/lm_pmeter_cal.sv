@@ -5,6 +5,8 @@ module lm_pmeter_cal
 (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              flush,
+    input  logic                              taint,
     input  logic                              start_q,
     input  logic                              cal_on,
     input  logic                              cal_start,
@@ -70,6 +72,8 @@ module lm_pmeter_cal
     if (!rst_n) begin
       walk_active_q <= 1'b0;
       walk_rail_q   <= '0;
+    end else if (flush) begin
+      walk_active_q <= 1'b0;
     end else if (walk_valid) begin
       walk_active_q <= !walk_last;
       walk_rail_q   <= walk_rail + 1'b1;
@@ -92,7 +96,7 @@ module lm_pmeter_cal
       curr1_q  <= '0;
       power1_q <= '0;
     end else begin
-      tag1_q.valid <= walk_valid;
+      tag1_q.valid <= walk_valid && !flush;
       if (walk_valid) begin
         tag1_q.last  <= walk_last;
         tag1_q.rail  <= walk_rail;
@@ -115,7 +119,7 @@ module lm_pmeter_cal
       tel_power2_q <= '0;
       power2_q     <= '0;
     end else begin
-      tag2_q.valid <= tag1_q.valid;
+      tag2_q.valid <= tag1_q.valid && !flush;
       if (tag1_q.valid) begin
         tag2_q       <= tag1_q;
         tel_power2_q <= TEL_POWER_W'((TEL_PROD_W'(volt1_q) * TEL_PROD_W'(curr1_q)) >> TEL_SHIFT);
@@ -133,7 +137,7 @@ module lm_pmeter_cal
       tag3_q   <= '0;
       error3_q <= '0;
     end else begin
-      tag3_q.valid <= tag2_q.valid;
+      tag3_q.valid <= tag2_q.valid && !flush;
       if (tag2_q.valid) begin
         tag3_q   <= tag2_q;
         error3_q <= $signed(ERR_W'(tel_power2_q)) - $signed(ERR_W'(power2_q));
@@ -159,7 +163,7 @@ module lm_pmeter_cal
       diff_high4_q  <= '0;
       error_high4_q <= '0;
     end else begin
-      tag4_q.valid <= tag3_q.valid;
+      tag4_q.valid <= tag3_q.valid && !flush;
       if (tag3_q.valid) begin
         tag4_q        <= tag3_q;
         diff_low4_q   <= diff_low_sum;
@@ -184,7 +188,7 @@ module lm_pmeter_cal
       tag5_q  <= '0;
       diff5_q <= '0;
     end else begin
-      tag5_q.valid <= tag4_q.valid;
+      tag5_q.valid <= tag4_q.valid && !flush;
       if (tag4_q.valid) begin
         tag5_q  <= tag4_q;
         diff5_q <= $signed(diff_new);
@@ -207,7 +211,7 @@ module lm_pmeter_cal
       tag6_q  <= '0;
       step6_q <= '0;
     end else begin
-      tag6_q.valid <= tag5_q.valid;
+      tag6_q.valid <= tag5_q.valid && !flush;
       if (tag5_q.valid) begin
         tag6_q <= tag5_q;
         if (step_full > $signed(DIFF_W'(GAIN_MAX))) begin
@@ -257,28 +261,35 @@ module lm_pmeter_cal
       diff_q         <= '0;
       taint_q        <= '0;
       window_q       <= '0;
-    end else if (start_q) begin
-      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        gain_applied_q[r] <= cal_on ? gain_q[r] : clamp_gain(gain_init[r]);
+    end else begin
+      if (start_q) begin
+        for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+          gain_applied_q[r] <= cal_on ? gain_q[r] : clamp_gain(gain_init[r]);
+          if (!cal_on) begin
+            gain_q[r] <= clamp_gain(gain_init[r]);
+          end
+        end
         if (!cal_on) begin
-          gain_q[r] <= clamp_gain(gain_init[r]);
+          diff_q   <= '0;
+          taint_q  <= '0;
+          window_q <= '0;
+        end
+      end else begin
+        if (tag5_q.valid) begin
+          diff_q[tag5_q.rail]  <= window_end_q ? '0 : $unsigned(diff5_q);
+          taint_q[tag5_q.rail] <= window_end_q ? 1'b0 : tag5_q.taint;
+        end
+        if (tag6_q.valid && window_end_q && !tag6_q.taint) begin
+          gain_q[tag6_q.rail] <= gain_next;
+        end
+        if (cal_done) begin
+          window_q <= window_end_q ? '0 : window_q + 1'b1;
         end
       end
-      if (!cal_on) begin
-        diff_q   <= '0;
-        taint_q  <= '0;
-        window_q <= '0;
-      end
-    end else begin
-      if (tag5_q.valid) begin
-        diff_q[tag5_q.rail]  <= window_end_q ? '0 : $unsigned(diff5_q);
-        taint_q[tag5_q.rail] <= window_end_q ? 1'b0 : tag5_q.taint;
-      end
-      if (tag6_q.valid && window_end_q && !tag6_q.taint) begin
-        gain_q[tag6_q.rail] <= gain_next;
-      end
-      if (cal_done) begin
-        window_q <= window_end_q ? '0 : window_q + 1'b1;
+
+      // A pass cut short by a tick may have summed some rails and not others.
+      if (taint) begin
+        taint_q <= '1;
       end
     end
   end

@@ -21,8 +21,23 @@ module lm_pmeter_chk
   localparam logic [EVENT_IDX_W-1:0] EVENT_LAST = EVENT_IDX_W'(NUM_EVENTS - 1);
 
   // INTERVAL PASS
-  a_busy_low_at_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |-> !pmeter_regs_busy_q);
+  // Unit testbenches that drive early ticks on purpose run with +lm_early_ticks.
+  logic early_ticks;
+
+  initial early_ticks = $test$plusargs("lm_early_ticks");
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n || early_ticks)
+    regs_units_tick_q |-> !pmeter_regs_busy_q);
+
+  a_busy_after_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |=> pmeter_regs_busy_q);
+
+  a_overrun_holds_pub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q && pmeter_regs_busy_q |=> $stable(
+      pmeter_units_pub_q
+  ));
 
   a_pub_only_at_tick :
   assert property (@(posedge clk) disable iff (!rst_n) !regs_units_tick_q |=> $stable(
@@ -41,13 +56,17 @@ module lm_pmeter_chk
 
   a_idx_steps :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_active && lm_core_act_idx != EVENT_LAST |=> lm_core_act_idx == $past(
+    read_active && !regs_units_tick_q && lm_core_act_idx != EVENT_LAST
+    |=> lm_core_act_idx == $past(
       lm_core_act_idx
   ) + 1'b1);
 
   a_idx_wraps :
   assert property (@(posedge clk) disable iff (!rst_n)
     read_active && lm_core_act_idx == EVENT_LAST |=> lm_core_act_idx == '0);
+
+  a_idx_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |=> lm_core_act_idx == '0);
 
   // CORE STREAM
   a_stream_no_overlap :

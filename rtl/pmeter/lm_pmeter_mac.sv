@@ -7,6 +7,7 @@ module lm_pmeter_mac
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic                               flush,
     input  logic                               read_start,
     input  logic [ NUM_EVENTS-1:0][COEF_W-1:0] coef,
     input  logic [  NUM_CORES-1:0][ ACT_W-1:0] core_lm_act_count,
@@ -56,6 +57,10 @@ module lm_pmeter_mac
       read_active_q   <= 1'b0;
       lm_core_act_idx <= '0;
       group_q         <= '0;
+    end else if (flush) begin
+      read_active_q   <= 1'b0;
+      lm_core_act_idx <= '0;
+      group_q         <= '0;
     end else if (read_active) begin
       if (event_last) begin
         lm_core_act_idx <= '0;
@@ -88,23 +93,23 @@ module lm_pmeter_mac
       acc_valid_q <= 1'b0;
       acc_last_q  <= 1'b0;
     end else begin
-      index_tag_q.valid <= read_active;
+      index_tag_q.valid <= read_active && !flush;
       if (read_active) begin
         index_tag_q.first     <= lm_core_act_idx == '0;
         index_tag_q.last      <= event_last;
         index_tag_q.event_idx <= lm_core_act_idx;
         index_tag_q.group     <= group_q;
       end
-      count_tag_q.valid <= index_tag_q.valid;
+      count_tag_q.valid <= index_tag_q.valid && !flush;
       if (index_tag_q.valid) begin
         count_tag_q.first <= index_tag_q.first;
         count_tag_q.last  <= index_tag_q.last;
       end
-      prod_tag_q.valid <= count_tag_q.valid;
+      prod_tag_q.valid <= count_tag_q.valid && !flush;
       if (count_tag_q.valid) begin
         prod_tag_q <= count_tag_q;
       end
-      acc_valid_q <= prod_tag_q.valid;
+      acc_valid_q <= prod_tag_q.valid && !flush;
       if (prod_tag_q.valid) begin
         acc_last_q <= prod_tag_q.last;
       end
@@ -201,7 +206,8 @@ module lm_pmeter_mac
       serial_core_q    <= '0;
       serial_rail_q    <= '0;
       serial_in_rail_q <= '0;
-    end else if (read_start) begin
+    end else if (flush || read_start) begin
+      serial_active_q  <= 1'b0;
       serial_core_q    <= '0;
       serial_rail_q    <= '0;
       serial_in_rail_q <= '0;

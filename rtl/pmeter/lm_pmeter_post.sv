@@ -7,6 +7,7 @@ module lm_pmeter_post
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
+    input  logic                                             flush,
     input  logic                                             stream_valid,
     input  logic                                             stream_first,
     input  logic                                             stream_last,
@@ -74,7 +75,7 @@ module lm_pmeter_post
       temp1_q   <= '0;
       gain1_q   <= '0;
     end else begin
-      tag1_q.valid <= stream_valid;
+      tag1_q.valid <= stream_valid && !flush;
       if (stream_valid) begin
         tag1_q.first      <= stream_first;
         tag1_q.last       <= stream_last;
@@ -135,7 +136,7 @@ module lm_pmeter_post
       tfrac2_q    <= '0;
       gain2_q     <= '0;
     end else begin
-      tag2_q.valid <= tag1_q.valid;
+      tag2_q.valid <= tag1_q.valid && !flush;
       if (tag1_q.valid) begin
         tag2_q <= tag1_q;
         energy2_q <= energy1_q;
@@ -174,7 +175,7 @@ module lm_pmeter_post
       tfrac3_q    <= '0;
       gain3_q     <= '0;
     end else begin
-      tag3_q.valid <= tag2_q.valid;
+      tag3_q.valid <= tag2_q.valid && !flush;
       if (tag2_q.valid) begin
         tag3_q      <= tag2_q;
         dyn_hi3_q   <= energy2_q[ACC_W-1-:HALF_W] * vsq2_q;
@@ -216,7 +217,7 @@ module lm_pmeter_post
       tfrac4_q   <= '0;
       gain4_q    <= '0;
     end else begin
-      tag4_q.valid <= tag3_q.valid;
+      tag4_q.valid <= tag3_q.valid && !flush;
       if (tag3_q.valid) begin
         tag4_q     <= tag3_q;
         dyn4_q     <= (DYN_W'(dyn_hi3_q) << HALF_W) + DYN_W'(dyn_lo3_q);
@@ -249,7 +250,7 @@ module lm_pmeter_post
       tfrac5_q   <= '0;
       gain5_q    <= '0;
     end else begin
-      tag5_q.valid <= tag4_q.valid;
+      tag5_q.valid <= tag4_q.valid && !flush;
       if (tag4_q.valid) begin
         tag5_q     <= tag4_q;
         dyn5_q     <= (dyn_shifted[DYN_W-1:POWER_W] != '0) ? POWER_MAX : dyn_shifted[POWER_W-1:0];
@@ -276,7 +277,7 @@ module lm_pmeter_post
       leak_lo6_q <= '0;
       gain6_q    <= '0;
     end else begin
-      tag6_q.valid <= tag5_q.valid;
+      tag6_q.valid <= tag5_q.valid && !flush;
       if (tag5_q.valid) begin
         tag6_q     <= tag5_q;
         dyn6_q     <= dyn5_q;
@@ -306,7 +307,7 @@ module lm_pmeter_post
       leak7_q <= '0;
       gain7_q <= '0;
     end else begin
-      tag7_q.valid <= tag6_q.valid;
+      tag7_q.valid <= tag6_q.valid && !flush;
       if (tag6_q.valid) begin
         tag7_q  <= tag6_q;
         dyn7_q  <= dyn6_q;
@@ -331,7 +332,7 @@ module lm_pmeter_post
       estimate8_q <= '0;
       gain8_q     <= '0;
     end else begin
-      tag8_q.valid <= tag7_q.valid;
+      tag8_q.valid <= tag7_q.valid && !flush;
       if (tag7_q.valid) begin
         tag8_q      <= tag7_q;
         estimate8_q <= estimate_sum[POWER_W] ? POWER_MAX : estimate_sum[POWER_W-1:0];
@@ -351,7 +352,7 @@ module lm_pmeter_post
       gain_hi9_q <= '0;
       gain_lo9_q <= '0;
     end else begin
-      tag9_q.valid <= tag8_q.valid;
+      tag9_q.valid <= tag8_q.valid && !flush;
       if (tag8_q.valid) begin
         tag9_q     <= tag8_q;
         gain_hi9_q <= GPART_W'(estimate8_q[POWER_W-1-:GSPLIT_W]) * GPART_W'(gain8_q);
@@ -369,7 +370,7 @@ module lm_pmeter_post
       tag10_q    <= '0;
       gained10_q <= '0;
     end else begin
-      tag10_q.valid <= tag9_q.valid;
+      tag10_q.valid <= tag9_q.valid && !flush;
       if (tag9_q.valid) begin
         tag10_q    <= tag9_q;
         gained10_q <= (GPROD_W'(gain_hi9_q) << GSPLIT_W) + GPROD_W'(gain_lo9_q);
@@ -390,7 +391,7 @@ module lm_pmeter_post
       tag11_q   <= '0;
       power11_q <= '0;
     end else begin
-      tag11_q.valid <= tag10_q.valid;
+      tag11_q.valid <= tag10_q.valid && !flush;
       if (tag10_q.valid) begin
         tag11_q <= tag10_q;
         power11_q <= (gained_shifted[GPROD_W-1:POWER_W] != '0) ? POWER_MAX
@@ -430,7 +431,7 @@ module lm_pmeter_post
     if (!rst_n) begin
       post_done_q <= 1'b0;
     end else begin
-      post_done_q <= tag11_q.valid && tag11_q.last;
+      post_done_q <= tag11_q.valid && tag11_q.last && !flush;
     end
   end
 

@@ -79,6 +79,7 @@ module lm_limit
   logic enable;
   logic clk_gated;
   logic gate_en;
+  logic gate_reset_q;
 
   // Pass control
   logic busy_q;
@@ -144,18 +145,29 @@ module lm_limit
 
   // Write-back
   logic wb_valid;
+  logic wb_write;
   index_t wb_index;
   state_t wb_state;
   logic wb_unclamped;
 
   lm_limit_pub_t pub_d;
 
-  assign enable  = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_limit;
+  assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_limit;
 
   // CLOCK GATE
-  // The gate is also open during reset. A reset that is low from power-up has
-  // no falling edge, so the flops behind the gate only see it on a clock edge.
-  assign gate_en = regs_units_tick_q || busy_q || !rst_n;
+  // The gate is held open by a flop through reset and the first cycle after
+  // it. A reset that is low from time zero has no falling edge in simulation,
+  // so the gated flops take it on a clock edge, and the reset itself stays off
+  // the enable path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_reset_q <= 1'b1;
+    end else begin
+      gate_reset_q <= 1'b0;
+    end
+  end
+
+  assign gate_en = regs_units_tick_q || busy_q || gate_reset_q;
 
   lm_clk_gate u_clk_gate (
       .clk      (clk),
@@ -510,6 +522,12 @@ module lm_limit
       .wb_unclamped  (wb_unclamped)
   );
 
+  // WRITE-BACK
+  // A tick restarts the pass at step 1, and no update of the new pass comes
+  // back before step PI_DEPTH + 1. A write-back seen earlier belongs to a pass
+  // that the tick cut short, so it is dropped together with its m_prev.
+  assign wb_write = wb_valid && (step_q > step_t'(PI_DEPTH));
+
   // THERMAL LOOP STATES
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_therm
     always_ff @(posedge clk_gated or negedge rst_n) begin
@@ -520,11 +538,9 @@ module lm_limit
         therm_state_q[c] <= CEIL_STATE_INIT;
         therm_prev_q[c]  <= '0;
       end else begin
-        if (wb_valid && (wb_index == index_t'(c))) begin
+        if (wb_write && (wb_index == index_t'(c))) begin
           therm_state_q[c] <= wb_state;
-        end
-        if (issue_valid && (issue_index == index_t'(c))) begin
-          therm_prev_q[c] <= therm_limit_pub_q.temp[c];
+          therm_prev_q[c]  <= therm_limit_pub_q.temp[c];
         end
       end
     end
@@ -541,14 +557,12 @@ module lm_limit
         rail_state_q[r] <= CEIL_STATE_INIT;
         rail_prev_q[r]  <= '0;
       end else begin
-        if (wb_valid && (wb_index == index_t'(NUM_CORES + r))) begin
+        if (wb_write && (wb_index == index_t'(NUM_CORES + r))) begin
           if (pmeter_limit_pub_q.tel_stale[r]) begin
             rail_state_q[r] <= STATE_W'({regs_units_safe_cfg_q.failsafe_ratio, FRAC_W'(0)});
           end else begin
             rail_state_q[r] <= wb_state;
           end
-        end
-        if (issue_valid && (issue_index == index_t'(NUM_CORES + r))) begin
           rail_prev_q[r] <= pmeter_limit_pub_q.rail_curr[r];
         end
       end
@@ -564,11 +578,9 @@ module lm_limit
       burst_state_q <= PKG_STATE_INIT;
       burst_prev_q  <= '0;
     end else begin
-      if (wb_valid && (wb_index == index_t'(BURST_INDEX))) begin
+      if (wb_write && (wb_index == index_t'(BURST_INDEX))) begin
         burst_state_q <= wb_state;
-      end
-      if (issue_valid && (issue_index == index_t'(BURST_INDEX))) begin
-        burst_prev_q <= pmeter_limit_pub_q.pkg_power;
+        burst_prev_q  <= pmeter_limit_pub_q.pkg_power;
       end
     end
   end
@@ -583,16 +595,14 @@ module lm_limit
       sust_prev_q      <= '0;
       sust_unclamped_q <= 1'b0;
     end else begin
-      if (wb_valid && (wb_index == index_t'(SUST_INDEX))) begin
+      if (wb_write && (wb_index == index_t'(SUST_INDEX))) begin
         sust_state_q     <= wb_state;
         sust_unclamped_q <= wb_unclamped;
+        sust_prev_q      <= pmeter_limit_pub_q.pkg_power;
       end else if (busy_q && (step_q == step_t'(1)) && regs_units_applied_q) begin
         // The flag was formed under the previous configuration, so an apply
         // holds the trim for one pass.
         sust_unclamped_q <= 1'b0;
-      end
-      if (issue_valid && (issue_index == index_t'(SUST_INDEX))) begin
-        sust_prev_q <= pmeter_limit_pub_q.pkg_power;
       end
     end
   end
@@ -632,10 +642,11 @@ module lm_limit
     end
   end
 
+  // A tick that finds the pass still running leaves the whole record as it was.
   always_ff @(posedge clk_gated or negedge rst_n) begin
     if (!rst_n) begin
       limit_units_pub_q <= '0;
-    end else if (regs_units_tick_q) begin
+    end else if (regs_units_tick_q && !busy_q) begin
       limit_units_pub_q <= pub_d;
     end
   end

@@ -35,8 +35,23 @@ module lm_limit_chk
   assign trim_limit = $signed({2'b00, trim_range});
 
   // PASS TIMING
-  a_busy_before_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |-> !limit_regs_busy_q);
+  // Unit testbenches that drive early ticks on purpose run with +lm_early_ticks.
+  logic early_ticks;
+
+  initial early_ticks = $test$plusargs("lm_early_ticks");
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n || early_ticks)
+    regs_units_tick_q |-> !limit_regs_busy_q);
+
+  a_busy_after_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |=> limit_regs_busy_q);
+
+  a_overrun_holds_pub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q && limit_regs_busy_q |=> $stable(
+      limit_units_pub_q
+  ));
 
   a_pub_only_at_tick :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
@@ -71,17 +86,19 @@ module lm_limit_chk
   end
 
   // LOOP STATES
+  // A pass cut short by a tick may have left a state formed under the
+  // configuration of an earlier pass, so these hold at complete passes only.
   a_sust_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_units_tick_q && primed_q |-> sust_state_q <= pkg_state_max);
+    regs_units_tick_q && !limit_regs_busy_q && primed_q |-> sust_state_q <= pkg_state_max);
 
   a_burst_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_units_tick_q && primed_q |-> burst_state_q <= pkg_state_max);
+    regs_units_tick_q && !limit_regs_busy_q && primed_q |-> burst_state_q <= pkg_state_max);
 
   a_trim_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_units_tick_q |-> (POWER_W + 2)'(trim_q) <= trim_limit
+    regs_units_tick_q && !limit_regs_busy_q |-> (POWER_W + 2)'(trim_q) <= trim_limit
       && (POWER_W + 2)'(trim_q) >= -trim_limit);
 
 endmodule

@@ -94,6 +94,7 @@ module lm_alloc
   logic enable;
   logic clk_gated;
   logic gate_en;
+  logic gate_reset_q;
   logic [BUDGET_W-1:0] budget;
 
   // Control
@@ -145,13 +146,23 @@ module lm_alloc
 
   logic [NUM_CORES-1:0][RATIO_W-1:0] target_q;
 
-  assign enable  = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_alloc;
-  assign budget  = limit_alloc_pub_q.budget;
+  assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_alloc;
+  assign budget = limit_alloc_pub_q.budget;
 
   // CLOCK GATE
-  // The gate is also open during reset. A reset that is low from power-up has
-  // no falling edge, so the flops behind the gate only see it on a clock edge.
-  assign gate_en = regs_units_tick_q || busy_q || !rst_n;
+  // The gate is held open by a flop through reset and the first cycle after
+  // it. A reset that is low from time zero has no falling edge in simulation,
+  // so the gated flops take it on a clock edge, and the reset itself stays off
+  // the enable path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_reset_q <= 1'b1;
+    end else begin
+      gate_reset_q <= 1'b0;
+    end
+  end
+
+  assign gate_en = regs_units_tick_q || busy_q || gate_reset_q;
 
   lm_clk_gate u_clk_gate (
       .clk      (clk),
@@ -285,6 +296,11 @@ module lm_alloc
         end
       end
     endcase
+
+    // A tick in any state starts a new pass, so one still running is dropped.
+    if (regs_units_tick_q) begin
+      state_d = ST_START;
+    end
   end
 
   always_ff @(posedge clk_gated or negedge rst_n) begin
@@ -346,10 +362,10 @@ module lm_alloc
       pair_valid_q    <= 1'b0;
       group_valid_q   <= 1'b0;
     end else begin
-      operand_valid_q <= issue_valid;
-      product_valid_q <= operand_valid_q;
-      pair_valid_q    <= product_valid_q;
-      group_valid_q   <= pair_valid_q;
+      operand_valid_q <= issue_valid && !regs_units_tick_q;
+      product_valid_q <= operand_valid_q && !regs_units_tick_q;
+      pair_valid_q    <= product_valid_q && !regs_units_tick_q;
+      group_valid_q   <= pair_valid_q && !regs_units_tick_q;
     end
   end
 
@@ -444,7 +460,7 @@ module lm_alloc
       done_q       <= 1'b0;
       done_sweep_q <= SWEEP_LO;
     end else begin
-      done_q <= group_valid_q && group_stage_q.last;
+      done_q <= group_valid_q && group_stage_q.last && !regs_units_tick_q;
       if (group_valid_q) begin
         done_sweep_q <= group_stage_q.sweep;
         if (group_stage_q.first) begin
@@ -474,10 +490,11 @@ module lm_alloc
   end
 
   // PUBLISHED RECORD
+  // A tick that finds the pass still running leaves the whole record as it was.
   always_ff @(posedge clk_gated or negedge rst_n) begin
     if (!rst_n) begin
       alloc_units_pub_q <= '0;
-    end else if (regs_units_tick_q) begin
+    end else if (regs_units_tick_q && !busy_q) begin
       alloc_units_pub_q <= '{
           target: target_q,
           level: final_level_q,

@@ -42,8 +42,23 @@ module lm_alloc_chk
   end
 
   // PASS TIMING
-  a_busy_before_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |-> !alloc_regs_busy_q);
+  // Unit testbenches that drive early ticks on purpose run with +lm_early_ticks.
+  logic early_ticks;
+
+  initial early_ticks = $test$plusargs("lm_early_ticks");
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n || early_ticks)
+    regs_units_tick_q |-> !alloc_regs_busy_q);
+
+  a_busy_after_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |=> alloc_regs_busy_q);
+
+  a_overrun_holds_pub :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q && alloc_regs_busy_q |=> $stable(
+      alloc_units_pub_q
+  ));
 
   a_pub_only_at_tick :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
@@ -53,19 +68,21 @@ module lm_alloc_chk
   ));
 
   // RESULT
+  // A pass cut short by a tick leaves part of its targets written, so the
+  // result is checked at the ticks that end a complete pass.
   a_sum_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_units_tick_q |-> result_sum_q == target_sum);
+    regs_units_tick_q && !alloc_regs_busy_q |-> result_sum_q == target_sum);
 
   a_sum_in_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_units_tick_q && pass_enabled_q && !infeasible_q
+    regs_units_tick_q && !alloc_regs_busy_q && pass_enabled_q && !infeasible_q
       |-> result_sum_q <= budget);
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
     a_target_bounds :
     assert property (@(posedge clk) disable iff (!rst_n)
-      regs_units_tick_q && pass_seen_q |-> target_q[c] <= cap[c]
+      regs_units_tick_q && !alloc_regs_busy_q && pass_seen_q |-> target_q[c] <= cap[c]
         && (target_q[c] >= floor[c] || target_q[c] == cap[c]));
   end
 

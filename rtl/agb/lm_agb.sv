@@ -50,18 +50,31 @@ module lm_agb
   logic        enable;
 
   assign cfg    = regs_agb_cfg_q;
-  assign tick   = regs_units_tick_q;
   assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_agb;
+
+  // A tick in the busy cycle, one cycle after the last, is not taken. The
+  // interval it would end has had no time to count, so the unit lets that
+  // interval run on to the next tick.
+  assign tick   = regs_units_tick_q && !agb_regs_busy_q;
 
   // CLOCK GATE
   // The gate also opens during reset and in the cycle after it, when the
   // offset takes the fused maximum. A reset that is low from time zero has no
   // falling edge in simulation, so the gated flops see it on a clock edge.
+  // Both terms of the enable are flops, which keeps the reset off its path.
   logic loaded_q;
   logic gate_en;
   logic clk_gated;
 
-  assign gate_en = tick || !loaded_q || !rst_n;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  assign gate_en = regs_units_tick_q || !loaded_q;
 
   lm_clk_gate u_clk_gate (
       .clk      (clk),
@@ -241,7 +254,6 @@ module lm_agb
 
   always_ff @(posedge clk_gated or negedge rst_n) begin
     if (!rst_n) begin
-      loaded_q     <= 1'b0;
       offset_q     <= '0;
       window_q     <= '0;
       count_stat_q <= '0;
@@ -249,9 +261,6 @@ module lm_agb
       steps_down_q <= '0;
       frozen_q     <= '1;
     end else begin
-      if (!loaded_q) begin
-        loaded_q <= 1'b1;
-      end
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
         if (tick) begin
           offset_q[r] <= decision[r].offset;

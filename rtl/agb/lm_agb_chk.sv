@@ -30,8 +30,12 @@ module lm_agb_chk
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   logic enable;
+  logic taken;
 
   assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_agb;
+
+  // A tick in the busy cycle is not taken and ends no interval.
+  assign taken  = regs_units_tick_q && !agb_regs_busy_q;
 
   // HISTORY
   logic                                       tick_q;
@@ -81,11 +85,11 @@ module lm_agb_chk
       offset_past_q  <= '0;
       stat_past_q    <= '0;
     end else begin
-      tick_q        <= regs_units_tick_q;
+      tick_q        <= taken;
       loaded_past_q <= loaded_q;
       offset_past_q <= agb_vfseq_offset_q;
       stat_past_q   <= agb_regs_stat_q;
-      if (regs_units_tick_q) begin
+      if (taken) begin
         tick_seen_q    <= 1'b1;
         hold_seen_q    <= '0;
         hold_at_tick_q <= hold_seen_q | hold_now;
@@ -110,8 +114,14 @@ module lm_agb_chk
   a_busy_after_tick :
   assert property (@(posedge clk) disable iff (!rst_n) agb_regs_busy_q == tick_q);
 
-  a_busy_low_at_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |-> !agb_regs_busy_q);
+  // Unit testbenches that drive early ticks on purpose run with +lm_early_ticks.
+  logic early_ticks;
+
+  initial early_ticks = $test$plusargs("lm_early_ticks");
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n || early_ticks)
+    regs_units_tick_q |-> !agb_regs_busy_q);
 
   // PUBLISH TIMING
   a_offset_only_after_tick :

@@ -720,11 +720,17 @@ int main(int argc, char** argv) {
   auto* dut = new Vtb_agb_top;
   Bench b(dut, seed);
 
-  // reset held low from time zero, with no falling edge
+  // Reset held low from time zero, with no falling edge. The gated flops then
+  // take the reset at the second edge, once the clock gate has opened on its
+  // own reset flop, so the first edge is not compared.
   dut->clk = 0;
   dut->rst_n = 0;
   b.in_reset = true;
   b.drive();
+  dut->eval();
+  dut->clk = 1;
+  dut->eval();
+  dut->clk = 0;
   dut->eval();
   b.run(3);
   dut->rst_n = 1;

@@ -140,8 +140,9 @@ class Model {
     }
   }
 
-  // The pass of one interval, from the codes sampled at the tick.
-  void run_pass(const std::vector<unsigned>& sample, const Config& cfg) {
+  // The pass of one interval, from the codes sampled at the tick. A pass cut
+  // short by a tick has written the first `cores` cores only.
+  void run_pass(const std::vector<unsigned>& sample, const Config& cfg, int cores = kCores) {
     pass_ran = cfg.enabled();
     if (!pass_ran) {
       for (auto& s : core) {
@@ -152,7 +153,7 @@ class Model {
       }
       return;
     }
-    for (int c = 0; c < kCores; ++c) {
+    for (int c = 0; c < cores; ++c) {
       CoreState& s = core[c];
       unsigned code = sample[c];
       unsigned stuck = 0;
@@ -199,7 +200,8 @@ int main(int argc, char** argv) {
   Model model;
   std::vector<unsigned> code(kCores, 300);
   std::vector<bool> clr(kCores, false);
-  Record expected;  // record due at the next tick
+  Record expected;   // record due at the next tick
+  Record published;  // record loaded at the last tick that found the unit idle
 
   auto drive = [&]() {
     top->test_mode = 0;
@@ -233,7 +235,12 @@ int main(int argc, char** argv) {
   top->eval();
 
   const int kRandomIntervals = 140;
-  const int intervals = kRandomIntervals + kTripStepCount + 1;
+  const int kEarlyStart = kRandomIntervals + kTripStepCount + 1;
+  // Early ticks at T+1, in the middle of the pass and in its last busy cycle,
+  // each in its own interval and followed by a normal pass
+  const int kEarlyOffsets[] = {1, kCores / 2 + 4, kCores + 3};
+  const int kEarlyCount = sizeof(kEarlyOffsets) / sizeof(kEarlyOffsets[0]);
+  const int intervals = kEarlyStart + kEarlyCount;
   const int kResetInterval = 125;
   const int kSteerCycle = 200;
   const Config trip_points;
@@ -245,13 +252,38 @@ int main(int argc, char** argv) {
   BoundaryHits warn_hits{}, high_hits{}, crit_hits{};
   std::vector<unsigned> sample(kCores, 0);
   bool sample_taken = false;
+  long early_ticks = 0;
+
+  // Pass bookkeeping: the tick that started the running pass, as a cycle
+  // within the interval, and the state and inputs the pass started from
+  std::vector<CoreState> pass_before;
+  std::vector<unsigned> pass_sample;
+  Config pass_cfg;
+  int pass_origin = -1;
+
+  auto plan_pass = [&]() {
+    pass_before = model.core;
+    pass_sample = sample;
+    pass_cfg = cfg;
+    model.run_pass(sample, cfg);
+    for (int c = 0; c < kCores; ++c) {
+      expected.temp[c] = model.pass_ran ? model.pass.temp[c] : 0;
+      expected.warn[c] = model.pass_ran && model.pass.warn[c];
+      expected.high[c] = model.pass_ran && model.pass.high[c];
+    }
+  };
 
   for (int k = 0; k < intervals; ++k) {
     int phase = k / 20;
-    bool directed = k >= kRandomIntervals;
+    bool early_interval = k >= kEarlyStart;
+    bool directed = k >= kRandomIntervals && !early_interval;
     int step = k - kRandomIntervals;
+    // cycle T+e of the pass is t = e - 1
+    int early_t = early_interval ? kEarlyOffsets[k - kEarlyStart] - 1 : -1;
+    pass_origin = -1;
     for (int t = 0; t < kInterval; ++t, ++cycle) {
-      bool tick = (t == kInterval - 1);
+      bool early_tick = t == early_t;
+      bool tick = (t == kInterval - 1) || early_tick;
       std::fill(clr.begin(), clr.end(), false);
 
       if (k == kResetInterval && t == 20) {
@@ -265,6 +297,7 @@ int main(int argc, char** argv) {
         top->eval();
         model = Model();
         expected = Record();
+        published = Record();
         sample_taken = false;
         ++resets;
       }
@@ -304,17 +337,13 @@ int main(int argc, char** argv) {
         }
         // the pass of this interval, from the codes sampled at the last tick
         if (sample_taken) {
-          std::vector<CoreState> before = model.core;
-          model.run_pass(sample, cfg);
+          plan_pass();
           for (int c = 0; c < kCores && model.pass_ran; ++c) {
             unsigned tp = model.core[c].temp;
-            count_boundary(tp, cfg.warn_set * 16, cfg.warn_clr * 16, before[c].warn, warn_hits);
-            count_boundary(tp, cfg.high_set * 16, cfg.high_clr * 16, before[c].high, high_hits);
-          }
-          for (int c = 0; c < kCores; ++c) {
-            expected.temp[c] = model.pass_ran ? model.pass.temp[c] : 0;
-            expected.warn[c] = model.pass_ran && model.pass.warn[c];
-            expected.high[c] = model.pass_ran && model.pass.high[c];
+            count_boundary(tp, cfg.warn_set * 16, cfg.warn_clr * 16, pass_before[c].warn,
+                           warn_hits);
+            count_boundary(tp, cfg.high_set * 16, cfg.high_clr * 16, pass_before[c].high,
+                           high_hits);
           }
         }
       }
@@ -380,10 +409,10 @@ int main(int argc, char** argv) {
       top->eval();
 
       bool busy_now = top->busy;
-      if (tick) check(!busy_now, "busy at tick", cycle, 0, busy_now, 0);
-      if (busy_now && t + 1 > worst_done) worst_done = t + 1;
+      if (tick) check(busy_now == early_tick, "busy at tick", cycle, 0, busy_now, early_tick);
+      if (busy_now && !early_interval && t + 1 > worst_done) worst_done = t + 1;
 
-      if (tick) {
+      if (tick && !early_tick) {
         for (int c = 0; c < kCores; ++c) {
           expected.crit[c] = model.crit[c];
           expected.fault[c] = model.fault[c];
@@ -397,7 +426,21 @@ int main(int argc, char** argv) {
         if (cfg.enabled())
           count_boundary(model.code_q[c], cfg.crit_set, cfg.crit_clr, model.crit[c], crit_hits);
       }
-      model.edge(code, cfg, clr, t - 3);
+      model.edge(code, cfg, clr, t - pass_origin - 4);
+
+      // A tick while busy: the pass keeps the cores it wrote up to and
+      // including this cycle, core c being written in cycle T+4+c, its other
+      // faults are dropped, and a new pass starts from the codes of this tick.
+      if (early_tick) {
+        int written = std::max(0, t - pass_origin - 3);
+        model.core = pass_before;
+        model.run_pass(pass_sample, pass_cfg, std::min(written, kCores));
+        std::fill(model.pending.begin(), model.pending.end(), false);
+        sample = code;
+        plan_pass();
+        pass_origin = t;
+        ++early_ticks;
+      }
 
       top->clk = 1;
       top->eval();
@@ -411,22 +454,25 @@ int main(int argc, char** argv) {
       }
 
       if (tick) {
+        // An early tick leaves the record of the last normal tick in place.
+        const Record& due = early_tick ? published : expected;
         for (int c = 0; c < kCores; ++c) {
           unsigned tp = static_cast<unsigned>(get_bits(top->pub_temp, c * kTempW, kTempW));
           bool w = get_bits(top->pub_warn, c, 1);
           bool h = get_bits(top->pub_high, c, 1);
           bool cr = get_bits(top->pub_crit, c, 1);
           bool fl = get_bits(top->pub_fault, c, 1);
-          check(tp == expected.temp[c], "pub temp", cycle, c, tp, expected.temp[c]);
-          check(w == expected.warn[c], "pub warn", cycle, c, w, expected.warn[c]);
-          check(h == expected.high[c], "pub high", cycle, c, h, expected.high[c]);
-          check(cr == expected.crit[c], "pub crit", cycle, c, cr, expected.crit[c]);
-          check(fl == expected.fault[c], "pub fault", cycle, c, fl, expected.fault[c]);
+          check(tp == due.temp[c], "pub temp", cycle, c, tp, due.temp[c]);
+          check(w == due.warn[c], "pub warn", cycle, c, w, due.warn[c]);
+          check(h == due.high[c], "pub high", cycle, c, h, due.high[c]);
+          check(cr == due.crit[c], "pub crit", cycle, c, cr, due.crit[c]);
+          check(fl == due.fault[c], "pub fault", cycle, c, fl, due.fault[c]);
           seen_warn += w;
           seen_high += h;
           seen_crit += cr;
           seen_fault += fl;
         }
+        if (!early_tick) published = expected;
       }
 
       top->clk = 0;
@@ -437,6 +483,8 @@ int main(int argc, char** argv) {
   std::printf("published warn %ld high %ld crit %ld fault %ld, fault clears %ld\n", seen_warn,
               seen_high, seen_crit, seen_fault, seen_clear);
   std::printf("resets in mid-pass %d\n", resets);
+  std::printf("early ticks %ld\n", early_ticks);
+  check(early_ticks == kEarlyCount, "early ticks", cycle, 0, early_ticks, kEarlyCount);
   for (int b = 0; b < kBoundaries; ++b) {
     check(warn_hits[b] > 0, "warn boundary", cycle, b, warn_hits[b], 1);
     check(high_hits[b] > 0, "high boundary", cycle, b, high_hits[b], 1);

@@ -15,4 +15,4 @@ $(BUILD)/unit/therm/%/Vtb_therm_top: $(THERM_RTL) $(THERM_TB)
 	  > $(@D)/build.log 2>&1
 
 $(BUILD)/results/therm_%.res: $(BUILD)/unit/therm/%/Vtb_therm_top
-	$(call run_test,therm_$*,$< +verilator+rand+reset+2 +verilator+seed+11)
+	$(call run_test,therm_$*,$< +verilator+rand+reset+2 +verilator+seed+11 +lm_early_ticks)

@@ -119,12 +119,12 @@ module lm_pmeter_cal
       tel_power2_q <= '0;
       power2_q     <= '0;
     end else begin
-      tag2_q.valid <= tag1_q.valid && !flush;
       if (tag1_q.valid) begin
         tag2_q       <= tag1_q;
         tel_power2_q <= TEL_POWER_W'((TEL_PROD_W'(volt1_q) * TEL_PROD_W'(curr1_q)) >> TEL_SHIFT);
         power2_q     <= power1_q;
       end
+      tag2_q.valid <= tag1_q.valid && !flush;
     end
   end
 
@@ -137,11 +137,11 @@ module lm_pmeter_cal
       tag3_q   <= '0;
       error3_q <= '0;
     end else begin
-      tag3_q.valid <= tag2_q.valid && !flush;
       if (tag2_q.valid) begin
         tag3_q   <= tag2_q;
         error3_q <= $signed(ERR_W'(tel_power2_q)) - $signed(ERR_W'(power2_q));
       end
+      tag3_q.valid <= tag2_q.valid && !flush;
     end
   end
 
@@ -163,13 +163,13 @@ module lm_pmeter_cal
       diff_high4_q  <= '0;
       error_high4_q <= '0;
     end else begin
-      tag4_q.valid <= tag3_q.valid && !flush;
       if (tag3_q.valid) begin
         tag4_q        <= tag3_q;
         diff_low4_q   <= diff_low_sum;
         diff_high4_q  <= diff_q[tag3_q.rail][DIFF_W-1-:DIFF_HALF_W];
         error_high4_q <= DIFF_HALF_W'($unsigned(error3_q >>> DIFF_HALF_W));
       end
+      tag4_q.valid <= tag3_q.valid && !flush;
     end
   end
 
@@ -188,11 +188,11 @@ module lm_pmeter_cal
       tag5_q  <= '0;
       diff5_q <= '0;
     end else begin
-      tag5_q.valid <= tag4_q.valid && !flush;
       if (tag4_q.valid) begin
         tag5_q  <= tag4_q;
         diff5_q <= $signed(diff_new);
       end
+      tag5_q.valid <= tag4_q.valid && !flush;
     end
   end
 
@@ -211,7 +211,6 @@ module lm_pmeter_cal
       tag6_q  <= '0;
       step6_q <= '0;
     end else begin
-      tag6_q.valid <= tag5_q.valid && !flush;
       if (tag5_q.valid) begin
         tag6_q <= tag5_q;
         if (step_full > $signed(DIFF_W'(GAIN_MAX))) begin
@@ -222,6 +221,7 @@ module lm_pmeter_cal
           step6_q <= STEP_W'(step_full);
         end
       end
+      tag6_q.valid <= tag5_q.valid && !flush;
     end
   end
 

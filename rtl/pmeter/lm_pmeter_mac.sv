@@ -105,10 +105,10 @@ module lm_pmeter_mac
         count_tag_q.first <= index_tag_q.first;
         count_tag_q.last  <= index_tag_q.last;
       end
-      prod_tag_q.valid <= count_tag_q.valid && !flush;
       if (count_tag_q.valid) begin
         prod_tag_q <= count_tag_q;
       end
+      prod_tag_q.valid <= count_tag_q.valid && !flush;
       acc_valid_q <= prod_tag_q.valid && !flush;
       if (prod_tag_q.valid) begin
         acc_last_q <= prod_tag_q.last;

@@ -136,7 +136,6 @@ module lm_pmeter_post
       tfrac2_q    <= '0;
       gain2_q     <= '0;
     end else begin
-      tag2_q.valid <= tag1_q.valid && !flush;
       if (tag1_q.valid) begin
         tag2_q <= tag1_q;
         energy2_q <= energy1_q;
@@ -149,6 +148,7 @@ module lm_pmeter_post
         tfrac2_q <= temp1_q[TFRAC_W-1:0];
         gain2_q <= gain1_q;
       end
+      tag2_q.valid <= tag1_q.valid && !flush;
     end
   end
 
@@ -175,7 +175,6 @@ module lm_pmeter_post
       tfrac3_q    <= '0;
       gain3_q     <= '0;
     end else begin
-      tag3_q.valid <= tag2_q.valid && !flush;
       if (tag2_q.valid) begin
         tag3_q      <= tag2_q;
         dyn_hi3_q   <= energy2_q[ACC_W-1-:HALF_W] * vsq2_q;
@@ -187,6 +186,7 @@ module lm_pmeter_post
         tfrac3_q    <= tfrac2_q;
         gain3_q     <= gain2_q;
       end
+      tag3_q.valid <= tag2_q.valid && !flush;
     end
   end
 
@@ -217,7 +217,6 @@ module lm_pmeter_post
       tfrac4_q   <= '0;
       gain4_q    <= '0;
     end else begin
-      tag4_q.valid <= tag3_q.valid && !flush;
       if (tag3_q.valid) begin
         tag4_q     <= tag3_q;
         dyn4_q     <= (DYN_W'(dyn_hi3_q) << HALF_W) + DYN_W'(dyn_lo3_q);
@@ -226,6 +225,7 @@ module lm_pmeter_post
         tfrac4_q   <= tfrac3_q;
         gain4_q    <= gain3_q;
       end
+      tag4_q.valid <= tag3_q.valid && !flush;
     end
   end
 
@@ -250,7 +250,6 @@ module lm_pmeter_post
       tfrac5_q   <= '0;
       gain5_q    <= '0;
     end else begin
-      tag5_q.valid <= tag4_q.valid && !flush;
       if (tag4_q.valid) begin
         tag5_q     <= tag4_q;
         dyn5_q     <= (dyn_shifted[DYN_W-1:POWER_W] != '0) ? POWER_MAX : dyn_shifted[POWER_W-1:0];
@@ -259,6 +258,7 @@ module lm_pmeter_post
         tfrac5_q   <= tfrac4_q;
         gain5_q    <= gain4_q;
       end
+      tag5_q.valid <= tag4_q.valid && !flush;
     end
   end
 
@@ -277,7 +277,6 @@ module lm_pmeter_post
       leak_lo6_q <= '0;
       gain6_q    <= '0;
     end else begin
-      tag6_q.valid <= tag5_q.valid && !flush;
       if (tag5_q.valid) begin
         tag6_q     <= tag5_q;
         dyn6_q     <= dyn5_q;
@@ -285,6 +284,7 @@ module lm_pmeter_post
         leak_lo6_q <= leak_lo5_q;
         gain6_q    <= gain5_q;
       end
+      tag6_q.valid <= tag5_q.valid && !flush;
     end
   end
 
@@ -307,13 +307,13 @@ module lm_pmeter_post
       leak7_q <= '0;
       gain7_q <= '0;
     end else begin
-      tag7_q.valid <= tag6_q.valid && !flush;
       if (tag6_q.valid) begin
         tag7_q  <= tag6_q;
         dyn7_q  <= dyn6_q;
         leak7_q <= leak_sum;
         gain7_q <= gain6_q;
       end
+      tag7_q.valid <= tag6_q.valid && !flush;
     end
   end
 
@@ -332,12 +332,12 @@ module lm_pmeter_post
       estimate8_q <= '0;
       gain8_q     <= '0;
     end else begin
-      tag8_q.valid <= tag7_q.valid && !flush;
       if (tag7_q.valid) begin
         tag8_q      <= tag7_q;
         estimate8_q <= estimate_sum[POWER_W] ? POWER_MAX : estimate_sum[POWER_W-1:0];
         gain8_q     <= gain7_q;
       end
+      tag8_q.valid <= tag7_q.valid && !flush;
     end
   end
 
@@ -352,12 +352,12 @@ module lm_pmeter_post
       gain_hi9_q <= '0;
       gain_lo9_q <= '0;
     end else begin
-      tag9_q.valid <= tag8_q.valid && !flush;
       if (tag8_q.valid) begin
         tag9_q     <= tag8_q;
         gain_hi9_q <= GPART_W'(estimate8_q[POWER_W-1-:GSPLIT_W]) * GPART_W'(gain8_q);
         gain_lo9_q <= GPART_W'(estimate8_q[GSPLIT_W-1:0]) * GPART_W'(gain8_q);
       end
+      tag9_q.valid <= tag8_q.valid && !flush;
     end
   end
 
@@ -370,11 +370,11 @@ module lm_pmeter_post
       tag10_q    <= '0;
       gained10_q <= '0;
     end else begin
-      tag10_q.valid <= tag9_q.valid && !flush;
       if (tag9_q.valid) begin
         tag10_q    <= tag9_q;
         gained10_q <= (GPROD_W'(gain_hi9_q) << GSPLIT_W) + GPROD_W'(gain_lo9_q);
       end
+      tag10_q.valid <= tag9_q.valid && !flush;
     end
   end
 
@@ -391,12 +391,12 @@ module lm_pmeter_post
       tag11_q   <= '0;
       power11_q <= '0;
     end else begin
-      tag11_q.valid <= tag10_q.valid && !flush;
       if (tag10_q.valid) begin
         tag11_q <= tag10_q;
         power11_q <= (gained_shifted[GPROD_W-1:POWER_W] != '0) ? POWER_MAX
             : gained_shifted[POWER_W-1:0];
       end
+      tag11_q.valid <= tag10_q.valid && !flush;
     end
   end
 

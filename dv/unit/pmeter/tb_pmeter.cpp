@@ -257,12 +257,24 @@ int main(int argc, char** argv) {
   top->rst_n = 1;
   top->eval();
 
-  const int kCalStart = 40, kStaleStart = 110, kDisableStart = 150, kIntervals = 175;
+  const int kCalStart = 40, kStaleStart = 110, kDisableStart = 150, kEarlyStart = 175;
+  // Early ticks, as cycles T+e of the pass, each followed by normal passes:
+  // T+1 and the middle of the read walk with calibration on, then the middle
+  // of the read walk and eight cycles after it, with the last group still in
+  // the post stages, with calibration off. Zero marks a normal interval.
+  const int kWalk = kGroups * kEvents;
+  const int kEarlyPlan[] = {0, 1, 0, kWalk / 2, 0, 0, kWalk / 2, 0, 0, kWalk + 8, 0, 0};
+  const int kEarlyCount = sizeof(kEarlyPlan) / sizeof(kEarlyPlan[0]);
+  const int kIntervals = kEarlyStart + kEarlyCount;
   const int kResetInterval = 165;
   int resets = 0;
   long sat_core = 0, sat_rail = 0, sat_pkg = 0;
   Record expected;
+  Record published;
   bool have_pass = false;
+  long early_ticks = 0;
+  int pass_origin = -1;
+  Model pass_before;
   long cycle = 0;
   int worst_done = 0;
   unsigned idx_prev = 0;
@@ -280,8 +292,15 @@ int main(int argc, char** argv) {
 
   for (int k = 0; k < kIntervals; ++k) {
     bool in_cal = k >= kCalStart && k < kDisableStart;
-    for (int t = 0; t < kInterval; ++t, ++cycle) {
-      bool tick = (t == kInterval - 1);
+    bool early_interval = k >= kEarlyStart;
+    int early_t = early_interval && kEarlyPlan[k - kEarlyStart] ? kEarlyPlan[k - kEarlyStart] - 1 : -1;
+    // The interval with an early tick is lengthened by as much, so the new
+    // pass has a whole interval to finish.
+    int length = kInterval + early_t + 1;
+    pass_origin = -1;
+    for (int t = 0; t < length; ++t, ++cycle) {
+      bool early_tick = t == early_t;
+      bool tick = (t == length - 1) || early_tick;
       std::fill(tel_valid.begin(), tel_valid.end(), false);
 
       if (k == kResetInterval && t == 100) {
@@ -295,6 +314,7 @@ int main(int argc, char** argv) {
         top->eval();
         model = Model();
         expected = Record();
+        published = Record();
         have_pass = false;
         idx_prev = 0;
         ++resets;
@@ -341,6 +361,12 @@ int main(int argc, char** argv) {
             vmean[r] = 160 << 4;
           }
           for (int c = 0; c < kCores; ++c) temp[c] = (400 + rnd(200)) << 4;
+        } else if (early_interval) {
+          cfg.en_pmeter = true;
+          cfg.en_block = true;
+          cfg.en_cal = k - kEarlyStart < 5;
+          cfg.cal_log2 = 1;
+          cfg.tel_timeout = 0;
         } else if (k >= kDisableStart) {
           cfg.en_pmeter = rnd(3) != 0;
           cfg.en_block = rnd(5) != 0;
@@ -349,6 +375,7 @@ int main(int argc, char** argv) {
         drive_cfg();
 
         // the pass that starts now, published at the tick that ends this interval
+        pass_before = model;
         if (have_pass) {
           expected = model.pass(cfg, snap, vmean, temp);
         } else {
@@ -387,12 +414,13 @@ int main(int argc, char** argv) {
       top->eval();
 
       unsigned idx_now = static_cast<unsigned>(top->act_idx);
-      bool reading = have_pass && cfg.enabled() && t < kGroups * kEvents;
-      unsigned idx_exp = reading ? static_cast<unsigned>(t % kEvents) : 0;
+      int walk = t - pass_origin - 1;
+      bool reading = have_pass && cfg.enabled() && walk < kGroups * kEvents;
+      unsigned idx_exp = reading ? static_cast<unsigned>(walk % kEvents) : 0;
       check(idx_now == idx_exp, "act idx", cycle, t, idx_now, idx_exp);
       check(top->act_snap == tick, "act snap", cycle, t, top->act_snap, tick);
-      if (tick) check(!top->busy, "busy at tick", cycle, 0, top->busy, 0);
-      if (top->busy && t + 1 > worst_done) worst_done = t + 1;
+      if (tick) check(top->busy == early_tick, "busy at tick", cycle, 0, top->busy, early_tick);
+      if (top->busy && !early_interval && t + 1 > worst_done) worst_done = t + 1;
 
       model.tel_cycle(tel_valid, tel_volt, tel_curr, tick);
 
@@ -400,25 +428,28 @@ int main(int argc, char** argv) {
       top->eval();
 
       if (tick) {
+        // An early tick leaves the record of the last normal tick in place.
+        const Record& due = early_tick ? published : expected;
         for (int c = 0; c < kCores; ++c) {
           long long v = static_cast<long long>(get_bits(top->core_power, c * 24, 24));
-          check(v == static_cast<long long>(expected.core[c]), "core power", cycle, c, v, expected.core[c]);
+          check(v == static_cast<long long>(due.core[c]), "core power", cycle, c, v, due.core[c]);
         }
         for (int r = 0; r < kRails; ++r) {
           long long v = static_cast<long long>(get_bits(top->rail_power, r * 24, 24));
-          check(v == static_cast<long long>(expected.rail[r]), "rail power", cycle, r, v, expected.rail[r]);
+          check(v == static_cast<long long>(due.rail[r]), "rail power", cycle, r, v, due.rail[r]);
           long long cu = static_cast<long long>(get_bits(top->rail_curr, r * 16, 16));
-          check(cu == expected.rail_curr[r], "rail curr", cycle, r, cu, expected.rail_curr[r]);
+          check(cu == due.rail_curr[r], "rail curr", cycle, r, cu, due.rail_curr[r]);
           bool st = get_bits(top->tel_stale, r, 1);
-          check(st == expected.stale[r], "tel stale", cycle, r, st, expected.stale[r]);
+          check(st == due.stale[r], "tel stale", cycle, r, st, due.stale[r]);
           long long g = static_cast<long long>(get_bits(top->gain, r * 16, 16));
-          check(g == expected.gain[r], "gain", cycle, r, g, expected.gain[r]);
+          check(g == due.gain[r], "gain", cycle, r, g, due.gain[r]);
         }
         for (int c = 0; c < kCores; ++c) sat_core += expected.core[c] == kPowerMax;
         for (int r = 0; r < kRails; ++r) sat_rail += expected.rail[r] == kPowerMax;
         sat_pkg += expected.pkg == kPowerMax;
         long long pk = static_cast<long long>(top->pkg_power);
-        check(pk == static_cast<long long>(expected.pkg), "pkg power", cycle, 0, pk, expected.pkg);
+        check(pk == static_cast<long long>(due.pkg), "pkg power", cycle, 0, pk, due.pkg);
+        if (!early_tick) published = expected;
 
         // stale rail keeps its gain
         bool st0 = get_bits(top->tel_stale, 0, 1);
@@ -451,7 +482,22 @@ int main(int argc, char** argv) {
       top->eval();
       idx_prev = idx_now;
 
-      if (tick) {
+      // A tick while busy: the pass is dropped before its calibration has
+      // run, every rail is tainted when calibration was on, and a new pass
+      // starts from this tick's snapshot and telemetry samples.
+      if (early_tick) {
+        bool cal_was_on = cfg.enabled() && cfg.en_cal;
+        model.gain_reg = pass_before.gain_reg;
+        model.diff = pass_before.diff;
+        model.taint = pass_before.taint;
+        model.window = pass_before.window;
+        if (cal_was_on) std::fill(model.taint.begin(), model.taint.end(), true);
+        snap = snap_next;
+        pass_before = model;
+        expected = model.pass(cfg, snap, vmean, temp);
+        pass_origin = t;
+        ++early_ticks;
+      } else if (tick) {
         snap = snap_next;
         have_pass = true;
         if (k < 10) fill_activity(k % 5, 0, act_max);
@@ -470,6 +516,8 @@ int main(int argc, char** argv) {
   std::printf("stale intervals %d, frozen-gain checks %d\n", stale_seen_intervals, stale_frozen_checks);
   std::printf("saturated core %ld rail %ld package %ld\n", sat_core, sat_rail, sat_pkg);
   std::printf("resets in mid-pass %d\n", resets);
+  std::printf("early ticks %ld\n", early_ticks);
+  check(early_ticks == 4, "early ticks", cycle, 0, early_ticks, 4);
   std::printf("worst done cycle %d\n", worst_done);
   std::printf("%s: %ld checks, %ld errors\n", errors ? "FAIL" : "PASS", checks, errors);
   top->final();

@@ -17,4 +17,4 @@ $(BUILD)/unit/pmeter/%/Vtb_pmeter_top: $(PMETER_RTL) $(PMETER_TB)
 	  $(abspath dv/unit/pmeter/tb_pmeter.cpp) > $(@D)/build.log 2>&1
 
 $(BUILD)/results/pmeter_%.res: $(BUILD)/unit/pmeter/%/Vtb_pmeter_top
-	$(call run_test,pmeter_$*,$< +verilator+rand+reset+2 +verilator+seed+23)
+	$(call run_test,pmeter_$*,$< +verilator+rand+reset+2 +verilator+seed+23 +lm_early_ticks)

@@ -189,11 +189,50 @@ bool test_random(Bench& b) {
   return b.verdict("alloc_random");
 }
 
+// Early ticks anywhere in the longest allocator pass and one past it, each
+// followed by a normal pass, on random cases
+bool test_early(Bench& b) {
+  const int n = b.cores();
+  const int groups = (n + 7) / 8;
+  const int last = 19 * groups + 91;
+  b.reset();
+  for (int i = 0; i < 150; ++i) {
+    Case k{"early", 0, fill(n, 0), fill(n, 0), fill(n, 0)};
+    for (int c = 0; c < n; ++c) {
+      k.cap[c] = b.rand(100, 255);
+      k.weight[c] = b.rand(0, 7) == 0 ? 0 : b.rand(0, 255);
+      k.floor[c] = b.rand(0, 60);
+    }
+    uint32_t s_lo = 0, s_hi = 0;
+    for (int c = 0; c < n; ++c) {
+      s_lo += std::min(k.floor[c], k.cap[c]);
+      s_hi += k.cap[c];
+    }
+    k.budget = b.rand(0, 7) == 0 ? b.rand(0, 65535) : b.rand(s_lo, std::max(s_lo, s_hi));
+    k.enabled = b.rand(0, 15) != 0;
+    b.alloc_direct = true;
+    b.direct_budget = k.budget;
+    b.direct_cap = k.cap;
+    b.cfg.weight = k.weight;
+    b.cfg.floor = k.floor;
+    b.cfg.en_alloc = k.enabled;
+    const int early = i < 20 ? i + 1 : int(b.rand(1, last + 1));
+    b.run_interval(false, early);
+    b.run_interval();
+  }
+  b.cfg.en_alloc = true;
+  std::printf("  %ld early ticks, %ld allocator and %ld limit overruns\n", b.early_ticks,
+              b.alloc_overruns, b.limit_overruns);
+  b.check(b.alloc_overruns >= 100, "too few early ticks found the allocator busy");
+  return b.verdict("alloc_early");
+}
+
 }  // namespace
 
 bool run_alloc_test(const std::string& name, Bench& bench) {
   if (name == "alloc_directed") return test_directed(bench);
   if (name == "alloc_random") return test_random(bench);
+  if (name == "alloc_early") return test_early(bench);
   std::printf("FAIL: unknown test %s\n", name.c_str());
   return false;
 }

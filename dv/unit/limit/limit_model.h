@@ -50,6 +50,10 @@ inline int64_t floor_shift(int64_t x, int s) {
   return q;
 }
 
+// Write-back delay of a PI update, and the pass length given to a whole pass
+constexpr int kPiDepth = 8;
+constexpr int kWholePass = 1 << 30;
+
 class LimitModel {
  public:
   LimitModel(int cores, int rails) : cores_(cores), rails_(rails) { reset(); }
@@ -67,59 +71,95 @@ class LimitModel {
     unclamped_ = false;
   }
 
+  // One pass. A pass cut short by a tick in its cycle `cut` keeps only the
+  // writes made up to and including that cycle: the windows in cycle 4, the
+  // trim in cycle 8, and each loop kPiDepth cycles after its issue cycle.
   void pass(const LimitCfg& cfg, const LimitIn& in, const std::vector<uint32_t>& target,
-            uint32_t alloc_sum) {
+            uint32_t alloc_sum, int cut = kWholePass) {
     if (!(cfg.en_block && cfg.en_limit)) {
       reset();
       return;
     }
     const int cpr = cores_ / rails_;
     const int64_t p = in.pkg_power;
+    const int updates = cores_ + rails_ + 2;
+    const int burst_issue = std::max(updates - 1, 8);
+    const int sust_issue = std::max(updates, 10);
+    auto kept = [&](int issue) { return issue + kPiDepth <= cut; };
 
     // Windows
     const int64_t sample = p << 20;
+    int64_t sust_s = sust_s_, burst_s = burst_s_;
     if (!primed_) {
-      sust_s_ = burst_s_ = sample;
+      sust_s = burst_s = sample;
     } else {
-      sust_s_ += floor_shift(sample - sust_s_, int(cfg.sust_shift));
-      burst_s_ += floor_shift(sample - burst_s_, int(cfg.burst_shift));
+      sust_s += floor_shift(sample - sust_s, int(cfg.sust_shift));
+      burst_s += floor_shift(sample - burst_s, int(cfg.burst_shift));
     }
-    const int64_t sust_ewma = sust_s_ >> 20;
-    const int64_t burst_ewma = burst_s_ >> 20;
+    const int64_t sust_ewma = sust_s >> 20;
+    const int64_t burst_ewma = burst_s >> 20;
+    if (cut >= 4) {
+      sust_s_ = sust_s;
+      burst_s_ = burst_s;
+    }
 
     // Trim
     const int64_t e_t = sat16(int64_t(cfg.sust_limit) - sust_ewma);
     int64_t inc = 0;
     if (unclamped_ && !in.applied) inc = floor_shift(int64_t(cfg.trim_ki) * e_t, 16);
-    trim_ = std::clamp<int64_t>(trim_ + inc, -int64_t(cfg.trim_range), cfg.trim_range);
+    const int64_t trim =
+        std::clamp<int64_t>(trim_ + inc, -int64_t(cfg.trim_range), cfg.trim_range);
+    if (cut >= 8) trim_ = trim;
 
     const int64_t m_pkg = std::min<int64_t>(int64_t(cfg.aw_margin) * cores_, 65535);
 
     for (int c = 0; c < cores_; ++c) {
-      update(therm_u_[c], therm_prev_[c], in.temp[c], int64_t(cfg.temp_limit[c]) * 16, cfg.therm_kp,
-             cfg.therm_ki, target[c], cfg.aw_margin, 255);
+      int64_t u = therm_u_[c], prev = therm_prev_[c];
+      update(u, prev, in.temp[c], int64_t(cfg.temp_limit[c]) * 16, cfg.therm_kp, cfg.therm_ki,
+             target[c], cfg.aw_margin, 255);
+      if (kept(c + 1)) {
+        therm_u_[c] = u;
+        therm_prev_[c] = prev;
+      }
     }
     for (int r = 0; r < rails_; ++r) {
-      if (in.tel_stale[r]) {
-        rail_u_[r] = int64_t(cfg.failsafe_ratio) << 16;
-        rail_prev_[r] = in.rail_curr[r];
-        continue;
+      int64_t u = int64_t(cfg.failsafe_ratio) << 16, prev = in.rail_curr[r];
+      if (!in.tel_stale[r]) {
+        u = rail_u_[r];
+        prev = rail_prev_[r];
+        uint32_t high = 0;
+        for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
+        update(u, prev, in.rail_curr[r], cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki, high,
+               cfg.aw_margin, 255);
       }
-      uint32_t high = 0;
-      for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
-      update(rail_u_[r], rail_prev_[r], in.rail_curr[r], cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki,
-             high, cfg.aw_margin, 255);
+      if (kept(cores_ + 1 + r)) {
+        rail_u_[r] = u;
+        rail_prev_[r] = prev;
+      }
     }
     // Burst setpoint
     const int64_t lead = std::max<int64_t>(int64_t(cfg.burst_shift) - 5, 0);
     const int64_t headroom = int64_t(cfg.burst_limit) - burst_ewma;
     const int64_t burst_setpoint =
         std::clamp<int64_t>(burst_ewma + headroom * (int64_t(1) << lead), 0, (int64_t(1) << 24) - 1);
-    update(burst_u_, burst_prev_, p, burst_setpoint, cfg.burst_kp, cfg.burst_ki, alloc_sum, m_pkg,
-           cfg.pkg_max);
-    unclamped_ = update(sust_u_, sust_prev_, p, int64_t(cfg.sust_limit) + trim_, cfg.sust_kp,
-                        cfg.sust_ki, alloc_sum, m_pkg, cfg.pkg_max);
-    primed_ = true;
+    int64_t bu = burst_u_, bprev = burst_prev_;
+    update(bu, bprev, p, burst_setpoint, cfg.burst_kp, cfg.burst_ki, alloc_sum, m_pkg, cfg.pkg_max);
+    if (kept(burst_issue)) {
+      burst_u_ = bu;
+      burst_prev_ = bprev;
+    }
+    int64_t su = sust_u_, sprev = sust_prev_;
+    const bool unclamped = update(su, sprev, p, int64_t(cfg.sust_limit) + trim, cfg.sust_kp,
+                                  cfg.sust_ki, alloc_sum, m_pkg, cfg.pkg_max);
+    if (kept(sust_issue)) {
+      sust_u_ = su;
+      sust_prev_ = sprev;
+      unclamped_ = unclamped;
+      primed_ = true;
+    } else if (in.applied) {
+      // An apply clears the flag in the first cycle of the pass.
+      unclamped_ = false;
+    }
   }
 
   LimitPub publish(const LimitCfg& cfg) const {

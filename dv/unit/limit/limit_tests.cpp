@@ -270,6 +270,40 @@ bool test_random(Bench& b) {
   return b.verdict("limit_random");
 }
 
+// EARLY TICKS
+// A tick in every cycle of the limit pass and one past it, each followed by
+// normal passes, with random configurations that keep the loops enabled.
+bool test_early(Bench& b) {
+  tuned_cfg(b);
+  b.reset();
+  for (int i = 0; i < 20; ++i) {
+    random_inputs(b);
+    b.run_interval();
+    check_timing(b);
+  }
+  const int last = b.limit_busy_cycles(true);
+  for (int early = 1; early <= last + 1; ++early) {
+    for (int round = 0; round < 3; ++round) {
+      if (b.rand(0, 3) == 0) {
+        random_cfg(b);
+        b.cfg.en_block = true;
+        b.cfg.en_limit = true;
+      }
+      random_inputs(b);
+      b.run_interval(b.rand(0, 7) == 0, early);
+      for (int i = 0; i < 2; ++i) {
+        random_inputs(b);
+        b.run_interval();
+        check_timing(b);
+      }
+    }
+  }
+  std::printf("  %ld early ticks, %ld limit and %ld allocator overruns\n", b.early_ticks,
+              b.limit_overruns, b.alloc_overruns);
+  b.check(b.limit_overruns >= 3 * last, "an early tick missed the limit pass");
+  return b.verdict("limit_early");
+}
+
 // CAPPING
 bool test_capping(Bench& b) {
   tuned_cfg(b);
@@ -519,6 +553,7 @@ bool run_limit_test(const std::string& name, Bench& bench) {
   if (name == "limit_bumpless") return test_bumpless(bench);
   if (name == "limit_stale") return test_stale(bench);
   if (name == "limit_thermal") return test_thermal(bench);
+  if (name == "limit_early") return test_early(bench);
   std::printf("FAIL: unknown test %s\n", name.c_str());
   return false;
 }

@@ -147,8 +147,25 @@ class Bench {
     for (int cyc = 1; cyc <= cycles; ++cyc) step();
   }
 
+  // Busy cycles of each unit from the Limit Loops document
+  int limit_busy_cycles(bool enabled) const {
+    return enabled ? std::max(cores_ + rails_ + 2, 10) + 8 : 1;
+  }
+  int alloc_busy_cycles(bool enabled, const AllocResult& r) const {
+    const int groups = (cores_ + 7) / 8;
+    if (!enabled) return groups + 6;
+    return r.bisected ? 19 * groups + 91 : 3 * groups + 11;
+  }
+
+  long early_ticks = 0;
+  long limit_overruns = 0;
+  long alloc_overruns = 0;
+
   // One interval: the pass that starts now and the tick that publishes it.
-  void run_interval(bool force_applied = false) {
+  // With early set, the tick comes in cycle early of the pass instead. A unit
+  // still busy then keeps its published record and only the writes its pass
+  // made up to that cycle, and every unit starts again from that tick.
+  void run_interval(bool force_applied = false, int early = 0) {
     ++intervals;
     const bool applied = force_applied || cfg_changed();
     in.applied = applied;
@@ -158,17 +175,25 @@ class Bench {
     const uint32_t tsum = limit_direct ? direct_target_sum : alloc_pub.sum;
     const uint32_t budget = alloc_direct ? direct_budget : limit_pub.budget;
     const std::vector<uint32_t>& cap = alloc_direct ? direct_cap : limit_pub.cap;
-    AllocResult next_alloc =
-        am_.pass(cfg.en_block && cfg.en_alloc, budget, cap, cfg.weight, cfg.floor);
-    lm_.pass(cfg, in, tgt, tsum);
+    const bool limit_en = cfg.en_block && cfg.en_limit;
+    const bool alloc_en = cfg.en_block && cfg.en_alloc;
+    AllocResult next_alloc = am_.pass(alloc_en, budget, cap, cfg.weight, cfg.floor);
+    const bool limit_over = early > 0 && early <= limit_busy_cycles(limit_en);
+    const bool alloc_over = early > 0 && early <= alloc_busy_cycles(alloc_en, next_alloc);
+    lm_.pass(cfg, in, tgt, tsum, limit_over ? early : kWholePass);
 
     drive();
     Timing t;
     bool limit_seen_low = false, alloc_seen_low = false;
-    for (int cyc = 1; cyc <= interval; ++cyc) {
+    const int length = early > 0 ? early : interval;
+    for (int cyc = 1; cyc <= length; ++cyc) {
       dut_->applied = (cyc == 1 && applied) ? 1 : 0;
-      dut_->tick = (cyc == interval) ? 1 : 0;
+      dut_->tick = (cyc == length) ? 1 : 0;
       dut_->eval();
+      if (cyc == length && early > 0) {
+        check(bool(dut_->limit_busy) == limit_over, "limit busy at the early tick");
+        check(bool(dut_->alloc_busy) == alloc_over, "alloc busy at the early tick");
+      }
       if (dut_->limit_busy) {
         if (limit_seen_low) check(false, "limit busy rose again within the interval");
         t.limit_busy = cyc;
@@ -185,12 +210,18 @@ class Bench {
     }
     dut_->tick = 0;
     dut_->applied = 0;
-    last_timing = t;
-    worst_timing.limit_busy = std::max(worst_timing.limit_busy, t.limit_busy);
-    worst_timing.alloc_busy = std::max(worst_timing.alloc_busy, t.alloc_busy);
+    if (early > 0) {
+      ++early_ticks;
+      limit_overruns += limit_over;
+      alloc_overruns += alloc_over;
+    } else {
+      last_timing = t;
+      worst_timing.limit_busy = std::max(worst_timing.limit_busy, t.limit_busy);
+      worst_timing.alloc_busy = std::max(worst_timing.alloc_busy, t.alloc_busy);
+    }
 
-    limit_pub = lm_.publish(cfg);
-    alloc_pub = next_alloc;
+    if (!limit_over) limit_pub = lm_.publish(cfg);
+    if (!alloc_over) alloc_pub = next_alloc;
     compare();
   }
 

@@ -44,3 +44,14 @@ $(eval $(call LOOPS_TEST_RULE,limit_stale,64x8,143))
 $(eval $(call LOOPS_TEST_RULE,limit_thermal,4x1,151))
 $(eval $(call LOOPS_TEST_RULE,limit_thermal,32x4,152))
 $(eval $(call LOOPS_TEST_RULE,limit_thermal,64x8,153))
+
+# Early ticks overrun on purpose, so the no-overrun assertion is turned off.
+define EARLY_TEST_RULE
+TESTS += $(1)_$(2)
+$$(BUILD)/results/$(1)_$(2).res: $$(BUILD)/unit/limit/$(2)/obj/tb
+	$$(call run_test,$(1)_$(2),$$< --test $(1) --seed $(3) +verilator+rand+reset+2 +verilator+seed+$(3) +lm_early_ticks)
+endef
+
+$(eval $(call EARLY_TEST_RULE,limit_early,4x1,171))
+$(eval $(call EARLY_TEST_RULE,limit_early,32x4,172))
+$(eval $(call EARLY_TEST_RULE,limit_early,64x8,173))

@@ -79,8 +79,10 @@ class Model {
     busy = false;
   }
 
+  // A tick in the busy cycle is not taken, and the interval runs on.
   void edge(const Inputs& in, const Fuses& fuses) {
     const Config& c = in.cfg;
+    const bool tick = in.tick && !busy;
     for (int r = 0; r < kRails; ++r) {
       Rail& s = rail[r];
       int fmin = fuses.min[r];
@@ -91,7 +93,7 @@ class Model {
       bool hold_seen = s.hold_seen || hold_now;
       if (count == kCountMax && s.count != kCountMax) ++cov.saturated;
 
-      if (!in.tick) {
+      if (!tick) {
         s.count = count;
         s.stretch_all = stretch_all;
         s.hold_seen = hold_seen;
@@ -162,7 +164,7 @@ class Model {
       s.offset = next;
     }
     loaded = true;
-    busy = in.tick;
+    busy = tick;
   }
 };
 
@@ -181,6 +183,8 @@ class Bench {
   int interval = 20;
   int phase = 0;  // cycle within the interval, the tick is at interval - 1
   bool in_reset = false;
+  bool early_tick = false;  // an extra tick in the next cycle
+  long early_ticks = 0;
 
   Bench(Vtb_agb_top* d, unsigned seed) : dut(d), rng(seed) {}
 
@@ -255,7 +259,9 @@ class Bench {
   // One cycle: the tick is raised in the last cycle of the interval, and the
   // per-cycle stimulus and the pulses are cleared after the edge.
   void step() {
-    in.tick = !in_reset && phase == interval - 1;
+    in.tick = !in_reset && (phase == interval - 1 || early_tick);
+    if (early_tick && !in_reset) ++early_ticks;
+    early_tick = false;
     drive();
     dut->clk = 0;
     dut->eval();
@@ -624,6 +630,35 @@ void test_reset(Bench& b) {
   b.expect(b.offset(0) == 2, "first step after reset");
 }
 
+// A tick in the busy cycle is not taken. The pulse of that cycle counts in
+// the interval that runs on to the next tick, and a third tick in a row,
+// which finds the unit idle again, is taken.
+void test_early(Bench& b) {
+  Config c = quiet_config(1, 1);
+  b.restart(uniform_fuses(-16, 8), c);
+  b.intervals(2);
+  int before = b.offset(0);
+  b.finish_interval();
+  int stepped = b.offset(0);
+  b.expect(stepped == before - 1, "quiet window steps down");
+  b.early_tick = true;
+  b.in.mitig[0] = true;
+  b.step();
+  b.expect(b.offset(0) == stepped, "a tick in the busy cycle moves nothing");
+  b.expect(!b.dut->busy, "no busy cycle after a tick that was not taken");
+  b.pulses(0, 16);
+  b.finish_interval();
+  b.expect(b.offset(0) == stepped + 1, "the pulse of the ignored tick cycle counts in the next window");
+  b.finish_interval();
+  b.early_tick = true;
+  b.step();
+  b.expect(!b.dut->busy, "second tick in a row not taken");
+  b.early_tick = true;
+  b.step();
+  b.expect(b.dut->busy, "third tick in a row taken");
+  b.intervals(3);
+}
+
 // RANDOM
 
 void random_fuses(Bench& b, Fuses& f) {
@@ -698,6 +733,7 @@ void test_random(Bench& b, long cycles) {
       }
       if (b.chance(0.05)) b.interval = b.irand(4, 60);
       if (b.chance(0.02)) b.in.test_mode = !b.in.test_mode;
+      if (b.chance(0.03)) b.early_tick = true;
     }
     if (b.chance(1.0 / 20000)) {
       random_fuses(b, f);
@@ -748,6 +784,7 @@ int main(int argc, char** argv) {
       {"holds", test_holds},
       {"config", test_config},
       {"reset", test_reset},
+      {"early", test_early},
       {"random", [cycles](Bench& bench) { test_random(bench, cycles); }},
   };
   for (auto& t : tests) {
@@ -768,7 +805,8 @@ int main(int argc, char** argv) {
   if (!reached) std::printf("stimulus did not reach every behaviour\n");
   dut->final();
   delete dut;
-  bool pass = b.errors == 0 && reached && b.checks > 0;
+  std::printf("early ticks %ld\n", b.early_ticks);
+  bool pass = b.errors == 0 && reached && b.checks > 0 && b.early_ticks > 100;
   std::printf("%s: %ld checks, %ld errors, %ld cycles, seed %u\n", pass ? "PASS" : "FAIL", b.checks,
               b.errors, b.cycle, seed);
   return pass ? 0 : 1;

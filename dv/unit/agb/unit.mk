@@ -21,4 +21,4 @@ $(BUILD)/unit/agb/%/Vtb_agb_top: $(AGB_RTL) $(AGB_TB)
 	  > $(@D)/build.log 2>&1
 
 $(BUILD)/results/agb_%.res: $(BUILD)/unit/agb/%/Vtb_agb_top
-	$(call run_test,agb_$*,$< +verilator+rand+reset+2 +verilator+seed+$(AGB_SEED_$*) +seed=$(AGB_SEED_$*) +cycles=$(AGB_CYCLES_$*))
+	$(call run_test,agb_$*,$< +verilator+rand+reset+2 +verilator+seed+$(AGB_SEED_$*) +seed=$(AGB_SEED_$*) +cycles=$(AGB_CYCLES_$*) +lm_early_ticks)

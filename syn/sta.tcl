@@ -15,9 +15,10 @@ read_sdc $::env(STA_SDC)
 
 # PRE-PLACEMENT EXCEPTIONS
 # The synchronized reset is not buffered before placement, so its recovery and
-# removal checks and its paths into the clock-gate enables would only measure
-# the unbuffered fanout. Data pins alone are timed here, and the layout flow
-# times the buffered reset.
+# removal checks would only measure the unbuffered fanout. It also reaches no
+# data or clock-gate enable pin, and the paths through it are the asynchronous
+# clear arcs of the flops, which act only while the reset is asserted. Data
+# pins alone are timed here, and the layout flow times the buffered reset.
 set sta_recovery_removal_checks_enabled 0
 set reset_net [get_nets -quiet rst_sync_n]
 if {$reset_net eq ""} {

@@ -180,8 +180,10 @@ strobe goes out, and every interval-rate unit loads its
 published registers from the work it did during the interval that ends. Each
 interval-rate unit starts in the cycle after the tick from values published at
 that tick and nothing else, raises its busy flag until it is done, and sits
-behind its own clock gate, open while it is busy and in the tick cycle. A unit
-still busy at a tick has overrun.
+behind its own clock gate, open while it is busy and in the tick cycle. The
+gate is also held open through reset and the first cycle after it by a flop
+of the unit, so every term of the enable is a flop output and the reset never
+reaches it. A unit still busy at a tick has overrun.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +206,51 @@ tick k+1. ``lm_pmeter`` uses the interval-mean modelled voltage that
 ``lm_vfseq`` publishes at tick k (the mean over the interval that ends there)
 for the activity snapshotted at tick k, and the temperature published at tick
 k. ``lm_limit`` uses power, temperature and targets published at tick k.
+
+Overrun
+~~~~~~~
+
+Every worst done cycle is below ``INTERVAL_CYCLES_MIN``, so a legal
+configuration never overruns, and an overrun means that something has gone
+wrong. It is seen as a tick in a cycle in which the unit's
+``<unit>_regs_busy_q`` is high. ``lm_regs`` records it in ``OVERRUN``, and
+``lm_safe`` is to answer it by taking every core to the fail-safe ratio. The
+units themselves follow one rule at a tick that finds them busy:
+
+- the pass in progress is dropped, and nothing from it is published at that
+  tick, so the published record keeps its previous value as a whole;
+- busy stays high in the tick cycle and through the new pass;
+- a new pass starts in the cycle after the tick from the values published at
+  that tick, as after any other tick, so no pass is carried across a tick.
+
+We drop the pass rather than let it finish because the other units publish
+new records at the same tick, and a pass that went on would mix the inputs
+of two intervals.
+
+A dropped pass may already have written state that it keeps from one pass to
+the next. Each such write is made in one cycle for one element (a core's
+filter and trip state, a loop's state with its previous measurement, an
+EWMA, the trim), so no element is left half updated. Writes due up to and
+including the tick cycle are made, and the elements the pass had not reached
+keep their old state. The exceptions are these:
+
+- ``lm_pmeter`` writes the calibration sums of the rails one by one and the
+  shared window count last, so a dropped pass with calibration on taints every
+  rail. The window in progress then ends without a gain step.
+- ``lm_limit`` writes a loop's previous measurement together with its state
+  at write-back, and drops the write-backs of the dropped pass that arrive
+  after the tick. Otherwise the next proportional step would miss the change
+  that the dropped update had already recorded.
+- ``lm_agb`` decides within the tick cycle and has no pass to drop. A tick in
+  its busy cycle, one cycle after the last tick, is not taken. Nothing is
+  decided or published, busy is low in the next cycle, and the interval that
+  the tick would have ended runs on to the next tick. Taking it would close a
+  one-cycle interval with no time to count, which could step the offset down.
+
+The unit documents give the exact outcome for each unit. This behaviour is
+tested at unit level only, with early ticks (a tick while the unit is busy)
+in every unit testbench, each followed by normal passes checked against the
+testbench's own model.
 
 Unit boundaries
 ---------------

@@ -100,7 +100,7 @@ Ports
    * - ``agb_regs_busy_q``
      - out
      - 1
-     - high in the cycle after every tick
+     - high in the cycle after every tick that is taken
 
 Configuration
 -------------
@@ -284,9 +284,10 @@ The offset, the window position, the hold-down counter and the status are
 registered on a gated clock. ``lm_clk_gate`` opens it in the tick cycle, so
 these flops change only at the edge that ends ``T`` and the new values are
 seen from ``T+1``. The gate is also open during reset and in the first cycle
-after it. ``agb_regs_busy_q`` is high in ``T+1`` only, which is the done cycle
-of the unit, and is low in every tick cycle as long as ticks are at least two
-cycles apart.
+after it, held by a flop on the ungated clock, so both terms of the enable are
+flop outputs and the reset stays off the enable path. ``agb_regs_busy_q`` is
+high in ``T+1`` only, which is the done cycle of the unit, and is low in every
+tick cycle as long as ticks are at least two cycles apart.
 
 ``count``, ``stretch_all`` and ``hold_seen`` are on the ungated clock. Each
 flop is enabled only in a cycle that can change it (a pulse, a cycle without
@@ -300,6 +301,22 @@ is the ``lo`` of the rules above. The tick-cycle path then runs from the
 count flop through the 16-bit target compares and the candidate select into
 the offset and step-count flops, with both candidates clamped in parallel
 with the compares. The unit has not been synthesized.
+
+Overrun
+-------
+
+A tick in ``T+1``, while busy is high, is an overrun. The unit has no pass to
+drop, since it decides within the tick cycle, so it does not take that tick:
+
+- offset, window position, hold-down and status keep their values;
+- ``count``, ``stretch_all`` and ``hold_seen`` carry on as in any other cycle,
+  so a pulse or a held cycle in ``T+1`` belongs to the interval that runs on to
+  the next tick;
+- busy is low in ``T+2``, so a further tick in ``T+2`` is taken as usual.
+
+Taking the tick would close a one-cycle interval, which has had no time to
+count and could step the offset down. ``lm_regs`` never ticks twice in a row,
+so only the unit testbench reaches this case.
 
 Reset
 -----
@@ -372,8 +389,9 @@ each on every rail:
   window end it moves by at most ``step`` codes or to ``lo``;
 - ``steps_up`` and ``steps_down`` move only at a window end, by one, never
   both, and in the direction the offset moved;
-- busy is high exactly in the cycle after each tick and low in the tick
-  cycle.
+- busy is high exactly in the cycle after each tick that is taken, and low in
+  every tick cycle (``a_no_overrun``, turned off by ``+lm_early_ticks`` in the
+  unit testbench, which overruns on purpose).
 
 The checker keeps its own copy of the window position and hold flags, taken
 from the unit's inputs.
@@ -404,12 +422,17 @@ The directed tests are these:
 - configuration applied at ticks in the middle of a window, a window
   shortened below its position, new targets and step, a lowered guardband
   and a new hold;
-- a reset in the middle of an interval after several steps.
+- a reset in the middle of an interval after several steps;
+- a tick in the busy cycle, with a pulse in it that must count in the window
+  that runs on, and three ticks in a row, of which the first and the third are
+  taken.
 
 The random test then draws fuses, configurations applied at ticks, interval
-lengths, pulse rates, stretch runs, every hold cause, ``test_mode`` and
-resets. The run fails unless every kind of step, clamp, hold, raise, stretch
-step, hold-down block and saturation was reached at least once.
+lengths, pulse rates, stretch runs, every hold cause, ``test_mode``, resets
+and, after 3% of the ticks, a second tick in the busy cycle. The run fails
+unless every kind of step, clamp, hold, raise, stretch step, hold-down block
+and saturation was reached at least once, and unless more than 100 ticks fell
+in a busy cycle.
 
 .. list-table::
    :header-rows: 1

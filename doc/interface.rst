@@ -912,9 +912,11 @@ cycle of a unit is the value of ``CYCLE`` in the first cycle in which its busy
 flag is low after being high. ``DONE_CYCLE(u)`` holds the largest done cycle
 since reset or since it was last written, and any write clears it.
 ``lm_agb`` has no overrun bit or done cycle. Its busy flag is high only in
-the cycle after each tick, so it cannot overrun and its done cycle would
-always be 1, and the done-cycle array has no fifth address (0x0040 is
-``SNS_BAD_CLR(0)``).
+the cycle after each tick, so it cannot overrun with ticks at least two cycles
+apart, which every legal ``interval_cycles`` gives, and its done cycle would
+always be 1. The done-cycle array has no fifth address (0x0040 is
+``SNS_BAD_CLR(0)``). What each unit does at a tick that finds it busy is given
+in the Architecture document under Interval pipeline.
 
 Interrupts
 ~~~~~~~~~~

@@ -7,10 +7,12 @@ spreads that budget over the cores by water-filling on firmware weights. Both
 are interval-rate units. A pass starts in the cycle after ``regs_units_tick_q``
 (tick k), reads only values published at tick k and the active configuration,
 raises its busy flag until it is done, and its results are published at tick
-k+1. Each unit sits behind its own ``lm_clk_gate``, enabled by busy, tick or
-reset and forced open by ``test_mode``. The gate is open during reset because
-a reset that is low from power-up has no falling edge, and the flops behind
-the gate then take their reset values only on a clock edge.
+k+1. Each unit sits behind its own ``lm_clk_gate``, enabled by busy, the tick
+or a flop that is set through reset and for the first cycle after it, and
+forced open by ``test_mode``. The gate is open during reset because a reset
+that is low from power-up has no falling edge in simulation, and the flops
+behind the gate then take their reset values only on a clock edge, the second
+one after time zero. The reset itself is kept off the enable path.
 
 All frequency quantities are ratio codes and a budget is a sum of ratio codes.
 Every computation below is exact integer arithmetic unless a shift is named.
@@ -496,6 +498,49 @@ after the decision on the last one. A pass spends one cycle on the enables,
 sweeps once for ``sum_lo`` and once for ``sum_hi``, 16 times for the bisection
 in the last case of the table, and once more to write the targets.
 
+Overrun
+~~~~~~~
+
+A tick that finds either unit busy drops its pass and starts a new one in the
+next cycle, and the unit's record holds at that tick (Architecture, Interval
+pipeline). The step count of ``lm_limit`` starts again at 1, so with cycle 1
+the first cycle after the tick that started the dropped pass, its state is
+written as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Written at the end of cycle
+   * - both ``S``
+     - 4
+   * - ``trim``
+     - 8
+   * - ``u`` and ``m_prev`` of the thermal loop of core c
+     - c + 9
+   * - ``u`` and ``m_prev`` of the current loop of rail r
+     - ``NUM_CORES`` + r + 9
+   * - ``u`` and ``m_prev`` of the burst loop
+     - ``max(N - 1, 8)`` + 8
+   * - ``u``, ``m_prev`` and the unclamped flag of the sustained loop, and
+       the primed flag
+     - ``max(N, 10)`` + 8
+
+A dropped pass keeps the writes due up to and including the tick cycle and
+makes no other. ``m_prev`` is written with ``u``, eight cycles after the
+update is issued, and an update of the dropped pass that comes back after the
+tick is discarded. No update of the new pass comes back before its cycle 9,
+so the two cannot be confused. An apply at the tick that started the dropped
+pass has cleared the unclamped flag in cycle 1, and the flag stays clear.
+
+``lm_alloc`` keeps no state from one pass to the next. Its targets, level,
+sum and infeasible flag are working values that every pass writes again
+before its end, so a dropped pass leaves nothing behind once the new one is
+done.
+
+Busy cycles
+~~~~~~~~~~~
+
 The busy flag rises in the cycle after the tick and stays high for the
 number of cycles below.
 
@@ -545,7 +590,11 @@ Assertions
 The bound checkers ``lm_limit_chk``, ``lm_limit_pi_chk`` and ``lm_alloc_chk``
 hold these properties:
 
-- busy is low in every tick cycle, so a pass never overruns,
+- busy is low in every tick cycle, so a pass never overruns
+  (``a_no_overrun``, turned off by ``+lm_early_ticks`` in the early-tick
+  tests),
+- busy is high in the cycle after every tick, and a tick that finds the unit
+  busy leaves its record unchanged,
 - ``budget <= pkg_max``, and each ``cap[c]`` is at most ``core_max[c]``,
   ``request[c]`` and its two ceilings,
 - every loop state written lies within its saturation range and, for the PI
@@ -555,6 +604,11 @@ hold these properties:
 - the published ``sum`` is the sum of the targets, and at most the budget
   unless ``infeasible`` is set or the allocator is disabled,
 - a published record changes only in the cycle after a tick.
+
+The state bounds of the package loops and the trim, and the target and sum
+properties, are checked at the ticks that end a complete pass. A dropped pass
+can leave a state formed under the configuration of an earlier pass, and part
+of its targets written.
 
 Unit testbench
 --------------
@@ -603,6 +657,14 @@ first-order thermal model per core.
    * - ``alloc_random``
      - random weights, floors, caps and budgets, with the level checked to be
        the largest that fits
+   * - ``limit_early``
+     - a tick in every cycle of the limit pass and one past it, three times
+       each, with random configurations and inputs, each followed by two
+       normal passes; the model keeps the writes listed under Overrun
+   * - ``alloc_early``
+     - a tick in each of the first 20 cycles of the allocator pass and at
+       random cycles up to one past the longest pass, on random cases, each
+       followed by a normal pass
 
 Each test runs at 4 x 1, 32 x 4 and 64 x 8 on a fixed seed.
 

@@ -34,7 +34,10 @@ Both units raise their busy flag (``therm_regs_busy_q``,
 lower it after the last cycle of the pass. The done cycle of a pass is its
 last busy cycle, counted from ``T``. A disabled unit runs an empty pass that is
 done in cycle ``T+1``. Busy is low in every tick cycle as long as
-``interval_cycles`` is above the worst done cycle.
+``interval_cycles`` is above the worst done cycle. A tick that finds a unit
+busy is an overrun. It publishes nothing and starts a new pass, as the
+Architecture document describes under Interval pipeline, and the Overrun
+sections below give what each unit keeps of the dropped pass.
 
 The worst done cycle must stay below ``INTERVAL_CYCLES_MIN`` (384) at every
 size. The measured values are listed under Results.
@@ -181,6 +184,23 @@ and the force are held at zero in every cycle. The empty pass clears every
 core's initialized flag, stuck count and trip flags, so the first pass after
 enabling starts from the first sample again. A tick that follows an empty pass
 publishes an all-zero record.
+
+Overrun
+~~~~~~~
+
+A tick in a busy cycle ``T+e`` drops the pass and empties its pipeline. The
+whole record holds, ``crit`` and ``fault`` included, and the new pass filters
+the codes sampled at that tick. Since core ``c`` is written in cycle
+``T+4+c``, what the dropped pass leaves is:
+
+- cores ``0`` to ``e-4`` keep their new filter, trip flags, stuck count and
+  any fault the pass raised for them;
+- every other core keeps its old state, and a fault the pass would have found
+  for it is not raised.
+
+Each core's state is written in one cycle, so a core has either taken one more
+sample or none. An empty pass clears its flags in ``T+1``, so a dropped empty
+pass has always done so.
 
 Power meter
 -----------
@@ -423,13 +443,41 @@ A disabled meter leaves ``lm_core_act_idx`` at zero and publishes zero for
 every power field. Its record still carries ``rail_curr``, ``tel_stale`` and
 ``gain = clampg(gain_init)`` as described above.
 
+Overrun
+~~~~~~~
+
+A tick in a busy cycle drops the pass and empties the read walk, the MAC,
+post-processing and calibration stages. The whole record holds, ``rail_curr``,
+``tel_stale`` and ``gain`` included. The snapshot strobe, the telemetry
+samples and the miss counts act at that tick as at any other, and the new pass
+reads the new snapshot with ``lm_core_act_idx`` from zero in the next cycle.
+
+The powers of the dropped pass are working values that the new pass writes
+again. The calibration state is not. The dropped pass may have added its
+difference to some rails and not others, and written some gains of a window
+end, while the window count moves only after the last rail. So when
+calibration was on in the tick cycle, the tick sets the taint flag of every
+rail:
+
+- calibration writes due up to and including the tick cycle are made;
+- the window count holds unless its own write fell in the tick cycle;
+- the next window end steps no gain, and clears every sum, taint flag and the
+  count.
+
+A new gain is never taken from a window that a dropped pass has touched, and
+no rail steps twice for one window.
+
 Implementation
 --------------
 
 Both units are built for 533 MHz on ASAP7. Every multiplier sits alone in its
 stage with registered operands, and no stage holds more than one adder of 32
 bits or less. Everything that runs once per interval is clocked through the
-unit's own ``lm_clk_gate``, enabled by the tick and by busy.
+unit's own ``lm_clk_gate``, enabled by the tick, by busy and by a flop that is
+set through reset and for the first cycle after it. The enable has no other
+term, so the reset stays off the enable path. In simulation a reset that is
+low from time zero has no falling edge, and the gated flops then take it at
+the second clock edge, after the flop has opened the gate.
 
 The thermal pass is a four-stage pipeline on one datapath (read, step with
 rounding, filter add, trip compare and write-back) that takes one core per
@@ -472,10 +520,13 @@ Checks
 The bound checkers ``lm_therm_chk`` and ``lm_pmeter_chk`` hold these rules as
 concurrent assertions:
 
-- busy is low in every tick cycle;
-- the published record changes only at the edge that ends a tick cycle;
-- ``lm_core_act_idx`` is zero outside the read pass and steps by one modulo
-  ``NUM_EVENTS`` inside it;
+- busy is low in every tick cycle (``a_no_overrun``, turned off by
+  ``+lm_early_ticks`` in the unit testbenches, which overrun on purpose);
+- busy is high in the cycle after every tick;
+- the published record changes only at the edge that ends a tick cycle, and
+  not at a tick that finds the unit busy;
+- ``lm_core_act_idx`` is zero outside the read pass, steps by one modulo
+  ``NUM_EVENTS`` inside it, and is zero in the cycle after every tick;
 - the emergency level and force follow the critical flag and are zero while the
   thermal unit is disabled;
 - every gain register stays within ``[0x2000, 0x7FFF]``.
@@ -486,6 +537,17 @@ Results
 The unit testbenches run every pass with ``interval_cycles`` at its legal
 minimum of 384 and record the last busy cycle after each tick. The worst
 values over the run are listed below in cycles after the tick.
+
+Both testbenches end with early ticks, each followed by normal passes, and
+check the held record, busy in the tick cycle and every later record against
+their own models. ``lm_therm`` gets one in ``T+1``, one in the middle of the
+pass and one in its last busy cycle. ``lm_pmeter`` gets one in ``T+1`` and
+one in the middle of the read walk with calibration on (the tainted window is
+then seen in the later gains), and one in the middle of the read walk and one
+eight cycles after it, with the last group in the post-processing stages,
+with calibration off. An early tick inside the calibration stages is not
+tested, because the testbench cannot tell from this document which rails the
+pass has reached.
 
 .. list-table::
    :header-rows: 1

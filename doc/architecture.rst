@@ -214,8 +214,8 @@ Every worst done cycle is below ``INTERVAL_CYCLES_MIN``, so a legal
 configuration never overruns, and an overrun means that something has gone
 wrong. It is seen as a tick in a cycle in which the unit's
 ``<unit>_regs_busy_q`` is high. ``lm_regs`` records it in ``OVERRUN``, and
-``lm_safe`` is to answer it by taking every core to the fail-safe ratio. The
-units themselves follow one rule at a tick that finds them busy:
+``lm_safe`` puts the whole package in fail-safe (see Supervision). The units
+themselves follow one rule at a tick that finds them busy:
 
 - the pass in progress is dropped, and nothing from it is published at that
   tick, so the published record keeps its previous value as a whole;

@@ -301,7 +301,7 @@ is the ``lo`` of the rules above. The tick-cycle path then runs from the
 count flop through the 16-bit target compares and the candidate select into
 the offset and step-count flops, with both candidates clamped in parallel
 with the compares. In ``make synth`` the worst register data pin of the unit
-has +156.4 ps and its clock-gate enable +1,486.5 ps.
+has +156.4 ps, and its clock-gate enable is not within a tenth of the period.
 
 Overrun
 -------

@@ -177,19 +177,20 @@ Tests
        ``pmeter_max``, ``pmeter_odd``
      - filter, trip points on and next to their thresholds, critical latency,
        faults, MACs, V² and leakage corner points, calibration, stale
-       telemetry
+       telemetry, early ticks (overrun)
    * - limit loops and allocator
-     - ``limit_{random,capping,floor,bumpless,stale,thermal}_*``,
-       ``alloc_{directed,random}_*``
+     - ``limit_{random,capping,floor,bumpless,stale,thermal,early}_*``,
+       ``alloc_{directed,random,early}_*``
      - every published field against the unit model, step responses, limit
        below the floor sum, bumpless changes, stale telemetry, floors above
-       caps
+       caps, early ticks in every cycle of the limit pass and across the
+       allocator pass
    * - guardband unit
      - ``agb_default``, ``agb_min``, ``agb_max``
      - every output against the unit model in every cycle, window edges,
        count saturation, every bound and clamp, steps up on the count and on
        a whole window of stretch, hold-down, every hold cause, configuration
-       at ticks, reset in mid-operation, random runs
+       at ticks, reset in mid-operation, ticks in the busy cycle, random runs
    * - supervisor unit
      - ``safe_min``, ``safe_default``, ``safe_max``
      - every output against the unit model in every cycle at 4 x 1, 32 x 4

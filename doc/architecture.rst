@@ -232,7 +232,7 @@ the next. Each such write is made in one cycle for one element (a core's
 filter and trip state, a loop's state with its previous measurement, an
 EWMA, the trim), so no element is left half updated. Writes due up to and
 including the tick cycle are made, and the elements the pass had not reached
-keep their old state. The exceptions are these:
+keep their old state. Three units need more than that:
 
 - ``lm_pmeter`` writes the calibration sums of the rails one by one and the
   shared window count last, so a dropped pass with calibration on taints every

@@ -268,12 +268,12 @@ this table.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [14:0], see Interrupts
+     - interrupt sources [18:0], see Interrupts
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per source [14:0]
+     - one enable per source [18:0]
    * - 0x0028
      - ``OVERRUN``
      - W1C
@@ -690,6 +690,83 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
      - ``AGB_RAIL_STEPS(r)``
      - RO
      - agb ``steps_up[r]`` [15:0], ``steps_down[r]`` [31:16]
+   * - 0x8A00 + 4c
+     - ``SAFE_CORE(c)``
+     - W1C [3:0], RO [8]
+     - ``core_fault[c]`` [3:0], ``core_failsafe[c]`` [8]
+   * - 0x8B00 + 4r
+     - ``SAFE_RAIL(r)``
+     - W1C [4:0], RO [8]
+     - ``rail_fault[r]`` [4:0], ``rail_failsafe[r]`` [8]
+   * - 0x8B20
+     - ``SAFE_PKG``
+     - W1C [4:0], RO [8]
+     - ``pkg_fault`` [4:0], ``pkg_failsafe`` [8]
+   * - 0x8B24
+     - ``SAFE_LOG_STAMP``
+     - RO
+     - ``log_head.stamp``
+   * - 0x8B28
+     - ``SAFE_LOG_ENTRY``
+     - RO
+     - ``log_head.code`` [3:0], ``log_head.index`` [13:8], ``log_count``
+       [20:16]
+   * - 0x8B2C
+     - ``SAFE_LOG_POP``
+     - WO
+     - ``POP`` [0], reads zero
+   * - 0x8B30
+     - ``SAFE_LOG_OVERFLOW``
+     - RWC
+     - ``log_overflow`` [15:0]
+
+The supervision registers from 0x8A00 show ``safe_regs_stat_q``, the record
+published by ``lm_safe``. The fault bits of ``SAFE_CORE(c)`` are, from bit 0,
+``CLK_TIMEOUT``, ``THERM``, ``CRIT`` and ``CLK_ACK``. Those of
+``SAFE_RAIL(r)`` are ``VR_TIMEOUT``, ``TEL_STALE``, ``BLIND``, ``WAKE_BOUND``
+and ``VR_ACK``, and those of ``SAFE_PKG`` are the overruns of therm, pmeter,
+limit, alloc and agb. Bit 8 of each is the fail-safe state. It is read only,
+and a write to it is ignored without ``apb_pslverr``. ``SAFE_LOG_STAMP`` and
+``SAFE_LOG_ENTRY`` show the oldest entry of the fault log and read zero when
+the log is empty. Each entry carries its fault code and the core, rail or
+unit index.
+
+.. list-table:: Fault codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Index
+   * - 1
+     - ``OVERRUN``
+     - unit, 0 therm to 4 agb
+   * - 2
+     - ``VR_TIMEOUT``
+     - rail
+   * - 3
+     - ``TEL_STALE``
+     - rail
+   * - 4
+     - ``BLIND``
+     - rail
+   * - 5
+     - ``WAKE_BOUND``
+     - rail
+   * - 6
+     - ``VR_ACK``
+     - rail
+   * - 7
+     - ``CLK_TIMEOUT``
+     - core
+   * - 8
+     - ``THERM``
+     - core
+   * - 9
+     - ``CRIT``
+     - core
+   * - 10
+     - ``CLK_ACK``
+     - core
 
 The reset values are chosen for a working block at the default size with
 every feature off. Each V-F table is monotonic with point p at ratio 8 + 7p
@@ -870,8 +947,11 @@ LOCK
 Writing 1 to ``LOCK`` sets it until reset, and a write of 0 while it is clear
 does nothing. Once it is set, every write to ``LOCK``, ``SAFE``,
 ``VF_TABLE``, ``VF_GUARD``, ``VF_VRANGE``, ``AGB_WINDOW`` and ``AGB_TARGET``
-completes with ``apb_pslverr`` and changes nothing. ``LOCK`` only blocks APB writes, so shadow
-values written before it was set are still applied by the next ``COMMIT``.
+completes with ``apb_pslverr`` and changes nothing. The shadow and the
+active copies of ``SAFE`` (0x0780) are covered, and the supervision
+registers from 0x8A00 are not, so firmware can still clear faults and read
+the fault log. ``LOCK`` only blocks APB writes, so shadow values written
+before it was set are still applied by the next ``COMMIT``.
 
 Commands
 ~~~~~~~~
@@ -881,6 +961,19 @@ A write of 1 to bit i of ``SNS_BAD_CLR(w)`` drives
 write completes. ``THERM_FAULT_CLR(w)`` drives
 ``regs_therm_cmd_q.fault_clr`` in the same way. Bits at or above
 ``NUM_CORES`` are ignored.
+
+A write of 1 to bit k of ``SAFE_CORE(c)``, ``SAFE_RAIL(r)`` or ``SAFE_PKG``
+drives bit k of ``regs_safe_cmd_q.core_clr[c]``, ``rail_clr[r]`` or
+``pkg_clr`` high for one cycle, the cycle after the write completes, like the
+other commands. A write with bit 0 set to ``SAFE_LOG_POP`` drives
+``regs_safe_cmd_q.log_pop`` in the same way, and a write with bit 0 clear
+does nothing. Any write to ``SAFE_LOG_OVERFLOW`` drives
+``regs_safe_cmd_q.overflow_clr``, whatever its data. The register file keeps
+none of these values itself. ``lm_safe`` clears the record bit, removes the
+head of the log or clears the counter at the end of the pulse cycle, and a
+clear of a fault whose cause is still present is followed by a new raise and
+a new log entry (Supervision document). These writes are not shadow writes
+and ``LOCK`` does not cover them.
 
 A write of 1 to bit r of ``DIDT_CLR`` drives
 ``regs_didt_cmd_q.violation_clr[r]`` high for one cycle, the cycle after the
@@ -976,6 +1069,23 @@ after reset.
    * - 14
      - ``DIDT_VIOLATION``
      - didt ``violation`` rises on any rail
+   * - 15
+     - ``FAULT``
+     - ``safe_regs_stat_q.raise`` is high
+   * - 16
+     - ``LOG_NOT_EMPTY``
+     - ``log_count`` rises from 0
+   * - 17
+     - ``LOG_OVERFLOW``
+     - ``log_drop`` is high
+   * - 18
+     - ``FAILSAFE``
+     - ``core_failsafe`` rises on any core
+
+``LOG_NOT_EMPTY`` compares ``log_count`` being nonzero with the previous
+cycle, so a count that steps from 1 to 2 raises nothing, and a log emptied by
+pops raises it again with its next entry. The fail-safe state of a rail or of
+the package reaches ``FAILSAFE`` through the cores it forces.
 
 Reset
 ~~~~~
@@ -1030,5 +1140,18 @@ which firmware and hardware meet on one register in one cycle.
      - ``worst_wait[r]`` becomes the wait of that grant, otherwise 0
    * - ``LOCK`` set while an apply is pending
      - the apply goes ahead with the shadow values
+   * - ``core_clr``, ``rail_clr`` or ``pkg_clr`` high at ``lm_safe`` for a
+       bit in the cycle in which that bit is raised
+     - the raise wins, the bit stays set and the raise is logged
+   * - ``log_pop`` high at ``lm_safe`` in a cycle in which a fault is raised
+     - the head is removed, and the raised fault is logged as usual
+   * - ``log_pop`` high at ``lm_safe`` in the cycle of a log write with the log
+       full
+     - both take effect, the count stays at 16 and nothing is dropped
+   * - log write with the log full and no ``log_pop``
+     - the entry is dropped, ``log_overflow`` steps (saturating at 0xFFFF)
+       and ``log_drop`` pulses, which sets ``IRQ_STATUS.LOG_OVERFLOW``
+   * - ``overflow_clr`` high at ``lm_safe`` in the cycle of a drop
+     - ``log_overflow`` becomes 1
    * - energy ``LO`` read in the cycle in which the accumulator changes
      - the read and its snapshot both see the old 64-bit value

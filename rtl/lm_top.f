@@ -12,6 +12,7 @@ rtl/regs/lm_regs_cfg.sv
 rtl/regs/lm_regs_check.sv
 rtl/regs/lm_regs_stat.sv
 rtl/regs/lm_regs_count.sv
+rtl/regs/lm_regs_safe.sv
 rtl/regs/lm_regs.sv
 rtl/snsif/lm_snsif_track.sv
 rtl/snsif/lm_snsif.sv

@@ -10,10 +10,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_ctrl_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_safe_cfg_q'*"
 
-// The interval stamp and the di/dt violation pulse go to the supervisor,
-// which is not in this release.
+// The interval stamp, the di/dt violation pulse and the supervision
+// commands go to the supervisor, which is not in this release.
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_units_stamp_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'didt_safe_violation_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_safe_cmd_q'*"
+
+// The raise and drop pulses of the supervision record go to the interrupt
+// logic in lm_regs_count, and the record read mux has no use for them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_safe.sv" -match "Bits of signal are not used: 'safe_regs_stat_q'*"
 
 // lm_agb is busy only in the cycle after a tick, so it cannot overrun and its
 // done cycle is always 1. The done-cycle array also has no fifth slot, since

@@ -38,6 +38,7 @@ module lm_regs
     output lm_didt_cfg_t                 regs_didt_cfg_q,
     output lm_didt_cmd_t                 regs_didt_cmd_q,
     output lm_agb_cfg_t                  regs_agb_cfg_q,
+    output lm_safe_cmd_t                 regs_safe_cmd_q,
 
     // Status from the units
     input lm_snsif_stat_t                                 snsif_regs_stat_q,
@@ -55,7 +56,8 @@ module lm_regs
     input lm_vfseq_evt_t                                  vfseq_regs_evt_q,
     input lm_didt_stat_t                                  didt_regs_stat_q,
     input lm_agb_stat_t                                   agb_regs_stat_q,
-    input logic                                           agb_regs_busy_q
+    input logic                                           agb_regs_busy_q,
+    input lm_safe_stat_t                                  safe_regs_stat_q
 );
 
   // PARAMETER CHECK
@@ -68,6 +70,7 @@ module lm_regs
   lm_regs_rsp_t                       cfg_apb_rsp;
   lm_regs_rsp_t                       stat_apb_rsp;
   lm_regs_rsp_t                       count_apb_rsp;
+  lm_regs_rsp_t                       safe_apb_rsp;
   logic                               apb_regs_write_try;
   logic                               apb_regs_read_try;
   logic                               apb_regs_write_q;
@@ -100,11 +103,14 @@ module lm_regs
   );
 
   // Each group answers zero outside its own addresses.
-  assign regs_apb_rsp.hit = cfg_apb_rsp.hit || stat_apb_rsp.hit || count_apb_rsp.hit;
+  assign regs_apb_rsp.hit = cfg_apb_rsp.hit || stat_apb_rsp.hit || count_apb_rsp.hit
+      || safe_apb_rsp.hit;
   assign regs_apb_rsp.writable = (cfg_apb_rsp.hit && cfg_apb_rsp.writable)
       || (stat_apb_rsp.hit && stat_apb_rsp.writable)
-      || (count_apb_rsp.hit && count_apb_rsp.writable);
-  assign regs_apb_rsp.rdata = cfg_apb_rsp.rdata | stat_apb_rsp.rdata | count_apb_rsp.rdata;
+      || (count_apb_rsp.hit && count_apb_rsp.writable)
+      || (safe_apb_rsp.hit && safe_apb_rsp.writable);
+  assign regs_apb_rsp.rdata = cfg_apb_rsp.rdata | stat_apb_rsp.rdata | count_apb_rsp.rdata
+      | safe_apb_rsp.rdata;
 
   // TIMEBASE
   lm_regs_time u_time (
@@ -151,6 +157,18 @@ module lm_regs
       .stat_apb_rsp     (stat_apb_rsp)
   );
 
+  // SUPERVISION
+  lm_regs_safe u_safe (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_regs_addr_q (apb_regs_req_q.addr),
+      .apb_regs_wdata_q(apb_regs_req_q.wdata[SAFE_CLR_W-1:0]),
+      .apb_regs_write_q(apb_regs_write_q),
+      .safe_regs_stat_q(safe_regs_stat_q),
+      .safe_apb_rsp    (safe_apb_rsp),
+      .regs_safe_cmd_q (regs_safe_cmd_q)
+  );
+
   // COUNTERS AND INTERRUPTS
   assign units_regs_busy_q = {
     alloc_regs_busy_q, limit_regs_busy_q, pmeter_regs_busy_q, therm_regs_busy_q
@@ -181,6 +199,10 @@ module lm_regs
       .didt_regs_violation_q   (didt_regs_stat_q.violation),
       .alloc_regs_infeasible_q (alloc_regs_pub_q.infeasible),
       .vfseq_regs_evt_q        (vfseq_regs_evt_q),
+      .safe_regs_raise_q       (safe_regs_stat_q.raise),
+      .safe_regs_log_count_q   (safe_regs_stat_q.log_count),
+      .safe_regs_log_drop_q    (safe_regs_stat_q.log_drop),
+      .safe_regs_failsafe_q    (safe_regs_stat_q.core_failsafe),
       .count_apb_rsp           (count_apb_rsp),
       .lm_irq                  (lm_irq)
   );

@@ -18,6 +18,7 @@ bind lm_regs lm_regs_chk u_regs_chk (
     .bad_clr_q           (regs_snsif_cmd_q.bad_clr),
     .fault_clr_q         (regs_therm_cmd_q.fault_clr),
     .didt_cmd_q          (regs_didt_cmd_q),
+    .safe_cmd_q          (regs_safe_cmd_q),
     .lock_q              (u_cfg.lock_q),
     .pending_q           (u_cfg.pending_q),
     .apply_defer         (u_cfg.apply_defer),

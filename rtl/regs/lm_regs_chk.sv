@@ -21,6 +21,7 @@ module lm_regs_chk
     input logic         [ NUM_CORES-1:0] bad_clr_q,
     input logic         [ NUM_CORES-1:0] fault_clr_q,
     input lm_didt_cmd_t                  didt_cmd_q,
+    input lm_safe_cmd_t                  safe_cmd_q,
     input logic                          lock_q,
     input logic                          pending_q,
     input logic                          apply_defer,
@@ -91,6 +92,14 @@ module lm_regs_chk
 
   a_didt_clr_pulse :
   assert property (disable iff (!rst_n) didt_cmd_q != '0 |=> didt_cmd_q == '0);
+
+  a_safe_cmd_pulse :
+  assert property (disable iff (!rst_n) safe_cmd_q != '0 |=> safe_cmd_q == '0);
+
+  a_safe_cmd_after_write :
+  assert property (disable iff (!rst_n) safe_cmd_q != '0 |-> $past(
+      apb_pready && apb_pwrite && !apb_pslverr
+  ));
 
   // INTERRUPT
   a_irq_follows_status :

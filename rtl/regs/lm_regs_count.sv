@@ -28,6 +28,10 @@ module lm_regs_count
     input  logic          [      NUM_RAILS-1:0]                 didt_regs_violation_q,
     input  logic                                                alloc_regs_infeasible_q,
     input  lm_vfseq_evt_t                                       vfseq_regs_evt_q,
+    input  logic                                                safe_regs_raise_q,
+    input  logic          [    LOG_COUNT_W-1:0]                 safe_regs_log_count_q,
+    input  logic                                                safe_regs_log_drop_q,
+    input  logic          [      NUM_CORES-1:0]                 safe_regs_failsafe_q,
     output lm_regs_rsp_t                                        count_apb_rsp,
     output logic                                                lm_irq
 );
@@ -73,6 +77,9 @@ module lm_regs_count
   logic     [      NUM_RAILS-1:0]              stale_prev_q;
   logic                                        infeasible_prev_q;
   logic     [      NUM_RAILS-1:0]              violation_prev_q;
+  logic                                        log_filled;
+  logic                                        log_filled_prev_q;
+  logic     [      NUM_CORES-1:0]              failsafe_prev_q;
   logic     [        NUM_IRQ-1:0]              irq_event;
   logic     [        NUM_IRQ-1:0]              irq_clear;
   logic     [        NUM_IRQ-1:0]              irq_status_q;
@@ -225,6 +232,8 @@ module lm_regs_count
   end
 
   // INTERRUPT SOURCES
+  assign log_filled = safe_regs_log_count_q != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       warn_prev_q       <= '0;
@@ -236,6 +245,8 @@ module lm_regs_count
       stale_prev_q      <= '0;
       infeasible_prev_q <= 1'b0;
       violation_prev_q  <= '0;
+      log_filled_prev_q <= 1'b0;
+      failsafe_prev_q   <= '0;
     end else begin
       warn_prev_q       <= therm_regs_warn_q;
       high_prev_q       <= therm_regs_high_q;
@@ -246,6 +257,8 @@ module lm_regs_count
       stale_prev_q      <= pmeter_regs_tel_stale_q;
       infeasible_prev_q <= alloc_regs_infeasible_q;
       violation_prev_q  <= didt_regs_violation_q;
+      log_filled_prev_q <= log_filled;
+      failsafe_prev_q   <= safe_regs_failsafe_q;
     end
   end
 
@@ -267,6 +280,10 @@ module lm_regs_count
     irq_event[IRQ_ALLOC_INFEASIBLE] = alloc_regs_infeasible_q && !infeasible_prev_q;
     irq_event[IRQ_TEL_STALE] = |(pmeter_regs_tel_stale_q & ~stale_prev_q);
     irq_event[IRQ_DIDT_VIOLATION] = |(didt_regs_violation_q & ~violation_prev_q);
+    irq_event[IRQ_FAULT] = safe_regs_raise_q;
+    irq_event[IRQ_LOG_NOT_EMPTY] = log_filled && !log_filled_prev_q;
+    irq_event[IRQ_LOG_OVERFLOW] = safe_regs_log_drop_q;
+    irq_event[IRQ_FAILSAFE] = |(safe_regs_failsafe_q & ~failsafe_prev_q);
   end
 
   // INTERRUPT STATUS

@@ -106,6 +106,13 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_DIDT_RAIL_GRANTS = 16'h89A0;
   localparam lm_addr_t ADDR_AGB_RAIL = 16'h89C0;
   localparam lm_addr_t ADDR_AGB_RAIL_STEPS = 16'h89E0;
+  localparam lm_addr_t ADDR_SAFE_CORE = 16'h8A00;
+  localparam lm_addr_t ADDR_SAFE_RAIL = 16'h8B00;
+  localparam lm_addr_t ADDR_SAFE_PKG = 16'h8B20;
+  localparam lm_addr_t ADDR_SAFE_LOG_STAMP = 16'h8B24;
+  localparam lm_addr_t ADDR_SAFE_LOG_ENTRY = 16'h8B28;
+  localparam lm_addr_t ADDR_SAFE_LOG_POP = 16'h8B2C;
+  localparam lm_addr_t ADDR_SAFE_LOG_OVERFLOW = 16'h8B30;
 
   localparam lm_data_t ID_VALUE = 32'h4C4D_0001;
 
@@ -113,6 +120,8 @@ package lm_regs_pkg;
   localparam int unsigned BITMAP_WORDS = (NUM_CORES + 31) / 32;
   localparam int unsigned LEAK_ENTRIES = LEAK_POINTS * LEAK_POINTS;
   localparam int unsigned NUM_TIMED_UNITS = 4;  // therm, pmeter, limit, alloc
+  localparam int unsigned SAFE_FAILSAFE_BIT = 8;  // RO fail-safe bit of the SAFE records
+  localparam int unsigned SAFE_CLR_W = 5;  // widest W1C field of the SAFE records
 
   // INTERRUPT SOURCES
   typedef enum int unsigned {
@@ -130,10 +139,14 @@ package lm_regs_pkg;
     IRQ_UNEXPECTED_ACK = 11,
     IRQ_ALLOC_INFEASIBLE = 12,
     IRQ_TEL_STALE = 13,
-    IRQ_DIDT_VIOLATION = 14
+    IRQ_DIDT_VIOLATION = 14,
+    IRQ_FAULT = 15,
+    IRQ_LOG_NOT_EMPTY = 16,
+    IRQ_LOG_OVERFLOW = 17,
+    IRQ_FAILSAFE = 18
   } lm_irq_source_e;
 
-  localparam int unsigned NUM_IRQ = 15;
+  localparam int unsigned NUM_IRQ = 19;
 
   // APPLY CHECKS
   localparam int unsigned CHECK_W = 8;

@@ -133,6 +133,8 @@ module lm_top
   logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
   logic           [NUM_RAILS-1:0]                 safe_agb_hold_q;
   logic           [NUM_RAILS-1:0]                 didt_safe_violation_q;
+  lm_safe_stat_t                                  safe_regs_stat_q;
+  lm_safe_cmd_t                                   regs_safe_cmd_q;
 
   // IDLE VALUES OF THE SUPERVISOR
   // The supervisor is not in this release, so its outputs sit at the values
@@ -140,6 +142,7 @@ module lm_top
   assign safe_droop_level_q = '0;
   assign safe_vfseq_force_q = '0;
   assign safe_agb_hold_q    = '0;
+  assign safe_regs_stat_q   = '0;
 
   // REGISTER FILE
   lm_regs u_regs (
@@ -173,6 +176,7 @@ module lm_top
       .regs_didt_cfg_q       (regs_didt_cfg_q),
       .regs_didt_cmd_q       (regs_didt_cmd_q),
       .regs_agb_cfg_q        (regs_agb_cfg_q),
+      .regs_safe_cmd_q       (regs_safe_cmd_q),
       .snsif_regs_stat_q     (snsif_regs_stat_q),
       .droop_regs_stat_q     (droop_regs_stat_q),
       .droop_regs_throttle_s3(lm_core_throttle),
@@ -188,7 +192,8 @@ module lm_top
       .vfseq_regs_evt_q      (vfseq_units_evt_q),
       .didt_regs_stat_q      (didt_regs_stat_q),
       .agb_regs_stat_q       (agb_regs_stat_q),
-      .agb_regs_busy_q       (agb_regs_busy_q)
+      .agb_regs_busy_q       (agb_regs_busy_q),
+      .safe_regs_stat_q      (safe_regs_stat_q)
   );
 
   // SENSOR INTAKE

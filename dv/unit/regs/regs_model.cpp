@@ -48,6 +48,19 @@ const Layout L_AGB({{"offset", 8, NR},
                     {"steps_up", 16, NR},
                     {"steps_down", 16, NR},
                     {"frozen", 1, NR}});
+const Layout L_SAFE({{"core_fault", SAFE_CORE_KINDS, NC},
+                     {"rail_fault", SAFE_RAIL_KINDS, NR},
+                     {"pkg_fault", SAFE_UNITS, 1},
+                     {"core_failsafe", 1, NC},
+                     {"rail_failsafe", 1, NR},
+                     {"pkg_failsafe", 1, 1},
+                     {"raise", 1, 1},
+                     {"head_stamp", 32, 1},
+                     {"head_code", 4, 1},
+                     {"head_index", 6, 1},
+                     {"log_count", 5, 1},
+                     {"log_overflow", 16, 1},
+                     {"log_drop", 1, 1}});
 const Layout L_EVT({{"vr_timeout", 1, NR},
                     {"clk_timeout", 1, NC},
                     {"vr_unexpected_ack", 1, NR},
@@ -208,6 +221,10 @@ void RegsModel::reset() {
   cmd_fault_.assign(NC, false);
   cmd_violation_.assign(NR, false);
   cmd_worst_.assign(NR, false);
+  cmd_core_clr_.assign(NC, 0);
+  cmd_rail_clr_.assign(NR, 0);
+  cmd_pkg_clr_ = 0;
+  cmd_log_pop_ = cmd_overflow_clr_ = false;
   shadow_write_age_ = 1;
 }
 
@@ -331,6 +348,17 @@ bool RegsModel::status_read(uint32_t a, uint32_t& d, const Inputs& in) const {
       d = (uint32_t)in.alloc.get("infeasible") << LM_PKG_FLAGS_ALLOC_INFEASIBLE_SHIFT |
           (uint32_t)in.vf.get("boot_done") << LM_PKG_FLAGS_VF_BOOT_DONE_SHIFT;
       return true;
+    case LM_SAFE_PKG:
+      d = (uint32_t)in.safe.get("pkg_fault") |
+          (uint32_t)in.safe.get("pkg_failsafe") << LM_SAFE_FAILSAFE_SHIFT;
+      return true;
+    case LM_SAFE_LOG_STAMP: d = (uint32_t)in.safe.get("head_stamp"); return true;
+    case LM_SAFE_LOG_ENTRY:
+      d = (uint32_t)in.safe.get("head_code") << LM_SAFE_LOG_ENTRY_CODE_SHIFT |
+          (uint32_t)in.safe.get("head_index") << LM_SAFE_LOG_ENTRY_INDEX_SHIFT |
+          (uint32_t)in.safe.get("log_count") << LM_SAFE_LOG_ENTRY_COUNT_SHIFT;
+      return true;
+    case LM_SAFE_LOG_OVERFLOW: d = (uint32_t)in.safe.get("log_overflow"); return true;
     default: break;
   }
   for (unsigned c = 0; c < NC; c++) {
@@ -359,6 +387,11 @@ bool RegsModel::status_read(uint32_t a, uint32_t& d, const Inputs& in) const {
       d = (uint32_t)in.pm.get("core_power", c);
       return true;
     }
+    if (a == LM_SAFE_CORE(c)) {
+      d = (uint32_t)in.safe.get("core_fault", c) |
+          (uint32_t)in.safe.get("core_failsafe", c) << LM_SAFE_FAILSAFE_SHIFT;
+      return true;
+    }
     if (a == LM_CORE_RATIO(c)) {
       d = (uint32_t)in.lim.get("cap", c) << LM_CORE_RATIO_LIM_CAP_SHIFT |
           (uint32_t)in.lim.get("therm_ceil", c) << LM_CORE_RATIO_LIM_THERM_CEIL_SHIFT |
@@ -377,6 +410,11 @@ bool RegsModel::status_read(uint32_t a, uint32_t& d, const Inputs& in) const {
           (uint32_t)in.vf.get("table_pending", r) << LM_RAIL_FLAGS_VF_TABLE_PENDING_SHIFT |
           (uint32_t)in.didt.get("violation", r) << LM_RAIL_FLAGS_DIDT_VIOLATION_SHIFT |
           (uint32_t)in.agb.get("frozen", r) << LM_RAIL_FLAGS_AGB_FROZEN_SHIFT;
+      return true;
+    }
+    if (a == LM_SAFE_RAIL(r)) {
+      d = (uint32_t)in.safe.get("rail_fault", r) |
+          (uint32_t)in.safe.get("rail_failsafe", r) << LM_SAFE_FAILSAFE_SHIFT;
       return true;
     }
     if (a == LM_DIDT_RAIL_WAIT(r)) {
@@ -461,7 +499,17 @@ bool RegsModel::decode(uint32_t a, bool& writable, uint32_t& d, const Inputs& in
     case LM_ENERGY_PKG_LO: d = (uint32_t)acc_[NR]; return true;
     case LM_ENERGY_PKG_HI: d = snap_[NR]; return true;
     case LM_DIDT_CLR: writable = true; return true;
+    case LM_SAFE_LOG_POP: writable = true; return true;
     default: break;
+  }
+  // Supervision records and the overflow counter take writes, the log head
+  // is read only
+  bool safe_writable = a == LM_SAFE_PKG || a == LM_SAFE_LOG_OVERFLOW;
+  for (unsigned c = 0; c < NC; c++) safe_writable |= a == LM_SAFE_CORE(c);
+  for (unsigned r = 0; r < NR; r++) safe_writable |= a == LM_SAFE_RAIL(r);
+  if (safe_writable) {
+    writable = true;
+    return status_read(a, d, in);
   }
   for (unsigned u = 0; u < LM_NUM_UNITS_TIMED; u++)
     if (a == LM_DONE_CYCLE(u)) {
@@ -568,6 +616,20 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
     worst_next[r] = (wd >> (LM_DIDT_CLR_WORST_SHIFT + r)) & 1u;
   }
 
+  // Supervision commands
+  std::vector<uint32_t> core_clr_next(NC, 0), rail_clr_next(NR, 0);
+  uint32_t pkg_clr_next = 0;
+  bool pop_next = false, overflow_clr_next = false;
+  if (wr) {
+    for (unsigned c = 0; c < NC; c++)
+      if (wa == LM_SAFE_CORE(c)) core_clr_next[c] = wd & LM_SAFE_CORE_FAULT_MASK;
+    for (unsigned r = 0; r < NR; r++)
+      if (wa == LM_SAFE_RAIL(r)) rail_clr_next[r] = wd & LM_SAFE_RAIL_FAULT_MASK;
+    if (wa == LM_SAFE_PKG) pkg_clr_next = wd & LM_SAFE_PKG_FAULT_MASK;
+    pop_next = wa == LM_SAFE_LOG_POP && (wd & LM_SAFE_LOG_POP_POP_MASK);
+    overflow_clr_next = wa == LM_SAFE_LOG_OVERFLOW;
+  }
+
   // Energy, two stages after the tick
   uint32_t snap_next[LM_MAX_RAILS + 1];
   for (unsigned a = 0; a < NACC; a++) {
@@ -625,6 +687,11 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
     ev |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;
   if (any_rise(in.pm, prev_.pm, "tel_stale", NR)) ev |= 1u << LM_IRQ_TEL_STALE_SHIFT;
   if (any_rise(in.didt, prev_.didt, "violation", NR)) ev |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
+  if (in.safe.get("raise")) ev |= 1u << LM_IRQ_FAULT_SHIFT;
+  if (in.safe.get("log_count") != 0 && prev_.safe.get("log_count") == 0)
+    ev |= 1u << LM_IRQ_LOG_NOT_EMPTY_SHIFT;
+  if (in.safe.get("log_drop")) ev |= 1u << LM_IRQ_LOG_OVERFLOW_SHIFT;
+  if (any_rise(in.safe, prev_.safe, "core_failsafe", NC)) ev |= 1u << LM_IRQ_FAILSAFE_SHIFT;
   uint32_t irq_clear = (wr && wa == LM_IRQ_STATUS) ? (wd & LM_IRQ_ALL_MASK) : 0u;
   irq_out_ = (irq_status_ & irq_enable_) != 0;
   irq_status_ = (irq_status_ & ~irq_clear) | ev;
@@ -638,6 +705,11 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
   cmd_fault_ = fault_next;
   cmd_violation_ = violation_next;
   cmd_worst_ = worst_next;
+  cmd_core_clr_ = core_clr_next;
+  cmd_rail_clr_ = rail_clr_next;
+  cmd_pkg_clr_ = pkg_clr_next;
+  cmd_log_pop_ = pop_next;
+  cmd_overflow_clr_ = overflow_clr_next;
   prev_ = in;
   tick_prev2_ = tick_prev_;
   tick_prev_ = tick_now;

@@ -86,12 +86,16 @@ struct Record {
   uint64_t get(const std::string& f, unsigned i = 0) const;
 };
 
-extern const Layout L_SNS, L_DROOP, L_THERM, L_PM, L_LIM, L_ALLOC, L_VF, L_EVT, L_DIDT, L_AGB;
+extern const Layout L_SNS, L_DROOP, L_THERM, L_PM, L_LIM, L_ALLOC, L_VF, L_EVT, L_DIDT, L_AGB,
+    L_SAFE;
+
+// Widths of the supervision records
+static const unsigned SAFE_CORE_KINDS = 4, SAFE_RAIL_KINDS = 5, SAFE_UNITS = 5;
 
 // INPUTS SEEN BY THE REGISTER FILE IN ONE CYCLE
 struct Inputs {
   Record sns{L_SNS}, droop{L_DROOP}, therm{L_THERM}, pm{L_PM}, lim{L_LIM}, alloc{L_ALLOC},
-      vf{L_VF}, evt{L_EVT}, didt{L_DIDT}, agb{L_AGB};
+      vf{L_VF}, evt{L_EVT}, didt{L_DIDT}, agb{L_AGB}, safe{L_SAFE};
   std::vector<unsigned> throttle = std::vector<unsigned>(NC, 0);
   bool busy[LM_NUM_UNITS_TIMED] = {false, false, false, false};
   bool agb_busy = false;  // not counted by the register file
@@ -133,6 +137,12 @@ class RegsModel {
   const std::vector<bool>& fault_clr() const { return cmd_fault_; }
   const std::vector<bool>& violation_clr() const { return cmd_violation_; }
   const std::vector<bool>& worst_clr() const { return cmd_worst_; }
+  // Supervision commands, one mask per core and rail
+  const std::vector<uint32_t>& safe_core_clr() const { return cmd_core_clr_; }
+  const std::vector<uint32_t>& safe_rail_clr() const { return cmd_rail_clr_; }
+  uint32_t safe_pkg_clr() const { return cmd_pkg_clr_; }
+  bool safe_log_pop() const { return cmd_log_pop_; }
+  bool safe_overflow_clr() const { return cmd_overflow_clr_; }
   bool deferring() const { return shadow_write_age_ <= LM_APPLY_CHECK_CYCLES - 1; }
 
   // Map queries for the tests
@@ -168,6 +178,9 @@ class RegsModel {
   uint32_t irq_status_ = 0, irq_enable_ = 0;
   bool irq_out_ = false;
   std::vector<bool> cmd_bad_, cmd_fault_, cmd_violation_, cmd_worst_;
+  std::vector<uint32_t> cmd_core_clr_, cmd_rail_clr_;
+  uint32_t cmd_pkg_clr_ = 0;
+  bool cmd_log_pop_ = false, cmd_overflow_clr_ = false;
   uint32_t shadow_write_age_ = 1;  // cycles since the last shadow write completed
 };
 

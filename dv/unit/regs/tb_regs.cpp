@@ -75,6 +75,7 @@ class Tb {
     put_port(top->vfseq_regs_evt_q, in.evt.bits);
     put_port(top->didt_regs_stat_q, in.didt.bits);
     put_port(top->agb_regs_stat_q, in.agb.bits);
+    put_port(top->safe_regs_stat_q, in.safe.bits);
     top->agb_regs_busy_q = in.agb_busy;
     Bits thr(3 * NC);
     for (unsigned c = 0; c < NC; c++) thr.set(3 * c, 3, in.throttle[c]);
@@ -109,6 +110,7 @@ class Tb {
         didt_ok &= port_bits(top->regs_didt_cmd_q, NR + r) == model.violation_clr()[r];
       }
       check(didt_ok, "di/dt command pulses");
+      check(safe_cmd_ok(), "supervision command pulses");
       check(unit_cfg_ok(), "di/dt, guardband and stagger outputs follow the active copy");
       model.cycle(in, wr_now, wr_addr, wr_data, rd_now, rd_addr);
     } else {
@@ -120,6 +122,36 @@ class Tb {
     ctx->timeInc(1);
     cycles++;
     if (on_cycle) on_cycle();
+  }
+
+  // regs_safe_cmd_q from the low bits: overflow_clr, log_pop, pkg_clr,
+  // rail_clr per rail, core_clr per core
+  static const unsigned CMD_PKG = 2, CMD_RAIL = CMD_PKG + SAFE_UNITS,
+                        CMD_CORE = CMD_RAIL + SAFE_RAIL_KINDS * NR;
+  uint32_t cmd_core(unsigned c) const {
+    return (uint32_t)port_field(top->regs_safe_cmd_q, CMD_CORE + SAFE_CORE_KINDS * c,
+                                SAFE_CORE_KINDS);
+  }
+  uint32_t cmd_rail(unsigned r) const {
+    return (uint32_t)port_field(top->regs_safe_cmd_q, CMD_RAIL + SAFE_RAIL_KINDS * r,
+                                SAFE_RAIL_KINDS);
+  }
+  uint32_t cmd_pkg() const { return (uint32_t)port_field(top->regs_safe_cmd_q, CMD_PKG, SAFE_UNITS); }
+  bool cmd_pop() const { return port_bits(top->regs_safe_cmd_q, 1); }
+  bool cmd_overflow_clr() const { return port_bits(top->regs_safe_cmd_q, 0); }
+  bool cmd_none() const {
+    for (unsigned c = 0; c < NC; c++)
+      if (cmd_core(c)) return false;
+    for (unsigned r = 0; r < NR; r++)
+      if (cmd_rail(r)) return false;
+    return !cmd_pkg() && !cmd_pop() && !cmd_overflow_clr();
+  }
+  bool safe_cmd_ok() const {
+    bool ok = cmd_pkg() == model.safe_pkg_clr() && cmd_pop() == model.safe_log_pop() &&
+              cmd_overflow_clr() == model.safe_overflow_clr();
+    for (unsigned c = 0; c < NC; c++) ok &= cmd_core(c) == model.safe_core_clr()[c];
+    for (unsigned r = 0; r < NR; r++) ok &= cmd_rail(r) == model.safe_rail_clr()[r];
+    return ok;
   }
 
   // Active di/dt, guardband and stagger fields on the unit outputs
@@ -254,13 +286,13 @@ class Tb {
   }
 
   void randomize_status() {
-    for (auto* r :
-         {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf, &in.didt, &in.agb})
+    for (auto* r : {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf, &in.didt,
+                    &in.agb, &in.safe})
       for (auto& w : r->bits.w) w = rng();
     in.agb_busy = rng() & 1u;
     // Keep only the declared bits
-    for (auto* r :
-         {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf, &in.didt, &in.agb}) {
+    for (auto* r : {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf, &in.didt,
+                    &in.agb, &in.safe}) {
       unsigned n = r->bits.n;
       if (n % 32) r->bits.w.back() &= (1u << (n % 32)) - 1u;
     }
@@ -589,6 +621,9 @@ static void test_irq(Tb& tb) {
       {"infeasible", &tb.in.alloc, 1, LM_IRQ_ALLOC_INFEASIBLE_SHIFT, false},
       {"tel_stale", &tb.in.pm, NR, LM_IRQ_TEL_STALE_SHIFT, false},
       {"violation", &tb.in.didt, NR, LM_IRQ_DIDT_VIOLATION_SHIFT, false},
+      {"raise", &tb.in.safe, 1, LM_IRQ_FAULT_SHIFT, true},
+      {"log_drop", &tb.in.safe, 1, LM_IRQ_LOG_OVERFLOW_SHIFT, true},
+      {"core_failsafe", &tb.in.safe, NC, LM_IRQ_FAILSAFE_SHIFT, false},
   };
   for (auto& s : sources) {
     unsigned element = s.count - 1;
@@ -958,6 +993,235 @@ static void test_didt_agb(Tb& tb) {
   tb.check(tb.read(LM_ACTIVE(LM_AGB_WINDOW)) == 0x00020203u, "value written before LOCK applied");
 }
 
+// Supervision records, fault log, their commands and interrupts
+static void test_safe(Tb& tb) {
+  auto clear_safe = [&]() {
+    for (auto& w : tb.in.safe.bits.w) w = 0;
+  };
+
+  // Reset values and every word of the supervision window
+  for (unsigned c = 0; c < NC; c++) tb.check(tb.read(LM_SAFE_CORE(c)) == 0, "SAFE_CORE reset");
+  for (unsigned r = 0; r < NR; r++) tb.check(tb.read(LM_SAFE_RAIL(r)) == 0, "SAFE_RAIL reset");
+  for (uint32_t a : {LM_SAFE_PKG, LM_SAFE_LOG_STAMP, LM_SAFE_LOG_ENTRY, LM_SAFE_LOG_POP,
+                     LM_SAFE_LOG_OVERFLOW})
+    tb.check(tb.read(a) == 0, "supervision scalar reset");
+  for (uint32_t a = 0x8A00u; a < 0x8C00u; a += 4) {
+    tb.read(a);
+    tb.apb(true, a, 0);
+  }
+
+  // Field positions, one bit at a time, against the document's layout
+  for (unsigned c : {0u, NC / 2, NC - 1}) {
+    for (unsigned k = 0; k < SAFE_CORE_KINDS; k++) {
+      clear_safe();
+      tb.in.safe.set("core_fault", c, 1u << k);
+      tb.idle(1);
+      tb.check(tb.read(LM_SAFE_CORE(c)) == (1u << k), "SAFE_CORE fault bit");
+    }
+    clear_safe();
+    tb.in.safe.set("core_failsafe", c, 1);
+    tb.idle(1);
+    tb.check(tb.read(LM_SAFE_CORE(c)) == LM_SAFE_FAILSAFE_MASK, "SAFE_CORE fail-safe bit 8");
+    if (c > 0) tb.check(tb.read(LM_SAFE_CORE(c - 1)) == 0, "neighbour core clear");
+  }
+  for (unsigned r : {0u, NR - 1}) {
+    for (unsigned k = 0; k < SAFE_RAIL_KINDS; k++) {
+      clear_safe();
+      tb.in.safe.set("rail_fault", r, 1u << k);
+      tb.idle(1);
+      tb.check(tb.read(LM_SAFE_RAIL(r)) == (1u << k), "SAFE_RAIL fault bit");
+    }
+    clear_safe();
+    tb.in.safe.set("rail_failsafe", r, 1);
+    tb.idle(1);
+    tb.check(tb.read(LM_SAFE_RAIL(r)) == LM_SAFE_FAILSAFE_MASK, "SAFE_RAIL fail-safe bit 8");
+  }
+  clear_safe();
+  tb.in.safe.set("pkg_fault", 0, 0x15u);
+  tb.in.safe.set("pkg_failsafe", 0, 1);
+  tb.idle(1);
+  tb.check(tb.read(LM_SAFE_PKG) == 0x115u, "SAFE_PKG fields");
+  clear_safe();
+  tb.in.safe.set("head_stamp", 0, 0xDEADBEEFu);
+  tb.in.safe.set("head_code", 0, LM_FAULT_CLK_ACK);
+  tb.in.safe.set("head_index", 0, 0x2Au);
+  tb.in.safe.set("log_count", 0, LM_LOG_DEPTH);
+  tb.in.safe.set("log_overflow", 0, 0xFFFFu);
+  tb.idle(1);
+  tb.check(tb.read(LM_SAFE_LOG_STAMP) == 0xDEADBEEFu, "SAFE_LOG_STAMP");
+  tb.check(tb.read(LM_SAFE_LOG_ENTRY) == 0x00102A0Au, "SAFE_LOG_ENTRY code, index and count");
+  tb.check(tb.read(LM_SAFE_LOG_OVERFLOW) == 0xFFFFu, "SAFE_LOG_OVERFLOW");
+  tb.check(tb.read(LM_SAFE_LOG_POP) == 0, "SAFE_LOG_POP reads zero");
+
+  // Random records, every register read through the model
+  for (unsigned round = 0; round < 6; round++) {
+    for (auto& w : tb.in.safe.bits.w) w = tb.rng();
+    if (tb.in.safe.bits.n % 32) tb.in.safe.bits.w.back() &= (1u << (tb.in.safe.bits.n % 32)) - 1u;
+    tb.idle(1);
+    for (unsigned c = 0; c < NC; c++) tb.read(LM_SAFE_CORE(c));
+    for (unsigned r = 0; r < NR; r++) tb.read(LM_SAFE_RAIL(r));
+    for (uint32_t a : {LM_SAFE_PKG, LM_SAFE_LOG_STAMP, LM_SAFE_LOG_ENTRY, LM_SAFE_LOG_OVERFLOW})
+      tb.read(a);
+  }
+  clear_safe();
+  tb.idle(2);
+
+  // Access types and PSLVERR cases
+  tb.check(tb.apb(true, LM_SAFE_LOG_STAMP, 0).err, "SAFE_LOG_STAMP write errors");
+  tb.check(tb.apb(true, LM_SAFE_LOG_ENTRY, 0xFFFFFFFFu).err, "SAFE_LOG_ENTRY write errors");
+  tb.check(tb.cmd_none(), "refused write drives no command");
+  if (NC < LM_MAX_CORES) {
+    tb.check(tb.apb(false, LM_SAFE_CORE(NC), 0).err, "SAFE_CORE(NUM_CORES) read errors");
+    tb.check(tb.apb(true, LM_SAFE_CORE(NC), 0xFu).err, "SAFE_CORE(NUM_CORES) write errors");
+    tb.check(tb.cmd_none(), "no clear for a missing core");
+    tb.check(tb.apb(false, LM_SAFE_CORE(LM_MAX_CORES - 1), 0).err, "last core slot errors");
+  }
+  if (NR < LM_MAX_RAILS) {
+    tb.check(tb.apb(false, LM_SAFE_RAIL(NR), 0).err, "SAFE_RAIL(NUM_RAILS) read errors");
+    tb.check(tb.apb(true, LM_SAFE_RAIL(NR), 0x1Fu).err, "SAFE_RAIL(NUM_RAILS) write errors");
+    tb.check(tb.cmd_none(), "no clear for a missing rail");
+  }
+  for (uint32_t a : {LM_SAFE_CORE(0) + 1, LM_SAFE_RAIL(0) + 2, LM_SAFE_PKG + 3, LM_SAFE_LOG_POP + 1})
+    tb.check(tb.apb(true, a, 0xFFFFFFFFu).err, "misaligned supervision address errors");
+  for (uint32_t a = LM_SAFE_LOG_OVERFLOW + 4; a < 0x8C00u; a += 4)
+    tb.check(tb.apb(false, a, 0).err, "unmapped address after the log errors");
+  tb.check(tb.apb(true, LM_SAFE_CORE(0), 0xFu, 0x1u).err, "partial strobe errors");
+  tb.check(tb.cmd_none(), "partial strobe drives no clear");
+  tb.check(tb.apb(true, LM_SAFE_LOG_POP, 1u, 0xEu).err, "partial strobe pop errors");
+  tb.check(tb.cmd_none(), "partial strobe drives no pop");
+
+  // W1C clears, one cycle after the write completes. tb.write returns in
+  // that cycle.
+  for (unsigned c : {0u, NC - 1}) {
+    for (uint32_t mask : {0x1u, 0x6u, 0xFu}) {
+      tb.check(tb.write(LM_SAFE_CORE(c), mask | 0xFFFFFE00u), "SAFE_CORE write");
+      tb.check(tb.cmd_core(c) == mask, "core_clr pulse carries the written bits");
+      for (unsigned o = 0; o < NC; o++)
+        if (o != c) tb.check(tb.cmd_core(o) == 0, "no clear of another core");
+      tb.idle(1);
+      tb.check(tb.cmd_none(), "core_clr lasts one cycle");
+    }
+  }
+  tb.check(tb.write(LM_SAFE_CORE(0), LM_SAFE_FAILSAFE_MASK), "write of the RO bit accepted");
+  tb.check(tb.cmd_none(), "RO bit 8 ignored");
+  for (unsigned r : {0u, NR - 1}) {
+    tb.check(tb.write(LM_SAFE_RAIL(r), 0xFFFFFFFFu), "SAFE_RAIL write");
+    tb.check(tb.cmd_rail(r) == 0x1Fu, "rail_clr pulse");
+    tb.idle(1);
+    tb.check(tb.cmd_none(), "rail_clr lasts one cycle");
+    tb.check(tb.write(LM_SAFE_RAIL(r), 1u << LM_SAFE_RAIL_WAKE_BOUND_SHIFT), "SAFE_RAIL one bit");
+    tb.check(tb.cmd_rail(r) == 0x8u, "rail_clr of WAKE_BOUND only");
+  }
+  tb.check(tb.write(LM_SAFE_PKG, 0x1FFu), "SAFE_PKG write");
+  tb.check(tb.cmd_pkg() == 0x1Fu && !tb.cmd_pop(), "pkg_clr pulse");
+  tb.idle(1);
+  tb.check(tb.cmd_none(), "pkg_clr lasts one cycle");
+
+  // Pop and overflow clear
+  tb.check(tb.write(LM_SAFE_LOG_POP, 1u), "pop write");
+  tb.check(tb.cmd_pop(), "log_pop pulse");
+  tb.idle(1);
+  tb.check(tb.cmd_none(), "log_pop lasts one cycle");
+  tb.check(tb.write(LM_SAFE_LOG_POP, 0xFFFFFFFEu), "pop write without bit 0");
+  tb.check(tb.cmd_none(), "no pop without bit 0");
+  tb.check(tb.write(LM_SAFE_LOG_OVERFLOW, 0u), "overflow write of zero");
+  tb.check(tb.cmd_overflow_clr() && !tb.cmd_pop(), "any write clears the overflow count");
+  tb.idle(1);
+  tb.check(tb.cmd_none(), "overflow_clr lasts one cycle");
+  tb.check(tb.write(LM_SAFE_LOG_OVERFLOW, 0xFFFFFFFFu), "overflow write of ones");
+  tb.check(tb.cmd_overflow_clr(), "overflow_clr again");
+  tb.idle(1);
+
+  // Interrupt sources
+  tb.write(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK);
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  const uint32_t not_empty = 1u << LM_IRQ_LOG_NOT_EMPTY_SHIFT;
+  tb.in.safe.set("log_count", 0, 1);
+  tb.idle(3);
+  tb.check(tb.read(LM_IRQ_STATUS) == not_empty, "LOG_NOT_EMPTY when the count leaves 0");
+  tb.check(tb.top->lm_irq, "lm_irq from LOG_NOT_EMPTY");
+  tb.write(LM_IRQ_STATUS, not_empty);
+  tb.in.safe.set("log_count", 0, 5);
+  tb.idle(2);
+  tb.in.safe.set("log_count", 0, LM_LOG_DEPTH);
+  tb.idle(2);
+  tb.check(tb.read(LM_IRQ_STATUS) == 0, "no LOG_NOT_EMPTY while the count grows from 1");
+  tb.in.safe.set("log_count", 0, 0);
+  tb.idle(1);
+  tb.check(tb.read(LM_IRQ_STATUS) == 0, "no interrupt when the log empties");
+  tb.in.safe.set("log_count", 0, 2);
+  tb.idle(2);
+  tb.check(tb.read(LM_IRQ_STATUS) == not_empty, "LOG_NOT_EMPTY after 0 again");
+  tb.write(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK & ~not_empty);
+  tb.idle(2);
+  tb.check(!tb.top->lm_irq, "LOG_NOT_EMPTY masked");
+  tb.write(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK);
+  tb.in.safe.set("log_count", 0, 0);
+  tb.idle(1);
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+
+  // Count rising from 0 in the cycle the W1C of its bit completes
+  bool fired = false;
+  tb.on_cycle = [&]() {
+    if (!fired && tb.top->apb_pready && tb.top->apb_pwrite) {
+      tb.in.safe.set("log_count", 0, 1);
+      fired = true;
+    }
+  };
+  tb.write(LM_IRQ_STATUS, not_empty);
+  tb.on_cycle = nullptr;
+  tb.check(fired && (tb.read(LM_IRQ_STATUS) & not_empty), "LOG_NOT_EMPTY wins over its W1C");
+  tb.in.safe.set("log_count", 0, 0);
+  tb.idle(1);
+
+  // FAILSAFE follows the cores only
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  tb.in.safe.set("rail_failsafe", NR - 1, 1);
+  tb.in.safe.set("pkg_failsafe", 0, 1);
+  tb.idle(2);
+  tb.check(tb.read(LM_IRQ_STATUS) == 0, "rail and package fail-safe raise no interrupt");
+  tb.in.safe.set("core_failsafe", 0, 1);
+  tb.idle(2);
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_FAILSAFE_SHIFT), "FAILSAFE on a core");
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  tb.in.safe.set("core_failsafe", NC - 1, 1);
+  tb.idle(2);
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_FAILSAFE_SHIFT), "FAILSAFE on a second core");
+  clear_safe();
+  tb.idle(2);
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+
+  // Raise and drop pulses, one cycle each, in the same cycle
+  tb.in.safe.set("raise", 0, 1);
+  tb.in.safe.set("log_drop", 0, 1);
+  tb.idle(1);
+  tb.in.safe.set("raise", 0, 0);
+  tb.in.safe.set("log_drop", 0, 0);
+  tb.idle(2);
+  tb.check(tb.read(LM_IRQ_STATUS) ==
+               ((1u << LM_IRQ_FAULT_SHIFT) | (1u << LM_IRQ_LOG_OVERFLOW_SHIFT)),
+           "FAULT and LOG_OVERFLOW");
+  tb.write(LM_IRQ_STATUS, 1u << LM_IRQ_FAULT_SHIFT);
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_LOG_OVERFLOW_SHIFT), "W1C of one bit");
+  tb.write(LM_IRQ_ENABLE, 1u << LM_IRQ_FAULT_SHIFT);
+  tb.idle(2);
+  tb.check(!tb.top->lm_irq, "LOG_OVERFLOW masked");
+  tb.check(tb.read(LM_IRQ_ENABLE) == (1u << LM_IRQ_FAULT_SHIFT), "IRQ_ENABLE bit 15");
+  tb.write(LM_IRQ_ENABLE, 0xFFFFFFFFu);
+  tb.check(tb.read(LM_IRQ_ENABLE) == LM_IRQ_ALL_MASK, "IRQ_ENABLE has 19 bits");
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+
+  // LOCK covers the configuration and not the supervision commands
+  tb.check(tb.write(LM_LOCK, 1), "LOCK set");
+  for (uint32_t a : {LM_SAFE, LM_VF_TABLE(NR - 1, 7), LM_VF_GUARD(NR - 1), LM_VF_VRANGE,
+                     LM_AGB_WINDOW, LM_AGB_TARGET})
+    tb.check(tb.apb(true, a, tb.model.shadow(a)).err, "locked register refuses writes");
+  tb.check(tb.write(LM_SAFE_CORE(NC - 1), 0x2u) && tb.cmd_core(NC - 1) == 0x2u,
+           "SAFE_CORE clear under LOCK");
+  tb.check(tb.write(LM_SAFE_LOG_POP, 1u) && tb.cmd_pop(), "pop under LOCK");
+  tb.idle(1);
+}
+
 // The apply waits while a shadow write is inside the check window
 static void test_defer(Tb& tb) {
   uint32_t value = 0x2000u;
@@ -1126,6 +1390,7 @@ int main(int argc, char** argv) {
   else if (test == "counters") test_counters(tb);
   else if (test == "didt_agb") test_didt_agb(tb);
   else if (test == "defer") test_defer(tb);
+  else if (test == "safe") test_safe(tb);
   else if (test == "random") test_random(tb, transfers);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());

@@ -4,7 +4,7 @@ REGS_SIZES := default min max
 REGS_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_first_set.sv rtl/regs/lm_regs_pkg.sv rtl/regs/lm_regs_apb.sv \
   rtl/regs/lm_regs_time.sv rtl/regs/lm_regs_cfg_decode.sv rtl/regs/lm_regs_cfg_write.sv rtl/regs/lm_regs_cfg_read.sv \
   rtl/regs/lm_regs_check.sv rtl/regs/lm_regs_cfg.sv rtl/regs/lm_regs_stat.sv \
-  rtl/regs/lm_regs_count.sv rtl/regs/lm_regs.sv rtl/regs/lm_regs_chk.sv rtl/regs/lm_regs_bind.sv
+  rtl/regs/lm_regs_count.sv rtl/regs/lm_regs_safe.sv rtl/regs/lm_regs.sv rtl/regs/lm_regs_chk.sv rtl/regs/lm_regs_bind.sv
 REGS_CPP := dv/unit/regs/tb_regs.cpp dv/unit/regs/regs_model.cpp
 REGS_HDR := dv/unit/regs/regs_model.h sw/lm_regs.h
 
@@ -42,3 +42,6 @@ $(eval $(call REGS_TEST_RULE,didt_agb,min,15))
 $(eval $(call REGS_TEST_RULE,didt_agb,wide1,16))
 $(eval $(call REGS_TEST_RULE,defer,default,17))
 $(eval $(call REGS_TEST_RULE,defer,max,18))
+$(eval $(call REGS_TEST_RULE,safe,default,19))
+$(eval $(call REGS_TEST_RULE,safe,min,20))
+$(eval $(call REGS_TEST_RULE,safe,max,21))

@@ -75,6 +75,11 @@ Ports
      - in
      - cores
      - lower-only force to the fail-safe ratio
+   * - ``safe_vfseq_rail_q``
+     - in
+     - rails
+     - the rail is in supervisor fail-safe, raise its request code to the
+       fail-safe code
    * - ``droop_units_rail_droop_q``
      - in
      - rails
@@ -206,6 +211,29 @@ It carries the whole guardband at the lowest table ratio, the static
 guardband and the largest adaptive offset the fuses allow, so a rail coming
 out of reset or out of a regulator fault keeps its margin to the droop
 thresholds whatever offset ``lm_agb`` holds at that moment.
+
+While ``safe_vfseq_rail_q[r]`` is high the rail is in supervisor fail-safe,
+and its request code is raised to the fail-safe code,
+
+- ``Vreq = max(Vreq_n, min(max(failsafe_vcode, Vb), vmax))``,
+
+where ``Vreq_n`` is ``max(Vt, Vf)`` as above, computed with the core targets
+as they are, forces included. ``Vt`` and the ``vcode_target`` status do not
+include the fail-safe code. The raised ``Vreq`` is a voltage move like any
+other. It goes out at the next step boundary, in the decrease phase together
+with the frequency decreases of that step, and the increase phase of that
+step is skipped until it is acknowledged. When the input falls, ``Vreq``
+returns to ``Vreq_n`` and the decrease waits for the frequency decreases and
+for a cycle without droop as usual.
+
+``Vreq`` follows a change of ``safe_vfseq_rail_q[r]`` two cycles later (the
+input in cycle ``t`` is in ``Vreq`` from ``t+2``), and the step starts
+within the usual bound. The input does not hold frequency increases by
+itself. ``lm_safe`` forces every core of a rail in fail-safe through
+``safe_vfseq_force_q``, so their targets are at most ``F[r]``, and any
+increase stays under ``fmax(Vs)``. Bring-up and the regulator fault keep
+their own boot and fail-safe codes, and the raised ``Vreq`` applies from the
+first normal step after them.
 
 Safe voltage and the invariant
 ------------------------------
@@ -703,5 +731,11 @@ and then.
      - an offset step down and lowered targets during a droop, where the
        voltage decrease waits for the droop to end and for the clock
        decreases
+   * - ``vfseq_safe_rail``
+     - supervisor fail-safe raised on half of the rails in the middle of a
+       climb, with and without the forces of their cores, then dropped.
+       The request code must equal the fail-safe ``Vreq``, the raise must go
+       out with or after the frequency decreases and before any later
+       increase, and the rails must settle back on their normal targets
 
 Every test runs on a fixed seed from random initial state and passes.

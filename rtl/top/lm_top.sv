@@ -133,6 +133,7 @@ module lm_top
   logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
   logic           [NUM_RAILS-1:0]                 safe_agb_hold_q;
   logic           [NUM_RAILS-1:0]                 didt_safe_violation_q;
+  logic           [NUM_RAILS-1:0]                 safe_vfseq_rail_q;
   lm_safe_stat_t                                  safe_regs_stat_q;
   lm_safe_cmd_t                                   regs_safe_cmd_q;
 
@@ -142,6 +143,7 @@ module lm_top
   assign safe_droop_level_q = '0;
   assign safe_vfseq_force_q = '0;
   assign safe_agb_hold_q    = '0;
+  assign safe_vfseq_rail_q  = '0;
   assign safe_regs_stat_q   = '0;
 
   // REGISTER FILE
@@ -355,6 +357,7 @@ module lm_top
       .fuse_lm_agb_max         (fuse_lm_agb_max),
       .therm_vfseq_force_q     (therm_vfseq_force_q),
       .safe_vfseq_force_q      (safe_vfseq_force_q),
+      .safe_vfseq_rail_q       (safe_vfseq_rail_q),
       .droop_units_rail_droop_q(droop_units_rail_droop_q),
       .snsif_vfseq_need_q      (snsif_vfseq_need_q),
       .lm_clk_ratio            (lm_clk_ratio),

@@ -16,6 +16,8 @@ module lm_vfseq_plan
     input  logic [      OFFSET_W-1:0]              fuse_agb_max,
     input  logic [       VCODE_W-1:0]              vmin,
     input  logic [       VCODE_W-1:0]              vmax,
+    input  logic [       VCODE_W-1:0]              failsafe_vcode,
+    input  logic                                   safe_rail,        // supervisor fail-safe
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] run_target,
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_reach,
     input  logic [       VCODE_W-1:0]              vcode_safe,
@@ -58,6 +60,10 @@ module lm_vfseq_plan
   logic        [     VCODE_W-1:0]              lowest_need_q;
   logic signed [      VSUM_W-1:0]              base_sum;
   logic        [     VCODE_W-1:0]              base_floor_d;
+  logic        [     VCODE_W-1:0]              safe_code;
+  logic        [     VCODE_W-1:0]              safe_floor_d;
+  logic        [     VCODE_W-1:0]              safe_floor_q;
+  logic        [     VCODE_W-1:0]              vreq_normal;
 
   // TABLE IN USE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,7 +202,8 @@ module lm_vfseq_plan
     if (need_q > floor_code) begin
       floor_code = need_q;
     end
-    vreq_d = (floor_code > vcode_target_q) ? floor_code : vcode_target_q;
+    vreq_normal = (floor_code > vcode_target_q) ? floor_code : vcode_target_q;
+    vreq_d      = (safe_floor_q > vreq_normal) ? safe_floor_q : vreq_normal;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -254,6 +261,26 @@ module lm_vfseq_plan
       base_floor_q <= '0;
     end else if (pipe_en) begin
       base_floor_q <= base_floor_d;
+    end
+  end
+
+  // SUPERVISOR FLOOR
+  // A rail in supervisor fail-safe requests at least the fail-safe code,
+  // floored by the base floor and capped at vmax. It is registered so the
+  // request code keeps the depth of the normal target.
+  always_comb begin
+    safe_code    = (failsafe_vcode > base_floor_q) ? failsafe_vcode : base_floor_q;
+    safe_floor_d = '0;
+    if (safe_rail) begin
+      safe_floor_d = (safe_code < vmax) ? safe_code : vmax;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      safe_floor_q <= '0;
+    end else if (pipe_en) begin
+      safe_floor_q <= safe_floor_d;
     end
   end
 

@@ -204,6 +204,7 @@ class Bench {
   bool therm_force_[kCores];
   bool safe_force_[kCores];
   bool droop_[kRails] = {};
+  bool safe_rail_[kRails] = {};
   int snsif_lag_[kRails] = {};
   int snsif_hold_[kRails] = {};  // -1 follows the need with a lag, otherwise a fixed value
   struct ScheduledAck {
@@ -329,6 +330,7 @@ class Bench {
     }
     for (int r = 0; r < kRails; r++) {
       put(t->droop, r, 1, droop_[r]);
+      put(t->safe_rail, r, 1, safe_rail_[r]);
       droop_applied_[r] = droop_[r];
       int need_in;
       if (snsif_hold_[r] >= 0) {
@@ -451,6 +453,11 @@ class Bench {
     return std::max(need_lo, std::min(need_lo + cfg_.guardband[r] + cfg_.agb_max[r], cfg_.vmax));
   }
 
+  // Request code of a rail in supervisor fail-safe, before the max with the normal Vreq.
+  int safe_floor(int r) const {
+    return std::min(std::max(cfg_.fs_vcode, base_floor(r)), cfg_.vmax);
+  }
+
   int rail_vt(int r, int max_target) const {
     int v = need_of(in_use_[r], max_target) + std::max(cfg_.guardband[r] + cfg_.agb[r], 0);
     return std::min(std::max(v, cfg_.vmin), cfg_.vmax);
@@ -489,7 +496,8 @@ class Bench {
       }
       const int need_run = need_of(in_use_[r], max_exposure);
       const int guarded = std::min(need_run + cfg_.guardband[r] + cfg_.agb[r], cfg_.vmax);
-      const int vreq = std::max(vt, std::max(need_run, guarded));
+      int vreq = std::max(vt, std::max(need_run, guarded));
+      if (safe_rail_[r]) vreq = std::max(vreq, safe_floor(r));
       check(vr_[r].vack == vreq, "settled rail code", r, vr_[r].vack, vreq);
       check(static_cast<int>(get(t->need, r * 8, 8)) == need_of(in_use_[r], max_exposure),
             "settled need", r, get(t->need, r * 8, 8), need_of(in_use_[r], max_exposure));
@@ -1716,6 +1724,176 @@ bool test_agb_lower(Bench& b) {
   return b.errors_ == 0;
 }
 
+// Supervisor fail-safe raised in the middle of a climb and dropped again.
+// Returns the settled code each rail would hold without the input.
+void normal_codes(Bench& b, int* code) {
+  for (int r = 0; r < kRails; r++) {
+    int max_target = 0;
+    for (int k = 0; k < kPerRail; k++) max_target = std::max(max_target, b.core_target(r * kPerRail + k));
+    const int need_run = need_of(b.in_use_[r], max_target);
+    const int guarded = std::min(need_run + b.cfg_.guardband[r] + b.cfg_.agb[r], b.cfg_.vmax);
+    code[r] = std::max(b.rail_vt(r, max_target), std::max(need_run, guarded));
+  }
+}
+
+// Steps until settled and checks every regulator rise of a rail whose input
+// has been high for three cycles, and every increase against the raise.
+struct SafeWatch {
+  long since[kRails];
+  long raise_rise[kRails];
+  long raise_ack[kRails];
+  int raise_code[kRails];
+};
+
+bool settle_watch(Bench& b, SafeWatch& w, long limit) {
+  long quiet = 0;
+  long rises[kRails];
+  size_t acks[kRails];
+  for (int r = 0; r < kRails; r++) rises[r] = b.vr_rises_[r], acks[r] = b.vr_ack_log_[r].size();
+  for (long i = 0; i < limit && b.errors_ < 20; i++) {
+    b.step();
+    for (int r = 0; r < kRails; r++) {
+      if (b.vr_rises_[r] != rises[r]) {
+        rises[r] = b.vr_rises_[r];
+        const long rise = b.cycle_ - 1;
+        if (b.safe_rail_[r] && rise >= w.since[r] + 3) {
+          const int code = b.vr_rise_code_[r];
+          b.check(code >= b.safe_floor(r), "request code under the fail-safe floor", r, code,
+                  b.safe_floor(r));
+          if (w.raise_rise[r] < 0) {
+            w.raise_rise[r] = rise;
+            w.raise_code[r] = code;
+            // The raise goes out at a boundary, so no increase is open on the rail.
+            for (int k = 0; k < kPerRail; k++) {
+              const ClkAgent& a = b.clk_[r * kPerRail + k];
+              b.check(!(a.busy && a.next > a.cur), "fail-safe raise with an increase open",
+                      r * kPerRail + k, a.next, a.cur);
+            }
+          }
+        }
+      }
+      while (acks[r] < b.vr_ack_log_[r].size()) {
+        const auto& e = b.vr_ack_log_[r][acks[r]++];
+        if (w.raise_rise[r] >= 0 && w.raise_ack[r] < 0 && e.first > w.raise_rise[r]) {
+          w.raise_ack[r] = e.first;
+        }
+      }
+    }
+    bool any = false;
+    for (int c = 0; c < kCores; c++) any = any || b.clk_[c].busy;
+    for (int r = 0; r < kRails; r++) any = any || b.vr_[r].busy;
+    quiet = any ? 0 : quiet + 1;
+    if (quiet > 300) return true;
+  }
+  return false;
+}
+
+bool test_safe_rail(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  b.cfg_.fs_vcode = 200;
+  bring_up(b);
+  b.cfg_.incr_spacing = 8;
+  b.cfg_.incr_step = 16;
+  set_targets_random(b, 30, 60);
+  to_tick(b);
+  if (!b.settle(30000)) b.error("safe_rail: no settle");
+  b.check_settled("safe_rail settled before");
+
+  // Raise the input on the even rails once rail 0 is climbing. Rail 0 also
+  // has its cores forced, as the supervisor does, and rail 2 does not.
+  set_targets_random(b, 90, 120);
+  to_tick(b);
+  clear_logs(b);
+  if (!wait_increases(b, 2, 4000)) b.error("safe_rail: no climb on rail 0");
+  int normal[kRails];
+  normal_codes(b, normal);
+  SafeWatch w;
+  for (int r = 0; r < kRails; r++) {
+    w.since[r] = b.cycle_;
+    w.raise_rise[r] = w.raise_ack[r] = -1;
+    w.raise_code[r] = 0;
+    b.safe_rail_[r] = (r % 2) == 0;
+    b.check(!b.safe_rail_[r] || b.safe_floor(r) > normal[r], "floor above the normal code", r,
+            b.safe_floor(r), normal[r]);
+  }
+  for (int k = 0; k < kPerRail; k++) b.safe_force_[k] = true;
+  clear_logs(b);
+  if (!settle_watch(b, w, 40000)) b.error("safe_rail: no settle while raised");
+  for (int r = 0; r < kRails; r++) {
+    if (!b.safe_rail_[r]) continue;
+    if (w.raise_rise[r] < 0 || w.raise_ack[r] < 0) {
+      b.error("safe_rail: rail %d made no acknowledged raise", r);
+      continue;
+    }
+    b.check(w.raise_code[r] == b.safe_floor(r), "fail-safe request code", r, w.raise_code[r],
+            b.safe_floor(r));
+    for (const auto& e : b.increase_log_[r]) {
+      b.check(e.cycle <= w.raise_rise[r] || e.cycle > w.raise_ack[r],
+              "increase between the fail-safe raise and its acknowledge", e.core, e.cycle,
+              w.raise_ack[r]);
+    }
+  }
+  b.check_settled("safe_rail settled while raised");
+
+  // Drop the input during a droop on rail 0. The decrease back to the normal
+  // code waits for the droop.
+  for (int k = 0; k < kPerRail; k++) b.safe_force_[k] = false;
+  b.droop_[0] = true;
+  b.step();
+  for (int r = 0; r < kRails; r++) b.safe_rail_[r] = false;
+  const long decreases = b.vr_decrease_rises_[0];
+  b.run(1200);
+  b.check(b.vr_decrease_rises_[0] == decreases, "voltage decrease during the droop", 0,
+          b.vr_decrease_rises_[0], decreases);
+  b.droop_[0] = false;
+  if (!b.settle(40000)) b.error("safe_rail: no settle after the drop");
+  b.check(b.vr_decrease_rises_[0] > decreases, "decrease back to the normal code", 0,
+          b.vr_decrease_rises_[0], decreases);
+  b.check_settled("safe_rail settled after the drop");
+
+  // Floors decided by the base floor and by vmax, with the cores at the
+  // lowest ratio.
+  struct Case {
+    int fs_vcode;
+    int agb_max;
+    int vmax;
+  };
+  const Case cases[] = {{95, 40, 255}, {200, 0, 170}};
+  for (const Case& k : cases) {
+    b.cfg_.fs_vcode = k.fs_vcode;
+    b.cfg_.vmax = k.vmax;
+    for (int r = 0; r < kRails; r++) b.cfg_.agb_max[r] = k.agb_max;
+    for (int c = 0; c < kCores; c++) b.target_[c] = 0;
+    to_tick(b);
+    if (!b.settle(40000)) b.error("safe_rail: no settle at the lowest ratio");
+    b.check_settled("safe_rail settled low");
+    normal_codes(b, normal);
+    for (int r = 0; r < kRails; r++) {
+      b.safe_rail_[r] = true;
+      w.since[r] = b.cycle_;
+      w.raise_rise[r] = w.raise_ack[r] = -1;
+    }
+    clear_logs(b);
+    if (!settle_watch(b, w, 40000)) b.error("safe_rail: no settle on the floor");
+    for (int r = 0; r < kRails; r++) {
+      const int floor = b.safe_floor(r);
+      b.check(floor > normal[r], "floor above the normal code", r, floor, normal[r]);
+      b.check(w.raise_code[r] == floor, "fail-safe request code", r, w.raise_code[r], floor);
+      b.check(b.vr_[r].vack == floor, "rail on the fail-safe floor", r, b.vr_[r].vack, floor);
+    }
+    const bool by_base = k.agb_max > 0;
+    for (int r = 0; r < kRails; r++) {
+      if (by_base) b.check(b.base_floor(r) > k.fs_vcode, "floor decided by Vb", r, b.base_floor(r), k.fs_vcode);
+      else b.check(k.fs_vcode > k.vmax, "floor decided by vmax", r, k.fs_vcode, k.vmax);
+    }
+    b.check_settled("safe_rail settled on the floor");
+    for (int r = 0; r < kRails; r++) b.safe_rail_[r] = false;
+    if (!b.settle(40000)) b.error("safe_rail: no settle after the floor");
+    b.check_settled("safe_rail settled after the floor");
+  }
+  return b.errors_ == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1751,6 +1929,7 @@ int main(int argc, char** argv) {
   else if (test == "floors") ok = test_floors(b);
   else if (test == "agb_raise") ok = test_agb_raise(b);
   else if (test == "agb_lower") ok = test_agb_lower(b);
+  else if (test == "safe_rail") ok = test_safe_rail(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

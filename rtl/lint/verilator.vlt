@@ -10,11 +10,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_ctrl_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/*" -match "Bits of signal are not used: 'regs_units_safe_cfg_q'*"
 
-// The interval stamp, the di/dt violation pulse and the supervision
-// commands go to the supervisor, which is not in this release.
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_units_stamp_q'*"
+// lm_safe takes the sticky violation flag from the di/dt status, so the
+// one-cycle violation pulse of lm_didt has no reader.
 lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'didt_safe_violation_q'*"
-lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'regs_safe_cmd_q'*"
 
 // The raise and drop pulses of the supervision record go to the interrupt
 // logic in lm_regs_count, and the record read mux has no use for them.

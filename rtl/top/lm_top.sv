@@ -137,15 +137,6 @@ module lm_top
   lm_safe_stat_t                                  safe_regs_stat_q;
   lm_safe_cmd_t                                   regs_safe_cmd_q;
 
-  // IDLE VALUES OF THE SUPERVISOR
-  // The supervisor is not in this release, so its outputs sit at the values
-  // it holds when disabled.
-  assign safe_droop_level_q = '0;
-  assign safe_vfseq_force_q = '0;
-  assign safe_agb_hold_q    = '0;
-  assign safe_vfseq_rail_q  = '0;
-  assign safe_regs_stat_q   = '0;
-
   // REGISTER FILE
   lm_regs u_regs (
       .clk                   (clk),
@@ -341,6 +332,35 @@ module lm_top
       .agb_vfseq_offset_q  (agb_vfseq_offset_q),
       .agb_regs_stat_q     (agb_regs_stat_q),
       .agb_regs_busy_q     (agb_regs_busy_q)
+  );
+
+  // SUPERVISOR
+  lm_safe u_safe (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_units_tick_q     (regs_units_tick_q),
+      .regs_units_stamp_q    (regs_units_stamp_q),
+      .regs_units_ctrl_q     (regs_units_ctrl_q),
+      .regs_units_safe_cfg_q (regs_units_safe_cfg_q),
+      .regs_safe_cmd_q       (regs_safe_cmd_q),
+      .regs_safe_sensor_off_q(regs_snsif_cfg_q.sensor_off),
+      .snsif_safe_bad_q      (snsif_regs_stat_q.bad),
+      .therm_safe_pub_q      (therm_units_pub_q),
+      .pmeter_safe_stale_q   (pmeter_units_pub_q.tel_stale),
+      .vfseq_safe_evt_q      (vfseq_units_evt_q),
+      .vfseq_safe_vr_fault_q (vfseq_regs_stat_q.vr_fault),
+      .vfseq_safe_clk_fault_q(vfseq_regs_stat_q.clk_fault),
+      .didt_safe_flag_q      (didt_regs_stat_q.violation),
+      .therm_safe_busy_q     (therm_regs_busy_q),
+      .pmeter_safe_busy_q    (pmeter_regs_busy_q),
+      .limit_safe_busy_q     (limit_regs_busy_q),
+      .alloc_safe_busy_q     (alloc_regs_busy_q),
+      .agb_safe_busy_q       (agb_regs_busy_q),
+      .safe_droop_level_q    (safe_droop_level_q),
+      .safe_vfseq_force_q    (safe_vfseq_force_q),
+      .safe_vfseq_rail_q     (safe_vfseq_rail_q),
+      .safe_agb_hold_q       (safe_agb_hold_q),
+      .safe_regs_stat_q      (safe_regs_stat_q)
   );
 
   // V-F SEQUENCER

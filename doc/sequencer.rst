@@ -221,8 +221,8 @@ where ``Vreq_n`` is ``max(Vt, Vf)`` as above, computed with the core targets
 as they are, forces included. ``Vt`` and the ``vcode_target`` status do not
 include the fail-safe code. The raised ``Vreq`` is a voltage move like any
 other. It goes out at the next step boundary, in the decrease phase together
-with the frequency decreases of that step, and the increase phase of that
-step is skipped until it is acknowledged. When the input falls, ``Vreq``
+with the frequency decreases of that step, and no frequency increase of the
+rail is requested before it is acknowledged. When the input falls, ``Vreq``
 returns to ``Vreq_n`` and the decrease waits for the frequency decreases and
 for a cycle without droop as usual.
 

@@ -27,3 +27,10 @@ set_false_path -from [get_ports rst_n]
 # test_mode is a strap that is held low in mission mode and changed only
 # with the clock stopped, so it is not timed here.
 set_false_path -from [get_ports test_mode]
+
+# FUSES
+# The fuse values are loaded before rst_n is released and do not change until
+# the next power-up, so no path from them is exercised in mission mode. The
+# sequencer's base floor adds them to the guardband in one stage, which is
+# only correct once they are stable, and the architecture states that they are.
+set_false_path -from [get_ports {fuse_lm_vf_offset* fuse_lm_agb_min* fuse_lm_agb_max*}]

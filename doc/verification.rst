@@ -688,6 +688,15 @@ give the figures. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 
+The thirteen supervisor tests pass against the block with ``lm_safe`` wired
+in ``lm_top``, each compared with the model every cycle, on seed 1 at the
+default size only. Each simulates 50 to 250 us. In
+``top_safe_capping_silent_rail`` the mean package power over the last 100
+intervals is 150,079 nJ against the 150,000 nJ limit (+0.05%), and the worst
+interval meter error of rails 1 to 3 is 0.11%. Before the checks were
+trusted, two one-line changes to the model were run against the block and
+each was reported (the pick register left out, and the fail-safe derived
+from the records without the raise).
+
 Coverage, formal proofs and layout have not been run on the whole block.
-Synthesis and pre-placement timing have (``make synth``). The supervisor
-tests run at the default size only.
+Synthesis and pre-placement timing have (``make synth``).

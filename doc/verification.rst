@@ -693,10 +693,12 @@ in ``lm_top``, each compared with the model every cycle, on seed 1 at the
 default size only. Each simulates 50 to 250 us. In
 ``top_safe_capping_silent_rail`` the mean package power over the last 100
 intervals is 150,079 nJ against the 150,000 nJ limit (+0.05%), and the worst
-interval meter error of rails 1 to 3 is 0.11%. Before the checks were
-trusted, two one-line changes to the model were run against the block and
-each was reported (the pick register left out, and the fail-safe derived
-from the records without the raise).
+interval meter error of rails 1 to 3 is 0.11%. To see that the comparison
+can fail, two one-line changes were made to a copy of the model and run
+against the block before it reached this branch. With the pick register left
+out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
+cycle of ``lm_irq``. With the fail-safe derived from the records alone,
+``top_safe_raise_again`` fails on the throttle of the cleared core.
 
 Coverage, formal proofs and layout have not been run on the whole block.
 Synthesis and pre-placement timing have (``make synth``).

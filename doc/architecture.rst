@@ -112,7 +112,7 @@ Core ``c`` sits on rail ``c / (NUM_CORES / NUM_RAILS)``.
      - 1/32 mV
    * - telemetry current
      - 16
-     - 1/128 A
+     - 1/32 A (full scale 2,048 A)
    * - power and energy per interval
      - 24
      - 1 nJ per interval (1 mW at 1 us)

@@ -53,7 +53,7 @@ Formats
      - unsigned, IR drop in u8.4 voltage codes per 2^16 current LSBs
    * - ``rail_curr`` (I)
      - 16
-     - unsigned, 1/128 A
+     - unsigned, 1/32 A
    * - Vmodel, IR drop, Vnet
      - 12
      - u8.4 voltage code
@@ -243,6 +243,9 @@ The IR drop and the residual are:
    Vnet = V - IR if V >= IR, else 0                 u8.4
    KV   = floor((K * Vnet + 8) / 2^4)               u10.8, rounded half up
    res  = clamp(code * 2^8 - KV, -2^(SENSOR_W+8), 2^(SENSOR_W+8) - 1)
+
+With the current LSB of 1/32 A and a voltage code of 5 mV, a rail resistance
+of R ohms is programmed as ``G = R * 100 * 2^16`` (1,311 for 0.2 mOhm).
 
 A visit updates the baseline when the code is in range and the rail is not
 frozen (``upd``). The update depends on the state seen at ``T+5``:

@@ -141,7 +141,7 @@ Ports
    * - ``vr_lm_tel_curr``
      - in
      - rails x 16
-     - telemetry current, 1/128 A per LSB, read when valid
+     - telemetry current, 1/32 A per LSB, read when valid
    * - ``fuse_lm_vf_offset``
      - in
      - rails x 8
@@ -468,8 +468,8 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
    * - 0x0440 + 4r
      - ``LIM_CURR_LIMIT(r)``
      - RW
-     - 0x00002000
-     - ``curr_limit[r]`` [15:0]
+     - 0x00000800
+     - ``curr_limit[r]`` [15:0], 1/32 A, reset 64 A
    * - 0x0500 + 4c
      - ``LIM_CORE(c)``
      - RW
@@ -648,7 +648,7 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
    * - 0x88A0 + 4r
      - ``PM_RAIL_TEL(r)``
      - RO
-     - ``rail_curr[r]`` [15:0], ``gain[r]`` [31:16]
+     - ``rail_curr[r]`` [15:0] (1/32 A), ``gain[r]`` [31:16]
    * - 0x88C0 + 4r
      - ``VF_RAIL_VCODE(r)``
      - RO

@@ -110,7 +110,7 @@ void pmeter_model::publish(const std::vector<std::vector<uint32_t>>& snapshot) {
 
     if (pass_.cal) {
       for (int r = 0; r < size_.rails; r++) {
-        const int64_t tel = int64_t((uint64_t(pass_.volt[r]) * pass_.curr[r]) >> 12);
+        const int64_t tel = int64_t((uint64_t(pass_.volt[r]) * pass_.curr[r]) >> 10);
         diff_[r] += tel - int64_t(rail_power[r]);
         if (pass_.stale[r]) taint_[r] = true;
       }

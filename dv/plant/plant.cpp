@@ -560,7 +560,7 @@ void Plant::run_telemetry() {
       const uint32_t volt = static_cast<uint32_t>(
           clamp_int(static_cast<int>(std::lround(v * 1e3 * 32.0)), 0, 65535));
       const uint32_t curr = static_cast<uint32_t>(
-          clamp_int(static_cast<int>(std::lround(i * 128.0)), 0, 65535));
+          clamp_int(static_cast<int>(std::lround(i * 32.0)), 0, 65535));
       rail.tel_pending.push_back({now + params_.tel_latency, {volt, curr}});
       rail.tel_v_sum = 0;
       rail.tel_i_sum = 0;

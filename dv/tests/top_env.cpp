@@ -147,7 +147,7 @@ void TopEnv::default_config() {
   for (unsigned r = 0; r < kNumRails; ++r) {
     cfg.k_gain[r] = std::min<uint32_t>(k, 1023);
     cfg.ir_gain[r] = static_cast<uint32_t>(
-        std::lround(params.rails[r].r_ohm * 25.0 * 65536.0));
+        std::lround(params.rails[r].r_ohm * 100.0 * 65536.0));
   }
   const double lo = params.sensor_k * 450.0 / 5.0 + params.sensor_offset;
   const double hi = params.sensor_k * 1300.0 / 5.0 + params.sensor_offset;

@@ -19,7 +19,7 @@ constexpr uint32_t kRequest = 164;
 constexpr uint32_t kFloor = 40;
 constexpr uint32_t kTempLimitOff = 1023;
 constexpr double kCodesPerC = 8.0;  // thermal code, 0.125 C per LSB
-constexpr double kTelPerAmp = 128.0;  // telemetry current, 1/128 A per LSB
+constexpr double kTelPerAmp = 32.0;  // telemetry current, 1/32 A per LSB
 
 // Hot cores are spread over the rails, two on each rail at the default size.
 bool hot_core(unsigned core) { return core % 4 == 0; }

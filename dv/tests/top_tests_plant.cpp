@@ -82,7 +82,7 @@ int plant_check(const TestArgs& args) {
     h.check(std::fabs(code_c - env.plant->temperature_c(c)) < 1.0, "thermal code of core %u", c);
   }
 
-  // Telemetry units: 1/32 mV and 1/128 A, about once per interval
+  // Telemetry units: 1/32 mV and 1/32 A, about once per interval
   uint64_t valid = 0;
   double volt = 0, curr = 0;
   for (unsigned n = 0; n < 4 * 533; ++n) {
@@ -90,7 +90,7 @@ int plant_check(const TestArgs& args) {
     if (h.in().vr_lm_tel_valid[0]) {
       ++valid;
       volt = h.in().vr_lm_tel_volt[0] / 32.0;
-      curr = h.in().vr_lm_tel_curr[0] / 128.0;
+      curr = h.in().vr_lm_tel_curr[0] / 32.0;
     }
   }
   h.check(valid >= 3 && valid <= 5, "telemetry valid %llu times in four intervals",

@@ -22,7 +22,7 @@ module lm_pmeter_cal
   localparam int unsigned DIFF_W = 40;
   localparam int unsigned DIFF_HALF_W = DIFF_W / 2;
   localparam int unsigned TEL_PROD_W = 2 * TEL_W;
-  localparam int unsigned TEL_SHIFT = 12;
+  localparam int unsigned TEL_SHIFT = 10;  // 1/32 mV x 1/32 A to mW
   localparam int unsigned TEL_POWER_W = TEL_PROD_W - TEL_SHIFT;
   localparam int unsigned ERR_W = POWER_W + 2;
   localparam int unsigned WINDOW_W = 16;

@@ -365,7 +365,7 @@ package lm_regs_pkg;
     cfg.limit.aw_margin = BUDGET_W'(64);
     cfg.limit.pkg_max = '1;
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      cfg.limit.curr_limit[r] = 16'h2000;
+      cfg.limit.curr_limit[r] = 16'h0800;
     end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       cfg.limit.temp_limit[c] = THERM_W'(720);

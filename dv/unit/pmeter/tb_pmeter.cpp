@@ -153,7 +153,7 @@ class Model {
     if (cal_on) {
       bool end = window >= (1u << cfg.cal_log2) - 1;
       for (int r = 0; r < kRails; ++r) {
-        int64_t p = static_cast<int64_t>((uint64_t(samp_volt[r]) * samp_curr[r]) >> 12);
+        int64_t p = static_cast<int64_t>((uint64_t(samp_volt[r]) * samp_curr[r]) >> 10);
         diff[r] += p - static_cast<int64_t>(rec.rail[r]);
         if (rec.stale[r]) taint[r] = true;
         if (end) {
@@ -371,7 +371,7 @@ int main(int argc, char** argv) {
             double p = g_true[r] * double(model.raw_rail[r]);
             tel_valid[r] = true;
             tel_volt[r] = 28800;
-            tel_curr[r] = static_cast<unsigned>(std::min(65535.0, std::round(p * 4096.0 / 28800.0)));
+            tel_curr[r] = static_cast<unsigned>(std::min(65535.0, std::round(p * 1024.0 / 28800.0)));
           }
         }
         put_bits(top->tel_valid, r, 1, tel_valid[r]);

@@ -139,6 +139,9 @@ Formats
    * - error ``e`` and measurement step ``dm`` of a PI loop
      - signed 24 bits after ``sat24``
      -
+   * - ``rail_curr``, ``curr_limit``
+     - unsigned 16 bits, 1/32 A
+     - full scale 2,048 A
    * - products ``ki x e`` and ``kp x dm``
      - signed 34 bits after ``sat34``
      - value x 2^-16
@@ -177,7 +180,7 @@ itself, so saturation and anti-windup act on one register.
      - ``aw_margin``
      - 255
    * - current, rail r
-     - ``rail_curr[r]``
+     - lower of ``rail_curr[r]`` and the previous pass's sample
      - ``curr_limit[r]``
      - ``curr_kp``, ``curr_ki``
      - max of ``target[c]`` over the cores of rail r
@@ -205,21 +208,55 @@ format of ``temp``, so both count 1/128 C. ``target`` and ``sum`` come from
 The update of one loop, with ``m_prev`` the measurement the loop used in its
 previous pass, is:
 
-#. ``e = sat24(s - m)`` and ``dm = sat24(m - m_prev)``.
+#. ``d = s - m`` and ``dm = sat24(m - m_prev)``.
+#. ``e = 0`` if ``-b < d < b``, otherwise ``e = sat24(min(d, r))``.
 #. ``u1 = u + sat34(ki x e) - sat34(kp x dm)``, exact, as a signed value.
 #. ``u2 = clamp(u1, (A - M) x 2^16, (A + M) x 2^16)``, the tracking clamp.
 #. ``u3 = clamp(u2, 0, R x 2^16)``, the saturation.
 #. ``u = u3`` and ``m_prev = m``. The loop output is ``u3 >> 16``.
 
-``A - M`` can be negative and ``A + M`` can exceed ``R``. The tracking clamp
-comes first, so when ``A - M`` is above ``R`` the state settles at
-``R x 2^16``.
+The rise bound is ``r = floor(s / 8)`` and the dead band ``b = floor(s / 64)``
+for the current loops, both 0 when ``s`` is not positive. The other loops
+have no dead band (``b = 0``). ``A - M`` can be negative and ``A + M`` can
+exceed ``R``. The tracking clamp comes first, so when ``A - M`` is above
+``R`` the state settles at ``R x 2^16``.
 
 The tracking clamp keeps every output within the margin of what was actually
 applied, above and below. A loop that is not in control therefore waits one
 margin above the applied value, and a loop held up by floors (a limit below
 the floor sum) waits one margin below it. Both take over in the next pass
 when conditions change.
+
+Rise bound
+~~~~~~~~~~
+
+The rise bound limits how fast a loop raises its output while the measurement
+is far below the setpoint, as after a release from below the floors or from a
+ceiling of 0. The output then climbs by at most ``ki x s / 8 x 2^-16`` per
+pass, which the four intervals from a published value to its measurement can
+follow. A fall is never bounded, so a sudden rise of power is cut as fast as
+before. Without the bound the burst loop released from below the floors
+raised its budget by a whole package margin per pass. Power reached 2.39
+times the burst limit in an 8-interval mean and the 2^5 window peaked at
+1.070 of the limit (``make windup``).
+
+Current loop
+~~~~~~~~~~~~
+
+The current loop differs from the others in two ways, both because of how
+rail current moves on a loaded rail:
+
+- It acts on the lower of this pass's ``rail_curr[r]`` and the sample of the
+  previous pass. Each change of a rail's voltage code lets its current jump
+  by about 12% for one interval while the droop thresholds follow. The loop
+  sees such a jump two intervals late, when it is already over, and
+  integrating it only moves the voltage again, which starts the next jump.
+  A real rise of current is seen one pass later than before.
+- It does not integrate an error within ``s / 64`` of the limit. The rail's
+  frequency increases wait while the rail is in droop, so a higher ceiling
+  mostly raises the rail voltage, and the current then moves in steps of
+  about 2% at each V-F point. Without the dead band the integrator crept
+  across a point, stepped back and stepped again.
 
 EWMAs
 ~~~~~
@@ -336,22 +373,24 @@ sets every state to its reset value and ends.
      - 65535 x 2^16
    * - ``u`` of the current and thermal loops
      - 255 x 2^16
-   * - ``trim``, both ``S``, every ``m_prev``
+   * - ``trim``, both ``S``, every ``m_prev``, each rail's previous sample
      - 0
    * - primed flag, sustained-unclamped flag
      - 0
 
 The first enabled pass after reset or after a disabled pass finds the primed
 flag clear. It loads both EWMAs with ``P << 20`` instead of filtering, uses
-``dm = 0`` in every loop, holds the trim (the unclamped flag is clear), and
+``dm = 0`` in every loop and ``rail_curr[r]`` alone as the current
+measurement, holds the trim (the unclamped flag is clear), and
 sets the primed flag. Every loop then starts from its reset state, which the
 tracking clamp pulls to one margin above the applied value at once.
 
 When ``tel_stale[r]`` is set in ``pmeter_limit_pub_q`` the current loop of rail r
 is not run. Its state is set to ``failsafe_ratio x 2^16`` and its ``m_prev`` to
 ``rail_curr[r]``, so the rail ceiling is the fail-safe ratio and the loop
-resumes from it without a proportional kick once telemetry returns. A stale
-rail has no effect while the loops are disabled.
+resumes from it without a proportional kick once telemetry returns. The
+previous sample is taken in every enabled pass, stale or not. A stale rail
+has no effect while the loops are disabled.
 
 Bumpless change
 ~~~~~~~~~~~~~~~
@@ -407,6 +446,16 @@ jump to twice the limit, and a 16-bit error would cap the integral step at
 about 64 codes per interval and let the burst window overshoot. Other packages scale
 ``sust_ki`` and ``burst_ki`` with the inverse of their nJ per code.
 
+A rail of eight cores on heavy work moves about 0.86 A, or 27 telemetry
+steps, per ceiling code, with the same four intervals of delay. The current
+loop integrates only outside its dead band, where the error is small, so it
+needs more gain than the package loops to catch a slow drift of the rail
+current (leakage warming, a guardband step) before the 8-interval mean
+leaves the 2% band. In ``make limits`` and ``make windup`` kp 128 and ki
+384 met every current step. With kp 128 and ki 256 the 10% step down took
+210 us, and with kp 64 and ki 512 the 10% step up took 311 us. Other rails
+scale both gains with the inverse of their steps per code.
+
 .. list-table::
    :header-rows: 1
 
@@ -416,6 +465,8 @@ about 64 codes per interval and let the burst window overshoot. Other packages s
      - 64, 128
    * - ``burst_kp``, ``burst_ki``
      - 64, 128
+   * - ``curr_kp``, ``curr_ki``
+     - 128, 384
    * - ``trim_ki``, ``trim_range``
      - 1, 2% of ``sust_limit``
    * - ``aw_margin``
@@ -478,7 +529,9 @@ pipelined datapath that accepts one update per cycle, in the order of the
 pass above. Each product is formed from two 16 x 12 partial products of the
 high and low halves of the 24-bit operand, and the two pairs of multipliers
 sit alone in their stages with registered operands. An update is written back
-eight cycles after it is issued. The EWMAs, the trim, the burst setpoint and
+eight cycles after it is issued. The saturation stage also applies the
+dead band and the rise bound, which the stage before it forms from the
+setpoint. The EWMAs, the trim, the burst setpoint and
 the rail maxima of the targets are formed by a short prelude while the thermal
 updates run. The EWMA state update is split over two stages and the new
 windows are ready in cycle 5. The burst setpoint takes three more stages

@@ -25,6 +25,7 @@ void limit_model::clear_states() {
   sust_ = loop{int64_t(65535) << 16, 0};
   burst_ = loop{int64_t(65535) << 16, 0};
   curr_.assign(size_.rails, loop{int64_t(255) << 16, 0});
+  curr_last_.assign(size_.rails, 0);
   therm_.assign(size_.cores, loop{int64_t(255) << 16, 0});
   trim_ = 0;
   sust_ewma_ = burst_ewma_ = 0;
@@ -34,8 +35,12 @@ void limit_model::clear_states() {
 
 // One velocity-form PI update; returns whether the clamps left u1 unchanged
 bool limit_model::update(loop& state, int64_t measure, int64_t setpoint, uint32_t kp, uint32_t ki,
-                         int64_t applied, int64_t margin, int64_t range, bool first) {
-  const int64_t e = sat24(setpoint - measure);
+                         int64_t applied, int64_t margin, int64_t range, bool first, bool deadband) {
+  // Rise bound of 1/8 of the setpoint, and the current loop's dead band of 1/64
+  const int64_t rise = setpoint > 0 ? setpoint >> 3 : 0;
+  const int64_t band = deadband && setpoint > 0 ? setpoint >> 6 : 0;
+  const int64_t error = setpoint - measure;
+  const int64_t e = (error < band && error > -band) ? 0 : sat24(std::min(error, rise));
   const int64_t dm = first ? 0 : sat24(measure - state.m_prev);
   const int64_t u1 = state.u + sat34(int64_t(ki) * e) - sat34(int64_t(kp) * dm);
   const int64_t u2 = clamp64(u1, (applied - margin) * 65536, (applied + margin) * 65536);
@@ -80,29 +85,32 @@ void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& 
   // Thermal loops
   for (int c = 0; c < size_.cores; c++) {
     update(therm_[c], therm.temp[c], int64_t(lim.temp_limit[c]) * 16, lim.therm_kp, lim.therm_ki,
-           alloc.target[c], lim.aw_margin, 255, first);
+           alloc.target[c], lim.aw_margin, 255, first, false);
   }
 
   // Current loops
   const int per_rail = size_.cores_per_rail();
   for (int r = 0; r < size_.rails; r++) {
+    const int64_t sample = power.rail_curr[r];
+    const int64_t measure = first ? sample : std::min(sample, curr_last_[r]);
+    curr_last_[r] = sample;
     if (power.tel_stale[r]) {
       curr_[r].u = int64_t(cfg.safe.failsafe_ratio) << 16;
-      curr_[r].m_prev = power.rail_curr[r];
+      curr_[r].m_prev = sample;
       continue;
     }
     int64_t highest = 0;
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) highest = std::max<int64_t>(highest, alloc.target[c]);
-    update(curr_[r], power.rail_curr[r], lim.curr_limit[r], lim.curr_kp, lim.curr_ki, highest,
-           lim.aw_margin, 255, first);
+    update(curr_[r], measure, lim.curr_limit[r], lim.curr_kp, lim.curr_ki, highest, lim.aw_margin, 255,
+           first, true);
   }
 
   // Package loops
   const int64_t margin = std::min<int64_t>(int64_t(lim.aw_margin) * size_.cores, 65535);
   update(burst_, pkg, burst_setpoint(lim), lim.burst_kp, lim.burst_ki, alloc.sum, margin, lim.pkg_max,
-         first);
+         first, false);
   unclamped_ = update(sust_, pkg, int64_t(lim.sust_limit) + trim_, lim.sust_kp, lim.sust_ki, alloc.sum,
-                      margin, lim.pkg_max, first);
+                      margin, lim.pkg_max, first, false);
   primed_ = true;
 }
 

@@ -75,7 +75,7 @@ struct TopConfig {
   uint32_t burst_shift = 5;
   uint32_t sust_kp = 64, sust_ki = 128, trim_ki = 1, trim_range = 2000;
   uint32_t burst_kp = 64, burst_ki = 128;
-  uint32_t curr_kp = 16, curr_ki = 64;
+  uint32_t curr_kp = 128, curr_ki = 384;
   uint32_t therm_kp = 16, therm_ki = 64;
   uint32_t aw_margin = 16;
   uint32_t pkg_max = 0xFFFF;

@@ -123,6 +123,8 @@ module lm_limit
   state_t sust_state_q;
   logic [NUM_CORES-1:0][TEMP_W-1:0] therm_prev_q;
   logic [NUM_RAILS-1:0][TEL_W-1:0] rail_prev_q;
+  logic [NUM_RAILS-1:0][TEL_W-1:0] rail_last_q;  // raw sample of the previous pass
+  logic [NUM_RAILS-1:0][TEL_W-1:0] rail_meas;
   logic [POWER_W-1:0] burst_prev_q;
   logic [POWER_W-1:0] sust_prev_q;
 
@@ -141,6 +143,7 @@ module lm_limit
   logic [BUDGET_W-1:0] issue_applied;
   logic [BUDGET_W-1:0] issue_margin;
   logic [BUDGET_W-1:0] issue_range;
+  logic issue_deadband;
 
   // Write-back
   logic wb_valid;
@@ -424,6 +427,19 @@ module lm_limit
   assign issue_core = CORE_IDX_W'(issue_index);
   assign issue_rail = RAIL_IDX_W'(issue_index - index_t'(NUM_CORES));
 
+  // RAIL CURRENT
+  // The current loop acts on the lower of the last two samples. A one-interval
+  // excursion ends before the loop can act on it, and integrating it only
+  // moves the rail voltage, which starts the next excursion.
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      rail_meas[r] = pmeter_limit_pub_q.rail_curr[r];
+      if (primed_q && (rail_last_q[r] < rail_meas[r])) begin
+        rail_meas[r] = rail_last_q[r];
+      end
+    end
+  end
+
   // OPERAND SELECT
   always_comb begin
     issue_meas     = '0;
@@ -435,6 +451,7 @@ module lm_limit
     issue_applied  = '0;
     issue_margin   = regs_limit_cfg_q.aw_margin;
     issue_range    = CEIL_RANGE;
+    issue_deadband = 1'b0;
     unique case (issue_kind)
       KIND_THERM: begin
         issue_meas = MEAS_W'(therm_limit_pub_q.temp[issue_core]);
@@ -446,13 +463,14 @@ module lm_limit
         issue_applied = BUDGET_W'(alloc_limit_pub_q.target[issue_core]);
       end
       KIND_RAIL: begin
-        issue_meas     = MEAS_W'(pmeter_limit_pub_q.rail_curr[issue_rail]);
+        issue_meas     = MEAS_W'(rail_meas[issue_rail]);
         issue_prev     = MEAS_W'(rail_prev_q[issue_rail]);
         issue_setpoint = $signed(SETP_W'(regs_limit_cfg_q.curr_limit[issue_rail]));
         issue_kp       = regs_limit_cfg_q.curr_kp;
         issue_ki       = regs_limit_cfg_q.curr_ki;
         issue_state    = rail_state_q[issue_rail];
         issue_applied  = BUDGET_W'(rail_max_q[issue_rail]);
+        issue_deadband = 1'b1;
       end
       KIND_BURST: begin
         issue_meas     = pmeter_limit_pub_q.pkg_power;
@@ -504,6 +522,7 @@ module lm_limit
       .issue_applied (issue_applied),
       .issue_margin  (issue_margin),
       .issue_range   (issue_range),
+      .issue_deadband(issue_deadband),
       .wb_valid      (wb_valid),
       .wb_index      (wb_index),
       .wb_state      (wb_state),
@@ -537,9 +556,11 @@ module lm_limit
       if (!rst_n) begin
         rail_state_q[r] <= CEIL_STATE_INIT;
         rail_prev_q[r]  <= '0;
+        rail_last_q[r]  <= '0;
       end else if (clear) begin
         rail_state_q[r] <= CEIL_STATE_INIT;
         rail_prev_q[r]  <= '0;
+        rail_last_q[r]  <= '0;
       end else begin
         if (wb_valid && (wb_index == index_t'(NUM_CORES + r))) begin
           if (pmeter_limit_pub_q.tel_stale[r]) begin
@@ -549,7 +570,9 @@ module lm_limit
           end
         end
         if (issue_valid && (issue_index == index_t'(NUM_CORES + r))) begin
-          rail_prev_q[r] <= pmeter_limit_pub_q.rail_curr[r];
+          rail_prev_q[r] <= pmeter_limit_pub_q.tel_stale[r] ? pmeter_limit_pub_q.rail_curr[r]
+              : rail_meas[r];
+          rail_last_q[r] <= pmeter_limit_pub_q.rail_curr[r];
         end
       end
     end

@@ -22,6 +22,7 @@ module lm_limit_pi
     input  logic        [   BUDGET_W-1:0] issue_applied,
     input  logic        [   BUDGET_W-1:0] issue_margin,
     input  logic        [   BUDGET_W-1:0] issue_range,
+    input  logic                          issue_deadband,
     output logic                          wb_valid,
     output logic        [    INDEX_W-1:0] wb_index,
     output logic        [    STATE_W-1:0] wb_state,
@@ -38,6 +39,8 @@ module lm_limit_pi
   localparam int unsigned TERM_W = STATE_W + 2;  // saturated product, +-2^33
   localparam int unsigned SUM_W = STATE_W + 4;
   localparam int unsigned BOUND_W = BUDGET_W + 2;
+  localparam int unsigned RISE_SHIFT = 3;  // rise error bound, 1/8 of the setpoint
+  localparam int unsigned BAND_SHIFT = 6;  // dead band, 1/64 of the setpoint
 
   localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERR_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
@@ -59,12 +62,16 @@ module lm_limit_pi
     logic [BUDGET_W-1:0]      applied;
     logic [BUDGET_W-1:0]      margin;
     logic [BUDGET_W-1:0]      range;
+    logic                     deadband;
   } operand_stage_t;
 
   // Raw error, measurement step and tracking window
   typedef struct packed {
     index_t                        index;
     logic signed [ERR_RAW_W-1:0]   error;
+    logic signed [ERR_RAW_W-1:0]   rise_max;
+    logic signed [ERR_RAW_W-1:0]   band_high;
+    logic signed [ERR_RAW_W-1:0]   band_low;
     logic signed [DMEAS_RAW_W-1:0] dmeas;
     logic [GAIN_CTRL_W-1:0]        kp;
     logic [GAIN_CTRL_W-1:0]        ki;
@@ -213,6 +220,7 @@ module lm_limit_pi
       operand_q.applied  <= issue_applied;
       operand_q.margin   <= issue_margin;
       operand_q.range    <= issue_range;
+      operand_q.deadband <= issue_deadband;
     end
   end
 
@@ -220,12 +228,16 @@ module lm_limit_pi
   always_comb begin
     error_d.index = operand_q.index;
     error_d.error = ERR_RAW_W'(operand_q.setpoint) - $signed(ERR_RAW_W'(operand_q.meas));
+    error_d.rise_max = (operand_q.setpoint > 0) ? ERR_RAW_W'(operand_q.setpoint >>> RISE_SHIFT) : '0;
+    error_d.band_high = (operand_q.deadband && (operand_q.setpoint > 0)) ?
+        ERR_RAW_W'(operand_q.setpoint >>> BAND_SHIFT) : '0;
+    error_d.band_low = -error_d.band_high;
     error_d.dmeas = $signed(DMEAS_RAW_W'(operand_q.meas)) - $signed(DMEAS_RAW_W'(operand_q.prev));
-    error_d.kp    = operand_q.kp;
-    error_d.ki    = operand_q.ki;
+    error_d.kp = operand_q.kp;
+    error_d.ki = operand_q.ki;
     error_d.state = operand_q.state;
-    error_d.low   = $signed(BOUND_W'(operand_q.applied)) - $signed(BOUND_W'(operand_q.margin));
-    error_d.high  = $signed(BOUND_W'(operand_q.applied)) + $signed(BOUND_W'(operand_q.margin));
+    error_d.low = $signed(BOUND_W'(operand_q.applied)) - $signed(BOUND_W'(operand_q.margin));
+    error_d.high = $signed(BOUND_W'(operand_q.applied)) + $signed(BOUND_W'(operand_q.margin));
     error_d.range = operand_q.range;
   end
 
@@ -235,10 +247,16 @@ module lm_limit_pi
     end
   end
 
-  // SATURATION
+  // DEAD BAND, RISE BOUND AND SATURATION
   always_comb begin
     sat_d.index = error_q.index;
-    sat_d.error = sat_error(error_q.error);
+    if ((error_q.error < error_q.band_high) && (error_q.error > error_q.band_low)) begin
+      sat_d.error = '0;
+    end else if (error_q.error > error_q.rise_max) begin
+      sat_d.error = sat_error(error_q.rise_max);
+    end else begin
+      sat_d.error = sat_error(error_q.error);
+    end
     sat_d.dmeas = sat_error(ERR_RAW_W'(error_q.dmeas));
     sat_d.kp    = error_q.kp;
     sat_d.ki    = error_q.ki;

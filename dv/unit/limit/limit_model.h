@@ -60,6 +60,7 @@ class LimitModel {
     burst_u_ = sust_u_ = int64_t(65535) << 16;
     therm_prev_.assign(cores_, 0);
     rail_prev_.assign(rails_, 0);
+    rail_last_.assign(rails_, 0);
     burst_prev_ = sust_prev_ = 0;
     sust_s_ = burst_s_ = 0;
     trim_ = 0;
@@ -97,18 +98,22 @@ class LimitModel {
 
     for (int c = 0; c < cores_; ++c) {
       update(therm_u_[c], therm_prev_[c], in.temp[c], int64_t(cfg.temp_limit[c]) * 16, cfg.therm_kp,
-             cfg.therm_ki, target[c], cfg.aw_margin, 255);
+             cfg.therm_ki, target[c], cfg.aw_margin, 255, false);
     }
     for (int r = 0; r < rails_; ++r) {
+      // The lower of this sample and the previous one
+      const int64_t sample = in.rail_curr[r];
+      const int64_t measure = primed_ ? std::min(sample, rail_last_[r]) : sample;
+      rail_last_[r] = sample;
       if (in.tel_stale[r]) {
         rail_u_[r] = int64_t(cfg.failsafe_ratio) << 16;
-        rail_prev_[r] = in.rail_curr[r];
+        rail_prev_[r] = sample;
         continue;
       }
       uint32_t high = 0;
       for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
-      update(rail_u_[r], rail_prev_[r], in.rail_curr[r], cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki,
-             high, cfg.aw_margin, 255);
+      update(rail_u_[r], rail_prev_[r], measure, cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki, high,
+             cfg.aw_margin, 255, true);
     }
     // Burst setpoint
     const int64_t lead = std::max<int64_t>(int64_t(cfg.burst_shift) - 5, 0);
@@ -116,9 +121,9 @@ class LimitModel {
     const int64_t burst_setpoint =
         std::clamp<int64_t>(burst_ewma + headroom * (int64_t(1) << lead), 0, (int64_t(1) << 24) - 1);
     update(burst_u_, burst_prev_, p, burst_setpoint, cfg.burst_kp, cfg.burst_ki, alloc_sum, m_pkg,
-           cfg.pkg_max);
+           cfg.pkg_max, false);
     unclamped_ = update(sust_u_, sust_prev_, p, int64_t(cfg.sust_limit) + trim_, cfg.sust_kp,
-                        cfg.sust_ki, alloc_sum, m_pkg, cfg.pkg_max);
+                        cfg.sust_ki, alloc_sum, m_pkg, cfg.pkg_max, false);
     primed_ = true;
   }
 
@@ -147,9 +152,11 @@ class LimitModel {
  private:
   // Velocity-form PI, proportional on the measurement; returns true when no clamp acted.
   bool update(int64_t& u, int64_t& prev, int64_t m, int64_t s, uint32_t kp, uint32_t ki, int64_t applied,
-              int64_t margin, int64_t range) const {
+              int64_t margin, int64_t range, bool deadband) const {
     const int64_t m_prev = primed_ ? prev : m;
-    const int64_t e = sat24(s - m);
+    const int64_t rise = s > 0 ? floor_shift(s, 3) : 0;
+    const int64_t band = deadband && s > 0 ? floor_shift(s, 6) : 0;
+    const int64_t e = (s - m < band && s - m > -band) ? 0 : sat24(std::min(s - m, rise));
     const int64_t dm = sat24(m - m_prev);
     const int64_t u1 = u + sat_term(int64_t(ki) * e) - sat_term(int64_t(kp) * dm);
     int64_t u2 = std::clamp<int64_t>(u1, (applied - margin) * 65536, (applied + margin) * 65536);
@@ -160,7 +167,7 @@ class LimitModel {
   }
 
   int cores_, rails_;
-  std::vector<int64_t> therm_u_, rail_u_, therm_prev_, rail_prev_;
+  std::vector<int64_t> therm_u_, rail_u_, therm_prev_, rail_prev_, rail_last_;
   int64_t burst_u_ = 0, sust_u_ = 0, burst_prev_ = 0, sust_prev_ = 0;
   int64_t sust_s_ = 0, burst_s_ = 0, trim_ = 0;
   bool primed_ = false, unclamped_ = false;

@@ -12,7 +12,7 @@ namespace loops {
 namespace {
 
 constexpr double kNjPerCode = 60.0;  // plant power per ratio code per core
-constexpr double kCurrPerCodeMax = 10.0;  // plant rail current per ratio code, 1/128 A
+constexpr double kCurrPerCodeMax = 10.0;  // plant rail current per ratio code, telemetry LSBs
 constexpr int kPlantDelay = 2;  // ticks from a published target to the metered power
 
 int expected_limit_busy(const Bench& b, bool enabled) {

@@ -226,7 +226,7 @@ Ports
    * - ``vr_lm_tel_volt``, ``vr_lm_tel_curr``
      - in
      - rails x 16
-     - telemetry voltage (1/32 mV) and current (1/128 A)
+     - telemetry voltage (1/32 mV) and current (1/32 A)
    * - ``vfseq_pmeter_vmean_q``
      - in
      - rails x 12
@@ -381,8 +381,11 @@ The record published at tick ``k+1`` carries the current sampled at tick ``k``
 in ``rail_curr`` and the stale flag of that pass in ``tel_stale``, whether or
 not the meter is enabled.
 
-Telemetry power is ``p_r = floor(volt * curr / 2^12)``, a 20-bit value in mW,
-which is nJ per interval at 1 us.
+Telemetry power is ``p_r = floor(volt * curr / 2^10)``, a 22-bit value in mW,
+which is nJ per interval at 1 us. The current LSB of 1/32 A gives a full scale
+of 2,048 A, so a rail of 64 cores at full load (about 1,050 A on the plant)
+does not clip. Rail current in the published record, in ``PM_RAIL_TEL`` and
+in ``curr_limit`` uses the same LSB.
 
 Gain calibration
 ~~~~~~~~~~~~~~~~
@@ -513,3 +516,35 @@ The thermal pass takes ``NUM_CORES + 3`` cycles. The meter pass is the read
 walk of ``G * NUM_EVENTS`` cycles, four cycles of MAC pipeline, the stream of
 the last group, twelve post-processing stages and, with calibration on, one
 cycle per rail plus six.
+
+Accuracy against the die
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The meter scales dynamic energy by the square of the interval-mean modelled
+voltage, which is the regulator's side of the rail. The die's energy per
+event rises faster than V² because of the short-circuit share, about as
+V^2.3 near 0.9 V on the plant, and follows the die voltage, which sits below
+the modelled voltage by the IR drop and ripples with the load. The plant's
+energy law is a fair model of silicon, so the error lies with the meter. One
+gain per rail fits one voltage, and a rail that moves between two voltages
+keeps errors of opposite sign at the two ends.
+
+We traced the resonant workload alone, which moves every core between ratios
+80 and 140 every six intervals (``make metering`` restricted to that
+workload, with temporary plant switches):
+
+- The error follows the rail voltage almost linearly, from +1.4% at a die
+  mean of 855 mV to -2.7% at 1,015 mV.
+- The die mean stays 9 to 11 mV below the modelled mean over the whole swing,
+  so the DC drop is a near-constant factor that the gain absorbs.
+- The short-circuit share alone predicts a spread of 4.7% over that swing,
+  about what is seen (4.1%).
+- With the short-circuit share removed from the plant and the bench fit
+  repeated, the worst interval is 2.25% instead of 3.78%. The rest was not
+  analysed further.
+
+The meter therefore still misses 3% on the resonant workload. Closing it
+needs a voltage factor that is not a pure square, for example
+``v² (1 + a (v - v0))`` with ``a`` in a register, fitted from the bench
+kernels at 0.75 V and 0.95 V that already give the event energies. It is not
+built.

@@ -228,9 +228,14 @@ module lm_limit_pi
   always_comb begin
     error_d.index = operand_q.index;
     error_d.error = ERR_RAW_W'(operand_q.setpoint) - $signed(ERR_RAW_W'(operand_q.meas));
-    error_d.rise_max = (operand_q.setpoint > 0) ? ERR_RAW_W'(operand_q.setpoint >>> RISE_SHIFT) : '0;
-    error_d.band_high = (operand_q.deadband && (operand_q.setpoint > 0)) ?
-        ERR_RAW_W'(operand_q.setpoint >>> BAND_SHIFT) : '0;
+    error_d.rise_max = '0;
+    error_d.band_high = '0;
+    if (operand_q.setpoint > 0) begin
+      error_d.rise_max = ERR_RAW_W'(operand_q.setpoint >>> RISE_SHIFT);
+      if (operand_q.deadband) begin
+        error_d.band_high = ERR_RAW_W'(operand_q.setpoint >>> BAND_SHIFT);
+      end
+    end
     error_d.band_low = -error_d.band_high;
     error_d.dmeas = $signed(DMEAS_RAW_W'(operand_q.meas)) - $signed(DMEAS_RAW_W'(operand_q.prev));
     error_d.kp = operand_q.kp;

@@ -215,9 +215,11 @@ previous pass, is:
 #. ``u3 = clamp(u2, 0, R x 2^16)``, the saturation.
 #. ``u = u3`` and ``m_prev = m``. The loop output is ``u3 >> 16``.
 
-The rise bound is ``r = floor(s / 8)`` and the dead band ``b = floor(s / 64)``
-for the current loops, both 0 when ``s`` is not positive. The other loops
-have no dead band (``b = 0``). ``A - M`` can be negative and ``A + M`` can
+The rise bound is ``r = floor(s / 8)`` for the current, burst and sustained
+loops. The thermal loops have no rise bound (``r = d``). The dead band is
+``b = floor(s / 64)`` for the current loops and 0 for the others. Both ``r``
+and ``b`` are 0 when ``s`` is not positive, where ``d`` cannot be positive
+either. ``A - M`` can be negative and ``A + M`` can
 exceed ``R``. The tracking clamp comes first, so when ``A - M`` is above
 ``R`` the state settles at ``R x 2^16``.
 
@@ -230,15 +232,24 @@ when conditions change.
 Rise bound
 ~~~~~~~~~~
 
-The rise bound limits how fast a loop raises its output while the measurement
-is far below the setpoint, as after a release from below the floors or from a
-ceiling of 0. The output then climbs by at most ``ki x s / 8 x 2^-16`` per
+The rise bound limits how fast a package or current loop raises its output
+while the measurement is far below the setpoint, as after a release from
+below the floors or from a ceiling of 0. The output then climbs by at most ``ki x s / 8 x 2^-16`` per
 pass, which the four intervals from a published value to its measurement can
 follow. A fall is never bounded, so a sudden rise of power is cut as fast as
 before. Without the bound the burst loop released from below the floors
 raised its budget by a whole package margin per pass. Power reached 2.39
 times the burst limit in an 8-interval mean and the 2^5 window peaked at
 1.070 of the limit (``make windup``).
+
+The bound also applies to a loop that is not in control and follows a rising
+applied value from one margin above it. The thermal loops are left out for
+that reason. With small gains, a thermal loop far below its limit would hold
+back frequency increases. At ki 32 and a limit of 87.5 C it would have
+climbed 0.68 codes per pass instead of 3.1, and ``model_pipeline`` found the
+targets still climbing after its 40 intervals of settling. A core heats far
+more slowly than the ceiling moves, so the thermal loop has no release
+overshoot to bound.
 
 Current loop
 ~~~~~~~~~~~~

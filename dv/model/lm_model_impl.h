@@ -159,7 +159,7 @@ class limit_model {
   void clear_states();
   int64_t burst_setpoint(const limit_cfg& lim) const;
   bool update(loop& state, int64_t measure, int64_t setpoint, uint32_t kp, uint32_t ki, int64_t applied,
-              int64_t margin, int64_t range, bool first, bool deadband);
+              int64_t margin, int64_t range, bool first, bool deadband, bool bounded);
   model_size size_;
   loop sust_{0, 0}, burst_{0, 0};
   std::vector<loop> curr_, therm_;

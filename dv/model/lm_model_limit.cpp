@@ -35,11 +35,13 @@ void limit_model::clear_states() {
 
 // One velocity-form PI update; returns whether the clamps left u1 unchanged
 bool limit_model::update(loop& state, int64_t measure, int64_t setpoint, uint32_t kp, uint32_t ki,
-                         int64_t applied, int64_t margin, int64_t range, bool first, bool deadband) {
-  // Rise bound of 1/8 of the setpoint, and the current loop's dead band of 1/64
-  const int64_t rise = setpoint > 0 ? setpoint >> 3 : 0;
-  const int64_t band = deadband && setpoint > 0 ? setpoint >> 6 : 0;
+                         int64_t applied, int64_t margin, int64_t range, bool first, bool deadband,
+                         bool bounded) {
+  // Rise bound of 1/8 of the setpoint except on the thermal loops, and the
+  // current loop's dead band of 1/64
   const int64_t error = setpoint - measure;
+  const int64_t rise = bounded && setpoint > 0 ? setpoint >> 3 : error;
+  const int64_t band = deadband && setpoint > 0 ? setpoint >> 6 : 0;
   const int64_t e = (error < band && error > -band) ? 0 : sat24(std::min(error, rise));
   const int64_t dm = first ? 0 : sat24(measure - state.m_prev);
   const int64_t u1 = state.u + sat34(int64_t(ki) * e) - sat34(int64_t(kp) * dm);
@@ -85,7 +87,7 @@ void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& 
   // Thermal loops
   for (int c = 0; c < size_.cores; c++) {
     update(therm_[c], therm.temp[c], int64_t(lim.temp_limit[c]) * 16, lim.therm_kp, lim.therm_ki,
-           alloc.target[c], lim.aw_margin, 255, first, false);
+           alloc.target[c], lim.aw_margin, 255, first, false, false);
   }
 
   // Current loops
@@ -102,15 +104,15 @@ void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& 
     int64_t highest = 0;
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) highest = std::max<int64_t>(highest, alloc.target[c]);
     update(curr_[r], measure, lim.curr_limit[r], lim.curr_kp, lim.curr_ki, highest, lim.aw_margin, 255,
-           first, true);
+           first, true, true);
   }
 
   // Package loops
   const int64_t margin = std::min<int64_t>(int64_t(lim.aw_margin) * size_.cores, 65535);
   update(burst_, pkg, burst_setpoint(lim), lim.burst_kp, lim.burst_ki, alloc.sum, margin, lim.pkg_max,
-         first, false);
+         first, false, true);
   unclamped_ = update(sust_, pkg, int64_t(lim.sust_limit) + trim_, lim.sust_kp, lim.sust_ki, alloc.sum,
-                      margin, lim.pkg_max, first, false);
+                      margin, lim.pkg_max, first, false, true);
   primed_ = true;
 }
 

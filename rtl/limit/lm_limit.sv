@@ -144,6 +144,7 @@ module lm_limit
   logic [BUDGET_W-1:0] issue_margin;
   logic [BUDGET_W-1:0] issue_range;
   logic issue_deadband;
+  logic issue_rise_bound;
 
   // Write-back
   logic wb_valid;
@@ -442,16 +443,17 @@ module lm_limit
 
   // OPERAND SELECT
   always_comb begin
-    issue_meas     = '0;
-    issue_prev     = '0;
-    issue_setpoint = '0;
-    issue_kp       = '0;
-    issue_ki       = '0;
-    issue_state    = '0;
-    issue_applied  = '0;
-    issue_margin   = regs_limit_cfg_q.aw_margin;
-    issue_range    = CEIL_RANGE;
-    issue_deadband = 1'b0;
+    issue_meas       = '0;
+    issue_prev       = '0;
+    issue_setpoint   = '0;
+    issue_kp         = '0;
+    issue_ki         = '0;
+    issue_state      = '0;
+    issue_applied    = '0;
+    issue_margin     = regs_limit_cfg_q.aw_margin;
+    issue_range      = CEIL_RANGE;
+    issue_deadband   = 1'b0;
+    issue_rise_bound = 1'b1;
     unique case (issue_kind)
       KIND_THERM: begin
         issue_meas = MEAS_W'(therm_limit_pub_q.temp[issue_core]);
@@ -461,6 +463,7 @@ module lm_limit
         issue_ki = regs_limit_cfg_q.therm_ki;
         issue_state = therm_state_q[issue_core];
         issue_applied = BUDGET_W'(alloc_limit_pub_q.target[issue_core]);
+        issue_rise_bound = 1'b0;
       end
       KIND_RAIL: begin
         issue_meas     = MEAS_W'(rail_meas[issue_rail]);
@@ -509,24 +512,25 @@ module lm_limit
       .FRAC_W (FRAC_W),
       .STATE_W(STATE_W)
   ) u_pi (
-      .clk           (clk_gated),
-      .rst_n         (rst_n),
-      .issue_valid   (issue_valid),
-      .issue_index   (issue_index),
-      .issue_meas    (issue_meas),
-      .issue_prev    (issue_prev),
-      .issue_setpoint(issue_setpoint),
-      .issue_kp      (issue_kp),
-      .issue_ki      (issue_ki),
-      .issue_state   (issue_state),
-      .issue_applied (issue_applied),
-      .issue_margin  (issue_margin),
-      .issue_range   (issue_range),
-      .issue_deadband(issue_deadband),
-      .wb_valid      (wb_valid),
-      .wb_index      (wb_index),
-      .wb_state      (wb_state),
-      .wb_unclamped  (wb_unclamped)
+      .clk             (clk_gated),
+      .rst_n           (rst_n),
+      .issue_valid     (issue_valid),
+      .issue_index     (issue_index),
+      .issue_meas      (issue_meas),
+      .issue_prev      (issue_prev),
+      .issue_setpoint  (issue_setpoint),
+      .issue_kp        (issue_kp),
+      .issue_ki        (issue_ki),
+      .issue_state     (issue_state),
+      .issue_applied   (issue_applied),
+      .issue_margin    (issue_margin),
+      .issue_range     (issue_range),
+      .issue_deadband  (issue_deadband),
+      .issue_rise_bound(issue_rise_bound),
+      .wb_valid        (wb_valid),
+      .wb_index        (wb_index),
+      .wb_state        (wb_state),
+      .wb_unclamped    (wb_unclamped)
   );
 
   // THERMAL LOOP STATES

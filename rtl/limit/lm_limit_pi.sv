@@ -23,6 +23,7 @@ module lm_limit_pi
     input  logic        [   BUDGET_W-1:0] issue_margin,
     input  logic        [   BUDGET_W-1:0] issue_range,
     input  logic                          issue_deadband,
+    input  logic                          issue_rise_bound,
     output logic                          wb_valid,
     output logic        [    INDEX_W-1:0] wb_index,
     output logic        [    STATE_W-1:0] wb_state,
@@ -43,6 +44,7 @@ module lm_limit_pi
   localparam int unsigned BAND_SHIFT = 6;  // dead band, 1/64 of the setpoint
 
   localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
+  localparam logic signed [ERR_RAW_W-1:0] ERR_RAW_MAX = {1'b0, {(ERR_RAW_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERR_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
   localparam logic signed [TERM_W-1:0] TERM_MAX = {1'b0, {(TERM_W - 1) {1'b1}}};
   localparam logic signed [TERM_W-1:0] TERM_MIN = $signed({1'b1, {(TERM_W - 1) {1'b0}}});
@@ -63,6 +65,7 @@ module lm_limit_pi
     logic [BUDGET_W-1:0]      margin;
     logic [BUDGET_W-1:0]      range;
     logic                     deadband;
+    logic                     rise_bound;
   } operand_stage_t;
 
   // Raw error, measurement step and tracking window
@@ -210,17 +213,18 @@ module lm_limit_pi
   // OPERANDS
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      operand_q.index    <= issue_index;
-      operand_q.meas     <= issue_meas;
-      operand_q.prev     <= issue_prev;
-      operand_q.setpoint <= issue_setpoint;
-      operand_q.kp       <= issue_kp;
-      operand_q.ki       <= issue_ki;
-      operand_q.state    <= issue_state;
-      operand_q.applied  <= issue_applied;
-      operand_q.margin   <= issue_margin;
-      operand_q.range    <= issue_range;
-      operand_q.deadband <= issue_deadband;
+      operand_q.index      <= issue_index;
+      operand_q.meas       <= issue_meas;
+      operand_q.prev       <= issue_prev;
+      operand_q.setpoint   <= issue_setpoint;
+      operand_q.kp         <= issue_kp;
+      operand_q.ki         <= issue_ki;
+      operand_q.state      <= issue_state;
+      operand_q.applied    <= issue_applied;
+      operand_q.margin     <= issue_margin;
+      operand_q.range      <= issue_range;
+      operand_q.deadband   <= issue_deadband;
+      operand_q.rise_bound <= issue_rise_bound;
     end
   end
 
@@ -228,10 +232,12 @@ module lm_limit_pi
   always_comb begin
     error_d.index = operand_q.index;
     error_d.error = ERR_RAW_W'(operand_q.setpoint) - $signed(ERR_RAW_W'(operand_q.meas));
-    error_d.rise_max = '0;
+    error_d.rise_max = ERR_RAW_MAX;
     error_d.band_high = '0;
     if (operand_q.setpoint > 0) begin
-      error_d.rise_max = ERR_RAW_W'(operand_q.setpoint >>> RISE_SHIFT);
+      if (operand_q.rise_bound) begin
+        error_d.rise_max = ERR_RAW_W'(operand_q.setpoint >>> RISE_SHIFT);
+      end
       if (operand_q.deadband) begin
         error_d.band_high = ERR_RAW_W'(operand_q.setpoint >>> BAND_SHIFT);
       end

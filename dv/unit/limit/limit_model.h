@@ -98,7 +98,7 @@ class LimitModel {
 
     for (int c = 0; c < cores_; ++c) {
       update(therm_u_[c], therm_prev_[c], in.temp[c], int64_t(cfg.temp_limit[c]) * 16, cfg.therm_kp,
-             cfg.therm_ki, target[c], cfg.aw_margin, 255, false);
+             cfg.therm_ki, target[c], cfg.aw_margin, 255, false, false);
     }
     for (int r = 0; r < rails_; ++r) {
       // The lower of this sample and the previous one
@@ -113,7 +113,7 @@ class LimitModel {
       uint32_t high = 0;
       for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
       update(rail_u_[r], rail_prev_[r], measure, cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki, high,
-             cfg.aw_margin, 255, true);
+             cfg.aw_margin, 255, true, true);
     }
     // Burst setpoint
     const int64_t lead = std::max<int64_t>(int64_t(cfg.burst_shift) - 5, 0);
@@ -121,9 +121,9 @@ class LimitModel {
     const int64_t burst_setpoint =
         std::clamp<int64_t>(burst_ewma + headroom * (int64_t(1) << lead), 0, (int64_t(1) << 24) - 1);
     update(burst_u_, burst_prev_, p, burst_setpoint, cfg.burst_kp, cfg.burst_ki, alloc_sum, m_pkg,
-           cfg.pkg_max, false);
+           cfg.pkg_max, false, true);
     unclamped_ = update(sust_u_, sust_prev_, p, int64_t(cfg.sust_limit) + trim_, cfg.sust_kp,
-                        cfg.sust_ki, alloc_sum, m_pkg, cfg.pkg_max, false);
+                        cfg.sust_ki, alloc_sum, m_pkg, cfg.pkg_max, false, true);
     primed_ = true;
   }
 
@@ -152,9 +152,9 @@ class LimitModel {
  private:
   // Velocity-form PI, proportional on the measurement; returns true when no clamp acted.
   bool update(int64_t& u, int64_t& prev, int64_t m, int64_t s, uint32_t kp, uint32_t ki, int64_t applied,
-              int64_t margin, int64_t range, bool deadband) const {
+              int64_t margin, int64_t range, bool deadband, bool bounded) const {
     const int64_t m_prev = primed_ ? prev : m;
-    const int64_t rise = s > 0 ? floor_shift(s, 3) : 0;
+    const int64_t rise = bounded && s > 0 ? floor_shift(s, 3) : s - m;
     const int64_t band = deadband && s > 0 ? floor_shift(s, 6) : 0;
     const int64_t e = (s - m < band && s - m > -band) ? 0 : sat24(std::min(s - m, rise));
     const int64_t dm = sat24(m - m_prev);

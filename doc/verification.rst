@@ -330,9 +330,9 @@ time of 200 us, since no time is stated.
   after each code that holds the flag. ``THERM_CRIT`` and ``lm_irq`` must be
   raised, and no other core may reach the critical point.
 
-The current loop uses the harness's gains (kp 16, ki 64), which are the
-package tuning scaled to a rail gain of about 110 telemetry steps per ratio
-code. No thermal tuning is documented, so the thermal gains (kp
+The current loop uses the gains of the tuning table in Limit Loops and Budget
+Allocator (kp 128, ki 384, for about 27 telemetry steps of 1/32 A per ratio
+code). No thermal tuning is documented, so the thermal gains (kp
 11000, ki 400) are placed for the plant's hot core, which moves about 0.3 C
 per code through a 100 us pole.
 
@@ -384,11 +384,11 @@ did not settle within its phase.
      - Target
    * - mean power after settling, sustained phases, worst
      - within 2%
-     - 0.01%
+     - -0.01%
      - ``make capping``
    * - settling, sustained limit down, up, idle to vector
      - within 200 us
-     - 16, 16, 53 us
+     - 16, 17, 60 us
      - ``make capping``
    * - burst window peak, sustained phases
      - under 1.05 of the burst limit
@@ -396,7 +396,7 @@ did not settle within its phase.
      - ``make capping``
    * - settling, burst phases (idle to vector, limit down, limit up)
      - within 200 us
-     - 74, 10, 10 us
+     - 60, 16, 17 us
      - ``make capping``
    * - burst window peak, burst phases
      - under 1.05 of the burst limit
@@ -404,31 +404,31 @@ did not settle within its phase.
      - ``make capping``
    * - mean power after settling, burst phases
      - within 2%
-     - 0.00%, -0.02%, 0.01%
+     - 0.00%, -0.03%, -0.00%
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us
-     - 31, 37, 384 us
+     - 49, 15, 9 us
      - ``make limits``
    * - rail current, mean after settling
      - within 2%
-     - 0.03%, -0.05%, 0.55%
+     - 0.88%, 0.18%, -0.31%
      - ``make limits``
    * - hot-core temperature, settling at 75 C, 70 C, 75 C
      - within 200 us
-     - 46, 67, 25 us
+     - 47, 67, 25 us
      - ``make limits``
    * - hot-core temperature, mean after settling
      - 3 C below to 1 C above
-     - 74.99, 70.00, 75.00 C
+     - 75.00, 70.00, 75.00 C
      - ``make limits``
    * - cool cores
      - keep their requests
-     - kept, 55.8 C at most
+     - kept, 55.4 C at most
      - ``make limits``
    * - emergency throttle while critical
      - every critical cycle
-     - 9 crossings, 81,027 cycles, none missed
+     - 9 crossings, 81,016 cycles, none missed
      - ``make limits``
    * - state held in saturation (sustained, burst, current, thermal)
      - bounded by the tracking clamp and range
@@ -436,23 +436,23 @@ did not settle within its phase.
      - ``make windup``
    * - settling after release (sustained, burst, current, thermal)
      - within 200 us
-     - 78 us, 76 us, not settled in 400 us, 41 us
+     - 57 us, 56 us, 230 us (missed), 42 us
      - ``make windup``
    * - burst window peak after release (sustained, burst)
      - under 1.05 of the burst limit
      - 0.834, 1.001
      - ``make windup``
-   * - highest 8-interval mean after release (sustained, current)
+   * - highest 8-interval mean after release (sustained, burst, current)
      - none stated
-     - 1.86 and 1.21 times the limit
+     - 1.054, 1.055 and 1.076 times the limit
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
-     - 0.03%, 0.13%, 1.58%, 3.91%, 0.12%
+     - 0.02%, 0.08%, 1.58%, 3.93%, 0.11%
      - ``make metering``
    * - metering, mean error on idle
      - none stated
-     - -0.07%
+     - -0.09%
      - ``make metering``
 
 The burst loop now holds interval power at a setpoint formed from the
@@ -466,32 +466,49 @@ rule, a run with ``--model`` reports mismatches in the burst half of
 comparison of these long closed-loop runs also reports sequencer mismatches
 (stalled rails, changes after a droop cycle), which are open.
 
-The current release of ``make windup`` now starts from a different plant
-state, because the burst phase before it settles. Its limit, 0.8 of the
-measured demand, is 99.14 A instead of 95.51 A, and the mean over 8 intervals
-kept crossing the 2% band for the whole 400 us, with the mean at 99.12 A. The
-current loop itself is unchanged, and ``make limits`` gives the same figures
-as before the burst change.
+Three changes to the limit loops close the current and release figures
+(Limit Loops and Budget Allocator, Rise bound and Current loop):
 
-The current loop approaches its limit in steps of the rail's V-F table, and
-its integral step near the limit is below one code per pass, so after the
-step up the mean over 8 intervals kept crossing the 2% band for 384 us. On
-the earlier plant a full run with kp 32 and ki 160 settled in 54, 270 and
-more than 400 us, so faster gains alone do not help. On release from saturation the ceiling climbs
-while the sequencer still raises the voltage, and the current then runs 19%
-above the limit for about 10 us.
+- The package and current loops raise their output by at most ``ki`` times
+  1/8 of the setpoint per pass. Before, the burst loop released from below the floors raised its
+  budget by a whole package margin per pass, the 8-interval mean reached 2.39
+  times the burst limit and the window 1.070 of it.
+- The current loop acts on the lower of its last two samples. On the vector
+  workload every change of a rail's voltage code gave a one-interval jump of
+  about 12 A, which the loop integrated. That moved the voltage again and
+  kept a limit cycle going that pushed the 8-interval mean out of the band.
+- The current loop does not integrate within 1/64 of its limit. Frequency
+  increases wait while the rail is in droop, so a higher ceiling mostly
+  raises the voltage and the current moves in steps of about 2% at each V-F
+  point. Without the dead band the integrator crept across a point and back.
+
+The ``make limits`` figures hold at the documented current gains (kp 128,
+ki 384). The current release of ``make windup`` still misses, at 230 us. Its
+8-interval mean first runs 7.6% over the limit and then stays near the edge
+of the band. It settled in 143 us with the same current loop while the
+thermal loops were still under the rise bound, so the figure moves with
+small changes of the plant's path. Three neighbouring gain pairs each missed
+one step of ``make limits``: kp 128 and ki 256
+took 210 us after the 10% step down, kp 64 and ki 512 took 311 us and kp
+192 and ki 384 took 321 us after the 10% step up. The margin is therefore
+small. The slow part is a drift of the rail current at a fixed ceiling
+(leakage warming, guardband steps) that the loop has to follow from outside
+its dead band.
 
 The idle error of earlier runs was calibration that had not converged. On an
 idle rail of about 3.5 W a window removes about 5% of the gain error, and
 96 intervals left most of the error of the previous workload. With the
-calibration sized as above the worst idle interval is 0.12% off.
+calibration sized as above the worst idle interval is 0.11% off.
 
 The resonant run moves every core between ratios 80 and 140 every six
 intervals, so the rails swing by about 165 mV. The die's energy per event
 rises faster than the square of the voltage, while the meter scales every
 coefficient by the square, so a rail gain calibrated over both points leaves
-errors of opposite sign at the two ends, 3.91% at worst. The bursty run stays
-at one ratio and is within 1.6%.
+errors of opposite sign at the two ends. Thermal intake and power meter
+(Accuracy against the die) gives the measured split. The short-circuit share
+of the plant accounts for about 1.5 of the 3.8 points, and the plant's energy
+law is kept, since the meter's pure square is the side that is wrong. The
+bursty run stays at one ratio and is within 1.6%.
 
 Guardband and current steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -584,7 +601,7 @@ Not run yet
 
 The new top-level tests above run at the default size only (32 cores on 4
 rails), and against the integrated block every one of them passes.
-``top_guardband_short``, ``target_limits`` and ``target_windup`` are listed in
+``top_guardband_short`` and ``target_windup`` are listed in
 ``dv/known_failing.txt`` with their reasons, and the README's known issues
 give the figures. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,

@@ -219,9 +219,9 @@ The rise bound is ``r = floor(s / 8)`` for the current, burst and sustained
 loops. The thermal loops have no rise bound (``r = d``). The dead band is
 ``b = floor(s / 64)`` for the current loops and 0 for the others. Both ``r``
 and ``b`` are 0 when ``s`` is not positive, where ``d`` cannot be positive
-either. ``A - M`` can be negative and ``A + M`` can
-exceed ``R``. The tracking clamp comes first, so when ``A - M`` is above
-``R`` the state settles at ``R x 2^16``.
+either. ``A - M`` can be negative and ``A + M`` can exceed ``R``. The
+tracking clamp comes first, so when ``A - M`` is above ``R`` the state
+settles at ``R x 2^16``.
 
 The tracking clamp keeps every output within the margin of what was actually
 applied, above and below. A loop that is not in control therefore waits one
@@ -234,18 +234,18 @@ Rise bound
 
 The rise bound limits how fast a package or current loop raises its output
 while the measurement is far below the setpoint, as after a release from
-below the floors or from a ceiling of 0. The output then climbs by at most ``ki x s / 8 x 2^-16`` per
-pass, which the four intervals from a published value to its measurement can
-follow. A fall is never bounded, so a sudden rise of power is cut as fast as
+below the floors or from a ceiling of 0. The output then climbs by at most
+``ki x s / 8 x 2^-16`` per pass, which the four intervals from a published
+value to its measurement can follow. A fall is never bounded, so a sudden rise of power is cut as fast as
 before. Without the bound the burst loop released from below the floors
 raised its budget by a whole package margin per pass. Power reached 2.39
 times the burst limit in an 8-interval mean and the 2^5 window peaked at
 1.070 of the limit (``make windup``).
 
-The bound also applies to a loop that is not in control and follows a rising
-applied value from one margin above it. The thermal loops are left out for
-that reason. With small gains, a thermal loop far below its limit would hold
-back frequency increases. At ki 32 and a limit of 87.5 C it would have
+The bound also slows a loop that is not in control while it follows a rising
+applied value from one margin above it, and the thermal loops are left out
+for that reason. With small gains, a thermal loop far below its limit would
+otherwise hold back frequency increases. At ki 32 and a limit of 87.5 C it would have
 climbed 0.68 codes per pass instead of 3.1, and ``model_pipeline`` found the
 targets still climbing after its 40 intervals of settling. A core heats far
 more slowly than the ceiling moves, so the thermal loop has no release
@@ -462,9 +462,10 @@ steps, per ceiling code, with the same four intervals of delay. The current
 loop integrates only outside its dead band, where the error is small, so it
 needs more gain than the package loops to catch a slow drift of the rail
 current (leakage warming, a guardband step) before the 8-interval mean
-leaves the 2% band. In ``make limits`` and ``make windup`` kp 128 and ki
-384 met every current step. With kp 128 and ki 256 the 10% step down took
-210 us, and with kp 64 and ki 512 the 10% step up took 311 us. Other rails
+leaves the 2% band. In ``make limits`` kp 128 and ki 384 met every current
+step, while the release from a ceiling of 0 in ``make windup`` took 230 us.
+With kp 128 and ki 256 the 10% step down took 210 us, and with kp 64 and
+ki 512 or kp 192 and ki 384 the 10% step up took 311 or 321 us. Other rails
 scale both gains with the inverse of their steps per code.
 
 .. list-table::

@@ -473,13 +473,14 @@ rule, a run with ``--model`` reports mismatches in the burst half of
 comparison of these long closed-loop runs also reports sequencer mismatches
 (stalled rails, changes after a droop cycle), which are open.
 
-Three changes to the limit loops close the current and release figures
-(Limit Loops and Budget Allocator, Rise bound and Current loop):
+Three changes to the limit loops close the current steps and the burst
+release (Limit Loops and Budget Allocator, Rise bound and Current loop):
 
 - The package and current loops raise their output by at most ``ki`` times
-  1/8 of the setpoint per pass. Before, the burst loop released from below the floors raised its
-  budget by a whole package margin per pass, the 8-interval mean reached 2.39
-  times the burst limit and the window 1.070 of it.
+  1/8 of the setpoint per pass. Before, the burst loop released from below
+  the floors raised its budget by a whole package margin per pass, the
+  8-interval mean reached 2.39 times the burst limit and the window 1.070 of
+  it.
 - The current loop acts on the lower of its last two samples. On the vector
   workload every change of a rail's voltage code gave a one-interval jump of
   about 12 A, which the loop integrated. That moved the voltage again and
@@ -495,10 +496,9 @@ ki 384). The current release of ``make windup`` still misses, at 230 us. Its
 of the band. It settled in 143 us with the same current loop while the
 thermal loops were still under the rise bound, so the figure moves with
 small changes of the plant's path. Three neighbouring gain pairs each missed
-one step of ``make limits``: kp 128 and ki 256
-took 210 us after the 10% step down, kp 64 and ki 512 took 311 us and kp
-192 and ki 384 took 321 us after the 10% step up. The margin is therefore
-small. The slow part is a drift of the rail current at a fixed ceiling
+one step of ``make limits``: kp 128 and ki 256 took 210 us after the 10% step
+down, kp 64 and ki 512 took 311 us and kp 192 and ki 384 took 321 us after
+the 10% step up. The margin is therefore small. The slow part is a drift of the rail current at a fixed ceiling
 (leakage warming, guardband steps) that the loop has to follow from outside
 its dead band.
 

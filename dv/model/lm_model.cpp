@@ -150,6 +150,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<bool> violation_clr = regs.violation_clr;
   const std::vector<bool> worst_clr = regs.worst_clr;
   const std::vector<bool> blind = fast.snsif.blind;
+  const std::vector<bool> bad = fast.snsif.bad;
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
   const std::vector<bool> agb_stretch = fast.agb_stretch_q;
   std::vector<bool> agb_inputs_known = fast.agb_known;
@@ -192,7 +193,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   agb.cycle(cfg, agb_mitig, agb_stretch, agb_inputs_known, blind, vr_fault);
 
   // Register file counters and events
-  regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before);
+  regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before, bad, blind);
 
   // Interval boundary
   regs.applied_pulse = false;
@@ -208,7 +209,8 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
 
 void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
                             const std::vector<uint32_t>& throttle_now,
-                            const std::vector<bool>& throttle_known, uint32_t irq_enable) {
+                            const std::vector<bool>& throttle_known, uint32_t irq_enable,
+                            const std::vector<bool>& sensor_bad, const std::vector<bool>& rail_blind) {
   (void)in;
 
   // Command pulses go out in the cycle after the write
@@ -239,7 +241,9 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     for (int r = 0; r < size.rails; r++) regs.energy_rail[r] += pmeter.pub.rail_power[r];
   }
 
-  // Interrupt sources, edge detected where the source is a level
+  // Interrupt sources, edge detected where the source is a level. Every
+  // level is taken as lm_regs sees it in this cycle, so the sensor flags are
+  // the copies from before the intake's update.
   uint32_t events = regs.irq_set;
   regs.irq_set = 0;
   auto rising = [](std::vector<bool>& before, int index, bool now) {
@@ -252,10 +256,10 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (rising(prev_high, c, therm.pub.high[c])) events |= 1u << LM_IRQ_THERM_HIGH_SHIFT;
     if (rising(prev_crit, c, therm.pub.crit[c])) events |= 1u << LM_IRQ_THERM_CRIT_SHIFT;
     if (rising(prev_fault, c, therm.pub.fault[c])) events |= 1u << LM_IRQ_THERM_FAULT_SHIFT;
-    if (rising(prev_bad, c, fast.snsif.bad[c])) events |= 1u << LM_IRQ_SNS_BAD_SHIFT;
+    if (rising(prev_bad, c, sensor_bad[c])) events |= 1u << LM_IRQ_SNS_BAD_SHIFT;
   }
   for (int r = 0; r < size.rails; r++) {
-    if (rising(prev_blind, r, fast.snsif.blind[r])) events |= 1u << LM_IRQ_SNS_BLIND_SHIFT;
+    if (rising(prev_blind, r, rail_blind[r])) events |= 1u << LM_IRQ_SNS_BLIND_SHIFT;
     if (rising(prev_stale, r, pmeter.pub.tel_stale[r])) events |= 1u << LM_IRQ_TEL_STALE_SHIFT;
   }
   if (rising(prev_infeasible, 0, alloc.pub.infeasible)) events |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;

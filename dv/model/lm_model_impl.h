@@ -513,7 +513,8 @@ class model_impl {
   void check_outputs(const port_in& in, const port_out& out);
   write_effect check_apb(const port_in& in, const port_out& out);
   void regs_cycle(const port_in& in, const write_effect& effect, const std::vector<uint32_t>& throttle_now,
-                  const std::vector<bool>& throttle_known, uint32_t irq_enable);
+                  const std::vector<bool>& throttle_known, uint32_t irq_enable,
+                  const std::vector<bool>& sensor_bad, const std::vector<bool>& rail_blind);
   void take_tick(const port_in& in);
 };
 

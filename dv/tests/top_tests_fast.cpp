@@ -264,6 +264,7 @@ int sensor_faults(const TestArgs& args) {
   h.check(env.wait_settled(400000), "settled");
   h.step(10000);
   env.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  env.write(LM_IRQ_ENABLE, 1u << LM_IRQ_SNS_BAD_SHIFT);
 
   struct Case {
     SensorFault fault;

@@ -64,6 +64,34 @@ unchecked for the rest of a run. The regulator fault flag is undecided for a
 few cycles around a timeout and over the phase wait after a late acknowledge
 that needs no voltage move.
 
+The model's fast path does not always decide the droop flags. A sensor code
+between the thresholds of the lowest and highest need the sequencer may have
+sent leaves a flag undecided, and the model then takes the rail's droop
+state as unknown. It takes it as known again only after two cycles in which
+the rail flags are surely low, hold flags included, and a core's outputs
+only after a quiet spell with its own and its rail's hold flags surely low.
+A level that the block still holds inside the hysteresis band would
+otherwise be taken as released. The sequencer checks use the droop state
+as follows.
+
+- The rules that no frequency increase and no voltage decrease rises in the
+  cycle after a droop cycle are checked only when the model knows the droop
+  state of that cycle.
+- A rail has stalled when it has work and stays quiet for 6 x NUM_CORES +
+  120 + ``incr_spacing`` cycles, with no handshake open and its droop state
+  known and low. A cycle with an unknown droop state is not quiet. A rail
+  with increases queued raises its need and so its thresholds, and under a
+  heavy load it can then wait in level-1 droop for as long as the load
+  lasts, which V-F Sequencer (Staggered increases) allows.
+- New targets for the rail at a tick restart the count, because the rail
+  leaves a wait for the need or the droop and starts its step over (V-F
+  Sequencer, Normal sequencing).
+
+Edge interrupt sources are taken as ``lm_regs`` sees them in the cycle, which
+for ``SNS_BAD`` and ``SNS_BLIND`` means the sensor flags from before the
+model's own update of that cycle. ``lm_irq`` then rises two cycles after the
+flag first reads 1 at ``lm_regs``.
+
 The end of the reset protection follows the sequencer's ready flag, which the
 model does not place exactly. The model ends it in the first cycle whose
 stretch and throttle outputs only the unprotected values explain, and takes
@@ -207,12 +235,15 @@ Tests
        bring-up, the need handshake with the sensor intake, increase spacing
        and step, the boot and fail-safe floors, guardband offset steps
    * - top level
-     - ``top_*`` (15 tests)
+     - ``top_*`` (16 tests)
      - register smoke, reset in traffic, reset protection, latency, vote,
-       sensor faults, commanded step, droop during a frequency change, shadow
-       write at the tick, missing acknowledges, reset with rails below the
-       boot code, and short runs at 4 x 1 and 64 x 8, all compared with the
-       model every cycle
+       sensor faults with ``SNS_BAD`` enabled, commanded step, droop during a
+       frequency change, shadow write at the tick, missing acknowledges,
+       reset with rails below the boot code, the edge interrupts
+       ``SNS_BAD``, ``SNS_BLIND``, ``THERM_WARN``, ``THERM_HIGH``,
+       ``THERM_CRIT``, ``THERM_FAULT`` and ``ALLOC_INFEASIBLE`` each enabled
+       on its own (``top_irq_edges``), and short runs at 4 x 1 and 64 x 8,
+       all compared with the model every cycle
    * - wake scheduler
      - ``top_didt_burst``, ``top_didt_review``, ``top_didt_random``,
        ``top_didt_reset``, ``top_didt_droop_freq``, ``top_didt_violation``
@@ -461,11 +492,7 @@ headroom of its window (Limit Loops and Budget Allocator, Burst setpoint). It
 used to act on the window itself, a pole of 32 intervals, and with the
 documented gains the window then peaked at 1.635 of the burst limit and the
 step to heavy work did not settle in 600 us. The figures above are from the
-new rule with the documented gains. Until the reference model follows that
-rule, a run with ``--model`` reports mismatches in the burst half of
-``LIM_SUB_BUDGET`` and in everything downstream of the budget. The model
-comparison of these long closed-loop runs also reports sequencer mismatches
-(stalled rails, changes after a droop cycle), which are open.
+new rule with the documented gains, which the reference model follows.
 
 The current release of ``make windup`` now starts from a different plant
 state, because the burst phase before it settles. Its limit, 0.8 of the

@@ -140,6 +140,8 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<uint32_t> need_lo = vfseq.need_lo;
   const std::vector<uint32_t> need_hi = vfseq.need_hi;
   const std::vector<bool> rail_droop = fast.rail_droop_q;
+  std::vector<bool> droop_known(size.rails);
+  for (int r = 0; r < size.rails; r++) droop_known[r] = fast.rail_known[r] && !fast.untracked;
   const std::vector<uint32_t> therm_level = therm.droop_level;
   const std::vector<bool> therm_force = therm.force;
   const std::vector<uint32_t> rail_curr = pmeter.pub.rail_curr;
@@ -168,7 +170,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   // The sequencer status follows its ports in the same cycle, so the ports
   // are taken in before a register read samples the status.
   vfseq.set_snsif_need(fast.snsif_need_hi);
-  vfseq.cycle(cfg, in, out, rail_droop, therm_force, agb_offset, count, check);
+  vfseq.cycle(cfg, in, out, rail_droop, droop_known, therm_force, agb_offset, count, check);
   const std::vector<bool> vr_fault = vfseq.stat.vr_fault;
   for (int r = 0; r < size.rails; r++) {
     if (!vfseq.fault_known(r)) agb_inputs_known[r] = false;

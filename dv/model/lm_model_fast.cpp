@@ -178,7 +178,10 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     if (agb_stretch_q[r]) droop.stretch_cycles[r]++;
   }
 
-  // Taint of outputs that depend on a flag the model cannot decide
+  // Taint of outputs that depend on a flag the model cannot decide. A lost
+  // level is taken as known again only while its hold flag is surely low,
+  // because a level the block still holds inside the hysteresis band would
+  // otherwise be taken as released.
   const uint32_t settle = cfg.droop.stretch_hold + 8 * std::max<uint32_t>(cfg.droop.ramp_dwell, 1) + 8;
   for (int r = 0; r < size_.rails; r++) {
     if (rail_unknown[r]) {
@@ -186,7 +189,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       counters_known[r] = false;
       rail_quiet_[r] = 0;
     } else if (!rail_known[r]) {
-      if (next_rail_level[r] == 0 && rail_level_[r] == 0) {
+      if (next_rail_level[r] == 0 && rail_level_[r] == 0 && rail_hold_s1_[r].val == 0) {
         if (++rail_quiet_[r] >= 2) rail_known[r] = true;
       } else {
         rail_quiet_[r] = 0;
@@ -200,7 +203,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       counters_known[r] = false;
       quiet_[c] = 0;
     } else if (!core_known[c]) {
-      const bool idle = next_core[c].lv == 0 && !next_core[c].str && next_core[c].thr == 0;
+      const bool released = (hold_s1_[c].val | rail_hold_s1_[r].val) == 0;
+      const bool idle = released && next_core[c].lv == 0 && !next_core[c].str && next_core[c].thr == 0;
       if (idle) {
         if (++quiet_[c] >= settle) core_known[c] = true;
       } else {

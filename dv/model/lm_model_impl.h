@@ -289,8 +289,9 @@ class vfseq_model {
   void reset(const model_size& size);
   void start(const config& cfg);
   void cycle(const config& cfg, const port_in& in, const port_out& out,
-             const std::vector<bool>& rail_droop, const std::vector<bool>& force,
-             const std::vector<int32_t>& agb_offset, uint32_t count, checker& check);
+             const std::vector<bool>& rail_droop, const std::vector<bool>& droop_known,
+             const std::vector<bool>& force, const std::vector<int32_t>& agb_offset, uint32_t count,
+             checker& check);
   void commit();
   void set_snsif_need(const std::vector<uint32_t>& hi);
   void publish_mean(const config& cfg);
@@ -342,7 +343,7 @@ class vfseq_model {
   std::vector<uint64_t> vmean_sum_;
   std::vector<uint32_t> vmean_count_, vmodel_tick_;
   std::vector<std::vector<uint32_t>> need_hist_lo_, need_hist_hi_;
-  std::vector<bool> droop_prev_;
+  std::vector<bool> droop_prev_, droop_known_prev_;
   std::vector<uint64_t> quiet_, work_;
   std::vector<uint32_t> step_bound_;
   std::vector<uint32_t> snsif_need_hi_prev_, snsif_need_hi_cur_;

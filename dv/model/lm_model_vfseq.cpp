@@ -82,6 +82,7 @@ void vfseq_model::reset(const model_size& size) {
   need_hist_lo_.assign(size.rails, std::vector<uint32_t>());
   need_hist_hi_.assign(size.rails, std::vector<uint32_t>());
   droop_prev_.assign(size.rails, false);
+  droop_known_prev_.assign(size.rails, true);
   quiet_.assign(size.rails, 0);
   work_.assign(size.rails, 0);
   step_bound_.assign(size.cores, 0);
@@ -170,8 +171,9 @@ uint32_t vfseq_model::rail_floor(const config& cfg, int r, uint32_t exposure_max
 }
 
 void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& out,
-                        const std::vector<bool>& rail_droop, const std::vector<bool>& force,
-                        const std::vector<int32_t>& agb_offset, uint32_t count, checker& check) {
+                        const std::vector<bool>& rail_droop, const std::vector<bool>& droop_known,
+                        const std::vector<bool>& force, const std::vector<int32_t>& agb_offset,
+                        uint32_t count, checker& check) {
   const int per_rail = size_.cores_per_rail();
   vr_timeout_ = cfg.vfseq.vr_timeout;
 
@@ -281,8 +283,10 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
           check.rule(check_group::vfseq, "voltage decrease below the rail floor", r, code >= floor, floor, code);
           check.rule(check_group::vfseq, indexed("voltage decrease with a frequency decrease open", r),
                      !decrease_open);
-          check.rule(check_group::vfseq, indexed("voltage decrease after a droop cycle", r),
-                     !droop_prev_[r]);
+          if (droop_known_prev_[r]) {
+            check.rule(check_group::vfseq, indexed("voltage decrease after a droop cycle", r),
+                       !droop_prev_[r]);
+          }
         }
       }
     }
@@ -383,7 +387,9 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         const uint32_t fmax = vf_fmax(table_, r, offset_[r], stat.vcode_safe[r]);
         check.rule(check_group::vfseq, indexed("frequency increase above fmax(safe voltage)", c),
                    rail_[r].known && ratio <= fmax, fmax, ratio);
-        check.rule(check_group::vfseq, "frequency increase after a droop cycle", c, !droop_prev_[r]);
+        if (droop_known_prev_[r]) {
+          check.rule(check_group::vfseq, "frequency increase after a droop cycle", c, !droop_prev_[r]);
+        }
         check.rule(check_group::vfseq, "frequency increase during a regulator fault", c, !rail_[r].fault);
         check.rule(check_group::vfseq, indexed("frequency increase with the regulator request open", c),
                    !rail_[r].open);
@@ -542,10 +548,13 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
   // SETTLED STATE
   // A rail that has work by the specification's definition and stays quiet
   // (no handshake, no droop) for a whole threshold refresh pass and more
-  // has stalled.
+  // has stalled. A cycle whose droop flag the model cannot decide is not
+  // quiet, because a rail with increases queued raises its need and so its
+  // thresholds, and may then wait in level-1 droop for as long as the load
+  // holds it there.
   const uint64_t settle = 6 * uint64_t(size_.cores) + 120 + cfg.vfseq.incr_spacing;
   for (int r = 0; r < size_.rails; r++) {
-    bool busy = rail_[r].open || rail_[r].fault || rail_droop[r];
+    bool busy = rail_[r].open || rail_[r].fault || rail_droop[r] || !droop_known[r];
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) busy = busy || core_[c].open || core_[c].fault;
     quiet_[r] = busy ? 0 : quiet_[r] + 1;
     if (!loaded_ || !enabled || rail_[r].bringup != 3 || stat.table_pending[r] || !rail_[r].known) {
@@ -562,8 +571,14 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       const uint32_t t = core_target(cfg, c, tick_target, force);
       if (t < core_[c].ratio || std::min(t, fmax) > core_[c].ratio) core_work = c;
     }
+    // New targets at a tick end a wait for the need or the droop, and the
+    // rail starts its step over, so the count starts again.
+    bool retarget = false;
+    if (cycles_ == target_change_) {
+      for (int c = r * per_rail; c < (r + 1) * per_rail; c++) retarget = retarget || tick_target[c] != prev_target[c];
+    }
     const bool work = core_work >= 0 || vreq != rail_[r].ack_code;
-    work_[r] = work ? work_[r] + 1 : 0;
+    work_[r] = work && !retarget ? work_[r] + 1 : 0;
     if (quiet_[r] >= settle && work_[r] >= settle) {
       if (vreq != rail_[r].ack_code) {
         check.expect(check_group::vfseq, "stalled rail, regulator code", r, vreq, rail_[r].ack_code);
@@ -586,7 +601,8 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     }
   }
 
-  for (int r = 0; r < size_.rails; r++) droop_prev_[r] = rail_droop[r];
+  droop_prev_ = rail_droop;
+  droop_known_prev_ = droop_known;
   slew_prev_ = cfg.vfseq.slew;
   spacing_prev_ = cfg.vfseq.incr_spacing;
   step_prev_ = cfg.vfseq.incr_step;

@@ -241,8 +241,9 @@ Tests
        frequency change, shadow write at the tick, missing acknowledges,
        reset with rails below the boot code, the edge interrupts
        ``SNS_BAD``, ``SNS_BLIND``, ``THERM_WARN``, ``THERM_HIGH``,
-       ``THERM_CRIT``, ``THERM_FAULT`` and ``ALLOC_INFEASIBLE`` each enabled
-       on its own (``top_irq_edges``), and short runs at 4 x 1 and 64 x 8,
+       ``THERM_CRIT``, ``THERM_FAULT``, ``ALLOC_INFEASIBLE`` and
+       ``TEL_STALE`` each enabled on its own (``top_irq_edges``), and short
+       runs at 4 x 1 and 64 x 8,
        all compared with the model every cycle
    * - wake scheduler
      - ``top_didt_burst``, ``top_didt_review``, ``top_didt_random``,

@@ -117,6 +117,12 @@ int irq_edges(const TestArgs& args) {
   env.write(LM_COMMIT, 1);
   expect_irq(env, LM_IRQ_ALLOC_INFEASIBLE_SHIFT, "ALLOC_INFEASIBLE", 4 * cfg.interval_cycles + 100);
 
+  // TEL_STALE
+  // The regulators' telemetry stops.
+  arm(env, LM_IRQ_TEL_STALE_SHIFT);
+  env.plant->set_interval_cycles(1u << 30);
+  expect_irq(env, LM_IRQ_TEL_STALE_SHIFT, "TEL_STALE", (cfg.tel_timeout + 3) * cfg.interval_cycles + 100);
+
   return env.finish();
 }
 

@@ -308,6 +308,11 @@ to ``build/reports`` and fail when one is missed. Their short versions run in
 quarter of the intervals (one round of crossings for latency), so a late
 excursion that only a long phase shows is caught by the full run alone.
 
+Every target run, short and full, is compared with the reference model in
+every cycle (``--model``), and a mismatch fails the run like a missed figure.
+The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
+time without it and 100 to 118 s with it on a loaded machine.
+
 The latency run crosses one sensor at a time on every core, then whole
 rails, then all cores, 512 crossings in all.
 

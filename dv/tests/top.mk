@@ -38,15 +38,15 @@ $(BUILD)/results/top_sweep_max.res: $(BUILD)/top/max/lm_top_tb
 
 latency: $(BUILD)/top/default/lm_top_tb
 	@mkdir -p $(BUILD)/reports
-	$(call top_run,default,latency_full,--full --report $(BUILD)/reports/latency.txt)
+	$(call top_run,default,latency_full,--full --model --report $(BUILD)/reports/latency.txt)
 
 capping: $(BUILD)/top/default/lm_top_tb
 	@mkdir -p $(BUILD)/reports
-	$(call top_run,default,capping,--full --report $(BUILD)/reports/capping.txt)
+	$(call top_run,default,capping,--full --model --report $(BUILD)/reports/capping.txt)
 
 metering: $(BUILD)/top/default/lm_top_tb
 	@mkdir -p $(BUILD)/reports
-	$(call top_run,default,metering,--full --report $(BUILD)/reports/metering.txt)
+	$(call top_run,default,metering,--full --model --report $(BUILD)/reports/metering.txt)
 
 SWEEP_SIZES := min max wide1 odd
 

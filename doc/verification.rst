@@ -317,7 +317,10 @@ excursion that only a long phase shows is caught by the full run alone.
 Every target run, short and full, is compared with the reference model in
 every cycle (``--model``), and a mismatch fails the run like a missed figure.
 The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
-time without it and 100 to 118 s with it on a loaded machine.
+time without it and 100 to 118 s with it on a loaded machine. With the model
+the full runs took 9 s (``make latency``), 371 s (``make capping``), 247 s
+(``make metering``), 209 s (``make limits``) and 245 s (``make windup``) of
+CPU time.
 
 The latency run crosses one sensor at a time on every core, then whole
 rails, then all cores, 512 crossings in all.

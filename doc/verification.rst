@@ -320,7 +320,9 @@ The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
 time without it and 100 to 118 s with it on a loaded machine. With the model
 the full runs took 9 s (``make latency``), 371 s (``make capping``), 247 s
 (``make metering``), 209 s (``make limits``) and 245 s (``make windup``) of
-CPU time.
+CPU time. Every one of them agreed with the model except ``make windup``,
+which reports one open mismatch that starts in the sensor intake (rail 3,
+interval 2847).
 
 The latency run crosses one sensor at a time on every core, then whole
 rails, then all cores, 512 crossings in all.

@@ -141,6 +141,8 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<uint32_t> need_lo = vfseq.need_lo;
   const std::vector<uint32_t> need_hi = vfseq.need_hi;
   const std::vector<bool> rail_droop = fast.rail_droop_q;
+  std::vector<bool> droop_known(size.rails);
+  for (int r = 0; r < size.rails; r++) droop_known[r] = fast.rail_known[r] && !fast.untracked;
   std::vector<uint32_t> therm_level = therm.droop_level;
   std::vector<bool> therm_force = therm.force;
   const std::vector<uint32_t> rail_curr = pmeter.pub.rail_curr;
@@ -173,6 +175,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
     vfseq.safe_rail[r] = known ? (hold ? 1 : 0) : 2;
   }
   const std::vector<bool> blind = fast.snsif.blind;
+  const std::vector<bool> bad = fast.snsif.bad;
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
   const std::vector<bool> agb_stretch = fast.agb_stretch_q;
   std::vector<bool> agb_inputs_known = fast.agb_known;
@@ -190,7 +193,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   // The sequencer status follows its ports in the same cycle, so the ports
   // are taken in before a register read samples the status.
   vfseq.set_snsif_need(fast.snsif_need_hi);
-  vfseq.cycle(cfg, in, out, rail_droop, therm_force, agb_offset, count, check);
+  vfseq.cycle(cfg, in, out, rail_droop, droop_known, therm_force, agb_offset, count, check);
   const std::vector<bool> vr_fault = vfseq.stat.vr_fault;
   std::vector<bool> agb_hold = vr_fault;
   for (int r = 0; r < size.rails; r++) {
@@ -220,9 +223,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   safe_cycle(cfg, effect, irq_enable_before, bad_now, bad_known, violation_now);
 
   // Register file counters and events
-  irq_bad_ = &bad_now;
-  irq_blind_ = &blind;
-  regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before);
+  regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before, bad, blind);
 
   // Interval boundary
   regs.applied_pulse = false;
@@ -238,7 +239,8 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
 
 void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
                             const std::vector<uint32_t>& throttle_now,
-                            const std::vector<bool>& throttle_known, uint32_t irq_enable) {
+                            const std::vector<bool>& throttle_known, uint32_t irq_enable,
+                            const std::vector<bool>& sensor_bad, const std::vector<bool>& rail_blind) {
   (void)in;
 
   // Command pulses go out in the cycle after the write
@@ -279,7 +281,9 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     for (int r = 0; r < size.rails; r++) regs.energy_rail[r] += pmeter.pub.rail_power[r];
   }
 
-  // Interrupt sources, edge detected where the source is a level
+  // Interrupt sources, edge detected where the source is a level. Every
+  // level is taken as lm_regs sees it in this cycle, so the sensor flags are
+  // the copies from before the intake's update.
   uint32_t events = regs.irq_set;
   regs.irq_set = 0;
   auto rising = [](std::vector<bool>& before, int index, bool now) {
@@ -292,10 +296,10 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (rising(prev_high, c, therm.pub.high[c])) events |= 1u << LM_IRQ_THERM_HIGH_SHIFT;
     if (rising(prev_crit, c, therm.pub.crit[c])) events |= 1u << LM_IRQ_THERM_CRIT_SHIFT;
     if (rising(prev_fault, c, therm.pub.fault[c])) events |= 1u << LM_IRQ_THERM_FAULT_SHIFT;
-    if (rising(prev_bad, c, (*irq_bad_)[c])) events |= 1u << LM_IRQ_SNS_BAD_SHIFT;
+    if (rising(prev_bad, c, sensor_bad[c])) events |= 1u << LM_IRQ_SNS_BAD_SHIFT;
   }
   for (int r = 0; r < size.rails; r++) {
-    if (rising(prev_blind, r, (*irq_blind_)[r])) events |= 1u << LM_IRQ_SNS_BLIND_SHIFT;
+    if (rising(prev_blind, r, rail_blind[r])) events |= 1u << LM_IRQ_SNS_BLIND_SHIFT;
     if (rising(prev_stale, r, pmeter.pub.tel_stale[r])) events |= 1u << LM_IRQ_TEL_STALE_SHIFT;
   }
   if (rising(prev_infeasible, 0, alloc.pub.infeasible)) events |= 1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT;

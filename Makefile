@@ -33,7 +33,21 @@ endif
 
 # Common Verilator options for every simulation build
 VL_SIM_FLAGS := -Werror-USERFATAL --assert --x-assign unique --x-initial unique -Wno-fatal \
-  -Wno-lint -Wno-style --timescale 1ns/1ps -O2 -CFLAGS -O1
+  -Wno-lint -Wno-style --timescale 1ns/1ps -O2
+
+# VERILATED BUILDS
+# Verilator writes the C++ with --cc and no --build, and vl_make compiles it
+# in a sub-make that takes its jobs from the calling make. A unit model is
+# compiled as one file, because at these sizes split files cost more in
+# precompiled headers than they save (droop at 32 x 4: 20 s of CPU against
+# 34 s). lm_top keeps its split files, which finish sooner on two cores.
+# The run-time library is compiled with the same flags in every build, so
+# ccache compiles it once per run.
+# $(call vl_make,MDIR,PREFIX,C_OPT,TB_CFLAGS[,PARALLEL])
+VL_RUNTIME_OPT := -O1
+vl_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk -f $(CURDIR)/dv/harness/verilated_user.mk \
+  VM_PARALLEL_BUILDS=$(or $(5),0) OPT_FAST="$(3)" OPT_SLOW="$(3)" OPT_GLOBAL="$(VL_RUNTIME_OPT)" \
+  TB_CFLAGS="$(4)"
 
 .PHONY: all lint elab test clean help
 
@@ -43,24 +57,30 @@ help:
 	@echo "make lint | elab | test | synth | clean"
 
 # LINT
-lint:
-	@set -e; $(foreach s,$(LINT_SIZES), \
-	  echo "verilator lint, size $(s)"; \
-	  $(VERILATOR) --lint-only -Wall --top-module lm_top rtl/lint/verilator.vlt \
-	    $(SIZE_DEFS_$(s)) -f $(RTL_F); \
-	  echo "slang, size $(s)"; \
-	  $(SLANG) --top lm_top -Weverything -Werror $$(sed 's/#.*//' rtl/lint/slang.waivers) \
-	    $(SIZE_DEFS_$(s)) -f $(RTL_F) -q;)
+# Each size point is its own target, so make -j runs them side by side.
+lint: $(addprefix lint-size-,$(LINT_SIZES))
 	@echo "lint passed"
 
+lint-size-%:
+	@echo "verilator lint, size $*"
+	@$(VERILATOR) --lint-only -Wall --top-module lm_top rtl/lint/verilator.vlt \
+	  $(SIZE_DEFS_$*) -f $(RTL_F)
+	@echo "slang, size $*"
+	@$(SLANG) --top lm_top -Weverything -Werror $$(sed 's/#.*//' rtl/lint/slang.waivers) \
+	  $(SIZE_DEFS_$*) -f $(RTL_F) -q
+
 # ELABORATION
-elab:
-	@mkdir -p $(BUILD)/elab
-	@set -e; $(foreach s,$(LINT_SIZES), \
-	  echo "yosys elaboration, size $(s)"; \
-	  DEFS="$(SIZE_DEFS_$(s))" RTL_F=$(RTL_F) TMPDIR=/tmp $(YOSYS) -q \
-	    -l $(BUILD)/elab/elab_$(s).log -c syn/elab.tcl;)
+# The largest size point takes longest, so it starts first under make -j.
+ELAB_ORDER := max default min
+
+elab: $(addprefix elab-size-,$(ELAB_ORDER))
 	@echo "elab passed"
+
+elab-size-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "yosys elaboration, size $*"
+	@DEFS="$(SIZE_DEFS_$*)" RTL_F=$(RTL_F) TMPDIR=/tmp $(YOSYS) -q \
+	  -l $(BUILD)/elab/elab_$*.log -c syn/elab.tcl
 
 # TESTS
 # Each fragment appends names to TESTS and gives a rule for $(BUILD)/results/NAME.res
@@ -82,13 +102,28 @@ endef
 -include dv/tests/model.mk
 -include $(filter-out dv/tests/top.mk dv/tests/model.mk,$(sort $(wildcard dv/tests/*.mk)))
 
-# The top-level tests go first, so the long lm_top builds start at once and
-# the unit builds fill the other job slot.
-TOP_FIRST = $(filter $(BUILD)/results/top_% $(BUILD)/results/model_%,$(RESULTS))
+# JOB ORDER
+# make starts goals in the order given. The runs that took over 20 s on two
+# cores go first, longest first, so that the last minutes are not spent on
+# one long run with the other core idle. The other top-level tests follow,
+# and the unit builds and their short runs fill the gaps.
+LONG_TESTS := target_metering target_windup target_capping top_sweep_max model_randcfg_max \
+  target_limits top_guardband_short model_fastrand_max top_droop_freq_change
+LONG_FIRST = $(addprefix $(BUILD)/results/,$(addsuffix .res,$(filter $(TESTS),$(LONG_TESTS))))
+TOP_FIRST = $(filter $(BUILD)/results/top_% $(BUILD)/results/model_% $(BUILD)/results/target_%,$(RESULTS))
+TEST_ORDER = $(LONG_FIRST) $(filter-out $(LONG_FIRST),$(TOP_FIRST)) \
+  $(filter-out $(LONG_FIRST) $(TOP_FIRST),$(RESULTS))
+
+# make -j queues a job when its prerequisites are done, behind every job
+# queued before it. The lm_top binaries are therefore built in a first pass,
+# or their links would wait for every unit build. A failure here is reported
+# again by the second pass.
+TOP_BINARIES := $(foreach s,default max min,$(BUILD)/top/$(s)/lm_top_tb $(BUILD)/model/$(s)/model_tb)
 
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_FIRST) $(filter-out $(TOP_FIRST),$(RESULTS))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_BINARIES) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER)
 	@python3 dv/summarize.py $(BUILD)/results dv/known_failing.txt $(TESTS)
 
 clean:
@@ -96,7 +131,8 @@ clean:
 
 # MUTANTS
 # Each mutant is applied to a copy under $(BUILD)/mutants and never to the
-# product RTL. UNITS selects rows by unit, and an empty UNITS on the command
+# product RTL. The copies start from the unit builds that make test left in
+# $(BUILD). UNITS selects rows by unit, and an empty UNITS on the command
 # line is refused so CI cannot fall back to every row by accident.
 MUTANT_JOBS ?= 2
 
@@ -105,7 +141,8 @@ MUTANT_JOBS ?= 2
 mutants:
 	@$(if $(filter command line environment,$(origin UNITS)),$(if $(strip $(UNITS)),,\
 	  echo "mutants: UNITS is empty" && exit 1))
-	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --units "$(UNITS)"
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --seed $(BUILD) --jobs $(MUTANT_JOBS) \
+	  --units "$(UNITS)"
 
 mutants-draw:
 	python3 dv/mutants/draw.py $(UNIT) $(addprefix --test ,$(MUTANT_TEST))

@@ -9,13 +9,22 @@ MODEL_HDRS := $(wildcard dv/model/*.h) sw/lm_regs.h
 MODEL_TB_SRCS := $(MODEL_SRCS) dv/model/tests/model_bench.cpp dv/model/tests/model_top.cpp
 MODEL_SEED ?= 1
 
-$(BUILD)/model/model_unit: $(MODEL_SRCS) $(MODEL_HDRS) dv/model/tests/model_unit.cpp
-	@mkdir -p $(@D)
-	$(HARNESS_CXX) -std=c++17 -O1 -Wall -Wextra -Idv/model -Isw -o $@ dv/model/tests/model_unit.cpp $(MODEL_SRCS)
+# The model alone links the model objects of the default size point.
+MODEL_UNIT_OBJS := $(patsubst %.cpp,$(BUILD)/top/default/cxx/%.o,$(MODEL_SRCS))
 
-$(BUILD)/model/%/model_tb: $(BUILD)/top/%/obj/libVlm_top.a $(MODEL_TB_SRCS) $(MODEL_HDRS) \
-    dv/model/tests/model_bench.h $(HARNESS_SRCS) $(HARNESS_HDRS)
-	@$(call harness_link,$*,$@,$(MODEL_TB_SRCS),dv/model dv/model/tests)
+$(BUILD)/model/model_unit.o: dv/model/tests/model_unit.cpp $(MODEL_HDRS)
+	@mkdir -p $(@D)
+	$(OBJCACHE) $(HARNESS_CXX) -std=c++17 -O1 -Wall -Wextra -Idv/model -Isw -c -o $@ $<
+
+$(BUILD)/model/model_unit: $(BUILD)/model/model_unit.o $(MODEL_UNIT_OBJS)
+	$(HARNESS_CXX) -o $@ $^
+
+# The model objects are shared with lm_top_tb of the same size point.
+define model_tb_rule
+$$(BUILD)/model/$(1)/model_tb: $$(BUILD)/top/$(1)/obj/libVlm_top.a $$(call harness_objects,$(1),$$(MODEL_TB_SRCS))
+	@$$(call harness_link,$(1),$$@,$$(MODEL_TB_SRCS),dv/model dv/model/tests)
+endef
+$(foreach s,$(TOP_SIZES),$(eval $(call model_tb_rule,$(s))))
 
 # $(call model_run,SIZE,TEST,SEED)
 model_run = $(BUILD)/model/$(1)/model_tb +verilator+rand+reset+2 +verilator+seed+$(3) \

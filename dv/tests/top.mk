@@ -9,8 +9,11 @@ TOP_HDRS := $(wildcard dv/tests/*.h) $(wildcard dv/plant/*.h) $(wildcard dv/mode
   dv/harness/model_hook.h $(HARNESS_HDRS)
 TOP_SEED ?= 1
 
-$(BUILD)/top/%/lm_top_tb: $(BUILD)/top/%/obj/libVlm_top.a $(TOP_SRCS) $(HARNESS_SRCS) $(TOP_HDRS)
-	@$(call harness_link,$*,$@,$(TOP_SRCS),dv/plant dv/tests dv/model)
+define top_tb_rule
+$$(BUILD)/top/$(1)/lm_top_tb: $$(BUILD)/top/$(1)/obj/libVlm_top.a $$(call harness_objects,$(1),$$(TOP_SRCS))
+	@$$(call harness_link,$(1),$$@,$$(TOP_SRCS),dv/plant dv/tests dv/model)
+endef
+$(foreach s,$(TOP_SIZES),$(eval $(call top_tb_rule,$(s))))
 
 # $(call top_run,SIZE,TEST,EXTRA)
 top_run = $(BUILD)/top/$(1)/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \

@@ -15,10 +15,11 @@ TESTS += $(addprefix agb_,$(AGB_SIZES))
 
 $(BUILD)/unit/agb/%/Vtb_agb_top: $(AGB_RTL) $(AGB_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_agb_top --Mdir $(@D) \
-	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(AGB_RTL) $(abspath dv/unit/agb/tb_agb.cpp) \
+	  $(SIZE_DEFS_$*) $(AGB_RTL) $(abspath dv/unit/agb/tb_agb.cpp) \
 	  > $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_agb_top,-O1,$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/agb_%.res: $(BUILD)/unit/agb/%/Vtb_agb_top
 	$(call run_test,agb_$*,$< +verilator+rand+reset+2 +verilator+seed+$(AGB_SEED_$*) +seed=$(AGB_SEED_$*) +cycles=$(AGB_CYCLES_$*))

@@ -17,12 +17,17 @@ TESTS += $(addprefix didt_,$(DIDT_SIZES))
 
 .PRECIOUS: $(BUILD)/unit/didt/%/Vtb_didt_top
 
+# Verilator's DFG peephole pass takes about 380 s on the 64-entry age matrix
+# of the 64 x 1 point, so that point is verilated without DFG (47 s).
+DIDT_VL_OPT_wide1 := -fno-dfg
+
 $(BUILD)/unit/didt/%/Vtb_didt_top: $(DIDT_RTL) $(DIDT_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_didt_top --Mdir $(@D) \
-	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(DIDT_RTL) $(abspath dv/unit/didt/tb_didt.cpp) \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_didt_top --Mdir $(@D) $(DIDT_VL_OPT_$*) \
+	  $(SIZE_DEFS_$*) $(DIDT_RTL) $(abspath dv/unit/didt/tb_didt.cpp) \
 	  > $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_didt_top,-O1,$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/didt_%.res: $(BUILD)/unit/didt/%/Vtb_didt_top
 	$(call run_test,didt_$*,$< +verilator+rand+reset+2 +verilator+seed+$(DIDT_SEED_$*) \

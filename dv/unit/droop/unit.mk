@@ -12,10 +12,11 @@ TESTS += $(addprefix droop_,$(DROOP_SIZES))
 
 $(BUILD)/unit/droop/%/Vtb_droop_top: $(DROOP_RTL) $(DROOP_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_droop_top --Mdir $(@D) \
-	  -CFLAGS "$(DROOP_COPT) $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(DROOP_RTL) $(abspath dv/unit/droop/tb_droop.cpp) \
+	  $(SIZE_DEFS_$*) $(DROOP_RTL) $(abspath dv/unit/droop/tb_droop.cpp) \
 	  > $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_droop_top,$(DROOP_COPT),$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/droop_%.res: $(BUILD)/unit/droop/%/Vtb_droop_top
 	$(call run_test,droop_$*,$< +verilator+rand+reset+2 +verilator+seed+5 +seed=5 +cycles=80000)

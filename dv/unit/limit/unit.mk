@@ -10,10 +10,11 @@ LOOPS_HDR := dv/unit/limit/loops_bench.h dv/unit/limit/limit_model.h dv/unit/all
 $(BUILD)/unit/limit/%/obj/tb: $(LOOPS_RTL) $(LOOPS_CPP) $(LOOPS_HDR)
 	@mkdir -p $(@D)
 	@cores=$(word 1,$(subst x, ,$*)); rails=$(word 2,$(subst x, ,$*)); \
-	$(VERILATOR) --cc --exe --build -j 2 $(VL_SIM_FLAGS) --top-module tb_loops \
+	$(VERILATOR) --cc --exe $(VL_SIM_FLAGS) --top-module tb_loops \
 	  -DLM_NUM_CORES=$$cores -DLM_NUM_RAILS=$$rails \
-	  -CFLAGS "-std=c++17 -DTB_CORES=$$cores -DTB_RAILS=$$rails" \
 	  -Mdir $(@D) -o tb $(LOOPS_RTL) $(LOOPS_CPP) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }; \
+	$(call vl_make,$(@D),Vtb_loops,-O1,-std=c++17 -DTB_CORES=$$cores -DTB_RAILS=$$rails) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # $(1) test, $(2) size, $(3) seed

@@ -11,10 +11,11 @@ TESTS += $(addprefix pmeter_,$(PMETER_SIZES))
 
 $(BUILD)/unit/pmeter/%/Vtb_pmeter_top: $(PMETER_RTL) $(PMETER_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_pmeter_top --Mdir $(@D) \
-	  -CFLAGS "-O0 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(PMETER_RTL) \
+	  $(SIZE_DEFS_$*) $(PMETER_RTL) \
 	  $(abspath dv/unit/pmeter/tb_pmeter.cpp) > $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_pmeter_top,-O0,$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/pmeter_%.res: $(BUILD)/unit/pmeter/%/Vtb_pmeter_top
 	$(call run_test,pmeter_$*,$< +verilator+rand+reset+2 +verilator+seed+23)

@@ -12,9 +12,10 @@ REGS_HDR := dv/unit/regs/regs_model.h sw/lm_regs.h
 
 $(BUILD)/unit/regs/%/Vlm_regs: $(REGS_RTL) $(REGS_CPP) $(REGS_HDR)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 $(VL_SIM_FLAGS) --top-module lm_regs \
-	  -CFLAGS "-std=c++17 -I$(abspath sw) $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) \
+	$(VERILATOR) --cc --exe $(VL_SIM_FLAGS) --top-module lm_regs $(SIZE_DEFS_$*) \
 	  --Mdir $(@D) -o Vlm_regs $(REGS_RTL) $(abspath $(REGS_CPP)) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+	$(call vl_make,$(@D),Vlm_regs,-O1,-std=c++17 -I$(abspath sw) $(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # $(1) test, $(2) size, $(3) seed

@@ -15,10 +15,11 @@ TESTS += $(addprefix snsif_,$(SNSIF_SIZES))
 
 $(BUILD)/unit/snsif/%/Vtb_snsif_top: $(SNSIF_RTL) $(SNSIF_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_snsif_top --Mdir $(@D) \
-	  -CFLAGS "$(SNSIF_COPT) $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(SNSIF_RTL) $(abspath dv/unit/snsif/tb_snsif.cpp) \
+	  $(SIZE_DEFS_$*) $(SNSIF_RTL) $(abspath dv/unit/snsif/tb_snsif.cpp) \
 	  > $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_snsif_top,$(SNSIF_COPT),$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/snsif_%.res: $(BUILD)/unit/snsif/%/Vtb_snsif_top
 	$(call run_test,snsif_$*,$< +verilator+rand+reset+2 +verilator+seed+7 +seed=7 +cycles=$(SNSIF_CYCLES_$*))

@@ -9,10 +9,11 @@ TESTS += $(addprefix therm_,$(THERM_SIZES))
 
 $(BUILD)/unit/therm/%/Vtb_therm_top: $(THERM_RTL) $(THERM_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_therm_top --Mdir $(@D) \
-	  -CFLAGS "-O0 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(THERM_RTL) $(abspath dv/unit/therm/tb_therm.cpp) \
+	  $(SIZE_DEFS_$*) $(THERM_RTL) $(abspath dv/unit/therm/tb_therm.cpp) \
 	  > $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_therm_top,-O0,$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/therm_%.res: $(BUILD)/unit/therm/%/Vtb_therm_top
 	$(call run_test,therm_$*,$< +verilator+rand+reset+2 +verilator+seed+11)

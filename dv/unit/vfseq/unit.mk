@@ -17,10 +17,11 @@ TESTS += $(addprefix vfseq_,$(VFSEQ_SCENARIOS)) vfseq_random_min vfseq_random_ma
 
 $(BUILD)/unit/vfseq/%/Vtb_vfseq_top: $(VFSEQ_RTL) $(VFSEQ_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_vfseq_top --Mdir $(@D) \
-	  -CFLAGS "$(VFSEQ_COPT) $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(VFSEQ_RTL) $(abspath $(VFSEQ_TB)) \
+	  $(SIZE_DEFS_$*) $(VFSEQ_RTL) $(abspath $(VFSEQ_TB)) \
 	  > $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_vfseq_top,$(VFSEQ_COPT),$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/vfseq_random_min.res: $(BUILD)/unit/vfseq/min/Vtb_vfseq_top
 	$(call run_test,vfseq_random_min,$< +test=random +seed=5 +verilator+rand+reset+2 +verilator+seed+5)

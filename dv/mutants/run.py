@@ -46,10 +46,67 @@ def copy_tree(root, destination, build):
     subprocess.run(command + [f"{root}/", f"{destination}/"], check=True)
 
 
-def run_test(copy, test, timeout):
-    """Run one test in a copy. Return (result, seconds, log text)."""
+def test_binary(root, build_name, test):
+    """Binary of a test under the build folder, or None.
+
+    make is asked in question mode for its rule database, and the first
+    prerequisite of the test's result file is the binary.
+    """
+    target = f"{build_name}/results/{test}.res"
+    database = subprocess.run(["make", "--no-print-directory", "-C", str(root), "-pq",
+                               f"BUILD={build_name}", target],
+                              capture_output=True, text=True, env=child_environment())
+    for line in database.stdout.splitlines():
+        if line.startswith(target + ":"):
+            prerequisites = line.split(":", 1)[1].split()
+            if prerequisites and prerequisites[0].startswith(build_name + "/"):
+                return pathlib.PurePosixPath(prerequisites[0])
+    return None
+
+
+def seed_build(source_build, copy, binary):
+    """Copy a finished test build into a copy, times kept, so make reuses it."""
+    if binary is None:
+        return
+    folder = binary.parent.relative_to("build")
+    if not (source_build / folder).is_dir():
+        return
+    destination = copy / "build" / folder
+    destination.mkdir(parents=True, exist_ok=True)
+    subprocess.run(["rsync", "-a", f"{source_build / folder}/", f"{destination}/"], check=True)
+
+
+def make_target(copy, target, timeout):
+    """Make one target in a copy. Return (exit status or None on time-out, output)."""
+    command = ["make", "--no-print-directory", "-C", str(copy), "BUILD=build", "JOBS=1", target]
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, env=child_environment(), start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        try:
+            output, _ = process.communicate(timeout=10)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+        return None, output
+    return process.returncode, output
+
+
+def run_test(copy, test, timeout, binary=None):
+    """Build and run one test in a copy. Return (result, seconds, log text).
+
+    The binary is built first with the baseline limit, and the time limit and
+    the seconds returned cover the test run alone.
+    """
     result_file = copy / "build" / "results" / f"{test}.res"
     test_log = copy / "build" / "logs" / f"{test}.log"
+    build_output = ""
+    if binary is not None:
+        status, build_output = make_target(copy, str(binary), BASELINE_TIMEOUT)
+        if status != 0:
+            return "no-build", 0.0, build_output
     command = ["make", "--no-print-directory", "-C", str(copy), "BUILD=build", "JOBS=1",
                f"build/results/{test}.res"]
     start = time.monotonic()
@@ -64,9 +121,9 @@ def run_test(copy, test, timeout):
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             output, _ = process.communicate()
-        return "timeout", time.monotonic() - start, output
+        return "timeout", time.monotonic() - start, build_output + output
     seconds = time.monotonic() - start
-    log = output + (test_log.read_text(errors="replace") if test_log.exists() else "")
+    log = build_output + output + (test_log.read_text(errors="replace") if test_log.exists() else "")
     if not result_file.exists():
         return "no-build", seconds, log
     verdict = result_file.read_text().strip()
@@ -77,16 +134,21 @@ def run_test(copy, test, timeout):
     return "fail", seconds, log
 
 
-def baseline(root, work, build, test):
+def baseline(root, work, build, test, seed):
     copy = work / f"baseline_{test}"
     copy_tree(root, copy, build)
-    result, seconds, log = run_test(copy, test, BASELINE_TIMEOUT)
-    return test, result, seconds, log
+    binary = test_binary(copy, "build", test)
+    seed_build(seed, copy, binary)
+    result, seconds, log = run_test(copy, test, BASELINE_TIMEOUT, binary)
+    return test, result, seconds, log, binary
 
 
-def run_mutant(root, work, build, row, timeout, keep):
+def run_mutant(root, work, build, row, timeout, keep, binary):
     copy = work / row["id"]
     copy_tree(root, copy, build)
+    # The test's unchanged build is copied in, so only the verilated model of
+    # the changed file is compiled again and the rest comes from ccache.
+    seed_build(work / f"baseline_{row['test']}" / "build", copy, binary)
     path = copy / row["file"]
     if not path.exists():
         return "line-gone", 0.0, f"{row['file']} no longer exists\n", ""
@@ -99,7 +161,7 @@ def run_mutant(root, work, build, row, timeout, keep):
     lines[index] = mutation.apply_row(lines[index], row)
     path.write_text("\n".join(lines) + ("\n" if text.endswith("\n") else ""))
 
-    result, seconds, log = run_test(copy, row["test"], timeout)
+    result, seconds, log = run_test(copy, row["test"], timeout, binary)
     if not keep:
         shutil.rmtree(copy, ignore_errors=True)
     verdict = {"fail": "killed", "pass": "survived"}.get(result, result)
@@ -113,6 +175,8 @@ def main():
     parser.add_argument("--root", default=str(mutation.ROOT))
     parser.add_argument("--table", default=str(mutation.TABLE))
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--seed", default="",
+                        help="build folder of a finished test run whose test builds are reused")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=0,
                         help="seconds per mutant, by default five times its baseline run")
@@ -157,16 +221,20 @@ def main():
 
     # BASELINE
     # A kill only counts when the catching test passes on the unchanged RTL.
+    # The baseline copies are kept until the mutants are done, because each
+    # mutant starts from its test's baseline build.
     tests = sorted({row["test"] for row in selected})
+    seed = pathlib.Path(args.seed).resolve() if args.seed else work / "no-seed"
     base = {}
+    binaries = {}
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        futures = [pool.submit(baseline, root, work, work, test) for test in tests]
+        futures = [pool.submit(baseline, root, work, work, test, seed) for test in tests]
         for future in futures:
-            test, result, seconds, log = future.result()
+            test, result, seconds, log, binary = future.result()
             base[test] = (result, seconds)
+            binaries[test] = binary
             (work / "logs" / f"baseline_{test}.log").write_text(log)
             print(f"baseline {test}: {result} in {seconds:.0f} s")
-            shutil.rmtree(work / f"baseline_{test}", ignore_errors=True)
 
     # MUTANTS
     outcome = {}
@@ -178,7 +246,8 @@ def main():
                 outcome[row["id"]] = ("baseline-fails", 0.0, "", "")
                 continue
             timeout = args.timeout or max(MIN_TIMEOUT, TIMEOUT_FACTOR * seconds)
-            futures[row["id"]] = pool.submit(run_mutant, root, work, work, row, timeout, args.keep)
+            futures[row["id"]] = pool.submit(run_mutant, root, work, work, row, timeout, args.keep,
+                                             binaries[row["test"]])
         for row in selected:
             if row["id"] in futures:
                 outcome[row["id"]] = futures[row["id"]].result()
@@ -203,6 +272,9 @@ def main():
             print(line, flush=True)
             with open(work / "report.txt", "a") as report:
                 report.write(line + "\n")
+
+    for test in tests:
+        shutil.rmtree(work / f"baseline_{test}", ignore_errors=True)
 
     # SUMMARY
     counts = {}

@@ -237,8 +237,17 @@ def main():
             print(f"baseline {test}: {result} in {seconds:.0f} s")
 
     # MUTANTS
+    # The equivalence proofs are queued ahead of the mutants, because one
+    # proof takes longer than many mutants. A proof counts only when its
+    # mutant survives.
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        proofs = {}
+        for row in selected:
+            if base[row["test"]][0] == "pass" and row["waiver"].startswith("equivalent"):
+                depth, defs = equiv.parse_waiver(row["waiver"])
+                proofs[row["id"]] = pool.submit(equiv.prove, root, row, work / "equiv" / row["id"],
+                                                defs, depth)
         futures = {}
         for row in selected:
             result, seconds = base[row["test"]]
@@ -255,8 +264,7 @@ def main():
             verdict, seconds, _, moved = outcome[row["id"]]
             if verdict == "survived" and row["waiver"].startswith("equivalent"):
                 # The proof is run again, so a stale claim cannot hide a survivor.
-                depth, defs = equiv.parse_waiver(row["waiver"])
-                proved, log = equiv.prove(root, row, work / "equiv" / row["id"], defs, depth)
+                proved, log = proofs[row["id"]].result()
                 (work / "logs" / f"{row['id']}_eqy.log").write_text(log)
                 verdict = "equivalent" if proved else "survived"
                 outcome[row["id"]] = (verdict, seconds, "", moved)

@@ -52,7 +52,7 @@ Units
      - wake token buckets
    * - ``lm_safe``
      - cycle
-     - watchdogs, fail-safe forcing, fault log (not in this release)
+     - fault records, fail-safe forcing, fault log
 
 Sizes and formats
 -----------------
@@ -180,8 +180,10 @@ strobe goes out, and every interval-rate unit loads its
 published registers from the work it did during the interval that ends. Each
 interval-rate unit starts in the cycle after the tick from values published at
 that tick and nothing else, raises its busy flag until it is done, and sits
-behind its own clock gate, open while it is busy and in the tick cycle. A unit
-still busy at a tick has overrun.
+behind its own clock gate, open while it is busy and in the tick cycle. The
+gate is also held open through reset and the first cycle after it by a flop
+of the unit, so every term of the enable is a flop output and the reset never
+reaches it. A unit still busy at a tick has overrun.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +206,51 @@ tick k+1. ``lm_pmeter`` uses the interval-mean modelled voltage that
 ``lm_vfseq`` publishes at tick k (the mean over the interval that ends there)
 for the activity snapshotted at tick k, and the temperature published at tick
 k. ``lm_limit`` uses power, temperature and targets published at tick k.
+
+Overrun
+~~~~~~~
+
+Every worst done cycle is below ``INTERVAL_CYCLES_MIN``, so a legal
+configuration never overruns, and an overrun means that something has gone
+wrong. It is seen as a tick in a cycle in which the unit's
+``<unit>_regs_busy_q`` is high. ``lm_regs`` records it in ``OVERRUN``, and
+``lm_safe`` puts the whole package in fail-safe (see Supervision). The units
+themselves follow one rule at a tick that finds them busy:
+
+- the pass in progress is dropped, and nothing from it is published at that
+  tick, so the published record keeps its previous value as a whole;
+- busy stays high in the tick cycle and through the new pass;
+- a new pass starts in the cycle after the tick from the values published at
+  that tick, as after any other tick, so no pass is carried across a tick.
+
+We drop the pass rather than let it finish because the other units publish
+new records at the same tick, and a pass that went on would mix the inputs
+of two intervals.
+
+A dropped pass may already have written state that it keeps from one pass to
+the next. Each such write is made in one cycle for one element (a core's
+filter and trip state, a loop's state with its previous measurement, an
+EWMA, the trim), so no element is left half updated. Writes due up to and
+including the tick cycle are made, and the elements the pass had not reached
+keep their old state. Three units need more than that:
+
+- ``lm_pmeter`` writes the calibration sums of the rails one by one and the
+  shared window count last, so a dropped pass with calibration on taints every
+  rail. The window in progress then ends without a gain step.
+- ``lm_limit`` writes a loop's previous measurement together with its state
+  at write-back, and drops the write-backs of the dropped pass that arrive
+  after the tick. Otherwise the next proportional step would miss the change
+  that the dropped update had already recorded.
+- ``lm_agb`` decides within the tick cycle and has no pass to drop. A tick in
+  its busy cycle, one cycle after the last tick, is not taken. Nothing is
+  decided or published, busy is low in the next cycle, and the interval that
+  the tick would have ended runs on to the next tick. Taking it would close a
+  one-cycle interval with no time to count, which could step the offset down.
+
+The unit documents give the exact outcome for each unit. This behaviour is
+tested at unit level only, with early ticks (a tick while the unit is busy)
+in every unit testbench, each followed by normal passes checked against the
+testbench's own model.
 
 Unit boundaries
 ---------------
@@ -235,7 +282,7 @@ packed structs of ``lm_pkg``.
    * - ``regs_units_safe_cfg_q``
      - ``lm_safe_cfg_t``
      - fail-safe ratio, code and throttle level
-   * - ``regs_snsif_cmd_q``, ``regs_therm_cmd_q``
+   * - ``regs_snsif_cmd_q``, ``regs_therm_cmd_q``, ``regs_safe_cmd_q``
      - command records
      - one-cycle clear pulses written by firmware
    * - ``snsif_droop_set_s1``, ``snsif_droop_hold_s1``
@@ -298,17 +345,24 @@ packed structs of ``lm_pkg``.
      - adaptive guardband offset
    * - ``safe_droop_level_q``, ``safe_vfseq_force_q``
      - cores
-     - fail-safe throttle and ratio force (zero in this release)
+     - fail-safe throttle and ratio force
+   * - ``safe_vfseq_rail_q``
+     - rails
+     - rail in fail-safe, requests at least the fail-safe code
    * - ``safe_agb_hold_q``
      - rails
-     - rail in fail-safe, holds the guardband offset (zero in this release)
+     - rail in fail-safe, holds the guardband offset
+   * - ``safe_regs_stat_q``
+     - ``lm_safe_stat_t``
+     - fault records, fail-safe flags, raise and drop pulses, log head, count
+       and overflow
    * - ``didt_regs_stat_q``, ``agb_regs_stat_q``
      - ``lm_didt_stat_t``, ``lm_agb_stat_t``
      - bucket, wait and grant status per rail; offset, window count and steps per rail
    * - ``didt_safe_violation_q``
      - rails
      - one-cycle pulse when a rail's wait-bound violation flag sets
-   * - ``<unit>_regs_busy_q``
+   * - ``<unit>_regs_busy_q``, ``<unit>_safe_busy_q``
      - 1
      - interval-rate unit is working
 
@@ -351,9 +405,37 @@ decides in the tick cycle behind a gate open only then, publishes in the
 cycle after, and is busy for that one cycle. The Adaptive guardband document
 gives the exact rules.
 
-Unit planned for a later release
---------------------------------
+Supervision
+-----------
 
-The supervisor is not in this release. Its outputs sit at the values it holds
-when disabled (no fail-safe force or throttle, no guardband hold), and the
-di/dt violation pulse and the interval stamp that it will log are not used.
+``lm_safe`` keeps a sticky record of every fault it sees, forces the cores
+and rails that a fault endangers into fail-safe, and logs each raised fault
+with the interval stamp in a 16-entry FIFO that firmware pops. Detection runs
+only while ``en_block`` and ``en_safe`` are set, and nothing is forced while
+either is low. A fail-safe lasts until firmware clears the fault record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scope
+     - Faults that force
+     - Faults only recorded
+     - Forced
+   * - package
+     - ``OVERRUN`` of therm, pmeter, limit, alloc or agb
+     -
+     - every rail and core
+   * - rail
+     - ``VR_TIMEOUT``, ``WAKE_BOUND``
+     - ``TEL_STALE``, ``BLIND``, ``VR_ACK``
+     - the rail and its cores
+   * - core
+     - ``CLK_TIMEOUT``, ``THERM``
+     - ``CRIT``, ``CLK_ACK``
+     - the core
+
+A core in fail-safe runs no higher than the fail-safe ratio and is throttled
+at least at ``failsafe_throttle``. A rail in fail-safe requests at least the
+fail-safe code and holds its guardband offset. The faults that are only
+recorded already have a response in the unit that reports them. The
+Supervision document gives the codes, the cycle-exact rules and the log.

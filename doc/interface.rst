@@ -906,15 +906,25 @@ has been read.
 ``RESID(c)`` counts the cycles in which ``lm_core_throttle`` of core c is not
 zero, wraps at 2^32, and is cleared by any write.
 
+After reset the counters start in the first cycle after reset, the cycle in
+which ``CYCLE`` is 0. The throttle outputs are already at the deepest level
+while the reset synchronizer still holds the block in reset, but the counters
+are held in reset with it and do not count those cycles. The outputs stay at
+that level until the reset protection ends, so ``RESID(c)`` read after
+bring-up is the number of cycles from the first cycle after reset to the last
+protected cycle, plus every cycle in which core c was throttled since.
+
 For each of therm, pmeter, limit and alloc, a busy flag still high in a tick
 cycle sets that unit's ``OVERRUN`` bit and ``IRQ_STATUS.OVERRUN``. The done
 cycle of a unit is the value of ``CYCLE`` in the first cycle in which its busy
 flag is low after being high. ``DONE_CYCLE(u)`` holds the largest done cycle
 since reset or since it was last written, and any write clears it.
 ``lm_agb`` has no overrun bit or done cycle. Its busy flag is high only in
-the cycle after each tick, so it cannot overrun and its done cycle would
-always be 1, and the done-cycle array has no fifth address (0x0040 is
-``SNS_BAD_CLR(0)``).
+the cycle after each tick, so it cannot overrun with ticks at least two cycles
+apart, which every legal ``interval_cycles`` gives, and its done cycle would
+always be 1. The done-cycle array has no fifth address (0x0040 is
+``SNS_BAD_CLR(0)``). What each unit does at a tick that finds it busy is given
+in the Architecture document under Interval pipeline.
 
 Interrupts
 ~~~~~~~~~~

@@ -18,4 +18,4 @@ $(BUILD)/unit/pmeter/%/Vtb_pmeter_top: $(PMETER_RTL) $(PMETER_TB)
 	$(call vl_make,$(@D),Vtb_pmeter_top,-O0,$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/pmeter_%.res: $(BUILD)/unit/pmeter/%/Vtb_pmeter_top
-	$(call run_test,pmeter_$*,$< +verilator+rand+reset+2 +verilator+seed+23)
+	$(call run_test,pmeter_$*,$< +verilator+rand+reset+2 +verilator+seed+23 +lm_early_ticks)

@@ -19,10 +19,11 @@ TESTS += $(addprefix safe_,$(SAFE_SIZES))
 
 $(BUILD)/unit/safe/%/Vtb_safe_top: $(SAFE_RTL) $(SAFE_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_safe_top --Mdir $(@D) \
-	  -CFLAGS "-O1 $(SIZE_DEFS_$*)" $(SIZE_DEFS_$*) $(SAFE_RTL) $(abspath dv/unit/safe/tb_safe.cpp) \
+	  $(SIZE_DEFS_$*) $(SAFE_RTL) $(abspath dv/unit/safe/tb_safe.cpp) \
 	  > $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_safe_top,-O1,$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/safe_%.res: $(BUILD)/unit/safe/%/Vtb_safe_top
 	$(call run_test,safe_$*,$< +verilator+rand+reset+2 +verilator+seed+$(SAFE_SEED_$*) \

@@ -120,10 +120,11 @@ TEST_ORDER = $(LONG_FIRST) $(filter-out $(LONG_FIRST),$(TOP_FIRST)) \
 # again by the second pass.
 TOP_BINARIES := $(foreach s,default max min,$(BUILD)/top/$(s)/lm_top_tb $(BUILD)/model/$(s)/model_tb)
 
+# A pass with no goals would make the default goal, so an empty list skips it.
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_BINARIES) || true
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER)
+	$(if $(strip $(TOP_BINARIES)),@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_BINARIES) || true)
+	$(if $(strip $(TEST_ORDER)),@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER))
 	@python3 dv/summarize.py $(BUILD)/results dv/known_failing.txt $(TESTS)
 
 clean:

@@ -133,13 +133,9 @@ module lm_top
   logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
   logic           [NUM_RAILS-1:0]                 safe_agb_hold_q;
   logic           [NUM_RAILS-1:0]                 didt_safe_violation_q;
-
-  // IDLE VALUES OF THE SUPERVISOR
-  // The supervisor is not in this release, so its outputs sit at the values
-  // it holds when disabled.
-  assign safe_droop_level_q = '0;
-  assign safe_vfseq_force_q = '0;
-  assign safe_agb_hold_q    = '0;
+  logic           [NUM_RAILS-1:0]                 safe_vfseq_rail_q;
+  lm_safe_stat_t                                  safe_regs_stat_q;
+  lm_safe_cmd_t                                   regs_safe_cmd_q;
 
   // REGISTER FILE
   lm_regs u_regs (
@@ -173,6 +169,7 @@ module lm_top
       .regs_didt_cfg_q       (regs_didt_cfg_q),
       .regs_didt_cmd_q       (regs_didt_cmd_q),
       .regs_agb_cfg_q        (regs_agb_cfg_q),
+      .regs_safe_cmd_q       (regs_safe_cmd_q),
       .snsif_regs_stat_q     (snsif_regs_stat_q),
       .droop_regs_stat_q     (droop_regs_stat_q),
       .droop_regs_throttle_s3(lm_core_throttle),
@@ -188,7 +185,8 @@ module lm_top
       .vfseq_regs_evt_q      (vfseq_units_evt_q),
       .didt_regs_stat_q      (didt_regs_stat_q),
       .agb_regs_stat_q       (agb_regs_stat_q),
-      .agb_regs_busy_q       (agb_regs_busy_q)
+      .agb_regs_busy_q       (agb_regs_busy_q),
+      .safe_regs_stat_q      (safe_regs_stat_q)
   );
 
   // SENSOR INTAKE
@@ -336,6 +334,35 @@ module lm_top
       .agb_regs_busy_q     (agb_regs_busy_q)
   );
 
+  // SUPERVISOR
+  lm_safe u_safe (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_units_tick_q     (regs_units_tick_q),
+      .regs_units_stamp_q    (regs_units_stamp_q),
+      .regs_units_ctrl_q     (regs_units_ctrl_q),
+      .regs_units_safe_cfg_q (regs_units_safe_cfg_q),
+      .regs_safe_cmd_q       (regs_safe_cmd_q),
+      .regs_safe_sensor_off_q(regs_snsif_cfg_q.sensor_off),
+      .snsif_safe_bad_q      (snsif_regs_stat_q.bad),
+      .therm_safe_pub_q      (therm_units_pub_q),
+      .pmeter_safe_stale_q   (pmeter_units_pub_q.tel_stale),
+      .vfseq_safe_evt_q      (vfseq_units_evt_q),
+      .vfseq_safe_vr_fault_q (vfseq_regs_stat_q.vr_fault),
+      .vfseq_safe_clk_fault_q(vfseq_regs_stat_q.clk_fault),
+      .didt_safe_flag_q      (didt_regs_stat_q.violation),
+      .therm_safe_busy_q     (therm_regs_busy_q),
+      .pmeter_safe_busy_q    (pmeter_regs_busy_q),
+      .limit_safe_busy_q     (limit_regs_busy_q),
+      .alloc_safe_busy_q     (alloc_regs_busy_q),
+      .agb_safe_busy_q       (agb_regs_busy_q),
+      .safe_droop_level_q    (safe_droop_level_q),
+      .safe_vfseq_force_q    (safe_vfseq_force_q),
+      .safe_vfseq_rail_q     (safe_vfseq_rail_q),
+      .safe_agb_hold_q       (safe_agb_hold_q),
+      .safe_regs_stat_q      (safe_regs_stat_q)
+  );
+
   // V-F SEQUENCER
   lm_vfseq u_vfseq (
       .clk                     (clk),
@@ -350,6 +377,7 @@ module lm_top
       .fuse_lm_agb_max         (fuse_lm_agb_max),
       .therm_vfseq_force_q     (therm_vfseq_force_q),
       .safe_vfseq_force_q      (safe_vfseq_force_q),
+      .safe_vfseq_rail_q       (safe_vfseq_rail_q),
       .droop_units_rail_droop_q(droop_units_rail_droop_q),
       .snsif_vfseq_need_q      (snsif_vfseq_need_q),
       .lm_clk_ratio            (lm_clk_ratio),

@@ -40,7 +40,7 @@ VL_SIM_FLAGS := -Werror-USERFATAL --assert --x-assign unique --x-initial unique 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | synth | clean"
+	@echo "make lint | elab | test | formal | synth | clean"
 
 # LINT
 lint:
@@ -81,6 +81,7 @@ endef
 -include dv/tests/top.mk
 -include dv/tests/model.mk
 -include $(filter-out dv/tests/top.mk dv/tests/model.mk,$(sort $(wildcard dv/tests/*.mk)))
+-include dv/formal/formal.mk
 
 # The top-level tests go first, so the long lm_top builds start at once and
 # the unit builds fill the other job slot.

@@ -1,0 +1,12 @@
+# SymbiYosys proofs of the di/dt scheduler and the supervisor log.
+
+FORMAL_PROOFS := dv/formal/lm_didt.sby:order dv/formal/lm_safe_log.sby \
+  dv/formal/lm_didt.sby:wait_n2 dv/formal/lm_didt.sby:wait_n8
+FORMAL_TIMEOUT ?= 240
+
+.PHONY: formal
+
+formal:
+	@rm -rf $(BUILD)/formal
+	@python3 dv/formal/run.py --build $(BUILD)/formal --timeout $(FORMAL_TIMEOUT) --jobs 2 \
+	  $(FORMAL_PROOFS)

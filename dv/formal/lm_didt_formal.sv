@@ -1,0 +1,265 @@
+// Formal wrapper of the di/dt wake scheduler with one-expression properties on its ports.
+
+module lm_didt_formal
+  import lm_pkg::*;
+(
+    input logic                                       clk,
+    input logic                                       en_block,
+    input logic                                       en_didt,
+    input lm_didt_cfg_t                               regs_didt_cfg_q,
+    input lm_didt_cmd_t                               regs_didt_cmd_q,
+    input logic         [NUM_CORES-1:0][NUM_WAKE-1:0] core_lm_wake_req
+);
+
+  localparam int unsigned NUM_REQ = WAKE_PER_RAIL;
+  localparam int unsigned COUNT_BITS = WAIT_W + 1;
+
+  // RESET
+  // The solver may start from any state, so reset is held in the first cycle
+  // and never again. This is the one initial value of the wrapper.
+  logic rst_n;
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  // CONFIGURATION
+  // One legal configuration, constant for the whole trace. read_slang drops
+  // the anyconst attribute, so the configuration is an input held by an
+  // assumption on its own history.
+  lm_didt_cfg_t cfg;
+  lm_didt_cfg_t cfg_q;
+  lm_ctrl_cfg_t ctrl;
+  int unsigned  cost_max;
+  int unsigned  slack;
+  logic         cfg_legal;
+
+  always_comb begin
+    cfg = regs_didt_cfg_q;
+    ctrl = '0;
+    ctrl.en_block = en_block;
+    ctrl.en_didt = en_didt;
+    cost_max = (cfg.cost[1] > cfg.cost[0]) ? int'(cfg.cost[1]) : int'(cfg.cost[0]);
+    slack = int'(cfg.wait_bound) - DIDT_LATENCY;
+    cfg_legal     = cfg.refill >= 1 && cfg.cost[0] >= 1 && cfg.cost[1] >= 1
+        && int'(cfg.capacity) >= cost_max + int'(cfg.refill) - 1
+        && int'(cfg.wait_bound) >= DIDT_LATENCY + NUM_REQ
+        && slack * int'(cfg.refill) >= NUM_REQ * cost_max;
+  end
+
+  always_ff @(posedge clk) begin
+    cfg_q <= cfg;
+  end
+
+  always_comb begin
+    assume (cfg_legal);
+    if (started_q) begin
+      assume (cfg == cfg_q);
+    end
+  end
+
+  // DESIGN
+  logic          [NUM_CORES-1:0][NUM_WAKE-1:0] lm_core_wake_gnt;
+  lm_didt_stat_t                               didt_regs_stat_q;
+  logic          [NUM_RAILS-1:0]               didt_safe_violation_q;
+
+  lm_didt u_didt (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_units_ctrl_q    (ctrl),
+      .regs_didt_cfg_q      (cfg),
+      .regs_didt_cmd_q      (regs_didt_cmd_q),
+      .core_lm_wake_req     (core_lm_wake_req),
+      .lm_core_wake_gnt     (lm_core_wake_gnt),
+      .didt_regs_stat_q     (didt_regs_stat_q),
+      .didt_safe_violation_q(didt_safe_violation_q)
+  );
+
+  // PORT VIEW OF RAIL 0
+  // Requester 2c + k is bit 2c + k of the flattened request vector.
+  logic [NUM_REQ-1:0] req;
+  logic [NUM_REQ-1:0] gnt;
+  logic [TOKEN_W-1:0] tokens;
+  logic               didt_en;
+
+  assign req     = core_lm_wake_req[CORES_PER_RAIL-1:0];
+  assign gnt     = lm_core_wake_gnt[CORES_PER_RAIL-1:0];
+  assign tokens  = didt_regs_stat_q.tokens[0];
+  assign didt_en = en_block && en_didt;
+
+  // HISTORY
+  logic               past_valid_q;
+  logic [NUM_REQ-1:0] req_q;
+  logic [NUM_REQ-1:0] gnt_past_q;
+  logic [NUM_REQ-1:0] waiting_past_q;
+  logic [NUM_REQ-1:0] eligible_past_q;
+  logic               en_past_q;
+  logic [TOKEN_W-1:0] tokens_past_q;
+  logic [NUM_REQ-1:0] waiting;
+  logic [NUM_REQ-1:0] entering;
+  logic [NUM_REQ-1:0] eligible;
+  logic [NUM_REQ-1:0] rise;
+  logic [TOKEN_W-1:0] tokens_now;
+
+  assign waiting    = req_q & ~gnt;
+  assign entering   = waiting & ~waiting_past_q;
+  assign eligible   = waiting & waiting_past_q;
+  assign rise       = gnt & ~gnt_past_q;
+  assign tokens_now = (tokens > cfg.capacity) ? cfg.capacity : tokens;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid_q    <= 1'b0;
+      req_q           <= '0;
+      gnt_past_q      <= '0;
+      waiting_past_q  <= '0;
+      eligible_past_q <= '0;
+      en_past_q       <= 1'b0;
+      tokens_past_q   <= '0;
+    end else begin
+      past_valid_q    <= 1'b1;
+      req_q           <= req;
+      gnt_past_q      <= gnt;
+      waiting_past_q  <= waiting;
+      eligible_past_q <= eligible;
+      en_past_q       <= didt_en;
+      tokens_past_q   <= tokens_now;
+    end
+  end
+
+  // REQUESTS AHEAD
+  // Each requester keeps the set of waiting requesters ahead of it. On entry
+  // that is every request already waiting and the lower indices entering with
+  // it, and a requester leaves every set in its first cycle not waiting.
+  logic [NUM_REQ-1:0][NUM_REQ-1:0] ahead_q;
+  logic [NUM_REQ-1:0][NUM_REQ-1:0] ahead_now;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_REQ; i++) begin
+      ahead_now[i] = waiting & (entering[i] ? (waiting_past_q | NUM_REQ'((1 << i) - 1)) : ahead_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+    end else begin
+      ahead_q <= ahead_now;
+    end
+  end
+
+  // BUCKET EXPECTATION
+  int spent;
+  int level_next;
+
+  always_comb begin
+    spent = 0;
+    for (int unsigned i = 0; i < NUM_REQ; i++) begin
+      if (rise[i]) begin
+        spent = spent + int'(cfg.cost[i%NUM_WAKE]);
+      end
+    end
+    level_next = int'(tokens_past_q) - spent + int'(cfg.refill);
+    if (level_next > int'(cfg.capacity)) begin
+      level_next = int'(cfg.capacity);
+    end
+  end
+
+  // WAIT COUNTERS
+  // A count runs while the request waits with the scheduler enabled and
+  // restarts otherwise, as the wait bound is defined.
+  logic [NUM_REQ-1:0][COUNT_BITS-1:0] count_q;
+  logic [NUM_REQ-1:0][COUNT_BITS-1:0] count_now;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_REQ; i++) begin
+      count_now[i] = (count_q[i] == '1) ? count_q[i] : count_q[i] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_REQ; i++) begin
+        count_q[i] <= (waiting[i] && didt_en) ? count_now[i] : '0;
+      end
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (past_valid_q) begin
+      a_one_grant : assert ((rise & (rise - 1'b1)) == '0);
+      a_tokens_floor : assert (spent <= int'(tokens_past_q));
+      a_tokens_step : assert (int'(tokens) == level_next);
+      a_tokens_kept :
+      assert (!(en_past_q && eligible_past_q != '0 && rise == '0)
+          || int'(tokens) == int'(tokens_past_q) + int'(cfg.refill));
+    end
+  end
+
+  for (genvar i = 0; i < NUM_REQ; i++) begin : gen_req
+    localparam int unsigned KIND = i % NUM_WAKE;
+
+    always_comb begin
+      if (past_valid_q) begin
+        a_oldest_first : assert (!rise[i] || (en_past_q && eligible_past_q[i] && ahead_q[i] == '0));
+        a_grant_cost : assert (!rise[i] || tokens_past_q >= cfg.cost[KIND]);
+        a_oldest_served :
+        assert (!(en_past_q && eligible_past_q[i] && ahead_q[i] == '0
+            && tokens_past_q >= cfg.cost[KIND]) || rise != '0);
+      end
+      if (rst_n) begin
+        a_wait_bound :
+        assert (!(waiting[i] && didt_en) || count_now[i] <= COUNT_BITS'(cfg.wait_bound));
+      end
+    end
+  end
+
+  // LEMMAS
+  // Links from the port view to the rail's own flops, so that induction
+  // closes. Each is proved with the properties above.
+  logic [NUM_REQ-1:0][NUM_REQ-1:0] rail_ahead;
+
+  assign rail_ahead = u_didt.gen_rail[0].u_rail.u_age.ahead;
+
+  always_comb begin
+    if (rst_n) begin
+      l_req_flops : assert (req_q == u_didt.gen_rail[0].u_rail.req_q);
+      l_waiting_flops : assert (waiting_past_q == u_didt.gen_rail[0].u_rail.waiting_q);
+    end
+    if (past_valid_q) begin
+      l_tokens_capacity : assert (tokens <= cfg.capacity);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_REQ; i++) begin : gen_lemma_row
+    always_comb begin
+      l_ahead_waiting : assert ((ahead_q[i] & ~waiting_past_q) == '0);
+      l_ahead_self : assert (!ahead_q[i][i]);
+    end
+
+    for (genvar j = 0; j < NUM_REQ; j++) begin : gen_lemma_column
+      if (i != j) begin : gen_pair
+        always_comb begin
+          if (waiting_past_q[i] && waiting_past_q[j]) begin
+            l_ahead_matrix : assert (ahead_q[i][j] == rail_ahead[i][j]);
+            l_ahead_total : assert (ahead_q[i][j] != ahead_q[j][i]);
+          end
+        end
+
+        // The order is transitive, so the waiting requests always have one oldest.
+        for (genvar k = 0; k < NUM_REQ; k++) begin : gen_third
+          always_comb begin
+            l_ahead_transitive : assert (!(ahead_q[i][j] && ahead_q[j][k]) || ahead_q[i][k]);
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -186,6 +186,23 @@ module lm_didt_chk
   a_tokens_spent :
   assert property (@(posedge clk) disable iff (!rst_n) spent <= int'(tokens_now));
 
+  // An eligible request left waiting while enabled means the bucket is below
+  // its cost, so under a legal configuration the refill is never clamped.
+  logic kept;
+  logic kept_past_q;
+  logic [TOKEN_W-1:0] refill_past_q;
+
+  assign kept = any_eligible && didt_en && grant_set == '0 && cfg_legal;
+
+  always_ff @(posedge clk) begin
+    kept_past_q   <= kept;
+    refill_past_q <= cfg.refill;
+  end
+
+  a_tokens_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q[0] && kept_past_q |-> int'(tokens_q) == int'(tokens_past_q) + int'(refill_past_q));
+
   a_tokens_register :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid_q[0] |-> tokens_q <= capacity_past_q);

@@ -126,6 +126,59 @@ module lm_safe_chk
   a_head_empty :
   assert property (@(posedge clk) disable iff (!rst_n) log_count_q == '0 |-> log_head_q == '0);
 
+  // LOG ORDER
+  // A ring of the accepted entries, so every pop must show the next one
+  // written, with none lost, repeated or reordered.
+  localparam int unsigned SLOT_W = $clog2(LOG_DEPTH);
+
+  lm_fault_entry_t [  LOG_DEPTH-1:0] ring_q;
+  logic            [     SLOT_W-1:0] ring_head_q;
+  logic            [LOG_COUNT_W-1:0] ring_count_q;
+  logic                              ring_request;
+  logic                              ring_accept;
+  logic                              ring_pop;
+  logic            [     SLOT_W-1:0] ring_tail;
+  lm_fault_entry_t                   ring_head;
+
+  assign ring_request = safe_en && pick_valid_q;
+  assign ring_pop     = regs_safe_cmd_q.log_pop && ring_count_q != '0;
+  assign ring_accept  = ring_request && (ring_count_q != LOG_FULL || regs_safe_cmd_q.log_pop);
+  assign ring_tail    = ring_head_q + SLOT_W'(ring_count_q);
+  assign ring_head    = (ring_count_q == '0) ? '0 : ring_q[ring_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_head_q  <= '0;
+      ring_count_q <= '0;
+    end else begin
+      if (ring_pop) begin
+        ring_head_q <= ring_head_q + 1'b1;
+      end
+      ring_count_q <= ring_count_q + LOG_COUNT_W'(ring_accept) - LOG_COUNT_W'(ring_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_accept) begin
+      ring_q[ring_tail] <= write_entry;
+    end
+  end
+
+  logic request_past_q;
+
+  always_ff @(posedge clk) begin
+    request_past_q <= ring_request;
+  end
+
+  a_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_count_q == ring_count_q && log_head_q == ring_head);
+
+  a_write_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q && request_past_q
+      |-> (log_count_q + LOG_COUNT_W'(shift_past_q) == count_past_q + 1'b1) != log_drop_q);
+
   // RECORDS
   logic                                               en_past_q;
   logic         [ NUM_CORES-1:0][SAFE_CORE_KINDS-1:0] core_cause_past_q;

@@ -2,7 +2,12 @@
 
 module lm_didt_formal
   import lm_pkg::*;
-(
+#(
+    parameter int unsigned CAPACITY_MAX = 255,
+    parameter int unsigned REFILL_MAX = 255,
+    parameter int unsigned COST_MAX = 255,
+    parameter int unsigned BOUND_MAX = 1023
+) (
     input logic                                       clk,
     input logic                                       en_block,
     input logic                                       en_didt,
@@ -54,8 +59,12 @@ module lm_didt_formal
     cfg_q <= cfg;
   end
 
+  // The unbounded wait proof narrows the ranges with the parameters above.
   always_comb begin
     assume (cfg_legal);
+    assume (int'(cfg.capacity) <= CAPACITY_MAX && int'(cfg.refill) <= REFILL_MAX
+        && int'(cfg.cost[0]) <= COST_MAX && int'(cfg.cost[1]) <= COST_MAX
+        && int'(cfg.wait_bound) <= BOUND_MAX);
     if (started_q) begin
       assume (cfg == cfg_q);
     end

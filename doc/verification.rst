@@ -601,6 +601,194 @@ the pulse took about 11 codes (54 mV), so only the droop during the regulator
 raise crossed. With ``incr_step`` at 0 the first request of a climb is the
 whole climb, which is what the test had used before.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small wrappers in ``dv/formal`` and prints
+one line per proof with its result, whether it is bounded, and its depth.
+Anything other than PASS fails the target: a failed or undecided proof, an
+error, a proof that runs past 240 s, or a missing tool. The wrappers use the
+product RTL unchanged, hold reset in the first cycle only and drive every
+other input freely except where an assumption is listed below.
+
+Yosys reads immediate assertions and a clocked ``assert property`` of one
+expression, but not implications or sequences. Each property is therefore
+written twice, once as a one-expression assertion in the wrapper and once as
+concurrent SVA in the bound checker, which every simulation runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Engine
+     - Depth
+     - Time
+   * - ``didt_order``
+     - 4 x 1, 8 requesters
+     - smtbmc, yices
+     - unbounded, k-induction at depth 4
+     - 10 s
+   * - ``safe_log``
+     - 4 x 1, 26 pending flags, 16 entries
+     - smtbmc, bitwuzla
+     - unbounded, k-induction at depth 2
+     - 30 s
+   * - ``didt_wait_n2``
+     - 4 x 4, 2 requesters on rail 0, narrowed configuration
+     - abc pdr
+     - unbounded
+     - 19 s
+   * - ``didt_wait_n2_bmc``
+     - 4 x 4, 2 requesters on rail 0
+     - smtbmc, bitwuzla
+     - bounded, depth 18
+     - 117 s
+   * - ``didt_wait_n8_bmc``
+     - 4 x 1, 8 requesters
+     - smtbmc, bitwuzla
+     - bounded, depth 14
+     - 94 s
+
+The times are from one run of ``make formal`` with two proofs at a time,
+which took 2 minutes 27 seconds in all.
+
+Di/dt scheduler
+~~~~~~~~~~~~~~~
+
+The wrapper watches rail 0 at its ports and keeps its own view of the order.
+Each requester holds the set of waiting requesters ahead of it. At entry that
+set is every request already waiting and every lower index entering in the
+same cycle, and a requester leaves every set in its first cycle not waiting.
+This is a different form from the age matrix and from the checker's entry
+stamps.
+
+The size 4 x 4 passes the size check of ``lm_pkg`` but is not one of the
+size points of the Makefile. It gives the smallest rail, with 2 requesters.
+
+We assume one legal configuration, constant for the whole trace, that passes
+every term of the apply check in Di/dt Wake Scheduler (Wait and bound). The
+enables, the clear commands and every request are free in every cycle.
+
+``didt_order`` proves the following in every cycle.
+
+- At most one grant rises on the rail.
+- A grant rises only after an enabled cycle in which its request was eligible
+  and no waiting request was ahead of it.
+- The oldest eligible request is granted whenever the scheduler is enabled
+  and the tokens cover its cost.
+- The bucket follows its formula, a grant never costs more than the tokens of
+  its cycle, so the tokens never go below zero, and a grant rises only when
+  the bucket held its cost.
+- While an eligible request waits in an enabled cycle, the whole refill is
+  kept, so no token is lost to the capacity.
+
+The wait proofs check that no waiting request's count of enabled cycles goes
+past the wait bound ``B``.
+
+- ``didt_wait_n2`` is unbounded at 2 requesters, for every legal
+  configuration with ``capacity`` at most 15, ``refill`` and both costs at
+  most 7 and ``B`` at most 31. Without the last term of the apply check it
+  fails in 7 cycles, so the proof depends on that term as it should.
+- ``didt_wait_n2_bmc`` and ``didt_wait_n8_bmc`` take the full 8-bit and
+  10-bit ranges but are bounded. A request enters at the earliest in cycle 2
+  after reset, so depth 18 searches every legal configuration with ``B`` up
+  to 15 at 2 requesters, and depth 14 every one with ``B`` up to 11 at 8
+  requesters. This includes the worst case of the apply check, with every
+  requester raised at once into the empty bucket that reset leaves.
+
+With the full ranges abc pdr did not converge in 5 minutes at either size,
+nor at 8 requesters with the narrowed ranges, and we have not written an
+inductive invariant for the wait bound.
+
+Supervisor log
+~~~~~~~~~~~~~~
+
+The wrapper joins ``lm_safe_pick`` and ``lm_safe_log`` as ``lm_safe`` does and
+drives the raises, enable, stamp, pop and overflow clear freely. Any pattern
+of raises is allowed, which is more than ``lm_safe_record`` can produce. A
+flag is owed from the cycle after its raise until it is taken, and a raise
+while it is owed merges into that entry, except in the cycle in which it is
+taken (Supervision, Fault log). The log is compared with a ring buffer with a
+head pointer.
+
+``safe_log`` proves the following in every cycle.
+
+- The pick register holds the lowest owed flag by code and index after every
+  enabled cycle and holds its value after a disabled one, so each raise is
+  written once unless merged.
+- Every write either enters the log or steps the drop count, never both.
+- ``log_count`` equals the ring's count.
+- ``log_head`` equals the ring's oldest entry, or zero when empty, so entries
+  leave in the order they were written and none is lost or repeated.
+- ``log_overflow`` and ``log_drop`` follow the ring's drops, saturation at
+  0xFFFF and the clear.
+
+Lemmas and twins
+~~~~~~~~~~~~~~~~
+
+To close the induction, the wrappers also assert lemmas that tie their models
+to the design flops: the order sets against the age matrix (with order
+totality and transitivity), the owed flags against the pending flags, and
+each log entry against the ring. The lemmas are proved together with the
+properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper assertion
+     - Concurrent twin
+   * - ``a_one_grant``, ``a_oldest_first``, ``a_oldest_served``
+     - ``lm_didt_chk``: ``a_one_grant``, ``a_oldest_first``,
+       ``a_oldest_served``
+   * - ``a_tokens_step``, ``a_tokens_floor``, ``a_grant_cost``
+     - ``lm_didt_chk``: ``a_tokens_step``, ``a_tokens_spent``,
+       ``a_grant_tokens``
+   * - ``a_tokens_kept``
+     - ``lm_didt_chk``: ``a_tokens_kept`` (new)
+   * - ``a_wait_bound``
+     - ``lm_didt_chk``: ``a_wait_bound``
+   * - ``a_pick_order``
+     - ``lm_safe_pick_chk``: ``a_pick_lowest``, ``a_pick_hold``,
+       ``a_pending_*``
+   * - ``a_count_conserved``, ``a_head_order``
+     - ``lm_safe_chk``: ``a_count_step``, ``a_head_order`` (new, with its own
+       ring)
+   * - ``a_write_accounted``, ``a_drop_pulse``, ``a_overflow_count``
+     - ``lm_safe_chk``: ``a_write_accounted`` (new), ``a_drop_full``,
+       ``a_overflow_*``
+
+With the new twins in place, ``didt_min``, ``didt_default``, ``didt_wide1``,
+``safe_min``, ``safe_default`` and ``safe_max`` pass.
+
+To see that the proofs can fail, we ran them on copies of the RTL with one
+line changed each. A bucket that grants one token short left ``didt_order``
+undecided, an age matrix that ordered entries of one cycle wrongly failed it,
+and an overflow counter that wraps left ``safe_log`` undecided. The target
+counts each of these as a failure.
+
+Not proved
+~~~~~~~~~~
+
+- The wait bound at 8 requesters past depth 14, at 2 requesters outside the
+  narrowed ranges past depth 18, and across an apply that changes the
+  configuration.
+- A reset after the first cycle.
+- The di/dt status (worst wait, grant count, violation flag), and the
+  supervisor's records, raises and fail-safe outputs.
+- The sequencer's V-F invariant. We did not attempt it this round.
+- Any size other than those in the table.
+
+Tool notes
+~~~~~~~~~~
+
+``read_slang`` drops the ``anyconst`` attribute and knows neither
+``$anyconst`` nor ``$onehot0``. The di/dt configuration is therefore an input
+held by an assumption on its own history, and one-hot checks are written as
+``(x & (x - 1)) == 0``. SymbiYosys takes the paths under ``[files]`` from its
+working directory, so ``dv/formal/run.py`` starts it next to the ``.sby``
+file.
+
 Mutants
 -------
 
@@ -628,6 +816,7 @@ give the figures. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 
-Coverage, formal proofs and layout have not been run on the whole block.
+Coverage and layout have not been run on the whole block, and formal proofs
+only on the units and sizes under Formal proofs.
 Synthesis and pre-placement timing have (``make synth``). No top-level test commits a V-F table during a voltage decrease, which
 is covered in the sequencer's own testbench only.

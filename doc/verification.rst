@@ -633,25 +633,30 @@ concurrent SVA in the bound checker, which every simulation runs.
      - 4 x 1, 26 pending flags, 16 entries
      - smtbmc, bitwuzla
      - unbounded, k-induction at depth 2
-     - 30 s
+     - 21 s
    * - ``didt_wait_n2``
      - 4 x 4, 2 requesters on rail 0, narrowed configuration
      - abc pdr
      - unbounded
-     - 19 s
+     - 14 s
+   * - ``vfseq``
+     - 4 x 1, rail 0, reset V-F table, timeouts of 3 cycles or less
+     - smtbmc, bitwuzla
+     - bounded, depth 24
+     - 122 s
    * - ``didt_wait_n2_bmc``
      - 4 x 4, 2 requesters on rail 0
      - smtbmc, bitwuzla
      - bounded, depth 18
-     - 117 s
+     - 91 s
    * - ``didt_wait_n8_bmc``
      - 4 x 1, 8 requesters
      - smtbmc, bitwuzla
      - bounded, depth 14
-     - 94 s
+     - 79 s
 
 The times are from one run of ``make formal`` with two proofs at a time,
-which took 2 minutes 27 seconds in all.
+which took about 4 minutes in all.
 
 Di/dt scheduler
 ~~~~~~~~~~~~~~~
@@ -724,6 +729,33 @@ head pointer.
 - ``log_overflow`` and ``log_drop`` follow the ring's drops, saturation at
   0xFFFF and the clear.
 
+Sequencer invariant
+~~~~~~~~~~~~~~~~~~~
+
+The wrapper asserts the invariant of the Sequencer document on the four cores
+of rail 0. Whenever the rail's voltage and the core's ratio are known, the
+larger of the core's ratio and the ratio of an open increase must not exceed
+fmax of the safe voltage, the lower of the acknowledged code and a decrease
+in flight, under the table and offset in use. The regulator and clock
+acknowledges, ticks, targets, forces, droop and need are free in every cycle,
+so an acknowledge can come at once, late or never. The configuration and the
+fuses are constant and pass apply checks 1 and 16 to 19.
+
+The proof is small. With every table free, a cover run looking for an
+increase in a known state reached depth 26 in about 2.5 minutes without
+finding one, so the proof fixes every table at its reset values and caps
+both timeouts at 3 cycles. A cover run then showed that the rail's voltage
+and every core's ratio are first known in cycle 19 after reset. The proof
+therefore checks the invariant over cycles 19 to 23 only, the end of
+bring-up and the first cycles after it. The cover of an increase in a known
+state was not reached by depth 23 either, so increases under the invariant
+are not covered.
+
+A counterexample trace of this wrapper is not written. In the cover run and
+in a run with a deliberately false assertion the solver found the state in
+about 25 s and then did not finish writing the VCD, so a real failure would show
+as a time-out of ``make formal``, which still fails the target.
+
 Lemmas and twins
 ~~~~~~~~~~~~~~~~
 
@@ -748,6 +780,8 @@ properties.
      - ``lm_didt_chk``: ``a_tokens_kept`` (new)
    * - ``a_wait_bound``
      - ``lm_didt_chk``: ``a_wait_bound``
+   * - ``a_invariant`` (sequencer)
+     - ``lm_vfseq_chk``: ``a_clk_invariant``
    * - ``a_pick_order``
      - ``lm_safe_pick_chk``: ``a_pick_lowest``, ``a_pick_hold``,
        ``a_pending_*``
@@ -776,7 +810,8 @@ Not proved
 - A reset after the first cycle.
 - The di/dt status (worst wait, grant count, violation flag), and the
   supervisor's records, raises and fail-safe outputs.
-- The sequencer's V-F invariant. We did not attempt it this round.
+- The sequencer's invariant past cycle 23, with any table other than the
+  reset table, or with timeouts longer than 3 cycles.
 - Any size other than those in the table.
 
 Tool notes

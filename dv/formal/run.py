@@ -28,6 +28,8 @@ def describe(options):
     depth = options.get("depth")
     if mode == "bmc":
         return f"bounded, depth {depth}"
+    if mode == "cover":
+        return f"every cover reached, depth {depth}"
     if mode == "prove":
         if depth is None:
             return "unbounded"
@@ -91,7 +93,7 @@ def main():
         runs = [pool.submit(run_proof, spec, build, args.timeout) for spec in args.proofs]
         for run in concurrent.futures.as_completed(runs):
             name, status, depth, seconds = run.result()
-            print(f"{status:7} {name:16} {depth:34} {seconds:6.0f} s", flush=True)
+            print(f"{status:7} {name:18} {depth:34} {seconds:6.0f} s", flush=True)
             if status != "PASS":
                 failed.append(name)
     if failed:

@@ -54,7 +54,7 @@ vl_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk -f $(CURDIR)/dv/harnes
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | synth | clean"
+	@echo "make lint | elab | test | formal | synth | clean"
 
 # LINT
 # Each size point is its own target, so make -j runs them side by side.
@@ -101,6 +101,7 @@ endef
 -include dv/tests/top.mk
 -include dv/tests/model.mk
 -include $(filter-out dv/tests/top.mk dv/tests/model.mk,$(sort $(wildcard dv/tests/*.mk)))
+-include dv/formal/formal.mk
 
 # JOB ORDER
 # make starts goals in the order given. The runs that took over 20 s on two

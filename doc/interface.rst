@@ -1026,7 +1026,10 @@ A source sets its ``IRQ_STATUS`` bit in the cycle after the event is seen at
 the input of ``lm_regs``. ``lm_irq`` is a flop of the OR of ``IRQ_STATUS`` and
 ``IRQ_ENABLE``, so it follows both by one cycle. Edge sources compare each
 input bit with its value in the previous cycle, and the previous value is 0
-after reset.
+after reset. The one exception is ``blind``, whose previous value is 1 after
+reset, because every rail is blind from reset until one of its sensors is
+warm. ``SNS_BLIND`` is therefore set when a rail that has left the blind
+state becomes blind again, and not by every reset.
 
 .. list-table:: Interrupt sources
    :header-rows: 1

@@ -96,7 +96,7 @@ void model_impl::reset_all() {
   prev_crit.assign(size.cores, false);
   prev_fault.assign(size.cores, false);
   prev_bad.assign(size.cores, false);
-  prev_blind.assign(size.rails, false);
+  prev_blind.assign(size.rails, true);
   prev_stale.assign(size.rails, false);
   prev_infeasible.assign(1, false);
   prev_violation.assign(size.rails, false);

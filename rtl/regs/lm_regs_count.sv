@@ -241,7 +241,7 @@ module lm_regs_count
       crit_prev_q       <= '0;
       fault_prev_q      <= '0;
       bad_prev_q        <= '0;
-      blind_prev_q      <= '0;
+      blind_prev_q      <= '1;  // every rail is blind out of reset
       stale_prev_q      <= '0;
       infeasible_prev_q <= 1'b0;
       violation_prev_q  <= '0;

@@ -215,6 +215,7 @@ void RegsModel::reset() {
   }
   overrun_ = 0;
   prev_ = Inputs();
+  for (unsigned r = 0; r < NR; r++) prev_.sns.set("blind", r, 1);
   irq_status_ = irq_enable_ = 0;
   irq_out_ = false;
   cmd_bad_.assign(NC, false);

@@ -34,9 +34,9 @@ int regs_smoke(const TestArgs& args) {
       {LM_VF_TABLE(0, 5), (8u + 7u * 5u) | ((120u + 3u * 5u) << 8), "VF_TABLE(0,5)"},
       {LM_ACTIVE(LM_INTERVAL), 0x215, "INTERVAL active"},
       {LM_ACTIVE(LM_SAFE), 0x0004B428u, "SAFE active"},
-      // Every rail is blind from reset with the intake off, and the edge
-      // detector's previous value is 0, so SNS_BLIND is set at once.
-      {LM_IRQ_STATUS, 1u << LM_IRQ_SNS_BLIND_SHIFT, "IRQ_STATUS"},
+      // Every rail is blind from reset with the intake off, and the blind
+      // edge starts at 1, so no interrupt source is set.
+      {LM_IRQ_STATUS, 0u, "IRQ_STATUS"},
   };
   for (const Expect& expect : expects) {
     bool error = true;

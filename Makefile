@@ -81,6 +81,7 @@ endef
 -include dv/tests/top.mk
 -include dv/tests/model.mk
 -include $(filter-out dv/tests/top.mk dv/tests/model.mk,$(sort $(wildcard dv/tests/*.mk)))
+-include dv/coverage.mk
 
 # The top-level tests go first, so the long lm_top builds start at once and
 # the unit builds fill the other job slot.

@@ -220,4 +220,27 @@ module lm_agb_chk
         && agb_regs_stat_q.steps_down[r] == stat_past_q.steps_down[r] + 1'b1);
   end
 
+  // COVER POINTS
+  c_tick_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q && agb_regs_busy_q);
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_cover_rail
+    c_offset_at_min :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        loaded_q && !safe_agb_hold_q[r] && agb_vfseq_offset_q[r] == fuse_lm_agb_min[r]);
+
+    c_offset_at_max :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        loaded_q && !safe_agb_hold_q[r] && agb_vfseq_offset_q[r] == fuse_lm_agb_max[r]);
+
+    c_hold_blind :
+    cover property (@(posedge clk) disable iff (!rst_n) loaded_q && snsif_agb_blind_q[r]);
+
+    c_hold_fault :
+    cover property (@(posedge clk) disable iff (!rst_n) loaded_q && vfseq_agb_fault_q[r]);
+
+    c_hold_safe :
+    cover property (@(posedge clk) disable iff (!rst_n) loaded_q && safe_agb_hold_q[r]);
+  end
+
 endmodule

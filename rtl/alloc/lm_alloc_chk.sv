@@ -86,4 +86,30 @@ module lm_alloc_chk
         && (target_q[c] >= floor[c] || target_q[c] == cap[c]));
   end
 
+  // COVER POINTS
+  logic at_floor;
+  logic at_cap;
+
+  always_comb begin
+    at_floor = 1'b0;
+    at_cap   = 1'b0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (floor[c] < cap[c] && target_q[c] == floor[c]) begin
+        at_floor = 1'b1;
+      end
+      if (floor[c] < cap[c] && target_q[c] == cap[c]) begin
+        at_cap = 1'b1;
+      end
+    end
+  end
+
+  c_infeasible :
+  cover property (@(posedge clk) disable iff (!rst_n) enable && infeasible_q);
+
+  c_tick_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q && alloc_regs_busy_q);
+
+  c_floor_and_cap :
+  cover property (@(posedge clk) disable iff (!rst_n) enable && !alloc_regs_busy_q && at_floor && at_cap);
+
 endmodule

@@ -259,4 +259,15 @@ module lm_didt_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid_q[0] |-> violation_set_q == (violation_q && !violation_past_q));
 
+  // COVER POINTS
+  c_violation :
+  cover property (@(posedge clk) disable iff (!rst_n) violation_set_q);
+
+  c_request_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      didt_en && (core_lm_wake_req & ~lm_core_wake_gnt) != '0 && grant_set == '0);
+
+  c_all_request :
+  cover property (@(posedge clk) disable iff (!rst_n) didt_en && core_lm_wake_req == '1);
+
 endmodule

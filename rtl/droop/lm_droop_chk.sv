@@ -132,4 +132,14 @@ module lm_droop_chk
         && (stretch_cycles_q[r] - stretch_past_q[r]) <= 1);
   end
 
+  // COVER POINTS
+  c_rail_vote :
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q[0] && rail_assert_q != '0);
+
+  c_protect_release :
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q[0] && protect_past_q && !protect_q);
+
+  c_droop_while_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q[0] && disabled_q && rail_set_s1 != '0);
+
 endmodule

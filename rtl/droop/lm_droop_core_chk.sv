@@ -81,4 +81,15 @@ module lm_droop_core_chk
   a_ramp_reaches_target :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && raise_q |-> ramp_q == target_q);
 
+  // COVER POINTS
+  c_stretch_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q && must_stretch_q && !level2_q);
+
+  c_ramp_dwell :
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q && dwelling_q);
+
+  c_ramp_step_down :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q && enabled_q && ramp_past_q != '0 && ramp_q == ramp_past_q - 1'b1);
+
 endmodule

@@ -101,4 +101,28 @@ module lm_limit_chk
     regs_units_tick_q && !limit_regs_busy_q |-> (POWER_W + 2)'(trim_q) <= trim_limit
       && (POWER_W + 2)'(trim_q) >= -trim_limit);
 
+  // COVER POINTS
+  logic therm_below_max;
+
+  always_comb begin
+    therm_below_max = 1'b0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (pub_therm_ceil[c] < core_max[c]) begin
+        therm_below_max = 1'b1;
+      end
+    end
+  end
+
+  c_tick_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q && limit_regs_busy_q);
+
+  c_sustained_below_max :
+  cover property (@(posedge clk) disable iff (!rst_n) primed_q && pub_sust_budget < pkg_max);
+
+  c_burst_binds :
+  cover property (@(posedge clk) disable iff (!rst_n) primed_q && pub_burst_budget < pub_sust_budget);
+
+  c_thermal_ceiling :
+  cover property (@(posedge clk) disable iff (!rst_n) primed_q && therm_below_max);
+
 endmodule

@@ -25,4 +25,11 @@ module lm_limit_pi_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     wb_valid |-> SUM_W'(wb_state) <= (SUM_W'(wb_range) << FRAC_W));
 
+  // COVER POINTS
+  c_track_low :
+  cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_value < track_low);
+
+  c_track_high :
+  cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_value > track_high);
+
 endmodule

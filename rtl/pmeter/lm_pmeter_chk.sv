@@ -83,4 +83,26 @@ module lm_pmeter_chk
           || (pmeter_units_pub_q.gain[r] >= GAIN_MIN && pmeter_units_pub_q.gain[r] <= GAIN_MAX));
   end
 
+  // COVER POINTS
+  logic                             cover_valid_q;
+  logic [NUM_RAILS-1:0][GAIN_W-1:0] gain_past_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_valid_q <= 1'b0;
+    end else begin
+      cover_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gain_past_q <= gain_q;
+  end
+
+  c_tick_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q && pmeter_regs_busy_q);
+
+  c_gain_step :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_valid_q && gain_q != gain_past_q);
+
 endmodule

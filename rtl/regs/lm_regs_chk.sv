@@ -99,4 +99,20 @@ module lm_regs_chk
   a_irq_low_without_status :
   assert property (disable iff (!rst_n) !(|(irq_status_q & irq_enable_q)) |=> !lm_irq);
 
+  // COVER POINTS
+  c_pslverr :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable && apb_pready && apb_pslverr);
+
+  c_write_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) lock_q && apb_psel && apb_penable && apb_pwrite);
+
+  c_apply_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q && pending_q && apply_defer);
+
+  c_applied :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_units_applied_q);
+
+  c_interrupt :
+  cover property (@(posedge clk) disable iff (!rst_n) lm_irq);
+
 endmodule

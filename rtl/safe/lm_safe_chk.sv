@@ -236,4 +236,20 @@ module lm_safe_chk
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> core_failsafe_q == '0
       && rail_failsafe_q == '0 && !pkg_failsafe_q && core_level_q == '0 && log_count_q == '0);
 
+  // COVER POINTS
+  c_core_failsafe :
+  cover property (@(posedge clk) disable iff (!rst_n) core_failsafe_q != '0);
+
+  c_rail_failsafe :
+  cover property (@(posedge clk) disable iff (!rst_n) rail_failsafe_q != '0);
+
+  c_package_failsafe :
+  cover property (@(posedge clk) disable iff (!rst_n) pkg_failsafe_q);
+
+  c_log_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) log_drop_q);
+
+  c_log_overflow_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) log_overflow_q == '1);
+
 endmodule

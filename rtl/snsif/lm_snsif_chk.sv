@@ -225,4 +225,17 @@ module lm_snsif_chk
         past_valid_q[1] && blind_past_q[r] |-> (rail_set_s1[r] == '0) && (rail_hold_s1[r] == '0));
   end
 
+  // COVER POINTS
+  c_rail_blind :
+  cover property (@(posedge clk) disable iff (!rst_n) intake_en && blind_q != '0);
+
+  c_sensor_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) intake_en && bad_q != '0);
+
+  c_sensor_readmit :
+  cover property (@(posedge clk) disable iff (!rst_n) (bad_clr & bad_q) != '0);
+
+  c_sensor_off :
+  cover property (@(posedge clk) disable iff (!rst_n) intake_en && sensor_off != '0);
+
 endmodule

@@ -108,4 +108,17 @@ module lm_therm_chk
       fault_q & ~regs_therm_cmd_q.fault_clr
   ));
 
+  // COVER POINTS
+  c_critical :
+  cover property (@(posedge clk) disable iff (!rst_n) crit_q != '0);
+
+  c_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_set != '0);
+
+  c_force :
+  cover property (@(posedge clk) disable iff (!rst_n) therm_vfseq_force_q != '0);
+
+  c_tick_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q && therm_regs_busy_q);
+
 endmodule

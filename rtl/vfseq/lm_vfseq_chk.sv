@@ -194,4 +194,17 @@ module lm_vfseq_chk
       incr_spacing
   ));
 
+  // COVER POINTS
+  c_droop_in_vr_request :
+  cover property (@(posedge clk) disable iff (!rst_n) rail_droop && lm_vr_req);
+
+  c_droop_in_clk_request :
+  cover property (@(posedge clk) disable iff (!rst_n) rail_droop && lm_clk_req != '0);
+
+  c_vr_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) lm_vr_req && vr_lm_ack);
+
+  c_parallel_clk_requests :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(lm_clk_req) > 1);
+
 endmodule

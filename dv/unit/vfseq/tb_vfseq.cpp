@@ -193,6 +193,8 @@ class Bench {
     for (int r = 0; r < kRails; r++) vr_[r].vack = 210;
   }
 
+  ~Bench() { top_->final(); }
+
   uint32_t rnd(uint32_t lo, uint32_t hi) {
     return std::uniform_int_distribution<uint32_t>(lo, hi)(rng_);
   }

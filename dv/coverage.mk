@@ -1,0 +1,52 @@
+# COVERAGE
+# make coverage runs the test list of make test on coverage builds of the
+# same testbenches, under $(COV_BUILD), then merges the data and reports line,
+# branch and cover-point figures against COV_TARGET. The test rules are the
+# ones make test uses. The sub-make only changes the build folder, adds the
+# coverage options and the coverage writer to every Verilator call, and gives
+# each test its own data file.
+
+COV_BUILD ?= $(BUILD)/cov
+COV_JOBS ?= 2
+COV_TARGET ?= 90
+COV_WAIVERS := dv/coverage_waivers.txt
+
+# Tests whose binary holds no Verilated model and so writes no data
+COV_NO_RTL := model_unit
+
+COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user \
+  $(abspath dv/coverage/lm_cov_dump.sv) $(abspath dv/coverage/lm_cov_bind.sv) \
+  $(abspath dv/coverage/lm_cov_dump.cpp)
+
+.PHONY: coverage coverage-report coverage-tests
+
+coverage:
+	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/data $(COV_BUILD)/logs
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) BUILD=$(COV_BUILD) LM_COVERAGE_RUN=1 \
+	  VERILATOR="$(COV_VERILATOR)" coverage-tests; \
+	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@python3 dv/coverage/report.py --data $(COV_BUILD)/data --results $(COV_BUILD)/results \
+	  --known dv/known_failing.txt --waivers $(COV_WAIVERS) --target $(COV_TARGET) \
+	  --out $(COV_BUILD)/report --no-rtl "$(COV_NO_RTL)" --tests "$(TESTS)"
+
+ifdef LM_COVERAGE_RUN
+
+# The lm_top builds go first, as in make test.
+coverage-tests: $(TOP_FIRST) $(filter-out $(TOP_FIRST),$(RESULTS))
+
+# The run_test of make test with the data file of the test in the environment
+define run_test
+	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/data
+	@rm -f $(BUILD)/data/$(1).dat $(BUILD)/data/$(1).dat.*
+	@if ( export LM_COVERAGE_DAT=$(abspath $(BUILD))/data/$(1).dat; $(2) ) > $(BUILD)/logs/$(1).log 2>&1; then \
+	  echo PASS > $(BUILD)/results/$(1).res; echo "PASS $(1)"; \
+	else \
+	  echo FAIL > $(BUILD)/results/$(1).res; echo "FAIL $(1) (log: $(BUILD)/logs/$(1).log)"; \
+	fi
+endef
+
+endif

@@ -35,8 +35,11 @@ coverage-report:
 
 ifdef LM_COVERAGE_RUN
 
-# The lm_top builds go first, as in make test.
-coverage-tests: $(TOP_FIRST) $(filter-out $(TOP_FIRST),$(RESULTS))
+# The lm_top builds go first, as in make test. The list is made here,
+# because the Makefile sets TOP_FIRST after this file is read.
+COV_TOP_FIRST := $(filter $(BUILD)/results/top_% $(BUILD)/results/model_%,$(RESULTS))
+
+coverage-tests: $(COV_TOP_FIRST) $(filter-out $(COV_TOP_FIRST),$(RESULTS))
 
 # The run_test of make test with the data file of the test in the environment
 define run_test

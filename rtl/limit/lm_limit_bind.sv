@@ -36,6 +36,8 @@ bind lm_limit_pi lm_limit_pi_chk #(
     .track_value(track_d.value),
     .track_low  (track_low),
     .track_high (track_high),
+    .track_below(track_d.below),
+    .track_above(track_d.above),
     .wb_valid   (wb_valid),
     .wb_state   (wb_state),
     .wb_range   (track_q.range)

@@ -12,6 +12,8 @@ module lm_limit_pi_chk #(
     input logic signed [  SUM_W-1:0] track_value,
     input logic signed [  SUM_W-1:0] track_low,
     input logic signed [  SUM_W-1:0] track_high,
+    input logic                      track_below,
+    input logic                      track_above,
     input logic                      wb_valid,
     input logic        [STATE_W-1:0] wb_state,
     input logic        [RANGE_W-1:0] wb_range
@@ -27,9 +29,9 @@ module lm_limit_pi_chk #(
 
   // COVER POINTS
   c_track_low :
-  cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_value < track_low);
+  cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_below);
 
   c_track_high :
-  cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_value > track_high);
+  cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_above);
 
 endmodule

@@ -574,6 +574,320 @@ gone are moved to ``dropped.csv`` and a replacement is drawn for their unit. ``m
 and runs its catching test. A survivor gets a new test or an equivalence proof
 by eqy, recorded in the table.
 
+Coverage
+--------
+
+``make coverage`` builds a coverage version of every testbench of ``make
+test`` under ``build/cov``, with Verilator's line and user coverage
+(``--coverage-line --coverage-user``). It then runs the whole test list of
+``make test`` on them with the same seeds and plusargs, merges the data with
+``verilator_coverage`` and prints line, branch and cover-point figures per
+unit. The builds are kept, so a second run only rebuilds what changed. Each
+binary writes its data from the final block of a small module bound into its
+top (``dv/coverage``), and each test gets a data file of its own.
+
+We count the product RTL only, which is ``rtl/*/*.sv`` without the checkers
+and binds. The testbench wrappers and the checkers are left out.
+
+- A line is a source line inside a statement block, a case item or a branch
+  arm of Verilator's line coverage. It is hit when any instance, at any size,
+  ran it in any test.
+- A branch is one arm of an ``if`` (the empty ``else`` included) or of a
+  ``?:``, at one source position. All instances are counted together.
+- Toggle, expression and state coverage are not counted. A continuous
+  assignment without ``?:`` has no point, and neither has code in a generate
+  branch that no build elaborates.
+
+The target is 90% of lines and 90% of branches over the whole block. The run
+fails when either total is below it, when a test fails that is not listed in
+``dv/known_failing.txt``, when a test leaves no data, when a waiver no longer
+points at its code or matches nothing, and when a cover point is missed
+without a waiver. The known failing tests run to the end, so their data is
+counted. ``model_unit`` has no RTL and writes none.
+
+Results
+~~~~~~~
+
+The figures below are from one ``make coverage`` run under ``taskset -c 0,1``
+that did not finish in the time we had. It ran 99 of the 150 tests of ``make test`` before we stopped it. 92 passed, ``top_guardband_short`` failed as listed, and the six ``top_didt_*`` tests failed (below). Not run were the ``regs_*`` tests other than ``regs_access_default`` and ``regs_access_min``, every ``safe_*``, ``snsif_*``, ``therm_*`` and ``vfseq_*`` test, ``didt_wide1``, ``top_sweep_min``, ``top_sweep_max``, the ``model_*`` tests at the default size and the five target runs. The figures are therefore a lower bound, and ``make coverage`` fails on this run because of the missing results and the failed tests. The builds alone took most of
+the time: the coverage build of ``lm_top`` at the default size took 1,520 s
+of Verilator and C++ on two shared cores, against 165 s at 4 x 1 and 411 s at
+64 x 8, where the C++ is built without optimization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Lines
+     - Branches hit
+     - Branches
+     - Waived points
+   * - ``agb``
+     - 75 of 75
+     - 100.0%
+     - 44 of 44
+     - 100.0%
+     - 0
+   * - ``alloc``
+     - 116 of 116
+     - 100.0%
+     - 62 of 62
+     - 100.0%
+     - 0
+   * - ``didt``
+     - 52 of 52
+     - 100.0%
+     - 42 of 44
+     - 95.5%
+     - 0
+   * - ``droop``
+     - 48 of 48
+     - 100.0%
+     - 38 of 38
+     - 100.0%
+     - 0
+   * - ``lib``
+     - 3 of 3
+     - 100.0%
+     - 6 of 6
+     - 100.0%
+     - 2
+   * - ``limit``
+     - 287 of 291
+     - 98.6%
+     - 104 of 106
+     - 98.1%
+     - 0
+   * - ``pmeter``
+     - 126 of 128
+     - 98.4%
+     - 182 of 184
+     - 98.9%
+     - 0
+   * - ``regs``
+     - 338 of 338
+     - 100.0%
+     - 306 of 306
+     - 100.0%
+     - 0
+   * - ``snsif``
+     - 246 of 250
+     - 98.4%
+     - 72 of 78
+     - 92.3%
+     - 0
+   * - ``therm``
+     - 57 of 59
+     - 96.6%
+     - 37 of 38
+     - 97.4%
+     - 0
+   * - ``vfseq``
+     - 367 of 396
+     - 92.7%
+     - 217 of 228
+     - 95.2%
+     - 0
+   * - total
+     - 1715 of 1756
+     - 97.7%
+     - 1110 of 1134
+     - 97.9%
+     - 2
+
+Units missing from the table had no test of theirs run yet (``lm_safe`` is not
+in ``lm_top`` on this branch). The largest uncovered regions so far are:
+
+- ``lm_vfseq_rail`` (20 lines, 4 branch arms): late regulator acknowledges
+  at boot and in fail-safe, table adoption and the fail-safe exit, which the
+  sequencer's own tests drive and which had not run
+- ``lm_vfseq_plan`` (6 lines)
+- ``lm_limit_pi`` (4 lines, 2 arms), the saturation of the error and term
+  functions
+- ``lm_snsif_track`` (4 lines, 4 arms)
+- ``lm_pmeter_cal``, ``lm_therm`` and ``lm_vfseq_stagger`` (2 lines each)
+
+The only exclusion is the scan bypass of the reset synchronizer
+(``lm_rst_sync``, ``test_mode ? rst_n : sync_q[1]``). ``test_mode`` is held
+low in mission mode and tied low in every testbench. Exclusions are listed in
+``dv/coverage_waivers.txt``, one per line with its file, line range, the text
+that must still be on the first line, and the reason. An exclusion removes
+every line and branch point on its lines.
+
+In the coverage builds the six ``top_didt_*`` tests fail. The wake checker of
+the harness sees ``lm_core_wake_gnt`` high at cycle 0, before the first reset
+edge, with the grant flops still at their random initial values. The same
+tests pass in ``make test`` with the same seed and flags, so only the
+coverage options differ. We have not found the cause. The asynchronous reset
+would clear the grants at the falling edge of ``rst_n`` in the harness's first
+cycle, so either that edge is not seen in the coverage build or the checker
+samples the ports before it.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan above names scenarios, not cover points. We took the
+scenarios that a checker can see at its own ports and wrote them as
+``cover property`` in the checkers (``c_<name>``, in the ``COVER POINTS``
+section of each ``lm_<unit>_chk.sv``). A point in a generate loop is hit
+when any instance hits it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Scenario
+     - Cycles hit
+   * - ``lm_droop_chk.c_rail_vote``
+     - a rail vote asserts a droop level (vote)
+     - 175675
+   * - ``lm_droop_chk.c_protect_release``
+     - reset protection released after bring-up
+     - 70
+   * - ``lm_droop_chk.c_droop_while_disabled``
+     - a droop set while the droop response is off
+     - 246
+   * - ``lm_droop_core_chk.c_stretch_hold``
+     - stretch held past level 2 by the minimum hold
+     - 156278
+   * - ``lm_droop_core_chk.c_ramp_dwell``
+     - throttle ramp dwelling between release steps
+     - 7130470
+   * - ``lm_droop_core_chk.c_ramp_step_down``
+     - one staged throttle release step
+     - 154258
+   * - ``lm_snsif_chk.c_rail_blind``
+     - a blind rail with the intake on
+     - 496628
+   * - ``lm_snsif_chk.c_sensor_bad``
+     - a sensor marked bad (range or stuck)
+     - 19539
+   * - ``lm_snsif_chk.c_sensor_readmit``
+     - a bad sensor cleared for re-admission
+     - 8
+   * - ``lm_snsif_chk.c_sensor_off``
+     - a sensor turned off with the intake on
+     - 12648
+   * - ``lm_therm_chk.c_critical``
+     - critical temperature
+     - 2218
+   * - ``lm_therm_chk.c_fault``
+     - a thermal sensor fault set
+     - 2
+   * - ``lm_therm_chk.c_force``
+     - thermal force to the sequencer
+     - 6220
+   * - ``lm_therm_chk.c_tick_busy``
+     - tick while the thermal pass is busy (early tick)
+     - missed
+   * - ``lm_pmeter_chk.c_tick_busy``
+     - tick while the meter is busy (early tick)
+     - 16
+   * - ``lm_pmeter_chk.c_gain_step``
+     - a calibration step of a rail gain
+     - 886
+   * - ``lm_limit_chk.c_tick_busy``
+     - tick inside the limit pass (early tick)
+     - 611
+   * - ``lm_limit_chk.c_sustained_below_max``
+     - sustained budget below the package maximum
+     - 8514604
+   * - ``lm_limit_chk.c_burst_binds``
+     - burst budget below the sustained budget
+     - 1572949
+   * - ``lm_limit_chk.c_thermal_ceiling``
+     - a thermal ceiling below the core maximum
+     - 9677311
+   * - ``lm_limit_pi_chk.c_track_low``
+     - tracking clamp at the low end (saturation)
+     - 89374
+   * - ``lm_limit_pi_chk.c_track_high``
+     - tracking clamp at the high end (saturation)
+     - 792879
+   * - ``lm_alloc_chk.c_infeasible``
+     - budget below the floor sum
+     - 692553
+   * - ``lm_alloc_chk.c_tick_busy``
+     - tick across the allocator pass (early tick)
+     - 615
+   * - ``lm_alloc_chk.c_floor_and_cap``
+     - one core at its floor and one at its cap
+     - 174959
+   * - ``lm_vfseq_chk.c_droop_in_vr_request``
+     - droop during a regulator request
+     - 4058
+   * - ``lm_vfseq_chk.c_droop_in_clk_request``
+     - droop during a clock request
+     - 356
+   * - ``lm_vfseq_chk.c_vr_ack``
+     - regulator acknowledge
+     - 695
+   * - ``lm_vfseq_chk.c_parallel_clk_requests``
+     - clock handshakes of two or more cores at once
+     - 28745
+   * - ``lm_agb_chk.c_tick_busy``
+     - tick in the busy cycle
+     - 307
+   * - ``lm_agb_chk.c_offset_at_min``
+     - offset at the fused minimum
+     - 6886087
+   * - ``lm_agb_chk.c_offset_at_max``
+     - offset at the fused maximum
+     - 9548693
+   * - ``lm_agb_chk.c_hold_blind``
+     - hold on a blind rail
+     - 4510124
+   * - ``lm_agb_chk.c_hold_fault``
+     - hold on a regulator fault
+     - 72971
+   * - ``lm_agb_chk.c_hold_safe``
+     - hold from the supervisor
+     - 59032
+   * - ``lm_didt_chk.c_violation``
+     - wait-bound violation
+     - 24
+   * - ``lm_didt_chk.c_request_held``
+     - waiting requests and no grant (bucket short)
+     - 447301
+   * - ``lm_didt_chk.c_all_request``
+     - every request of a rail raised at once
+     - 40404
+   * - ``lm_regs_chk.c_pslverr``
+     - PSLVERR
+     - 11038
+   * - ``lm_regs_chk.c_write_locked``
+     - write while LOCK is set
+     - 110
+   * - ``lm_regs_chk.c_apply_deferred``
+     - apply deferred at the tick
+     - 44
+   * - ``lm_regs_chk.c_applied``
+     - configuration applied
+     - 341
+   * - ``lm_regs_chk.c_interrupt``
+     - interrupt asserted
+     - 144500
+   * - ``lm_safe_chk.c_core_failsafe``
+     - core fail-safe
+     - not run
+   * - ``lm_safe_chk.c_rail_failsafe``
+     - rail fail-safe
+     - not run
+   * - ``lm_safe_chk.c_package_failsafe``
+     - package fail-safe
+     - not run
+   * - ``lm_safe_chk.c_log_drop``
+     - fault dropped on a full log
+     - not run
+   * - ``lm_safe_chk.c_log_overflow_saturated``
+     - overflow count saturated
+     - not run
+
+Every point was hit except ``lm_therm_chk.c_tick_busy`` and those of
+``lm_safe_chk``, whose tests had not run. The thermal unit's own tests, which
+drive the early ticks, had not run either, so the miss is not yet a finding.
+
 Test plan for work not yet done
 -------------------------------
 
@@ -591,6 +905,7 @@ give the figures. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 
-Coverage, formal proofs and layout have not been run on the whole block.
+Formal proofs and layout have not been run on the whole block, and
+``make coverage`` has not yet run to the end (see Coverage).
 Synthesis and pre-placement timing have (``make synth``). No top-level test commits a V-F table during a voltage decrease, which
 is covered in the sequencer's own testbench only.

@@ -49,6 +49,35 @@ requests on a rail and the size of each step. The model also holds the new
 registers, the legality checks 20 to 26, ``LOCK`` over ``AGB_WINDOW`` and
 ``AGB_TARGET``, interrupt 14 and the deferred apply.
 
+The supervisor is modelled cycle by cycle as the Supervision document gives
+it: records, raises and clears, the fail-safe flags with the raise of the
+same cycle counted in, the pick register, the log with its stamp, pops,
+drops and the overflow count, and interrupts 15 to 18. Its throttle level
+enters the model's throttle output, its forces and rail holds enter the
+sequencer model and the guardband hold, and the rail fail-safe floor enters
+the sequencer model's checks of voltage decreases and stalled rails from the
+third cycle the rail is held.
+
+Some causes reach ``lm_safe`` at a cycle the documents bound but do not fix,
+mainly the sequencer's ``vr_fault`` and ``clk_fault`` flags around a
+timeout. For these the model keeps every supervisor state that a legal
+timing could give. A register read or ``lm_irq`` removes the states it
+contradicts, and a mismatch is reported only when none is left. A run that
+would need more than 256 states, or more than four undecided raises in one
+cycle, is reported as a mismatch rather than left unchecked.
+
+The sequencer model also takes a V-F table committed after bring-up. From the
+first cycle in which a rail could adopt it (no request of its own open and no
+fault, the new need of its exposures at most the acknowledged code, more than
+16 cycles after a tick) it accepts requests and the invariant under either
+table, and it takes the new table for certain once the rail has been idle
+and able to adopt for 32 cycles. ``table_pending`` is not predicted in
+between.
+
+The interrupt edges of the sensor ``bad`` and ``blind`` flags, like that of
+the di/dt violation flag, are taken from the flags as ``lm_regs`` sees them
+in the cycle, not from the model's value for the next cycle.
+
 A wake checker in the test environment keeps its own upper bound of each
 rail's tokens from the ports alone. It starts at zero at reset, refills every
 cycle and pays the cost of every grant seen rising. A grant rising above the
@@ -103,6 +132,12 @@ regulator per rail and a clock generator per core. Workloads are in
 - A clock generator either ramps its frequency over its 40-cycle lock time or
   switches to the larger of the old and new ratios at the request, the worst
   the interface allows.
+- The resonant-droop workloads (``resonant_droop_50``, ``_100`` and ``_150``)
+  run scalar code on every core and, once every 2,132 cycles (four
+  intervals), swing every core between vector issue and scalar code at the
+  named resonance for 128 cycles. Each cycle takes the profile of its phase
+  in the resonance period. The profiles are those of the ``resonant``
+  workload. ``dv/tests/cases/resonant_droop.py`` writes the files.
 
 The die is drawn from its own seed (``silicon_seed``), so every test sees
 the same part whatever its stimulus seed.
@@ -254,9 +289,38 @@ Tests
        climb of every core from ratio 40 to 140 under the compute workload
        with switching clock generators at bring-up and three times more with
        no timing failure, and the guardband target at 100 MHz
+   * - supervisor
+     - ``top_safe_regs``, ``top_safe_vr_timeout``, ``top_safe_clk_timeout``,
+       ``top_safe_tel_stale``, ``top_safe_therm``, ``top_safe_blind``,
+       ``top_safe_unexpected_ack``, ``top_safe_wake_bound``,
+       ``top_safe_raise_again``, ``top_safe_log_overflow``,
+       ``top_safe_capping_silent_rail``, ``top_safe_dr7``,
+       ``top_safe_reset``
+     - reset values and access rules of the supervision registers, the
+       19-bit interrupt enable and ``LOCK`` over ``SAFE`` only, then each
+       watchdog fired with the block in traffic and the supervisor enabled:
+       a regulator that never acknowledges a raise and then
+       acknowledges late (rail fail-safe, fail-safe throttle and ratio on its
+       cores only, the fail-safe floor held after the late acknowledge, log
+       entry and interrupts, exit on the firmware clear with every increase
+       at most ``incr_step`` and ``incr_spacing`` apart), a clock generator
+       that never acknowledges (its core alone in fail-safe, the rest of the
+       rail going down and up), telemetry withheld on one rail, a thermal
+       code out of range, a stuck one and a critical one with their log
+       order, every sensor of a rail bad, unexpected regulator and clock
+       acknowledges in one cycle with their log order, a wait-bound
+       violation on every rail, a clear with the cause present (raised and
+       logged again, fail-safe held), more raises than the log holds and
+       pops around the writes, 100 intervals of capping at 150 W and
+       metering of the other rails with one rail's regulator silent, a table
+       commit during a voltage decrease with one regulator silent and one
+       late under a strict invariant on the table in use, and a reset with
+       faults active followed by an access in the first cycle after it
    * - model comparison
      - ``model_*`` (12 tests)
-     - the model alone on worked cases, the k+3 pipeline latency, random
+     - the model alone on worked cases (the supervisor's records, fail-safe,
+       log order, collisions and undecided causes among them), the k+3
+       pipeline latency, random
        configurations, random fast-path stimulus, random register traffic,
        late acknowledges
    * - target runs
@@ -331,9 +395,9 @@ time of 200 us, since no time is stated.
   after each code that holds the flag. ``THERM_CRIT`` and ``lm_irq`` must be
   raised, and no other core may reach the critical point.
 
-The current loop uses the harness's gains (kp 16, ki 64), which are the
-package tuning scaled to a rail gain of about 110 telemetry steps per ratio
-code. No thermal tuning is documented, so the thermal gains (kp
+The current loop uses the gains of the tuning table in Limit Loops and Budget
+Allocator (kp 128, ki 384, for about 27 telemetry steps of 1/32 A per ratio
+code). No thermal tuning is documented, so the thermal gains (kp
 11000, ki 400) are placed for the plant's hot core, which moves about 0.3 C
 per code through a 100 us pole.
 
@@ -385,11 +449,11 @@ did not settle within its phase.
      - Target
    * - mean power after settling, sustained phases, worst
      - within 2%
-     - 0.01%
+     - -0.01%
      - ``make capping``
    * - settling, sustained limit down, up, idle to vector
      - within 200 us
-     - 16, 16, 53 us
+     - 16, 17, 60 us
      - ``make capping``
    * - burst window peak, sustained phases
      - under 1.05 of the burst limit
@@ -397,7 +461,7 @@ did not settle within its phase.
      - ``make capping``
    * - settling, burst phases (idle to vector, limit down, limit up)
      - within 200 us
-     - 74, 10, 10 us
+     - 60, 16, 17 us
      - ``make capping``
    * - burst window peak, burst phases
      - under 1.05 of the burst limit
@@ -405,31 +469,31 @@ did not settle within its phase.
      - ``make capping``
    * - mean power after settling, burst phases
      - within 2%
-     - 0.00%, -0.02%, 0.01%
+     - 0.00%, -0.03%, -0.00%
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us
-     - 31, 37, 384 us
+     - 49, 15, 9 us
      - ``make limits``
    * - rail current, mean after settling
      - within 2%
-     - 0.03%, -0.05%, 0.55%
+     - 0.88%, 0.18%, -0.31%
      - ``make limits``
    * - hot-core temperature, settling at 75 C, 70 C, 75 C
      - within 200 us
-     - 46, 67, 25 us
+     - 47, 67, 25 us
      - ``make limits``
    * - hot-core temperature, mean after settling
      - 3 C below to 1 C above
-     - 74.99, 70.00, 75.00 C
+     - 75.00, 70.00, 75.00 C
      - ``make limits``
    * - cool cores
      - keep their requests
-     - kept, 55.8 C at most
+     - kept, 55.4 C at most
      - ``make limits``
    * - emergency throttle while critical
      - every critical cycle
-     - 9 crossings, 81,027 cycles, none missed
+     - 9 crossings, 81,016 cycles, none missed
      - ``make limits``
    * - state held in saturation (sustained, burst, current, thermal)
      - bounded by the tracking clamp and range
@@ -437,23 +501,23 @@ did not settle within its phase.
      - ``make windup``
    * - settling after release (sustained, burst, current, thermal)
      - within 200 us
-     - 78 us, 76 us, not settled in 400 us, 41 us
+     - 57 us, 56 us, 230 us (missed), 42 us
      - ``make windup``
    * - burst window peak after release (sustained, burst)
      - under 1.05 of the burst limit
      - 0.834, 1.001
      - ``make windup``
-   * - highest 8-interval mean after release (sustained, current)
+   * - highest 8-interval mean after release (sustained, burst, current)
      - none stated
-     - 1.86 and 1.21 times the limit
+     - 1.054, 1.055 and 1.076 times the limit
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
-     - 0.03%, 0.13%, 1.58%, 3.91%, 0.12%
+     - 0.02%, 0.08%, 1.58%, 3.93%, 0.11%
      - ``make metering``
    * - metering, mean error on idle
      - none stated
-     - -0.07%
+     - -0.09%
      - ``make metering``
 
 The burst loop now holds interval power at a setpoint formed from the
@@ -467,48 +531,67 @@ rule, a run with ``--model`` reports mismatches in the burst half of
 comparison of these long closed-loop runs also reports sequencer mismatches
 (stalled rails, changes after a droop cycle), which are open.
 
-The current release of ``make windup`` now starts from a different plant
-state, because the burst phase before it settles. Its limit, 0.8 of the
-measured demand, is 99.14 A instead of 95.51 A, and the mean over 8 intervals
-kept crossing the 2% band for the whole 400 us, with the mean at 99.12 A. The
-current loop itself is unchanged, and ``make limits`` gives the same figures
-as before the burst change.
+Three changes to the limit loops close the current steps and the burst
+release (Limit Loops and Budget Allocator, Rise bound and Current loop):
 
-The current loop approaches its limit in steps of the rail's V-F table, and
-its integral step near the limit is below one code per pass, so after the
-step up the mean over 8 intervals kept crossing the 2% band for 384 us. On
-the earlier plant a full run with kp 32 and ki 160 settled in 54, 270 and
-more than 400 us, so faster gains alone do not help. On release from saturation the ceiling climbs
-while the sequencer still raises the voltage, and the current then runs 19%
-above the limit for about 10 us.
+- The package and current loops raise their output by at most ``ki`` times
+  1/8 of the setpoint per pass. Before, the burst loop released from below
+  the floors raised its budget by a whole package margin per pass, the
+  8-interval mean reached 2.39 times the burst limit and the window 1.070 of
+  it.
+- The current loop acts on the lower of its last two samples. On the vector
+  workload every change of a rail's voltage code gave a one-interval jump of
+  about 12 A, which the loop integrated. That moved the voltage again and
+  kept a limit cycle going that pushed the 8-interval mean out of the band.
+- The current loop does not integrate within 1/64 of its limit. Frequency
+  increases wait while the rail is in droop, so a higher ceiling mostly
+  raises the voltage and the current moves in steps of about 2% at each V-F
+  point. Without the dead band the integrator crept across a point and back.
+
+The ``make limits`` figures hold at the documented current gains (kp 128,
+ki 384). The current release of ``make windup`` still misses, at 230 us. Its
+8-interval mean first runs 7.6% over the limit and then stays near the edge
+of the band. It settled in 143 us with the same current loop while the
+thermal loops were still under the rise bound, so the figure moves with
+small changes of the plant's path. Three neighbouring gain pairs each missed
+one step of ``make limits``: kp 128 and ki 256 took 210 us after the 10% step
+down, kp 64 and ki 512 took 311 us and kp 192 and ki 384 took 321 us after
+the 10% step up. The margin is therefore small. The slow part is a drift of the rail current at a fixed ceiling
+(leakage warming, guardband steps) that the loop has to follow from outside
+its dead band.
 
 The idle error of earlier runs was calibration that had not converged. On an
 idle rail of about 3.5 W a window removes about 5% of the gain error, and
 96 intervals left most of the error of the previous workload. With the
-calibration sized as above the worst idle interval is 0.12% off.
+calibration sized as above the worst idle interval is 0.11% off.
 
 The resonant run moves every core between ratios 80 and 140 every six
 intervals, so the rails swing by about 165 mV. The die's energy per event
 rises faster than the square of the voltage, while the meter scales every
 coefficient by the square, so a rail gain calibrated over both points leaves
-errors of opposite sign at the two ends, 3.91% at worst. The bursty run stays
-at one ratio and is within 1.6%.
+errors of opposite sign at the two ends. Thermal intake and power meter
+(Accuracy against the die) gives the measured split. The short-circuit share
+of the plant accounts for about 1.5 of the 3.8 points, and the plant's energy
+law is kept, since the meter's pure square is the side that is wrong. The
+bursty run stays at one ratio and is within 1.6%.
 
 Guardband and current steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make guardband`` runs the resonant workload at ratio 120 with every rail's
-resonance at 50, 100 and 150 MHz in turn. For each, a fixed run with the
-droop response and ``lm_agb`` off bisects the static guardband of every rail
-at once, each rail on its own failures, for the smallest one whose 200
-intervals record no timing failure, and measures that again. An adaptive run
-with the same workload and seed then enables the droop response and
-``lm_agb`` at the reset guardband of 12 codes, fused maximum 0 and fused
-minimum -40, with the reset window, targets, step and hold. After 600
-intervals it measures 200 more. The target passes when every rail's mean die
-voltage is at least 30 mV below the fixed run's with no timing failure in the
-adaptive run. The report ``build/reports/guardband.txt`` gives the die and
-regulator means per rail and resonance.
+``make guardband`` runs the resonant-droop workload of each resonance (50,
+100 and 150 MHz) at ratio 120, with every rail's PDN at that resonance. For
+each, a fixed run with the droop response and ``lm_agb`` off bisects the
+static guardband of every rail at once, each rail on its own failures, for
+the smallest one whose 200 intervals record no timing failure, and measures
+that again. An adaptive run with the same workload and seed then enables the
+droop response and ``lm_agb`` at the reset guardband of 12 codes, fused
+maximum 0 and fused minimum -40. Its firmware sets both droop levels to
+assert 4 codes above need and release at 5, and ``lm_agb`` to a window of 16
+intervals, both targets at 32, step 1 and hold 4. After 600 intervals it
+measures 200 more. The target passes when every rail's mean die voltage is
+at least 30 mV below the fixed run's with no timing failure in the adaptive
+run. The report ``build/reports/guardband.txt`` gives the die and regulator
+means and the lowest die voltage per rail and resonance.
 
 ``make current_step`` sets the clock generators to switch at the request and
 steps every core from the idle workload to a scaled vector workload in one
@@ -526,23 +609,52 @@ throttle does not shrink it.
      - Target
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz
      - at least 30 mV, no timing failure
-     - -32 mV, 9 to 14 mV and -13 to -9 mV, missed, with no timing failure
+     - 21.9 to 24.4 mV, 29.1 to 34.1 mV and 38.8 to 39.0 mV, missed at 50
+       and 100 MHz, with no timing failure
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
      - 100.6 A per rail (402 A), 0.92 of the vector workload, and 0.94 fails
      - ``make current_step``
 
-The guardband target is missed at every resonance. The resonant workload
-keeps its ripple up all the time, so the fixed run only has to cover that
-ripple, while the adaptive run settles where the ripple starts stretches,
-above the level-2 assert margin of 4 codes. At 100 MHz the fixed run needs
-11 codes and the adaptive offset settles at -5 or -6 from 12, which saves 9 to
-14 mV at the die and 19 to 23 mV at the regulator. At 50 and 150 MHz the
-fixed run needs only 3 and 8 codes. At 50 MHz the adaptive rail sits in
-level-1 droop, which starts no stretch, so the offset walks down to -12 while
-every voltage decrease waits for the end of the droop, and the rail stays 30
-mV above the fixed one.
+The earlier ``resonant`` workload swung at 107 MHz without a pause, so it
+excited only the 100 MHz PDN, and at 50 MHz the fixed run needed 3 codes,
+little more than the IR drop. It also left no quiet time for the adaptive
+guardband to take back. The resonant-droop workloads excite each resonance
+in turn. Without the droop response their bursts take the die 62 to 77 mV
+below its mean, and the fixed run needs 12 codes at 50 MHz, 13 or 14 at
+100 MHz and 15 at 150 MHz. A calculation of the PDN alone with the swing of
+about 48 A per rail between the two profiles gives about 60 mV at every
+resonance. The rest comes from the cycle-to-cycle noise of the cores' whole
+event counts, which rings a higher resonance more because its band is
+wider.
+
+The guardband target is met at 150 MHz and missed at 50 and 100 MHz:
+
+- The first droop of a burst falls about 30 mV within the three cycles from
+  the sensor sample to the stretch (from 926 to 895 mV at 50 MHz, and the
+  same fall in one cycle at 150 MHz), so it is never stretched. The adaptive
+  rail keeps a static margin for it, and saves only the part of the resonant
+  build-up that the stretch covers.
+- The quiet die sits about 8 mV below the regulator, and must stay above the
+  level-2 release margin with room for sensor noise. The offset therefore
+  ends at -5 or -6 from the reset guardband of 12, after 13 to 15 steps down
+  and 8 to 10 up.
+- With a level-2 margin of 3 codes, short runs at 150 MHz took the offset
+  to -5 and -6 and recorded 35 to 48 timing failures, in the first droops
+  of bursts. At 50 MHz the same margins saved 26.0 to 29.5 mV, still short
+  of the target.
+
+The reset targets of ``lm_agb`` (2 and 16) keep the offset at the fused
+maximum on this workload, because its bursts start 5 to 10 stretches a
+window even at the reset guardband, and 10 to 30 once the offset is near
+-5. Both targets are therefore 32. The level-1 margins are set equal to the
+level-2 ones.
+In short runs at 100 MHz with the reset level-1 margins (8 and 10 codes)
+the offset still reached -5, but the rail then held level 1 and its cores
+were throttled in 91% of the cycles of the adaptive run, against 28% with
+the margins above. A level-1 throttle starts no stretch, so ``lm_agb`` does
+not see it.
 
 A climb of every core from ratio 40 to 140 under the compute workload with
 switching clock generators records no timing failure, at bring-up and after
@@ -696,8 +808,8 @@ of Verilator and C++ on two shared cores, against 165 s at 4 x 1 and 411 s at
      - 97.9%
      - 2
 
-Units missing from the table had no test of theirs run yet (``lm_safe`` is not
-in ``lm_top`` on this branch). The largest uncovered regions so far are:
+The run was made before ``lm_safe`` was wired into ``lm_top``, and its own
+tests had not run, so it has no figure. The largest uncovered regions so far are:
 
 - ``lm_vfseq_rail`` (20 lines, 4 branch arms): late regulator acknowledges
   at boot and in fail-safe, table adoption and the fail-safe exit, which the
@@ -891,21 +1003,34 @@ drive the early ticks, had not run either, so the miss is not yet a finding.
 Test plan for work not yet done
 -------------------------------
 
-- ``lm_safe``: every watchdog firing, fault scopes and the fault log FIFO
-  overflow.
+- An interval overrun at the top level. No legal configuration overruns
+  (the worst done cycle at 64 x 8 is 276 against the minimum interval of
+  384), so the supervisor's ``OVERRUN`` code and the package fail-safe are
+  covered by the unit testbench of ``lm_safe`` alone.
 
 Not run yet
 -----------
 
 The new top-level tests above run at the default size only (32 cores on 4
 rails), and against the integrated block every one of them passes.
-``top_guardband_short``, ``target_limits`` and ``target_windup`` are listed in
+``top_guardband_short`` and ``target_windup`` are listed in
 ``dv/known_failing.txt`` with their reasons, and the README's known issues
 give the figures. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 
+The thirteen supervisor tests pass against the block with ``lm_safe`` wired
+in ``lm_top``, each compared with the model every cycle, on seed 1 at the
+default size only. Each simulates 50 to 250 us. In
+``top_safe_capping_silent_rail`` the mean package power over the last 100
+intervals is 150,079 nJ against the 150,000 nJ limit (+0.05%), and the worst
+interval meter error of rails 1 to 3 is 0.11%. To see that the comparison
+can fail, two one-line changes were made to a copy of the model and run
+against the block before it reached this branch. With the pick register left
+out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
+cycle of ``lm_irq``. With the fail-safe derived from the records alone,
+``top_safe_raise_again`` fails on the throttle of the cleared core.
+
 Formal proofs and layout have not been run on the whole block, and
 ``make coverage`` has not yet run to the end (see Coverage).
-Synthesis and pre-placement timing have (``make synth``). No top-level test commits a V-F table during a voltage decrease, which
-is covered in the sequencer's own testbench only.
+Synthesis and pre-placement timing have (``make synth``).

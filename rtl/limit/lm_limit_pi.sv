@@ -22,6 +22,8 @@ module lm_limit_pi
     input  logic        [   BUDGET_W-1:0] issue_applied,
     input  logic        [   BUDGET_W-1:0] issue_margin,
     input  logic        [   BUDGET_W-1:0] issue_range,
+    input  logic                          issue_deadband,
+    input  logic                          issue_rise_bound,
     output logic                          wb_valid,
     output logic        [    INDEX_W-1:0] wb_index,
     output logic        [    STATE_W-1:0] wb_state,
@@ -38,8 +40,11 @@ module lm_limit_pi
   localparam int unsigned TERM_W = STATE_W + 2;  // saturated product, +-2^33
   localparam int unsigned SUM_W = STATE_W + 4;
   localparam int unsigned BOUND_W = BUDGET_W + 2;
+  localparam int unsigned RISE_SHIFT = 3;  // rise error bound, 1/8 of the setpoint
+  localparam int unsigned BAND_SHIFT = 6;  // dead band, 1/64 of the setpoint
 
   localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
+  localparam logic signed [ERR_RAW_W-1:0] ERR_RAW_MAX = {1'b0, {(ERR_RAW_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERR_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
   localparam logic signed [TERM_W-1:0] TERM_MAX = {1'b0, {(TERM_W - 1) {1'b1}}};
   localparam logic signed [TERM_W-1:0] TERM_MIN = $signed({1'b1, {(TERM_W - 1) {1'b0}}});
@@ -59,12 +64,17 @@ module lm_limit_pi
     logic [BUDGET_W-1:0]      applied;
     logic [BUDGET_W-1:0]      margin;
     logic [BUDGET_W-1:0]      range;
+    logic                     deadband;
+    logic                     rise_bound;
   } operand_stage_t;
 
   // Raw error, measurement step and tracking window
   typedef struct packed {
     index_t                        index;
     logic signed [ERR_RAW_W-1:0]   error;
+    logic signed [ERR_RAW_W-1:0]   rise_max;
+    logic signed [ERR_RAW_W-1:0]   band_high;
+    logic signed [ERR_RAW_W-1:0]   band_low;
     logic signed [DMEAS_RAW_W-1:0] dmeas;
     logic [GAIN_CTRL_W-1:0]        kp;
     logic [GAIN_CTRL_W-1:0]        ki;
@@ -203,16 +213,18 @@ module lm_limit_pi
   // OPERANDS
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      operand_q.index    <= issue_index;
-      operand_q.meas     <= issue_meas;
-      operand_q.prev     <= issue_prev;
-      operand_q.setpoint <= issue_setpoint;
-      operand_q.kp       <= issue_kp;
-      operand_q.ki       <= issue_ki;
-      operand_q.state    <= issue_state;
-      operand_q.applied  <= issue_applied;
-      operand_q.margin   <= issue_margin;
-      operand_q.range    <= issue_range;
+      operand_q.index      <= issue_index;
+      operand_q.meas       <= issue_meas;
+      operand_q.prev       <= issue_prev;
+      operand_q.setpoint   <= issue_setpoint;
+      operand_q.kp         <= issue_kp;
+      operand_q.ki         <= issue_ki;
+      operand_q.state      <= issue_state;
+      operand_q.applied    <= issue_applied;
+      operand_q.margin     <= issue_margin;
+      operand_q.range      <= issue_range;
+      operand_q.deadband   <= issue_deadband;
+      operand_q.rise_bound <= issue_rise_bound;
     end
   end
 
@@ -220,12 +232,23 @@ module lm_limit_pi
   always_comb begin
     error_d.index = operand_q.index;
     error_d.error = ERR_RAW_W'(operand_q.setpoint) - $signed(ERR_RAW_W'(operand_q.meas));
+    error_d.rise_max = ERR_RAW_MAX;
+    error_d.band_high = '0;
+    if (operand_q.setpoint > 0) begin
+      if (operand_q.rise_bound) begin
+        error_d.rise_max = ERR_RAW_W'(operand_q.setpoint >>> RISE_SHIFT);
+      end
+      if (operand_q.deadband) begin
+        error_d.band_high = ERR_RAW_W'(operand_q.setpoint >>> BAND_SHIFT);
+      end
+    end
+    error_d.band_low = -error_d.band_high;
     error_d.dmeas = $signed(DMEAS_RAW_W'(operand_q.meas)) - $signed(DMEAS_RAW_W'(operand_q.prev));
-    error_d.kp    = operand_q.kp;
-    error_d.ki    = operand_q.ki;
+    error_d.kp = operand_q.kp;
+    error_d.ki = operand_q.ki;
     error_d.state = operand_q.state;
-    error_d.low   = $signed(BOUND_W'(operand_q.applied)) - $signed(BOUND_W'(operand_q.margin));
-    error_d.high  = $signed(BOUND_W'(operand_q.applied)) + $signed(BOUND_W'(operand_q.margin));
+    error_d.low = $signed(BOUND_W'(operand_q.applied)) - $signed(BOUND_W'(operand_q.margin));
+    error_d.high = $signed(BOUND_W'(operand_q.applied)) + $signed(BOUND_W'(operand_q.margin));
     error_d.range = operand_q.range;
   end
 
@@ -235,10 +258,16 @@ module lm_limit_pi
     end
   end
 
-  // SATURATION
+  // DEAD BAND, RISE BOUND AND SATURATION
   always_comb begin
     sat_d.index = error_q.index;
-    sat_d.error = sat_error(error_q.error);
+    if ((error_q.error < error_q.band_high) && (error_q.error > error_q.band_low)) begin
+      sat_d.error = '0;
+    end else if (error_q.error > error_q.rise_max) begin
+      sat_d.error = sat_error(error_q.rise_max);
+    end else begin
+      sat_d.error = sat_error(error_q.error);
+    end
     sat_d.dmeas = sat_error(ERR_RAW_W'(error_q.dmeas));
     sat_d.kp    = error_q.kp;
     sat_d.ki    = error_q.ki;

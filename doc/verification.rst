@@ -721,20 +721,28 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make coverage`` run under ``taskset -c 0,1``
-that did not finish in the time we had. It ran 99 of the 150 tests that ``make test`` held at the time (167 since
-the supervisor tests landed) before we stopped it. 92 passed, ``top_guardband_short`` failed as listed, and the six ``top_didt_*`` tests failed (below). Not run were the ``regs_*`` tests other than ``regs_access_default`` and ``regs_access_min``, every ``safe_*``, ``snsif_*``, ``therm_*`` and ``vfseq_*`` test, ``didt_wide1``, ``top_sweep_min``, ``top_sweep_max``, the ``model_*`` tests at the default size and the five target runs. The figures are therefore a lower bound, and ``make coverage`` fails on this run because of the missing results and the failed tests. The builds alone took most of
-the time: the coverage build of ``lm_top`` at the default size took 1,520 s
-of Verilator and C++ on two shared cores, against 165 s at 4 x 1 and 411 s at
-64 x 8, where the C++ is built without optimization.
+that did not finish in the time we had. It ran 99 of the 150 tests that ``make
+test`` held at the time (167 since the supervisor tests landed) before we
+stopped it. 92 passed, ``top_guardband_short`` failed as listed, and the six
+``top_didt_*`` tests failed (below). Not run were the ``regs_*`` tests other
+than ``regs_access_default`` and ``regs_access_min``, every ``safe_*``,
+``snsif_*``, ``therm_*`` and ``vfseq_*`` test, ``didt_wide1``,
+``top_sweep_min``, ``top_sweep_max``, the ``model_*`` tests at the default
+size and the five target runs. The figures are therefore a lower bound, and
+``make coverage`` fails on this run because of the missing results and the
+failed tests. The builds alone took most of the time: the coverage build of
+``lm_top`` at the default size took 1,520 s of Verilator and C++ on two shared
+cores, against 165 s at 4 x 1 and 411 s at 64 x 8, where the C++ is built
+without optimization.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Lines hit
-     - Lines
-     - Branches hit
-     - Branches
+     - Line coverage
+     - Branch arms hit
+     - Branch coverage
      - Waived points
    * - ``agb``
      - 75 of 75

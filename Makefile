@@ -102,6 +102,7 @@ endef
 -include dv/tests/model.mk
 -include $(filter-out dv/tests/top.mk dv/tests/model.mk,$(sort $(wildcard dv/tests/*.mk)))
 -include dv/formal/formal.mk
+-include dv/coverage.mk
 
 # JOB ORDER
 # make starts goals in the order given. The runs that took over 20 s on two

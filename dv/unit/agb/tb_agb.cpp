@@ -7,6 +7,7 @@
 #include <random>
 #include <vector>
 
+#include "../tb_plusarg.h"
 #include "Vtb_agb_top.h"
 #include "verilated.h"
 #include "../pmeter/tb_bits.h"
@@ -746,12 +747,8 @@ void test_random(Bench& b, long cycles) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  const char* arg = Verilated::commandArgsPlusMatch("seed=");
-  unsigned seed = 1;
-  if (arg && std::strlen(arg) > 6) seed = static_cast<unsigned>(std::atoi(arg + 6));
-  const char* len_arg = Verilated::commandArgsPlusMatch("cycles=");
-  long cycles = 200000;
-  if (len_arg && std::strlen(len_arg) > 8) cycles = std::atol(len_arg + 8);
+  const unsigned seed = static_cast<unsigned>(tb_plusarg("seed", 1));
+  const long cycles = tb_plusarg("cycles", 200000);
 
   auto* dut = new Vtb_agb_top;
   Bench b(dut, seed);

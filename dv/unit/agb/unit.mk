@@ -7,7 +7,7 @@ AGB_SEED_min := 17
 AGB_SEED_max := 29
 AGB_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv rtl/agb/lm_agb.sv \
   rtl/agb/lm_agb_chk.sv rtl/agb/lm_agb_bind.sv dv/unit/agb/tb_agb_top.sv
-AGB_TB := dv/unit/agb/tb_agb.cpp dv/unit/pmeter/tb_bits.h
+AGB_TB := dv/unit/agb/tb_agb.cpp dv/unit/pmeter/tb_bits.h dv/unit/tb_plusarg.h
 
 TESTS += $(addprefix agb_,$(AGB_SIZES))
 

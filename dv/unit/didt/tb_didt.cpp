@@ -5,6 +5,7 @@
 #include <random>
 #include <vector>
 
+#include "../tb_plusarg.h"
 #include "Vtb_didt_top.h"
 #include "verilated.h"
 #include "../snsif/tb_port_bits.h"
@@ -762,12 +763,8 @@ void random_run(Bench& b, int cycles) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  const char* arg = Verilated::commandArgsPlusMatch("seed=");
-  unsigned seed = 1;
-  if (arg && std::strlen(arg) > 6) seed = unsigned(std::atoi(arg + 6));
-  const char* len_arg = Verilated::commandArgsPlusMatch("cycles=");
-  int cycles = 100000;
-  if (len_arg && std::strlen(len_arg) > 8) cycles = std::atoi(len_arg + 8);
+  const unsigned seed = static_cast<unsigned>(tb_plusarg("seed", 1));
+  const int cycles = static_cast<int>(tb_plusarg("cycles", 100000));
 
   auto* dut = new Vtb_didt_top;
   Bench b(dut, seed);

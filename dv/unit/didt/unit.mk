@@ -4,7 +4,7 @@ DIDT_SIZES := min default wide1
 DIDT_RTL := rtl/common/lm_pkg.sv rtl/didt/lm_didt_age.sv rtl/didt/lm_didt_bucket.sv \
   rtl/didt/lm_didt_rail.sv rtl/didt/lm_didt.sv rtl/didt/lm_didt_chk.sv rtl/didt/lm_didt_bind.sv \
   dv/unit/didt/tb_didt_top.sv
-DIDT_TB := dv/unit/didt/tb_didt.cpp dv/unit/snsif/tb_port_bits.h
+DIDT_TB := dv/unit/didt/tb_didt.cpp dv/unit/snsif/tb_port_bits.h dv/unit/tb_plusarg.h
 
 DIDT_SEED_min := 11
 DIDT_SEED_default := 17

@@ -4,7 +4,7 @@ DROOP_COPT ?= -O0
 DROOP_RTL := rtl/common/lm_pkg.sv rtl/droop/lm_droop_core.sv rtl/droop/lm_droop.sv \
   rtl/droop/lm_droop_chk.sv rtl/droop/lm_droop_core_chk.sv rtl/droop/lm_droop_bind.sv \
   dv/unit/droop/tb_droop_top.sv
-DROOP_TB := dv/unit/droop/tb_droop.cpp dv/unit/snsif/tb_port_bits.h
+DROOP_TB := dv/unit/droop/tb_droop.cpp dv/unit/snsif/tb_port_bits.h dv/unit/tb_plusarg.h
 
 TESTS += $(addprefix droop_,$(DROOP_SIZES))
 

@@ -4,7 +4,7 @@ SAFE_SIZES := min default max
 SAFE_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_first_set.sv rtl/safe/lm_safe_record.sv \
   rtl/safe/lm_safe_pick.sv rtl/safe/lm_safe_log.sv rtl/safe/lm_safe.sv rtl/safe/lm_safe_chk.sv \
   rtl/safe/lm_safe_pick_chk.sv rtl/safe/lm_safe_bind.sv dv/unit/safe/tb_safe_top.sv
-SAFE_TB := dv/unit/safe/tb_safe.cpp dv/unit/snsif/tb_port_bits.h
+SAFE_TB := dv/unit/safe/tb_safe.cpp dv/unit/snsif/tb_port_bits.h dv/unit/tb_plusarg.h
 
 SAFE_SEED_min := 31
 SAFE_SEED_default := 37

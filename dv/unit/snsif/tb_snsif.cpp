@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "../tb_plusarg.h"
 #include "Vtb_snsif_top.h"
 #include "verilated.h"
 #include "tb_port_bits.h"
@@ -986,12 +987,8 @@ void scenario_random(Bench& b, int cycles) {
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   if (std::getenv("TB_NO_FATAL")) Verilated::fatalOnError(false);
-  const char* arg = Verilated::commandArgsPlusMatch("seed=");
-  unsigned seed = 1;
-  if (arg && std::strlen(arg) > 6) seed = unsigned(std::atoi(arg + 6));
-  const char* len_arg = Verilated::commandArgsPlusMatch("cycles=");
-  int cycles = 120000;
-  if (len_arg && std::strlen(len_arg) > 8) cycles = std::atoi(len_arg + 8);
+  const unsigned seed = static_cast<unsigned>(tb_plusarg("seed", 1));
+  const int cycles = static_cast<int>(tb_plusarg("cycles", 120000));
 
   auto* dut = new Vtb_snsif_top;
   Bench b(dut, seed);

@@ -88,7 +88,7 @@ Ports
    * - ``safe_agb_hold_q``
      - in
      - rails
-     - rail in fail-safe, tied low until the supervisor exists
+     - rail in fail-safe, from the supervisor
    * - ``agb_vfseq_offset_q``
      - out
      - rails x 8, signed

@@ -84,7 +84,7 @@ Ports
    * - ``lm_core_wake_gnt``
      - out
      - cores x 2
-     - wake grant (held low in this release)
+     - wake grant
    * - ``lm_core_act_snap``
      - out
      - 1

@@ -23,8 +23,8 @@ module lm_regs_safe
   logic                          in_rail;
   logic                          core_valid;
   logic                          rail_valid;
-  lm_data_t                      core_word       [64];
-  lm_data_t                      rail_word       [ 8];
+  lm_data_t                      core_word       [NUM_CORES_MAX];
+  lm_data_t                      rail_word       [NUM_RAILS_MAX];
   lm_data_t                      pkg_word;
   lm_data_t                      entry_word;
   lm_data_t                      scalar_data;
@@ -49,7 +49,7 @@ module lm_regs_safe
 
   // RECORD WORDS
   // Slots past the size parameters read zero and are not decoded.
-  for (genvar c = 0; c < 64; c++) begin : g_core
+  for (genvar c = 0; c < NUM_CORES_MAX; c++) begin : g_core
     if (c < int'(NUM_CORES)) begin : g_used
       always_comb begin
         core_word[c] = '0;
@@ -61,7 +61,7 @@ module lm_regs_safe
     end
   end
 
-  for (genvar r = 0; r < 8; r++) begin : g_rail
+  for (genvar r = 0; r < NUM_RAILS_MAX; r++) begin : g_rail
     if (r < int'(NUM_RAILS)) begin : g_used
       always_comb begin
         rail_word[r] = '0;

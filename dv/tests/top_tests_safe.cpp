@@ -79,6 +79,12 @@ class SafeBench {
     return true;
   }
 
+  // Every core requested at one ratio, and the block settled there
+  bool settle(uint32_t ratio) {
+    env.set_requests(std::vector<uint32_t>(kNumCores, ratio));
+    return h.check(env.wait_settled(300000), "settled at ratio %u", ratio);
+  }
+
   // Per-cycle stimulus after the plant has set its inputs
   void drive() {
     TopInputs& in = h.in();
@@ -262,8 +268,7 @@ int safe_vr_timeout(const TestArgs& args) {
   TopEnv& env = bench.env;
   Harness& h = bench.h;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
 
   env.plant->set_vr_agent(0, VrAgent::kNeverAck);
   env.set_requests(requests_for_rail(0, 140, 120));
@@ -338,8 +343,7 @@ int safe_clk_timeout(const TestArgs& args) {
   TopEnv& env = bench.env;
   Harness& h = bench.h;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
 
   const unsigned stuck = kCoresPerRail > 1 ? 1 : 0;
   env.plant->set_clk_agent(stuck, ClkAgent::kNeverAck);
@@ -382,8 +386,7 @@ int safe_tel_stale(const TestArgs& args) {
   TopEnv& env = bench.env;
   Harness& h = bench.h;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
 
   const unsigned rail = kNumRails > 2 ? 2 : 0;
   bench.tel_off[rail] = true;
@@ -425,8 +428,7 @@ int safe_therm(const TestArgs& args) {
   env.cfg.therm_ctrl = (env.cfg.therm_ctrl & 0xFFFF) | (stuck_intervals << 16);
   bench.therm_dither = true;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
   h.step(4 * env.cfg.interval_cycles);
   h.check(bench.log_count() == 0, "no fault with the codes moving");
 
@@ -475,8 +477,7 @@ int safe_blind(const TestArgs& args) {
   TopEnv& env = bench.env;
   Harness& h = bench.h;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
 
   const unsigned rail = kNumRails > 1 ? 1 : 0;
   const unsigned first = rail * kCoresPerRail;
@@ -509,8 +510,7 @@ int safe_unexpected_ack(const TestArgs& args) {
   TopEnv& env = bench.env;
   Harness& h = bench.h;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
 
   const unsigned rail = kNumRails - 1;
   const unsigned low = kNumCores > 20 ? 20 : 1, high = kNumCores > 21 ? 21 : 2;
@@ -564,8 +564,7 @@ int safe_raise_again(const TestArgs& args) {
   TopEnv& env = bench.env;
   Harness& h = bench.h;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
 
   const unsigned core = 3 % kNumCores;
   env.write(LM_IRQ_ENABLE, kIrqFault);
@@ -612,8 +611,7 @@ int safe_log_overflow(const TestArgs& args) {
   TopEnv& env = bench.env;
   Harness& h = bench.h;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
 
   env.write(LM_IRQ_ENABLE, kIrqLogOverflow);
   for (unsigned c = 0; c < kNumCores; ++c) bench.clk_ack_arm[c] = true;
@@ -811,8 +809,7 @@ int safe_reset(const TestArgs& args) {
   TopEnv& env = bench.env;
   Harness& h = bench.h;
   if (!bench.start()) return bench.finish();
-  env.set_requests(std::vector<uint32_t>(kNumCores, 100));
-  h.check(env.wait_settled(300000), "settled at ratio 100");
+  bench.settle(100);
   env.plant->set_vr_agent(0, VrAgent::kNeverAck);
   bench.therm_hold[3 % kNumCores] = 1020;
   env.set_requests(requests_for_rail(0, 140, 120));

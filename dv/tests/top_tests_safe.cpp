@@ -163,6 +163,14 @@ class SafeBench {
     return n;
   }
 
+  // The log holds exactly one entry, of this code and index
+  bool expect_one(uint32_t code, uint32_t index, const char* what) {
+    const std::vector<LogEntry> entries = drain();
+    show(entries);
+    return h.check(entries.size() == 1 && entries[0].code == code && entries[0].index == index,
+                   "one log entry, %s %u", what, index);
+  }
+
   void show(const std::vector<LogEntry>& entries) {
     for (const LogEntry& entry : entries) {
       h.note("log entry code %u index %u stamp %u", entry.code, entry.index, entry.stamp);
@@ -307,10 +315,7 @@ int safe_vr_timeout(const TestArgs& args) {
   h.check(env.checker->acked_code(0) >= floor, "rail 0 held at code %u, at least the fail-safe floor %u",
           env.checker->acked_code(0), floor);
   bench.check_rail_held(0, "after the late acknowledge");
-  const std::vector<LogEntry> first = bench.drain();
-  bench.show(first);
-  h.check(first.size() == 1 && first[0].code == kVrTimeout && first[0].index == 0,
-          "one log entry, VR_TIMEOUT of rail 0");
+  bench.expect_one(kVrTimeout, 0, "VR_TIMEOUT of rail");
 
   // Firmware clear: exit, and the cores climb back at the paced rate
   IncreaseWatch watch(env, 0);
@@ -372,10 +377,7 @@ int safe_clk_timeout(const TestArgs& args) {
   env.set_requests(requests_for_rail(0, 140, 100));
   h.check(h.step_until([&] { return others_at(140); }, 300000), "the rest of rail 0 finished the increase");
   h.check(env.checker->acked_code(0) >= env.cfg.tables[0].need(140, 0), "rail 0 raised for 140");
-  const std::vector<LogEntry> entries = bench.drain();
-  bench.show(entries);
-  h.check(entries.size() == 1 && entries[0].code == kClkTimeout && entries[0].index == stuck,
-          "one log entry, CLK_TIMEOUT of core %u", stuck);
+  bench.expect_one(kClkTimeout, stuck, "CLK_TIMEOUT of core");
   return bench.finish();
 }
 
@@ -400,10 +402,7 @@ int safe_tel_stale(const TestArgs& args) {
   }
   const uint32_t irq = env.read(LM_IRQ_STATUS);
   h.check((irq & kIrqSafe) == (kIrqFault | kIrqLogNotEmpty), "FAULT and LOG_NOT_EMPTY only (0x%08x)", irq);
-  const std::vector<LogEntry> entries = bench.drain();
-  bench.show(entries);
-  h.check(entries.size() == 1 && entries[0].code == kTelStale && entries[0].index == rail,
-          "one log entry, TEL_STALE of rail %u", rail);
+  bench.expect_one(kTelStale, rail, "TEL_STALE of rail");
 
   // Telemetry back, the record stays until the firmware clears it
   bench.tel_off[rail] = false;
@@ -495,10 +494,7 @@ int safe_blind(const TestArgs& args) {
   for (unsigned c = first; c < first + kCoresPerRail; ++c) {
     h.check((env.read(safe_core(c)) & kFailsafeBit) == 0, "core %u not in fail-safe", c);
   }
-  const std::vector<LogEntry> entries = bench.drain();
-  bench.show(entries);
-  h.check(entries.size() == 1 && entries[0].code == kBlind && entries[0].index == rail,
-          "one log entry, BLIND of rail %u", rail);
+  bench.expect_one(kBlind, rail, "BLIND of rail");
   return bench.finish();
 }
 

@@ -7,6 +7,11 @@ import sys
 
 WORST_PATHS = 15
 
+# Cell budget of the default size, total and per unit
+BUDGET_TOTAL = 200_000
+BUDGET_UNITS = {"lm_vfseq": 30_000, "lm_regs": 60_000}
+FLOPS_BEFORE = 41_926  # flops before the guardband, meter and area changes
+
 
 def fail(message):
     print(f"synth report: {message}")
@@ -130,21 +135,46 @@ def main():
         print(f"{name:<12} {count:8d} {worst:9.1f} {total:11.1f}")
 
     # CELLS
-    units = collections.defaultdict(lambda: [0, 0.0])
-    for instance, _, area in cells:
+    units = collections.defaultdict(lambda: [0, 0, 0.0])
+    for instance, cell, area in cells:
         entry = units[unit_of(instance) or "lm_top glue"]
         entry[0] += 1
-        entry[1] += area
+        entry[1] += "DFF" in cell
+        entry[2] += area
     print()
-    print("Cells and area by unit")
-    print(f"{'unit':<12} {'cells':>8} {'area um2':>11}")
-    for name, (count, area) in sorted(units.items(), key=lambda kv: -kv[1][1]):
-        print(f"{name:<12} {count:8d} {area:11.1f}")
-    total_cells = sum(count for count, _ in units.values())
-    total_area = sum(area for _, area in units.values())
-    print(f"{'total':<12} {total_cells:8d} {total_area:11.1f}")
+    print("Cells, flops and area by unit")
+    print(f"{'unit':<12} {'cells':>8} {'flops':>7} {'area um2':>11} {'budget':>8}")
+    for name, (count, flops, area) in sorted(units.items(), key=lambda kv: -kv[1][2]):
+        budget = BUDGET_UNITS.get(name)
+        budget_text = f"{budget:8d}" if budget else ""
+        print(f"{name:<12} {count:8d} {flops:7d} {area:11.1f} {budget_text}")
+    total_cells = sum(entry[0] for entry in units.values())
+    total_flops = sum(entry[1] for entry in units.values())
+    total_area = sum(entry[2] for entry in units.values())
+    print(f"{'total':<12} {total_cells:8d} {total_flops:7d} {total_area:11.1f} {BUDGET_TOTAL:8d}")
     if stat_cells:
         print(f"(yosys stat of the top module: {stat_cells[-1]} cells)")
+    if total_flops == 0:
+        fail("no flop cells found in cells.tsv")
+    print(f"flops {total_flops} against {FLOPS_BEFORE} before the guardband, meter and area changes")
+
+    # BUDGET
+    over = []
+    if total_cells > BUDGET_TOTAL:
+        over.append(f"total {total_cells} cells over {BUDGET_TOTAL}")
+    for name, budget in BUDGET_UNITS.items():
+        if name not in units:
+            fail(f"no cells of {name} found")
+        if units[name][0] > budget:
+            over.append(f"{name} {units[name][0]} cells over {budget}")
+    if summary["wns"] < 0:
+        over.append(f"negative slack {summary['wns']:.1f} {unit}")
+    if over:
+        print()
+        for line in over:
+            print(f"synth budget: {line}")
+        sys.exit(1)
+    print("synth budget met")
 
 
 if __name__ == "__main__":

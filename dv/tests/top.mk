@@ -22,9 +22,9 @@ top_run = $(BUILD)/top/$(1)/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$(
 # CI TESTS AT THE DEFAULT SIZE
 TOP_TESTS := top_plant_check top_regs_smoke top_reset_traffic top_reset_protect top_latency_short \
   top_vote top_sensor_faults top_commanded_step top_droop_freq_change top_shadow_tick \
-  top_vr_noack top_clk_noack top_reset_low_rails top_irq_edges
+  top_vr_noack top_clk_noack top_reset_low_rails top_irq_edges top_threshold_edges
 
-TESTS += $(TOP_TESTS) top_sweep_min top_sweep_max
+TESTS += $(TOP_TESTS) top_sweep_min top_sweep_max top_threshold_edges_min
 
 # The CI tests also compare every cycle with the reference model.
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(BUILD)/results/%.res: $(BUILD)/top/default/lm_top_tb
@@ -35,6 +35,11 @@ $(BUILD)/results/top_sweep_min.res: $(BUILD)/top/min/lm_top_tb
 
 $(BUILD)/results/top_sweep_max.res: $(BUILD)/top/max/lm_top_tb
 	$(call run_test,top_sweep_max,$(call top_run,max,sweep,--model))
+
+# At 6-bit codes the gain is below one code per voltage code, so the
+# thresholds round where they do not at the default size.
+$(BUILD)/results/top_threshold_edges_min.res: $(BUILD)/top/min/lm_top_tb
+	$(call run_test,top_threshold_edges_min,$(call top_run,min,threshold_edges,--model))
 
 # TARGET MEASUREMENTS
 .PHONY: latency capping metering sweep

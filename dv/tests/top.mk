@@ -24,7 +24,8 @@ TOP_TESTS := top_plant_check top_regs_smoke top_reset_traffic top_reset_protect 
   top_vote top_sensor_faults top_commanded_step top_droop_freq_change top_shadow_tick \
   top_vr_noack top_clk_noack top_reset_low_rails top_irq_edges top_threshold_edges
 
-TESTS += $(TOP_TESTS) top_sweep_min top_sweep_max top_threshold_edges_min
+TESTS += $(TOP_TESTS) top_sweep_min top_sweep_max top_threshold_edges_min top_increase_droop_min \
+  top_increase_droop_wide1
 
 # The CI tests also compare every cycle with the reference model.
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(BUILD)/results/%.res: $(BUILD)/top/default/lm_top_tb
@@ -40,6 +41,14 @@ $(BUILD)/results/top_sweep_max.res: $(BUILD)/top/max/lm_top_tb
 # thresholds round where they do not at the default size.
 $(BUILD)/results/top_threshold_edges_min.res: $(BUILD)/top/min/lm_top_tb
 	$(call run_test,top_threshold_edges_min,$(call top_run,min,threshold_edges,--model))
+
+# A droop right after an increase that raised the need, on one rail of 4 and
+# of 64 cores
+$(BUILD)/results/top_increase_droop_min.res: $(BUILD)/top/min/lm_top_tb
+	$(call run_test,top_increase_droop_min,$(call top_run,min,increase_droop,--model))
+
+$(BUILD)/results/top_increase_droop_wide1.res: $(BUILD)/top/wide1/lm_top_tb
+	$(call run_test,top_increase_droop_wide1,$(call top_run,wide1,increase_droop,--model))
 
 # TARGET MEASUREMENTS
 .PHONY: latency capping metering sweep

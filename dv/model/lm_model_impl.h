@@ -324,8 +324,25 @@ class vfseq_model {
   bool clk_fault_known(int core) const;
 
  private:
+  // A status flag that follows its cause after a fixed number of cycles
+  struct delayed_flag {
+    bool value = false;
+    std::vector<std::pair<uint64_t, bool>> pending;  // cycle from which, value
+    void at(uint64_t cycle, bool set) { pending.push_back({cycle, set}); }
+    void advance(uint64_t cycle) {
+      for (auto it = pending.begin(); it != pending.end();) {
+        if (it->first <= cycle) {
+          value = it->second;
+          it = pending.erase(it);
+        } else {
+          ++it;
+        }
+      }
+    }
+  };
   struct core_port {
     bool known = false, open = false, timed_out = false, fault = false, bringup = false, recover = false;
+    delayed_flag fault_flag;
     uint32_t ratio = 0, req_ratio = 0;
     uint64_t rise = 0, last_edge = 0;
     int64_t fault_edge = -1000;
@@ -333,6 +350,8 @@ class vfseq_model {
   };
   struct rail_port {
     bool known = false, open = false, timed_out = false, fault = false, take_q = false, recover = false;
+    delayed_flag fault_flag;
+    uint64_t flag_unsure_until = 0;  // the flag's fall is undecided before this cycle
     uint64_t recover_at = 0;
     int bringup = 0;                 // 0 idle, 1 cores to lo, 2 boot code, 3 done
     bool valid_seen = false;
@@ -364,7 +383,8 @@ class vfseq_model {
   vfseq_cfg alt_table_;                // pending table while its adoption is undecided
   std::vector<int32_t> alt_offset_;
   std::vector<int64_t> adopt_from_;    // first cycle a pending table could be adopted
-  std::vector<int64_t> adopt_unsure_;  // the adoption cycle is undecided until here
+  std::vector<int64_t> adopt_unsure_;  // cycles adoption has stayed allowed
+  std::vector<uint32_t> adopt_m_, adopt_vs_;
   std::vector<uint32_t> safe_held_;    // cycles the supervisor has held the rail
   std::vector<int32_t> offset_;
   std::vector<core_port> core_;

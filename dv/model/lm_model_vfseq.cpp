@@ -11,7 +11,7 @@ constexpr int kReadyWindow = 32;     // cycles in which the ready flag may rise
 constexpr int kStatusWindow = 4;     // status follows a handshake edge within this
 constexpr int kTargetWindow = 32;    // old targets may still drive a step
 constexpr int kRecoverWindow = 32;   // a fault with nothing to move clears within this
-constexpr int kAdoptSettle = 32;     // a rail at a boundary adopts a pending table within this
+constexpr int kAdoptSettle = 33;     // adopted in cycle t + 32 at the latest, in use from t + 33
 constexpr uint32_t kAdoptAfterTick = 16;
 }  // namespace
 
@@ -70,6 +70,8 @@ void vfseq_model::reset(const model_size& size) {
   alt_offset_.assign(size.rails, 0);
   adopt_from_.assign(size.rails, -1);
   adopt_unsure_.assign(size.rails, 0);
+  adopt_m_.assign(size.rails, 0);
+  adopt_vs_.assign(size.rails, 0);
   valid.assign(size.rails, 0);
   slew_prev_ = 0;
   spacing_prev_ = 0;
@@ -124,17 +126,15 @@ bool vfseq_model::rail_status_known(int rail) const {
 // The pending flag is undecided while the model cannot place the adoption
 bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && adopt_from_[rail] < 0; }
 
-// The fault flag follows its timeout or acknowledge within the status window
-bool vfseq_model::fault_known(int rail) const {
-  const rail_port& port = rail_[rail];
-  const bool near_timeout = port.open && !port.timed_out && cycles_ - port.rise + kStatusWindow >= vr_timeout_;
-  return int64_t(cycles_) - int64_t(port.fault_edge) > kStatusWindow && !near_timeout;
-}
+// The fault flags rise two cycles after the timeout and fall two (clock) or
+// three (regulator) cycles after the acknowledge that ends them (V-F
+// Sequencer, Handshakes). Only the fall after a late regulator acknowledge
+// is undecided, while the model cannot tell whether a fail-safe move follows.
+bool vfseq_model::fault_known(int rail) const { return cycles_ >= rail_[rail].flag_unsure_until; }
 
 bool vfseq_model::clk_fault_known(int core) const {
-  const core_port& port = core_[core];
-  const bool near_timeout = port.open && !port.timed_out && cycles_ - port.rise + kStatusWindow >= clk_timeout_;
-  return int64_t(cycles_) - port.fault_edge > kStatusWindow && !near_timeout;
+  (void)core;
+  return true;
 }
 
 bool vfseq_model::target_known(int rail) const {
@@ -337,6 +337,16 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
 
     if (rail.drop > 0) rail.drop--;
     rail.take_q = false;
+
+    // A timeout counts the acknowledge up to the cycle before, so a late
+    // acknowledge in the timeout cycle itself follows the timeout.
+    if (rail.open && !rail.timed_out && cycles_ - rail.rise >= cfg.vfseq.vr_timeout) {
+      rail.timed_out = true;
+      rail.fault = true;
+      rail.fault_edge = cycles_;
+      rail.fault_flag.at(cycles_ + 2, true);
+      events_.push_back({cycles_ + 1, true, false, false, -1, -1});
+    }
     if (in.vr_ack[r]) {
       if (rail.open && !waiting) {
         rail.open = false;
@@ -363,17 +373,22 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
           const uint32_t high = std::max({cfg.safe.failsafe_vcode, rail_floor(cfg, r, m), floor});
           rail.recover = rail.ack_code != low && rail.ack_code != high;
           rail.recover_at = cycles_;
+          // With the fail-safe code known, a late acknowledge at that code
+          // ends the fault. Otherwise the model cannot tell whether a move
+          // follows, and the flag is undecided until the move or the end of
+          // the phase wait.
+          if (low != high) rail.flag_unsure_until = cycles_ + kRecoverWindow + 3;
           if (!rail.recover) {
-            // With no move needed the flag clears once the rail has formed
-            // its fail-safe code, which the sequencer bounds only by its
-            // phase wait, so the flag is undecided over that wait.
             rail.fault = false;
-            rail.fault_edge = cycles_ + kRecoverWindow - kStatusWindow;
+            rail.fault_edge = cycles_;
+            rail.fault_flag.at(cycles_ + 3, false);
           }
         } else if (rail.recover) {
           rail.recover = false;
           rail.fault = false;
           rail.fault_edge = cycles_;
+          rail.fault_flag.at(cycles_ + 3, false);
+          rail.flag_unsure_until = std::min(rail.flag_unsure_until, cycles_ + 3);
         }
       } else if (rail.open && waiting) {
         rail.open = false;
@@ -385,12 +400,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       rail.recover = false;
       rail.fault = false;
       rail.fault_edge = cycles_;
-    }
-    if (rail.open && !rail.timed_out && cycles_ - rail.rise >= cfg.vfseq.vr_timeout) {
-      rail.timed_out = true;
-      rail.fault = true;
-      rail.fault_edge = cycles_;
-      events_.push_back({cycles_ + 1, true, false, false, -1, -1});
+      rail.fault_flag.at(rail.recover_at + 3, false);
     }
 
     vm_[r] = vm;
@@ -463,6 +473,15 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       }
     }
     if (core.drop > 0) core.drop--;
+    bool timeout_now = false;
+    if (core.open && !core.timed_out && cycles_ - core.rise >= cfg.vfseq.clk_timeout) {
+      core.timed_out = true;
+      core.fault = true;
+      core.fault_edge = int64_t(cycles_);
+      if (core.bringup) core.bringup = false;
+      events_.push_back({cycles_ + 1, false, true, false, -1, -1});
+      timeout_now = true;
+    }
     if (in.clk_ack[c]) {
       if (core.open && !waiting) {
         core.open = false;
@@ -474,24 +493,23 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         const uint32_t fail = loaded_ ? std::max(cfg.safe.failsafe_ratio, table_.vf_ratio[r][0]) : 0;
         if (core.timed_out && core.ratio > fail) {
           core.recover = true;
+          if (timeout_now) core.fault_flag.at(cycles_ + 2, true);
         } else {
           if (core.fault) core.fault_edge = int64_t(cycles_);
+          // A late acknowledge in the timeout cycle at or below F[r] leaves
+          // the flag low
+          if (core.fault && !timeout_now) core.fault_flag.at(cycles_ + 2, false);
           core.recover = false;
           core.fault = false;
         }
+        timeout_now = false;
       } else if (core.open && waiting) {
         core.open = false;
       } else if (!waiting) {
         events_.push_back({cycles_ + 2, false, false, true, -1, c});
       }
     }
-    if (core.open && !core.timed_out && cycles_ - core.rise >= cfg.vfseq.clk_timeout) {
-      core.timed_out = true;
-      core.fault = true;
-      core.fault_edge = int64_t(cycles_);
-      if (core.bringup) core.bringup = false;
-      events_.push_back({cycles_ + 1, false, true, false, -1, -1});
-    }
+    if (timeout_now) core.fault_flag.at(cycles_ + 2, true);
     if (loaded_ && (core.bringup || !core.known) && !core.fault) all_stepped = false;
   }
 
@@ -530,12 +548,14 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     stat.vcode_ack[r] = rail.known ? rail.ack_code : 0;
     stat.vcode_req[r] = rail.req_code;
     stat.vr_busy[r] = rail.open;
-    stat.vr_fault[r] = rail.fault;
+    rail_[r].fault_flag.advance(cycles_);
+    stat.vr_fault[r] = rail_[r].fault_flag.value;
   }
   for (int c = 0; c < size_.cores; c++) {
     stat.ratio[c] = core_[c].known ? core_[c].ratio : 0;
     stat.clk_busy[c] = core_[c].open;
-    stat.clk_fault[c] = core_[c].fault;
+    core_[c].fault_flag.advance(cycles_);
+    stat.clk_fault[c] = core_[c].fault_flag.value;
   }
 
   // SAFETY INVARIANT
@@ -725,8 +745,18 @@ void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
     }
     const uint32_t need_new = vf_need(cfg.vfseq, r, in.fuse_vf_offset[r], m);
     const uint32_t need_lo = vf_need(cfg.vfseq, r, in.fuse_vf_offset[r], cfg.vfseq.vf_ratio[r][0]);
-    const bool allowed = idle && need_new <= rail.ack_code && need_lo <= cfg.vfseq.vmax &&
+    const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
+    const bool allowed = enabled && idle && need_new <= rail.ack_code && need_lo <= cfg.vfseq.vmax &&
                          cycles_ - last_tick_ > kAdoptAfterTick;
+
+    // The bound holds while adoption stays allowed with M, Vs and the
+    // targets unchanged. A droop the model cannot rule out may hold the
+    // rail in a wait, which does not allow adoption, so it restarts the
+    // count as well.
+    const bool steady = m == adopt_m_[r] && rail.ack_code == adopt_vs_[r] && cycles_ != target_change_ &&
+                        droop_known_prev_[r] && !droop_prev_[r];
+    adopt_m_[r] = m;
+    adopt_vs_[r] = rail.ack_code;
     if (allowed && adopt_from_[r] < 0) {
       adopt_from_[r] = int64_t(cycles_);
       adopt_unsure_[r] = 0;
@@ -740,7 +770,7 @@ void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
       adopt_from_[r] = -1;
       continue;
     }
-    adopt_unsure_[r] = allowed ? adopt_unsure_[r] + 1 : 0;
+    adopt_unsure_[r] = allowed ? (steady ? adopt_unsure_[r] + 1 : 1) : 0;
     if (adopt_unsure_[r] >= kAdoptSettle) {
       table_.vf_ratio[r] = cfg.vfseq.vf_ratio[r];
       table_.vf_vcode[r] = cfg.vfseq.vf_vcode[r];

@@ -450,10 +450,25 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
     }
   }
   for (int c = 0; c < size.cores; c++) {
-    if (!fast.core_known[c] || fast.untracked) {
+    if (fast.untracked) {
       fast_skipped++;
+      fast_skipped_kind[int(skip_kind::admission)]++;
+    } else if (fast.ambiguous(c) && fast.prot_q_ == 0) {
+      // Checked against every droop state the undecided flags allowed
+      const bool seen_throttle = !fast.level_unknown_q[c];
+      const bool explained = fast.observe(c, out.stretch[c], out.throttle[c], seen_throttle);
+      check.rule(check_group::fast, "lm_core_stretch and lm_core_throttle, no droop state explains them", c,
+                 explained, 1, (uint64_t(out.stretch[c]) << 4) | out.throttle[c]);
+      fast_ambiguous++;
+    } else if (fast.ambiguous(c) && fast.prot_q_ == 1) {
+      check.expect(check_group::fast, "lm_core_stretch in reset protection", c, 1, out.stretch[c]);
+      check.expect(check_group::fast, "lm_core_throttle in reset protection", c, 7, out.throttle[c]);
+    } else if (!fast.core_known[c]) {
+      fast_skipped++;
+      fast_skipped_kind[int(skip_kind::droop)]++;
     } else if (fast.prot_q_ == 2) {
       fast_skipped++;
+      fast_skipped_kind[int(skip_kind::protection)]++;
     } else if (fast.prot_q_ == 1) {
       check.expect(check_group::fast, "lm_core_stretch in reset protection", c, 1, out.stretch[c]);
       check.expect(check_group::fast, "lm_core_throttle in reset protection", c, 7, out.throttle[c]);
@@ -461,6 +476,7 @@ void model_impl::check_outputs(const port_in& in, const port_out& out) {
       check.expect(check_group::fast, "lm_core_stretch", c, fast.stretch_no_prot[c], out.stretch[c]);
       if (fast.level_unknown_q[c]) {
         fast_skipped++;
+        fast_skipped_kind[int(skip_kind::failsafe)]++;
       } else {
         check.expect(check_group::fast, "lm_core_throttle", c, fast.throttle_no_prot[c], out.throttle[c]);
       }
@@ -564,6 +580,8 @@ bool model::expect_read(uint32_t addr, uint32_t& data, uint32_t& known_mask) con
 }
 uint64_t model::unchecked_reads() const { return impl_->unchecked_reads; }
 uint64_t model::fast_skipped() const { return impl_->fast_skipped; }
+uint64_t model::fast_skipped(skip_kind kind) const { return impl_->fast_skipped_kind[int(kind)]; }
+uint64_t model::fast_ambiguous() const { return impl_->fast_ambiguous; }
 
 const config& model::active() const { return impl_->regs.active; }
 const config& model::shadow() const { return impl_->regs.shadow; }

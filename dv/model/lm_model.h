@@ -272,6 +272,15 @@ struct mismatch {
   uint64_t seen = 0;
 };
 
+// Why a core's outputs went unchecked in a cycle
+enum class skip_kind : int {
+  admission,   // a rail's valid bit rose in a cycle the model cannot place
+  droop,       // a droop flag of the core or its rail undecided, or its quiet spell
+  protection,  // the end of the reset protection not yet placed
+  failsafe,    // the supervisor's throttle level undecided (throttle only)
+  num_kinds
+};
+
 enum class check_group : int {
   apb,         // read data and PSLVERR of every completed transfer
   fast,        // stretch and throttle outputs every cycle
@@ -321,6 +330,8 @@ class model {
   bool expect_read(uint32_t addr, uint32_t& data, uint32_t& known_mask) const;
   uint64_t unchecked_reads() const;
   uint64_t fast_skipped() const;           // core-cycles whose outputs the model could not decide
+  uint64_t fast_skipped(skip_kind kind) const;
+  uint64_t fast_ambiguous() const;         // core-cycles checked against more than one droop state
 
   // Model state for directed tests
   const config& active() const;

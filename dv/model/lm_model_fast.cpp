@@ -44,6 +44,7 @@ void fast_model::reset(const model_size& size) {
   rail_set_s1_.assign(size.rails, flag2());
   rail_hold_s1_.assign(size.rails, flag2());
   core_.assign(size.cores, core_state());
+  cands_.assign(size.cores, std::vector<core_cand>());
   rail_level_.assign(size.rails, 0);
   any_q_.assign(size.rails, 0);
   any_prev_.assign(size.rails, 0);
@@ -80,6 +81,62 @@ uint32_t fast_model::threshold(int64_t base, uint32_t k_gain, uint32_t need, uin
   const int64_t sum = base + int64_t(k_gain) * int64_t(need + margin);
   const int64_t value = sum >> 8;
   return uint32_t(clamp64(value, 0, int64_t(1) << size_.sensor_w));
+}
+
+// Next droop state of one core from its set and hold bits (own or rail)
+fast_model::core_state fast_model::step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold,
+                                             bool droop_en) const {
+  core_state next = now;
+  if (!droop_en) return core_state();
+  uint8_t lv = 0;
+  for (int l = 0; l < 2; l++) {
+    if ((set >> l & 1) || ((now.lv >> l & 1) && (hold >> l & 1))) lv |= 1 << l;
+  }
+  next.lv = lv;
+  const bool deep = lv >> 1 & 1;
+  if (!now.str) {
+    next.str = deep;
+    next.left = deep ? (cfg.droop.stretch_hold > 0 ? cfg.droop.stretch_hold - 1 : 0) : 0;
+  } else {
+    next.str = deep || now.left != 0;
+    next.left = now.left > 0 ? now.left - 1 : 0;
+  }
+  const uint32_t target = std::max((lv & 1) ? cfg.droop.throttle_l1 : 0u, (lv & 2) ? cfg.droop.throttle_l2 : 0u);
+  const bool rise = (lv & ~now.lv) != 0;
+  if (target >= now.thr || rise) {
+    next.thr = std::max(target, now.thr);
+    next.dwell = 0;
+  } else if (now.dwell + 1 >= cfg.droop.ramp_dwell) {
+    next.thr = now.thr - 1;
+    next.dwell = 0;
+  } else {
+    next.dwell = now.dwell + 1;
+  }
+  return next;
+}
+
+bool fast_model::observe(int core, bool stretch, uint32_t throttle, bool throttle_seen) {
+  std::vector<core_cand> kept;
+  for (const core_cand& cand : cands_[core]) {
+    if (cand.stretch == stretch && (!throttle_seen || cand.throttle == throttle)) kept.push_back(cand);
+  }
+  if (kept.empty()) {
+    cands_[core].clear();
+    quiet_[core] = 0;
+    return false;
+  }
+  if (kept.size() == 1) {
+    core_[core] = kept[0].state;
+    cands_[core].clear();
+    core_known[core] = true;
+    stretch_q[core] = stretch;
+    stretch_no_prot[core] = stretch;
+    throttle_q[core] = kept[0].throttle;
+    throttle_no_prot[core] = kept[0].throttle;
+    return true;
+  }
+  cands_[core] = kept;
+  return true;
 }
 
 void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmodel,
@@ -121,41 +178,64 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     next_rail_level[r] = level;
     rail_unknown[r] = (rail_set_s1_[r].unk | rail_hold_s1_[r].unk) != 0;
   }
+  // A core keeps every droop state its undecided flags allow, unless it has
+  // lost track and waits for a quiet spell
+  std::vector<bool> resolved(n, false);
+  std::vector<core_cand> resolved_out(n);
   for (int c = 0; c < n; c++) {
     const int r = c / per_rail;
     core_state& next = next_core[c];
     const core_state& now = core_[c];
-    uint8_t lv = 0;
+    uint8_t set_val = 0, set_unk = 0, hold_val = 0, hold_unk = 0;
     for (int l = 0; l < 2; l++) {
       const bool set = (set_s1_[c].val >> l & 1) || (rail_set_s1_[r].val >> l & 1);
       const bool hold = (hold_s1_[c].val >> l & 1) || (rail_hold_s1_[r].val >> l & 1);
-      const bool cur = now.lv >> l & 1;
-      if (droop_en && (set || (cur && hold))) lv |= 1 << l;
+      if (set) set_val |= 1 << l;
+      else if ((set_s1_[c].unk | rail_set_s1_[r].unk) >> l & 1) set_unk |= 1 << l;
+      if (hold) hold_val |= 1 << l;
+      else if ((hold_s1_[c].unk | rail_hold_s1_[r].unk) >> l & 1) hold_unk |= 1 << l;
     }
-    core_unknown[c] = rail_unknown[r] || ((set_s1_[c].unk | hold_s1_[c].unk) != 0);
-    next.lv = lv;
-    if (!droop_en) {
-      next = core_state();
-    } else {
-      const bool deep = lv >> 1 & 1;
-      if (!now.str) {
-        next.str = deep;
-        next.left = deep ? (cfg.droop.stretch_hold > 0 ? cfg.droop.stretch_hold - 1 : 0) : 0;
-      } else {
-        next.str = deep || now.left != 0;
-        next.left = now.left > 0 ? now.left - 1 : 0;
+    const bool undecided = (set_unk | hold_unk) != 0;
+    next = step_core(cfg, now, set_val, hold_val, droop_en);
+    core_unknown[c] = undecided;
+
+    const bool track = core_known[c] ? undecided : !cands_[c].empty();
+    if (track) {
+      std::vector<core_cand> from = cands_[c];
+      if (from.empty()) from.push_back(core_cand{now, false, 0});
+      const uint8_t unknown = uint8_t(set_unk | hold_unk << 2);
+      std::vector<core_cand> out;
+      bool overflow = false;
+      for (const core_cand& parent : from) {
+        for (uint8_t combo = 0;; combo = uint8_t((combo - unknown) & unknown)) {
+          const uint8_t set = set_val | (combo & 3);
+          const uint8_t hold = hold_val | (combo >> 2 & 3);
+          core_cand cand;
+          cand.state = step_core(cfg, parent.state, set, hold, droop_en);
+          cand.stretch = cand.state.str;
+          cand.throttle = std::max(parent.state.thr, therm_level[c]);
+          if (std::find(out.begin(), out.end(), cand) == out.end()) out.push_back(cand);
+          if (out.size() > kMaxCands) overflow = true;
+          if (overflow || combo == unknown) break;
+        }
+        if (overflow) break;
       }
-      const uint32_t target = std::max((lv & 1) ? cfg.droop.throttle_l1 : 0u,
-                                       (lv & 2) ? cfg.droop.throttle_l2 : 0u);
-      const bool rise = (lv & ~now.lv) != 0;
-      if (target >= now.thr || rise) {
-        next.thr = std::max(target, now.thr);
-        next.dwell = 0;
-      } else if (now.dwell + 1 >= cfg.droop.ramp_dwell) {
-        next.thr = now.thr - 1;
-        next.dwell = 0;
+      if (overflow) {
+        cands_[c].clear();
+        core_known[c] = false;
+        quiet_[c] = 0;
+      } else if (out.size() == 1) {
+        cands_[c].clear();
+        core_known[c] = true;
+        next = out[0].state;
+        resolved[c] = true;
+        resolved_out[c] = out[0];
+        core_unknown[c] = from.size() > 1;
       } else {
-        next.dwell = now.dwell + 1;
+        cands_[c] = out;
+        core_known[c] = false;
+        next = out[0].state;
+        core_unknown[c] = true;
       }
     }
     next_any[r] |= next.lv;
@@ -165,7 +245,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
 
   // Outputs registered at this edge
   for (int c = 0; c < n; c++) {
-    const uint32_t level = std::max(core_[c].thr, therm_level[c]);
+    const uint32_t level = resolved[c] ? resolved_out[c].throttle : std::max(core_[c].thr, therm_level[c]);
     stretch_q[c] = prot != 0 || next_core[c].str;
     throttle_q[c] = prot != 0 ? 7 : level;
     throttle_no_prot[c] = level;
@@ -201,9 +281,10 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
   for (int c = 0; c < n; c++) {
     const int r = c / per_rail;
+    if (core_unknown[c]) counters_known[r] = false;
+    if (resolved[c] || !cands_[c].empty()) continue;
     if (core_unknown[c]) {
       core_known[c] = false;
-      counters_known[r] = false;
       quiet_[c] = 0;
     } else if (!core_known[c]) {
       const bool released = (hold_s1_[c].val | rail_hold_s1_[r].val) == 0;

@@ -228,8 +228,16 @@ class fast_model {
              const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
              int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr);
 
+  // A core whose droop flags were undecided keeps every droop state they
+  // allow, each with the outputs it gives in this cycle. The observed
+  // outputs remove the states they contradict. Returns whether some state
+  // explained them, and leaves the core decided when exactly one is left.
+  bool ambiguous(int core) const { return !cands_[core].empty(); }
+  bool observe(int core, bool stretch, uint32_t throttle, bool throttle_seen);
+
  private:
   enum { kAcquire = 0, kWarmup = 1, kActive = 2 };
+  static constexpr size_t kMaxCands = 32;
   struct flag2 {
     uint8_t val = 0, unk = 0;
   };
@@ -250,6 +258,18 @@ class fast_model {
     uint32_t left = 0;
     uint32_t thr = 0;
     uint32_t dwell = 0;
+    bool operator==(const core_state& other) const {
+      return lv == other.lv && str == other.str && left == other.left && thr == other.thr &&
+             dwell == other.dwell;
+    }
+  };
+  struct core_cand {
+    core_state state;     // droop state from the next edge
+    bool stretch = false; // outputs of the next cycle
+    uint32_t throttle = 0;
+    bool operator==(const core_cand& other) const {
+      return state == other.state && stretch == other.stretch && throttle == other.throttle;
+    }
   };
   struct visit {
     int sensor = 0;
@@ -274,7 +294,10 @@ class fast_model {
   std::vector<sensor_state> sensor_;
   std::vector<uint32_t> code_q_, code_prev_;
   std::vector<flag2> set_s1_, hold_s1_, rail_set_s1_, rail_hold_s1_;
+  core_state step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold, bool droop_en) const;
+
   std::vector<core_state> core_;
+  std::vector<std::vector<core_cand>> cands_;
   std::vector<uint8_t> rail_level_, any_q_, any_prev_;
   std::vector<bool> rail_droop_before_;
   std::vector<uint32_t> freeze_count_, quiet_, rail_quiet_, active_prev_;
@@ -627,6 +650,8 @@ class model_impl {
   uint32_t count = 0;                // cycle within the interval
   uint64_t unchecked_reads = 0;
   uint64_t fast_skipped = 0;
+  uint64_t fast_skipped_kind[int(skip_kind::num_kinds)] = {0, 0, 0, 0};
+  uint64_t fast_ambiguous = 0;
   uint64_t prot_release_cycle = 0;
   bool pub_known = false;
   std::vector<std::vector<uint32_t>> act_snapshot;

@@ -332,6 +332,14 @@ int TopEnv::finish() {
     std::printf("model: %llu checks, %llu mismatches\n",
                 static_cast<unsigned long long>(reference->checks()),
                 static_cast<unsigned long long>(reference->mismatch_count()));
+    std::printf("model: core-cycles unchecked, %llu admission, %llu droop, %llu protection, "
+                "%llu fail-safe throttle\n",
+                static_cast<unsigned long long>(reference->fast_skipped(skip_kind::admission)),
+                static_cast<unsigned long long>(reference->fast_skipped(skip_kind::droop)),
+                static_cast<unsigned long long>(reference->fast_skipped(skip_kind::protection)),
+                static_cast<unsigned long long>(reference->fast_skipped(skip_kind::failsafe)));
+    std::printf("model: %llu core-cycles checked against more than one droop state\n",
+                static_cast<unsigned long long>(reference->fast_ambiguous()));
     h.check(reference->ok(), "reference model agrees: %s", reference->first_mismatch_text().c_str());
   }
   std::printf("plant: %llu timing failures in %llu cycles, %llu stretched core cycles\n",

@@ -69,7 +69,7 @@ First review
      - high
      - A core's droop state is set by its own healthy crossing or by the rail
        vote.
-     - ``make latency`` and ``top_latency_short`` (one sensor at a time on every core); ``top_vote``
+     - ``make latency`` and ``top_latency_short`` (one sensor at a time on every core); ``top_vote``; ``top_threshold_edges`` and ``top_threshold_edges_min`` (a code one below a threshold reaches its own core, the vote at its edge carries the rail)
    * - DR-7
      - During a voltage decrease in flight or timed out, the sequencer
        trusted the old acknowledged code, so a table change or fail-safe raise
@@ -138,7 +138,7 @@ Second review
      - high
      - The sequencer raises the need first and issues the increase only once
        the sensor intake reports that every threshold of the rail uses it.
-     - ``vfseq_need``, ``snsif_*`` (need reported after the refresh), ``top_droop_freq_change``
+     - ``vfseq_need``, ``snsif_*`` (need reported after the refresh), ``top_droop_freq_change``, ``top_increase_droop_min`` and ``top_increase_droop_wide1`` (a code one below the new level-2 threshold, forced in the cycle the first increase rises, stretches every core of the rail)
    * - SR-4
      - A floor above a thermal or current ceiling made the infeasible rule
        and the caps-fit rule both apply, and the floor could override the

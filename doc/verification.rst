@@ -58,20 +58,32 @@ sequencer model and the guardband hold, and the rail fail-safe floor enters
 the sequencer model's checks of voltage decreases and stalled rails from the
 third cycle the rail is held.
 
-Some causes reach ``lm_safe`` at a cycle the documents bound but do not fix,
-mainly the sequencer's ``vr_fault`` and ``clk_fault`` flags around a
-timeout. For these the model keeps every supervisor state that a legal
-timing could give. A register read or ``lm_irq`` removes the states it
-contradicts, and a mismatch is reported only when none is left. A run that
-would need more than 256 states, or more than four undecided raises in one
-cycle, is reported as a mismatch rather than left unchecked.
+The sequencer's ``vr_fault`` and ``clk_fault`` flags are predicted to the
+cycle that V-F Sequencer (Handshakes) gives. They rise two cycles after the
+timeout, also when the late acknowledge comes in the timeout cycle itself
+(for a clock only if the acknowledged ratio is above ``F[r]``), and they fall
+two cycles (clock) or three cycles (regulator) after the acknowledge that
+ends them. One case stays open. After a late regulator acknowledge the model
+knows the fail-safe code only as a range when the need of the exposures is
+not known exactly, so it cannot tell whether a fail-safe move follows. The
+flag's fall is then undecided for 35 cycles or until that move is
+acknowledged. Such a cause reaches ``lm_safe`` undecided, and for it the
+model keeps every supervisor state that a legal timing could give. A
+register read or ``lm_irq`` removes the states it contradicts, and a
+mismatch is reported only when none is left. A run that would need more
+than 256 states, or more than four undecided raises in one cycle, is
+reported as a mismatch rather than left unchecked.
 
 The sequencer model also takes a V-F table committed after bring-up. From the
-first cycle in which a rail could adopt it (no request of its own open and no
-fault, the new need of its exposures at most the acknowledged code, more than
-16 cycles after a tick) it accepts requests and the invariant under either
-table, and it takes the new table for certain once the rail has been idle
-and able to adopt for 32 cycles. ``table_pending`` is not predicted in
+first cycle in which a rail could adopt it (unit enabled, no request of its
+own open and no fault, the new need of its exposures at most the
+acknowledged code, more than 16 cycles after a tick) it accepts requests and
+the invariant under either table. V-F Sequencer (Table changes) bounds the
+adoption at 32 cycles after adoption becomes allowed, with the exposures,
+the safe voltage and the targets unchanged. The model counts those cycles,
+restarts the count when one of them changes or when the rail may be in
+droop (a wait for the droop end does not allow adoption), and takes the new
+table for certain from the 33rd cycle. ``table_pending`` is not predicted in
 between.
 
 The interrupt edges of the sensor ``bad`` and ``blind`` flags, like that of
@@ -95,13 +107,20 @@ that needs no voltage move.
 
 The model's fast path does not always decide the droop flags. A sensor code
 between the thresholds of the lowest and highest need the sequencer may have
-sent leaves a flag undecided, and the model then takes the rail's droop
-state as unknown. It takes it as known again only after two cycles in which
-the rail flags are surely low, hold flags included, and a core's outputs
-only after a quiet spell with its own and its rail's hold flags surely low.
-A level that the block still holds inside the hysteresis band would
-otherwise be taken as released. The sequencer checks use the droop state
-as follows.
+sent leaves a flag undecided. The model then keeps every droop state of the
+core (level bits, stretch timer, throttle level and dwell) that the
+undecided flags allow, each with the stretch and throttle outputs it gives,
+and removes the states that the observed outputs contradict. The core's
+outputs are checked in every such cycle against the states left, and a
+mismatch is reported when none explains them. When one state is left the
+core is decided again. A core that would need more than 32 states, or whose
+outputs no state explains, waits for a quiet spell with its own and its
+rail's hold flags surely low before its outputs are checked again, because
+a level that the block still holds inside the hysteresis band would
+otherwise be taken as released. The rail's droop state cannot be seen at the
+ports, so the model takes it as unknown after an undecided rail flag and as
+known again only after two cycles in which the rail flags are surely low,
+hold flags included. The sequencer checks use the droop state as follows.
 
 - The rules that no frequency increase and no voltage decrease rises in the
   cycle after a droop cycle are checked only when the model knows the droop
@@ -115,6 +134,53 @@ as follows.
 - New targets for the rail at a tick restart the count, because the rail
   leaves a wait for the need or the droop and starts its step over (V-F
   Sequencer, Normal sequencing).
+
+A core's outputs go unchecked in a cycle for one of four reasons, and every
+run with ``--model`` prints the count of each. Another test covers each of
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Cause
+     - Checked instead by
+   * - admission
+     - a rail's valid bit rose in a cycle the model cannot place while the
+       intake ran, so the admission of its sensors stays undecided for the
+       rest of the run (the model now places the rise exactly, and no run
+       has hit this since)
+     - ``snsif_*``, which compare admission and every flag in every cycle
+       with the unit model
+   * - droop
+     - a core that needed more than 32 droop states, or whose outputs no
+       state explained, until its quiet spell
+     - ``droop_*`` (every output in every cycle against the unit model),
+       ``top_threshold_edges`` and ``top_threshold_edges_min`` (every
+       threshold edge and the vote at its edge, with no cycle unchecked),
+       ``top_latency_short`` and ``top_vote``
+   * - protection
+     - the end of the reset protection, which follows
+       ``vfseq_droop_ready_q`` within the sequencer's bound, until an
+       output shows it
+     - ``top_reset_protect``, ``droop_*`` (protection hold)
+   * - fail-safe throttle
+     - the supervisor's throttle level while the model keeps more than one
+       supervisor state (the stretch output is still checked)
+     - ``safe_*`` (every output in every cycle against the unit model),
+       ``top_safe_*``
+
+In the short capping run (``target_capping``) the model made 60.4 million
+checks, against 59.8 million before it kept the droop states. Of its 25.4
+million core-cycles 22.7 million went unchecked, all of the droop kind, and
+0.46 million were checked against more than one droop state. Under the
+vector workload the rails sit in level-1 droop with increases held, so the
+thresholds carry a need between that of the running ratios and that of the
+step ratios, the flags of the cores near the thresholds stay undecided, and
+the states of a core soon number more than 32. The quiet spell then does not
+come until the load drops. The other top-level tests leave few or no cycles
+unchecked, for example none in ``top_threshold_edges`` and ``top_vr_noack``
+and 56 thousand core-cycles in ``top_safe_vr_timeout``.
 
 Edge interrupt sources are taken as ``lm_regs`` sees them in the cycle, which
 for ``SNS_BAD`` and ``SNS_BLIND`` means the sensor flags from before the
@@ -270,8 +336,13 @@ Tests
        bring-up, the need handshake with the sensor intake, increase spacing
        and step, the boot and fail-safe floors, guardband offset steps
    * - top level
-     - ``top_*`` (16 tests)
+     - ``top_*`` (20 tests)
      - register smoke, reset in traffic, reset protection, latency, vote,
+       a code at, one below and one above every droop threshold of two
+       sensors per rail, alone and with the vote at its edge (vote 1, 2, 3
+       and one above the rail's sensor count, at 32 x 4 and 4 x 1), a droop
+       forced and one from the plant in the first cycles after an increase
+       that raised the need by 10 codes (at 4 x 1 and 64 x 1),
        sensor faults with ``SNS_BAD`` enabled, commanded step, droop during a
        frequency change, shadow write at the tick, missing acknowledges,
        reset with rails below the boot code, the edge interrupts

@@ -179,6 +179,9 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
   const std::vector<bool> agb_stretch = fast.agb_stretch_q;
   std::vector<bool> agb_inputs_known = fast.agb_known;
+  for (int r = 0; r < size.rails; r++) {
+    if (!fast.blind_known[r]) agb_inputs_known[r] = false;
+  }
   const std::vector<int32_t> agb_offset = agb.offset;
   if (!fuses_loaded) {
     agb.load_fuses(in);

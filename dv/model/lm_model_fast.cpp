@@ -52,6 +52,13 @@ void fast_model::reset(const model_size& size) {
   agb_mitig_q.assign(size.rails, false);
   agb_known.assign(size.rails, true);
   freeze_count_.assign(size.rails, 0);
+  freeze_count_hi_.assign(size.rails, 0);
+  droop_unknown_before_.assign(size.rails, false);
+  baseline_known.assign(size.cores, true);
+  state_known.assign(size.cores, true);
+  blind_known.assign(size.rails, true);
+  blind_unsure = false;
+  active_prev_hi_.assign(size.rails, 0);
   active_prev_.assign(size.rails, 0);
   rail_droop_before_.assign(size.rails, false);
   stretch_no_prot.assign(size.cores, false);
@@ -329,7 +336,9 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   for (int s = 0; s < n; s++) {
     const sensor_state& sensor = sensor_[s];
     const uint32_t code = code_q_[s];
-    if (sensor.state != kActive || !sensor.active_prev || !in_range(code)) continue;
+    const bool counted = sensor.states == kOnlyActive && sensor.active_prev;
+    const bool maybe = (sensor.states & kOnlyActive) && (sensor.active_prev || sensor.active_prev_maybe);
+    if (!maybe || !in_range(code)) continue;
     for (int l = 0; l < 2; l++) {
       // Certain below the lower threshold, certain clear at or above the upper
       if (code < sensor.tset_lo[l]) set[s].val |= 1 << l;
@@ -337,12 +346,17 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       if (code < sensor.trel_lo[l]) hold[s].val |= 1 << l;
       else if (code < sensor.trel_hi[l]) hold[s].unk |= 1 << l;
     }
+    if (!counted) {
+      set[s] = flag2{0, uint8_t(set[s].val | set[s].unk)};
+      hold[s] = flag2{0, uint8_t(hold[s].val | hold[s].unk)};
+    }
   }
   for (int r = 0; r < size_.rails; r++) {
-    int active = 0;
+    int active = 0, active_hi = 0;
     int set_count[2] = {0, 0}, set_maybe[2] = {0, 0}, hold_count[2] = {0, 0}, hold_maybe[2] = {0, 0};
     for (int s = r * per_rail; s < (r + 1) * per_rail; s++) {
-      if (sensor_[s].state == kActive) active++;
+      if (sensor_[s].states == kOnlyActive) active++;
+      if (sensor_[s].states & kOnlyActive) active_hi++;
       for (int l = 0; l < 2; l++) {
         set_count[l] += set[s].val >> l & 1;
         set_maybe[l] += set[s].unk >> l & 1;
@@ -350,13 +364,17 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
         hold_maybe[l] += hold[s].unk >> l & 1;
       }
     }
+    // The vote threshold rises with the active count, which is a range
+    // while a sensor's state is undecided
     const int vote = std::max(1, std::min(int(vote_prev_), int(active_prev_[r])));
+    const int vote_hi = std::max(1, std::min(int(vote_prev_), int(active_prev_hi_[r])));
     active_prev_[r] = uint32_t(active);
+    active_prev_hi_[r] = uint32_t(active_hi);
     flag2 rail_set, rail_hold;
     for (int l = 0; l < 2; l++) {
-      if (set_count[l] >= vote) rail_set.val |= 1 << l;
+      if (set_count[l] >= vote_hi) rail_set.val |= 1 << l;
       else if (set_count[l] + set_maybe[l] >= vote) rail_set.unk |= 1 << l;
-      if (hold_count[l] >= vote) rail_hold.val |= 1 << l;
+      if (hold_count[l] >= vote_hi) rail_hold.val |= 1 << l;
       else if (hold_count[l] + hold_maybe[l] >= vote) rail_hold.unk |= 1 << l;
     }
     rail_set_s1_[r] = rail_set;
@@ -370,11 +388,15 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
 
   // Blind rails: no sensor admitted, warmed up and healthy
   for (int r = 0; r < size_.rails; r++) {
-    bool blind = true;
+    bool blind = true, maybe_sees = false;
     for (int s = r * per_rail; s < (r + 1) * per_rail; s++) {
-      if (admitted(cfg, s) && !sensor_[s].bad && sensor_[s].state == kActive) blind = false;
+      if (!admitted(cfg, s) || sensor_[s].bad) continue;
+      if (sensor_[s].states == kOnlyActive) blind = false;
+      if (sensor_[s].states & kOnlyActive) maybe_sees = true;
     }
     snsif.blind[r] = blind;
+    blind_known[r] = !blind || !maybe_sees;
+    if (!blind_known[r]) blind_unsure = true;
   }
   int ready = 1;
   for (int r = 0; r < size_.rails; r++) {
@@ -383,7 +405,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
   if (intake_en_) {
     for (int s = 0; s < n; s++) {
-      if (en[s] && sensor_[s].state != kActive) ready = 0;
+      if (en[s] && !(sensor_[s].states & kOnlyActive)) ready = 0;
+      else if (en[s] && sensor_[s].states != kOnlyActive && ready == 1) ready = 2;
     }
   }
 
@@ -436,10 +459,14 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
   window_ = window_on ? (window_end ? 0 : window_ + 1) : 0;
 
-  // Freeze per rail, as it stands this cycle
-  std::vector<bool> frozen(size_.rails);
+  // Freeze per rail, as it stands this cycle. While the rail's droop state
+  // is undecided, so is the freeze, and the count is known only as a range.
+  std::vector<bool> frozen(size_.rails), frozen_unknown(size_.rails);
   for (int r = 0; r < size_.rails; r++) {
-    frozen[r] = rail_droop_before_[r] && freeze_count_[r] < cfg.snsif.freeze_max;
+    const bool surely = rail_droop_before_[r] && !droop_unknown_before_[r];
+    frozen[r] = surely && freeze_count_hi_[r] < cfg.snsif.freeze_max;
+    frozen_unknown[r] = (droop_unknown_before_[r] || surely) && !frozen[r] &&
+                        freeze_count_[r] < cfg.snsif.freeze_max;
   }
 
   // Shared datapath: start, sample and write visits
@@ -485,10 +512,14 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       const int r = s / per_rail;
       v.code = code_q_[s];
       v.state = sensor_[s].state;
+      v.states = sensor_[s].states;
+      v.warm_hi = sensor_[s].warm_hi;
       v.base = sensor_[s].base;
+      v.base_hi = sensor_[s].base_hi;
       v.warm_count = sensor_[s].warm_count;
       v.in_range = in_range(v.code);
       v.frozen = frozen[r];
+      v.frozen_unknown = frozen_unknown[r];
       v.base_shift = cfg.snsif.base_shift;
       v.warmup = cfg.snsif.warmup;
     }
@@ -499,36 +530,67 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       const int64_t kv = (int64_t(v.k_gain) * vnet + 8) >> 4;
       const int64_t lim = int64_t(1) << (sensor_w + 8);
       const int64_t res = clamp64(int64_t(v.code) * 256 - kv, -lim, lim - 1);
-      const bool upd = v.in_range && !v.frozen;
-      int64_t base = v.base;
-      uint32_t warm_count = v.warm_count;
-      int state = v.state;
       auto ewma = [&](int64_t b) {
         const int64_t d = res - b;
         const int64_t h = v.base_shift > 0 ? (int64_t(1) << (v.base_shift - 1)) : 0;
         return b + ((d + h) >> v.base_shift);
       };
-      if (upd) {
-        if (state == kAcquire) {
-          base = res;
-          warm_count = v.warmup;
-          state = v.warmup == 0 ? kActive : kWarmup;
-        } else if (state == kWarmup) {
-          base = ewma(base);
-          state = warm_count <= 1 ? kActive : kWarmup;
-          warm_count = warm_count > 0 ? warm_count - 1 : 0;
-        } else {
-          base = ewma(base);
+
+      // Every state the sensor may be in, with and without the update while
+      // the freeze is undecided. The update is monotonic in the baseline and
+      // the warm-up count, so ranges map to ranges, and the outcomes are
+      // merged into one set of states and one range of each.
+      const bool upd = v.in_range && !v.frozen;
+      const bool upd_maybe = v.in_range && v.frozen_unknown;
+      uint8_t states = 0;
+      int64_t base = 0, base_hi = 0;
+      uint32_t warm_count = 0, warm_hi = 0;
+      bool any = false, any_warm = false;
+      auto merge = [&](int st, int64_t lo, int64_t hi, uint32_t wlo, uint32_t whi) {
+        states |= uint8_t(1 << st);
+        base = any ? std::min(base, lo) : lo;
+        base_hi = any ? std::max(base_hi, hi) : hi;
+        any = true;
+        if (st == kWarmup) {
+          warm_count = any_warm ? std::min(warm_count, wlo) : wlo;
+          warm_hi = any_warm ? std::max(warm_hi, whi) : whi;
+          any_warm = true;
+        }
+      };
+      for (int st = kAcquire; st <= kActive; st++) {
+        if (!(v.states >> st & 1)) continue;
+        for (int u = 0; u < 2; u++) {
+          const bool update = u == 0 ? upd || upd_maybe : false;
+          if (u == 0 && !update) continue;
+          if (u == 1 && upd && !upd_maybe) continue;
+          if (!update) {
+            merge(st, v.base, v.base_hi, v.warm_count, v.warm_hi);
+          } else if (st == kAcquire) {
+            merge(v.warmup == 0 ? kActive : kWarmup, res, res, v.warmup, v.warmup);
+          } else if (st == kWarmup) {
+            const int64_t lo = ewma(v.base), hi = ewma(v.base_hi);
+            if (v.warm_count <= 1) merge(kActive, lo, hi, 0, 0);
+            if (v.warm_hi >= 2) merge(kWarmup, lo, hi, std::max<uint32_t>(v.warm_count, 2) - 1, v.warm_hi - 1);
+          } else {
+            merge(kActive, ewma(v.base), ewma(v.base_hi), 0, 0);
+          }
         }
       }
+      int state = v.state;
+      for (int st = kAcquire; st <= kActive; st++) {
+        if (states >> st & 1) state = st;
+      }
       out.base = base;
+      out.base_hi = base_hi;
       out.warm_count = warm_count;
+      out.warm_hi = warm_hi;
       out.state = state;
+      out.states = states;
       for (int l = 0; l < 2; l++) {
         out.tset_lo[l] = threshold(base, v.k_gain, v.need_lo, v.margin_set[l]);
-        out.tset_hi[l] = threshold(base, v.k_gain, v.need_hi, v.margin_set[l]);
+        out.tset_hi[l] = threshold(base_hi, v.k_gain, v.need_hi, v.margin_set[l]);
         out.trel_lo[l] = threshold(base, v.k_gain, v.need_lo, v.margin_rel[l]);
-        out.trel_hi[l] = threshold(base, v.k_gain, v.need_hi, v.margin_rel[l]);
+        out.trel_hi[l] = threshold(base_hi, v.k_gain, v.need_hi, v.margin_rel[l]);
       }
       out.u_lo = v.need_lo;
       out.u_hi = v.need_hi;
@@ -543,14 +605,18 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   // Commit the sensor state at the edge
   for (int s = 0; s < n; s++) {
     sensor_state& sensor = sensor_[s];
-    sensor.active_prev = sensor.state == kActive;
+    sensor.active_prev = sensor.states == kOnlyActive;
+    sensor.active_prev_maybe = (sensor.states & kOnlyActive) && sensor.states != kOnlyActive;
     const bool is_admitted = admitted(cfg, s);
     const bool bad_next = bad_clr[s] ? false : (sensor.bad || fault[s]);
     if (writes[s]) {
       const sensor_state& w = written[s];
       sensor.base = w.base;
+      sensor.base_hi = w.base_hi;
       sensor.warm_count = w.warm_count;
       sensor.state = w.state;
+      sensor.states = w.states;
+      sensor.warm_hi = w.warm_hi;
       for (int l = 0; l < 2; l++) {
         sensor.tset_lo[l] = w.tset_lo[l];
         sensor.tset_hi[l] = w.tset_hi[l];
@@ -560,15 +626,23 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       sensor.u_lo = w.u_lo;
       sensor.u_hi = w.u_hi;
     }
-    if (!is_admitted || bad_next) sensor.state = kAcquire;
+    if (!is_admitted || bad_next) {
+      sensor.state = kAcquire;
+      sensor.states = uint8_t(1 << kAcquire);
+    }
     sensor.bad = bad_next;
     snsif.bad[s] = sensor.bad;
-    snsif.warm[s] = sensor.state == kActive;
+    snsif.warm[s] = sensor.states == kOnlyActive;
+    state_known[s] = (sensor.states & (sensor.states - 1)) == 0;
     snsif.baseline[s] = int32_t(sensor.base);
+    baseline_known[s] = sensor.base == sensor.base_hi;
   }
   for (int r = 0; r < size_.rails; r++) {
-    freeze_count_[r] = rail_droop_before_[r] ? std::min<uint32_t>(freeze_count_[r] + 1, 65535) : 0;
+    const bool droop = rail_droop_before_[r], unknown = droop_unknown_before_[r];
+    freeze_count_[r] = droop && !unknown ? std::min<uint32_t>(freeze_count_[r] + 1, 65535) : 0;
+    freeze_count_hi_[r] = droop || unknown ? std::min<uint32_t>(freeze_count_hi_[r] + 1, 65535) : 0;
     rail_droop_before_[r] = rail_droop_q[r];
+    droop_unknown_before_[r] = !rail_known[r];
   }
   snsif_ready = ready;
 

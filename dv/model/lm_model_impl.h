@@ -221,6 +221,10 @@ class fast_model {
   std::vector<bool> core_known, rail_known, counters_known;
   std::vector<bool> level_unknown;    // a fail-safe level the model cannot decide, this cycle
   std::vector<bool> level_unknown_q;  // the same for the outputs of this cycle
+  std::vector<bool> baseline_known;   // the sensor's baseline is a single value
+  std::vector<bool> state_known;      // the sensor's state is a single one
+  std::vector<bool> blind_known;      // rails whose blind flag is decided
+  bool blind_unsure = false;          // a blind flag was undecided at some time
 
   void reset(const model_size& size);
   void cycle(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmodel,
@@ -237,6 +241,7 @@ class fast_model {
 
  private:
   enum { kAcquire = 0, kWarmup = 1, kActive = 2 };
+  static constexpr uint8_t kOnlyActive = 1 << kActive;
   static constexpr size_t kMaxCands = 32;
   struct flag2 {
     uint8_t val = 0, unk = 0;
@@ -244,13 +249,14 @@ class fast_model {
   struct sensor_state {
     int state = 0;
     bool bad = false;
-    int64_t base = 0;
-    uint32_t warm_count = 0;
+    int64_t base = 0, base_hi = 0;      // range of the baseline
+    uint8_t states = 1 << kAcquire;     // every state it may be in
+    uint32_t warm_count = 0, warm_hi = 0;
     uint32_t tset_lo[2] = {0, 0}, tset_hi[2] = {0, 0}, trel_lo[2] = {0, 0}, trel_hi[2] = {0, 0};
     uint32_t u_lo = 0, u_hi = 0;
     uint32_t oor = 0;
     bool changed = true;
-    bool active_prev = false;
+    bool active_prev = false, active_prev_maybe = false;
   };
   struct core_state {
     uint8_t lv = 0;
@@ -278,9 +284,10 @@ class fast_model {
     uint32_t margin_set[2] = {0, 0}, margin_rel[2] = {0, 0};
     uint32_t code = 0;
     int state = 0;
-    int64_t base = 0;
-    uint32_t warm_count = 0;
-    bool in_range = false, frozen = false;
+    int64_t base = 0, base_hi = 0;
+    uint8_t states = 1 << kAcquire;
+    uint32_t warm_count = 0, warm_hi = 0;
+    bool in_range = false, frozen = false, frozen_unknown = false;
     uint32_t base_shift = 0, warmup = 0;
   };
 
@@ -301,6 +308,8 @@ class fast_model {
   std::vector<uint8_t> rail_level_, any_q_, any_prev_;
   std::vector<bool> rail_droop_before_;
   std::vector<uint32_t> freeze_count_, quiet_, rail_quiet_, active_prev_;
+  std::vector<uint32_t> freeze_count_hi_, active_prev_hi_;  // the count if every undecided cycle was a droop cycle
+  std::vector<bool> droop_unknown_before_;
   std::vector<visit> visits_;
   uint32_t window_ = 0;
   bool intake_was_en_ = false;

@@ -131,12 +131,13 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
     data = bit(fast.snsif.bad[i], 0) | bit(fast.snsif.warm[i], 1) | bit(therm.pub.warn[i], 2) |
            bit(therm.pub.high[i], 3) | bit(therm.pub.crit[i], 4) | bit(therm.pub.fault[i], 5) |
            bit(vfseq.stat.clk_busy[i], 6) | bit(vfseq.stat.clk_fault[i], 7);
-    known = 0xffffff00u | (fast.untracked ? 0u : 0x3u) | (pub_known ? 0x3cu : 0u) | (vfseq.core_status_known(i) ? 0xc0u : 0u);
+    known = 0xffffff00u | (fast.untracked ? 0u : (fast.state_known[i] ? 0x3u : 0x1u)) | (pub_known ? 0x3cu : 0u) |
+            (vfseq.core_status_known(i) ? 0xc0u : 0u);
     return true;
   }
   if (in_array(addr, LM_SNS_BASELINE(0), size.cores, i)) {
     data = uint32_t(fast.snsif.baseline[i]);
-    known = fast.untracked ? 0 : 0xffffffffu;
+    known = fast.untracked || !fast.baseline_known[i] ? 0 : 0xffffffffu;
     return true;
   }
   if (in_array(addr, LM_THERM_TEMP(0), size.cores, i)) {
@@ -167,7 +168,7 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
            bit(vfseq.stat.vr_busy[i], 3) | bit(vfseq.stat.vr_fault[i], 4) |
            bit(vfseq.stat.table_pending[i], 5) | bit(didt.stat.violation[i], LM_RAIL_FLAGS_DIDT_VIOLATION_SHIFT) |
            bit(agb.stat.frozen[i], LM_RAIL_FLAGS_AGB_FROZEN_SHIFT);
-    known = 0xffffff00u | (fast.untracked ? 0u : 0x1u) | (fast.rail_known[i] && !fast.untracked ? 0x2u : 0u) |
+    known = 0xffffff00u | (fast.untracked || !fast.blind_known[i] ? 0u : 0x1u) | (fast.rail_known[i] && !fast.untracked ? 0x2u : 0u) |
             (pub_known ? 0x4u : 0u) | (vfseq.rail_status_known(i) ? 0x18u : 0u) |
             (vfseq.table_known(i) ? 0x20u : 0u) | 0x40u |
             (agb.known[i] ? 0x80u : 0u);
@@ -269,7 +270,7 @@ uint32_t model_impl::irq_known_mask() const {
     known &= ~((1u << LM_IRQ_VR_TIMEOUT_SHIFT) | (1u << LM_IRQ_CLK_TIMEOUT_SHIFT) |
                (1u << LM_IRQ_UNEXPECTED_ACK_SHIFT));
   }
-  if (fast.untracked) known &= ~(1u << LM_IRQ_SNS_BLIND_SHIFT);
+  if (fast.untracked || fast.blind_unsure) known &= ~(1u << LM_IRQ_SNS_BLIND_SHIFT);
   return known | ~kIrqAllMask;
 }
 

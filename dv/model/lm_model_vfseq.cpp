@@ -746,8 +746,10 @@ void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
     const uint32_t need_new = vf_need(cfg.vfseq, r, in.fuse_vf_offset[r], m);
     const uint32_t need_lo = vf_need(cfg.vfseq, r, in.fuse_vf_offset[r], cfg.vfseq.vf_ratio[r][0]);
     const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
+    // The tick's targets are taken in the cycle after it, so T + 17 is 16
+    // cycles after the take
     const bool allowed = enabled && idle && need_new <= rail.ack_code && need_lo <= cfg.vfseq.vmax &&
-                         cycles_ - last_tick_ > kAdoptAfterTick;
+                         cycles_ - last_tick_ >= kAdoptAfterTick;
 
     // The bound holds while adoption stays allowed with M, Vs and the
     // targets unchanged. A droop the model cannot rule out may hold the

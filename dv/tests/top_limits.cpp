@@ -314,6 +314,23 @@ int windup(const TestArgs& args) {
   Harness& h = env.h;
   TopConfig& cfg = env.cfg;
   IntervalProbe probe(h, *env.plant);
+
+  // One rail's worth of sensor baselines is read in the middle of every
+  // interval, in turn, so a run with the model compares the baselines that
+  // the droop thresholds are formed from. The reads sit away from the
+  // test's own reads after each tick.
+  unsigned since_tick = 0, baseline_next = 0;
+  const int baseline_reads = h.add_callback(Stage::kChecker, [&](Harness& hh) {
+    since_tick = hh.tick() ? 0 : since_tick + 1;
+    if (since_tick != 200) return;
+    for (unsigned i = 0; i < kCoresPerRail; ++i) {
+      ApbTransfer read;
+      read.addr = LM_SNS_BASELINE(baseline_next);
+      hh.apb_post(read);
+      baseline_next = (baseline_next + 1) % kNumCores;
+    }
+  });
+
   const unsigned quick = args.full ? 1 : 4;
   const unsigned hold = 400 / quick;
   const unsigned release = 400 / quick;
@@ -518,6 +535,7 @@ int windup(const TestArgs& args) {
   }
   std::snprintf(text, sizeof(text), "first peak 8 %.2f C", worst_peak);
   run.report("thermal released", "C", release_c, worst, text);
+  h.remove_callback(baseline_reads);
   return run.finish("windup");
 }
 

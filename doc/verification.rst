@@ -77,7 +77,7 @@ reported as a mismatch rather than left unchecked.
 The sequencer model also takes a V-F table committed after bring-up. From the
 first cycle in which a rail could adopt it (unit enabled, no request of its
 own open and no fault, the new need of its exposures at most the
-acknowledged code, more than 16 cycles after a tick) it accepts requests and
+acknowledged code, from the 17th cycle after a tick) it accepts requests and
 the invariant under either table. V-F Sequencer (Table changes) bounds the
 adoption at 32 cycles after adoption becomes allowed, with the exposures,
 the safe voltage and the targets unchanged. The model counts those cycles,
@@ -148,8 +148,8 @@ them.
    * - admission
      - a rail's valid bit rose in a cycle the model cannot place while the
        intake ran, so the admission of its sensors stays undecided for the
-       rest of the run (the model now places the rise exactly, and no run
-       has hit this since)
+       rest of the run (the model places the rise exactly, and no run has
+       hit this)
      - ``snsif_*``, which compare admission and every flag in every cycle
        with the unit model
    * - droop
@@ -170,10 +170,13 @@ them.
      - ``safe_*`` (every output in every cycle against the unit model),
        ``top_safe_*``
 
-In the short capping run (``target_capping``) the model made 60.4 million
-checks, against 59.8 million before it kept the droop states. Of its 25.4
-million core-cycles 22.7 million went unchecked, all of the droop kind, and
-0.46 million were checked against more than one droop state. Under the
+In the short capping run (``target_capping``) the model made 59.8 million
+checks, as many as before it kept the droop states, because the undecided
+freeze below leaves more flags undecided than the droop states recover. Of
+its 25.4 million core-cycles 23.2 million went unchecked, all of the droop
+kind, and 0.11 million were checked against more than one droop state. The
+short windup run (``target_windup``) left 14.2 million of its 21.7 million
+core-cycles unchecked. Under the
 vector workload the rails sit in level-1 droop with increases held, so the
 thresholds carry a need between that of the running ratios and that of the
 step ratios, the flags of the cores near the thresholds stay undecided, and
@@ -449,9 +452,25 @@ The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
 time without it and 100 to 118 s with it on a loaded machine. With the model
 the full runs took 9 s (``make latency``), 371 s (``make capping``), 247 s
 (``make metering``), 209 s (``make limits``) and 245 s (``make windup``) of
-CPU time. Every one of them agreed with the model except ``make windup``,
-which reports one open mismatch that starts in the sensor intake (rail 3,
-interval 2847).
+CPU time. Every one of them agrees with the model. ``make windup`` made
+157.3 million model checks with none failing, and left 50.1 million of its
+62.2 million core-cycles unchecked.
+
+The windup run used to report a voltage decrease of rail 3 in the cycle
+after a droop cycle at interval 2847, where the model took two sensors as
+surely below their level-1 thresholds and the block flagged one. The model
+was wrong. It took a rail as not frozen (Fast Path, Freeze) whenever the
+rail's droop state was undecided, so from interval 45 on it updated
+baselines that the block had frozen, and by interval 2847 its thresholds on
+rail 3 lay one code above the block's. The model now takes a visit whose
+freeze is undecided both ways. It keeps each baseline as a range, forms the
+lowest and highest thresholds from its ends, and predicts ``SNS_BASELINE``
+only while the range is a single value. A sensor still warming up keeps
+every state it may be in with a range of warm-up counts. While it may or may
+not be active, its flags, the rail's vote threshold, ``ready``, ``blind``
+and its ``warm`` status are taken as undecided. The windup run now reads one
+rail's baselines in every interval, and the model compares those whose
+range is a single value, about three in ten in ``target_windup``.
 
 The latency run crosses one sensor at a time on every core, then whole
 rails, then all cores, 512 crossings in all.

@@ -176,14 +176,14 @@ freeze below leaves more flags undecided than the droop states recover. Of
 its 25.4 million core-cycles 23.2 million went unchecked, all of the droop
 kind, and 0.11 million were checked against more than one droop state. The
 short windup run (``target_windup``) left 14.2 million of its 21.7 million
-core-cycles unchecked. Under the
-vector workload the rails sit in level-1 droop with increases held, so the
-thresholds carry a need between that of the running ratios and that of the
-step ratios, the flags of the cores near the thresholds stay undecided, and
-the states of a core soon number more than 32. The quiet spell then does not
-come until the load drops. The other top-level tests leave few or no cycles
-unchecked, for example none in ``top_threshold_edges`` and ``top_vr_noack``
-and 56 thousand core-cycles in ``top_safe_vr_timeout``.
+core-cycles unchecked. Under the vector workload the rails sit in level-1
+droop with increases held. The thresholds then carry a need between that of
+the running ratios and that of the step ratios, and a baseline range after
+each undecided freeze, so the flags of the cores near the thresholds stay
+undecided and the states of a core soon number more than 32. The quiet
+spell does not come until the load drops. The other top-level tests leave
+few or no cycles unchecked, for example none in ``top_threshold_edges`` and
+``top_vr_noack``.
 
 Edge interrupt sources are taken as ``lm_regs`` sees them in the cycle, which
 for ``SNS_BAD`` and ``SNS_BLIND`` means the sensor flags from before the
@@ -452,9 +452,10 @@ The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
 time without it and 100 to 118 s with it on a loaded machine. With the model
 the full runs took 9 s (``make latency``), 371 s (``make capping``), 247 s
 (``make metering``), 209 s (``make limits``) and 245 s (``make windup``) of
-CPU time. Every one of them agrees with the model. ``make windup`` made
-157.3 million model checks with none failing, and left 50.1 million of its
-62.2 million core-cycles unchecked.
+CPU time. With the model changes below, ``make windup`` made 157.3 million
+model checks with none failing and left 50.1 million of its 62.2 million
+core-cycles unchecked. The other full runs agreed with the model before
+those changes and were not run again after them.
 
 The windup run used to report a voltage decrease of rail 3 in the cycle
 after a droop cycle at interval 2847, where the model took two sensors as

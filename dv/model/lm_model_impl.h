@@ -221,6 +221,10 @@ class fast_model {
   std::vector<bool> core_known, rail_known, counters_known;
   std::vector<bool> level_unknown;    // a fail-safe level the model cannot decide, this cycle
   std::vector<bool> level_unknown_q;  // the same for the outputs of this cycle
+  std::vector<bool> baseline_known;   // the sensor's baseline is a single value
+  std::vector<bool> state_known;      // the sensor's state is a single one
+  std::vector<bool> blind_known;      // rails whose blind flag is decided
+  bool blind_unsure = false;          // a blind flag was undecided at some time
 
   void reset(const model_size& size);
   void cycle(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmodel,
@@ -228,21 +232,31 @@ class fast_model {
              const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
              int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr);
 
+  // A core whose droop flags were undecided keeps every droop state they
+  // allow, each with the outputs it gives in this cycle. The observed
+  // outputs remove the states they contradict. Returns whether some state
+  // explained them, and leaves the core decided when exactly one is left.
+  bool ambiguous(int core) const { return !cands_[core].empty(); }
+  bool observe(int core, bool stretch, uint32_t throttle, bool throttle_seen);
+
  private:
   enum { kAcquire = 0, kWarmup = 1, kActive = 2 };
+  static constexpr uint8_t kOnlyActive = 1 << kActive;
+  static constexpr size_t kMaxCands = 32;
   struct flag2 {
     uint8_t val = 0, unk = 0;
   };
   struct sensor_state {
     int state = 0;
     bool bad = false;
-    int64_t base = 0;
-    uint32_t warm_count = 0;
+    int64_t base = 0, base_hi = 0;      // range of the baseline
+    uint8_t states = 1 << kAcquire;     // every state it may be in
+    uint32_t warm_count = 0, warm_hi = 0;
     uint32_t tset_lo[2] = {0, 0}, tset_hi[2] = {0, 0}, trel_lo[2] = {0, 0}, trel_hi[2] = {0, 0};
     uint32_t u_lo = 0, u_hi = 0;
     uint32_t oor = 0;
     bool changed = true;
-    bool active_prev = false;
+    bool active_prev = false, active_prev_maybe = false;
   };
   struct core_state {
     uint8_t lv = 0;
@@ -250,6 +264,18 @@ class fast_model {
     uint32_t left = 0;
     uint32_t thr = 0;
     uint32_t dwell = 0;
+    bool operator==(const core_state& other) const {
+      return lv == other.lv && str == other.str && left == other.left && thr == other.thr &&
+             dwell == other.dwell;
+    }
+  };
+  struct core_cand {
+    core_state state;     // droop state from the next edge
+    bool stretch = false; // outputs of the next cycle
+    uint32_t throttle = 0;
+    bool operator==(const core_cand& other) const {
+      return state == other.state && stretch == other.stretch && throttle == other.throttle;
+    }
   };
   struct visit {
     int sensor = 0;
@@ -258,9 +284,10 @@ class fast_model {
     uint32_t margin_set[2] = {0, 0}, margin_rel[2] = {0, 0};
     uint32_t code = 0;
     int state = 0;
-    int64_t base = 0;
-    uint32_t warm_count = 0;
-    bool in_range = false, frozen = false;
+    int64_t base = 0, base_hi = 0;
+    uint8_t states = 1 << kAcquire;
+    uint32_t warm_count = 0, warm_hi = 0;
+    bool in_range = false, frozen = false, frozen_unknown = false;
     uint32_t base_shift = 0, warmup = 0;
   };
 
@@ -274,10 +301,15 @@ class fast_model {
   std::vector<sensor_state> sensor_;
   std::vector<uint32_t> code_q_, code_prev_;
   std::vector<flag2> set_s1_, hold_s1_, rail_set_s1_, rail_hold_s1_;
+  core_state step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold, bool droop_en) const;
+
   std::vector<core_state> core_;
+  std::vector<std::vector<core_cand>> cands_;
   std::vector<uint8_t> rail_level_, any_q_, any_prev_;
   std::vector<bool> rail_droop_before_;
   std::vector<uint32_t> freeze_count_, quiet_, rail_quiet_, active_prev_;
+  std::vector<uint32_t> freeze_count_hi_, active_prev_hi_;  // the count if every undecided cycle was a droop cycle
+  std::vector<bool> droop_unknown_before_;
   std::vector<visit> visits_;
   uint32_t window_ = 0;
   bool intake_was_en_ = false;
@@ -324,8 +356,25 @@ class vfseq_model {
   bool clk_fault_known(int core) const;
 
  private:
+  // A status flag that follows its cause after a fixed number of cycles
+  struct delayed_flag {
+    bool value = false;
+    std::vector<std::pair<uint64_t, bool>> pending;  // cycle from which, value
+    void at(uint64_t cycle, bool set) { pending.push_back({cycle, set}); }
+    void advance(uint64_t cycle) {
+      for (auto it = pending.begin(); it != pending.end();) {
+        if (it->first <= cycle) {
+          value = it->second;
+          it = pending.erase(it);
+        } else {
+          ++it;
+        }
+      }
+    }
+  };
   struct core_port {
     bool known = false, open = false, timed_out = false, fault = false, bringup = false, recover = false;
+    delayed_flag fault_flag;
     uint32_t ratio = 0, req_ratio = 0;
     uint64_t rise = 0, last_edge = 0;
     int64_t fault_edge = -1000;
@@ -333,6 +382,8 @@ class vfseq_model {
   };
   struct rail_port {
     bool known = false, open = false, timed_out = false, fault = false, take_q = false, recover = false;
+    delayed_flag fault_flag;
+    uint64_t flag_unsure_until = 0;  // the flag's fall is undecided before this cycle
     uint64_t recover_at = 0;
     int bringup = 0;                 // 0 idle, 1 cores to lo, 2 boot code, 3 done
     bool valid_seen = false;
@@ -364,7 +415,8 @@ class vfseq_model {
   vfseq_cfg alt_table_;                // pending table while its adoption is undecided
   std::vector<int32_t> alt_offset_;
   std::vector<int64_t> adopt_from_;    // first cycle a pending table could be adopted
-  std::vector<int64_t> adopt_unsure_;  // the adoption cycle is undecided until here
+  std::vector<int64_t> adopt_unsure_;  // cycles adoption has stayed allowed
+  std::vector<uint32_t> adopt_m_, adopt_vs_;
   std::vector<uint32_t> safe_held_;    // cycles the supervisor has held the rail
   std::vector<int32_t> offset_;
   std::vector<core_port> core_;
@@ -607,6 +659,8 @@ class model_impl {
   uint32_t count = 0;                // cycle within the interval
   uint64_t unchecked_reads = 0;
   uint64_t fast_skipped = 0;
+  uint64_t fast_skipped_kind[int(skip_kind::num_kinds)] = {0, 0, 0, 0};
+  uint64_t fast_ambiguous = 0;
   uint64_t prot_release_cycle = 0;
   bool pub_known = false;
   std::vector<std::vector<uint32_t>> act_snapshot;

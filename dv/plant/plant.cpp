@@ -371,7 +371,7 @@ void Plant::run_physics(const TopOutputs& out) {
     CoreState& core = cores_[c];
     const unsigned r = rail_of_core(c);
     const double v = rails_[r].v_die;
-    const bool stretch = have_outputs && out.lm_core_stretch[c] != 0;
+    const bool stretch = (have_outputs && out.lm_core_stretch[c] != 0) || bench_stretch_[c];
     const unsigned throttle = have_outputs ? out.lm_core_throttle[c] : 0;
 
     // A stretched cycle runs at half the core frequency, and each throttle
@@ -457,8 +457,10 @@ void Plant::run_physics(const TopOutputs& out) {
   if (have_outputs) {
     bool any = false;
     for (unsigned c = 0; c < kNumCores; ++c) {
-      if (out.lm_core_stretch[c]) {
+      if (out.lm_core_throttle[c] != 0) ++rail_throttle_cycles_[rail_of_core(c)];
+      if (out.lm_core_stretch[c] || bench_stretch_[c]) {
         ++stretch_cycles_;
+        ++rail_stretch_cycles_[rail_of_core(c)];
         continue;
       }
       const CoreState& core = cores_[c];
@@ -505,6 +507,19 @@ void Plant::run_sensors() {
         break;
     }
     sensor_code_[c] = static_cast<uint32_t>(clamp_int(value, 0, full));
+
+    // Bench stretch of the cycle in which the block registers this code
+    const uint32_t code_now = sensor_code_[c];
+    if (bench_set_[c] == 0) {
+      bench_stretch_[c] = false;
+      bench_left_[c] = 0;
+    } else if (!bench_stretch_[c]) {
+      bench_stretch_[c] = code_now < bench_set_[c];
+      bench_left_[c] = bench_stretch_[c] ? std::max(1u, bench_hold_[c]) - 1 : 0;
+    } else {
+      bench_stretch_[c] = code_now < bench_release_[c] || bench_left_[c] != 0;
+      bench_left_[c] = bench_left_[c] ? bench_left_[c] - 1 : 0;
+    }
   }
 }
 

@@ -216,11 +216,27 @@ class Plant {
   // Code the sensor would read at a given die voltage, without noise.
   double sensor_code_at(unsigned core, double vdie_mv) const;
 
+  // BENCH STRETCH
+  // A bound on the droop response for the guardband runs, never part of the
+  // product. A core stretches from the cycle its sensor code is registered
+  // in the block when the code is below its set threshold, and holds while
+  // the code is below its release threshold and for at least the hold time,
+  // with no vote and no pipeline. A threshold of 0 turns a core's bench
+  // stretch off.
+  void set_bench_stretch(unsigned core, uint32_t set, uint32_t release, unsigned hold) {
+    bench_set_[core] = set;
+    bench_release_[core] = release;
+    bench_hold_[core] = hold;
+  }
+
   // Timing failures
   uint64_t timing_failures() const { return timing_failures_; }
   uint64_t first_failure_cycle() const { return first_failure_cycle_; }
   unsigned first_failure_core() const { return first_failure_core_; }
   uint64_t stretch_cycles() const { return stretch_cycles_; }
+  // Core cycles with a throttle level above 0, and stretched core cycles, per rail
+  std::vector<uint64_t> rail_throttle_cycles() const { return rail_throttle_cycles_; }
+  std::vector<uint64_t> rail_stretch_cycles() const { return rail_stretch_cycles_; }
   uint64_t failure_cycles() const { return failure_cycles_; }
   std::vector<uint64_t> rail_failures() const { return rail_failures_; }
   void clear_timing_failures() {
@@ -346,9 +362,16 @@ class Plant {
   uint64_t first_failure_cycle_ = 0;
   unsigned first_failure_core_ = 0;
   uint64_t stretch_cycles_ = 0;
+  std::vector<uint64_t> rail_throttle_cycles_ = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<uint64_t> rail_stretch_cycles_ = std::vector<uint64_t>(kNumRails, 0);
   uint64_t failure_cycles_ = 0;
   std::vector<uint64_t> rail_failures_ = std::vector<uint64_t>(kNumRails, 0);
   uint64_t protocol_errors_ = 0;
+  std::vector<uint32_t> bench_set_ = std::vector<uint32_t>(kNumCores, 0);
+  std::vector<uint32_t> bench_release_ = std::vector<uint32_t>(kNumCores, 0);
+  std::vector<unsigned> bench_hold_ = std::vector<unsigned>(kNumCores, 0);
+  std::vector<unsigned> bench_left_ = std::vector<unsigned>(kNumCores, 0);
+  std::vector<bool> bench_stretch_ = std::vector<bool>(kNumCores, false);
   IntervalEnergy current_;
   std::vector<double> vmean_sum_;
   std::vector<double> vreg_sum_ = std::vector<double>(kNumRails, 0.0);

@@ -178,7 +178,12 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<bool> bad = fast.snsif.bad;
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
   const std::vector<bool> agb_stretch = fast.agb_stretch_q;
+  const std::vector<bool> agb_droop = fast.rail_droop_q;
+  const std::vector<bool> agb_timeout = fast.agb_timeout_q;
   std::vector<bool> agb_inputs_known = fast.agb_known;
+  for (int r = 0; r < size.rails; r++) {
+    if (!fast.rail_known[r]) agb_inputs_known[r] = false;
+  }
   const std::vector<int32_t> agb_offset = agb.offset;
   if (!fuses_loaded) {
     agb.load_fuses(in);
@@ -217,7 +222,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   fast.cycle(cfg, in, vmodel, need_lo, need_hi, rail_curr, therm_level, vfseq_ready, valid, bad_clr);
   vfseq.commit();
   didt.cycle(cfg, in, violation_clr, worst_clr);
-  agb.cycle(cfg, agb_mitig, agb_stretch, agb_inputs_known, blind, agb_hold);
+  agb.cycle(cfg, agb_mitig, agb_stretch, agb_droop, agb_timeout, agb_inputs_known, blind, agb_hold);
 
   // Supervisor, from the unit outputs of this cycle
   safe_cycle(cfg, effect, irq_enable_before, bad_now, bad_known, violation_now);

@@ -176,6 +176,7 @@ struct didt_cfg {
 struct agb_cfg {
   uint32_t window = 0, step = 0, hold = 0;
   uint32_t low_target = 0, high_target = 0;
+  uint32_t quiet_gap = 0, residency = 0;
 };
 
 struct safe_cfg {

@@ -1,4 +1,4 @@
-// Adaptive guardband model: per-rail window counting and offset steps.
+// Adaptive guardband model: per-rail burst and residency counting and offset steps.
 #include <algorithm>
 
 #include "lm_model_impl.h"
@@ -35,14 +35,27 @@ void agb_model::load_fuses(const port_in& in) {
 }
 
 void agb_model::cycle(const config& cfg, const std::vector<bool>& mitig, const std::vector<bool>& stretch,
+                      const std::vector<bool>& droop, const std::vector<bool>& timeout,
                       const std::vector<bool>& inputs_known, const std::vector<bool>& blind,
                       const std::vector<bool>& fault) {
   const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_agb;
   for (int r = 0; r < size_.rails; r++) {
     rail_state& rail = rail_[r];
     if (!enabled || blind[r] || fault[r]) rail.hold_seen = true;
-    if (mitig[r]) rail.count = std::min(rail.count + 1, kCountMax);
-    if (!stretch[r]) rail.stretch_all = false;
+
+    // Rate count, one start per burst
+    const bool quiet = !droop[r] && !stretch[r];
+    const bool start = mitig[r] && rail.armed;
+    if (start) {
+      rail.count = std::min(rail.count + 1, kCountMax);
+      rail.armed = false;
+    }
+    if (cfg.agb.quiet_gap == 0 || (quiet && rail.quiet + 1 >= cfg.agb.quiet_gap)) rail.armed = true;
+    rail.quiet = quiet ? std::min<uint32_t>(rail.quiet + 1, 255) : 0;
+
+    // Residency balance and freeze timeout
+    rail.balance += droop[r] ? int64_t(256 - cfg.agb.residency) : -int64_t(cfg.agb.residency);
+    if (timeout[r]) rail.sag = true;
     if (!inputs_known[r]) rail.inputs_known = false;
   }
 }
@@ -53,11 +66,15 @@ void agb_model::tick(const config& cfg, const port_in& in) {
     const int32_t fuse_max = in.fuse_agb_max[r];
     const int32_t fuse_min = in.fuse_agb_min[r];
 
-    // Held rail restarts from the fused maximum
+    // Held rail restarts from the fused maximum. The rate count's arming
+    // runs on through a hold.
     if (rail.hold_seen) {
       offset[r] = fuse_max;
+      const bool armed = rail.armed;
+      const uint32_t quiet = rail.quiet;
       rail = rail_state();
-      rail.hold_seen = false;
+      rail.armed = armed;
+      rail.quiet = quiet;
       stat.frozen[r] = true;
       stat.offset[r] = offset[r];
       known[r] = true;
@@ -68,7 +85,7 @@ void agb_model::tick(const config& cfg, const port_in& in) {
     // A guardband lowered by an apply lifts the offset to lo uncounted
     int32_t lo = std::max<int32_t>(fuse_min, -int32_t(cfg.vfseq.guardband[r]));
     if (lo > fuse_max) lo = fuse_max;
-    const bool end = rail.position + 1 >= cfg.agb.window;
+    const bool end = rail.position + 1 >= cfg.agb.window || rail.sag;
     if (!end) {
       rail.position++;
       offset[r] = std::max(offset[r], lo);
@@ -77,7 +94,7 @@ void agb_model::tick(const config& cfg, const port_in& in) {
     }
 
     // Window end: at most one step
-    const bool up = rail.stretch_all || rail.count > cfg.agb.high_target;
+    const bool up = rail.sag || rail.balance > 0 || rail.count > cfg.agb.high_target;
     const bool down = !up && rail.count < cfg.agb.low_target && rail.holddown == 0;
     const int32_t before = offset[r];
     int32_t next = before;
@@ -96,7 +113,8 @@ void agb_model::tick(const config& cfg, const port_in& in) {
     stat.offset[r] = offset[r];
     known[r] = known[r] && rail.inputs_known;
     rail.count = 0;
-    rail.stretch_all = true;
+    rail.balance = 0;
+    rail.sag = false;
     rail.position = 0;
     rail.inputs_known = true;
   }

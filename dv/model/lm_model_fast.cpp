@@ -50,6 +50,8 @@ void fast_model::reset(const model_size& size) {
   agb_stretch_q.assign(size.rails, false);
   agb_mitig_q.assign(size.rails, false);
   agb_known.assign(size.rails, true);
+  agb_timeout_q.assign(size.rails, false);
+  frozen_q_.assign(size.rails, false);
   freeze_count_.assign(size.rails, 0);
   active_prev_.assign(size.rails, 0);
   rail_droop_before_.assign(size.rails, false);
@@ -487,6 +489,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
   for (int r = 0; r < size_.rails; r++) {
     freeze_count_[r] = rail_droop_before_[r] ? std::min<uint32_t>(freeze_count_[r] + 1, 65535) : 0;
+    agb_timeout_q[r] = frozen_q_[r] && rail_droop_before_[r] && !frozen[r];
+    frozen_q_[r] = frozen[r];
     rail_droop_before_[r] = rail_droop_q[r];
   }
   snsif_ready = ready;

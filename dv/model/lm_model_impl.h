@@ -218,6 +218,7 @@ class fast_model {
   std::vector<bool> agb_stretch_q;    // droop_agb_stretch_q
   std::vector<bool> agb_mitig_q;      // droop_agb_mitig_q
   std::vector<bool> agb_known;        // both are decided on the rail this cycle
+  std::vector<bool> agb_timeout_q;    // snsif_agb_timeout_q
   std::vector<bool> core_known, rail_known, counters_known;
   std::vector<bool> level_unknown;    // a fail-safe level the model cannot decide, this cycle
   std::vector<bool> level_unknown_q;  // the same for the outputs of this cycle
@@ -277,6 +278,7 @@ class fast_model {
   std::vector<core_state> core_;
   std::vector<uint8_t> rail_level_, any_q_, any_prev_;
   std::vector<bool> rail_droop_before_;
+  std::vector<bool> frozen_q_;
   std::vector<uint32_t> freeze_count_, quiet_, rail_quiet_, active_prev_;
   std::vector<visit> visits_;
   uint32_t window_ = 0;
@@ -428,6 +430,7 @@ class agb_model {
   void reset(const model_size& size);
   void load_fuses(const port_in& in);
   void cycle(const config& cfg, const std::vector<bool>& mitig, const std::vector<bool>& stretch,
+             const std::vector<bool>& droop, const std::vector<bool>& timeout,
              const std::vector<bool>& inputs_known, const std::vector<bool>& blind,
              const std::vector<bool>& fault);
   void tick(const config& cfg, const port_in& in);
@@ -436,7 +439,10 @@ class agb_model {
   struct rail_state {
     bool hold_seen = false;
     uint32_t count = 0;
-    bool stretch_all = true;
+    bool armed = true;
+    uint32_t quiet = 0;
+    int64_t balance = 0;
+    bool sag = false;
     uint32_t position = 0;
     uint32_t holddown = 0;
     bool inputs_known = true;

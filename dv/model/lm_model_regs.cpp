@@ -61,6 +61,7 @@ void regs_model::build_map() {
   add(LM_DIDT_BOUND, 0x3ff, didt_bound_reset(size_), false);
   add(LM_AGB_WINDOW, 0x00ff0fff, LM_AGB_WINDOW_RESET, true);
   add(LM_AGB_TARGET, 0xffffffff, LM_AGB_TARGET_RESET, true);
+  add(LM_AGB_BURST, 0xffff, LM_AGB_BURST_RESET, true);
   add(LM_SAFE, 0x0007ffff, LM_SAFE_RESET, true);
   for (int r = 0; r < size_.rails; r++) {
     for (int p = 0; p < 32; p++) add(LM_VF_TABLE(r, p), 0xffff, LM_VF_TABLE_RESET(p), true);
@@ -198,6 +199,8 @@ config regs_model::decode(bool use_shadow) const {
   cfg.agb.hold = field(word(LM_AGB_WINDOW), 16, 8);
   cfg.agb.low_target = field(word(LM_AGB_TARGET), 0, 16);
   cfg.agb.high_target = field(word(LM_AGB_TARGET), 16, 16);
+  cfg.agb.quiet_gap = field(word(LM_AGB_BURST), 0, 8);
+  cfg.agb.residency = field(word(LM_AGB_BURST), 8, 8);
 
   const uint32_t safe = word(LM_SAFE);
   cfg.safe.failsafe_ratio = field(safe, 0, 8);

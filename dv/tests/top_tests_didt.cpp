@@ -323,6 +323,7 @@ int newregs(const TestArgs& args) {
       {LM_DIDT_COST, 0x00001008u, "DIDT_COST"},
       {LM_AGB_WINDOW, 0x00040110u, "AGB_WINDOW"},
       {LM_AGB_TARGET, 0x00100002u, "AGB_TARGET"},
+      {LM_AGB_BURST, 0x0000E010u, "AGB_BURST"},
       {LM_ACTIVE(LM_DIDT_BUCKET), 0x00000420u, "DIDT_BUCKET active"},
       {LM_ACTIVE(LM_AGB_WINDOW), 0x00040110u, "AGB_WINDOW active"},
       {LM_DIDT_CLR, 0, "DIDT_CLR"},

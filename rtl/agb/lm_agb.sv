@@ -15,7 +15,9 @@ module lm_agb
     input  logic         [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_lm_agb_max,
     input  logic         [NUM_RAILS-1:0]               droop_agb_mitig_q,
     input  logic         [NUM_RAILS-1:0]               droop_agb_stretch_q,
+    input  logic         [NUM_RAILS-1:0]               droop_agb_droop_q,
     input  logic         [NUM_RAILS-1:0]               snsif_agb_blind_q,
+    input  logic         [NUM_RAILS-1:0]               snsif_agb_timeout_q,
     input  logic         [NUM_RAILS-1:0]               vfseq_agb_fault_q,
     input  logic         [NUM_RAILS-1:0]               safe_agb_hold_q,
     output logic         [NUM_RAILS-1:0][OFFSET_W-1:0] agb_vfseq_offset_q,
@@ -26,6 +28,11 @@ module lm_agb
   localparam int unsigned WIDE_W = OFFSET_W + 2;  // signed offset arithmetic
   localparam int unsigned WINDOW_W = 8;
   localparam int unsigned HOLD_W = 8;
+  localparam int unsigned GAP_W = 8;
+  localparam int unsigned SHARE_W = 8;  // residency share, 1/256 of a cycle
+  localparam int unsigned BALANCE_W = WINDOW_W + CYCLE_W + SHARE_W + 2;  // signed, never wraps
+
+  typedef logic signed [BALANCE_W-1:0] balance_t;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
@@ -95,41 +102,117 @@ module lm_agb
     end
   end
 
-  // WINDOW COUNTING
-  logic      [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_q;
-  logic      [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_sum;
-  logic      [NUM_RAILS-1:0]                  stretch_all_q;
-  logic      [NUM_RAILS-1:0]                  stretch_all;
-  logic      [NUM_RAILS-1:0]                  restart;
-  decision_t [NUM_RAILS-1:0]                  decision;
+  // RATE COUNT
+  // One stretch start is counted per burst. The count re-arms once the rail
+  // has been out of droop, with no core stretching, for quiet_gap cycles in
+  // a row, so a ring that drops and raises the stretch inside one burst is
+  // counted once.
+  logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_q;
+  logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_sum;
+  logic [NUM_RAILS-1:0]                  armed_q;
+  logic [NUM_RAILS-1:0][      GAP_W-1:0] quiet_q;
+  logic [NUM_RAILS-1:0]                  quiet;
+  logic [NUM_RAILS-1:0]                  start;
+  logic [NUM_RAILS-1:0]                  rearm;
+  logic [NUM_RAILS-1:0]                  restart;
+  decision_t [NUM_RAILS-1:0]             decision;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      quiet[r] = !droop_agb_droop_q[r] && !droop_agb_stretch_q[r];
+      start[r] = droop_agb_mitig_q[r] && armed_q[r];
+      rearm[r] = cfg.quiet_gap == '0 || (quiet[r] && {1'b0, quiet_q[r]} + 1'b1 >= {1'b0, cfg.quiet_gap});
       if (count_q[r] == '1) begin
         count_sum[r] = count_q[r];
       end else begin
-        count_sum[r] = count_q[r] + AGB_COUNT_W'(droop_agb_mitig_q[r]);
+        count_sum[r] = count_q[r] + AGB_COUNT_W'(start[r]);
       end
-      stretch_all[r] = stretch_all_q[r] && droop_agb_stretch_q[r];
-      restart[r]     = tick && (decision[r].held || decision[r].window_end);
+      restart[r] = tick && (decision[r].held || decision[r].window_end);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q       <= '0;
-      stretch_all_q <= '1;
-      hold_seen_q   <= '1;
+      count_q     <= '0;
+      armed_q     <= '1;
+      quiet_q     <= '0;
+      hold_seen_q <= '1;
     end else begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        if (tick || droop_agb_mitig_q[r]) begin
+        if (tick || start[r]) begin
           count_q[r] <= restart[r] ? '0 : count_sum[r];
         end
-        if (tick || !droop_agb_stretch_q[r]) begin
-          stretch_all_q[r] <= restart[r] || stretch_all[r];
+        if (start[r] || rearm[r]) begin
+          armed_q[r] <= rearm[r];
+        end
+        if (!quiet[r]) begin
+          quiet_q[r] <= '0;
+        end else if (quiet_q[r] != '1) begin
+          quiet_q[r] <= quiet_q[r] + 1'b1;
         end
         if (tick || hold_now[r]) begin
           hold_seen_q[r] <= !tick;
+        end
+      end
+    end
+  end
+
+  // RESIDENCY
+  // The balance adds 256 - residency in every cycle of rail droop and takes
+  // residency off in every other cycle, so it is above zero at a window end
+  // exactly when the droop cycles are more than residency / 256 of the
+  // window. The tick cycle is decided by two compares in parallel.
+  balance_t [NUM_RAILS-1:0] balance_q;
+  balance_t [NUM_RAILS-1:0] balance_next;
+  logic     [NUM_RAILS-1:0] resident;
+  logic     [  SHARE_W:0]   share_rest;
+  balance_t                 share_in;
+  balance_t                 share_out;
+
+  assign share_rest = {1'b1, SHARE_W'(0)} - {1'b0, cfg.residency};
+  assign share_in   = balance_t'(share_rest);
+  assign share_out  = balance_t'(cfg.residency);
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      if (droop_agb_droop_q[r]) begin
+        balance_next[r] = balance_q[r] + share_in;
+        resident[r]     = balance_q[r] > -share_in;
+      end else begin
+        balance_next[r] = balance_q[r] - share_out;
+        resident[r]     = balance_q[r] > share_out;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      balance_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        if (tick || droop_agb_droop_q[r] || cfg.residency != '0) begin
+          balance_q[r] <= restart[r] ? balance_t'(0) : balance_next[r];
+        end
+      end
+    end
+  end
+
+  // SAG
+  // A baseline freeze that times out with the rail still in droop ends the
+  // window at the next tick with a step up, before the baseline tracks the
+  // sag into the thresholds.
+  logic [NUM_RAILS-1:0] sag_seen_q;
+  logic [NUM_RAILS-1:0] sag;
+
+  assign sag = sag_seen_q | snsif_agb_timeout_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sag_seen_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        if (tick || snsif_agb_timeout_q[r]) begin
+          sag_seen_q[r] <= !tick;
         end
       end
     end
@@ -209,8 +292,8 @@ module lm_agb
       // Decision
       position_next = {1'b0, window_q[r].position} + 1'b1;
       decision[r].held = held[r];
-      decision[r].window_end = !held[r] && position_next >= {1'b0, cfg.window};
-      up = stretch_all[r] || count_sum[r] > cfg.high_target;
+      decision[r].window_end = !held[r] && (position_next >= {1'b0, cfg.window} || sag[r]);
+      up = sag[r] || resident[r] || count_sum[r] > cfg.high_target;
       down = !up && count_sum[r] < cfg.low_target && window_q[r].holddown == '0;
 
       if (decision[r].window_end && up) begin

@@ -13,6 +13,7 @@ bind lm_agb lm_agb_chk u_lm_agb_chk (
     .snsif_agb_blind_q   (snsif_agb_blind_q),
     .vfseq_agb_fault_q   (vfseq_agb_fault_q),
     .safe_agb_hold_q     (safe_agb_hold_q),
+    .snsif_agb_timeout_q (snsif_agb_timeout_q),
     .agb_vfseq_offset_q  (agb_vfseq_offset_q),
     .agb_regs_stat_q     (agb_regs_stat_q),
     .agb_regs_busy_q     (agb_regs_busy_q),

@@ -15,6 +15,7 @@ module lm_agb_chk
     input logic         [NUM_RAILS-1:0]               snsif_agb_blind_q,
     input logic         [NUM_RAILS-1:0]               vfseq_agb_fault_q,
     input logic         [NUM_RAILS-1:0]               safe_agb_hold_q,
+    input logic         [NUM_RAILS-1:0]               snsif_agb_timeout_q,
     input logic         [NUM_RAILS-1:0][OFFSET_W-1:0] agb_vfseq_offset_q,
     input lm_agb_stat_t                               agb_regs_stat_q,
     input logic                                       agb_regs_busy_q,
@@ -43,6 +44,8 @@ module lm_agb_chk
   logic                                       tick_seen_q;
   logic         [NUM_RAILS-1:0]               hold_seen_q;
   logic         [NUM_RAILS-1:0]               hold_at_tick_q;
+  logic         [NUM_RAILS-1:0]               sag_seen_q;
+  logic         [NUM_RAILS-1:0]               sag_at_tick_q;
   wide_t        [NUM_RAILS-1:0]               lo_q;
   logic         [NUM_RAILS-1:0][ VCODE_W-1:0] guardband_q;
   logic         [          3:0]               step_q;
@@ -66,7 +69,7 @@ module lm_agb_chk
       floor_wide = -$signed({2'b00, regs_agb_guardband_q[r]});
       lo_wide = (min_wide > floor_wide) ? min_wide : floor_wide;
       lo[r] = (lo_wide > max_wide) ? max_wide : lo_wide;
-      window_end[r] = 9'(position_q[r]) + 9'd1 >= 9'(window);
+      window_end[r] = 9'(position_q[r]) + 9'd1 >= 9'(window) || sag_seen_q[r] || snsif_agb_timeout_q[r];
     end
   end
 
@@ -77,6 +80,8 @@ module lm_agb_chk
       tick_seen_q    <= 1'b0;
       hold_seen_q    <= '1;
       hold_at_tick_q <= '0;
+      sag_seen_q     <= '0;
+      sag_at_tick_q  <= '0;
       lo_q           <= '0;
       guardband_q    <= '0;
       step_q         <= '0;
@@ -93,6 +98,8 @@ module lm_agb_chk
         tick_seen_q    <= 1'b1;
         hold_seen_q    <= '0;
         hold_at_tick_q <= hold_seen_q | hold_now;
+        sag_seen_q     <= '0;
+        sag_at_tick_q  <= (sag_seen_q | snsif_agb_timeout_q) & ~(hold_seen_q | hold_now);
         lo_q           <= lo;
         guardband_q    <= regs_agb_guardband_q;
         step_q         <= step;
@@ -106,6 +113,7 @@ module lm_agb_chk
         end
       end else begin
         hold_seen_q <= hold_seen_q | hold_now;
+        sag_seen_q  <= sag_seen_q | snsif_agb_timeout_q;
       end
     end
   end
@@ -214,6 +222,12 @@ module lm_agb_chk
         steps_up_moved |-> offset > offset_past
         && agb_regs_stat_q.steps_up[r] == stat_past_q.steps_up[r] + 1'b1);
 
+    // A freeze timeout in droop raises the offset at the next tick unless it
+    // is already at the fused maximum or the step is zero.
+    a_sag_steps_up :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tick_q && sag_at_tick_q[r] |-> offset > offset_past || offset == max_wide || step_q == '0);
+
     a_step_down_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
         steps_down_moved |-> offset < offset_past
@@ -238,6 +252,9 @@ module lm_agb_chk
 
     c_hold_fault :
     cover property (@(posedge clk) disable iff (!rst_n) loaded_q && vfseq_agb_fault_q[r]);
+
+    c_sag :
+    cover property (@(posedge clk) disable iff (!rst_n) tick_q && sag_at_tick_q[r]);
 
     c_hold_safe :
     cover property (@(posedge clk) disable iff (!rst_n) loaded_q && safe_agb_hold_q[r]);

@@ -300,6 +300,8 @@ package lm_pkg;
     logic [AGB_COUNT_W-1:0] high_target;
     logic [3:0] step;  // voltage codes
     logic [7:0] hold;  // windows without a step down after a step up
+    logic [7:0] quiet_gap;  // cycles out of droop that re-arm the rate count
+    logic [7:0] residency;  // droop share of a window that steps up, in 1/256
   } lm_agb_cfg_t;
 
   typedef struct packed {

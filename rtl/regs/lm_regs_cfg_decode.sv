@@ -70,6 +70,7 @@ module lm_regs_cfg_decode
   assign select.safe = open && addr == ADDR_SAFE;
   assign select.agb_window = open && addr == ADDR_AGB_WINDOW;
   assign select.agb_target = open && addr == ADDR_AGB_TARGET;
+  assign select.agb_burst = open && addr == ADDR_AGB_BURST;
 
   assign cfg_decode_select = select;
 

@@ -226,6 +226,10 @@ module lm_regs_cfg_read
         cfg_read_lockable = 1'b1;
         cfg_read_data     = {cfg.agb.high_target, cfg.agb.low_target};
       end
+      ADDR_AGB_BURST: begin
+        cfg_read_lockable = 1'b1;
+        cfg_read_data     = {16'd0, cfg.agb.residency, cfg.agb.quiet_gap};
+      end
       ADDR_SAFE: begin
         cfg_read_lockable = 1'b1;
         cfg_read_data = {

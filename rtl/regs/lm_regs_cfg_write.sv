@@ -212,6 +212,8 @@ module lm_regs_cfg_write
   assign cfg_write_new.agb.hold = decoded.agb_window ? data[23:16] : old.agb.hold;
   assign cfg_write_new.agb.low_target = decoded.agb_target ? data[15:0] : old.agb.low_target;
   assign cfg_write_new.agb.high_target = decoded.agb_target ? data[31:16] : old.agb.high_target;
+  assign cfg_write_new.agb.quiet_gap = decoded.agb_burst ? data[7:0] : old.agb.quiet_gap;
+  assign cfg_write_new.agb.residency = decoded.agb_burst ? data[15:8] : old.agb.residency;
 
   // DI/DT SCHEDULER
   assign cfg_write_new.didt.capacity = decoded.didt_bucket ? data[7:0] : old.didt.capacity;

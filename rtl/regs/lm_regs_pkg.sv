@@ -71,6 +71,7 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_DIDT_BOUND = 16'h0C08;
   localparam lm_addr_t ADDR_AGB_WINDOW = 16'h0C40;
   localparam lm_addr_t ADDR_AGB_TARGET = 16'h0C44;
+  localparam lm_addr_t ADDR_AGB_BURST = 16'h0C48;
 
   localparam lm_addr_t ACTIVE_OFFSET = 16'h4000;
 
@@ -266,6 +267,7 @@ package lm_regs_pkg;
     logic didt_bound;
     logic agb_window;
     logic agb_target;
+    logic agb_burst;
   } lm_regs_write_select_t;
 
   // Answer of one register group, zero when the address is not its own
@@ -412,6 +414,8 @@ package lm_regs_pkg;
     cfg.agb.high_target = AGB_COUNT_W'(16);
     cfg.agb.step = 4'd1;
     cfg.agb.hold = 8'd4;
+    cfg.agb.quiet_gap = 8'd16;
+    cfg.agb.residency = 8'd224;
 
     cfg.didt.capacity = TOKEN_W'(DIDT_CAPACITY_RESET);
     cfg.didt.refill = TOKEN_W'(DIDT_REFILL_RESET);

@@ -20,6 +20,7 @@ module lm_snsif
     output logic           [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_hold_s1,
     output logic                                           snsif_droop_ready_q,
     output logic           [NUM_RAILS-1:0][   VCODE_W-1:0] snsif_vfseq_need_q,
+    output logic           [NUM_RAILS-1:0]                 snsif_agb_timeout_q,
     output lm_snsif_stat_t                                 snsif_regs_stat_q
 );
 
@@ -223,7 +224,8 @@ module lm_snsif
       .baseline_q    (baseline_q),
       .thr_set_q     (thr_set_q),
       .thr_rel_q     (thr_rel_q),
-      .need_used_q   (need_used_q)
+      .need_used_q   (need_used_q),
+      .timeout_q     (snsif_agb_timeout_q)
   );
 
   // SENSOR STATE

@@ -31,7 +31,8 @@ module lm_snsif_track
     output logic [ NUM_CORES-1:0][    BASE_W-1:0]            baseline_q,
     output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0][THR_W-1:0] thr_set_q,
     output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0][THR_W-1:0] thr_rel_q,
-    output logic [ NUM_CORES-1:0][   VCODE_W-1:0]            need_used_q
+    output logic [ NUM_CORES-1:0][   VCODE_W-1:0]            need_used_q,
+    output logic [ NUM_RAILS-1:0]                            timeout_q
 );
 
   localparam int unsigned PHASE_W = 3;
@@ -165,6 +166,19 @@ module lm_snsif_track
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       frozen[r] = rail_droop[r] && (freeze_count_q[r] < freeze_max);
+    end
+  end
+
+  // Freeze timeout, the first cycle of a droop that is no longer frozen
+  logic [NUM_RAILS-1:0] frozen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_q  <= '0;
+      timeout_q <= '0;
+    end else begin
+      frozen_q  <= frozen;
+      timeout_q <= frozen_q & rail_droop & ~frozen;
     end
   end
 

@@ -93,6 +93,7 @@ module lm_top
   logic                                           snsif_droop_ready_q;
   logic           [NUM_RAILS-1:0][   VCODE_W-1:0] snsif_vfseq_need_q;
   lm_snsif_stat_t                                 snsif_regs_stat_q;
+  logic           [NUM_RAILS-1:0]                 snsif_agb_timeout_q;
 
   logic           [NUM_RAILS-1:0]                 droop_units_rail_droop_q;
   logic           [NUM_RAILS-1:0]                 droop_agb_mitig_q;
@@ -208,6 +209,7 @@ module lm_top
       .snsif_droop_rail_hold_s1(snsif_droop_rail_hold_s1),
       .snsif_droop_ready_q     (snsif_droop_ready_q),
       .snsif_vfseq_need_q      (snsif_vfseq_need_q),
+      .snsif_agb_timeout_q     (snsif_agb_timeout_q),
       .snsif_regs_stat_q       (snsif_regs_stat_q)
   );
 
@@ -326,7 +328,9 @@ module lm_top
       .fuse_lm_agb_max     (fuse_lm_agb_max),
       .droop_agb_mitig_q   (droop_agb_mitig_q),
       .droop_agb_stretch_q (droop_agb_stretch_q),
+      .droop_agb_droop_q   (droop_units_rail_droop_q),
       .snsif_agb_blind_q   (snsif_regs_stat_q.blind),
+      .snsif_agb_timeout_q (snsif_agb_timeout_q),
       .vfseq_agb_fault_q   (vfseq_regs_stat_q.vr_fault),
       .safe_agb_hold_q     (safe_agb_hold_q),
       .agb_vfseq_offset_q  (agb_vfseq_offset_q),

@@ -26,6 +26,8 @@ struct Config {
   unsigned high = 16;
   unsigned step = 1;
   unsigned hold = 4;
+  unsigned quiet_gap = 0;
+  unsigned residency = 0;
   std::vector<unsigned> guardband = std::vector<unsigned>(kRails, 12);
 };
 
@@ -42,6 +44,8 @@ struct Inputs {
   Config cfg;
   std::vector<bool> mitig = std::vector<bool>(kRails, false);
   std::vector<bool> stretch = std::vector<bool>(kRails, false);
+  std::vector<bool> droop = std::vector<bool>(kRails, false);
+  std::vector<bool> timeout = std::vector<bool>(kRails, false);
   std::vector<bool> blind = std::vector<bool>(kRails, false);
   std::vector<bool> fault = std::vector<bool>(kRails, false);
   std::vector<bool> safe = std::vector<bool>(kRails, false);
@@ -50,7 +54,8 @@ struct Inputs {
 // Events seen by the model, to show what the stimulus reached
 struct Coverage {
   long window_ends = 0, steps_up = 0, steps_down = 0, clamp_lo = 0, clamp_max = 0;
-  long held_ticks = 0, raise_to_lo = 0, stretch_up = 0, saturated = 0, holddown_block = 0;
+  long held_ticks = 0, raise_to_lo = 0, resident_up = 0, saturated = 0, holddown_block = 0;
+  long sag_ends = 0, unarmed = 0;
 };
 
 struct Rail {
@@ -58,7 +63,10 @@ struct Rail {
   unsigned position = 0;
   unsigned holddown = 0;
   unsigned count = 0;
-  bool stretch_all = true;
+  bool armed = true;
+  unsigned quiet = 0;
+  long long balance = 0;
+  bool sag = false;
   bool hold_seen = true;
   unsigned stat_count = 0;
   unsigned steps_up = 0;
@@ -89,14 +97,24 @@ class Model {
       int fmin = fuses.min[r];
       int fmax = fuses.max[r];
       bool hold_now = !(c.en_block && c.en_agb) || in.blind[r] || in.fault[r] || in.safe[r];
-      unsigned count = std::min(s.count + (in.mitig[r] ? 1u : 0u), kCountMax);
-      bool stretch_all = s.stretch_all && in.stretch[r];
+      // One start per burst, re-armed by quiet_gap cycles out of droop
+      const bool quiet = !in.droop[r] && !in.stretch[r];
+      const bool start = in.mitig[r] && s.armed;
+      if (in.mitig[r] && !s.armed) ++cov.unarmed;
+      unsigned count = std::min(s.count + (start ? 1u : 0u), kCountMax);
+      if (start) s.armed = false;
+      if (c.quiet_gap == 0 || (quiet && s.quiet + 1 >= c.quiet_gap)) s.armed = true;
+      s.quiet = quiet ? std::min(s.quiet + 1, 255u) : 0;
+      long long balance = s.balance + (in.droop[r] ? 256 - static_cast<long long>(c.residency)
+                                                   : -static_cast<long long>(c.residency));
+      bool sag = s.sag || in.timeout[r];
       bool hold_seen = s.hold_seen || hold_now;
       if (count == kCountMax && s.count != kCountMax) ++cov.saturated;
 
       if (!tick) {
         s.count = count;
-        s.stretch_all = stretch_all;
+        s.balance = balance;
+        s.sag = sag;
         s.hold_seen = hold_seen;
         if (!loaded) s.offset = fmax;
         continue;
@@ -107,7 +125,8 @@ class Model {
         s.offset = fmax;
         s.position = 0;
         s.count = 0;
-        s.stretch_all = true;
+        s.balance = 0;
+        s.sag = false;
         s.holddown = 0;
         s.frozen = true;
         ++cov.held_ticks;
@@ -119,14 +138,15 @@ class Model {
       if (lo > fmax) lo = fmax;
       unsigned position = s.position + 1;
       int next = s.offset;
-      if (position >= c.window) {
+      if (position >= c.window || sag) {
         ++cov.window_ends;
-        bool up = stretch_all || count > c.high;
+        if (sag) ++cov.sag_ends;
+        bool up = sag || balance > 0 || count > c.high;
         bool down = !up && count < c.low && s.holddown == 0;
         if (up) {
           next = std::min(s.offset + static_cast<int>(c.step), fmax);
           if (s.offset + static_cast<int>(c.step) > fmax) ++cov.clamp_max;
-          if (stretch_all && count <= c.high) ++cov.stretch_up;
+          if (balance > 0 && !sag && count <= c.high) ++cov.resident_up;
           s.holddown = c.hold;
         } else {
           if (down) {
@@ -152,7 +172,8 @@ class Model {
         s.stat_count = count;
         s.position = 0;
         s.count = 0;
-        s.stretch_all = true;
+        s.balance = 0;
+        s.sag = false;
       } else {
         if (next < lo) {
           next = lo;
@@ -160,7 +181,8 @@ class Model {
         }
         s.position = position;
         s.count = count;
-        s.stretch_all = stretch_all;
+        s.balance = balance;
+        s.sag = sag;
       }
       s.offset = next;
     }
@@ -204,12 +226,16 @@ class Bench {
     dut->high_target = c.high;
     dut->step = c.step;
     dut->hold = c.hold;
+    dut->quiet_gap = c.quiet_gap;
+    dut->residency = c.residency;
     for (int r = 0; r < kRails; ++r) {
       put_bits(dut->guardband, r * 8, 8, c.guardband[r]);
       put_bits(dut->fuse_min, r * 8, 8, static_cast<uint8_t>(fuses.min[r]));
       put_bits(dut->fuse_max, r * 8, 8, static_cast<uint8_t>(fuses.max[r]));
       put_bits(dut->mitig, r, 1, in.mitig[r]);
       put_bits(dut->stretch, r, 1, in.stretch[r]);
+      put_bits(dut->droop, r, 1, in.droop[r]);
+      put_bits(dut->timeout, r, 1, in.timeout[r]);
       put_bits(dut->blind, r, 1, in.blind[r]);
       put_bits(dut->fault, r, 1, in.fault[r]);
       put_bits(dut->safe, r, 1, in.safe[r]);
@@ -278,6 +304,7 @@ class Bench {
     dut->eval();
     in.applied = false;
     std::fill(in.mitig.begin(), in.mitig.end(), false);
+    std::fill(in.timeout.begin(), in.timeout.end(), false);
     phase = in_reset ? 0 : (phase + 1 >= interval ? 0 : phase + 1);
     ++cycle;
   }
@@ -443,8 +470,7 @@ void test_step_down(Bench& b) {
   }
 }
 
-// Steps up on a count over high_target and on a whole window of stretch,
-// then no step down for hold windows.
+// Steps up on a count over high_target, then no step down for hold windows.
 void test_step_up(Bench& b) {
   Config c = quiet_config(2, 2);
   c.high = 5;
@@ -472,22 +498,12 @@ void test_step_up(Bench& b) {
   b.intervals(2);
   b.expect(b.offset(0) == 0, "step down in the window after the hold-down");
 
-  // a rail stretching for a whole window, tick cycles included
+  // a rail stretching for a whole window without rail droop counts nothing
   b.in.stretch[0] = true;
   b.intervals(2);
-  b.expect(b.offset(0) == 2, "a whole window of stretch steps up");
-  // one cycle without stretch, in the tick cycle that ends the window
-  b.intervals(1);
-  while (b.phase != b.interval - 1) b.step();
   b.in.stretch[0] = false;
-  b.step();
-  b.expect(b.offset(0) == 2, "a window with one cycle without stretch is not a whole one");
-  b.in.stretch[0] = true;
-  b.step();
-  b.in.stretch[0] = false;
-  b.finish_interval();
-  b.finish_interval();
-  b.expect(b.offset(0) == 2, "stretch in the first cycle only is not a whole window");
+  b.expect(b.offset(0) == -2, "stretch alone counts nothing, so the window steps down");
+  b.intervals(2);
 
   // up at the fused maximum
   for (int w = 0; w < 8; ++w) {
@@ -660,6 +676,192 @@ void test_early(Bench& b) {
   b.intervals(3);
 }
 
+// Runs to the end of the window of rail 0 in progress.
+void finish_window(Bench& b) {
+  do {
+    b.finish_interval();
+  } while (b.model.rail[0].position != 0);
+}
+
+// A deep droop is one start, and a ring that drops and raises the stretch
+// inside one burst is one start. Gaps of quiet_gap cycles re-arm the count.
+void test_burst(Bench& b) {
+  Config c = quiet_config(8, 1);
+  c.quiet_gap = 16;
+  c.low = 2;
+  c.high = 3;
+  c.hold = 0;
+  b.restart(uniform_fuses(-16, 8), c);
+  b.intervals(8 * 3);
+  b.expect(b.offset(0) == 5, "three quiet windows step down");
+  b.in.cfg.low = 0;
+
+  // level 1, then level 2 with its stretch start, then level 1 again
+  b.in.droop[0] = true;
+  b.run(5);
+  b.in.mitig[0] = true;
+  b.in.stretch[0] = true;
+  b.step();
+  b.run(8);
+  b.in.stretch[0] = false;
+  b.run(5);
+  b.in.droop[0] = false;
+  finish_window(b);
+  b.expect(b.count(0) == 1, "a deep droop counts once");
+
+  // ten rings 12 cycles apart, each a stretch start after 6 quiet cycles
+  for (int ring = 0; ring < 10; ++ring) {
+    b.in.droop[0] = true;
+    b.in.stretch[0] = true;
+    b.in.mitig[0] = true;
+    b.step();
+    b.run(5);
+    b.in.droop[0] = false;
+    b.in.stretch[0] = false;
+    b.run(6);
+  }
+  finish_window(b);
+  b.expect(b.count(0) == 1, "a burst of rings counts once");
+  const int before = b.offset(0);
+
+  // four bursts with a gap one cycle short of quiet_gap
+  for (int burst = 0; burst < 4; ++burst) {
+    b.in.stretch[0] = true;
+    b.in.mitig[0] = true;
+    b.step();
+    b.in.stretch[0] = false;
+    b.run(15);
+  }
+  finish_window(b);
+  b.expect(b.count(0) == 1, "a gap one cycle short of quiet_gap does not re-arm");
+  b.expect(b.offset(0) == before, "one start is within the targets");
+
+  // four bursts with a gap of quiet_gap cycles
+  for (int burst = 0; burst < 4; ++burst) {
+    b.in.stretch[0] = true;
+    b.in.mitig[0] = true;
+    b.step();
+    b.in.stretch[0] = false;
+    b.run(16);
+  }
+  finish_window(b);
+  b.expect(b.count(0) == 4, "a gap of quiet_gap cycles re-arms");
+  b.expect(b.offset(0) == before + 1, "four bursts over high_target step up");
+
+  // a quiet_gap of zero counts every start
+  b.in.cfg.quiet_gap = 0;
+  for (int ring = 0; ring < 3; ++ring) {
+    b.in.stretch[0] = true;
+    b.in.mitig[0] = true;
+    b.step();
+    b.in.stretch[0] = false;
+    b.step();
+  }
+  finish_window(b);
+  b.expect(b.count(0) == 3, "a quiet_gap of zero counts every start");
+}
+
+// The residency share of a window steps up, and a rail in droop for all but
+// one cycle of a window is over any share below the whole window.
+void test_residency(Bench& b) {
+  Config c = quiet_config(2, 1);
+  c.residency = 224;
+  c.hold = 0;
+  b.restart(uniform_fuses(-16, 8), c);
+  b.intervals(2 * 4);
+  b.expect(b.offset(0) == 4, "four quiet windows step down");
+  b.in.cfg.low = 0;
+
+  // held for every cycle of a window but its first
+  b.step();
+  b.in.droop[0] = true;
+  b.finish_interval();
+  b.finish_interval();
+  b.in.droop[0] = false;
+  b.expect(b.offset(0) == 5, "a window held but for one cycle steps up");
+  b.expect(b.count(0) == 0, "held droop starts no stretch to count");
+
+  // held for every cycle but the tick that ends the window
+  b.in.droop[0] = true;
+  b.finish_interval();
+  while (b.phase != b.interval - 1) b.step();
+  b.in.droop[0] = false;
+  b.step();
+  b.expect(b.offset(0) == 6, "a window held but for its tick cycle steps up");
+
+  // exactly 7/8 of a window is not over a share of 224
+  const int cycles = 2 * b.interval;
+  for (int k = 0; k < cycles; ++k) {
+    b.in.droop[0] = k < cycles * 7 / 8;
+    b.step();
+  }
+  b.in.droop[0] = false;
+  b.expect(b.offset(0) == 6, "a share equal to the residency does not step up");
+  for (int k = 0; k < cycles; ++k) {
+    b.in.droop[0] = k <= cycles * 7 / 8;
+    b.step();
+  }
+  b.in.droop[0] = false;
+  b.expect(b.offset(0) == 7, "one cycle over the share steps up");
+
+  // a share of zero steps up on a single cycle of droop
+  b.in.cfg.residency = 0;
+  b.in.applied = true;
+  b.intervals(2);
+  b.expect(b.offset(0) == 7, "no droop, no step up");
+  b.in.droop[0] = true;
+  b.step();
+  b.in.droop[0] = false;
+  b.finish_interval();
+  b.finish_interval();
+  b.expect(b.offset(0) == 8, "a residency of zero steps up on one droop cycle");
+}
+
+// A freeze timeout in droop ends the window at the next tick with a step up.
+void test_sag(Bench& b) {
+  Config c = quiet_config(8, 2);
+  c.residency = 255;
+  c.hold = 2;
+  b.restart(uniform_fuses(-16, 8), c);
+  b.intervals(8 * 3);
+  b.expect(b.offset(0) == 2, "three quiet windows step down");
+
+  // timeout in the middle of a window
+  b.intervals(3);
+  b.in.droop[0] = true;
+  b.run(b.interval / 2);
+  b.in.timeout[0] = true;
+  b.step();
+  b.expect(b.offset(0) == 2, "the offset waits for the tick");
+  b.finish_interval();
+  b.expect(b.offset(0) == 4, "freeze timeout in droop steps up at the next tick");
+  b.expect(b.steps_up(0) == 1, "the step up is counted");
+  b.in.droop[0] = false;
+
+  // the window restarts, and the hold-down blocks the next step down
+  b.intervals(8);
+  b.expect(b.offset(0) == 4, "the hold-down follows a timeout step");
+
+  // timeout in a tick cycle, on a rail held at the same tick
+  b.intervals(8 * 2 + 3);
+  const int low = b.offset(0);
+  while (b.phase != b.interval - 1) b.step();
+  b.in.timeout[0] = true;
+  b.in.blind[0] = true;
+  b.step();
+  b.in.blind[0] = false;
+  b.expect(b.offset(0) == 8 && b.frozen(0), "a held rail takes the fused maximum, not a step");
+  b.expect(low < 8, "the rail had stepped down before the hold");
+
+  // timeout in the tick cycle of an unheld rail
+  b.intervals(8 * 3 + 1);
+  const int settled = b.offset(0);
+  while (b.phase != b.interval - 1) b.step();
+  b.in.timeout[0] = true;
+  b.step();
+  b.expect(b.offset(0) == std::min(settled + 2, 8), "a timeout in the tick cycle counts at that tick");
+}
+
 // RANDOM
 
 void random_fuses(Bench& b, Fuses& f) {
@@ -684,6 +886,8 @@ void random_config(Bench& b, Config& c) {
   c.high = c.low + static_cast<unsigned>(b.irand(0, 12));
   c.step = static_cast<unsigned>(b.irand(0, 15));
   c.hold = static_cast<unsigned>(b.irand(0, 5));
+  c.quiet_gap = b.chance(0.2) ? 0 : static_cast<unsigned>(b.irand(1, 24));
+  c.residency = b.chance(0.1) ? 255 : static_cast<unsigned>(b.irand(0, 255));
   for (int r = 0; r < kRails; ++r) {
     if (b.chance(0.3)) c.guardband[r] = static_cast<unsigned>(b.irand(0, 40));
   }
@@ -697,6 +901,7 @@ void test_random(Bench& b, long cycles) {
   random_config(b, c);
   b.restart(f, c);
   std::vector<double> rate(kRails, 0.1);
+  std::vector<double> droop_rate(kRails, 0.1);
   std::vector<int> hold_left(kRails, 0);
   std::vector<int> cause(kRails, 0);
   int disable_left = 0;
@@ -706,6 +911,7 @@ void test_random(Bench& b, long cycles) {
       for (int r = 0; r < kRails; ++r) {
         if (b.chance(0.1)) rate[r] = b.chance(0.5) ? 0.0 : b.chance(0.5) ? 0.02 : 0.3;
         if (b.chance(0.04)) b.in.stretch[r] = !b.in.stretch[r];
+        if (b.chance(0.1)) droop_rate[r] = b.chance(0.3) ? 0.0 : b.chance(0.5) ? 0.05 : 0.6;
         if (b.chance(0.05)) {
           hold_left[r] = b.irand(1, 3 * b.interval);
           cause[r] = b.irand(0, 2);
@@ -715,6 +921,8 @@ void test_random(Bench& b, long cycles) {
     }
     for (int r = 0; r < kRails; ++r) {
       b.in.mitig[r] = b.chance(rate[r]);
+      if (b.chance(0.1)) b.in.droop[r] = b.chance(droop_rate[r]);
+      b.in.timeout[r] = b.in.droop[r] && b.chance(0.0005);
       if (b.in.stretch[r] && b.chance(0.002)) b.in.stretch[r] = false;
       bool on = hold_left[r] > 0;
       b.in.blind[r] = on && cause[r] == 0;
@@ -782,6 +990,9 @@ int main(int argc, char** argv) {
       {"config", test_config},
       {"reset", test_reset},
       {"early", test_early},
+      {"burst", test_burst},
+      {"residency", test_residency},
+      {"sag", test_sag},
       {"random", [cycles](Bench& bench) { test_random(bench, cycles); }},
   };
   for (auto& t : tests) {
@@ -792,13 +1003,14 @@ int main(int argc, char** argv) {
 
   const Coverage& cv = b.model.cov;
   std::printf("window ends %ld, steps up %ld down %ld, clamped at lo %ld at max %ld, "
-              "held ticks %ld, raised to lo %ld, stretch steps %ld, saturated %ld, "
-              "hold-down blocks %ld\n",
+              "held ticks %ld, raised to lo %ld, residency steps %ld, saturated %ld, "
+              "hold-down blocks %ld, timeout ends %ld, unarmed starts %ld\n",
               cv.window_ends, cv.steps_up, cv.steps_down, cv.clamp_lo, cv.clamp_max, cv.held_ticks,
-              cv.raise_to_lo, cv.stretch_up, cv.saturated, cv.holddown_block);
+              cv.raise_to_lo, cv.resident_up, cv.saturated, cv.holddown_block, cv.sag_ends, cv.unarmed);
   bool reached = cv.window_ends > 0 && cv.steps_up > 0 && cv.steps_down > 0 && cv.clamp_lo > 0 &&
                  cv.clamp_max > 0 && cv.held_ticks > 0 && cv.raise_to_lo > 0 &&
-                 cv.stretch_up > 0 && cv.saturated > 0 && cv.holddown_block > 0;
+                 cv.resident_up > 0 && cv.saturated > 0 && cv.holddown_block > 0 &&
+                 cv.sag_ends > 0 && cv.unarmed > 0;
   if (!reached) std::printf("stimulus did not reach every behaviour\n");
   dut->final();
   delete dut;

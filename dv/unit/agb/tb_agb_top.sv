@@ -15,12 +15,16 @@ module tb_agb_top
     input  logic [AGB_COUNT_W-1:0]                  high_target,
     input  logic [            3:0]                  step,
     input  logic [            7:0]                  hold,
+    input  logic [            7:0]                  quiet_gap,
+    input  logic [            7:0]                  residency,
     input  logic [  NUM_RAILS-1:0][    VCODE_W-1:0] guardband,
     input  logic [  NUM_RAILS-1:0][   OFFSET_W-1:0] fuse_min,
     input  logic [  NUM_RAILS-1:0][   OFFSET_W-1:0] fuse_max,
     input  logic [  NUM_RAILS-1:0]                  mitig,
     input  logic [  NUM_RAILS-1:0]                  stretch,
+    input  logic [  NUM_RAILS-1:0]                  droop,
     input  logic [  NUM_RAILS-1:0]                  blind,
+    input  logic [  NUM_RAILS-1:0]                  timeout,
     input  logic [  NUM_RAILS-1:0]                  fault,
     input  logic [  NUM_RAILS-1:0]                  safe,
     output logic [  NUM_RAILS-1:0][   OFFSET_W-1:0] offset,
@@ -45,6 +49,8 @@ module tb_agb_top
     cfg.high_target = high_target;
     cfg.step        = step;
     cfg.hold        = hold;
+    cfg.quiet_gap   = quiet_gap;
+    cfg.residency   = residency;
   end
 
   assign stat_offset     = stat.offset;
@@ -66,7 +72,9 @@ module tb_agb_top
       .fuse_lm_agb_max     (fuse_max),
       .droop_agb_mitig_q   (mitig),
       .droop_agb_stretch_q (stretch),
+      .droop_agb_droop_q   (droop),
       .snsif_agb_blind_q   (blind),
+      .snsif_agb_timeout_q (timeout),
       .vfseq_agb_fault_q   (fault),
       .safe_agb_hold_q     (safe),
       .agb_vfseq_offset_q  (offset),

@@ -164,6 +164,7 @@ class Tb {
   bool unit_cfg_ok() const {
     uint32_t bucket = model.active(LM_DIDT_BUCKET), cost = model.active(LM_DIDT_COST);
     uint32_t window = model.active(LM_AGB_WINDOW), target = model.active(LM_AGB_TARGET);
+    uint32_t burst = model.active(LM_AGB_BURST);
     uint32_t stagger = model.active(LM_VF_STAGGER);
     // lm_didt_cfg_t: capacity, refill, cost[1], cost[0], wait_bound (10 bits)
     bool ok = port_field(top->regs_didt_cfg_q, 0, 10) == model.active(LM_DIDT_BOUND) &&
@@ -171,12 +172,14 @@ class Tb {
               port_field(top->regs_didt_cfg_q, 18, 8) == ((cost >> 8) & 0xFFu) &&
               port_field(top->regs_didt_cfg_q, 26, 8) == ((bucket >> 8) & 0xFFu) &&
               port_field(top->regs_didt_cfg_q, 34, 8) == (bucket & 0xFFu);
-    // lm_agb_cfg_t: window, low_target, high_target, step, hold
-    ok &= port_field(top->regs_agb_cfg_q, 0, 8) == ((window >> 16) & 0xFFu) &&
-          port_field(top->regs_agb_cfg_q, 8, 4) == ((window >> 8) & 0xFu) &&
-          port_field(top->regs_agb_cfg_q, 12, 16) == (target >> 16) &&
-          port_field(top->regs_agb_cfg_q, 28, 16) == (target & 0xFFFFu) &&
-          port_field(top->regs_agb_cfg_q, 44, 8) == (window & 0xFFu);
+    // lm_agb_cfg_t: window, low_target, high_target, step, hold, quiet_gap, residency
+    ok &= port_field(top->regs_agb_cfg_q, 0, 8) == ((burst >> 8) & 0xFFu) &&
+          port_field(top->regs_agb_cfg_q, 8, 8) == (burst & 0xFFu) &&
+          port_field(top->regs_agb_cfg_q, 16, 8) == ((window >> 16) & 0xFFu) &&
+          port_field(top->regs_agb_cfg_q, 24, 4) == ((window >> 8) & 0xFu) &&
+          port_field(top->regs_agb_cfg_q, 28, 16) == (target >> 16) &&
+          port_field(top->regs_agb_cfg_q, 44, 16) == (target & 0xFFFFu) &&
+          port_field(top->regs_agb_cfg_q, 60, 8) == (window & 0xFFu);
     // lm_vfseq_cfg_t ends with incr_spacing, incr_step
     ok &= port_field(top->regs_vfseq_cfg_q, 0, 8) == ((stagger >> 16) & 0xFFu) &&
           port_field(top->regs_vfseq_cfg_q, 8, 16) == (stagger & 0xFFFFu);
@@ -779,7 +782,8 @@ static void test_didt_agb(Tb& tb) {
                                {LM_DIDT_COST, LM_DIDT_COST_RESET},
                                {LM_DIDT_BOUND, LM_DIDT_BOUND_RESET(n)},
                                {LM_AGB_WINDOW, LM_AGB_WINDOW_RESET},
-                               {LM_AGB_TARGET, LM_AGB_TARGET_RESET}};
+                               {LM_AGB_TARGET, LM_AGB_TARGET_RESET},
+                               {LM_AGB_BURST, LM_AGB_BURST_RESET}};
   for (auto& r : resets) {
     tb.check(tb.read(r.addr) == r.value, "shadow reset value from the header");
     tb.check(tb.read(LM_ACTIVE(r.addr)) == r.value, "active reset value from the header");
@@ -796,7 +800,8 @@ static void test_didt_agb(Tb& tb) {
                                {LM_DIDT_COST, (20u << 8) | 7u},
                                {LM_DIDT_BOUND, bound},
                                {LM_AGB_WINDOW, 0x00080305u},
-                               {LM_AGB_TARGET, 0x00200004u}};
+                               {LM_AGB_TARGET, 0x00200004u},
+                               {LM_AGB_BURST, 0x00008005u}};
   for (auto& v : values) tb.write(v.addr, v.value);
   for (auto& v : values) tb.check(tb.read(LM_ACTIVE(v.addr)) != v.value, "not active before COMMIT");
   tb.commit();
@@ -1214,7 +1219,7 @@ static void test_safe(Tb& tb) {
   // LOCK covers the configuration and not the supervision commands
   tb.check(tb.write(LM_LOCK, 1), "LOCK set");
   for (uint32_t a : {LM_SAFE, LM_VF_TABLE(NR - 1, 7), LM_VF_GUARD(NR - 1), LM_VF_VRANGE,
-                     LM_AGB_WINDOW, LM_AGB_TARGET})
+                     LM_AGB_WINDOW, LM_AGB_TARGET, LM_AGB_BURST})
     tb.check(tb.apb(true, a, tb.model.shadow(a)).err, "locked register refuses writes");
   tb.check(tb.write(LM_SAFE_CORE(NC - 1), 0x2u) && tb.cmd_core(NC - 1) == 0x2u,
            "SAFE_CORE clear under LOCK");

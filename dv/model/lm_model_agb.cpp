@@ -54,7 +54,7 @@ void agb_model::cycle(const config& cfg, const std::vector<bool>& mitig, const s
     rail.quiet = quiet ? std::min<uint32_t>(rail.quiet + 1, 255) : 0;
 
     // Residency balance and freeze timeout
-    rail.balance += droop[r] ? int64_t(256 - cfg.agb.residency) : -int64_t(cfg.agb.residency);
+    rail.balance += quiet ? -int64_t(cfg.agb.residency) : int64_t(256 - cfg.agb.residency);
     if (timeout[r]) rail.sag = true;
     if (!inputs_known[r]) rail.inputs_known = false;
   }

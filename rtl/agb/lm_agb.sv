@@ -158,10 +158,10 @@ module lm_agb
   end
 
   // RESIDENCY
-  // The balance adds 256 - residency in every cycle of rail droop and takes
-  // residency off in every other cycle, so it is above zero at a window end
-  // exactly when the droop cycles are more than residency / 256 of the
-  // window. The tick cycle is decided by two compares in parallel.
+  // The balance adds 256 - residency in every cycle of rail droop or
+  // stretch and takes residency off in every other cycle, so it is above zero
+  // at a window end exactly when those cycles are more than residency / 256
+  // of the window. The tick cycle is decided by two compares in parallel.
   balance_t [NUM_RAILS-1:0] balance_q;
   balance_t [NUM_RAILS-1:0] balance_next;
   logic     [NUM_RAILS-1:0] resident;
@@ -175,7 +175,7 @@ module lm_agb
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      if (droop_agb_droop_q[r]) begin
+      if (!quiet[r]) begin
         balance_next[r] = balance_q[r] + share_in;
         resident[r]     = balance_q[r] > -share_in;
       end else begin
@@ -190,7 +190,7 @@ module lm_agb
       balance_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        if (tick || droop_agb_droop_q[r] || cfg.residency != '0) begin
+        if (tick || !quiet[r] || cfg.residency != '0) begin
           balance_q[r] <= restart[r] ? balance_t'(0) : balance_next[r];
         end
       end

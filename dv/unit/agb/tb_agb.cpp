@@ -105,8 +105,8 @@ class Model {
       if (start) s.armed = false;
       if (c.quiet_gap == 0 || (quiet && s.quiet + 1 >= c.quiet_gap)) s.armed = true;
       s.quiet = quiet ? std::min(s.quiet + 1, 255u) : 0;
-      long long balance = s.balance + (in.droop[r] ? 256 - static_cast<long long>(c.residency)
-                                                   : -static_cast<long long>(c.residency));
+      long long balance = s.balance + (quiet ? -static_cast<long long>(c.residency)
+                                             : 256 - static_cast<long long>(c.residency));
       bool sag = s.sag || in.timeout[r];
       bool hold_seen = s.hold_seen || hold_now;
       if (count == kCountMax && s.count != kCountMax) ++cov.saturated;
@@ -372,6 +372,7 @@ Config quiet_config(unsigned window, unsigned step) {
   c.low = 2;
   c.high = 16;
   c.hold = 2;
+  c.residency = 255;
   std::fill(c.guardband.begin(), c.guardband.end(), 60);
   return c;
 }
@@ -498,12 +499,24 @@ void test_step_up(Bench& b) {
   b.intervals(2);
   b.expect(b.offset(0) == 0, "step down in the window after the hold-down");
 
-  // a rail stretching for a whole window without rail droop counts nothing
+  // a rail stretching for a whole window, tick cycles included, is resident
+  // in droop for the whole window
   b.in.stretch[0] = true;
   b.intervals(2);
+  b.expect(b.offset(0) == 2, "a whole window of stretch steps up");
+  // one cycle without stretch, in the tick cycle that ends the window, is
+  // below a residency of 255 in a window of 40 cycles
+  b.intervals(1);
+  while (b.phase != b.interval - 1) b.step();
   b.in.stretch[0] = false;
-  b.expect(b.offset(0) == -2, "stretch alone counts nothing, so the window steps down");
-  b.intervals(2);
+  b.step();
+  b.expect(b.offset(0) == 2, "a window with one cycle without stretch is below the residency");
+  b.in.stretch[0] = true;
+  b.step();
+  b.in.stretch[0] = false;
+  b.finish_interval();
+  b.finish_interval();
+  b.expect(b.offset(0) == 2, "stretch in the first cycle only is not resident");
 
   // up at the fused maximum
   for (int w = 0; w < 8; ++w) {

@@ -84,6 +84,7 @@ struct Outputs {
   bool bad[kCores] = {};
   bool warm[kCores] = {};
   bool blind[kRails] = {};
+  bool timeout[kRails] = {};
   int64_t baseline[kCores] = {};
 };
 
@@ -113,6 +114,7 @@ class Model {
   std::vector<std::vector<unsigned>> tset, trel;
   unsigned window = 0;
   std::vector<unsigned> freeze;
+  std::vector<bool> frozen_prev;
   Outputs out;
   std::vector<unsigned> vote_eff;
   std::vector<unsigned> need_stage;
@@ -136,6 +138,7 @@ class Model {
     trel.assign(kCores, std::vector<unsigned>(kLevels, 0));
     window = 0;
     freeze.assign(kRails, 0);
+    frozen_prev.assign(kRails, false);
     out = Outputs();
     for (int r = 0; r < kRails; ++r) out.blind[r] = true;
     vote_eff.assign(kRails, 1);
@@ -307,6 +310,10 @@ class Model {
     range_count = range_next;
     window = window_next;
     freeze = freeze_next;
+    for (int r = 0; r < kRails; ++r) {
+      next.timeout[r] = frozen_prev[r] && in.rail_droop[r] && !frozen[r];
+      frozen_prev[r] = frozen[r];
+    }
     state = state_next;
     vote_eff = vote_next;
     need_stage = stage_next;
@@ -388,7 +395,7 @@ class Bench {
   bool in_reset = false;
   bool loop_droop = true;
   // event counts, to show that the stimulus reached each behaviour
-  int64_t n_set = 0, n_rail_set = 0, n_bad = 0, n_ready = 0;
+  int64_t n_set = 0, n_rail_set = 0, n_bad = 0, n_ready = 0, n_timeout = 0;
   std::vector<int64_t> n_rail = std::vector<int64_t>(kRails, 0);
 
   explicit Bench(Vtb_snsif_top* d, unsigned seed) : dut(d), rng(seed) {
@@ -500,6 +507,9 @@ class Bench {
       bool blind = get_bits(dut->stat_blind, r, 1);
       check(need == o.need[r], "need_out", r, o.need[r], need);
       check(blind == o.blind[r], "blind", r, o.blind[r], blind);
+      bool timeout = get_bits(dut->timeout, r, 1);
+      check(timeout == o.timeout[r], "timeout", r, o.timeout[r], timeout);
+      n_timeout += timeout;
     }
     check(bool(dut->ready) == o.ready, "ready", 0, o.ready, dut->ready);
     n_ready += dut->ready;
@@ -652,12 +662,15 @@ void scenario_thresholds(Bench& b) {
     b.run(30);
   }
   b.expect(b.n_rail_set > rail_before, "a rail-wide dip raises the rail flags");
-  // A long rail droop freezes tracking for freeze_max cycles, then tracking resumes
+  // A long rail droop freezes tracking for freeze_max cycles, then tracking
+  // resumes and the timeout is reported once
   b.in.cfg.freeze_max = 50;
+  const int64_t timeouts = b.n_timeout;
   b.rail_dip[0] = 10.0;
   b.run(int(4 * b.sweep()));
   b.rail_dip[0] = 0.0;
   b.run(int(4 * b.sweep()));
+  b.expect(b.n_timeout > timeouts, "a droop longer than freeze_max reports a freeze timeout");
 }
 
 void scenario_need(Bench& b) {

@@ -33,6 +33,7 @@ module tb_snsif_top
     output logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_hold_s1,
     output logic                                  ready,
     output logic [ NUM_RAILS-1:0][   VCODE_W-1:0] need_out,
+    output logic [ NUM_RAILS-1:0]                 timeout,
     output logic [ NUM_CORES-1:0]                 stat_bad,
     output logic [ NUM_CORES-1:0]                 stat_warm,
     output logic [ NUM_RAILS-1:0]                 stat_blind,
@@ -90,6 +91,7 @@ module tb_snsif_top
       .snsif_droop_rail_hold_s1(rail_hold_s1),
       .snsif_droop_ready_q     (ready),
       .snsif_vfseq_need_q      (need_out),
+      .snsif_agb_timeout_q     (timeout),
       .snsif_regs_stat_q       (stat)
   );
 

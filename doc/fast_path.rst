@@ -144,6 +144,10 @@ Ports
      - out
      - rails x 8
      - need the rail's thresholds were computed with
+   * - ``snsif_agb_timeout_q``
+     - out
+     - rails
+     - the rail's freeze ran out with the rail still in droop, one-cycle pulse
    * - ``snsif_regs_stat_q``
      - out
      - ``lm_snsif_stat_t``
@@ -303,6 +307,12 @@ Each rail counts the cycles it has been in droop. The count is
 ``droop_snsif_rail_droop_q[r](t)`` is set and its count is below
 ``freeze_max``. So a droop freezes the baselines of its rail for at most
 ``freeze_max`` cycles, and ``freeze_max`` = 0 disables freezing.
+
+``snsif_agb_timeout_q[r](t+1)`` is set when the rail was frozen in cycle
+``t-1`` and is in droop but no longer frozen in cycle ``t``. It is one pulse
+per droop that outlasts ``freeze_max``, and zero after reset. The adaptive
+guardband takes it as a sag that tracking is about to absorb and raises the
+rail's offset at the next tick.
 
 Flags and votes
 ~~~~~~~~~~~~~~~

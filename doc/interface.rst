@@ -547,6 +547,11 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
      - RWL
      - 0x00100002
      - ``low_target`` [15:0], ``high_target`` [31:16]
+   * - 0x0C48
+     - ``AGB_BURST``
+     - RWL
+     - 0x0000E010
+     - ``quiet_gap`` [7:0], ``residency`` [15:8]
 
 Status registers are read only unless noted. A read returns the value present
 on the status input of ``lm_regs`` in the first access cycle. Narrow fields
@@ -946,8 +951,8 @@ LOCK
 
 Writing 1 to ``LOCK`` sets it until reset, and a write of 0 while it is clear
 does nothing. Once it is set, every write to ``LOCK``, ``SAFE``,
-``VF_TABLE``, ``VF_GUARD``, ``VF_VRANGE``, ``AGB_WINDOW`` and ``AGB_TARGET``
-completes with ``apb_pslverr`` and changes nothing. The shadow and the
+``VF_TABLE``, ``VF_GUARD``, ``VF_VRANGE``, ``AGB_WINDOW``, ``AGB_TARGET`` and
+``AGB_BURST`` completes with ``apb_pslverr`` and changes nothing. The shadow and the
 active copies of ``SAFE`` (0x0780) are covered, and the supervision
 registers from 0x8A00 are not, so firmware can still clear faults and read
 the fault log. ``LOCK`` only blocks APB writes, so shadow values written

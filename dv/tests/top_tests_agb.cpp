@@ -132,18 +132,19 @@ int agb_stretch_up(const TestArgs& args) {
   h.note("rail 0 offset %d after eight quiet intervals", low.offset);
   h.check(low.offset < 10, "quiet rail stepped down first");
 
-  // Core 1 alone dips below its level-2 threshold every 24 cycles, so the
-  // rail vote never rises but the rail starts about 40 stretches an interval.
-  // The dip goes 10 codes under the threshold, because a visit that samples
-  // it pulls the baseline down by about a code.
+  // Core 1 alone dips below its level-2 threshold every 40 cycles, so the
+  // rail vote never rises but the rail starts about 13 stretches an interval,
+  // each after more than the reset quiet gap of 16 cycles. The dip goes 10
+  // codes under the threshold, because a visit that samples it pulls the
+  // baseline down by about a code.
   const unsigned core = 1;
   const uint32_t code = env.assert_threshold(core, 1) - 10;
   const uint32_t released = h.in().sns_lm_code[core];
   unsigned phase = 0;
   const int pulse = h.add_callback(Stage::kStimulus, [&](Harness& hh) {
-    if (phase % 24 < 2) {
+    if (phase % 40 < 2) {
       env.force_code(core, code);
-    } else if (phase % 24 == 2) {
+    } else if (phase % 40 == 2) {
       env.release_code(core);
     }
     ++phase;

@@ -404,7 +404,8 @@ void test_didt() {
 
 // ADAPTIVE GUARDBAND
 // One rail, window of 2 intervals, step 2, hold 1, targets 2 and 5, fused
-// range -20 to 10.
+// range -20 to 10. The quiet gap is 0, so every start counts, until the burst
+// checks at the end.
 void test_agb() {
   lm::model_size size;
   size.cores = 4;
@@ -416,6 +417,8 @@ void test_agb() {
   cfg.agb.hold = 1;
   cfg.agb.low_target = 2;
   cfg.agb.high_target = 5;
+  cfg.agb.quiet_gap = 0;
+  cfg.agb.residency = 224;
   cfg.vfseq.guardband.assign(1, 12);
   lm::port_in in(size);
   in.fuse_agb_min.assign(1, -20);
@@ -429,7 +432,7 @@ void test_agb() {
   auto interval = [&](int mitigations, bool stretch_all, bool blind) {
     for (int i = 0; i < 100; i++) {
       const bool pulse = i < mitigations;
-      agb.cycle(cfg, pulse ? yes : no, stretch_all || pulse ? yes : no, yes, blind ? yes : no, no);
+      agb.cycle(cfg, pulse ? yes : no, stretch_all || pulse ? yes : no, no, no, yes, blind ? yes : no, no);
     }
     agb.tick(cfg, in);
   };
@@ -482,6 +485,38 @@ void test_agb() {
   cfg.ctrl.en_agb = false;
   interval(0, false, false);
   expect("disabled unit frozen", 1, agb.stat.frozen[0]);
+
+  // Bursts, residency and the freeze timeout, from the fused maximum
+  cfg.ctrl.en_agb = true;
+  cfg.vfseq.guardband.assign(1, 12);
+  cfg.agb.quiet_gap = 16;
+  interval(0, false, false);
+  interval(0, false, false);
+  expect("quiet window after the hold steps down", 8, agb.offset[0]);
+  // Ten rings of 4 droop cycles and 6 quiet ones in each interval
+  auto rings = [&]() {
+    for (int i = 0; i < 100; i++) {
+      const bool droop = i % 10 < 4;
+      agb.cycle(cfg, i % 10 == 0 ? yes : no, droop ? yes : no, droop ? yes : no, no, yes, no, no);
+    }
+    agb.tick(cfg, in);
+  };
+  rings();
+  rings();
+  expect("rings inside a quiet gap count once per window", 1, agb.stat.count[0]);
+  expect("one counted burst is below the low target", 6, agb.offset[0]);
+  // Droop in every cycle of a window but one
+  for (int k = 0; k < 2; k++) {
+    for (int i = 0; i < 100; i++) agb.cycle(cfg, no, no, (k == 0 && i == 0) ? no : yes, no, yes, no, no);
+    agb.tick(cfg, in);
+  }
+  expect("a window held in droop but for one cycle steps up", 8, agb.offset[0]);
+  for (int i = 0; i < 6; i++) interval(0, false, false);
+  expect("quiet windows step down again", 2, agb.offset[0]);
+  // A freeze timeout in the first interval of a window
+  for (int i = 0; i < 100; i++) agb.cycle(cfg, no, no, i < 50 ? yes : no, i == 40 ? yes : no, yes, no, no);
+  agb.tick(cfg, in);
+  expect("a freeze timeout in droop steps up at the next tick", 4, agb.offset[0]);
 }
 
 // APPLY CHECKS OF THE NEW UNITS

@@ -545,7 +545,7 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
    * - 0x0C44
      - ``AGB_TARGET``
      - RWL
-     - 0x00100002
+     - 0x00200010
      - ``low_target`` [15:0], ``high_target`` [31:16]
    * - 0x0C48
      - ``AGB_BURST``

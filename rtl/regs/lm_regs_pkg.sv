@@ -410,8 +410,8 @@ package lm_regs_pkg;
     cfg.vfseq.incr_step = RATIO_W'(32);
 
     cfg.agb.window = 8'd16;
-    cfg.agb.low_target = AGB_COUNT_W'(2);
-    cfg.agb.high_target = AGB_COUNT_W'(16);
+    cfg.agb.low_target = AGB_COUNT_W'(16);
+    cfg.agb.high_target = AGB_COUNT_W'(32);
     cfg.agb.step = 4'd1;
     cfg.agb.hold = 8'd4;
     cfg.agb.quiet_gap = 8'd16;

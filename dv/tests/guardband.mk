@@ -1,10 +1,24 @@
 .PHONY: guardband
 
-TESTS += top_guardband_short
+TESTS += top_guardband_short top_guardband_ir_low
 
 $(BUILD)/results/top_guardband_short.res: $(BUILD)/top/default/lm_top_tb
 	$(call run_test,top_guardband_short,$(call top_run,default,guardband_short,))
 
-guardband: $(BUILD)/top/default/lm_top_tb
+$(BUILD)/results/top_guardband_ir_low.res: $(BUILD)/top/default/lm_top_tb
+	$(call run_test,top_guardband_ir_low,$(call top_run,default,guardband_ir_low,))
+
+# Each resonance is its own run with its three bounds, so make -j2 runs two
+# of them side by side. The report joins them, and the target fails when any
+# run missed.
+GUARDBAND_MHZ := 50 100 150
+
+$(BUILD)/reports/guardband_%.txt: $(BUILD)/top/default/lm_top_tb
 	@mkdir -p $(BUILD)/reports
-	$(call top_run,default,guardband,--full --report $(BUILD)/reports/guardband.txt)
+	$(call top_run,default,guardband_$*,--full --report $@.part) > $(BUILD)/reports/guardband_$*.log 2>&1; \
+	  status=$$?; mv $@.part $@; echo "guardband $* MHz: exit $$status" >> $@; exit 0
+
+guardband: $(addprefix $(BUILD)/reports/guardband_,$(addsuffix .txt,$(GUARDBAND_MHZ)))
+	@cat $^ > $(BUILD)/reports/guardband.txt
+	@cat $(BUILD)/reports/guardband.txt
+	@! grep -q "exit [1-9]" $(BUILD)/reports/guardband.txt

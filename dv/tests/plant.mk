@@ -1,6 +1,6 @@
 .PHONY: current_step
 
-PLANT_TESTS := top_current_step_short top_stagger_switch top_wake_current top_wrong_fuse
+PLANT_TESTS := top_current_step_short top_stagger_switch top_climb_vector top_wake_current top_wrong_fuse
 
 TESTS += $(PLANT_TESTS)
 

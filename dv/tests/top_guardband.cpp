@@ -15,13 +15,16 @@ constexpr uint32_t kRatio = 120;
 constexpr uint32_t kGuardMax = 40;
 constexpr double kTargetMv = 30.0;
 
-// Adaptive run firmware
-constexpr uint32_t kMarginSet = 4;  // both levels, voltage codes above need
+// Adaptive run firmware. Level 2 asserts 4 codes above need and releases at
+// 5, and lm_agb keeps its reset configuration.
+constexpr uint32_t kMarginSet = 4;
 constexpr uint32_t kMarginRelease = 5;
-constexpr uint32_t kAgbWindow = 16;
-constexpr uint32_t kAgbTarget = 32;  // low and high
-constexpr uint32_t kAgbStep = 1;
-constexpr uint32_t kAgbHold = 4;
+constexpr uint32_t kAgbWindow = 16;  // intervals, the reset window
+constexpr uint32_t kBenchRefresh = 16;  // intervals between bench threshold reads
+
+// Level-1 margins of an adaptive run: the reset ones, which the target is
+// measured with, or those of level 2, which is reported beside it.
+enum class Level1 { kReset, kAtLevel2 };
 
 struct RunLength {
   unsigned settle;  // intervals after a guardband change
@@ -30,11 +33,35 @@ struct RunLength {
 };
 
 struct Window {
+  bool valid = false;
   std::vector<double> mean_mv = std::vector<double>(kNumRails, 0.0);  // die
   std::vector<double> vreg_mv = std::vector<double>(kNumRails, 0.0);  // regulator output
   std::vector<uint64_t> failures = std::vector<uint64_t>(kNumRails, 0);
   std::vector<double> lowest_mv = std::vector<double>(kNumRails, 0.0);  // die, lowest cycle
+  std::vector<double> throttled = std::vector<double>(kNumRails, 0.0);  // share of core cycles
+  std::vector<double> stretched = std::vector<double>(kNumRails, 0.0);  // share of core cycles
 };
+
+// BENCH STRETCH
+// The plant stretches each core at its own level-2 thresholds from the cycle
+// the block registers the code, as a droop response without latency would.
+// The thresholds are computed from the baselines and needs read through the
+// status registers, as the block's visits compute them.
+void arm_bench_stretch(TopEnv& env) {
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    const unsigned rail = rail_of_core(c);
+    const int64_t baseline = static_cast<int32_t>(env.read(LM_SNS_BASELINE(c)));
+    const int64_t need = env.read(LM_VF_RAIL_NEED(rail)) & 0xFF;
+    const int64_t k = env.cfg.k_gain[rail];
+    auto threshold = [&](uint32_t margin) {
+      const int64_t sum = baseline + k * (need + margin);
+      const int64_t value = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
+      return static_cast<uint32_t>(std::max<int64_t>(1, std::min<int64_t>(value, 1 << kSensorW)));
+    };
+    env.plant->set_bench_stretch(c, threshold(env.cfg.margin_set[1]), threshold(env.cfg.margin_rel[1]),
+                                 env.cfg.stretch_hold);
+  }
+}
 
 // Lowest die voltage of each rail since the last restart
 class LowestVoltage {
@@ -61,17 +88,29 @@ void next_interval(Harness& h) {
 }
 
 // Mean die voltage and timing failures per rail over whole intervals.
-Window measure(TopEnv& env, unsigned intervals) {
+Window measure(TopEnv& env, unsigned intervals, bool bench = false) {
   Window window;
+  window.valid = true;
   LowestVoltage lowest(env.h, *env.plant);
   next_interval(env.h);
   lowest.restart();
   const std::size_t first = env.plant->intervals().size();
+  const uint64_t first_cycle = env.h.cycle();
   const std::vector<uint64_t> before = env.plant->rail_failures();
-  for (unsigned n = 0; n < intervals; ++n) next_interval(env.h);
+  const std::vector<uint64_t> throttle_before = env.plant->rail_throttle_cycles();
+  const std::vector<uint64_t> stretch_before = env.plant->rail_stretch_cycles();
+  for (unsigned n = 0; n < intervals; ++n) {
+    if (bench && n % kBenchRefresh == 0) arm_bench_stretch(env);
+    next_interval(env.h);
+  }
   const auto& records = env.plant->intervals();
   const std::vector<uint64_t> after = env.plant->rail_failures();
+  const std::vector<uint64_t> throttle_after = env.plant->rail_throttle_cycles();
+  const std::vector<uint64_t> stretch_after = env.plant->rail_stretch_cycles();
+  const double core_cycles = static_cast<double>(env.h.cycle() - first_cycle) * kCoresPerRail;
   for (unsigned r = 0; r < kNumRails; ++r) {
+    window.throttled[r] = (throttle_after[r] - throttle_before[r]) / core_cycles;
+    window.stretched[r] = (stretch_after[r] - stretch_before[r]) / core_cycles;
     for (std::size_t k = first; k < records.size(); ++k) {
       window.mean_mv[r] += records[k].rail_vmean_mv[r] / (records.size() - first);
       window.vreg_mv[r] += records[k].rail_vreg_mv[r] / (records.size() - first);
@@ -96,25 +135,28 @@ bool start(TopEnv& env, double resonance_mhz, uint32_t ctrl, Workload& workload)
   return env.h.check(env.wait_settled(400000), "settled at ratio %u", kRatio);
 }
 
-void set_guardbands(TopEnv& env, const std::vector<uint32_t>& guard) {
+// With the droop response on, a rail held in droop keeps its higher code
+// until the droop ends, so that run does not wait for the rails to settle
+// and measures whatever voltage they hold.
+void set_guardbands(TopEnv& env, const std::vector<uint32_t>& guard, bool droop) {
   for (unsigned r = 0; r < kNumRails; ++r) {
     env.cfg.guardband[r] = guard[r];
     env.write(LM_VF_GUARD(r), guard[r]);
   }
   env.commit();
-  env.h.check(env.wait_settled(400000), "settled after a guardband change");
+  if (!droop) env.h.check(env.wait_settled(400000), "settled after a guardband change");
 }
 
 // FIXED GUARDBAND
 // Bisection on every rail at once, each rail on its own failures: the
 // smallest guardband whose trial records no timing failure. The answer is
 // then measured again, and a rail that fails in that run moves up a code.
-Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_t>& guard) {
+Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_t>& guard, bool droop) {
   Harness& h = env.h;
   std::vector<uint32_t> low(kNumRails, 0), high(kNumRails, kGuardMax);
   std::vector<bool> low_known(kNumRails, false);
 
-  set_guardbands(env, high);
+  set_guardbands(env, high, droop);
   h.step(length.settle * env.cfg.interval_cycles);
   Window top = measure(env, length.measure);
   for (unsigned r = 0; r < kNumRails; ++r) {
@@ -132,7 +174,7 @@ Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_
       const bool rail_open = high[r] > low[r] + 1 || (!low_known[r] && high[r] > 0);
       guard[r] = rail_open ? (low_known[r] ? (low[r] + high[r]) / 2 : high[r] / 2) : high[r];
     }
-    set_guardbands(env, guard);
+    set_guardbands(env, guard, droop);
     h.step(length.settle * env.cfg.interval_cycles);
     const Window trial = measure(env, length.measure);
     for (unsigned r = 0; r < kNumRails; ++r) {
@@ -154,7 +196,7 @@ Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_
 
   guard = high;
   for (unsigned attempt = 0; attempt < 4; ++attempt) {
-    set_guardbands(env, guard);
+    set_guardbands(env, guard, droop);
     h.step(length.settle * env.cfg.interval_cycles);
     const Window final_window = measure(env, length.measure);
     bool clean = true;
@@ -175,121 +217,262 @@ Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_
 // The static guardband stays at its reset value, with the fused maximum at 0
 // so that the offset starts there and a fused minimum that lets it trim the
 // whole guardband. The fixed run's answer is not used.
-//
-// Both droop levels assert 4 codes above need and release at 5. A level-1
-// band above the level-2 one would sit over the trimmed rail and throttle it
-// without a stretch for lm_agb to count. The bursts of the workload start 5
-// to 10 stretches a window even at the reset guardband, so the step-down
-// target must be above that or the offset never leaves the fused maximum.
-void program_adaptive(TopEnv& env) {
-  for (unsigned level = 0; level < 2; ++level) {
-    env.cfg.margin_set[level] = kMarginSet;
-    env.cfg.margin_rel[level] = kMarginRelease;
+void program_droop(TopEnv& env, Level1 level1) {
+  env.cfg.margin_set[1] = kMarginSet;
+  env.cfg.margin_rel[1] = kMarginRelease;
+  if (level1 == Level1::kAtLevel2) {
+    env.cfg.margin_set[0] = kMarginSet;
+    env.cfg.margin_rel[0] = kMarginRelease;
   }
 }
 
-Window adaptive_guardband(TopEnv& env, const RunLength& length, std::vector<int>& offset,
-                          uint64_t& failures) {
+struct Adaptive {
+  Window window;
+  std::vector<int> offset = std::vector<int>(kNumRails, 0);
+  uint64_t failures = 0;
+};
+
+Adaptive adaptive_guardband(TopEnv& env, const RunLength& length, bool bench) {
   Harness& h = env.h;
-  env.write(LM_AGB_WINDOW, (kAgbWindow << LM_AGB_WINDOW_WINDOW_SHIFT) |
-                               (kAgbStep << LM_AGB_WINDOW_STEP_SHIFT) |
-                               (kAgbHold << LM_AGB_WINDOW_HOLD_SHIFT));
-  env.write(LM_AGB_TARGET, (kAgbTarget << LM_AGB_TARGET_LOW_SHIFT) |
-                               (kAgbTarget << LM_AGB_TARGET_HIGH_SHIFT));
+  Adaptive result;
+  h.check((env.read(LM_AGB_WINDOW) & LM_AGB_WINDOW_WINDOW_MASK) == kAgbWindow, "reset window of %u intervals",
+          kAgbWindow);
   const uint64_t failures_before = env.plant->timing_failures();
-  env.commit();
-  h.step(length.adapt * env.cfg.interval_cycles);
-  const Window window = measure(env, length.measure);
-  failures = env.plant->timing_failures() - failures_before;
+  for (unsigned n = 0; n < length.adapt; n += kBenchRefresh) {
+    if (bench) arm_bench_stretch(env);
+    h.step(std::min(kBenchRefresh, length.adapt - n) * env.cfg.interval_cycles);
+  }
+  result.window = measure(env, length.measure, bench);
+  result.failures = env.plant->timing_failures() - failures_before;
   const std::vector<uint32_t> l2 = env.droop_events(1);
   for (unsigned r = 0; r < kNumRails; ++r) {
     const uint32_t status = env.read(LM_AGB_RAIL(r));
     const uint32_t steps = env.read(LM_AGB_RAIL_STEPS(r));
-    offset[r] = static_cast<int8_t>(status & LM_AGB_RAIL_OFFSET_MASK);
+    result.offset[r] = static_cast<int8_t>(status & LM_AGB_RAIL_OFFSET_MASK);
     h.note("rail %u: offset %d, last window count %u, steps up %u down %u, flags 0x%02x, level-2 events %u",
-           r, offset[r], status >> LM_AGB_RAIL_COUNT_SHIFT, steps & 0xFFFF, steps >> 16,
+           r, result.offset[r], status >> LM_AGB_RAIL_COUNT_SHIFT, steps & 0xFFFF, steps >> 16,
            env.read(LM_RAIL_FLAGS(r)), l2[r]);
   }
-  h.note("adaptive run: %llu stretched core cycles",
+  h.note("%s run: %llu stretched core cycles", bench ? "bench stretch" : "adaptive",
          static_cast<unsigned long long>(env.plant->stretch_cycles()));
-  return window;
+  return result;
+}
+
+Adaptive adaptive_run(const TestArgs& args, double mhz, uint32_t ctrl, const RunLength& length,
+                      bool bench, Level1 level1, Harness& report_h, bool& pass) {
+  TopEnv env(args);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    env.fuse_agb_max[r] = 0;
+    env.fuse_agb_min[r] = -static_cast<int32_t>(kGuardMax);
+  }
+  Workload workload;
+  Adaptive result;
+  program_droop(env, level1);
+  if (start(env, mhz, ctrl, workload)) result = adaptive_guardband(env, length, bench);
+  pass &= report_h.check(env.h.failures() == 0, "%.0f MHz %s run: %llu failed checks", mhz,
+                         bench ? "bench stretch" : "adaptive",
+                         static_cast<unsigned long long>(env.h.failures()));
+  pass &= report_h.check(result.window.valid, "%.0f MHz %s run measured", mhz,
+                         bench ? "bench stretch" : "adaptive");
+  return result;
+}
+
+// STATIC GUARDBAND
+// The fixed baseline has the droop response and lm_agb off. The static
+// bound keeps the droop response on with the adaptive run's thresholds, so
+// its answer is the lowest any setting of lm_agb could hold without a
+// failure.
+Window static_run(const TestArgs& args, double mhz, uint32_t ctrl, bool droop, const RunLength& length,
+                  std::vector<uint32_t>& guard, Harness& report_h, bool& pass) {
+  TopEnv env(args);
+  Workload workload;
+  Window result;
+  if (droop) program_droop(env, Level1::kReset);
+  env.checker->set_timing_check(false);
+  if (start(env, mhz, ctrl, workload)) result = fixed_guardband(env, length, guard, droop);
+  pass &= report_h.check(env.h.failures() == 0, "%.0f MHz %s run: %llu failed checks", mhz,
+                         droop ? "static bound" : "fixed", static_cast<unsigned long long>(env.h.failures()));
+  pass &= report_h.check(result.valid, "%.0f MHz %s run found a guardband without failures", mhz,
+                         droop ? "static bound" : "fixed");
+  return result;
 }
 
 // TARGET
+// The full run also measures the two bounds of every resonance, the adaptive
+// run with the bench stretch and the static guardband with the droop
+// response on, and an adaptive run with the level-1 margins at the level-2
+// ones, which is reported and not judged.
 int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
-                  const RunLength& length) {
+                  const RunLength& length, bool bounds, const RunLength& bound_length) {
   TopEnv report_env(args);
   Harness& h = report_env.h;
   report_env.report("Guardband on the resonant-droop workload at ratio 120, fixed against adaptive");
   report_env.report("Voltages are interval means of the die voltage, with the regulator output in parentheses");
   report_env.report("Lowest is the lowest die voltage of any cycle in the measurement, fixed / adaptive");
+  report_env.report("Throttled is the share of the adaptive run's core cycles with a throttle level above 0");
   report_env.report(
-      "resonance MHz  rail  fixed codes  fixed mV        adaptive mV     saved mV       offset  adaptive failures  lowest mV");
+      "resonance MHz  rail  fixed codes  fixed mV        adaptive mV     saved mV       offset  adaptive failures"
+      "  lowest mV        throttled");
 
   bool pass = true;
+  struct Bound {
+    double mhz;
+    unsigned rail;
+    double adaptive, bench, static_saved;
+    uint32_t static_codes;
+    uint64_t bench_failures;
+    double adaptive_stretched, bench_stretched, static_stretched, static_throttled;
+    double at_level2, at_level2_throttled;
+    int at_level2_offset;
+    uint64_t at_level2_failures;
+  };
+  std::vector<Bound> table;
   for (double mhz : resonances) {
     const uint32_t base_ctrl = kEnBlock | kEnTherm | kEnVfseq | kEnAlloc;
 
-    // Fixed run, droop response and adaptive guardband off
-    TopEnv fixed_env(args);
-    Workload fixed_workload;
     std::vector<uint32_t> guard(kNumRails, 0);
-    Window fixed;
-    fixed_env.checker->set_timing_check(false);
-    if (start(fixed_env, mhz, base_ctrl, fixed_workload)) {
-      fixed = fixed_guardband(fixed_env, length, guard);
-    }
-    pass &= h.check(fixed_env.h.failures() == 0, "%.0f MHz fixed run: %llu failed checks", mhz,
-                    static_cast<unsigned long long>(fixed_env.h.failures()));
-
-    // Adaptive run, the same workload and seed
-    TopEnv adaptive_env(args);
-    for (unsigned r = 0; r < kNumRails; ++r) {
-      adaptive_env.fuse_agb_max[r] = 0;
-      adaptive_env.fuse_agb_min[r] = -static_cast<int32_t>(kGuardMax);
-    }
-    Workload adaptive_workload;
-    std::vector<int> offset(kNumRails, 0);
-    uint64_t adaptive_failures = 0;
-    Window adaptive;
-    program_adaptive(adaptive_env);
-    if (start(adaptive_env, mhz, base_ctrl | kEnDroop | kEnAgb, adaptive_workload)) {
-      adaptive = adaptive_guardband(adaptive_env, length, offset, adaptive_failures);
-    }
-    pass &= h.check(adaptive_env.h.failures() == 0, "%.0f MHz adaptive run: %llu failed checks", mhz,
-                    static_cast<unsigned long long>(adaptive_env.h.failures()));
+    const Window fixed = static_run(args, mhz, base_ctrl, false, length, guard, h, pass);
+    const Adaptive adaptive =
+        adaptive_run(args, mhz, base_ctrl | kEnDroop | kEnAgb, length, false, Level1::kReset, h, pass);
 
     for (unsigned r = 0; r < kNumRails; ++r) {
-      const double saved = fixed.mean_mv[r] - adaptive.mean_mv[r];
-      char line[240];
+      const double saved = fixed.mean_mv[r] - adaptive.window.mean_mv[r];
+      char line[280];
       std::snprintf(line, sizeof(line),
-                    "%13.0f  %4u  %11u  %6.1f (%6.1f) %6.1f (%6.1f) %5.1f (%5.1f)  %6d  %17llu  %5.1f / %5.1f",
-                    mhz, r, guard[r], fixed.mean_mv[r], fixed.vreg_mv[r], adaptive.mean_mv[r],
-                    adaptive.vreg_mv[r], saved, fixed.vreg_mv[r] - adaptive.vreg_mv[r], offset[r],
-                    static_cast<unsigned long long>(adaptive_failures), fixed.lowest_mv[r],
-                    adaptive.lowest_mv[r]);
+                    "%13.0f  %4u  %11u  %6.1f (%6.1f) %6.1f (%6.1f) %5.1f (%5.1f)  %6d  %17llu  %5.1f / %5.1f"
+                    "  %8.1f%%",
+                    mhz, r, guard[r], fixed.mean_mv[r], fixed.vreg_mv[r], adaptive.window.mean_mv[r],
+                    adaptive.window.vreg_mv[r], saved, fixed.vreg_mv[r] - adaptive.window.vreg_mv[r],
+                    adaptive.offset[r], static_cast<unsigned long long>(adaptive.failures),
+                    fixed.lowest_mv[r], adaptive.window.lowest_mv[r], 100.0 * adaptive.window.throttled[r]);
       report_env.report(line);
       pass &= h.check(saved >= kTargetMv, "%.0f MHz rail %u: adaptive %.1f mV below the fixed guardband",
                       mhz, r, saved);
     }
-    pass &= h.check(adaptive_failures == 0, "%.0f MHz: no timing failure with the adaptive guardband (%llu)",
-                    mhz, static_cast<unsigned long long>(adaptive_failures));
+    pass &= h.check(adaptive.failures == 0, "%.0f MHz: no timing failure with the adaptive guardband (%llu)",
+                    mhz, static_cast<unsigned long long>(adaptive.failures));
+
+    if (!bounds) continue;
+    bool bound_pass = true;
+    const Adaptive bench =
+        adaptive_run(args, mhz, base_ctrl | kEnDroop | kEnAgb, bound_length, true, Level1::kReset, h, bound_pass);
+    std::vector<uint32_t> static_guard(kNumRails, 0);
+    const Window floor =
+        static_run(args, mhz, base_ctrl | kEnDroop, true, bound_length, static_guard, h, bound_pass);
+    const Adaptive level2 =
+        adaptive_run(args, mhz, base_ctrl | kEnDroop | kEnAgb, length, false, Level1::kAtLevel2, h, bound_pass);
+    pass &= bound_pass;
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      table.push_back(Bound{mhz, r, fixed.mean_mv[r] - adaptive.window.mean_mv[r],
+                            fixed.mean_mv[r] - bench.window.mean_mv[r], fixed.mean_mv[r] - floor.mean_mv[r],
+                            static_guard[r], bench.failures, adaptive.window.stretched[r],
+                            bench.window.stretched[r], floor.stretched[r], floor.throttled[r],
+                            fixed.mean_mv[r] - level2.window.mean_mv[r], level2.window.throttled[r],
+                            level2.offset[r], level2.failures});
+    }
+  }
+
+  if (bounds) {
+    report_env.report("");
+    report_env.report("Bounds, die voltage saved against the fixed guardband in mV");
+    report_env.report("(a) adaptive run, (b) the same with the bench stretch at the sensor sample,");
+    report_env.report("(c) smallest static guardband without failures, droop response on and lm_agb off");
+    report_env.report("Stretched and throttled are shares of the core cycles of each measurement");
+    report_env.report(
+        "resonance MHz  rail  (a) saved  stretched  (b) saved  stretched  failures  (c) saved  codes  stretched"
+        "  throttled");
+    for (const Bound& b : table) {
+      char line[200];
+      std::snprintf(line, sizeof(line), "%13.0f  %4u  %9.1f  %8.1f%%  %9.1f  %8.1f%%  %8llu  %9.1f  %5u  %8.1f%%  %8.1f%%",
+                    b.mhz, b.rail, b.adaptive, 100.0 * b.adaptive_stretched, b.bench, 100.0 * b.bench_stretched,
+                    static_cast<unsigned long long>(b.bench_failures), b.static_saved, b.static_codes,
+                    100.0 * b.static_stretched, 100.0 * b.static_throttled);
+      report_env.report(line);
+    }
+    report_env.report("");
+    report_env.report("Adaptive run with both levels at 4 and 5 codes above need, reported only");
+    report_env.report("resonance MHz  rail  saved mV  offset  failures  throttled");
+    for (const Bound& b : table) {
+      char line[160];
+      std::snprintf(line, sizeof(line), "%13.0f  %4u  %8.1f  %6d  %8llu  %8.1f%%", b.mhz, b.rail, b.at_level2,
+                    b.at_level2_offset, static_cast<unsigned long long>(b.at_level2_failures),
+                    100.0 * b.at_level2_throttled);
+      report_env.report(line);
+    }
   }
   report_env.report(pass ? "guardband target met" : "guardband target missed");
   h.check(pass, "guardband target");
   return report_env.finish();
 }
 
-int guardband_full(const TestArgs& args) {
-  return guardband_run(args, {50.0, 100.0, 150.0}, RunLength{40, 200, 600});
+// The bound runs use the short lengths, which keeps make guardband near an
+// hour on two cores.
+constexpr RunLength kFullLength{40, 200, 600};
+constexpr RunLength kShortLength{20, 60, 300};
+
+int guardband_full(const TestArgs& args, double mhz) {
+  return guardband_run(args, {mhz}, kFullLength, true, kShortLength);
 }
 
 int guardband_short(const TestArgs& args) {
-  return guardband_run(args, {100.0}, RunLength{20, 60, 300});
+  return guardband_run(args, {100.0}, kShortLength, false, kShortLength);
 }
 
-RegisterTest register_guardband("guardband", guardband_full);
+// One resonance with its bounds and the short lengths, for iteration
+int guardband_bounds(const TestArgs& args, double mhz) {
+  return guardband_run(args, {mhz}, kShortLength, true, kShortLength);
+}
+
+// SAG WITH A LOW IR GAIN
+// The IR gain of every rail is programmed 20% low, so the rail model
+// underestimates the sag of a heavy phase. The vector phase then holds the
+// rail in droop past the baseline freeze. The adaptive guardband must raise
+// the offset before tracking takes the sag into the thresholds, with no
+// timing failure.
+int guardband_ir_low(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    env.fuse_agb_max[r] = 0;
+    env.fuse_agb_min[r] = -static_cast<int32_t>(kGuardMax);
+    env.cfg.ir_gain[r] = env.cfg.ir_gain[r] * 4 / 5;
+  }
+  program_droop(env, Level1::kReset);
+  Workload resonant, heavy;
+  if (!h.check(env.load_workload("vector", heavy), "vector workload loaded")) return env.finish();
+  if (!start(env, 100.0, kEnBlock | kEnTherm | kEnVfseq | kEnAlloc | kEnDroop | kEnAgb, resonant)) {
+    return env.finish();
+  }
+  const RunLength length{20, 40, 300};
+  const Adaptive before = adaptive_guardband(env, length, false);
+  h.check(before.failures == 0, "no timing failure on the resonant workload (%llu)",
+          static_cast<unsigned long long>(before.failures));
+  std::vector<uint32_t> ups(kNumRails);
+  for (unsigned r = 0; r < kNumRails; ++r) ups[r] = env.read(LM_AGB_RAIL_STEPS(r)) & 0xFFFF;
+
+  const uint64_t failures = env.plant->timing_failures();
+  env.plant->set_workload(&heavy);
+  h.step(3 * kAgbWindow * env.cfg.interval_cycles);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    const int offset = static_cast<int8_t>(env.read(LM_AGB_RAIL(r)) & LM_AGB_RAIL_OFFSET_MASK);
+    const uint32_t steps_up = env.read(LM_AGB_RAIL_STEPS(r)) & 0xFFFF;
+    h.note("rail %u: offset %d before the heavy phase, %d after, steps up %u", r, before.offset[r], offset,
+           steps_up - ups[r]);
+    h.check(offset > before.offset[r] && steps_up > ups[r], "rail %u: the offset rises in the heavy phase", r);
+  }
+  h.check(env.plant->timing_failures() == failures, "no timing failure in the heavy phase (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures() - failures));
+  return env.finish();
+}
+
+RegisterTest register_guardband_50("guardband_50", [](const TestArgs& a) { return guardband_full(a, 50); });
+RegisterTest register_guardband_100("guardband_100", [](const TestArgs& a) { return guardband_full(a, 100); });
+RegisterTest register_guardband_150("guardband_150", [](const TestArgs& a) { return guardband_full(a, 150); });
+RegisterTest register_guardband_ir_low("guardband_ir_low", guardband_ir_low);
 RegisterTest register_guardband_short("guardband_short", guardband_short);
+RegisterTest register_bounds_50("guardband_bounds_50", [](const TestArgs& a) { return guardband_bounds(a, 50); });
+RegisterTest register_bounds_100("guardband_bounds_100", [](const TestArgs& a) { return guardband_bounds(a, 100); });
+RegisterTest register_bounds_150("guardband_bounds_150", [](const TestArgs& a) { return guardband_bounds(a, 150); });
 
 }  // namespace
 }  // namespace lm

@@ -1,9 +1,11 @@
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <string>
 
 #include "lm_regs.h"
 #include "top_env.h"
+#include "top_newunits.h"
 
 namespace lm {
 namespace {
@@ -169,7 +171,96 @@ int stagger_switch(const TestArgs& args) {
   return env.finish();
 }
 
+// CLIMB UNDER HELD DROOP
+// Every core under the vector workload climbs from the lowest ratio to 140
+// and then to 164, with switching clock generators and lm_agb on at its
+// reset configuration. At the reset guardband the vector workload holds
+// every rail in level-1 droop, which holds every increase. The residency
+// rule of lm_agb then steps the offset up once per window until the droop
+// ends, so every core must reach its target within the bound of the V-F
+// sequencer document (Increases under held droop).
+constexpr int32_t kClimbFuseMax = 16;
+constexpr int32_t kClimbFuseMin = -12;
+
+int climb_vector(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  Workload heavy;
+  if (!env.load_workload("vector", heavy)) return env.finish();
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    env.fuse_agb_max[r] = kClimbFuseMax;
+    env.fuse_agb_min[r] = kClimbFuseMin;
+  }
+  env.plant->set_clk_mode(ClkMode::kSwitch);
+  env.plant->set_workload(&heavy);
+  const uint32_t lowest = env.cfg.tables[0].ratio[0];
+  env.cfg.request.assign(kNumCores, lowest);
+  if (!env.bring_up(kEnBlock | kEnDroop | kEnTherm | kEnVfseq | kEnAlloc | kEnAgb)) return env.finish();
+  if (!h.check(env.wait_settled(400000), "every core at ratio %u after bring-up", lowest)) return env.finish();
+
+  // Window and step of the reset configuration
+  const uint32_t agb_window = env.read(LM_AGB_WINDOW);
+  const uint64_t window = agb_window & LM_AGB_WINDOW_WINDOW_MASK;
+  const uint64_t step = (agb_window & LM_AGB_WINDOW_STEP_MASK) >> LM_AGB_WINDOW_STEP_SHIFT;
+  const uint64_t window_cycles = window * env.cfg.interval_cycles;
+
+  // Quiet windows at the lowest ratio bring the offset down from the fused
+  // maximum before the climb.
+  h.step(24 * window_cycles);
+  for (const uint32_t top : {140u, 164u}) {
+    int32_t lowest_offset = kClimbFuseMax;
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      const int32_t offset = static_cast<int8_t>(env.read(LM_AGB_RAIL(r)) & LM_AGB_RAIL_OFFSET_MASK);
+      lowest_offset = std::min(lowest_offset, offset);
+    }
+    // Bound: the windows that take the offset to the fused maximum, one more
+    // for the window in progress, and the climb itself at the reset pacing.
+    const uint64_t steps = step == 0 ? 0 : (kClimbFuseMax - lowest_offset + step - 1) / step;
+    const uint32_t stagger = env.read(LM_VF_STAGGER);
+    const uint64_t climb = static_cast<uint64_t>(kCoresPerRail) * ((stagger & 0xFFFF) + 2) *
+                           ((top - lowest + ((stagger >> 16) & 0xFF) - 1) / ((stagger >> 16) & 0xFF));
+    const uint64_t bound = (steps + 1) * window_cycles + climb + 20000;
+    h.note("climb to %u: lowest offset %d, %llu steps, bound %llu cycles", top, lowest_offset,
+           static_cast<unsigned long long>(steps), static_cast<unsigned long long>(bound));
+
+    const uint64_t failures = env.plant->timing_failures();
+    const uint64_t begin = h.cycle();
+    env.set_requests(std::vector<uint32_t>(kNumCores, top));
+    std::vector<uint64_t> reached(kNumCores, 0);
+    unsigned left = kNumCores;
+    while (left > 0 && h.cycle() - begin <= bound) {
+      h.step(256);
+      for (unsigned c = 0; c < kNumCores; ++c) {
+        if (reached[c] == 0 && env.checker->exposure(c) == top) {
+          reached[c] = h.cycle() - begin;
+          --left;
+        }
+      }
+    }
+    uint64_t last = 0;
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      if (reached[c] == 0) {
+        h.note("core %u at %u, CORE_FLAGS 0x%02x", c, env.checker->exposure(c), env.read(LM_CORE_FLAGS(c)));
+      }
+      last = std::max(last, reached[c]);
+    }
+    h.check(left == 0, "every core at ratio %u within %llu cycles (last %llu, %u left)", top,
+            static_cast<unsigned long long>(bound), static_cast<unsigned long long>(last), left);
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      const uint32_t steps_word = env.read(LM_AGB_RAIL_STEPS(r));
+      h.note("rail %u: offset %d, steps up %u down %u", r,
+             static_cast<int8_t>(env.read(LM_AGB_RAIL(r)) & LM_AGB_RAIL_OFFSET_MASK), steps_word & 0xFFFF,
+             steps_word >> 16);
+    }
+    h.check(env.plant->timing_failures() == failures, "no timing failure in the climb to %u (%llu)", top,
+            static_cast<unsigned long long>(env.plant->timing_failures() - failures));
+    h.step(4 * window_cycles);
+  }
+  return env.finish();
+}
+
 RegisterTest register_current_step("current_step", current_step);
+RegisterTest register_climb_vector("climb_vector", climb_vector);
 RegisterTest register_stagger_switch("stagger_switch", stagger_switch);
 RegisterTest register_current_step_short("current_step_short", current_step_short);
 

@@ -165,3 +165,52 @@ Second review
      - ``regs_didt_agb_default`` (16 requesters, cost 10, refill 3, B - L = 54:
        capacity 10 rejected, 12 accepted); ``top_didt_review`` (the accepted
        set meets its bound with every requester raised at once)
+
+Guardband review
+----------------
+
+The rows below concern the work on the guardband target and the adaptive
+guardband rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-1
+     - The first draft cut the stretch to one cycle to recover the missing
+       guardband, but the first droop bottoms before even a two-cycle
+       response at 100 and 150 MHz, and the saving rising with the resonance
+       is not a latency effect.
+     - high
+     - Three bounds are measured per resonance first (the adaptive run, the
+       same with a stretch at the sensor sample in the plant, and the best
+       static guardband with the droop response on), and the change follows
+       what they show limits the figure.
+     - the bound runs in ``make guardband`` and the guardband target run
+   * - RV-3
+     - A heavy phase holds the die 20 mV below the regulator. Level 1 holds,
+       the baseline freeze times out, tracking absorbs the sag, the
+       thresholds sit 20 mV low and the droops they then catch fail timing.
+     - high
+     - A freeze timeout with the rail still in droop counts as a full-window
+       hold in ``lm_agb``, which steps up at the next tick, before tracking
+       resumes.
+     - ``top_guardband_ir_low`` (resonant run with the IR gain 20% low, then
+       a vector phase, the offset rises and no timing failure); ``agb_*``
+       (a timeout in droop steps up); ``snsif_*`` (the timeout pulse)
+   * - RV-4
+     - Counting level-1 and level-2 edges counts a deep droop twice and makes
+       ``lm_agb`` regulate the throttle rate. A rail in level 1 for all but
+       one cycle of a window counts one edge and steps down.
+     - medium
+     - The rate count takes level-2 starts once per burst and re-arms after a
+       quiet gap. Level 1 is seen through a residency count of the cycles in
+       droop.
+     - ``agb_default``, ``agb_min``, ``agb_max`` (a deep droop counts once, a
+       burst of rings counts once, a window held but for one cycle steps
+       up); ``top_climb_vector``

@@ -2,9 +2,12 @@ Adaptive guardband
 ==================
 
 ``lm_agb`` trims the voltage guardband of each rail to the droops the rail
-actually sees. It counts the clock-stretch starts of the rail over a window
-of control intervals and, at the end of the window, moves a signed offset by
-one step. Few stretches lower the offset and many raise it. ``lm_vfseq`` adds
+actually sees. Over a window of control intervals it counts the droop bursts
+that start a clock stretch and the cycles the rail spends in droop, and at
+the end of the window it moves a signed offset by one step. A window with
+few bursts lowers the offset. Many bursts, a rail held in droop for most of
+the window, or a droop that outlasts the baseline freeze of the sensors
+raise it. ``lm_vfseq`` adds
 the offset to the static guardband of the rail in every voltage target, so a
 quiet rail runs at a lower voltage and a noisy one gets its margin back.
 
@@ -77,10 +80,19 @@ Ports
      - in
      - rails
      - a core of the rail is stretching
+   * - ``droop_agb_droop_q``
+     - in
+     - rails
+     - the rail is in droop at either level (``droop_units_rail_droop_q``)
    * - ``snsif_agb_blind_q``
      - in
      - rails
      - no sensor of the rail is enabled and warm (``snsif_regs_stat_q.blind``)
+   * - ``snsif_agb_timeout_q``
+     - in
+     - rails
+     - the baseline freeze of the rail ran out with the rail still in droop,
+       one-cycle pulse
    * - ``vfseq_agb_fault_q``
      - in
      - rails
@@ -118,12 +130,12 @@ Configuration
      - intervals per window
    * - ``low_target``
      - 16
-     - 2
-     - a window with fewer stretch starts may step down
+     - 16
+     - a window with fewer counted bursts may step down
    * - ``high_target``
      - 16
-     - 16
-     - a window with more stretch starts steps up
+     - 32
+     - a window with more counted bursts steps up
    * - ``step``
      - 4
      - 1
@@ -132,6 +144,20 @@ Configuration
      - 8
      - 4
      - windows without a step down after a step up
+   * - ``quiet_gap``
+     - 8
+     - 16
+     - cycles out of droop that re-arm the burst count
+   * - ``residency``
+     - 8
+     - 224
+     - share of a window in droop or stretch, in 1/256, above which the
+       window steps up
+
+``quiet_gap`` and ``residency`` are in ``AGB_BURST``, the other fields in
+``AGB_WINDOW`` and ``AGB_TARGET``. The reset ``quiet_gap`` of 16 cycles is
+longer than one period of a 50 MHz ring (10.7 cycles), so the rings of one
+burst are one start down to that resonance.
 
 ``lm_regs`` rejects an apply with ``window`` = 0 or ``low_target`` above
 ``high_target``. The unit still has a defined result for both. With
@@ -140,21 +166,48 @@ Configuration
 Counting
 --------
 
-Each rail keeps three terms of the window in progress. All of them are
-updated at the end of every cycle ``t``:
+Each rail keeps five terms of the window in progress. All of them are
+updated at the end of every cycle ``t``, with ``quiet(t)`` true when both
+``droop_agb_droop_q[r](t)`` and ``droop_agb_stretch_q[r](t)`` are low:
 
-- ``count``, 16 bits, adds one when ``droop_agb_mitig_q[r](t)`` is high and
-  saturates at 65535;
-- ``stretch_all`` is cleared by any cycle in which
-  ``droop_agb_stretch_q[r](t)`` is low, so at a window end it is the AND of the
-  stretch input over every cycle of the window;
+- ``count``, 16 bits, adds one for a burst start and saturates at 65535. A
+  burst start is a cycle with ``droop_agb_mitig_q[r](t)`` high while
+  ``armed`` is set;
+- ``armed`` is cleared by a burst start and set at the end of any cycle in
+  which ``quiet(t)`` holds and the quiet run (below) plus one is at least
+  ``quiet_gap``, or in every cycle when ``quiet_gap`` is 0;
+- the quiet run counts the consecutive ``quiet`` cycles before ``t``,
+  saturating at 255, and is cleared by a cycle that is not quiet;
+- ``balance``, signed and wide enough never to wrap, adds ``256 - residency``
+  in a cycle that is not quiet and subtracts ``residency`` in a quiet cycle;
+- ``sag`` is set by a cycle with ``snsif_agb_timeout_q[r](t)`` high;
 - ``hold_seen`` is set by any cycle in which the rail is held (see Hold
   causes).
 
+``armed`` and the quiet run are not tied to the window. They run on through
+ticks, holds and window ends, and ``armed`` is 1 after reset. The other terms
+restart at every window end and every held tick.
+
+A droop that takes the rail into level 1, then level 2 and back is one
+start, because level-1 droop is not quiet, and a ring that releases and
+raises the stretch inside one burst is one start as long as its gaps are
+shorter than ``quiet_gap``. Level-1 droop is never counted as a start, so a
+deep droop is not counted twice and the unit does not regulate the rate of
+level-1 throttling. A rail that sits in droop, or a core that stretches
+without end, starts nothing, and the balance is what sees it. At a window
+end the balance is above zero exactly when the cycles that were not quiet
+are more than ``residency / 256`` of the window's cycles, tick cycle
+included, so a window held in droop for all but one
+cycle passes any ``residency`` below 256 once it is longer than 256 cycles.
+
+A baseline freeze that runs out while the rail is still in droop means the
+droop is a sag that tracking is about to take into the thresholds. The unit
+treats it as a window held in droop and steps up at the next tick, without
+waiting for the window to end, so the voltage rises before the baselines
+have absorbed the sag.
+
 A pulse in the tick cycle that ends a window is counted in that window, and a
-pulse in the cycle after it is counted in the next one. A rail that stretches
-through a whole window has no stretch start to count, which is why
-``stretch_all`` is taken as a count over the high target.
+pulse in the cycle after it is counted in the next one.
 
 Window decision
 ---------------
@@ -162,15 +215,15 @@ Window decision
 At every tick each rail is first checked for a hold. ``held`` is
 ``hold_seen`` including the tick cycle itself. A held rail takes the hold
 values below and nothing else happens to it at that tick. For a rail that is
-not held, ``count`` and ``stretch_all`` include the tick cycle, and
+not held, ``count``, ``balance`` and ``sag`` include the tick cycle, and
 ``position`` counts the intervals of the window so far:
 
 .. code-block:: text
 
    lo        = max(fuse_min[r], -guardband[r])
    lo        = fuse_max[r] if lo > fuse_max[r]
-   end       = position + 1 >= window
-   up        = stretch_all | (count > high_target)
+   end       = (position + 1 >= window) | sag
+   up        = sag | (balance > 0) | (count > high_target)
    down      = !up & (count < low_target) & (holddown == 0)
 
 At a window end (``end``):
@@ -181,11 +234,11 @@ At a window end (``end``):
    down:     offset' = max(offset - step, lo)            holddown' = max(holddown - 1, 0)
    neither:  offset' = offset                            holddown' = max(holddown - 1, 0)
    then      offset' = max(offset', lo)
-   count status = count,  count' = 0,  stretch_all' = 1,  position' = 0
+   count status = count,  count' = 0,  balance' = 0,  sag' = 0,  position' = 0
 
 At a tick that does not end the window, ``position' = position + 1`` and
-``offset' = max(offset, lo)``, while ``count``, ``stretch_all`` and
-``holddown`` carry on.
+``offset' = max(offset, lo)``, while ``count``, ``balance`` and ``holddown``
+carry on.
 
 The window ends at the tick at which ``position + 1`` reaches ``window``. We
 compare with at least rather than equal, so a window shortened by an apply
@@ -195,7 +248,12 @@ running on until the 8-bit position wraps.
 A rail steps at most once per window and by at most ``step`` codes. The
 hold-down counter keeps a rail that just stepped up from stepping down for the
 next ``hold`` windows, and a window with a count from ``low_target`` to
-``high_target`` moves nothing.
+``high_target`` and a droop share at or below ``residency`` moves nothing.
+
+The balance decides the tick cycle with two compares of the registered
+balance in parallel, against ``-(256 - residency)`` and against
+``residency``, selected by the droop input of that cycle, so the tick path
+has no adder in front of the compare.
 
 Bounds
 ------
@@ -241,8 +299,8 @@ values at the tick that ends the interval:
 
 .. code-block:: text
 
-   offset' = fuse_max[r]   position' = 0   count' = 0   stretch_all' = 1
-   holddown' = 0           frozen = 1
+   offset' = fuse_max[r]   position' = 0   count' = 0   balance' = 0
+   sag' = 0                holddown' = 0   frozen = 1
 
 The count status and the step counts keep their values. The
 first interval without a hold starts a fresh window from the fused maximum,
@@ -289,19 +347,22 @@ flop outputs and the reset stays off the enable path. ``agb_regs_busy_q`` is
 high in ``T+1`` only, which is the done cycle of the unit, and is low in every
 tick cycle as long as ticks are at least two cycles apart.
 
-``count``, ``stretch_all`` and ``hold_seen`` are on the ungated clock. Each
-flop is enabled only in a cycle that can change it (a pulse, a cycle without
-stretch, a held cycle, or a tick).
+``count``, ``armed``, the quiet run, ``balance``, ``sag`` and ``hold_seen``
+are on the ungated clock. Each flop is enabled only in a cycle that can
+change it (a counted start, a re-arm, a droop cycle or a nonzero
+``residency``, a timeout pulse, a held cycle, or a tick).
 
 The lower bound ``lo`` of each rail depends only on the fuses and the active
 guardband, so it is registered on the ungated clock in the first cycle after
 reset and in every cycle in which ``regs_units_applied_q`` is high. It is
 therefore settled long before the next tick, and the value it holds at a tick
 is the ``lo`` of the rules above. The tick-cycle path then runs from the
-count flop through the 16-bit target compares and the candidate select into
-the offset and step-count flops, with both candidates clamped in parallel
-with the compares. In ``make synth`` the worst register data pin of the unit
-has +156.4 ps, and its clock-gate enable is not within a tenth of the period.
+count and balance flops through the 16-bit target compares and the 34-bit
+balance compares and the candidate select into the offset and step-count
+flops, with both candidates clamped in parallel with the compares. The
+figure of ``make synth`` on main (+156.4 ps on the worst register data pin
+of the unit) was taken before the balance compares were added and has not
+been measured again.
 
 Overrun
 -------
@@ -310,7 +371,8 @@ A tick in ``T+1``, while busy is high, is an overrun. The unit has no pass to
 drop, since it decides within the tick cycle, so it does not take that tick:
 
 - offset, window position, hold-down and status keep their values;
-- ``count``, ``stretch_all`` and ``hold_seen`` carry on as in any other cycle,
+- ``count``, ``balance``, ``sag``, ``armed`` and ``hold_seen`` carry on as in
+  any other cycle,
   so a pulse or a held cycle in ``T+1`` belongs to the interval that runs on to
   the next tick;
 - busy is low in ``T+2``, so a further tick in ``T+2`` is taken as usual.
@@ -334,9 +396,11 @@ from the second cycle on. ``lm_vfseq`` is still in its wait after reset then.
      - Reset value
    * - ``offset``
      - 0, then ``fuse_max[r]`` from the second cycle
-   * - ``position``, ``holddown``, ``count``
+   * - ``position``, ``holddown``, ``count``, quiet run, ``balance``
      - 0
-   * - ``stretch_all``, ``hold_seen``
+   * - ``sag``
+     - 0
+   * - ``armed``, ``hold_seen``
      - 1
    * - ``frozen``
      - 1
@@ -375,17 +439,27 @@ not depend on the state of this unit.
 Thresholds and targets
 ----------------------
 
-The offset settles where the rail's droops start stretches at the target
-rate, so the droop thresholds, not the unit, set how far a rail comes down.
-We keep these rules for firmware that enables the unit:
+The offset settles where the rail's bursts start stretches at the target
+rate and its droop share stays at or below ``residency``, so the droop
+thresholds, not the unit, set how far a rail comes down. We keep these rules
+for firmware that enables the unit:
 
-- The level-1 margins should not be above the level-2 ones. A rail trimmed
-  to its level-2 thresholds otherwise sits inside the level-1 band, where it
-  is throttled without a stretch, the unit counts nothing and every voltage
-  decrease waits for the droop to end.
-- ``low_target`` must be above the stretch starts that the workload's own
-  droops cause at any guardband, or the offset never leaves the fused
-  maximum. ``high_target`` bounds the stretch rate that is accepted.
+- A rail trimmed into its level-1 band holds level 1, and the residency rule
+  steps it back up. With the reset level-1 margins (assert 8 codes above
+  need, release at 10) the rail's quiet voltage therefore stays near the
+  level-1 release, about 2 codes below the smallest fixed guardband on the
+  resonant-droop workload. Firmware that wants the deeper trim sets the
+  level-1 margins at or below the level-2 ones.
+- ``low_target`` must be above the bursts that the workload's own droops
+  start at any guardband, or the offset never leaves the fused maximum. The
+  resonant-droop workload bursts four times in a window of 16 intervals and
+  counts 1 to 10 starts a window, so the earlier reset targets of 2 and 16
+  held the offset at the fused maximum. The reset targets are 16 and 32. A
+  rail with up to one burst an interval steps down, and one with more than
+  two an interval steps up.
+- ``residency`` at 224 accepts a rail in droop for up to seven eighths of a
+  window, which the bursts of a trimmed rail never reach, and steps up a
+  rail held in droop, which holds every frequency increase of its cores.
 - The level-2 assert margin must cover the fall of a droop in the three
   cycles from the sensor sample to the stretch. A droop that falls faster is
   never stretched, and the static guardband plus the offset must cover it.
@@ -408,12 +482,15 @@ each on every rail:
   window end it moves by at most ``step`` codes or to ``lo``;
 - ``steps_up`` and ``steps_down`` move only at a window end, by one, never
   both, and in the direction the offset moved;
+- a freeze timeout seen in the interval of a rail that is not held ends the
+  window at that tick and raises the offset, unless it is at ``fuse_max`` or
+  the step is zero (``a_sag_steps_up``);
 - busy is high exactly in the cycle after each tick that is taken, and low in
   every tick cycle (``a_no_overrun``, turned off by ``+lm_early_ticks`` in the
   unit testbench, which overruns on purpose).
 
-The checker keeps its own copy of the window position and hold flags, taken
-from the unit's inputs.
+The checker keeps its own copy of the window position, the hold flags and
+the timeout flags, taken from the unit's inputs.
 
 Unit testbench
 --------------
@@ -434,8 +511,20 @@ The directed tests are these:
   ``fuse_max``, with ``fuse_max`` below minus the guardband, with the widest
   bounds and largest step, and with a zero step;
 - steps up on a count over ``high_target`` and not on one equal to it, on a
-  whole window of stretch and not on a window missing one cycle of it, the
-  hold-down after a step up and the clamp at ``fuse_max``;
+  whole window of stretch and not on a window missing one cycle of it at a
+  ``residency`` of 255, the hold-down after a step up and the clamp at
+  ``fuse_max``;
+- a deep droop (droop, a stretch start inside it, droop again) counted once,
+  a burst of ten rings with gaps of 6 quiet cycles counted once, gaps one
+  cycle short of ``quiet_gap`` not re-arming and gaps of ``quiet_gap``
+  re-arming, and every start counted at a ``quiet_gap`` of 0;
+- a window held in droop but for its first cycle or its tick cycle stepping
+  up at a ``residency`` of 224, a droop share equal to the residency not
+  stepping up and one cycle more stepping up, and a single droop cycle
+  stepping up at a ``residency`` of 0;
+- a freeze timeout in droop in the middle of a window stepping up at the
+  next tick, with the hold-down after it, a timeout on a rail held at the
+  same tick taking the fused maximum, and a timeout in the tick cycle;
 - each hold cause for one cycle in the middle of a window, in a tick cycle
   and over several intervals, with the restart from ``fuse_max``;
 - configuration applied at ticks in the middle of a window, a window
@@ -446,12 +535,14 @@ The directed tests are these:
   that runs on, and three ticks in a row, of which the first and the third are
   taken.
 
-The random test then draws fuses, configurations applied at ticks, interval
-lengths, pulse rates, stretch runs, every hold cause, ``test_mode``, resets
-and, after 3% of the ticks, a second tick in the busy cycle. The run fails
-unless every kind of step, clamp, hold, raise, stretch step, hold-down block
-and saturation was reached at least once, and unless more than 100 ticks fell
-in a busy cycle.
+The random test then draws fuses, configurations applied at ticks (with
+``quiet_gap`` and ``residency``), interval lengths, pulse rates, stretch
+runs, droop rates, timeouts, every hold cause, ``test_mode``, resets and,
+after 3% of the ticks, a second tick in the busy cycle. The run fails unless
+every kind of step, clamp, hold, raise, residency step, timeout window end,
+start that found the count disarmed, hold-down block and saturation was
+reached at least once, and unless more than 100 ticks fell in a busy
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -477,19 +568,23 @@ Results
 -------
 
 The three tests pass (``make build/results/agb_default.res`` and likewise for
-``agb_min`` and ``agb_max``). They were also run against three one-line
-faults in the unit, a compare of ``count`` at or above the high target, no
-raise to ``lo`` and a ``stretch_all`` that is not restarted at a window end.
-Each fault was caught by the model comparison, and the missing raise also
-by ``a_offset_above_lo``.
+``agb_min`` and ``agb_max``). Before the burst and residency rules they were
+also run against three one-line faults in the unit, a compare of ``count``
+at or above the high target, no raise to ``lo`` and a stretch term that is
+not restarted at a window end. Each fault was caught by the model
+comparison, and the missing raise also by ``a_offset_above_lo``. The rules
+were then checked the same way with ``agb_default`` against three more: a
+count that never disarms, a residency compare at or above the share, and a
+freeze timeout that does not end the window. Each was caught by the model
+comparison and by a directed test (a burst of rings counts once, a share
+equal to the residency does not step up, a freeze timeout in droop steps up
+at the next tick).
 
 The top-level tests run the unit inside ``lm_top`` against the reference
 model and the plant. ``top_agb_quiet_down``, ``top_agb_stretch_up``,
-``top_agb_commanded`` and ``top_agb_stretch_rate`` pass. ``top_agb_hold`` is
-listed in ``dv/known_failing.txt``. Its one mismatch is the regulator-fault
-bit of ``RAIL_FLAGS`` read just after the late acknowledge, which the
-sequencer drives, while the guardband fields of every read agree with the
-model.
+``top_agb_hold``, ``top_agb_commanded`` and ``top_agb_stretch_rate`` pass with
+the burst and residency rules, each run on its own with
+``make build/results/NAME.res``.
 
 Guardband target
 ~~~~~~~~~~~~~~~~

@@ -409,6 +409,35 @@ with clock generators that switch at the request could not be run yet.
 We have not run the plant to confirm that these values give no timing
 failure with the full default workload.
 
+Increases under held droop
+--------------------------
+
+An increase request waits for a cycle after a cycle without rail droop, so a
+rail that holds droop holds every increase of its cores. With ``lm_agb``
+enabled and the rail not held, the residency rule of the adaptive guardband
+steps the offset up by ``step`` at every window end at which the rail was in
+droop for more than ``residency / 256`` of the window. Each step is a
+voltage increase, which droop does not hold. With ``o`` the offset when the
+droop begins, an increase therefore waits at most
+
+.. code-block:: text
+
+   (ceil((fuse_max - o) / step) + 1) * window * interval_cycles
+
+cycles for the droop to end, plus the regulator move of each step, as long
+as the rail leaves droop at the fused maximum. The extra window is the one in
+progress when the droop begins. A rail that still holds droop at the fused
+maximum waits for the droop itself, so the fused maximum has to cover the
+heaviest workload's droop. Once the droop ends the queue resumes with the
+spacing of Staggered increases.
+
+``top_climb_vector`` checks the bound. Every core runs the vector workload
+with switching clock generators, and climbs from ratio 40 to 140 and then to
+164 with ``lm_agb`` at its reset configuration, fused offsets from -12 to 16
+and the reset guardband. Every core must reach its target within the bound
+above plus the climb at the reset pacing and 20,000 cycles, with no timing
+failure.
+
 Table changes
 -------------
 

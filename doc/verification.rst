@@ -291,12 +291,16 @@ Tests
        frequency change, a violation with its interrupt and both clears
    * - adaptive guardband
      - ``top_agb_quiet_down``, ``top_agb_stretch_up``, ``top_agb_hold``,
-       ``top_agb_commanded``, ``top_agb_stretch_rate``
+       ``top_agb_commanded``, ``top_agb_stretch_rate``,
+       ``top_guardband_ir_low``
      - stepping down on a quiet rail to the fused minimum, one core
-       stretching often stepping the offset up, every hold cause (disable,
-       every sensor off, every sensor warming up, regulator fault), a
-       commanded 50 mV decrease and increase with no droop event, and the
-       stretch rate rising as the offset steps down
+       stretching every 40 cycles stepping the offset up, every hold cause
+       (disable, every sensor off, every sensor warming up, regulator fault),
+       a commanded 50 mV decrease and increase with no droop event, the
+       stretch rate rising as the offset steps down, and a resonant run at
+       100 MHz with the IR gain 20% low followed by three windows of the
+       vector workload, in which every rail's offset rises with no timing
+       failure
    * - new registers and apply
      - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
        ``top_stagger``
@@ -309,7 +313,7 @@ Tests
    * - plant
      - ``top_plant_check``, ``top_wrong_fuse``, ``top_wake_current``,
        ``top_current_step_short``, ``top_stagger_switch``,
-       ``top_guardband_short``
+       ``top_climb_vector``, ``top_guardband_short``
      - the plant against its own parameters (DC drop, resonance and a moved
        resonance, local drop of one looping core, sensor and thermal codes,
        telemetry, wake current only while granted), the characterization
@@ -320,7 +324,10 @@ Tests
        steps up to the covered figure with switching clock generators, a
        climb of every core from ratio 40 to 140 under the compute workload
        with switching clock generators at bring-up and three times more with
-       no timing failure, and the guardband target at 100 MHz
+       no timing failure, a climb from 40 to 140 and then to 164 under the
+       vector workload with ``lm_agb`` on, every core within the bound of
+       Increases under held droop in the V-F sequencer document, and the
+       guardband target at 100 MHz
    * - supervisor
      - ``top_safe_regs``, ``top_safe_vr_timeout``, ``top_safe_clk_timeout``,
        ``top_safe_tel_stale``, ``top_safe_therm``, ``top_safe_blind``,
@@ -617,19 +624,45 @@ Guardband and current steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make guardband`` runs the resonant-droop workload of each resonance (50,
-100 and 150 MHz) at ratio 120, with every rail's PDN at that resonance. For
+100 and 150 MHz) at ratio 120, with every rail's PDN at that resonance, each
+resonance as its own run (``make -j2 guardband`` runs two at once). For
 each, a fixed run with the droop response and ``lm_agb`` off bisects the
 static guardband of every rail at once, each rail on its own failures, for
 the smallest one whose 200 intervals record no timing failure, and measures
 that again. An adaptive run with the same workload and seed then enables the
 droop response and ``lm_agb`` at the reset guardband of 12 codes, fused
-maximum 0 and fused minimum -40. Its firmware sets both droop levels to
-assert 4 codes above need and release at 5, and ``lm_agb`` to a window of 16
-intervals, both targets at 32, step 1 and hold 4. After 600 intervals it
-measures 200 more. The target passes when every rail's mean die voltage is
-at least 30 mV below the fixed run's with no timing failure in the adaptive
-run. The report ``build/reports/guardband.txt`` gives the die and regulator
-means and the lowest die voltage per rail and resonance.
+maximum 0 and fused minimum -40. Its firmware sets level 2 to assert 4 codes
+above need and release at 5, keeps the reset level-1 margins (8 and 10) and
+the reset configuration of ``lm_agb`` (window 16, step 1, hold 4, targets 16
+and 32, quiet gap 16, residency 224). After 600 intervals it measures 200
+more. The target passes when every rail's mean die voltage is at least
+30 mV below the fixed run's with no timing failure in the adaptive run. The
+report ``build/reports/guardband.txt`` gives the die and regulator means,
+the lowest die voltage and the share of core cycles with a throttle level
+above 0 per rail and resonance.
+
+The same run then measures two bounds at the short lengths of
+``top_guardband_short`` (20 intervals to settle, 60 to measure and 300 to
+adapt):
+
+- (b) the adaptive run with a bench stretch in the plant. Each core also
+  stretches from the cycle the block registers a sensor code below the
+  core's level-2 assert threshold, holds while the code is below the release
+  threshold and for at least the stretch hold, with no vote and no pipeline.
+  The thresholds are computed from the baselines and needs read through the
+  status registers every 16 intervals. This is the droop response without
+  latency, a bench experiment that the product RTL has no switch for.
+- (c) the smallest static guardband with the droop response on and
+  ``lm_agb`` off, bisected for no timing failure as the fixed run is, with
+  the adaptive run's thresholds. A rail in droop keeps its higher code until
+  the droop ends, so this run does not wait for the rails to settle and
+  measures the voltage they hold. It is the lowest voltage any setting of
+  ``lm_agb`` could hold with these thresholds.
+
+Where (c) reaches the target and (a) does not, the control of ``lm_agb`` is
+what falls short, and where only (b) reaches it, the latency is. An adaptive
+run with both levels at 4 and 5 codes above need is reported beside them and
+not judged.
 
 ``make current_step`` sets the clock generators to switch at the request and
 steps every core from the idle workload to a scaled vector workload in one

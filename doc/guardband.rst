@@ -591,10 +591,10 @@ Guardband target
 
 ``make guardband`` compares the unit with the smallest fixed guardband that
 records no timing failure, on the resonant-droop workload at 50, 100 and
-150 MHz. The runs are described in Verification, under Guardband and
-current steps. Both droop levels assert 4 codes above need and release at
-5, and the unit runs a window of 16 intervals with both targets at 32, step
-1 and hold 4.
+150 MHz. The runs and their bounds are described in Verification, under
+Guardband and current steps. Level 2 asserts 4 codes above need and releases
+at 5, level 1 keeps its reset margins, and the unit keeps its reset
+configuration.
 
 .. list-table::
    :header-rows: 1
@@ -603,27 +603,33 @@ current steps. Both droop levels assert 4 codes above need and release at
      - Fixed guardband
      - Offset at the end
      - Die voltage saved
+     - Throttled core cycles
      - Timing failures
    * - 50 MHz
      - 12 codes
-     - -5 or -6
-     - 21.9 to 24.4 mV
+     - -1
+     - 4.2 to 4.5 mV
+     - 27.2% to 27.8%
      - 0
    * - 100 MHz
      - 13 or 14 codes
-     - -5
-     - 29.1 to 34.1 mV
+     - -1 or -2
+     - 9.1 to 14.7 mV
+     - 26.8% to 34.6%
      - 0
    * - 150 MHz
      - 15 codes
-     - -5
-     - 38.8 to 39.0 mV
+     - -1 or -2
+     - 18.9 to 19.2 mV
+     - 26.5% to 29.5%
      - 0
 
-The target of 30 mV on every rail is met at 150 MHz only.
-``top_guardband_short``, the 100 MHz case with shorter runs, saves 28.5 mV
-and is listed in ``dv/known_failing.txt``. The first droop of each burst
-falls about 30 mV before the stretch can start and is never stretched, so
-the adaptive rail keeps a static margin for it, and its quiet die voltage
-must stay above the level-2 release threshold. Both limits hold the offset
-near -5, while the fixed run at 50 MHz needs only 12 codes.
+The target of 30 mV on every rail is missed at every resonance.
+``top_guardband_short``, the 100 MHz case with shorter runs, saves 9.0 to
+9.8 mV and is listed in ``dv/known_failing.txt``. A rail trimmed by 30 mV
+sits inside its level-1 band with the reset level-1 margins and holds level
+1, and the residency rule steps it back up. With level 1 at the level-2
+margins the same run saves 24.1 to 24.3, 29.1 to 34.1 and 38.8 to
+39.0 mV, as before the burst and residency rules, because the quiet die must
+then stay above the level-2 release with room for the first droop of a
+burst, which falls about 30 mV before any response.

@@ -678,10 +678,12 @@ throttle does not shrink it.
      - Requirement
      - Measured
      - Target
-   * - guardband saved, die mean per rail, 50 / 100 / 150 MHz
+   * - guardband saved, die mean per rail, 50 / 100 / 150 MHz, reset
+       level-1 margins
      - at least 30 mV, no timing failure
-     - 21.9 to 24.4 mV, 29.1 to 34.1 mV and 38.8 to 39.0 mV, missed at 50
-       and 100 MHz, with no timing failure
+     - 4.2 to 4.5 mV, 9.1 to 14.7 mV and 18.9 to 19.2 mV, missed at every
+       resonance, with no timing failure and 26.5% to 34.6% of core cycles
+       throttled
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
@@ -700,32 +702,74 @@ resonance. The rest comes from the cycle-to-cycle noise of the cores' whole
 event counts, which rings a higher resonance more because its band is
 wider.
 
-The guardband target is met at 150 MHz and missed at 50 and 100 MHz:
+The bounds of each resonance, as die voltage saved against the fixed run
+(``make guardband``, range over the four rails):
 
-- The first droop of a burst falls about 30 mV within the three cycles from
-  the sensor sample to the stretch (from 926 to 895 mV at 50 MHz, and the
-  same fall in one cycle at 150 MHz), so it is never stretched. The adaptive
-  rail keeps a static margin for it, and saves only the part of the resonant
-  build-up that the stretch covers.
-- The quiet die sits about 8 mV below the regulator, and must stay above the
-  level-2 release margin with room for sensor noise. The offset therefore
-  ends at -5 or -6 from the reset guardband of 12, after 13 to 15 steps down
-  and 8 to 10 up.
-- With a level-2 margin of 3 codes, short runs at 150 MHz took the offset
-  to -5 and -6 and recorded 35 to 48 timing failures, in the first droops
-  of bursts. At 50 MHz the same margins saved 26.0 to 29.5 mV, still short
-  of the target.
+.. list-table::
+   :header-rows: 1
 
-The reset targets of ``lm_agb`` (2 and 16) keep the offset at the fused
-maximum on this workload, because its bursts start 5 to 10 stretches a
-window even at the reset guardband, and 10 to 30 once the offset is near
--5. Both targets are therefore 32. The level-1 margins are set equal to the
-level-2 ones.
-In short runs at 100 MHz with the reset level-1 margins (8 and 10 codes)
-the offset still reached -5, but the rail then held level 1 and its cores
-were throttled in 91% of the cycles of the adaptive run, against 28% with
-the margins above. A level-1 throttle starts no stretch, so ``lm_agb`` does
-not see it.
+   * - Resonance
+     - Fixed guardband
+     - (a) adaptive
+     - (b) bench stretch
+     - (c) static, droop response on
+     - Level 1 at level 2 (reported)
+   * - 50 MHz
+     - 12 codes
+     - 4.2 to 4.5 mV, offset -1
+     - 4.0 to 4.6 mV
+     - 28.7 to 29.3 mV at 0 codes
+     - 24.1 to 24.3 mV, offset -5
+   * - 100 MHz
+     - 13 or 14 codes
+     - 9.1 to 14.7 mV, offset -1 or -2
+     - 9.0 to 14.5 mV
+     - 34.4 to 39.4 mV at 0 codes
+     - 29.1 to 34.1 mV, offset -5
+   * - 150 MHz
+     - 15 codes
+     - 18.9 to 19.2 mV, offset -1 or -2
+     - 18.7 to 19.1 mV
+     - 43.9 to 44.6 mV at 0 codes
+     - 38.8 to 39.0 mV, offset -5
+
+No run recorded a timing failure. What the bounds show:
+
+- (b) equals (a) within a millivolt at every resonance, with the offset
+  where the adaptive run put it. Latency is not what limits the figure, so
+  neither a one-cycle stretch nor a fall-rate trigger was built.
+- (c) reaches 30 mV at 100 and 150 MHz only by holding the rail in droop. At
+  0 codes every core is throttled in every cycle and 15% to 62% of the core
+  cycles are stretched, and a rail in droop keeps its higher code, so the
+  die sits where the thresholds stop the decrease. At 50 MHz even that floor
+  is 29 mV, so no droop response with these thresholds takes back 30 mV at
+  50 MHz.
+- With the reset level-1 margins the fixed run's quiet die already sits at
+  the level-1 release (need plus 10 codes, less the IR drop, at 50 MHz). A
+  saving of 30 mV puts the quiet die 4 to 6 codes inside the level-1 band,
+  where the rail holds level 1. The residency rule then steps the offset back
+  up, which is what it is for, since a held droop also holds every frequency
+  increase. The offset ends at -1 or -2 after 9 to 11 steps up and 11 to 13
+  down, and the cores are throttled in 26.5% to 34.6% of the cycles. The
+  same run with ``residency`` at 255 ended at the same offsets (one-off short
+  run at 100 MHz, 9.0 to 9.8 mV).
+- With level 1 at the level-2 margins the rail can trim to the level-2
+  release, and the figures are those of the earlier ``lm_agb`` (24.1 to 24.3,
+  29.1 to 34.1 and 38.8 to 39.0 mV). The first droop of a burst falls about
+  30 mV within the three cycles from the sensor sample to the stretch, so
+  the quiet die must stay above the level-2 release with that much margin
+  below it. A one-off short run at 100 MHz with level 2 at 3 and 4 codes
+  saved 34.2 mV at offset -6 and recorded a timing failure, and its bench
+  stretch bound saved 33.8 to 34.5 mV with none.
+
+The figure is therefore limited by the droop thresholds and by the first
+droop, which falls before any response. Reducing the first droop itself
+would take a smaller current step at the start of a burst (vector issue
+ramped in over a resonance period, for example by the wake scheduler, or a
+throttle raised on the wake request before the burst), or a lower PDN
+impedance (more on-die decoupling). None of these is in the block or the
+plant. Two attempts were made, the reset configuration above and level 1
+at the level-2 margins, and the work stopped there.
 
 A climb of every core from ratio 40 to 140 under the compute workload with
 switching clock generators records no timing failure, at bring-up and after

@@ -416,9 +416,12 @@ An increase request waits for a cycle after a cycle without rail droop, so a
 rail that holds droop holds every increase of its cores. With ``lm_agb``
 enabled and the rail not held, the residency rule of the adaptive guardband
 steps the offset up by ``step`` at every window end at which the rail was in
-droop for more than ``residency / 256`` of the window. Each step is a
-voltage increase, which droop does not hold. With ``o`` the offset when the
-droop begins, an increase therefore waits at most
+droop for more than ``residency / 256`` of the window. Each step raises
+``Vreq``. While droop holds the increase queue, a raise of ``Vreq`` abandons
+the queue as a change of targets does, the rail waits for its open requests,
+and the raised code goes out at the boundary, since droop holds no voltage
+increase. With ``o`` the offset when the droop begins, an increase therefore
+waits at most
 
 .. code-block:: text
 

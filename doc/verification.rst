@@ -779,8 +779,16 @@ covered figure above, so the test does not show that the pacing is needed.
 In one-off runs under the vector workload at ratio 140 and 164 every rail
 held level-1 droop at the reset guardband once seven of its cores ran, and
 the last core of each rail stayed at ratio 40 for over a millisecond, since
-an increase waits for the end of droop. The test therefore uses the compute
-workload.
+an increase waits for the end of droop. ``top_stagger_switch`` therefore
+uses the compute workload, and ``top_climb_vector`` runs the vector
+workload with ``lm_agb`` on, whose residency rule steps the offset up once a
+window until the droop ends. Its first runs found that the steps did not
+reach the regulator. The rail waited in its increase queue for the end of
+the droop, an offset step is not a change of targets, so the queue was not
+abandoned, and the acknowledged code stayed at 204 while the offset rose
+from -2 to the fused maximum of 16. ``lm_vfseq`` now abandons a queue held
+by droop when ``Vreq`` rises, as the V-F sequencer document gives under
+Increases under held droop.
 
 ``top_droop_freq_change`` injects each of its droops under a clock request on
 rail 0 that reaches the new target. In a staggered climb the earlier requests

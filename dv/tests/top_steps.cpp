@@ -228,13 +228,24 @@ int climb_vector(const TestArgs& args) {
     env.set_requests(std::vector<uint32_t>(kNumCores, top));
     std::vector<uint64_t> reached(kNumCores, 0);
     unsigned left = kNumCores;
-    while (left > 0 && h.cycle() - begin <= bound) {
+    // The climb is followed to twice the bound, so a miss reports its time.
+    uint64_t next_note = 0;
+    while (left > 0 && h.cycle() - begin <= 2 * bound) {
       h.step(256);
       for (unsigned c = 0; c < kNumCores; ++c) {
         if (reached[c] == 0 && env.checker->exposure(c) == top) {
           reached[c] = h.cycle() - begin;
           --left;
         }
+      }
+      if (h.cycle() - begin >= next_note) {
+        next_note += window_cycles;
+        uint32_t lowest_ratio = top;
+        for (unsigned c = 0; c < kCoresPerRail; ++c) lowest_ratio = std::min(lowest_ratio, env.checker->exposure(c));
+        h.note("rail 0 after %llu cycles: offset %d, RAIL_FLAGS 0x%02x, acked code %u, lowest ratio %u",
+               static_cast<unsigned long long>(h.cycle() - begin),
+               static_cast<int8_t>(env.read(LM_AGB_RAIL(0)) & LM_AGB_RAIL_OFFSET_MASK), env.read(LM_RAIL_FLAGS(0)),
+               env.checker->acked_code(0), lowest_ratio);
       }
     }
     uint64_t last = 0;
@@ -244,7 +255,7 @@ int climb_vector(const TestArgs& args) {
       }
       last = std::max(last, reached[c]);
     }
-    h.check(left == 0, "every core at ratio %u within %llu cycles (last %llu, %u left)", top,
+    h.check(left == 0 && last <= bound, "every core at ratio %u within %llu cycles (last %llu, %u left)", top,
             static_cast<unsigned long long>(bound), static_cast<unsigned long long>(last), left);
     for (unsigned r = 0; r < kNumRails; ++r) {
       const uint32_t steps_word = env.read(LM_AGB_RAIL_STEPS(r));

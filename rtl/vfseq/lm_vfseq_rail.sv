@@ -588,7 +588,10 @@ module lm_vfseq_rail
           if (!queue_busy) begin
             desired_clear = 1'b1;
             state_d       = RAIL_UP;
-          end else if (leave_step && up_held) begin
+          end else if ((leave_step || raise_first) && up_held) begin
+            // A raise of Vreq while droop holds the queue is an offset step
+            // up, which may be what ends the droop, so the queue is abandoned
+            // and the raise goes out at the boundary.
             desired_clear = 1'b1;
             queue_clear   = 1'b1;
             state_d       = RAIL_UP;

@@ -1694,6 +1694,43 @@ bool test_agb_raise(Bench& b) {
   return b.errors_ == 0;
 }
 
+// An offset step up while a droop holds a staggered climb abandons the queue,
+// and the raise goes out during the droop with no increase.
+bool test_agb_raise_held(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  bring_up(b);
+  settle_low(b);
+  for (int c = 0; c < kCores; c++) b.clk_[c].lat_min = 5, b.clk_[c].lat_max = 10;
+  b.cfg_.incr_spacing = 40;
+  b.cfg_.incr_step = 16;
+  for (int c = 0; c < kCores; c++) b.target_[c] = 120;
+  clear_logs(b);
+  to_tick(b);
+  if (!wait_increases(b, 3, 4000)) b.error("agb_raise_held: no climb seen");
+  for (int r = 0; r < kRails; r++) b.droop_[r] = true;
+  b.step();
+  b.run(200);
+  const long increases = b.clk_increases_;
+  std::vector<size_t> acks(kRails);
+  std::vector<int> before(kRails);
+  for (int r = 0; r < kRails; r++) {
+    acks[r] = b.vr_ack_log_[r].size();
+    before[r] = b.vr_[r].vack;
+    b.cfg_.agb[r] += 5;
+  }
+  b.run(3000);
+  if (b.clk_increases_ != increases) b.error("agb_raise_held: increase during the droop");
+  for (int r = 0; r < kRails; r++) {
+    const auto& log = b.vr_ack_log_[r];
+    const bool raised = log.size() > acks[r] && log.back().second > before[r];
+    if (!raised) b.error("agb_raise_held: rail %d not raised during the droop", r);
+  }
+  for (int r = 0; r < kRails; r++) b.droop_[r] = false;
+  if (!b.settle(60000)) b.error("agb_raise_held: no settle");
+  b.check_settled("agb_raise_held settled ratio");
+  return b.errors_ == 0;
+}
+
 // An offset step down during a droop waits for the droop to end and for the
 // frequency decreases.
 bool test_agb_lower(Bench& b) {
@@ -1930,6 +1967,7 @@ int main(int argc, char** argv) {
   else if (test == "stagger_bringup") ok = test_stagger_bringup(b);
   else if (test == "floors") ok = test_floors(b);
   else if (test == "agb_raise") ok = test_agb_raise(b);
+  else if (test == "agb_raise_held") ok = test_agb_raise_held(b);
   else if (test == "agb_lower") ok = test_agb_lower(b);
   else if (test == "safe_rail") ok = test_safe_rail(b);
   else {

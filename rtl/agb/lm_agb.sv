@@ -107,15 +107,15 @@ module lm_agb
   // has been out of droop, with no core stretching, for quiet_gap cycles in
   // a row, so a ring that drops and raises the stretch inside one burst is
   // counted once.
-  logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_q;
-  logic [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_sum;
-  logic [NUM_RAILS-1:0]                  armed_q;
-  logic [NUM_RAILS-1:0][      GAP_W-1:0] quiet_q;
-  logic [NUM_RAILS-1:0]                  quiet;
-  logic [NUM_RAILS-1:0]                  start;
-  logic [NUM_RAILS-1:0]                  rearm;
-  logic [NUM_RAILS-1:0]                  restart;
-  decision_t [NUM_RAILS-1:0]             decision;
+  logic      [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_q;
+  logic      [NUM_RAILS-1:0][AGB_COUNT_W-1:0] count_sum;
+  logic      [NUM_RAILS-1:0]                  armed_q;
+  logic      [NUM_RAILS-1:0][      GAP_W-1:0] quiet_q;
+  logic      [NUM_RAILS-1:0]                  quiet;
+  logic      [NUM_RAILS-1:0]                  start;
+  logic      [NUM_RAILS-1:0]                  rearm;
+  logic      [NUM_RAILS-1:0]                  restart;
+  decision_t [NUM_RAILS-1:0]                  decision;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
@@ -165,7 +165,7 @@ module lm_agb
   balance_t [NUM_RAILS-1:0] balance_q;
   balance_t [NUM_RAILS-1:0] balance_next;
   logic     [NUM_RAILS-1:0] resident;
-  logic     [  SHARE_W:0]   share_rest;
+  logic     [    SHARE_W:0] share_rest;
   balance_t                 share_in;
   balance_t                 share_out;
 

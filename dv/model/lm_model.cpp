@@ -141,8 +141,10 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<uint32_t> need_lo = vfseq.need_lo;
   const std::vector<uint32_t> need_hi = vfseq.need_hi;
   const std::vector<bool> rail_droop = fast.rail_droop_q;
+  // A rail whose guardband offset the model has not decided has no decided
+  // voltage target either, so the stall check leaves it out as well.
   std::vector<bool> droop_known(size.rails);
-  for (int r = 0; r < size.rails; r++) droop_known[r] = fast.rail_known[r] && !fast.untracked;
+  for (int r = 0; r < size.rails; r++) droop_known[r] = fast.rail_known[r] && !fast.untracked && agb.known[r];
   std::vector<uint32_t> therm_level = therm.droop_level;
   std::vector<bool> therm_force = therm.force;
   const std::vector<uint32_t> rail_curr = pmeter.pub.rail_curr;

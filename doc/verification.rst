@@ -788,7 +788,10 @@ the droop, an offset step is not a change of targets, so the queue was not
 abandoned, and the acknowledged code stayed at 204 while the offset rose
 from -2 to the fused maximum of 16. ``lm_vfseq`` now abandons a queue held
 by droop when ``Vreq`` rises, as the V-F sequencer document gives under
-Increases under held droop.
+Increases under held droop. With that, ``top_climb_vector`` passes: every
+core was at ratio 140 by the sample 17,279 cycles after the request (bound
+183,120) with the offset raised from -2 to 2, and at 164 within 5,168
+cycles (bound 157,536), with no timing failure and no model mismatch.
 
 ``top_droop_freq_change`` injects each of its droops under a clock request on
 rail 0 that reaches the new target. In a staggered climb the earlier requests

@@ -166,7 +166,7 @@ burst are one start down to that resonance.
 Counting
 --------
 
-Each rail keeps five terms of the window in progress. All of them are
+Each rail keeps six terms of the window in progress. All of them are
 updated at the end of every cycle ``t``, with ``quiet(t)`` true when both
 ``droop_agb_droop_q[r](t)`` and ``droop_agb_stretch_q[r](t)`` are low:
 
@@ -252,8 +252,8 @@ next ``hold`` windows, and a window with a count from ``low_target`` to
 
 The balance decides the tick cycle with two compares of the registered
 balance in parallel, against ``-(256 - residency)`` and against
-``residency``, selected by the droop input of that cycle, so the tick path
-has no adder in front of the compare.
+``residency``, selected by whether that cycle is quiet, so the tick path has
+no adder in front of the compare.
 
 Bounds
 ------
@@ -458,8 +458,8 @@ for firmware that enables the unit:
   rail with up to one burst an interval steps down, and one with more than
   two an interval steps up.
 - ``residency`` at 224 accepts a rail in droop for up to seven eighths of a
-  window, which the bursts of a trimmed rail never reach, and steps up a
-  rail held in droop, which holds every frequency increase of its cores.
+  window, which the bursts alone do not reach, and steps up a rail held in
+  droop, which holds every frequency increase of its cores.
 - The level-2 assert margin must cover the fall of a droop in the three
   cycles from the sensor sample to the stretch. A droop that falls faster is
   never stretched, and the static guardband plus the offset must cover it.

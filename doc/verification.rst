@@ -365,12 +365,16 @@ Tests
        frequency change, a violation with its interrupt and both clears
    * - adaptive guardband
      - ``top_agb_quiet_down``, ``top_agb_stretch_up``, ``top_agb_hold``,
-       ``top_agb_commanded``, ``top_agb_stretch_rate``
+       ``top_agb_commanded``, ``top_agb_stretch_rate``,
+       ``top_guardband_ir_low``
      - stepping down on a quiet rail to the fused minimum, one core
-       stretching often stepping the offset up, every hold cause (disable,
-       every sensor off, every sensor warming up, regulator fault), a
-       commanded 50 mV decrease and increase with no droop event, and the
-       stretch rate rising as the offset steps down
+       stretching every 40 cycles stepping the offset up, every hold cause
+       (disable, every sensor off, every sensor warming up, regulator fault),
+       a commanded 50 mV decrease and increase with no droop event, the
+       stretch rate rising as the offset steps down, and a resonant run at
+       100 MHz with the IR gain 20% low followed by three windows of the
+       vector workload, in which every rail's offset rises with no timing
+       failure
    * - new registers and apply
      - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
        ``top_stagger``
@@ -383,7 +387,7 @@ Tests
    * - plant
      - ``top_plant_check``, ``top_wrong_fuse``, ``top_wake_current``,
        ``top_current_step_short``, ``top_stagger_switch``,
-       ``top_guardband_short``
+       ``top_climb_vector``, ``top_guardband_short``
      - the plant against its own parameters (DC drop, resonance and a moved
        resonance, local drop of one looping core, sensor and thermal codes,
        telemetry, wake current only while granted), the characterization
@@ -394,7 +398,10 @@ Tests
        steps up to the covered figure with switching clock generators, a
        climb of every core from ratio 40 to 140 under the compute workload
        with switching clock generators at bring-up and three times more with
-       no timing failure, and the guardband target at 100 MHz
+       no timing failure, a climb from 40 to 140 and then to 164 under the
+       vector workload with ``lm_agb`` on, every core within the bound of
+       Increases under held droop in the V-F sequencer document, and the
+       guardband target at 100 MHz
    * - supervisor
      - ``top_safe_regs``, ``top_safe_vr_timeout``, ``top_safe_clk_timeout``,
        ``top_safe_tel_stale``, ``top_safe_therm``, ``top_safe_blind``,
@@ -708,19 +715,45 @@ Guardband and current steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make guardband`` runs the resonant-droop workload of each resonance (50,
-100 and 150 MHz) at ratio 120, with every rail's PDN at that resonance. For
+100 and 150 MHz) at ratio 120, with every rail's PDN at that resonance, each
+resonance as its own run (``make -j2 guardband`` runs two at once). For
 each, a fixed run with the droop response and ``lm_agb`` off bisects the
 static guardband of every rail at once, each rail on its own failures, for
 the smallest one whose 200 intervals record no timing failure, and measures
 that again. An adaptive run with the same workload and seed then enables the
 droop response and ``lm_agb`` at the reset guardband of 12 codes, fused
-maximum 0 and fused minimum -40. Its firmware sets both droop levels to
-assert 4 codes above need and release at 5, and ``lm_agb`` to a window of 16
-intervals, both targets at 32, step 1 and hold 4. After 600 intervals it
-measures 200 more. The target passes when every rail's mean die voltage is
-at least 30 mV below the fixed run's with no timing failure in the adaptive
-run. The report ``build/reports/guardband.txt`` gives the die and regulator
-means and the lowest die voltage per rail and resonance.
+maximum 0 and fused minimum -40. Its firmware sets level 2 to assert 4 codes
+above need and release at 5, keeps the reset level-1 margins (8 and 10) and
+the reset configuration of ``lm_agb`` (window 16, step 1, hold 4, targets 16
+and 32, quiet gap 16, residency 224). After 600 intervals it measures 200
+more. The target passes when every rail's mean die voltage is at least
+30 mV below the fixed run's with no timing failure in the adaptive run. The
+report ``build/reports/guardband.txt`` gives the die and regulator means,
+the lowest die voltage and the share of core cycles with a throttle level
+above 0 per rail and resonance.
+
+The same run then measures two bounds at the short lengths of
+``top_guardband_short`` (20 intervals to settle, 60 to measure and 300 to
+adapt):
+
+- (b) the adaptive run with a bench stretch in the plant. Each core also
+  stretches from the cycle the block registers a sensor code below the
+  core's level-2 assert threshold, holds while the code is below the release
+  threshold and for at least the stretch hold, with no vote and no pipeline.
+  The thresholds are computed from the baselines and needs read through the
+  status registers every 16 intervals. This is the droop response without
+  latency, a bench experiment that the product RTL has no switch for.
+- (c) the smallest static guardband with the droop response on and
+  ``lm_agb`` off, bisected for no timing failure as the fixed run is, with
+  the adaptive run's thresholds. A rail in droop keeps its higher code until
+  the droop ends, so this run does not wait for the rails to settle and
+  measures the voltage they hold. It is the lowest voltage any setting of
+  ``lm_agb`` could hold with these thresholds.
+
+Where (c) reaches the target and (a) does not, the control of ``lm_agb`` is
+what falls short, and where only (b) reaches it, the latency is. An adaptive
+run with both levels at 4 and 5 codes above need is reported beside them and
+not judged.
 
 ``make current_step`` sets the clock generators to switch at the request and
 steps every core from the idle workload to a scaled vector workload in one
@@ -736,10 +769,12 @@ throttle does not shrink it.
      - Requirement
      - Measured
      - Target
-   * - guardband saved, die mean per rail, 50 / 100 / 150 MHz
+   * - guardband saved, die mean per rail, 50 / 100 / 150 MHz, reset
+       level-1 margins
      - at least 30 mV, no timing failure
-     - 21.9 to 24.4 mV, 29.1 to 34.1 mV and 38.8 to 39.0 mV, missed at 50
-       and 100 MHz, with no timing failure
+     - 4.2 to 4.5 mV, 9.1 to 14.7 mV and 18.9 to 19.2 mV, missed at every
+       resonance, with no timing failure and 26.5% to 34.6% of core cycles
+       throttled
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
@@ -758,32 +793,74 @@ resonance. The rest comes from the cycle-to-cycle noise of the cores' whole
 event counts, which rings a higher resonance more because its band is
 wider.
 
-The guardband target is met at 150 MHz and missed at 50 and 100 MHz:
+The bounds of each resonance, as die voltage saved against the fixed run
+(``make guardband``, range over the four rails):
 
-- The first droop of a burst falls about 30 mV within the three cycles from
-  the sensor sample to the stretch (from 926 to 895 mV at 50 MHz, and the
-  same fall in one cycle at 150 MHz), so it is never stretched. The adaptive
-  rail keeps a static margin for it, and saves only the part of the resonant
-  build-up that the stretch covers.
-- The quiet die sits about 8 mV below the regulator, and must stay above the
-  level-2 release margin with room for sensor noise. The offset therefore
-  ends at -5 or -6 from the reset guardband of 12, after 13 to 15 steps down
-  and 8 to 10 up.
-- With a level-2 margin of 3 codes, short runs at 150 MHz took the offset
-  to -5 and -6 and recorded 35 to 48 timing failures, in the first droops
-  of bursts. At 50 MHz the same margins saved 26.0 to 29.5 mV, still short
-  of the target.
+.. list-table::
+   :header-rows: 1
 
-The reset targets of ``lm_agb`` (2 and 16) keep the offset at the fused
-maximum on this workload, because its bursts start 5 to 10 stretches a
-window even at the reset guardband, and 10 to 30 once the offset is near
--5. Both targets are therefore 32. The level-1 margins are set equal to the
-level-2 ones.
-In short runs at 100 MHz with the reset level-1 margins (8 and 10 codes)
-the offset still reached -5, but the rail then held level 1 and its cores
-were throttled in 91% of the cycles of the adaptive run, against 28% with
-the margins above. A level-1 throttle starts no stretch, so ``lm_agb`` does
-not see it.
+   * - Resonance
+     - Fixed guardband
+     - (a) adaptive
+     - (b) bench stretch
+     - (c) static, droop response on
+     - Level 1 at level 2 (reported)
+   * - 50 MHz
+     - 12 codes
+     - 4.2 to 4.5 mV, offset -1
+     - 4.0 to 4.6 mV
+     - 28.7 to 29.3 mV at 0 codes
+     - 24.1 to 24.3 mV, offset -5
+   * - 100 MHz
+     - 13 or 14 codes
+     - 9.1 to 14.7 mV, offset -1 or -2
+     - 9.0 to 14.5 mV
+     - 34.4 to 39.4 mV at 0 codes
+     - 29.1 to 34.1 mV, offset -5
+   * - 150 MHz
+     - 15 codes
+     - 18.9 to 19.2 mV, offset -1 or -2
+     - 18.7 to 19.1 mV
+     - 43.9 to 44.6 mV at 0 codes
+     - 38.8 to 39.0 mV, offset -5
+
+No run recorded a timing failure. What the bounds show:
+
+- (b) equals (a) within a millivolt at every resonance, with the offset
+  where the adaptive run put it. Latency is not what limits the figure, so
+  neither a one-cycle stretch nor a fall-rate trigger was built.
+- (c) reaches 30 mV at 100 and 150 MHz only by holding the rail in droop. At
+  0 codes every core is throttled in every cycle and 15% to 62% of the core
+  cycles are stretched, and a rail in droop keeps its higher code, so the
+  die sits where the thresholds stop the decrease. At 50 MHz even that floor
+  is 29 mV, so no droop response with these thresholds takes back 30 mV at
+  50 MHz.
+- With the reset level-1 margins the fixed run's quiet die already sits at
+  the level-1 release (need plus 10 codes, less the IR drop, at 50 MHz). A
+  saving of 30 mV puts the quiet die 4 to 6 codes inside the level-1 band,
+  where the rail holds level 1. The residency rule then steps the offset back
+  up, which is what it is for, since a held droop also holds every frequency
+  increase. The offset ends at -1 or -2 after 9 to 11 steps up and 11 to 13
+  down, and the cores are throttled in 26.5% to 34.6% of the cycles. The
+  same run with ``residency`` at 255 ended at the same offsets (one-off short
+  run at 100 MHz, 9.0 to 9.8 mV).
+- With level 1 at the level-2 margins the rail can trim to the level-2
+  release, and the figures are those of the earlier ``lm_agb`` (24.1 to 24.3,
+  29.1 to 34.1 and 38.8 to 39.0 mV). The first droop of a burst falls about
+  30 mV within the three cycles from the sensor sample to the stretch, so
+  the quiet die must stay above the level-2 release with that much margin
+  below it. A one-off short run at 100 MHz with level 2 at 3 and 4 codes
+  saved 34.2 mV at offset -6 and recorded a timing failure, and its bench
+  stretch bound saved 33.8 to 34.5 mV with none.
+
+The figure is therefore limited by the droop thresholds and by the first
+droop, which falls before any response. Reducing the first droop itself
+would take a smaller current step at the start of a burst (vector issue
+ramped in over a resonance period, for example by the wake scheduler, or a
+throttle raised on the wake request before the burst), or a lower PDN
+impedance (more on-die decoupling). None of these is in the block or the
+plant. Two attempts were made, the reset configuration above and level 1
+at the level-2 margins, and the work stopped there.
 
 A climb of every core from ratio 40 to 140 under the compute workload with
 switching clock generators records no timing failure, at bring-up and after
@@ -793,8 +870,19 @@ covered figure above, so the test does not show that the pacing is needed.
 In one-off runs under the vector workload at ratio 140 and 164 every rail
 held level-1 droop at the reset guardband once seven of its cores ran, and
 the last core of each rail stayed at ratio 40 for over a millisecond, since
-an increase waits for the end of droop. The test therefore uses the compute
-workload.
+an increase waits for the end of droop. ``top_stagger_switch`` therefore
+uses the compute workload, and ``top_climb_vector`` runs the vector
+workload with ``lm_agb`` on, whose residency rule steps the offset up once a
+window until the droop ends. Its first runs found that the steps did not
+reach the regulator. The rail waited in its increase queue for the end of
+the droop, an offset step is not a change of targets, so the queue was not
+abandoned, and the acknowledged code stayed at 204 while the offset rose
+from -2 to the fused maximum of 16. ``lm_vfseq`` now abandons a queue held
+by droop when ``Vreq`` rises, as the V-F sequencer document gives under
+Increases under held droop. With that, ``top_climb_vector`` passes: every
+core was at ratio 140 by the sample 17,279 cycles after the request (bound
+183,120) with the offset raised from -2 to 2, and at 164 within 5,168
+cycles (bound 157,536), with no timing failure and no model mismatch.
 
 ``top_droop_freq_change`` injects each of its droops under a clock request on
 rail 0 that reaches the new target. In a staggered climb the earlier requests

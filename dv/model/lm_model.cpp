@@ -141,8 +141,10 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<uint32_t> need_lo = vfseq.need_lo;
   const std::vector<uint32_t> need_hi = vfseq.need_hi;
   const std::vector<bool> rail_droop = fast.rail_droop_q;
+  // A rail whose guardband offset the model has not decided has no decided
+  // voltage target either, so the stall check leaves it out as well.
   std::vector<bool> droop_known(size.rails);
-  for (int r = 0; r < size.rails; r++) droop_known[r] = fast.rail_known[r] && !fast.untracked;
+  for (int r = 0; r < size.rails; r++) droop_known[r] = fast.rail_known[r] && !fast.untracked && agb.known[r];
   std::vector<uint32_t> therm_level = therm.droop_level;
   std::vector<bool> therm_force = therm.force;
   const std::vector<uint32_t> rail_curr = pmeter.pub.rail_curr;
@@ -178,9 +180,13 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<bool> bad = fast.snsif.bad;
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
   const std::vector<bool> agb_stretch = fast.agb_stretch_q;
+  const std::vector<bool> agb_droop = fast.rail_droop_q;
+  const std::vector<bool> agb_timeout = fast.agb_timeout_q;
   std::vector<bool> agb_inputs_known = fast.agb_known;
   for (int r = 0; r < size.rails; r++) {
-    if (!fast.blind_known[r]) agb_inputs_known[r] = false;
+    if (!fast.blind_known[r] || !fast.rail_known[r] || !fast.agb_timeout_known[r]) {
+      agb_inputs_known[r] = false;
+    }
   }
   const std::vector<int32_t> agb_offset = agb.offset;
   if (!fuses_loaded) {
@@ -220,7 +226,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   fast.cycle(cfg, in, vmodel, need_lo, need_hi, rail_curr, therm_level, vfseq_ready, valid, bad_clr);
   vfseq.commit();
   didt.cycle(cfg, in, violation_clr, worst_clr);
-  agb.cycle(cfg, agb_mitig, agb_stretch, agb_inputs_known, blind, agb_hold);
+  agb.cycle(cfg, agb_mitig, agb_stretch, agb_droop, agb_timeout, agb_inputs_known, blind, agb_hold);
 
   // Supervisor, from the unit outputs of this cycle
   safe_cycle(cfg, effect, irq_enable_before, bad_now, bad_known, violation_now);

@@ -51,6 +51,10 @@ void fast_model::reset(const model_size& size) {
   agb_stretch_q.assign(size.rails, false);
   agb_mitig_q.assign(size.rails, false);
   agb_known.assign(size.rails, true);
+  agb_timeout_q.assign(size.rails, false);
+  frozen_q_.assign(size.rails, false);
+  frozen_maybe_q_.assign(size.rails, false);
+  agb_timeout_known.assign(size.rails, true);
   freeze_count_.assign(size.rails, 0);
   freeze_count_hi_.assign(size.rails, 0);
   droop_unknown_before_.assign(size.rails, false);
@@ -639,6 +643,14 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
   for (int r = 0; r < size_.rails; r++) {
     const bool droop = rail_droop_before_[r], unknown = droop_unknown_before_[r];
+    // A timeout is sure only when the freeze was sure, the droop still is,
+    // and no count in the range can still be frozen.
+    const bool sure_timeout = frozen_q_[r] && droop && !unknown && !frozen[r] && !frozen_unknown[r];
+    const bool maybe_timeout = (frozen_q_[r] || frozen_maybe_q_[r]) && (droop || unknown) && !frozen[r];
+    agb_timeout_q[r] = sure_timeout;
+    agb_timeout_known[r] = sure_timeout == maybe_timeout;
+    frozen_q_[r] = frozen[r];
+    frozen_maybe_q_[r] = frozen_unknown[r];
     freeze_count_[r] = droop && !unknown ? std::min<uint32_t>(freeze_count_[r] + 1, 65535) : 0;
     freeze_count_hi_[r] = droop || unknown ? std::min<uint32_t>(freeze_count_hi_[r] + 1, 65535) : 0;
     rail_droop_before_[r] = rail_droop_q[r];

@@ -50,3 +50,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/agb/lm_agb.sv" -match "*'rst_n'*"
 // lm_safe records regulator and clock timeouts from the sequencer's fault
 // levels, so the timeout pulses of the event record are not used there.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/safe/lm_safe.sv" -match "*'vfseq_safe_evt_q'*"
+
+// Each register word of the shadow set is written on its own gated clock, so
+// the shadow record has one driving block per word.
+lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write.sv" -match "*'*.shadow_q'*"

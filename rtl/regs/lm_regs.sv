@@ -6,6 +6,7 @@ module lm_regs
 (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     // APB4 slave
     input  logic [  APB_ADDR_W-1:0] apb_paddr,
@@ -126,6 +127,7 @@ module lm_regs
   lm_regs_cfg u_cfg (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .test_mode             (test_mode),
       .apb_regs_req_q        (apb_regs_req_q),
       .apb_regs_write_try    (apb_regs_write_try),
       .apb_regs_write_q      (apb_regs_write_q),

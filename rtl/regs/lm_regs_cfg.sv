@@ -6,6 +6,7 @@ module lm_regs_cfg
 (
     input  logic          clk,
     input  logic          rst_n,
+    input  logic          test_mode,
     input  lm_regs_req_t  apb_regs_req_q,
     input  logic          apb_regs_write_try,
     input  logic          apb_regs_write_q,
@@ -27,7 +28,10 @@ module lm_regs_cfg
   lm_data_t                                  wdata;
   lm_regs_cfg_t                              shadow_q;
   lm_regs_cfg_t                              active_q;
-  lm_regs_cfg_t                              merged;
+  logic                                      started_q;
+  logic                                      reload;
+  logic                                      active_en;
+  logic                                      active_clk;
   lm_regs_cfg_t                              read_view;
   lm_addr_t                                  read_addr;
   logic                                      read_hit;
@@ -98,22 +102,31 @@ module lm_regs_cfg
   assign shadow_write = apb_regs_write_q && shadow_select_q;
   assign commit_write = apb_regs_write_q && commit_select_q;
 
-  // WRITE MERGE
-  lm_regs_cfg_write u_write (
-      .cfg_write_select(write_select_q),
-      .cfg_write_index (write_index_q),
-      .cfg_write_data  (wdata),
-      .cfg_write_old   (shadow_q),
-      .cfg_write_new   (merged)
-  );
-
+  // SHADOW REGISTERS
+  // The clock gates of the shadow and active flops are open during reset and
+  // in the first cycle after it, so those flops load their reset values on a
+  // clock edge. Both terms of each enable are flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_q <= CFG_RESET;
-    end else if (apb_regs_write_q) begin
-      shadow_q <= merged;
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
     end
   end
+
+  assign reload = !started_q;
+
+  lm_regs_cfg_write u_write (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .test_mode         (test_mode),
+      .cfg_write_reload  (reload),
+      .cfg_write_en      (apb_regs_write_q),
+      .cfg_write_select  (write_select_q),
+      .cfg_write_index   (write_index_q),
+      .cfg_write_data    (wdata),
+      .cfg_write_shadow_q(shadow_q)
+  );
 
   // SHADOW WRITE HISTORY
   // Bit k is a shadow write that completed k + 1 cycles ago. Reset counts as
@@ -146,10 +159,21 @@ module lm_regs_cfg
   assign apply_ok      = apply_request && check_ok_q;
   assign apply_reject  = apply_request && !check_ok_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The active set has one clock gate, and in the cycle after reset it takes
+  // the shadow set, which then holds the reset values.
+  assign active_en = apply_ok || reload;
+
+  lm_clk_gate u_active_gate (
+      .clk      (clk),
+      .en       (active_en),
+      .test_mode(test_mode),
+      .clk_gated(active_clk)
+  );
+
+  always_ff @(posedge active_clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= CFG_RESET;
-    end else if (apply_ok) begin
+    end else begin
       active_q <= shadow_q;
     end
   end

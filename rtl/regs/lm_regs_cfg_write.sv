@@ -1,228 +1,639 @@
-// Merge of one decoded APB write into the configuration set.
+// Shadow configuration registers, each register word on its own gated clock.
 
 module lm_regs_cfg_write
   import lm_pkg::*;
   import lm_regs_pkg::*;
 (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      test_mode,
+    input  logic                                      cfg_write_reload,
+    input  logic                                      cfg_write_en,
     input  lm_regs_write_select_t                     cfg_write_select,
     input  logic                  [WRITE_INDEX_W-1:0] cfg_write_index,
     input  lm_data_t                                  cfg_write_data,
-    input  lm_regs_cfg_t                              cfg_write_old,
-    output lm_regs_cfg_t                              cfg_write_new
+    output lm_regs_cfg_t                              cfg_write_shadow_q
 );
 
-  lm_regs_write_select_t       decoded;
-  lm_data_t                    data;
-  lm_regs_cfg_t                old;
-  logic                  [2:0] rail_index;
-  logic                  [2:0] table_rail;
-  logic                  [4:0] table_point;
-  logic                  [3:0] event_index;
-  logic                  [5:0] entry_index;
-  logic                        word_index;
+  localparam lm_regs_cfg_t RESET = cfg_reset_value();
 
-  assign decoded = cfg_write_select;
-  assign data = cfg_write_data;
-  assign old = cfg_write_old;
+  lm_regs_write_select_t                     word_en;
+  lm_regs_write_select_t                     word_clk;
+  lm_data_t                                  data_zero;
+  lm_data_t                                  data_one;
+  lm_regs_cfg_t                              load;
+  lm_regs_cfg_t                              shadow_q;
+  logic                  [              2:0] rail_index;
+  logic                  [              2:0] table_rail;
+  logic                  [              4:0] table_point;
+  logic                  [              3:0] event_index;
+  logic                  [              5:0] entry_index;
+  logic                                      word_index;
+
+  // WORD VALUES
+  // The gates are open during reset and in the first cycle after it, and a
+  // word then loads its own reset value, so the gated flops are reset on a
+  // clock edge even by a reset that has no falling edge in simulation. Each
+  // flop takes the data bit forced to its reset value, which costs two gates
+  // per data bit and none per flop.
+  assign data_zero = cfg_write_reload ? '0 : cfg_write_data;
+  assign data_one  = cfg_write_reload ? '1 : cfg_write_data;
+  assign load      = (cfg_word_layout(data_zero) & ~RESET) | (cfg_word_layout(data_one) & RESET);
 
   // ELEMENT INDEX
   // The index holds address bits 9 to 2 of the write.
-  assign word_index = cfg_write_index[0];
-  assign rail_index = cfg_write_index[2:0];
+  assign word_index  = cfg_write_index[0];
+  assign rail_index  = cfg_write_index[2:0];
   assign event_index = cfg_write_index[3:0];
   assign entry_index = cfg_write_index[5:0];
-  assign table_rail = cfg_write_index[7:5];
+  assign table_rail  = cfg_write_index[7:5];
   assign table_point = cfg_write_index[4:0];
 
+  // CLOCK GATES
+  // One gate per register or register array. An array gate opens for a write
+  // anywhere in the array, and a second gate per element below it opens for
+  // the element addressed.
+  assign word_en = cfg_write_reload ? '1 : (cfg_write_en ? cfg_write_select : '0);
+
+  for (genvar s = 0; s < $bits(lm_regs_write_select_t); s++) begin : g_gate
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (word_en[s]),
+        .test_mode(test_mode),
+        .clk_gated(word_clk[s])
+    );
+  end
+
   // GLOBAL CONTROL
-  assign cfg_write_new.ctrl = decoded.ctrl ?
-      '{
-          en_block: data[0],
-          en_droop: data[1],
-          en_therm: data[2],
-          en_pmeter: data[3],
-          en_cal: data[4],
-          en_limit: data[5],
-          en_alloc: data[6],
-          en_vfseq: data[7],
-          en_agb: data[8],
-          en_didt: data[9],
-          en_safe: data[10],
-          interval_cycles: old.ctrl.interval_cycles
-      }
-      : decoded.interval ?
-      '{
-          en_block: old.ctrl.en_block,
-          en_droop: old.ctrl.en_droop,
-          en_therm: old.ctrl.en_therm,
-          en_pmeter: old.ctrl.en_pmeter,
-          en_cal: old.ctrl.en_cal,
-          en_limit: old.ctrl.en_limit,
-          en_alloc: old.ctrl.en_alloc,
-          en_vfseq: old.ctrl.en_vfseq,
-          en_agb: old.ctrl.en_agb,
-          en_didt: old.ctrl.en_didt,
-          en_safe: old.ctrl.en_safe,
-          interval_cycles: data[15:0]
-      }
-      : old.ctrl;
+  always_ff @(posedge word_clk.ctrl or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.ctrl.en_block  <= RESET.ctrl.en_block;
+      shadow_q.ctrl.en_droop  <= RESET.ctrl.en_droop;
+      shadow_q.ctrl.en_therm  <= RESET.ctrl.en_therm;
+      shadow_q.ctrl.en_pmeter <= RESET.ctrl.en_pmeter;
+      shadow_q.ctrl.en_cal    <= RESET.ctrl.en_cal;
+      shadow_q.ctrl.en_limit  <= RESET.ctrl.en_limit;
+      shadow_q.ctrl.en_alloc  <= RESET.ctrl.en_alloc;
+      shadow_q.ctrl.en_vfseq  <= RESET.ctrl.en_vfseq;
+      shadow_q.ctrl.en_agb    <= RESET.ctrl.en_agb;
+      shadow_q.ctrl.en_didt   <= RESET.ctrl.en_didt;
+      shadow_q.ctrl.en_safe   <= RESET.ctrl.en_safe;
+    end else begin
+      shadow_q.ctrl.en_block  <= load.ctrl.en_block;
+      shadow_q.ctrl.en_droop  <= load.ctrl.en_droop;
+      shadow_q.ctrl.en_therm  <= load.ctrl.en_therm;
+      shadow_q.ctrl.en_pmeter <= load.ctrl.en_pmeter;
+      shadow_q.ctrl.en_cal    <= load.ctrl.en_cal;
+      shadow_q.ctrl.en_limit  <= load.ctrl.en_limit;
+      shadow_q.ctrl.en_alloc  <= load.ctrl.en_alloc;
+      shadow_q.ctrl.en_vfseq  <= load.ctrl.en_vfseq;
+      shadow_q.ctrl.en_agb    <= load.ctrl.en_agb;
+      shadow_q.ctrl.en_didt   <= load.ctrl.en_didt;
+      shadow_q.ctrl.en_safe   <= load.ctrl.en_safe;
+    end
+  end
+
+  always_ff @(posedge word_clk.interval or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.ctrl.interval_cycles <= RESET.ctrl.interval_cycles;
+    end else begin
+      shadow_q.ctrl.interval_cycles <= load.ctrl.interval_cycles;
+    end
+  end
 
   // SENSOR INTAKE
-  assign cfg_write_new.snsif.vote = decoded.sns_ctrl ? data[VOTE_W-1:0] : old.snsif.vote;
-  assign cfg_write_new.snsif.base_shift = decoded.sns_ctrl ? data[11:8] : old.snsif.base_shift;
-  assign cfg_write_new.snsif.range_limit = decoded.sns_ctrl ? data[23:16] : old.snsif.range_limit;
-  assign cfg_write_new.snsif.freeze_max = decoded.sns_time ? data[15:0] : old.snsif.freeze_max;
-  assign cfg_write_new.snsif.warmup = decoded.sns_time ? data[31:16] : old.snsif.warmup;
-  assign cfg_write_new.snsif.range_lo = decoded.sns_range ? data[SENSOR_W-1:0] : old.snsif.range_lo;
-  assign cfg_write_new.snsif.range_hi = decoded.sns_range ? data[16+:SENSOR_W] : old.snsif.range_hi;
-  assign cfg_write_new.snsif.stuck_window = decoded.sns_stuck ? data[15:0] : old.snsif.stuck_window;
-  assign cfg_write_new.snsif.margin_set[0] = decoded.sns_margin ? data[7:0]
-      : old.snsif.margin_set[0];
-  assign cfg_write_new.snsif.margin_set[1] = decoded.sns_margin ? data[15:8]
-      : old.snsif.margin_set[1];
-  assign cfg_write_new.snsif.margin_rel[0] = decoded.sns_margin ? data[23:16]
-      : old.snsif.margin_rel[0];
-  assign cfg_write_new.snsif.margin_rel[1] = decoded.sns_margin ? data[31:24]
-      : old.snsif.margin_rel[1];
+  always_ff @(posedge word_clk.sns_ctrl or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.snsif.vote        <= RESET.snsif.vote;
+      shadow_q.snsif.base_shift  <= RESET.snsif.base_shift;
+      shadow_q.snsif.range_limit <= RESET.snsif.range_limit;
+    end else begin
+      shadow_q.snsif.vote        <= load.snsif.vote;
+      shadow_q.snsif.base_shift  <= load.snsif.base_shift;
+      shadow_q.snsif.range_limit <= load.snsif.range_limit;
+    end
+  end
 
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_sensor_off
-    assign cfg_write_new.snsif.sensor_off[c] = (decoded.sns_off && int'(word_index) == c / 32)
-        ? data[c%32] : old.snsif.sensor_off[c];
+  always_ff @(posedge word_clk.sns_time or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.snsif.freeze_max <= RESET.snsif.freeze_max;
+      shadow_q.snsif.warmup     <= RESET.snsif.warmup;
+    end else begin
+      shadow_q.snsif.freeze_max <= load.snsif.freeze_max;
+      shadow_q.snsif.warmup     <= load.snsif.warmup;
+    end
+  end
+
+  always_ff @(posedge word_clk.sns_range or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.snsif.range_lo <= RESET.snsif.range_lo;
+      shadow_q.snsif.range_hi <= RESET.snsif.range_hi;
+    end else begin
+      shadow_q.snsif.range_lo <= load.snsif.range_lo;
+      shadow_q.snsif.range_hi <= load.snsif.range_hi;
+    end
+  end
+
+  always_ff @(posedge word_clk.sns_stuck or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.snsif.stuck_window <= RESET.snsif.stuck_window;
+    end else begin
+      shadow_q.snsif.stuck_window <= load.snsif.stuck_window;
+    end
+  end
+
+  always_ff @(posedge word_clk.sns_margin or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.snsif.margin_set <= RESET.snsif.margin_set;
+      shadow_q.snsif.margin_rel <= RESET.snsif.margin_rel;
+    end else begin
+      shadow_q.snsif.margin_set <= load.snsif.margin_set;
+      shadow_q.snsif.margin_rel <= load.snsif.margin_rel;
+    end
+  end
+
+  for (genvar w = 0; w < BITMAP_WORDS; w++) begin : g_sns_off
+    localparam int unsigned FIRST = 32 * w;
+    localparam int unsigned LAST = (FIRST + 32 < NUM_CORES) ? FIRST + 31 : NUM_CORES - 1;
+    logic element_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (word_clk.sns_off),
+        .en       (cfg_write_reload || int'(word_index) == w),
+        .test_mode(test_mode),
+        .clk_gated(element_clk)
+    );
+
+    always_ff @(posedge element_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.snsif.sensor_off[LAST:FIRST] <= RESET.snsif.sensor_off[LAST:FIRST];
+      end else begin
+        shadow_q.snsif.sensor_off[LAST:FIRST] <= load.snsif.sensor_off[LAST:FIRST];
+      end
+    end
   end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_sns_rail
-    logic select;
-    assign select = decoded.sns_rail && int'(rail_index) == r;
-    assign cfg_write_new.snsif.k_gain[r] = select ? data[9:0] : old.snsif.k_gain[r];
-    assign cfg_write_new.snsif.ir_gain[r] = select ? data[27:16] : old.snsif.ir_gain[r];
+    logic element_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (word_clk.sns_rail),
+        .en       (cfg_write_reload || int'(rail_index) == r),
+        .test_mode(test_mode),
+        .clk_gated(element_clk)
+    );
+
+    always_ff @(posedge element_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.snsif.k_gain[r]  <= RESET.snsif.k_gain[r];
+        shadow_q.snsif.ir_gain[r] <= RESET.snsif.ir_gain[r];
+      end else begin
+        shadow_q.snsif.k_gain[r]  <= load.snsif.k_gain[r];
+        shadow_q.snsif.ir_gain[r] <= load.snsif.ir_gain[r];
+      end
+    end
   end
 
   // FAST RESPONSE
-  assign cfg_write_new.droop = decoded.droop_ctrl ?
-      '{
-          throttle_l1: data[2:0],
-          throttle_l2: data[6:4],
-          stretch_hold: data[15:8],
-          ramp_dwell: data[31:16]
-      }
-      : old.droop;
+  always_ff @(posedge word_clk.droop_ctrl or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.droop <= RESET.droop;
+    end else begin
+      shadow_q.droop <= load.droop;
+    end
+  end
 
   // THERMAL INTAKE
-  assign cfg_write_new.therm.filt_shift = decoded.therm_ctrl ? data[2:0] : old.therm.filt_shift;
-  assign cfg_write_new.therm.emerg_throttle = decoded.therm_ctrl ? data[6:4]
-      : old.therm.emerg_throttle;
-  assign cfg_write_new.therm.stuck_intervals = decoded.therm_ctrl ? data[31:16]
-      : old.therm.stuck_intervals;
-  assign cfg_write_new.therm.warn_set = decoded.therm_warn ? data[9:0] : old.therm.warn_set;
-  assign cfg_write_new.therm.warn_clr = decoded.therm_warn ? data[25:16] : old.therm.warn_clr;
-  assign cfg_write_new.therm.high_set = decoded.therm_high ? data[9:0] : old.therm.high_set;
-  assign cfg_write_new.therm.high_clr = decoded.therm_high ? data[25:16] : old.therm.high_clr;
-  assign cfg_write_new.therm.crit_set = decoded.therm_crit ? data[9:0] : old.therm.crit_set;
-  assign cfg_write_new.therm.crit_clr = decoded.therm_crit ? data[25:16] : old.therm.crit_clr;
-  assign cfg_write_new.therm.range_lo = decoded.therm_range ? data[9:0] : old.therm.range_lo;
-  assign cfg_write_new.therm.range_hi = decoded.therm_range ? data[25:16] : old.therm.range_hi;
+  always_ff @(posedge word_clk.therm_ctrl or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.therm.filt_shift      <= RESET.therm.filt_shift;
+      shadow_q.therm.emerg_throttle  <= RESET.therm.emerg_throttle;
+      shadow_q.therm.stuck_intervals <= RESET.therm.stuck_intervals;
+    end else begin
+      shadow_q.therm.filt_shift      <= load.therm.filt_shift;
+      shadow_q.therm.emerg_throttle  <= load.therm.emerg_throttle;
+      shadow_q.therm.stuck_intervals <= load.therm.stuck_intervals;
+    end
+  end
+
+  always_ff @(posedge word_clk.therm_warn or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.therm.warn_set <= RESET.therm.warn_set;
+      shadow_q.therm.warn_clr <= RESET.therm.warn_clr;
+    end else begin
+      shadow_q.therm.warn_set <= load.therm.warn_set;
+      shadow_q.therm.warn_clr <= load.therm.warn_clr;
+    end
+  end
+
+  always_ff @(posedge word_clk.therm_high or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.therm.high_set <= RESET.therm.high_set;
+      shadow_q.therm.high_clr <= RESET.therm.high_clr;
+    end else begin
+      shadow_q.therm.high_set <= load.therm.high_set;
+      shadow_q.therm.high_clr <= load.therm.high_clr;
+    end
+  end
+
+  always_ff @(posedge word_clk.therm_crit or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.therm.crit_set <= RESET.therm.crit_set;
+      shadow_q.therm.crit_clr <= RESET.therm.crit_clr;
+    end else begin
+      shadow_q.therm.crit_set <= load.therm.crit_set;
+      shadow_q.therm.crit_clr <= load.therm.crit_clr;
+    end
+  end
+
+  always_ff @(posedge word_clk.therm_range or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.therm.range_lo <= RESET.therm.range_lo;
+      shadow_q.therm.range_hi <= RESET.therm.range_hi;
+    end else begin
+      shadow_q.therm.range_lo <= load.therm.range_lo;
+      shadow_q.therm.range_hi <= load.therm.range_hi;
+    end
+  end
 
   // POWER METER
-  assign cfg_write_new.pmeter.dyn_shift = decoded.pm_ctrl ? data[4:0] : old.pmeter.dyn_shift;
-  assign cfg_write_new.pmeter.cal_log2 = decoded.pm_ctrl ? data[11:8] : old.pmeter.cal_log2;
-  assign cfg_write_new.pmeter.cal_step_shift = decoded.pm_ctrl ? data[15:12]
-      : old.pmeter.cal_step_shift;
-  assign cfg_write_new.pmeter.tel_timeout = decoded.pm_ctrl ? data[23:16] : old.pmeter.tel_timeout;
+  always_ff @(posedge word_clk.pm_ctrl or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.pmeter.dyn_shift      <= RESET.pmeter.dyn_shift;
+      shadow_q.pmeter.cal_log2       <= RESET.pmeter.cal_log2;
+      shadow_q.pmeter.cal_step_shift <= RESET.pmeter.cal_step_shift;
+      shadow_q.pmeter.tel_timeout    <= RESET.pmeter.tel_timeout;
+    end else begin
+      shadow_q.pmeter.dyn_shift      <= load.pmeter.dyn_shift;
+      shadow_q.pmeter.cal_log2       <= load.pmeter.cal_log2;
+      shadow_q.pmeter.cal_step_shift <= load.pmeter.cal_step_shift;
+      shadow_q.pmeter.tel_timeout    <= load.pmeter.tel_timeout;
+    end
+  end
 
   for (genvar e = 0; e < NUM_EVENTS; e++) begin : g_coef
-    assign cfg_write_new.pmeter.coef[e] = (decoded.pm_coef && int'(event_index) == e) ? data[11:0]
-        : old.pmeter.coef[e];
+    logic element_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (word_clk.pm_coef),
+        .en       (cfg_write_reload || int'(event_index) == e),
+        .test_mode(test_mode),
+        .clk_gated(element_clk)
+    );
+
+    always_ff @(posedge element_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.pmeter.coef[e] <= RESET.pmeter.coef[e];
+      end else begin
+        shadow_q.pmeter.coef[e] <= load.pmeter.coef[e];
+      end
+    end
   end
 
   for (genvar i = 0; i < LEAK_ENTRIES; i++) begin : g_leak
-    assign cfg_write_new.pmeter.leak[i] = (decoded.pm_leak && int'(entry_index) == i) ? data[15:0]
-        : old.pmeter.leak[i];
+    logic element_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (word_clk.pm_leak),
+        .en       (cfg_write_reload || int'(entry_index) == i),
+        .test_mode(test_mode),
+        .clk_gated(element_clk)
+    );
+
+    always_ff @(posedge element_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.pmeter.leak[i] <= RESET.pmeter.leak[i];
+      end else begin
+        shadow_q.pmeter.leak[i] <= load.pmeter.leak[i];
+      end
+    end
   end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_pm_rail
-    assign cfg_write_new.pmeter.gain_init[r] = (decoded.pm_gain && int'(rail_index) == r) ? data[15:0]
-        : old.pmeter.gain_init[r];
+    logic element_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (word_clk.pm_gain),
+        .en       (cfg_write_reload || int'(rail_index) == r),
+        .test_mode(test_mode),
+        .clk_gated(element_clk)
+    );
+
+    always_ff @(posedge element_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.pmeter.gain_init[r] <= RESET.pmeter.gain_init[r];
+      end else begin
+        shadow_q.pmeter.gain_init[r] <= load.pmeter.gain_init[r];
+      end
+    end
   end
 
   // LIMIT LOOPS
-  assign cfg_write_new.limit.sust_limit = decoded.lim_sust_limit ? data[23:0] : old.limit.sust_limit;
-  assign cfg_write_new.limit.burst_limit = decoded.lim_burst_limit ? data[23:0]
-      : old.limit.burst_limit;
-  assign cfg_write_new.limit.sust_shift = decoded.lim_shift ? data[4:0] : old.limit.sust_shift;
-  assign cfg_write_new.limit.burst_shift = decoded.lim_shift ? data[11:8] : old.limit.burst_shift;
-  assign cfg_write_new.limit.sust_kp = decoded.lim_sust_gain ? data[15:0] : old.limit.sust_kp;
-  assign cfg_write_new.limit.sust_ki = decoded.lim_sust_gain ? data[31:16] : old.limit.sust_ki;
-  assign cfg_write_new.limit.trim_ki = decoded.lim_trim_ki ? data[15:0] : old.limit.trim_ki;
-  assign cfg_write_new.limit.trim_range = decoded.lim_trim_range ? data[23:0] : old.limit.trim_range;
-  assign cfg_write_new.limit.burst_kp = decoded.lim_burst_gain ? data[15:0] : old.limit.burst_kp;
-  assign cfg_write_new.limit.burst_ki = decoded.lim_burst_gain ? data[31:16] : old.limit.burst_ki;
-  assign cfg_write_new.limit.curr_kp = decoded.lim_curr_gain ? data[15:0] : old.limit.curr_kp;
-  assign cfg_write_new.limit.curr_ki = decoded.lim_curr_gain ? data[31:16] : old.limit.curr_ki;
-  assign cfg_write_new.limit.therm_kp = decoded.lim_therm_gain ? data[15:0] : old.limit.therm_kp;
-  assign cfg_write_new.limit.therm_ki = decoded.lim_therm_gain ? data[31:16] : old.limit.therm_ki;
-  assign cfg_write_new.limit.aw_margin = decoded.lim_pkg ? data[15:0] : old.limit.aw_margin;
-  assign cfg_write_new.limit.pkg_max = decoded.lim_pkg ? data[31:16] : old.limit.pkg_max;
+  always_ff @(posedge word_clk.lim_sust_limit or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.sust_limit <= RESET.limit.sust_limit;
+    end else begin
+      shadow_q.limit.sust_limit <= load.limit.sust_limit;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_burst_limit or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.burst_limit <= RESET.limit.burst_limit;
+    end else begin
+      shadow_q.limit.burst_limit <= load.limit.burst_limit;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_shift or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.sust_shift  <= RESET.limit.sust_shift;
+      shadow_q.limit.burst_shift <= RESET.limit.burst_shift;
+    end else begin
+      shadow_q.limit.sust_shift  <= load.limit.sust_shift;
+      shadow_q.limit.burst_shift <= load.limit.burst_shift;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_sust_gain or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.sust_kp <= RESET.limit.sust_kp;
+      shadow_q.limit.sust_ki <= RESET.limit.sust_ki;
+    end else begin
+      shadow_q.limit.sust_kp <= load.limit.sust_kp;
+      shadow_q.limit.sust_ki <= load.limit.sust_ki;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_trim_ki or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.trim_ki <= RESET.limit.trim_ki;
+    end else begin
+      shadow_q.limit.trim_ki <= load.limit.trim_ki;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_trim_range or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.trim_range <= RESET.limit.trim_range;
+    end else begin
+      shadow_q.limit.trim_range <= load.limit.trim_range;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_burst_gain or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.burst_kp <= RESET.limit.burst_kp;
+      shadow_q.limit.burst_ki <= RESET.limit.burst_ki;
+    end else begin
+      shadow_q.limit.burst_kp <= load.limit.burst_kp;
+      shadow_q.limit.burst_ki <= load.limit.burst_ki;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_curr_gain or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.curr_kp <= RESET.limit.curr_kp;
+      shadow_q.limit.curr_ki <= RESET.limit.curr_ki;
+    end else begin
+      shadow_q.limit.curr_kp <= load.limit.curr_kp;
+      shadow_q.limit.curr_ki <= load.limit.curr_ki;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_therm_gain or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.therm_kp <= RESET.limit.therm_kp;
+      shadow_q.limit.therm_ki <= RESET.limit.therm_ki;
+    end else begin
+      shadow_q.limit.therm_kp <= load.limit.therm_kp;
+      shadow_q.limit.therm_ki <= load.limit.therm_ki;
+    end
+  end
+
+  always_ff @(posedge word_clk.lim_pkg or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.limit.aw_margin <= RESET.limit.aw_margin;
+      shadow_q.limit.pkg_max   <= RESET.limit.pkg_max;
+    end else begin
+      shadow_q.limit.aw_margin <= load.limit.aw_margin;
+      shadow_q.limit.pkg_max   <= load.limit.pkg_max;
+    end
+  end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_lim_rail
-    assign cfg_write_new.limit.curr_limit[r] = (decoded.lim_curr && int'(rail_index) == r) ? data[15:0]
-        : old.limit.curr_limit[r];
+    logic element_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (word_clk.lim_curr),
+        .en       (cfg_write_reload || int'(rail_index) == r),
+        .test_mode(test_mode),
+        .clk_gated(element_clk)
+    );
+
+    always_ff @(posedge element_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.limit.curr_limit[r] <= RESET.limit.curr_limit[r];
+      end else begin
+        shadow_q.limit.curr_limit[r] <= load.limit.curr_limit[r];
+      end
+    end
   end
 
   // PER-CORE LIMITS AND ALLOCATION
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    logic select_limit;
-    logic select_alloc;
-    assign select_limit = decoded.lim_core && int'(entry_index) == c;
-    assign select_alloc = decoded.alloc_core && int'(entry_index) == c;
-    assign cfg_write_new.limit.temp_limit[c] = select_limit ? data[9:0] : old.limit.temp_limit[c];
-    assign cfg_write_new.limit.core_max[c] = select_limit ? data[23:16] : old.limit.core_max[c];
-    assign cfg_write_new.limit.request[c] = select_limit ? data[31:24] : old.limit.request[c];
-    assign cfg_write_new.alloc.weight[c] = select_alloc ? data[7:0] : old.alloc.weight[c];
-    assign cfg_write_new.alloc.floor[c] = select_alloc ? data[15:8] : old.alloc.floor[c];
+    logic limit_clk;
+    logic alloc_clk;
+
+    lm_clk_gate u_limit_gate (
+        .clk      (word_clk.lim_core),
+        .en       (cfg_write_reload || int'(entry_index) == c),
+        .test_mode(test_mode),
+        .clk_gated(limit_clk)
+    );
+
+    lm_clk_gate u_alloc_gate (
+        .clk      (word_clk.alloc_core),
+        .en       (cfg_write_reload || int'(entry_index) == c),
+        .test_mode(test_mode),
+        .clk_gated(alloc_clk)
+    );
+
+    always_ff @(posedge limit_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.limit.temp_limit[c] <= RESET.limit.temp_limit[c];
+        shadow_q.limit.core_max[c]   <= RESET.limit.core_max[c];
+        shadow_q.limit.request[c]    <= RESET.limit.request[c];
+      end else begin
+        shadow_q.limit.temp_limit[c] <= load.limit.temp_limit[c];
+        shadow_q.limit.core_max[c]   <= load.limit.core_max[c];
+        shadow_q.limit.request[c]    <= load.limit.request[c];
+      end
+    end
+
+    always_ff @(posedge alloc_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.alloc.weight[c] <= RESET.alloc.weight[c];
+        shadow_q.alloc.floor[c]  <= RESET.alloc.floor[c];
+      end else begin
+        shadow_q.alloc.weight[c] <= load.alloc.weight[c];
+        shadow_q.alloc.floor[c]  <= load.alloc.floor[c];
+      end
+    end
   end
 
   // V-F SEQUENCER
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_vf_rail
-    assign cfg_write_new.vfseq.guardband[r] = (decoded.vf_guard && int'(rail_index) == r) ? data[7:0]
-        : old.vfseq.guardband[r];
+    logic guard_clk;
+
+    lm_clk_gate u_guard_gate (
+        .clk      (word_clk.vf_guard),
+        .en       (cfg_write_reload || int'(rail_index) == r),
+        .test_mode(test_mode),
+        .clk_gated(guard_clk)
+    );
+
+    always_ff @(posedge guard_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.vfseq.guardband[r] <= RESET.vfseq.guardband[r];
+      end else begin
+        shadow_q.vfseq.guardband[r] <= load.vfseq.guardband[r];
+      end
+    end
+
     for (genvar p = 0; p < VF_POINTS; p++) begin : g_point
-      logic select;
-      assign select = decoded.vf_table && int'(table_rail) == r && int'(table_point) == p;
-      assign cfg_write_new.vfseq.vf_ratio[r][p] = select ? data[7:0] : old.vfseq.vf_ratio[r][p];
-      assign cfg_write_new.vfseq.vf_vcode[r][p] = select ? data[15:8] : old.vfseq.vf_vcode[r][p];
+      logic point_clk;
+
+      lm_clk_gate u_point_gate (
+          .clk      (word_clk.vf_table),
+          .en       (cfg_write_reload || (int'(table_rail) == r && int'(table_point) == p)),
+          .test_mode(test_mode),
+          .clk_gated(point_clk)
+      );
+
+      always_ff @(posedge point_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          shadow_q.vfseq.vf_ratio[r][p] <= RESET.vfseq.vf_ratio[r][p];
+          shadow_q.vfseq.vf_vcode[r][p] <= RESET.vfseq.vf_vcode[r][p];
+        end else begin
+          shadow_q.vfseq.vf_ratio[r][p] <= load.vfseq.vf_ratio[r][p];
+          shadow_q.vfseq.vf_vcode[r][p] <= load.vfseq.vf_vcode[r][p];
+        end
+      end
     end
   end
 
-  assign cfg_write_new.vfseq.vmin = decoded.vf_vrange ? data[7:0] : old.vfseq.vmin;
-  assign cfg_write_new.vfseq.vmax = decoded.vf_vrange ? data[15:8] : old.vfseq.vmax;
-  assign cfg_write_new.vfseq.boot_vcode = decoded.vf_vrange ? data[23:16] : old.vfseq.boot_vcode;
-  assign cfg_write_new.vfseq.slew = decoded.vf_slew ? data[2:0] : old.vfseq.slew;
-  assign cfg_write_new.vfseq.slew_step = decoded.vf_slew ? data[31:16] : old.vfseq.slew_step;
-  assign cfg_write_new.vfseq.vr_timeout = decoded.vf_timeout ? data[15:0] : old.vfseq.vr_timeout;
-  assign cfg_write_new.vfseq.clk_timeout = decoded.vf_timeout ? data[31:16] : old.vfseq.clk_timeout;
-  assign cfg_write_new.vfseq.vmean_spacing = decoded.vf_vmean ? data[15:0] : old.vfseq.vmean_spacing;
-  assign cfg_write_new.vfseq.vmean_log2 = decoded.vf_vmean ? data[19:16] : old.vfseq.vmean_log2;
+  always_ff @(posedge word_clk.vf_vrange or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.vfseq.vmin       <= RESET.vfseq.vmin;
+      shadow_q.vfseq.vmax       <= RESET.vfseq.vmax;
+      shadow_q.vfseq.boot_vcode <= RESET.vfseq.boot_vcode;
+    end else begin
+      shadow_q.vfseq.vmin       <= load.vfseq.vmin;
+      shadow_q.vfseq.vmax       <= load.vfseq.vmax;
+      shadow_q.vfseq.boot_vcode <= load.vfseq.boot_vcode;
+    end
+  end
 
-  assign cfg_write_new.vfseq.incr_spacing = decoded.vf_stagger ? data[15:0] : old.vfseq.incr_spacing;
-  assign cfg_write_new.vfseq.incr_step = decoded.vf_stagger ? data[23:16] : old.vfseq.incr_step;
+  always_ff @(posedge word_clk.vf_slew or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.vfseq.slew      <= RESET.vfseq.slew;
+      shadow_q.vfseq.slew_step <= RESET.vfseq.slew_step;
+    end else begin
+      shadow_q.vfseq.slew      <= load.vfseq.slew;
+      shadow_q.vfseq.slew_step <= load.vfseq.slew_step;
+    end
+  end
+
+  always_ff @(posedge word_clk.vf_timeout or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.vfseq.vr_timeout  <= RESET.vfseq.vr_timeout;
+      shadow_q.vfseq.clk_timeout <= RESET.vfseq.clk_timeout;
+    end else begin
+      shadow_q.vfseq.vr_timeout  <= load.vfseq.vr_timeout;
+      shadow_q.vfseq.clk_timeout <= load.vfseq.clk_timeout;
+    end
+  end
+
+  always_ff @(posedge word_clk.vf_vmean or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.vfseq.vmean_spacing <= RESET.vfseq.vmean_spacing;
+      shadow_q.vfseq.vmean_log2    <= RESET.vfseq.vmean_log2;
+    end else begin
+      shadow_q.vfseq.vmean_spacing <= load.vfseq.vmean_spacing;
+      shadow_q.vfseq.vmean_log2    <= load.vfseq.vmean_log2;
+    end
+  end
+
+  always_ff @(posedge word_clk.vf_stagger or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.vfseq.incr_spacing <= RESET.vfseq.incr_spacing;
+      shadow_q.vfseq.incr_step    <= RESET.vfseq.incr_step;
+    end else begin
+      shadow_q.vfseq.incr_spacing <= load.vfseq.incr_spacing;
+      shadow_q.vfseq.incr_step    <= load.vfseq.incr_step;
+    end
+  end
 
   // ADAPTIVE GUARDBAND
-  assign cfg_write_new.agb.window = decoded.agb_window ? data[7:0] : old.agb.window;
-  assign cfg_write_new.agb.step = decoded.agb_window ? data[11:8] : old.agb.step;
-  assign cfg_write_new.agb.hold = decoded.agb_window ? data[23:16] : old.agb.hold;
-  assign cfg_write_new.agb.low_target = decoded.agb_target ? data[15:0] : old.agb.low_target;
-  assign cfg_write_new.agb.high_target = decoded.agb_target ? data[31:16] : old.agb.high_target;
+  always_ff @(posedge word_clk.agb_window or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.agb.window <= RESET.agb.window;
+      shadow_q.agb.step   <= RESET.agb.step;
+      shadow_q.agb.hold   <= RESET.agb.hold;
+    end else begin
+      shadow_q.agb.window <= load.agb.window;
+      shadow_q.agb.step   <= load.agb.step;
+      shadow_q.agb.hold   <= load.agb.hold;
+    end
+  end
+
+  always_ff @(posedge word_clk.agb_target or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.agb.low_target  <= RESET.agb.low_target;
+      shadow_q.agb.high_target <= RESET.agb.high_target;
+    end else begin
+      shadow_q.agb.low_target  <= load.agb.low_target;
+      shadow_q.agb.high_target <= load.agb.high_target;
+    end
+  end
 
   // DI/DT SCHEDULER
-  assign cfg_write_new.didt.capacity = decoded.didt_bucket ? data[7:0] : old.didt.capacity;
-  assign cfg_write_new.didt.refill = decoded.didt_bucket ? data[15:8] : old.didt.refill;
-  assign cfg_write_new.didt.cost[0] = decoded.didt_cost ? data[7:0] : old.didt.cost[0];
-  assign cfg_write_new.didt.cost[1] = decoded.didt_cost ? data[15:8] : old.didt.cost[1];
-  assign cfg_write_new.didt.wait_bound = decoded.didt_bound ? data[WAIT_W-1:0] : old.didt.wait_bound;
+  always_ff @(posedge word_clk.didt_bucket or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.didt.capacity <= RESET.didt.capacity;
+      shadow_q.didt.refill   <= RESET.didt.refill;
+    end else begin
+      shadow_q.didt.capacity <= load.didt.capacity;
+      shadow_q.didt.refill   <= load.didt.refill;
+    end
+  end
+
+  always_ff @(posedge word_clk.didt_cost or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.didt.cost <= RESET.didt.cost;
+    end else begin
+      shadow_q.didt.cost <= load.didt.cost;
+    end
+  end
+
+  always_ff @(posedge word_clk.didt_bound or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.didt.wait_bound <= RESET.didt.wait_bound;
+    end else begin
+      shadow_q.didt.wait_bound <= load.didt.wait_bound;
+    end
+  end
 
   // SUPERVISION
-  assign cfg_write_new.safe = decoded.safe ?
-      '{failsafe_ratio: data[7:0], failsafe_vcode: data[15:8], failsafe_throttle: data[18:16]}
-      : old.safe;
+  always_ff @(posedge word_clk.safe or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.safe <= RESET.safe;
+    end else begin
+      shadow_q.safe <= load.safe;
+    end
+  end
+
+  assign cfg_write_shadow_q = shadow_q;
 
 endmodule

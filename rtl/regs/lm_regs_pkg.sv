@@ -425,4 +425,136 @@ package lm_regs_pkg;
     return cfg;
   endfunction
 
+  // WRITE LAYOUT
+  // Every field of the set taken from its own bits of one written word
+  function automatic lm_regs_cfg_t cfg_word_layout(lm_data_t data);
+    lm_regs_cfg_t cfg;
+    cfg.ctrl.en_block = data[0];
+    cfg.ctrl.en_droop = data[1];
+    cfg.ctrl.en_therm = data[2];
+    cfg.ctrl.en_pmeter = data[3];
+    cfg.ctrl.en_cal = data[4];
+    cfg.ctrl.en_limit = data[5];
+    cfg.ctrl.en_alloc = data[6];
+    cfg.ctrl.en_vfseq = data[7];
+    cfg.ctrl.en_agb = data[8];
+    cfg.ctrl.en_didt = data[9];
+    cfg.ctrl.en_safe = data[10];
+    cfg.ctrl.interval_cycles = data[15:0];
+
+    cfg.snsif.vote = data[VOTE_W-1:0];
+    cfg.snsif.base_shift = data[11:8];
+    cfg.snsif.range_limit = data[23:16];
+    cfg.snsif.freeze_max = data[15:0];
+    cfg.snsif.warmup = data[31:16];
+    cfg.snsif.range_lo = data[SENSOR_W-1:0];
+    cfg.snsif.range_hi = data[16+:SENSOR_W];
+    cfg.snsif.stuck_window = data[15:0];
+    cfg.snsif.margin_set[0] = data[7:0];
+    cfg.snsif.margin_set[1] = data[15:8];
+    cfg.snsif.margin_rel[0] = data[23:16];
+    cfg.snsif.margin_rel[1] = data[31:24];
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      cfg.snsif.sensor_off[c] = data[c%32];
+    end
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      cfg.snsif.k_gain[r]  = data[9:0];
+      cfg.snsif.ir_gain[r] = data[27:16];
+    end
+
+    cfg.droop.throttle_l1 = data[2:0];
+    cfg.droop.throttle_l2 = data[6:4];
+    cfg.droop.stretch_hold = data[15:8];
+    cfg.droop.ramp_dwell = data[31:16];
+
+    cfg.therm.filt_shift = data[2:0];
+    cfg.therm.emerg_throttle = data[6:4];
+    cfg.therm.stuck_intervals = data[31:16];
+    cfg.therm.warn_set = data[9:0];
+    cfg.therm.warn_clr = data[25:16];
+    cfg.therm.high_set = data[9:0];
+    cfg.therm.high_clr = data[25:16];
+    cfg.therm.crit_set = data[9:0];
+    cfg.therm.crit_clr = data[25:16];
+    cfg.therm.range_lo = data[9:0];
+    cfg.therm.range_hi = data[25:16];
+
+    cfg.pmeter.dyn_shift = data[4:0];
+    cfg.pmeter.cal_log2 = data[11:8];
+    cfg.pmeter.cal_step_shift = data[15:12];
+    cfg.pmeter.tel_timeout = data[23:16];
+    for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
+      cfg.pmeter.coef[e] = data[11:0];
+    end
+    for (int unsigned i = 0; i < LEAK_ENTRIES; i++) begin
+      cfg.pmeter.leak[i] = data[15:0];
+    end
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      cfg.pmeter.gain_init[r] = data[15:0];
+    end
+
+    cfg.limit.sust_limit = data[23:0];
+    cfg.limit.burst_limit = data[23:0];
+    cfg.limit.sust_shift = data[4:0];
+    cfg.limit.burst_shift = data[11:8];
+    cfg.limit.sust_kp = data[15:0];
+    cfg.limit.sust_ki = data[31:16];
+    cfg.limit.trim_ki = data[15:0];
+    cfg.limit.trim_range = data[23:0];
+    cfg.limit.burst_kp = data[15:0];
+    cfg.limit.burst_ki = data[31:16];
+    cfg.limit.curr_kp = data[15:0];
+    cfg.limit.curr_ki = data[31:16];
+    cfg.limit.therm_kp = data[15:0];
+    cfg.limit.therm_ki = data[31:16];
+    cfg.limit.aw_margin = data[15:0];
+    cfg.limit.pkg_max = data[31:16];
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      cfg.limit.curr_limit[r] = data[15:0];
+    end
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      cfg.limit.temp_limit[c] = data[9:0];
+      cfg.limit.core_max[c] = data[23:16];
+      cfg.limit.request[c] = data[31:24];
+      cfg.alloc.weight[c] = data[7:0];
+      cfg.alloc.floor[c] = data[15:8];
+    end
+
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      cfg.vfseq.guardband[r] = data[7:0];
+      for (int unsigned p = 0; p < VF_POINTS; p++) begin
+        cfg.vfseq.vf_ratio[r][p] = data[7:0];
+        cfg.vfseq.vf_vcode[r][p] = data[15:8];
+      end
+    end
+    cfg.vfseq.vmin = data[7:0];
+    cfg.vfseq.vmax = data[15:8];
+    cfg.vfseq.boot_vcode = data[23:16];
+    cfg.vfseq.slew = data[2:0];
+    cfg.vfseq.slew_step = data[31:16];
+    cfg.vfseq.vr_timeout = data[15:0];
+    cfg.vfseq.clk_timeout = data[31:16];
+    cfg.vfseq.vmean_spacing = data[15:0];
+    cfg.vfseq.vmean_log2 = data[19:16];
+    cfg.vfseq.incr_spacing = data[15:0];
+    cfg.vfseq.incr_step = data[23:16];
+
+    cfg.agb.window = data[7:0];
+    cfg.agb.step = data[11:8];
+    cfg.agb.hold = data[23:16];
+    cfg.agb.low_target = data[15:0];
+    cfg.agb.high_target = data[31:16];
+
+    cfg.didt.capacity = data[7:0];
+    cfg.didt.refill = data[15:8];
+    cfg.didt.cost[0] = data[7:0];
+    cfg.didt.cost[1] = data[15:8];
+    cfg.didt.wait_bound = data[WAIT_W-1:0];
+
+    cfg.safe.failsafe_ratio = data[7:0];
+    cfg.safe.failsafe_vcode = data[15:8];
+    cfg.safe.failsafe_throttle = data[18:16];
+    return cfg;
+  endfunction
+
 endpackage

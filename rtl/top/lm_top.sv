@@ -141,6 +141,7 @@ module lm_top
   lm_regs u_regs (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
+      .test_mode             (test_mode),
       .apb_paddr             (apb_paddr),
       .apb_psel              (apb_psel),
       .apb_penable           (apb_penable),

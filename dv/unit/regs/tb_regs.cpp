@@ -204,6 +204,7 @@ class Tb {
 
   void power_on() {
     top->clk = 0;
+    top->test_mode = 0;
     top->rst_n = 1;
     top->apb_psel = 0;
     top->apb_penable = 0;

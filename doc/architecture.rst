@@ -366,6 +366,37 @@ packed structs of ``lm_pkg``.
      - 1
      - interval-rate unit is working
 
+Register file clocking
+----------------------
+
+Most of ``lm_regs`` is storage that changes rarely, and the ASAP7 library has
+no flop with an enable, so an enabled flop costs a multiplexer and an
+inverter on top of the flop. The wide registers of ``lm_regs`` therefore sit
+behind clock gates of their own and take their data without a multiplexer.
+
+- Each shadow register word has its own ``lm_clk_gate``, open in the cycle in
+  which a write to that word completes. A register array has one gate for the
+  array and, below it, one gate per element.
+- The active set has one gate, open in the tick cycle of an apply that passes
+  the check.
+- Each residency counter has a gate, open in a cycle in which its core is
+  throttled and for a clear. Each adder stage of the energy accumulators and
+  each energy snapshot has a gate of its own.
+- The three wide stages of the apply check are clocked only while a shadow
+  write passes them. The shadow set does not change while the check runs to
+  an apply, so the later stages read shadow fields directly.
+
+As in the interval-rate units, every gate of ``lm_regs`` is also open through
+reset and the first cycle after it, held by a flop of ``lm_regs``. The gated
+flops therefore see the reset on a clock edge, and in that first cycle each
+shadow word and the active set load their reset values again. Narrow
+registers that change often (the APB slave, the timebase, interrupts and
+commands) keep ordinary enables.
+
+The configuration read forms the word of the shadow copy and of the active
+copy side by side, each with one-hot word selects into an OR, and chooses the
+copy on the 32-bit result. The status read is built in the same way.
+
 Protection across a reset
 -------------------------
 

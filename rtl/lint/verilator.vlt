@@ -54,3 +54,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/safe/lm_safe.sv" -match "*'vfseq_safe_ev
 // Each register word of the shadow set is written on its own gated clock, so
 // the shadow record has one driving block per word.
 lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write.sv" -match "*'*.shadow_q'*"
+
+// The scalar read mux takes the set of one copy at a time and reads only its
+// scalar fields, since the arrays are read through their words.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg_read.sv" -match "Bits of signal are not used: 'cfg'*"

@@ -83,6 +83,8 @@ module lm_regs
   logic                               cfg_count_apply_done;
   logic                               cfg_count_apply_reject;
   logic         [NUM_TIMED_UNITS-1:0] units_regs_busy_q;
+  logic                               started_q;
+  logic                               gate_reload;
 
   // APB SLAVE
   lm_regs_apb u_apb (
@@ -113,6 +115,20 @@ module lm_regs
   assign regs_apb_rsp.rdata = cfg_apb_rsp.rdata | stat_apb_rsp.rdata | count_apb_rsp.rdata
       | safe_apb_rsp.rdata;
 
+  // CLOCK GATE RELOAD
+  // The clock gates of the register file are open during reset and in the
+  // first cycle after it, so the gated flops also see the reset on a clock
+  // edge, which a reset low from time zero needs in simulation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign gate_reload = !started_q;
+
   // TIMEBASE
   lm_regs_time u_time (
       .clk                (clk),
@@ -128,6 +144,7 @@ module lm_regs
       .clk                   (clk),
       .rst_n                 (rst_n),
       .test_mode             (test_mode),
+      .gate_reload           (gate_reload),
       .apb_regs_req_q        (apb_regs_req_q),
       .apb_regs_write_try    (apb_regs_write_try),
       .apb_regs_write_q      (apb_regs_write_q),
@@ -179,6 +196,8 @@ module lm_regs
   lm_regs_count u_count (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .test_mode               (test_mode),
+      .gate_reload             (gate_reload),
       .apb_regs_addr_q         (apb_regs_req_q.addr),
       .apb_regs_wdata_q        (apb_regs_req_q.wdata[NUM_IRQ-1:0]),
       .apb_regs_read_try       (apb_regs_read_try),

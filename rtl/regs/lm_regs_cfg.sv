@@ -7,6 +7,7 @@ module lm_regs_cfg
     input  logic          clk,
     input  logic          rst_n,
     input  logic          test_mode,
+    input  logic          gate_reload,
     input  lm_regs_req_t  apb_regs_req_q,
     input  logic          apb_regs_write_try,
     input  logic          apb_regs_write_q,
@@ -28,12 +29,8 @@ module lm_regs_cfg
   lm_data_t                                  wdata;
   lm_regs_cfg_t                              shadow_q;
   lm_regs_cfg_t                              active_q;
-  logic                                      started_q;
-  logic                                      reload;
   logic                                      active_en;
   logic                                      active_clk;
-  lm_regs_cfg_t                              read_view;
-  lm_addr_t                                  read_addr;
   logic                                      read_hit;
   logic                                      read_lockable;
   lm_data_t                                  read_data;
@@ -103,24 +100,11 @@ module lm_regs_cfg
   assign commit_write = apb_regs_write_q && commit_select_q;
 
   // SHADOW REGISTERS
-  // The clock gates of the shadow and active flops are open during reset and
-  // in the first cycle after it, so those flops load their reset values on a
-  // clock edge. Both terms of each enable are flops.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-    end
-  end
-
-  assign reload = !started_q;
-
   lm_regs_cfg_write u_write (
       .clk               (clk),
       .rst_n             (rst_n),
       .test_mode         (test_mode),
-      .cfg_write_reload  (reload),
+      .cfg_write_reload  (gate_reload),
       .cfg_write_en      (apb_regs_write_q),
       .cfg_write_select  (write_select_q),
       .cfg_write_index   (write_index_q),
@@ -146,6 +130,7 @@ module lm_regs_cfg
   lm_regs_check u_check (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_mode         (test_mode),
       .cfg_check_advance (shadow_recent_q),
       .cfg_check_view    (shadow_q),
       .check_cfg_ok_q    (check_ok_q),
@@ -161,7 +146,7 @@ module lm_regs_cfg
 
   // The active set has one clock gate, and in the cycle after reset it takes
   // the shadow set, which then holds the reset values.
-  assign active_en = apply_ok || reload;
+  assign active_en     = apply_ok || gate_reload;
 
   lm_clk_gate u_active_gate (
       .clk      (clk),
@@ -246,12 +231,10 @@ module lm_regs_cfg
 
   // READ AND DECODE
   // Bit 14 of the address selects the active copy, which is read only.
-  assign read_addr = addr & ~ACTIVE_OFFSET;
-  assign read_view = addr[14] ? active_q : shadow_q;
-
   lm_regs_cfg_read u_read (
-      .cfg_read_addr    (read_addr),
-      .cfg_read_view    (read_view),
+      .cfg_read_addr    (addr),
+      .cfg_read_shadow  (shadow_q),
+      .cfg_read_active  (active_q),
       .cfg_read_hit     (read_hit),
       .cfg_read_lockable(read_lockable),
       .cfg_read_data    (read_data)

@@ -17,18 +17,18 @@ module lm_regs_cfg_write
 
   localparam lm_regs_cfg_t RESET = cfg_reset_value();
 
-  lm_regs_write_select_t                     word_en;
-  lm_regs_write_select_t                     word_clk;
-  lm_data_t                                  data_zero;
-  lm_data_t                                  data_one;
-  lm_regs_cfg_t                              load;
-  lm_regs_cfg_t                              shadow_q;
-  logic                  [              2:0] rail_index;
-  logic                  [              2:0] table_rail;
-  logic                  [              4:0] table_point;
-  logic                  [              3:0] event_index;
-  logic                  [              5:0] entry_index;
-  logic                                      word_index;
+  lm_regs_write_select_t       word_en;
+  lm_regs_write_select_t       word_clk;
+  lm_data_t                    data_zero;
+  lm_data_t                    data_one;
+  lm_regs_cfg_t                load;
+  lm_regs_cfg_t                shadow_q;
+  logic                  [2:0] rail_index;
+  logic                  [2:0] table_rail;
+  logic                  [4:0] table_point;
+  logic                  [3:0] event_index;
+  logic                  [5:0] entry_index;
+  logic                        word_index;
 
   // WORD VALUES
   // The gates are open during reset and in the first cycle after it, and a
@@ -36,9 +36,9 @@ module lm_regs_cfg_write
   // clock edge even by a reset that has no falling edge in simulation. Each
   // flop takes the data bit forced to its reset value, which costs two gates
   // per data bit and none per flop.
-  assign data_zero = cfg_write_reload ? '0 : cfg_write_data;
-  assign data_one  = cfg_write_reload ? '1 : cfg_write_data;
-  assign load      = (cfg_word_layout(data_zero) & ~RESET) | (cfg_word_layout(data_one) & RESET);
+  assign data_zero   = cfg_write_reload ? '0 : cfg_write_data;
+  assign data_one    = cfg_write_reload ? '1 : cfg_write_data;
+  assign load        = (cfg_word_layout(data_zero) & ~RESET) | (cfg_word_layout(data_one) & RESET);
 
   // ELEMENT INDEX
   // The index holds address bits 9 to 2 of the write.
@@ -53,7 +53,7 @@ module lm_regs_cfg_write
   // One gate per register or register array. An array gate opens for a write
   // anywhere in the array, and a second gate per element below it opens for
   // the element addressed.
-  assign word_en = cfg_write_reload ? '1 : (cfg_write_en ? cfg_write_select : '0);
+  assign word_en     = cfg_write_reload ? '1 : (cfg_write_en ? cfg_write_select : '0);
 
   for (genvar s = 0; s < $bits(lm_regs_write_select_t); s++) begin : g_gate
     lm_clk_gate u_gate (

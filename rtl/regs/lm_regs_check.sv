@@ -6,6 +6,7 @@ module lm_regs_check
 (
     input  logic                                clk,
     input  logic                                rst_n,
+    input  logic                                test_mode,
     input  logic             [CHECK_STAGES-1:0] cfg_check_advance,
     input  lm_regs_cfg_t                        cfg_check_view,
     output logic                                check_cfg_ok_q,
@@ -22,6 +23,7 @@ module lm_regs_check
   localparam int unsigned BURST_SHIFT_MAX = 12;
   localparam int unsigned LOGIC_STAGES = 4;
   localparam int unsigned DELAY_STAGES = CHECK_STAGES - LOGIC_STAGES;
+  localparam int unsigned GATED_STAGES = LOGIC_STAGES - 1;  // the narrow result stages keep enables
 
   if (CHECK_STAGES <= LOGIC_STAGES) begin : gen_stage_error
     $fatal(1, "lm_regs_check: APPLY_CHECK_CYCLES leaves no room for the check stages");
@@ -57,10 +59,7 @@ module lm_regs_check
     logic [TABLE_ENTRIES-1:0] table_point;
     logic [VMEAN_W-1:0]       vmean_span;
     logic                     vmean_zero;
-    logic [CYCLE_W-1:0]       interval_cycles;
     logic [TOKEN_W-1:0]       cost_max;
-    logic [TOKEN_W-1:0]       refill;
-    logic [TOKEN_W-1:0]       capacity;
     logic                     bound_low;
     logic [WAIT_W-1:0]        bound_span;
   } lm_check_compare_t;
@@ -87,20 +86,34 @@ module lm_regs_check
     logic [CHECK_INDEX_W-1:0] cost_index;
   } lm_check_select_t;
 
-  lm_regs_cfg_t                       cfg;
-  lm_check_compare_t                  compare_d;
-  lm_check_compare_t                  compare_q;
-  lm_check_reduce_t                   reduce_d;
-  lm_check_reduce_t                   reduce_q;
-  lm_check_select_t                   select_d;
-  lm_check_select_t                   select_q;
-  logic                               check_found;
-  logic              [   CHECK_W-1:0] check_number;
-  lm_check_result_t                   result;
-  lm_check_result_t  [DELAY_STAGES:0] result_q;
-  logic              [DELAY_STAGES:0] ok_q;
+  lm_regs_cfg_t                         cfg;
+  lm_check_compare_t                    compare_d;
+  lm_check_compare_t                    compare_q;
+  lm_check_reduce_t                     reduce_d;
+  lm_check_reduce_t                     reduce_q;
+  lm_check_select_t                     select_d;
+  lm_check_select_t                     select_q;
+  logic                                 check_found;
+  logic              [     CHECK_W-1:0] check_number;
+  lm_check_result_t                     result;
+  lm_check_result_t  [  DELAY_STAGES:0] result_q;
+  logic              [  DELAY_STAGES:0] ok_q;
+  logic              [GATED_STAGES-1:0] stage_clk;
 
   assign cfg = cfg_check_view;
+
+  // STAGE CLOCK GATES
+  // A stage is clocked only while a shadow write passes it. The shadow set
+  // does not change while the check runs to an apply, so the later stages
+  // read shadow fields directly and no stage carries a copy of one.
+  for (genvar k = 0; k < GATED_STAGES; k++) begin : g_stage_gate
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (cfg_check_advance[k]),
+        .test_mode(test_mode),
+        .clk_gated(stage_clk[k])
+    );
+  end
 
   // STAGE 1, FIELD COMPARES
   assign compare_d.fail.interval = cfg.ctrl.interval_cycles < CYCLE_W'(INTERVAL_CYCLES_MIN);
@@ -160,19 +173,16 @@ module lm_regs_check
   // Operands of the multi-step checks
   assign compare_d.vmean_span = VMEAN_W'(cfg.vfseq.vmean_spacing) << cfg.vfseq.vmean_log2;
   assign compare_d.vmean_zero = cfg.vfseq.vmean_spacing == '0;
-  assign compare_d.interval_cycles = cfg.ctrl.interval_cycles;
   assign compare_d.cost_max = (cfg.didt.cost[1] > cfg.didt.cost[0]) ? cfg.didt.cost[1]
       : cfg.didt.cost[0];
-  assign compare_d.refill = cfg.didt.refill;
-  assign compare_d.capacity = cfg.didt.capacity;
   assign compare_d.bound_low = cfg.didt.wait_bound < WAIT_W'(DIDT_LATENCY);
   assign compare_d.bound_span = compare_d.bound_low ? '0
       : cfg.didt.wait_bound - WAIT_W'(DIDT_LATENCY);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge stage_clk[0] or negedge rst_n) begin
     if (!rst_n) begin
       compare_q <= '0;
-    end else if (cfg_check_advance[0]) begin
+    end else begin
       compare_q <= compare_d;
     end
   end
@@ -201,19 +211,19 @@ module lm_regs_check
   );
 
   assign reduce_d.vmean = compare_q.vmean_zero
-      || (compare_q.vmean_span > VMEAN_W'(compare_q.interval_cycles));
+      || (compare_q.vmean_span > VMEAN_W'(cfg.ctrl.interval_cycles));
 
   // capacity >= cost_max + refill - 1 is checked as need <= capacity + 1.
-  assign reduce_d.need = NEED_W'(compare_q.cost_max) + NEED_W'(compare_q.refill);
-  assign reduce_d.capacity_slack = NEED_W'(compare_q.capacity) + NEED_W'(1'b1);
+  assign reduce_d.need = NEED_W'(compare_q.cost_max) + NEED_W'(cfg.didt.refill);
+  assign reduce_d.capacity_slack = NEED_W'(cfg.didt.capacity) + NEED_W'(1'b1);
   assign reduce_d.bound = compare_q.bound_low || (compare_q.bound_span < WAIT_W'(WAKE_PER_RAIL));
-  assign reduce_d.rate_supply = RATE_W'(compare_q.bound_span) * RATE_W'(compare_q.refill);
+  assign reduce_d.rate_supply = RATE_W'(compare_q.bound_span) * RATE_W'(cfg.didt.refill);
   assign reduce_d.rate_demand = RATE_W'(WAKE_PER_RAIL) * RATE_W'(compare_q.cost_max);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge stage_clk[1] or negedge rst_n) begin
     if (!rst_n) begin
       reduce_q <= '0;
-    end else if (cfg_check_advance[1]) begin
+    end else begin
       reduce_q <= reduce_d;
     end
   end
@@ -254,10 +264,10 @@ module lm_regs_check
   assign select_d.table_index = reduce_q.table_index;
   assign select_d.cost_index = reduce_q.fail.cost[0] ? '0 : CHECK_INDEX_W'(1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge stage_clk[2] or negedge rst_n) begin
     if (!rst_n) begin
       select_q <= '0;
-    end else if (cfg_check_advance[2]) begin
+    end else begin
       select_q <= select_d;
     end
   end

@@ -6,6 +6,8 @@ module lm_regs_count
 (
     input  logic                                                clk,
     input  logic                                                rst_n,
+    input  logic                                                test_mode,
+    input  logic                                                gate_reload,
     input  lm_addr_t                                            apb_regs_addr_q,
     input  logic          [        NUM_IRQ-1:0]                 apb_regs_wdata_q,
     input  logic                                                apb_regs_read_try,
@@ -57,6 +59,8 @@ module lm_regs_count
   logic     [        NUM_ACC-1:0]              snap_en;
   logic     [        NUM_ACC-1:0]              lo_sel;
   logic     [        NUM_ACC-1:0]              hi_sel;
+  logic                                        add_clk;
+  logic                                        commit_clk;
 
   lm_data_t                                    resid_q           [64];
   logic                                        resid_hit;
@@ -113,22 +117,38 @@ module lm_regs_count
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The adder and accumulator flops are on clock gates of their own stage.
+  lm_clk_gate u_add_gate (
+      .clk      (clk),
+      .en       (add_stage_q || gate_reload),
+      .test_mode(test_mode),
+      .clk_gated(add_clk)
+  );
+
+  lm_clk_gate u_commit_gate (
+      .clk      (clk),
+      .en       (commit_stage_q || gate_reload),
+      .test_mode(test_mode),
+      .clk_gated(commit_clk)
+  );
+
+  always_ff @(posedge add_clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_lo_q <= '0;
       carry_q  <= '0;
-    end else if (add_stage_q) begin
+    end else begin
       for (int unsigned a = 0; a < NUM_ACC; a++) begin
         {carry_q[a], sum_lo_q[a]} <= {1'b0, energy_lo_q[a]} + (HALF_W + 1)'(energy_in[a]);
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The reload edge after reset takes the reset sums, so the accumulators stay at zero.
+  always_ff @(posedge commit_clk or negedge rst_n) begin
     if (!rst_n) begin
       energy_lo_q <= '0;
       energy_hi_q <= '0;
-    end else if (commit_stage_q) begin
+    end else begin
       for (int unsigned a = 0; a < NUM_ACC; a++) begin
         energy_lo_q[a] <= sum_lo_q[a];
         energy_hi_q[a] <= energy_hi_q[a] + HALF_W'(carry_q[a]);
@@ -152,38 +172,61 @@ module lm_regs_count
   // error decision of the whole map.
   assign snap_en = apb_regs_read_try ? lo_sel : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snap_hi_q <= '0;
-    end else begin
-      for (int unsigned a = 0; a < NUM_ACC; a++) begin
-        if (snap_en[a]) begin
-          snap_hi_q[a] <= energy_hi_q[a];
-        end
+  for (genvar a = 0; a < NUM_ACC; a++) begin : g_snap
+    logic              snap_clk;
+    logic [HALF_W-1:0] hi_q;
+
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (snap_en[a] || gate_reload),
+        .test_mode(test_mode),
+        .clk_gated(snap_clk)
+    );
+
+    always_ff @(posedge snap_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hi_q <= '0;
+      end else begin
+        hi_q <= energy_hi_q[a];
       end
     end
+
+    assign snap_hi_q[a] = hi_q;
   end
 
   // THROTTLE RESIDENCY
-  // A clear restarts the count from the clear cycle itself.
+  // A clear restarts the count from the clear cycle itself. Each counter is
+  // on its own clock gate, open in a throttled cycle and for a clear, and it
+  // adds the throttle bit, so the reload edge after reset adds nothing to an
+  // unthrottled core.
   assign resid_hit = aligned && addr[15:8] == ADDR_RESID[15:8] && 32'(core_index) < NUM_CORES;
 
   for (genvar c = 0; c < 64; c++) begin : g_resid
     if (c < int'(NUM_CORES)) begin : g_used
-      logic throttled;
-      logic clear;
+      logic               throttled;
+      logic               clear;
+      logic               count_clk;
+      logic [COUNT_W-1:0] count_q;
+
       assign throttled = droop_regs_throttle_s3[c] != '0;
       assign clear     = write_here && resid_hit && int'(core_index) == c;
 
-      always_ff @(posedge clk or negedge rst_n) begin
+      lm_clk_gate u_gate (
+          .clk      (clk),
+          .en       (throttled || clear || gate_reload),
+          .test_mode(test_mode),
+          .clk_gated(count_clk)
+      );
+
+      always_ff @(posedge count_clk or negedge rst_n) begin
         if (!rst_n) begin
-          resid_q[c] <= '0;
-        end else if (clear) begin
-          resid_q[c] <= COUNT_W'(throttled);
-        end else if (throttled) begin
-          resid_q[c] <= resid_q[c] + COUNT_W'(1'b1);
+          count_q <= '0;
+        end else begin
+          count_q <= (clear ? '0 : count_q) + COUNT_W'(throttled);
         end
       end
+
+      assign resid_q[c] = count_q;
     end else begin : g_unused
       assign resid_q[c] = '0;
     end

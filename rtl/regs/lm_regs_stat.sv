@@ -22,37 +22,41 @@ module lm_regs_stat
   localparam int unsigned BASELINE_W = SENSOR_W + 9;
   localparam int unsigned TRIM_W = POWER_W + 1;
 
-  lm_addr_t       addr;
-  logic           aligned;
-  logic     [5:0] core_index;
-  logic     [2:0] rail_index;
-  lm_data_t       core_data;
-  logic           core_hit;
-  lm_data_t       rail_data;
-  logic           rail_hit;
-  lm_data_t       scalar_data;
-  lm_data_t       core_flags_word[64];
-  lm_data_t       baseline_word  [64];
-  lm_data_t       temp_word      [64];
-  lm_data_t       core_power_word[64];
-  lm_data_t       core_ratio_word[64];
-  lm_data_t       rail_flags_word[ 8];
-  lm_data_t       l1_word        [ 8];
-  lm_data_t       l2_word        [ 8];
-  lm_data_t       stretch_word   [ 8];
-  lm_data_t       rail_power_word[ 8];
-  lm_data_t       rail_tel_word  [ 8];
-  lm_data_t       vcode_word     [ 8];
-  lm_data_t       need_word      [ 8];
-  lm_data_t       rail_ceil_word [ 8];
-  lm_data_t       vmodel_word    [ 8];
-  lm_data_t       didt_wait_word [ 8];
-  lm_data_t       didt_grant_word[ 8];
-  lm_data_t       agb_word       [ 8];
-  lm_data_t       agb_steps_word [ 8];
-  logic           core_valid;
-  logic           rail_valid;
-  logic           scalar_hit;
+  lm_addr_t        addr;
+  logic            aligned;
+  logic     [ 5:0] core_index;
+  logic     [ 2:0] rail_index;
+  lm_data_t        core_data;
+  logic            core_hit;
+  lm_data_t        rail_data;
+  logic            rail_hit;
+  lm_data_t        scalar_data;
+  lm_data_t        core_flags_word[64];
+  lm_data_t        baseline_word  [64];
+  lm_data_t        temp_word      [64];
+  lm_data_t        core_power_word[64];
+  lm_data_t        core_ratio_word[64];
+  lm_data_t        rail_flags_word[ 8];
+  lm_data_t        l1_word        [ 8];
+  lm_data_t        l2_word        [ 8];
+  lm_data_t        stretch_word   [ 8];
+  lm_data_t        rail_power_word[ 8];
+  lm_data_t        rail_tel_word  [ 8];
+  lm_data_t        vcode_word     [ 8];
+  lm_data_t        need_word      [ 8];
+  lm_data_t        rail_ceil_word [ 8];
+  lm_data_t        vmodel_word    [ 8];
+  lm_data_t        didt_wait_word [ 8];
+  lm_data_t        didt_grant_word[ 8];
+  lm_data_t        agb_word       [ 8];
+  lm_data_t        agb_steps_word [ 8];
+  logic            core_valid;
+  logic            rail_valid;
+  logic     [63:0] core_sel;
+  logic     [ 7:0] rail_sel;
+  logic     [ 4:0] core_region;
+  logic     [13:0] rail_region;
+  logic            scalar_hit;
 
   assign addr = apb_regs_addr_q;
 
@@ -188,47 +192,70 @@ module lm_regs_stat
   end
 
   // ARRAY MUX
+  // The region is decoded one-hot, and one-hot element selects gate each word
+  // into an OR, which costs less than a multiplexer tree on the element index.
   assign core_valid = aligned && 32'(core_index) < NUM_CORES;
   assign rail_valid = aligned && 32'(rail_index) < NUM_RAILS;
+  assign core_sel   = 64'(1'b1) << core_index;
+  assign rail_sel   = 8'(1'b1) << rail_index;
 
   always_comb begin
-    core_hit  = core_valid;
-    core_data = '0;
+    core_region = '0;
     case (addr[15:8])
-      ADDR_CORE_FLAGS[15:8]:    core_data = core_flags_word[core_index];
-      ADDR_SNS_BASELINE[15:8]:  core_data = baseline_word[core_index];
-      ADDR_THERM_TEMP[15:8]:    core_data = temp_word[core_index];
-      ADDR_PM_CORE_POWER[15:8]: core_data = core_power_word[core_index];
-      ADDR_CORE_RATIO[15:8]:    core_data = core_ratio_word[core_index];
-      default:                  core_hit = 1'b0;
+      ADDR_CORE_FLAGS[15:8]:    core_region[0] = core_valid;
+      ADDR_SNS_BASELINE[15:8]:  core_region[1] = core_valid;
+      ADDR_THERM_TEMP[15:8]:    core_region[2] = core_valid;
+      ADDR_PM_CORE_POWER[15:8]: core_region[3] = core_valid;
+      ADDR_CORE_RATIO[15:8]:    core_region[4] = core_valid;
+      default:                  core_region = '0;
     endcase
-    if (!core_valid) begin
-      core_data = '0;
+    core_hit  = |core_region;
+    core_data = '0;
+    for (int unsigned c = 0; c < 64; c++) begin
+      core_data |= core_flags_word[c] & {DATA_W{core_region[0] && core_sel[c]}};
+      core_data |= baseline_word[c] & {DATA_W{core_region[1] && core_sel[c]}};
+      core_data |= temp_word[c] & {DATA_W{core_region[2] && core_sel[c]}};
+      core_data |= core_power_word[c] & {DATA_W{core_region[3] && core_sel[c]}};
+      core_data |= core_ratio_word[c] & {DATA_W{core_region[4] && core_sel[c]}};
     end
   end
 
   always_comb begin
-    rail_hit  = rail_valid;
-    rail_data = '0;
+    rail_region = '0;
     case (addr[15:5])
-      ADDR_RAIL_FLAGS[15:5]:           rail_data = rail_flags_word[rail_index];
-      ADDR_DROOP_L1_EVENTS[15:5]:      rail_data = l1_word[rail_index];
-      ADDR_DROOP_L2_EVENTS[15:5]:      rail_data = l2_word[rail_index];
-      ADDR_DROOP_STRETCH_CYCLES[15:5]: rail_data = stretch_word[rail_index];
-      ADDR_PM_RAIL_POWER[15:5]:        rail_data = rail_power_word[rail_index];
-      ADDR_PM_RAIL_TEL[15:5]:          rail_data = rail_tel_word[rail_index];
-      ADDR_VF_RAIL_VCODE[15:5]:        rail_data = vcode_word[rail_index];
-      ADDR_VF_RAIL_NEED[15:5]:         rail_data = need_word[rail_index];
-      ADDR_LIM_RAIL_CEIL[15:5]:        rail_data = rail_ceil_word[rail_index];
-      ADDR_VF_RAIL_VMODEL[15:5]:       rail_data = vmodel_word[rail_index];
-      ADDR_DIDT_RAIL_WAIT[15:5]:       rail_data = didt_wait_word[rail_index];
-      ADDR_DIDT_RAIL_GRANTS[15:5]:     rail_data = didt_grant_word[rail_index];
-      ADDR_AGB_RAIL[15:5]:             rail_data = agb_word[rail_index];
-      ADDR_AGB_RAIL_STEPS[15:5]:       rail_data = agb_steps_word[rail_index];
-      default:                         rail_hit = 1'b0;
+      ADDR_RAIL_FLAGS[15:5]:           rail_region[0] = rail_valid;
+      ADDR_DROOP_L1_EVENTS[15:5]:      rail_region[1] = rail_valid;
+      ADDR_DROOP_L2_EVENTS[15:5]:      rail_region[2] = rail_valid;
+      ADDR_DROOP_STRETCH_CYCLES[15:5]: rail_region[3] = rail_valid;
+      ADDR_PM_RAIL_POWER[15:5]:        rail_region[4] = rail_valid;
+      ADDR_PM_RAIL_TEL[15:5]:          rail_region[5] = rail_valid;
+      ADDR_VF_RAIL_VCODE[15:5]:        rail_region[6] = rail_valid;
+      ADDR_VF_RAIL_NEED[15:5]:         rail_region[7] = rail_valid;
+      ADDR_LIM_RAIL_CEIL[15:5]:        rail_region[8] = rail_valid;
+      ADDR_VF_RAIL_VMODEL[15:5]:       rail_region[9] = rail_valid;
+      ADDR_DIDT_RAIL_WAIT[15:5]:       rail_region[10] = rail_valid;
+      ADDR_DIDT_RAIL_GRANTS[15:5]:     rail_region[11] = rail_valid;
+      ADDR_AGB_RAIL[15:5]:             rail_region[12] = rail_valid;
+      ADDR_AGB_RAIL_STEPS[15:5]:       rail_region[13] = rail_valid;
+      default:                         rail_region = '0;
     endcase
-    if (!rail_valid) begin
-      rail_data = '0;
+    rail_hit  = |rail_region;
+    rail_data = '0;
+    for (int unsigned r = 0; r < 8; r++) begin
+      rail_data |= rail_flags_word[r] & {DATA_W{rail_region[0] && rail_sel[r]}};
+      rail_data |= l1_word[r] & {DATA_W{rail_region[1] && rail_sel[r]}};
+      rail_data |= l2_word[r] & {DATA_W{rail_region[2] && rail_sel[r]}};
+      rail_data |= stretch_word[r] & {DATA_W{rail_region[3] && rail_sel[r]}};
+      rail_data |= rail_power_word[r] & {DATA_W{rail_region[4] && rail_sel[r]}};
+      rail_data |= rail_tel_word[r] & {DATA_W{rail_region[5] && rail_sel[r]}};
+      rail_data |= vcode_word[r] & {DATA_W{rail_region[6] && rail_sel[r]}};
+      rail_data |= need_word[r] & {DATA_W{rail_region[7] && rail_sel[r]}};
+      rail_data |= rail_ceil_word[r] & {DATA_W{rail_region[8] && rail_sel[r]}};
+      rail_data |= vmodel_word[r] & {DATA_W{rail_region[9] && rail_sel[r]}};
+      rail_data |= didt_wait_word[r] & {DATA_W{rail_region[10] && rail_sel[r]}};
+      rail_data |= didt_grant_word[r] & {DATA_W{rail_region[11] && rail_sel[r]}};
+      rail_data |= agb_word[r] & {DATA_W{rail_region[12] && rail_sel[r]}};
+      rail_data |= agb_steps_word[r] & {DATA_W{rail_region[13] && rail_sel[r]}};
     end
   end
 

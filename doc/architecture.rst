@@ -391,7 +391,8 @@ reset and the first cycle after it, held by a flop of ``lm_regs``. The gated
 flops therefore see the reset on a clock edge, and in that first cycle each
 shadow word and the active set load their reset values again. Narrow
 registers that change often (the APB slave, the timebase, interrupts and
-commands) keep ordinary enables.
+commands) keep ordinary enables. With ``test_mode`` high every gate is open,
+and the shadow words then load the APB write data in every cycle.
 
 The configuration read forms the word of the shadow copy and of the active
 copy side by side, each with one-hot word selects into an OR, and chooses the

@@ -15,6 +15,8 @@ bind lm_regs lm_regs_chk u_regs_chk (
     .regs_units_tick_q   (regs_units_tick_q),
     .regs_units_applied_q(regs_units_applied_q),
     .active_q            (cfg_units_active_q),
+    .shadow_q            (u_cfg.shadow_q),
+    .shadow_write        (u_cfg.shadow_write),
     .bad_clr_q           (regs_snsif_cmd_q.bad_clr),
     .fault_clr_q         (regs_therm_cmd_q.fault_clr),
     .didt_cmd_q          (regs_didt_cmd_q),

@@ -18,6 +18,8 @@ module lm_regs_chk
     input logic                          regs_units_tick_q,
     input logic                          regs_units_applied_q,
     input lm_regs_cfg_t                  active_q,
+    input lm_regs_cfg_t                  shadow_q,
+    input logic                          shadow_write,
     input logic         [ NUM_CORES-1:0] bad_clr_q,
     input logic         [ NUM_CORES-1:0] fault_clr_q,
     input lm_didt_cmd_t                  didt_cmd_q,
@@ -73,6 +75,9 @@ module lm_regs_chk
 
   a_active_changes_on_apply :
   assert property (disable iff (!rst_n) $changed(active_q) |-> regs_units_applied_q);
+
+  a_shadow_changes_on_write :
+  assert property (disable iff (!rst_n) $changed(shadow_q) |-> $past(shadow_write));
 
   a_pending_cleared_at_tick :
   assert property (disable iff (!rst_n) regs_units_tick_q && !apply_defer |=> !pending_q);

@@ -50,3 +50,11 @@ lint_off -rule SYNCASYNCNET -file "*rtl/agb/lm_agb.sv" -match "*'rst_n'*"
 // lm_safe records regulator and clock timeouts from the sequencer's fault
 // levels, so the timeout pulses of the event record are not used there.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/safe/lm_safe.sv" -match "*'vfseq_safe_evt_q'*"
+
+// Each register word of the shadow set is written on its own gated clock, so
+// the shadow record has one driving block per word.
+lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write.sv" -match "*'*.shadow_q'*"
+
+// The scalar read mux takes the set of one copy at a time and reads only its
+// scalar fields, since the arrays are read through their words.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg_read.sv" -match "Bits of signal are not used: 'cfg'*"

@@ -423,6 +423,14 @@ If even the lowest point of the new table needs more than ``vmax``, the table
 stays pending and the old one stays in use. ``table_pending`` in the status
 shows the state.
 
+Adoption is allowed in a cycle in which the unit is enabled, the table is
+pending, the rail is between steps with no request of its own open, no
+regulator fault and no wait under way, at least 16 cycles have passed since
+the tick, and ``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
+``M[r]``, ``Vs[r]`` and the core targets unchanged, from cycle ``t`` on, the
+rail adopts in cycle ``t + 32`` at the latest. The new table and offset are in
+use and ``table_pending`` is low from the cycle after the adoption.
+
 Adaptive guardband offset
 -------------------------
 
@@ -470,6 +478,20 @@ configured in that cycle. With a steady configuration this is cycle
 ``s + timeout``. The timeout pulses ``vr_timeout[r]`` or ``clk_timeout[c]`` once. The
 request stays high with its code, so that a late acknowledge pairs with it and
 with nothing else.
+
+The fault flags rise one cycle after the event. For a transfer that times out
+in cycle ``s + k``, the event pulses in ``s + k + 1`` and ``vr_fault[r]`` or
+``clk_fault[c]`` of ``vfseq_regs_stat_q`` is high from ``s + k + 2``. A
+regulator fault rises in that cycle even when the late acknowledge is high in
+``s + k``. A clock transfer whose late acknowledge is high in ``s + k`` sets
+``clk_fault[c]`` in ``s + k + 2`` only if the acknowledged ratio is above
+``F[r]``, for the fail-safe request described below, and leaves it low
+otherwise.
+
+A fault flag falls two cycles after the acknowledge that ends it for a clock
+and three cycles after it for a regulator. If that acknowledge is high in
+cycle ``a``, ``clk_fault[c]`` is low from ``a + 2`` and ``vr_fault[r]`` from
+``a + 3``.
 
 Regulator timeout
 -----------------

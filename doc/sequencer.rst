@@ -142,9 +142,47 @@ off[r])``. For a ratio ``x``:
 - ``fmax(V)`` is ``vf_ratio`` of the highest point with ``pneed <= V``, or 0
   when no point qualifies.
 
-Both are evaluated by parallel compares over all 32 points and take a few
-pipeline cycles. ``lo[r] = vf_ratio[r][0]`` and ``hi[r] = vf_ratio[r][31]``
-of the table in use.
+``lo[r] = vf_ratio[r][0]`` and ``hi[r] = vf_ratio[r][31]`` of the table in
+use.
+
+Lookups
+-------
+
+A rail needs its lookups only when a target, an acknowledge, a table or an
+offset changes, so each rail does them serially. It has two lookup engines,
+one on the table in use and one on the committed table with the current
+fuse offset. An engine finds a point by binary search, which relies on both
+columns being non-decreasing, and takes 6 cycles for one lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Results
+   * - table in use
+     - ``fmax(Vs)``, ``need(M)``, ``need(max T[c])``
+   * - committed table
+     - ``need_new(M)``, ``fmax_new(vmax)``
+
+A result is valid while its input and its table are the ones it was computed
+with. A change of either makes it stale in the same cycle, and each engine
+serves its stale results in turn. A result is valid again at most 24 cycles
+after the last change of its input or its table. ``M`` and ``max T[c]`` reach
+the engine through a two-stage maximum, so ``need(M)`` is valid at most 26
+cycles after the last change of ``M``. The results on the committed table are
+stale from the cycle after every tick and valid again from ``T + 15`` when
+nothing else changes.
+
+The sequencer takes no decision on a stale result. A step is not started, a
+phase does not go on, and the boot and fail-safe codes are not requested until
+every result in use has been valid for the last two cycles, which covers the
+registered targets and request code. The results on the committed table are
+in use only while a table is pending. An increase request waits for
+``need(M)`` to be valid as it waits for ``snsif_vfseq_need_q``, and an
+adoption waits for ``need_new(M)``. While ``need(M)`` is stale,
+``vfseq_snsif_need_q`` holds its last value. At an adoption ``need(M)`` takes
+the value of ``need_new(M)``, so the need output follows the adopted table
+from the next cycle.
 
 Core targets
 ------------
@@ -299,13 +337,15 @@ wait, or a table becomes pending, the rail leaves the step and starts over
 with the new targets. A new target therefore replaces the pending one at the
 next boundary and never cuts a handshake short.
 
-A step is started within 16 cycles of the rail being at a boundary with work
-and stable inputs. Each wait between two phases lasts at most 16 cycles beyond
-the droop and need conditions and the handshakes.
+A step is started within 32 cycles of the rail being at a boundary with work
+and stable inputs. Each wait between two phases lasts at most 32 cycles beyond
+the droop and need conditions and the handshakes. Both bounds are set by the
+lookups, which are valid again 26 cycles after their inputs settle and are
+then held for two cycles.
 
 ``vfseq_snsif_need_q[r]`` is ``need`` of the larger of ``M[r]`` and the
 step ratios of the queued cores (from the cycle they are computed until the
-queue is empty or abandoned). It lags a change of ``M`` by at most 8 cycles
+queue is empty or abandoned). It lags a change of ``M`` by at most 26 cycles
 and rises before an increase goes out. It is also ``need_run``.
 
 Staggered increases
@@ -416,8 +456,9 @@ A table is pending on a rail while the committed table or ``fuse_lm_vf_offset``
 of the rail differs from the copy in use. While it is pending the rail caps
 its targets as given above and raises its voltage target to the new need of
 its current ratios. It adopts the new table and offset at a boundary, in one
-cycle, when ``need_new(M[r]) <= Vs[r]``, and not in the first 16 cycles after a
-tick, so that the compare has seen the committed values. Adoption is
+cycle, when ``need_new(M[r]) <= Vs[r]`` with ``need_new(M[r])`` valid, and not
+in the first 16 cycles after a tick, by which time the lookups on the
+committed table have been redone. Adoption is
 therefore only delayed by the voltage raise or by the cores coming down.
 If even the lowest point of the new table needs more than ``vmax``, the table
 stays pending and the old one stays in use. ``table_pending`` in the status
@@ -653,7 +694,9 @@ Checker
   increase request of a rail rises in a cycle, and none rises fewer than
   ``incr_spacing`` cycles after the previous one,
 - while ``incr_step`` of the previous cycle is nonzero, no increase request
-  is above the core's known ratio plus ``incr_step``.
+  is above the core's known ratio plus ``incr_step``,
+- every lookup result that the rail holds valid equals the lookup over the
+  whole table for the input of that cycle.
 
 Unit testbench
 --------------
@@ -759,5 +802,16 @@ and then.
        The request code must equal the fail-safe ``Vreq``, the raise must go
        out with or after the frequency decreases and before any later
        increase, and the rails must settle back on their normal targets
+   * - ``vfseq_lookup_table``
+     - tables and fused offsets committed under traffic on every rail in
+       turn, then tables that the voltage covers committed to quiet rails,
+       where ``table_pending`` must be low 49 cycles after the tick at the
+       latest
+   * - ``vfseq_lookup_offset``
+     - adaptive offsets and guardbands stepped at arbitrary cycles during
+       climbs and falls, and fused offsets committed at ticks
+   * - ``vfseq_lookup_target``
+     - forces toggled every 1 to 12 cycles, so targets change while lookups
+       of the earlier targets run
 
 Every test runs on a fixed seed from random initial state and passes.

@@ -264,10 +264,11 @@ Tests
        a full log, overflow saturation and clear, the disabled unit, reset in
        traffic and the first cycle after it, random runs
    * - sequencer
-     - ``vfseq_*`` (25 tests)
+     - ``vfseq_*`` (28 tests)
      - random agent latency, droop during a change, table commit during a
        decrease, missing and late acknowledges, a dead clock generator, reset
-       bring-up, the need handshake with the sensor intake, increase spacing
+       bring-up, the need handshake with the sensor intake, increase spacing,
+       lookups under table, offset and target changes
        and step, the boot and fail-safe floors, guardband offset steps
    * - top level
      - ``top_*`` (16 tests)

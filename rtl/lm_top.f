@@ -28,8 +28,7 @@ rtl/limit/lm_limit_ewma.sv
 rtl/limit/lm_limit_pi.sv
 rtl/limit/lm_limit.sv
 rtl/alloc/lm_alloc.sv
-rtl/vfseq/lm_vfseq_need.sv
-rtl/vfseq/lm_vfseq_fmax.sv
+rtl/vfseq/lm_vfseq_lookup.sv
 rtl/vfseq/lm_vfseq_max.sv
 rtl/vfseq/lm_vfseq_hs.sv
 rtl/vfseq/lm_vfseq_vmodel.sv

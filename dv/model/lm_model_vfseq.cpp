@@ -6,7 +6,7 @@
 namespace lm {
 
 namespace {
-constexpr int kNeedLag = 9;          // need follows a change of exposure within 8 cycles
+constexpr int kNeedLag = 27;         // need follows a change of exposure within 26 cycles
 constexpr int kReadyWindow = 32;     // cycles in which the ready flag may rise
 constexpr int kStatusWindow = 4;     // status follows a handshake edge within this
 constexpr int kTargetWindow = 32;    // old targets may still drive a step

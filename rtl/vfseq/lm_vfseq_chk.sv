@@ -23,35 +23,68 @@ module lm_vfseq_chk
     input logic                                   rail_droop,
     input logic [       VCODE_W-1:0]              snsif_need,
     input logic [       CYCLE_W-1:0]              incr_spacing,
-    input logic [       RATIO_W-1:0]              incr_step
+    input logic [       RATIO_W-1:0]              incr_step,
+    input logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,
+    input logic [     VF_POINTS-1:0][VCODE_W-1:0] cfg_vf_vcode,
+    input logic [      OFFSET_W-1:0]              fuse_vf_offset,
+    input logic [       VCODE_W-1:0]              vmax,
+    input logic [       VCODE_W-1:0]              vcode_safe,
+    input logic [       RATIO_W-1:0]              reach_max_q,
+    input logic [       RATIO_W-1:0]              target_max_q,
+    input logic [       RATIO_W-1:0]              fmax_safe_q,
+    input logic [       VCODE_W-1:0]              need_q,
+    input logic [       VCODE_W-1:0]              need_target_q,
+    input logic [       RATIO_W-1:0]              fmax_new_vmax_q,
+    input logic [       VCODE_W-1:0]              need_new_q,
+    input logic                                   fmax_safe_valid,
+    input logic                                   need_valid,
+    input logic                                   need_target_valid,
+    input logic                                   fmax_new_valid,
+    input logic                                   need_new_valid
 );
 
   localparam int unsigned CPR = CORES_PER_RAIL;
   localparam int unsigned SUM_W = VCODE_W + 2;
 
   // REFERENCE LOOKUPS
-  function automatic logic [VCODE_W-1:0] point_need(input int unsigned i);
+  function automatic logic [VCODE_W-1:0] table_point_need(
+      input logic [VF_POINTS-1:0][VCODE_W-1:0] vcode, input logic [OFFSET_W-1:0] offset,
+      input int unsigned i);
     logic signed [SUM_W-1:0] sum;
-    sum = $signed({2'b00, use_vcode_q[i]}) + SUM_W'($signed(use_offset_q));
+    sum = $signed({2'b00, vcode[i]}) + SUM_W'($signed(offset));
     if (sum < 0) return '0;
     if (sum > 255) return '1;
     return sum[VCODE_W-1:0];
   endfunction
 
-  function automatic logic [RATIO_W-1:0] fmax_of(input logic [VCODE_W-1:0] vcode);
+  function automatic logic [RATIO_W-1:0] table_fmax(input logic [VF_POINTS-1:0][RATIO_W-1:0] ratio,
+                                                    input logic [VF_POINTS-1:0][VCODE_W-1:0] vcode,
+                                                    input logic [OFFSET_W-1:0] offset,
+                                                    input logic [VCODE_W-1:0] code);
     logic [RATIO_W-1:0] best;
     best = '0;
     for (int unsigned i = 0; i < VF_POINTS; i++) begin
-      if (point_need(i) <= vcode) best = use_ratio_q[i];
+      if (table_point_need(vcode, offset, i) <= code) best = ratio[i];
     end
     return best;
   endfunction
 
-  function automatic logic [VCODE_W-1:0] need_of(input logic [RATIO_W-1:0] ratio);
+  function automatic logic [VCODE_W-1:0] table_need(input logic [VF_POINTS-1:0][RATIO_W-1:0] ratio,
+                                                    input logic [VF_POINTS-1:0][VCODE_W-1:0] vcode,
+                                                    input logic [OFFSET_W-1:0] offset,
+                                                    input logic [RATIO_W-1:0] point_ratio);
     for (int unsigned i = 0; i < VF_POINTS; i++) begin
-      if (use_ratio_q[i] >= ratio) return point_need(i);
+      if (ratio[i] >= point_ratio) return table_point_need(vcode, offset, i);
     end
     return '1;
+  endfunction
+
+  function automatic logic [RATIO_W-1:0] fmax_of(input logic [VCODE_W-1:0] code);
+    return table_fmax(use_ratio_q, use_vcode_q, use_offset_q, code);
+  endfunction
+
+  function automatic logic [VCODE_W-1:0] need_of(input logic [RATIO_W-1:0] ratio);
+    return table_need(use_ratio_q, use_vcode_q, use_offset_q, ratio);
   endfunction
 
   // SAFE VOLTAGE FROM THE PORTS
@@ -192,6 +225,36 @@ module lm_vfseq_chk
       incr_spacing
   ) != '0) |-> increase_gap_q >= $past(
       incr_spacing
+  ));
+
+  // LOOKUPS
+  // A result that the engine reports valid equals the lookup over the whole
+  // table, given that the register checks keep both columns non-decreasing.
+  a_lookup_fmax_safe :
+  assert property (@(posedge clk) disable iff (!rst_n) fmax_safe_valid |-> fmax_safe_q == fmax_of(
+      vcode_safe
+  ));
+
+  a_lookup_need :
+  assert property (@(posedge clk) disable iff (!rst_n) need_valid |-> need_q == need_of(
+      reach_max_q
+  ));
+
+  a_lookup_need_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    need_target_valid |-> need_target_q == need_of(
+      target_max_q
+  ));
+
+  a_lookup_fmax_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fmax_new_valid |-> fmax_new_vmax_q == table_fmax(
+      cfg_vf_ratio, cfg_vf_vcode, fuse_vf_offset, vmax
+  ));
+
+  a_lookup_need_new :
+  assert property (@(posedge clk) disable iff (!rst_n) need_new_valid |-> need_new_q == table_need(
+      cfg_vf_ratio, cfg_vf_vcode, fuse_vf_offset, reach_max_q
   ));
 
   // COVER POINTS

@@ -30,13 +30,27 @@ module lm_vfseq_plan
     output logic [       VCODE_W-1:0]              vreq_q,
     output logic [       VCODE_W-1:0]              base_floor_q,     // boot and fail-safe floor
     output logic [       RATIO_W-1:0]              fmax_safe_q,
-    output logic [       RATIO_W-1:0]              fmax_new_vmax_q
+    output logic [       RATIO_W-1:0]              fmax_new_vmax_q,
+    output logic                                   need_valid,       // need_q is up to date
+    output logic                                   need_new_valid,   // need_new_q is up to date
+    output logic                                   lookup_ready      // every lookup in use settled
 );
 
   localparam int unsigned CPR = CORES_PER_RAIL;
   localparam int unsigned TICK_GUARD = 16;
   localparam int unsigned TICK_GUARD_W = 5;
   localparam int unsigned VSUM_W = VCODE_W + 3;
+  localparam int unsigned READY_CYCLES = 2;
+  localparam int unsigned READY_W = 2;
+
+  // Jobs of the engine on the table in use and of the one on the committed table
+  localparam int unsigned USE_FMAX_SAFE = 0;
+  localparam int unsigned USE_NEED_REACH = 1;
+  localparam int unsigned USE_NEED_TARGET = 2;
+  localparam int unsigned USE_JOBS = 3;
+  localparam int unsigned NEW_FMAX_VMAX = 0;
+  localparam int unsigned NEW_NEED_REACH = 1;
+  localparam int unsigned NEW_JOBS = 2;
 
   logic        [   VF_POINTS-1:0][VCODE_W-1:0] use_vcode_q;
   logic        [    OFFSET_W-1:0]              use_offset_q;
@@ -64,6 +78,23 @@ module lm_vfseq_plan
   logic        [     VCODE_W-1:0]              safe_floor_d;
   logic        [     VCODE_W-1:0]              safe_floor_q;
   logic        [     VCODE_W-1:0]              vreq_normal;
+
+  logic                                        table_load_q;
+  logic        [    OFFSET_W-1:0]              fuse_offset_q;
+  logic                                        tick_seen_q;
+  logic                                        new_flush;
+  logic        [    USE_JOBS-1:0][RATIO_W-1:0] use_key;
+  logic        [    USE_JOBS-1:0][RATIO_W-1:0] use_result_q;
+  logic        [    USE_JOBS-1:0]              use_valid;
+  logic        [    USE_JOBS-1:0]              use_load;
+  logic        [    NEW_JOBS-1:0][RATIO_W-1:0] new_key;
+  logic        [    NEW_JOBS-1:0][RATIO_W-1:0] new_result_q;
+  logic        [    NEW_JOBS-1:0]              new_valid;
+  logic                                        all_valid;
+  logic                                        fmax_safe_valid;
+  logic                                        need_target_valid;
+  logic                                        fmax_new_valid;
+  logic        [     READY_W-1:0]              ready_count_q;
 
   // TABLE IN USE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,28 +153,6 @@ module lm_vfseq_plan
       .max_q   (reach_max_q)
   );
 
-  lm_vfseq_need u_need_run (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .pipe_en  (pipe_en),
-      .vf_ratio (use_ratio_q),
-      .vf_vcode (use_vcode_q),
-      .vf_offset(use_offset_q),
-      .ratio    (reach_max_q),
-      .need_q   (need_q)
-  );
-
-  lm_vfseq_need u_need_new (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .pipe_en  (pipe_en),
-      .vf_ratio (cfg_vf_ratio),
-      .vf_vcode (cfg_vf_vcode),
-      .vf_offset(fuse_vf_offset),
-      .ratio    (reach_max_q),
-      .need_q   (need_new_q)
-  );
-
   // RAIL TARGET
   lm_vfseq_max #(
       .NUM_IN(CPR)
@@ -153,17 +162,6 @@ module lm_vfseq_plan
       .pipe_en (pipe_en),
       .ratio_in(run_target),
       .max_q   (target_max_q)
-  );
-
-  lm_vfseq_need u_need_target (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .pipe_en  (pipe_en),
-      .vf_ratio (use_ratio_q),
-      .vf_vcode (use_vcode_q),
-      .vf_offset(use_offset_q),
-      .ratio    (target_max_q),
-      .need_q   (need_target_q)
   );
 
   // The adaptive offset can take the sum below zero for the interval after an
@@ -284,27 +282,108 @@ module lm_vfseq_plan
     end
   end
 
-  // FREQUENCY LIMITS
-  lm_vfseq_fmax u_fmax_safe (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .pipe_en  (pipe_en),
-      .vf_ratio (use_ratio_q),
-      .vf_vcode (use_vcode_q),
-      .vf_offset(use_offset_q),
-      .vcode    (vcode_safe),
-      .fmax_q   (fmax_safe_q)
+  // LOOKUPS
+  // Each table has one engine that serves its lookups in turn. A result is
+  // used only while it is valid, and the sequencer waits otherwise.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_load_q  <= 1'b0;
+      fuse_offset_q <= '0;
+      tick_seen_q   <= 1'b0;
+    end else begin
+      table_load_q  <= table_load;
+      fuse_offset_q <= fuse_vf_offset;
+      tick_seen_q   <= tick;
+    end
+  end
+
+  always_comb begin
+    use_key                  = '0;
+    use_key[USE_FMAX_SAFE]   = vcode_safe;
+    use_key[USE_NEED_REACH]  = reach_max_q;
+    use_key[USE_NEED_TARGET] = target_max_q;
+    new_key                  = '0;
+    new_key[NEW_FMAX_VMAX]   = vmax;
+    new_key[NEW_NEED_REACH]  = reach_max_q;
+  end
+
+  // The table in use changes in the cycle after a load. An adoption takes
+  // the need of the reach from the committed table, where it was valid, so
+  // the need output keeps up with the adopted table.
+  always_comb begin
+    use_load                 = '0;
+    use_load[USE_NEED_REACH] = table_load_q && new_valid[NEW_NEED_REACH];
+  end
+
+  lm_vfseq_lookup #(
+      .NUM_JOBS(USE_JOBS),
+      .JOB_FMAX(USE_JOBS'(1 << USE_FMAX_SAFE))
+  ) u_use_lookup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pipe_en   (pipe_en),
+      .flush     (table_load_q),
+      .vf_ratio  (use_ratio_q),
+      .vf_vcode  (use_vcode_q),
+      .vf_offset (use_offset_q),
+      .job_key   (use_key),
+      .load      (use_load),
+      .load_key  (new_key[NEW_NEED_REACH]),
+      .load_value(new_result_q[NEW_NEED_REACH]),
+      .result_q  (use_result_q),
+      .valid     (use_valid)
   );
 
-  lm_vfseq_fmax u_fmax_new (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .pipe_en  (pipe_en),
-      .vf_ratio (cfg_vf_ratio),
-      .vf_vcode (cfg_vf_vcode),
-      .vf_offset(fuse_vf_offset),
-      .vcode    (vmax),
-      .fmax_q   (fmax_new_vmax_q)
+  // The committed table changes at the edge after a tick, the fuse offset at
+  // any edge.
+  assign new_flush = tick_seen_q || (fuse_vf_offset != fuse_offset_q);
+
+  lm_vfseq_lookup #(
+      .NUM_JOBS(NEW_JOBS),
+      .JOB_FMAX(NEW_JOBS'(1 << NEW_FMAX_VMAX))
+  ) u_new_lookup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pipe_en   (pipe_en),
+      .flush     (new_flush),
+      .vf_ratio  (cfg_vf_ratio),
+      .vf_vcode  (cfg_vf_vcode),
+      .vf_offset (fuse_vf_offset),
+      .job_key   (new_key),
+      .load      ('0),
+      .load_key  ('0),
+      .load_value('0),
+      .result_q  (new_result_q),
+      .valid     (new_valid)
   );
+
+  assign fmax_safe_q = use_result_q[USE_FMAX_SAFE];
+  assign need_q = use_result_q[USE_NEED_REACH];
+  assign need_target_q = use_result_q[USE_NEED_TARGET];
+  assign fmax_new_vmax_q = new_result_q[NEW_FMAX_VMAX];
+  assign need_new_q = new_result_q[NEW_NEED_REACH];
+  assign fmax_safe_valid = use_valid[USE_FMAX_SAFE];
+  assign need_valid = use_valid[USE_NEED_REACH];
+  assign need_target_valid = use_valid[USE_NEED_TARGET];
+  assign fmax_new_valid = new_valid[NEW_FMAX_VMAX];
+  assign need_new_valid = new_valid[NEW_NEED_REACH];
+
+  // READY
+  // The registered targets and request code trail the results by up to two
+  // cycles, so the sequencer decides once every lookup has been valid that long.
+  assign all_valid = fmax_safe_valid && need_valid && need_target_valid
+                  && ((fmax_new_valid && need_new_valid) || !table_pending_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_count_q <= '0;
+    end else if (!all_valid) begin
+      ready_count_q <= '0;
+    end else if (ready_count_q != READY_W'(READY_CYCLES)) begin
+      ready_count_q <= ready_count_q + 1'b1;
+    end
+  end
+
+  assign lookup_ready = all_valid && (ready_count_q == READY_W'(READY_CYCLES));
 
 endmodule

@@ -147,6 +147,9 @@ module lm_vfseq_rail
   logic        [       RATIO_W-1:0]              fmax_new_vmax_q;
   logic        [       VCODE_W-1:0]              vreq_q;
   logic        [       VCODE_W-1:0]              base_floor_q;
+  logic                                          need_valid;
+  logic                                          need_new_valid;
+  logic                                          lookup_ready;
   logic                                          pipe_en;
 
   // REGULATOR
@@ -202,7 +205,10 @@ module lm_vfseq_rail
       .vreq_q         (vreq_q),
       .base_floor_q   (base_floor_q),
       .fmax_safe_q    (fmax_safe_q),
-      .fmax_new_vmax_q(fmax_new_vmax_q)
+      .fmax_new_vmax_q(fmax_new_vmax_q),
+      .need_valid     (need_valid),
+      .need_new_valid (need_new_valid),
+      .lookup_ready   (lookup_ready)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -387,7 +393,8 @@ module lm_vfseq_rail
   end
 
   // INCREASE QUEUE
-  assign up_held = rail_droop || (snsif_need < need_q);
+  // A need still being looked up holds the queue like a need not yet covered.
+  assign up_held = rail_droop || !need_valid || (snsif_need < need_q);
 
   lm_vfseq_stagger u_stagger (
       .clk         (clk),
@@ -519,7 +526,7 @@ module lm_vfseq_rail
         end
       end
       RAIL_BOOT_SETTLE: begin
-        if (settled && enable) begin
+        if (settled && enable && lookup_ready) begin
           vr_issue      = 1'b1;
           vr_issue_code = boot_code;
           state_d       = RAIL_BOOT_VOLT;
@@ -535,10 +542,11 @@ module lm_vfseq_rail
       RAIL_IDLE: begin
         settle_clear = target_diff || target_diff_q;
         if (settled && enable) begin
-          if (table_pending_q && tick_guard_done && (need_new_q <= vcode_safe) && !vr_busy) begin
+          if (table_pending_q && tick_guard_done && need_new_valid && (need_new_q <= vcode_safe)
+              && !vr_busy) begin
             adopt        = 1'b1;
             settle_clear = 1'b1;
-          end else if ((|dec_set) || (|inc_set) || (vreq_q != vcode_ack_q)) begin
+          end else if (lookup_ready && ((|dec_set) || (|inc_set) || (vreq_q != vcode_ack_q))) begin
             issue_kind = ISSUE_DOWN;
             vr_issue   = (vreq_q > vcode_safe);
             state_d    = RAIL_DOWN;
@@ -553,7 +561,7 @@ module lm_vfseq_rail
         end
       end
       RAIL_VDOWN_PREP: begin
-        if (settled) begin
+        if (settled && lookup_ready) begin
           if (leave_step) begin
             state_d = RAIL_IDLE;
           end else if (vreq_q < vcode_ack_q) begin
@@ -574,7 +582,7 @@ module lm_vfseq_rail
         end
       end
       RAIL_UP_PREP: begin
-        if (settled) begin
+        if (settled && lookup_ready) begin
           if (leave_step || !(|inc_set) || raise_first) begin
             state_d = RAIL_IDLE;
           end else begin
@@ -616,7 +624,7 @@ module lm_vfseq_rail
           issue_kind = ISSUE_FAILSAFE;
         end
         settle_clear = any_awaited || (|failsafe_set);
-        if (settled && enable) begin
+        if (settled && enable && lookup_ready) begin
           if (failsafe_code == vcode_ack_q) begin
             vr_fault_clear = 1'b1;
             state_d        = RAIL_IDLE;

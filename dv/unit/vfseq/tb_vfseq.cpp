@@ -287,6 +287,7 @@ class Bench {
   bool commit_pending_ = false;
   Table commit_table_[kRails];
   long commit_cycle_[kRails] = {};
+  long adopt_cycle_[kRails] = {};  // first cycle with the pending flag low
 
   void commit_table(int r, const Table& t) {
     commit_pending_ = true;
@@ -733,6 +734,7 @@ class Bench {
         }
         in_use_[r] = cfg_.table[r];
         pending_[r] = false;
+        adopt_cycle_[r] = cycle_;
         adoptions_++;
       }
     }
@@ -1896,6 +1898,116 @@ bool test_safe_rail(Bench& b) {
   return b.errors_ == 0;
 }
 
+// Tables and fused offsets committed under traffic on every rail in turn.
+// A quiet rail then adopts a table that its voltage covers within the bound
+// after the tick guard.
+bool test_lookup_table(Bench& b) {
+  for (int r = 0; r < kRails; r++) {
+    b.snsif_hold_[r] = -1;
+    b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 12));
+  }
+  random_pace(b, 24, 48);
+  bring_up(b);
+  for (int it = 0; it < 24 && b.errors_ == 0; it++) {
+    set_targets_random(b, 0, 150);
+    const int r = it % kRails;
+    Table t = b.cfg_.table[r];
+    const int shift = static_cast<int>(b.rnd(0, 24)) - 12;
+    for (int i = 0; i < kPoints; i++) t.vcode[i] = sat8(t.vcode[i] + shift);
+    if (b.chance(0.4)) t.offset = static_cast<int>(b.rnd(0, 8)) - 4;
+    b.commit_table(r, t);
+    to_tick(b);
+    b.run(static_cast<long>(b.rnd(0, 400)));
+  }
+  if (b.adoptions_ < 12) b.error("lookup_table: too few adoptions under traffic");
+  to_tick(b);
+  if (!b.settle(40000)) b.error("lookup_table: no settle");
+  b.check_settled("lookup_table settled ratio");
+
+  // Allowed from T + 17, adopted by T + 49, flag low from T + 50.
+  constexpr long kAdoptLimit = 16 + 32 + 1;
+  long adopt_worst = 0;
+  for (int k = 0; k < 6 && b.errors_ == 0; k++) {
+    for (int r = 0; r < kRails; r++) {
+      Table t = b.cfg_.table[r];
+      const int lower = static_cast<int>(b.rnd(1, 6));
+      for (int i = 0; i < kPoints; i++) t.vcode[i] = sat8(t.vcode[i] - lower);
+      if (k % 3 == 2) t.offset = std::max(-4, t.offset - 1);
+      b.commit_table_[r] = t;
+    }
+    b.commit_pending_ = true;
+    to_tick(b);
+    b.run(100);
+    for (int r = 0; r < kRails; r++) {
+      b.check(!b.pending_[r], "quiet rail adopts", r, b.pending_[r], 0);
+      b.check(b.adopt_cycle_[r] - b.commit_cycle_[r] <= kAdoptLimit, "adoption bound", r,
+              b.adopt_cycle_[r] - b.commit_cycle_[r], kAdoptLimit);
+      adopt_worst = std::max(adopt_worst, b.adopt_cycle_[r] - b.commit_cycle_[r]);
+    }
+    if (!b.settle(20000)) b.error("lookup_table: no settle after a lower table");
+    b.check_settled("lookup_table settled after a lower table");
+  }
+  std::printf("lookup_table: pending flag low at most %ld cycles after the commit\n", adopt_worst);
+  return b.errors_ == 0;
+}
+
+// Adaptive offsets and guardbands stepped at arbitrary cycles while the
+// rails climb and fall, and fused offsets committed at ticks.
+bool test_lookup_offset(Bench& b) {
+  for (int r = 0; r < kRails; r++) {
+    b.snsif_hold_[r] = -1;
+    b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 12));
+  }
+  random_pace(b, 16, 48);
+  bring_up(b);
+  set_targets_random(b, 40, 140);
+  to_tick(b);
+  for (int it = 0; it < 80 && b.errors_ == 0; it++) {
+    const int r = static_cast<int>(b.rnd(0, kRails - 1));
+    b.cfg_.agb[r] = static_cast<int>(b.rnd(0, 14)) - 4;
+    if (b.chance(0.3)) b.cfg_.guardband[r] = static_cast<int>(b.rnd(0, 12));
+    if (it % 10 == 0) set_targets_random(b, 0, 160);
+    if (it % 16 == 5) {
+      Table t = b.cfg_.table[r];
+      t.offset = (t.offset >= 3) ? t.offset - 5 : t.offset + 2;
+      b.commit_table(r, t);
+    }
+    b.run(static_cast<long>(b.rnd(3, 150)));
+  }
+  for (int r = 0; r < kRails; r++) b.cfg_.agb[r] = std::max(0, b.cfg_.agb[r]);
+  to_tick(b);
+  if (!b.settle(40000)) b.error("lookup_offset: no settle");
+  b.check_settled("lookup_offset settled ratio");
+  if (b.vr_decreases_ < 2 * kRails) b.error("lookup_offset: too few voltage decreases");
+  return b.errors_ == 0;
+}
+
+// Forces toggled every few cycles, so core targets change while lookups of
+// the earlier targets are still running.
+bool test_lookup_target(Bench& b) {
+  for (int r = 0; r < kRails; r++) {
+    b.snsif_hold_[r] = -1;
+    b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 6));
+  }
+  random_pace(b, 8, 64);
+  bring_up(b);
+  set_targets_random(b, 60, 160);
+  to_tick(b);
+  const long end = b.cycle_ + 8 * kInterval;
+  while (b.cycle_ < end && b.errors_ == 0) {
+    const int c = static_cast<int>(b.rnd(0, kCores - 1));
+    b.therm_force_[c] = !b.therm_force_[c];
+    if (b.chance(0.02)) set_targets_random(b, 0, 160);
+    b.run(static_cast<long>(b.rnd(1, 12)));
+  }
+  for (int c = 0; c < kCores; c++) b.therm_force_[c] = false;
+  to_tick(b);
+  if (!b.settle(40000)) b.error("lookup_target: no settle");
+  b.check_settled("lookup_target settled ratio");
+  if (b.clk_increases_ < 4 * kCores) b.error("lookup_target: too few increases");
+  return b.errors_ == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1932,6 +2044,9 @@ int main(int argc, char** argv) {
   else if (test == "agb_raise") ok = test_agb_raise(b);
   else if (test == "agb_lower") ok = test_agb_lower(b);
   else if (test == "safe_rail") ok = test_safe_rail(b);
+  else if (test == "lookup_table") ok = test_lookup_table(b);
+  else if (test == "lookup_offset") ok = test_lookup_offset(b);
+  else if (test == "lookup_target") ok = test_lookup_target(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

@@ -1,12 +1,13 @@
 # V-F sequencer unit tests.
 
 VFSEQ_SCENARIOS := random droop table vr_never vr_late clk_dead reset reset_wait need enable saturate tick_target raise wait_targets \
-  stagger_spacing stagger_step stagger_droop stagger_target stagger_bringup floors agb_raise agb_lower safe_rail
+  stagger_spacing stagger_step stagger_droop stagger_target stagger_bringup floors agb_raise agb_lower safe_rail \
+  lookup_table lookup_offset lookup_target
 # The runs are short, so the C++ is built without optimization.
 VFSEQ_COPT ?= -O0
 VFSEQ_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_first_set.sv rtl/vfseq/lm_vfseq_hs.sv \
   rtl/vfseq/lm_vfseq_core.sv rtl/vfseq/lm_vfseq_stagger.sv \
-  rtl/vfseq/lm_vfseq_need.sv rtl/vfseq/lm_vfseq_fmax.sv rtl/vfseq/lm_vfseq_max.sv \
+  rtl/vfseq/lm_vfseq_lookup.sv rtl/vfseq/lm_vfseq_max.sv \
   rtl/vfseq/lm_vfseq_vmodel.sv rtl/vfseq/lm_vfseq_plan.sv rtl/vfseq/lm_vfseq_rail.sv rtl/vfseq/lm_vfseq.sv \
   rtl/vfseq/lm_vfseq_chk.sv rtl/vfseq/lm_vfseq_bind.sv dv/unit/vfseq/tb_vfseq_top.sv
 VFSEQ_TB := dv/unit/vfseq/tb_vfseq.cpp

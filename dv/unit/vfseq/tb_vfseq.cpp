@@ -233,6 +233,7 @@ class Bench {
   long clk_increases_ = 0;
   long vr_decreases_ = 0;
   long clk_timeouts_ = 0;
+  int late_core_ = -1;  // silent until its request times out, then late
   long vr_timeouts_ = 0;
   long unexpected_ = 0;
   long adoptions_ = 0;
@@ -850,6 +851,10 @@ class Bench {
       const bool seen = get(t->evt_clk_timeout, c, 1);
       check(seen == expect_timeout, "clock timeout event", c, seen, expect_timeout);
       clk_timeouts_ += seen;
+      if (seen && c == late_core_) {
+        clk_[c].never_until = cycle_ + cfg_.clk_timeout;
+        late_core_ = -1;
+      }
     }
     for (int r = 0; r < kRails; r++) {
       const PortTrack& p = vr_track_[r];
@@ -1028,7 +1033,8 @@ bool test_random(Bench& b) {
     }
     if (b.chance(0.2)) {
       const int c = static_cast<int>(b.rnd(0, kCores - 1));
-      b.clk_[c].never_until = b.cycle_ + b.rnd(b.cfg_.clk_timeout, 3 * b.cfg_.clk_timeout);
+      const long until = b.cycle_ + b.rnd(b.cfg_.clk_timeout, 3 * b.cfg_.clk_timeout);
+      if (c != b.late_core_) b.clk_[c].never_until = until;
     }
     if (it == 5) {
       // One core gets a large move at the next tick and answers it late.
@@ -1036,7 +1042,10 @@ bool test_random(Bench& b) {
       b.target_[c] = (b.clk_[c].cur > 70) ? 8 : 130;
       b.therm_force_[c] = false;
       b.safe_force_[c] = false;
-      b.clk_[c].never_until = b.cycle_ + kInterval + 2 * b.cfg_.clk_timeout + 200;
+      // It stays silent until its request times out, whenever the rail
+      // reaches it, and acknowledges a timeout period later.
+      b.clk_[c].never_until = 1L << 40;
+      b.late_core_ = c;
     }
     if (b.chance(0.15) || it == 10) {
       const int r = static_cast<int>(b.rnd(0, kRails - 1));

@@ -31,6 +31,7 @@ rtl/alloc/lm_alloc.sv
 rtl/vfseq/lm_vfseq_lookup.sv
 rtl/vfseq/lm_vfseq_max.sv
 rtl/vfseq/lm_vfseq_hs.sv
+rtl/vfseq/lm_vfseq_vsched.sv
 rtl/vfseq/lm_vfseq_vmodel.sv
 rtl/vfseq/lm_vfseq_core.sv
 rtl/vfseq/lm_vfseq_stagger.sv

@@ -70,6 +70,8 @@ module lm_vfseq
   logic         [NUM_RAILS-1:0]              evt_vr_unexpected;
   logic         [NUM_CORES-1:0]              evt_clk_timeout;
   logic         [NUM_CORES-1:0]              evt_clk_unexpected;
+  logic                                      mean_sample_due;
+  logic                                      mean_full;
 
   // WAIT AFTER RESET
   // Acknowledges of transfers cut off by the reset are dropped for one
@@ -127,6 +129,17 @@ module lm_vfseq
 
   assign target_load = tick_seen_q && enable && regs_units_ctrl_q.en_alloc;
   assign core_force  = therm_vfseq_force_q | safe_vfseq_force_q;
+
+  // MEAN SCHEDULE
+  lm_vfseq_vsched u_vsched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tick         (regs_units_tick_q),
+      .vmean_log2   (regs_vfseq_cfg_q.vmean_log2),
+      .vmean_spacing(regs_vfseq_cfg_q.vmean_spacing),
+      .sample_due   (mean_sample_due),
+      .mean_full    (mean_full)
+  );
 
   // RAILS
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
@@ -187,19 +200,20 @@ module lm_vfseq
     );
 
     lm_vfseq_vmodel u_vmodel (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .tick         (regs_units_tick_q),
-        .boot_load    (rail_boot_load[r]),
-        .boot_vcode   (regs_vfseq_cfg_q.boot_vcode),
-        .vr_req       (lm_vr_req[r]),
-        .vr_code      (lm_vr_code[r]),
-        .vr_take      (rail_vr_take[r]),
-        .slew_step    (regs_vfseq_cfg_q.slew_step),
-        .vmean_log2   (regs_vfseq_cfg_q.vmean_log2),
-        .vmean_spacing(regs_vfseq_cfg_q.vmean_spacing),
-        .vmodel_q     (vfseq_snsif_vmodel_q[r]),
-        .vmean_q      (vfseq_pmeter_vmean_q[r])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .tick      (regs_units_tick_q),
+        .boot_load (rail_boot_load[r]),
+        .boot_vcode(regs_vfseq_cfg_q.boot_vcode),
+        .vr_req    (lm_vr_req[r]),
+        .vr_code   (lm_vr_code[r]),
+        .vr_take   (rail_vr_take[r]),
+        .slew_step (regs_vfseq_cfg_q.slew_step),
+        .vmean_log2(regs_vfseq_cfg_q.vmean_log2),
+        .sample_due(mean_sample_due),
+        .mean_full (mean_full),
+        .vmodel_q  (vfseq_snsif_vmodel_q[r]),
+        .vmean_q   (vfseq_pmeter_vmean_q[r])
     );
   end
 

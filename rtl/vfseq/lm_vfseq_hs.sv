@@ -108,8 +108,10 @@ module lm_vfseq_hs
   end
 
   // TIMER
+  // The timer runs only while waiting, and the top count meets every timeout,
+  // so it leaves the wait before it could wrap.
   assign timer_en = (state_q == HS_IDLE) ? issue : (state_q == HS_WAIT);
-  assign timer_d  = (state_q == HS_IDLE) ? '0 : (timer_q == '1) ? timer_q : timer_q + 1'b1;
+  assign timer_d  = (state_q == HS_IDLE) ? '0 : timer_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,40 +6,34 @@ module lm_vfseq_vmodel
     input  logic                clk,
     input  logic                rst_n,
     input  logic                tick,
-    input  logic                boot_load,      // start of bring-up
+    input  logic                boot_load,   // start of bring-up
     input  logic [ VCODE_W-1:0] boot_vcode,
     input  logic                vr_req,
     input  logic [ VCODE_W-1:0] vr_code,
     input  logic                vr_take,
     input  logic [ CYCLE_W-1:0] slew_step,
     input  logic [         3:0] vmean_log2,
-    input  logic [ CYCLE_W-1:0] vmean_spacing,
+    input  logic                sample_due,  // shared mean schedule
+    input  logic                mean_full,
     output logic [VMODEL_W-1:0] vmodel_q,
     output logic [VMODEL_W-1:0] vmean_q
 );
 
   localparam int unsigned FRAC_W = 16;
   localparam int unsigned ACC_W = VCODE_W + FRAC_W;
-  localparam int unsigned COUNT_W_MEAN = 17;
   localparam int unsigned SUM_W = VMODEL_W + 15;
 
-  logic [       ACC_W-1:0] acc_q;
-  logic [       ACC_W-1:0] acc_d;
-  logic [       ACC_W-1:0] acc_goal;
-  logic [         ACC_W:0] acc_up;
-  logic [       ACC_W-1:0] acc_down;
-  logic                    acc_en;
+  logic [   ACC_W-1:0] acc_q;
+  logic [   ACC_W-1:0] acc_d;
+  logic [   ACC_W-1:0] acc_goal;
+  logic [     ACC_W:0] acc_up;
+  logic [   ACC_W-1:0] acc_down;
+  logic                acc_en;
 
-  logic [     CYCLE_W-1:0] spacing_q;
-  logic [COUNT_W_MEAN-1:0] taken_q;
-  logic [       SUM_W-1:0] sum_q;
-  logic [COUNT_W_MEAN-1:0] samples;
-  logic                    sample_due;
-  logic [COUNT_W_MEAN-1:0] taken_d;
-  logic [       SUM_W-1:0] sum_d;
-  logic [    VMODEL_W-1:0] sum_shifted;
-  logic [     CYCLE_W-1:0] spacing_next;
-  logic [    VMODEL_W-1:0] vmean_d;
+  logic [   SUM_W-1:0] sum_q;
+  logic [   SUM_W-1:0] sum_d;
+  logic [VMODEL_W-1:0] sum_shifted;
+  logic [VMODEL_W-1:0] vmean_d;
 
   // RAMP
   assign acc_goal = {vr_code, {FRAC_W{1'b0}}};
@@ -74,30 +68,20 @@ module lm_vfseq_vmodel
     end
   end
 
-  assign vmodel_q     = acc_q[ACC_W-1-:VMODEL_W];
+  assign vmodel_q    = acc_q[ACC_W-1-:VMODEL_W];
 
   // INTERVAL MEAN
-  assign samples      = COUNT_W_MEAN'(1'b1) << vmean_log2;
-  assign sample_due   = (spacing_q == '0) && (taken_q < samples);
-  assign taken_d      = taken_q + COUNT_W_MEAN'(sample_due);
-  assign sum_d        = sum_q + (sample_due ? SUM_W'(vmodel_q) : '0);
-  assign sum_shifted  = VMODEL_W'(sum_d >> vmean_log2);
-  assign spacing_next = (spacing_q + 1'b1 >= vmean_spacing) ? '0 : spacing_q + 1'b1;
-  assign vmean_d      = (taken_d == samples) ? sum_shifted : vmodel_q;
+  assign sum_d       = sum_q + (sample_due ? SUM_W'(vmodel_q) : '0);
+  assign sum_shifted = VMODEL_W'(sum_d >> vmean_log2);
+  assign vmean_d     = mean_full ? sum_shifted : vmodel_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spacing_q <= '0;
-      taken_q   <= '0;
-      sum_q     <= '0;
+      sum_q <= '0;
     end else if (tick) begin
-      spacing_q <= '0;
-      taken_q   <= '0;
-      sum_q     <= '0;
+      sum_q <= '0;
     end else begin
-      spacing_q <= spacing_next;
-      taken_q   <= taken_d;
-      sum_q     <= sum_d;
+      sum_q <= sum_d;
     end
   end
 

@@ -134,6 +134,15 @@ We keep a copy of each rail's table in flops, the table in use, together with
 the fused offset ``off[r]`` taken at the same time, because a newly committed
 table may only be adopted under the rule of the section on table changes.
 
+The register file applies a new table to its active copy at the tick, with
+no say of the sequencer, and the cores may then still run at ratios that the
+new table puts above the acknowledged voltage. Adopting from the active copy
+alone would break the invariant for those cores until the rail has raised its
+voltage. The copy is therefore kept, at 520 flops per rail (32 points of two
+codes and the offset), and a parallel compare of it against the active copy
+gives ``table_pending``. Dropping the copy would need the register file to
+hold an applied table back until every rail can take it.
+
 The need code of point ``i`` is ``pneed[r][i] = sat8(vf_vcode[r][i] +
 off[r])``. For a ratio ``x``:
 
@@ -466,8 +475,8 @@ shows the state.
 
 Adoption is allowed in a cycle in which the unit is enabled, the table is
 pending, the rail is between steps with no request of its own open, no
-regulator fault and no wait under way, at least 16 cycles have passed since
-the tick, and ``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
+regulator fault and no wait under way, the cycle is ``T + 17`` or later for
+the last tick ``T``, and ``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
 ``M[r]``, ``Vs[r]`` and the core targets unchanged, from cycle ``t`` on, the
 rail adopts in cycle ``t + 32`` at the latest. The new table and offset are in
 use and ``table_pending`` is low from the cycle after the adoption.

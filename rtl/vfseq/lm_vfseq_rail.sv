@@ -110,6 +110,8 @@ module lm_vfseq_rail
   logic        [           CPR-1:0][RATIO_W-1:0] run_target_q;
   logic                                          run_target_en;
   logic        [       RATIO_W-1:0]              target_cap;
+  logic        [       RATIO_W-1:0]              forced_cap;
+  logic        [           CPR-1:0][RATIO_W-1:0] core_cap;
   logic                                          target_diff;
   logic                                          target_diff_q;
 
@@ -242,17 +244,21 @@ module lm_vfseq_rail
     end
   end
 
+  // The fail-safe ratio is at least the lowest ratio, so a force folds into
+  // the cap of the core and each target takes two compares.
+  assign forced_cap = (fs_ratio < target_cap) ? fs_ratio : target_cap;
+
   always_comb begin
     for (int unsigned c = 0; c < CPR; c++) begin
-      target_d[c] = tick_target_q[c];
-      if ((core_force[c] || vr_fault_q) && (fs_ratio < target_d[c])) begin
-        target_d[c] = fs_ratio;
-      end
-      if (target_d[c] < lowest_ratio) begin
-        target_d[c] = lowest_ratio;
-      end
-      if (target_d[c] > target_cap) begin
-        target_d[c] = target_cap;
+      core_cap[c] = (core_force[c] || vr_fault_q) ? forced_cap : target_cap;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < CPR; c++) begin
+      target_d[c] = (tick_target_q[c] < lowest_ratio) ? lowest_ratio : tick_target_q[c];
+      if (target_d[c] > core_cap[c]) begin
+        target_d[c] = core_cap[c];
       end
     end
   end

@@ -10,7 +10,7 @@ constexpr int kNeedLag = 27;         // need follows a change of exposure within
 constexpr int kReadyWindow = 32;     // cycles in which the ready flag may rise
 constexpr int kStatusWindow = 4;     // status follows a handshake edge within this
 constexpr int kTargetWindow = 32;    // old targets may still drive a step
-constexpr int kRecoverWindow = 32;   // a fault with nothing to move clears within this
+constexpr int kRecoverWindow = 40;   // a fault with nothing to move clears within this, a phase wait and its handshake
 constexpr int kAdoptSettle = 32;     // a rail at a boundary adopts a pending table within this
 constexpr uint32_t kAdoptAfterTick = 16;
 }  // namespace

@@ -822,5 +822,9 @@ and then.
    * - ``vfseq_lookup_target``
      - forces toggled every 1 to 12 cycles, so targets change while lookups
        of the earlier targets run
+   * - ``vfseq_late_agents``
+     - a regulator and a clock generator that answer every request after its
+       timeout while targets move, where both must keep timing out, then
+       settle once they answer in time
 
 Every test runs on a fixed seed from random initial state and passes.

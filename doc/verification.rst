@@ -264,7 +264,7 @@ Tests
        a full log, overflow saturation and clear, the disabled unit, reset in
        traffic and the first cycle after it, random runs
    * - sequencer
-     - ``vfseq_*`` (28 tests)
+     - ``vfseq_*`` (29 tests)
      - random agent latency, droop during a change, table commit during a
        decrease, missing and late acknowledges, a dead clock generator, reset
        bring-up, the need handshake with the sensor intake, increase spacing,

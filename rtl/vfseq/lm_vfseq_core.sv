@@ -16,6 +16,7 @@ module lm_vfseq_core
     output logic [RATIO_W-1:0] lm_clk_ratio,
     output logic               core_idle,        // free for a rail request
     output logic               core_awaited,     // open and not timed out
+    output logic               core_live,        // same, a fail-safe request included
     output logic               core_busy,
     output logic               core_fault_q,
     output logic               core_known_q,
@@ -102,6 +103,7 @@ module lm_vfseq_core
   // STATE SEEN BY THE RAIL
   assign core_idle = !core_busy && !core_fault_q && !recover_q;
   assign core_awaited = core_busy && !hs_late && !core_fault_q;
+  assign core_live = core_busy && !hs_late;
   assign core_exposure = !core_known_q ? top_ratio
                        : core_busy && (lm_clk_ratio > core_ratio_q) ? lm_clk_ratio
                        : core_ratio_q;

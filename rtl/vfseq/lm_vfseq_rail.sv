@@ -132,6 +132,8 @@ module lm_vfseq_rail
   logic        [           CPR-1:0]              inc_set;
   logic        [           CPR-1:0]              failsafe_set;
   logic                                          any_awaited;
+  logic        [           CPR-1:0]              core_live;
+  logic                                          any_live;
 
   // INCREASE QUEUE
   logic        [           CPR-1:0][RATIO_W-1:0] step_cap;
@@ -307,6 +309,7 @@ module lm_vfseq_rail
         .lm_clk_ratio    (lm_clk_ratio[c]),
         .core_idle       (core_idle[c]),
         .core_awaited    (core_awaited[c]),
+        .core_live       (core_live[c]),
         .core_busy       (core_busy[c]),
         .core_fault_q    (core_fault_q[c]),
         .core_known_q    (core_known_q[c]),
@@ -318,6 +321,7 @@ module lm_vfseq_rail
   end
 
   assign any_awaited = |core_awaited;
+  assign any_live    = |core_live;
 
   // CORE SETS
   always_comb begin
@@ -571,7 +575,9 @@ module lm_vfseq_rail
           if (leave_step) begin
             state_d = RAIL_IDLE;
           end else if (vreq_q < vcode_ack_q) begin
-            if (enable && !rail_droop) begin
+            // A fail-safe request of a core that recovers from a clock fault
+            // is a frequency decrease too, so it holds the voltage decrease.
+            if (enable && !rail_droop && !any_live) begin
               vr_issue = 1'b1;
               state_d  = RAIL_VDOWN;
             end
@@ -630,7 +636,9 @@ module lm_vfseq_rail
           issue_kind = ISSUE_FAILSAFE;
         end
         settle_clear = any_awaited || (|failsafe_set);
-        if (settled && enable && lookup_ready) begin
+        // The settle count sees a new fail-safe decrease a cycle late, so the
+        // code also waits for the clock requests of this very cycle.
+        if (settled && enable && lookup_ready && !any_live && !(|failsafe_set)) begin
           if (failsafe_code == vcode_ack_q) begin
             vr_fault_clear = 1'b1;
             state_d        = RAIL_IDLE;

@@ -2017,6 +2017,40 @@ bool test_lookup_target(Bench& b) {
   return b.errors_ == 0;
 }
 
+// A regulator and a clock generator that always answer after their
+// timeouts while the targets move. The rail must go on sequencing through
+// its fault handling, then settle once both answer in time again.
+bool test_late_agents(Bench& b) {
+  for (int r = 0; r < kRails; r++) {
+    b.snsif_hold_[r] = -1;
+    b.snsif_lag_[r] = 3;
+  }
+  b.cfg_.vr_timeout = 400;
+  b.cfg_.clk_timeout = 300;
+  bring_up(b);
+  b.vr_[0].lat_min = b.vr_[0].lat_max = 700;
+  b.clk_[kCores - 1].lat_min = b.clk_[kCores - 1].lat_max = 450;
+  const long vr_before = b.vr_timeouts_;
+  const long clk_before = b.clk_timeouts_;
+  for (int it = 0; it < 24 && b.errors_ == 0; it++) {
+    set_targets_random(b, 0, 150);
+    to_tick(b);
+    b.run(static_cast<long>(b.rnd(0, 3 * kInterval)));
+  }
+  std::printf("late_agents: %ld regulator and %ld clock timeouts\n", b.vr_timeouts_ - vr_before,
+              b.clk_timeouts_ - clk_before);
+  if (b.vr_timeouts_ - vr_before < 4) b.error("late_agents: the late rail stopped requesting");
+  if (b.clk_timeouts_ - clk_before < 4) b.error("late_agents: the late core stopped being requested");
+  b.vr_[0].lat_min = 5;
+  b.vr_[0].lat_max = 120;
+  b.clk_[kCores - 1].lat_min = 1;
+  b.clk_[kCores - 1].lat_max = 30;
+  to_tick(b);
+  if (!b.settle(40000)) b.error("late_agents: no settle");
+  b.check_settled("late_agents settled ratio");
+  return b.errors_ == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2056,6 +2090,7 @@ int main(int argc, char** argv) {
   else if (test == "lookup_table") ok = test_lookup_table(b);
   else if (test == "lookup_offset") ok = test_lookup_offset(b);
   else if (test == "lookup_target") ok = test_lookup_target(b);
+  else if (test == "late_agents") ok = test_late_agents(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

@@ -325,8 +325,10 @@ again. Otherwise the rail runs one step of three phases.
 2. Voltage decrease. ``Vreq`` is evaluated again with the lowered ratios. If
    it is below the acknowledged code, the regulator request for it goes out
    in the first cycle after a cycle in which ``droop_units_rail_droop_q`` was
-   low, and the phase ends on its acknowledge. Otherwise the phase is
-   skipped.
+   low, once no clock request of the rail is open without having timed out,
+   and the phase ends on its acknowledge. Otherwise the phase is skipped. The
+   open request can only be the fail-safe request of a core that recovers
+   from a clock fault.
 3. Increase phase. If ``Vreq`` is above the acknowledged code the phase is
    skipped and the step ends, so that a raise which came up during the step
    is requested before any increase. Otherwise, for every idle core whose
@@ -550,8 +552,9 @@ A regulator timeout sets ``vr_fault[r]``. While it is set every core of the
 rail is forced, so the rail takes its cores to ``min(ratio, F[r])``, and no
 frequency increase is requested. The safe voltage stays the lower of the last
 acknowledged and the requested codes. When the late acknowledge comes, the
-rail waits for the open clock decreases of the cores it still waits for and
-requests the fail-safe code ``max(failsafe_vcode, need_run, Vb)`` (after a
+rail waits for the open clock decreases of the cores it still waits for,
+and for the fail-safe request of any core that recovers from a clock fault,
+and requests the fail-safe code ``max(failsafe_vcode, need_run, Vb)`` (after a
 cycle without droop if that is a decrease, and only while the unit is
 enabled). A core whose own clock handshake has timed out is not waited for,
 as described below, and its exposure stays in ``need_run``. The base floor

@@ -385,8 +385,8 @@ An increase request is a clock request whose ratio is above the core's known
 ratio. The queue of an increase phase is served as follows.
 
 - A request goes out only while the unit is enabled, in a cycle that follows
-  a cycle in which the rail was not in droop and ``snsif_vfseq_need_q[r]``
-  was at least ``vfseq_snsif_need_q[r]``.
+  a cycle in which the rail was not in droop, ``need(M)`` was valid and
+  ``snsif_vfseq_need_q[r]`` was at least ``vfseq_snsif_need_q[r]``.
 - With ``incr_spacing`` at 0 every queued core requests in the first such
   cycle, all together.
 - With a nonzero ``incr_spacing`` one core requests at a time, lowest core

@@ -134,6 +134,15 @@ We keep a copy of each rail's table in flops, the table in use, together with
 the fused offset ``off[r]`` taken at the same time, because a newly committed
 table may only be adopted under the rule of the section on table changes.
 
+The register file applies a new table to its active copy at the tick, with
+no say of the sequencer, and the cores may then still run at ratios that the
+new table puts above the acknowledged voltage. Adopting from the active copy
+alone would break the invariant for those cores until the rail has raised its
+voltage. The copy is therefore kept, at 520 flops per rail (32 points of two
+codes and the offset), and a parallel compare of it against the active copy
+gives ``table_pending``. Dropping the copy would need the register file to
+hold an applied table back until every rail can take it.
+
 The need code of point ``i`` is ``pneed[r][i] = sat8(vf_vcode[r][i] +
 off[r])``. For a ratio ``x``:
 
@@ -142,9 +151,47 @@ off[r])``. For a ratio ``x``:
 - ``fmax(V)`` is ``vf_ratio`` of the highest point with ``pneed <= V``, or 0
   when no point qualifies.
 
-Both are evaluated by parallel compares over all 32 points and take a few
-pipeline cycles. ``lo[r] = vf_ratio[r][0]`` and ``hi[r] = vf_ratio[r][31]``
-of the table in use.
+``lo[r] = vf_ratio[r][0]`` and ``hi[r] = vf_ratio[r][31]`` of the table in
+use.
+
+Lookups
+-------
+
+A rail needs its lookups only when a target, an acknowledge, a table or an
+offset changes, so each rail does them serially. It has two lookup engines,
+one on the table in use and one on the committed table with the current
+fuse offset. An engine finds a point by binary search, which relies on both
+columns being non-decreasing, and takes 6 cycles for one lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Results
+   * - table in use
+     - ``fmax(Vs)``, ``need(M)``, ``need(max T[c])``
+   * - committed table
+     - ``need_new(M)``, ``fmax_new(vmax)``
+
+A result is valid while its input and its table are the ones it was computed
+with. A change of either makes it stale in the same cycle, and each engine
+serves its stale results in turn. A result is valid again at most 24 cycles
+after the last change of its input or its table. ``M`` and ``max T[c]`` reach
+the engine through a two-stage maximum, so ``need(M)`` is valid at most 26
+cycles after the last change of ``M``. The results on the committed table are
+stale from the cycle after every tick and valid again from ``T + 15`` when
+nothing else changes.
+
+The sequencer takes no decision on a stale result. A step is not started, a
+phase does not go on, and the boot and fail-safe codes are not requested until
+every result in use has been valid for the last two cycles, which covers the
+registered targets and request code. The results on the committed table are
+in use only while a table is pending. An increase request waits for
+``need(M)`` to be valid as it waits for ``snsif_vfseq_need_q``, and an
+adoption waits for ``need_new(M)``. While ``need(M)`` is stale,
+``vfseq_snsif_need_q`` holds its last value. At an adoption ``need(M)`` takes
+the value of ``need_new(M)``, so the need output follows the adopted table
+from the next cycle.
 
 Core targets
 ------------
@@ -278,8 +325,10 @@ again. Otherwise the rail runs one step of three phases.
 2. Voltage decrease. ``Vreq`` is evaluated again with the lowered ratios. If
    it is below the acknowledged code, the regulator request for it goes out
    in the first cycle after a cycle in which ``droop_units_rail_droop_q`` was
-   low, and the phase ends on its acknowledge. Otherwise the phase is
-   skipped.
+   low, once no clock request of the rail is open without having timed out,
+   and the phase ends on its acknowledge. Otherwise the phase is skipped. The
+   open request can only be the fail-safe request of a core that recovers
+   from a clock fault.
 3. Increase phase. If ``Vreq`` is above the acknowledged code the phase is
    skipped and the step ends, so that a raise which came up during the step
    is requested before any increase. Otherwise, for every idle core whose
@@ -299,13 +348,15 @@ wait, or a table becomes pending, the rail leaves the step and starts over
 with the new targets. A new target therefore replaces the pending one at the
 next boundary and never cuts a handshake short.
 
-A step is started within 16 cycles of the rail being at a boundary with work
-and stable inputs. Each wait between two phases lasts at most 16 cycles beyond
-the droop and need conditions and the handshakes.
+A step is started within 32 cycles of the rail being at a boundary with work
+and stable inputs. Each wait between two phases lasts at most 32 cycles beyond
+the droop and need conditions and the handshakes. Both bounds are set by the
+lookups, which are valid again 26 cycles after their inputs settle and are
+then held for two cycles.
 
 ``vfseq_snsif_need_q[r]`` is ``need`` of the larger of ``M[r]`` and the
 step ratios of the queued cores (from the cycle they are computed until the
-queue is empty or abandoned). It lags a change of ``M`` by at most 8 cycles
+queue is empty or abandoned). It lags a change of ``M`` by at most 26 cycles
 and rises before an increase goes out. It is also ``need_run``.
 
 Staggered increases
@@ -334,8 +385,8 @@ An increase request is a clock request whose ratio is above the core's known
 ratio. The queue of an increase phase is served as follows.
 
 - A request goes out only while the unit is enabled, in a cycle that follows
-  a cycle in which the rail was not in droop and ``snsif_vfseq_need_q[r]``
-  was at least ``vfseq_snsif_need_q[r]``.
+  a cycle in which the rail was not in droop, ``need(M)`` was valid and
+  ``snsif_vfseq_need_q[r]`` was at least ``vfseq_snsif_need_q[r]``.
 - With ``incr_spacing`` at 0 every queued core requests in the first such
   cycle, all together.
 - With a nonzero ``incr_spacing`` one core requests at a time, lowest core
@@ -448,12 +499,21 @@ A table is pending on a rail while the committed table or ``fuse_lm_vf_offset``
 of the rail differs from the copy in use. While it is pending the rail caps
 its targets as given above and raises its voltage target to the new need of
 its current ratios. It adopts the new table and offset at a boundary, in one
-cycle, when ``need_new(M[r]) <= Vs[r]``, and not in the first 16 cycles after a
-tick, so that the compare has seen the committed values. Adoption is
+cycle, when ``need_new(M[r]) <= Vs[r]`` with ``need_new(M[r])`` valid, and not
+in the first 16 cycles after a tick, by which time the lookups on the
+committed table have been redone. Adoption is
 therefore only delayed by the voltage raise or by the cores coming down.
 If even the lowest point of the new table needs more than ``vmax``, the table
 stays pending and the old one stays in use. ``table_pending`` in the status
 shows the state.
+
+Adoption is allowed in a cycle in which the unit is enabled, the table is
+pending, the rail is between steps with no request of its own open, no
+regulator fault and no wait under way, the cycle is ``T + 17`` or later for
+the last tick ``T``, and ``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
+``M[r]``, ``Vs[r]`` and the core targets unchanged, from cycle ``t`` on, the
+rail adopts in cycle ``t + 32`` at the latest. The new table and offset are in
+use and ``table_pending`` is low from the cycle after the adoption.
 
 Adaptive guardband offset
 -------------------------
@@ -503,6 +563,20 @@ configured in that cycle. With a steady configuration this is cycle
 request stays high with its code, so that a late acknowledge pairs with it and
 with nothing else.
 
+The fault flags rise one cycle after the event. For a transfer that times out
+in cycle ``s + k``, the event pulses in ``s + k + 1`` and ``vr_fault[r]`` or
+``clk_fault[c]`` of ``vfseq_regs_stat_q`` is high from ``s + k + 2``. A
+regulator fault rises in that cycle even when the late acknowledge is high in
+``s + k``. A clock transfer whose late acknowledge is high in ``s + k`` sets
+``clk_fault[c]`` in ``s + k + 2`` only if the acknowledged ratio is above
+``F[r]``, for the fail-safe request described below, and leaves it low
+otherwise.
+
+A fault flag falls two cycles after the acknowledge that ends it for a clock
+and three cycles after it for a regulator. If that acknowledge is high in
+cycle ``a``, ``clk_fault[c]`` is low from ``a + 2`` and ``vr_fault[r]`` from
+``a + 3``.
+
 Regulator timeout
 -----------------
 
@@ -510,8 +584,9 @@ A regulator timeout sets ``vr_fault[r]``. While it is set every core of the
 rail is forced, so the rail takes its cores to ``min(ratio, F[r])``, and no
 frequency increase is requested. The safe voltage stays the lower of the last
 acknowledged and the requested codes. When the late acknowledge comes, the
-rail waits for the open clock decreases of the cores it still waits for and
-requests the fail-safe code ``max(failsafe_vcode, need_run, Vb)`` (after a
+rail waits for the open clock decreases of the cores it still waits for,
+and for the fail-safe request of any core that recovers from a clock fault,
+and requests the fail-safe code ``max(failsafe_vcode, need_run, Vb)`` (after a
 cycle without droop if that is a decrease, and only while the unit is
 enabled). A core whose own clock handshake has timed out is not waited for,
 as described below, and its exposure stays in ``need_run``. The base floor
@@ -663,7 +738,9 @@ Checker
   increase request of a rail rises in a cycle, and none rises fewer than
   ``incr_spacing`` cycles after the previous one,
 - while ``incr_step`` of the previous cycle is nonzero, no increase request
-  is above the core's known ratio plus ``incr_step``.
+  is above the core's known ratio plus ``incr_step``,
+- every lookup result that the rail holds valid equals the lookup over the
+  whole table for the input of that cycle.
 
 Unit testbench
 --------------
@@ -769,5 +846,20 @@ and then.
        The request code must equal the fail-safe ``Vreq``, the raise must go
        out with or after the frequency decreases and before any later
        increase, and the rails must settle back on their normal targets
+   * - ``vfseq_lookup_table``
+     - tables and fused offsets committed under traffic on every rail in
+       turn, then tables that the voltage covers committed to quiet rails,
+       where ``table_pending`` must be low 49 cycles after the tick at the
+       latest
+   * - ``vfseq_lookup_offset``
+     - adaptive offsets and guardbands stepped at arbitrary cycles during
+       climbs and falls, and fused offsets committed at ticks
+   * - ``vfseq_lookup_target``
+     - forces toggled every 1 to 12 cycles, so targets change while lookups
+       of the earlier targets run
+   * - ``vfseq_late_agents``
+     - a regulator and a clock generator that answer every request after its
+       timeout while targets move, where both must keep timing out, then
+       settle once they answer in time
 
 Every test runs on a fixed seed from random initial state and passes.

@@ -6,11 +6,11 @@
 namespace lm {
 
 namespace {
-constexpr int kNeedLag = 9;          // need follows a change of exposure within 8 cycles
+constexpr int kNeedLag = 27;         // need follows a change of exposure within 26 cycles
 constexpr int kReadyWindow = 32;     // cycles in which the ready flag may rise
 constexpr int kStatusWindow = 4;     // status follows a handshake edge within this
 constexpr int kTargetWindow = 32;    // old targets may still drive a step
-constexpr int kRecoverWindow = 32;   // a fault with nothing to move clears within this
+constexpr int kRecoverWindow = 40;   // a fault with nothing to move clears within this, a phase wait and its handshake
 constexpr int kAdoptSettle = 33;     // adopted in cycle t + 32 at the latest, in use from t + 33
 constexpr uint32_t kAdoptAfterTick = 16;
 }  // namespace

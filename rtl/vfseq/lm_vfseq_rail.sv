@@ -110,6 +110,8 @@ module lm_vfseq_rail
   logic        [           CPR-1:0][RATIO_W-1:0] run_target_q;
   logic                                          run_target_en;
   logic        [       RATIO_W-1:0]              target_cap;
+  logic        [       RATIO_W-1:0]              forced_cap;
+  logic        [           CPR-1:0][RATIO_W-1:0] core_cap;
   logic                                          target_diff;
   logic                                          target_diff_q;
 
@@ -130,6 +132,8 @@ module lm_vfseq_rail
   logic        [           CPR-1:0]              inc_set;
   logic        [           CPR-1:0]              failsafe_set;
   logic                                          any_awaited;
+  logic        [           CPR-1:0]              core_live;
+  logic                                          any_live;
 
   // INCREASE QUEUE
   logic        [           CPR-1:0][RATIO_W-1:0] step_cap;
@@ -147,6 +151,9 @@ module lm_vfseq_rail
   logic        [       RATIO_W-1:0]              fmax_new_vmax_q;
   logic        [       VCODE_W-1:0]              vreq_q;
   logic        [       VCODE_W-1:0]              base_floor_q;
+  logic                                          need_valid;
+  logic                                          need_new_valid;
+  logic                                          lookup_ready;
   logic                                          pipe_en;
 
   // REGULATOR
@@ -202,7 +209,10 @@ module lm_vfseq_rail
       .vreq_q         (vreq_q),
       .base_floor_q   (base_floor_q),
       .fmax_safe_q    (fmax_safe_q),
-      .fmax_new_vmax_q(fmax_new_vmax_q)
+      .fmax_new_vmax_q(fmax_new_vmax_q),
+      .need_valid     (need_valid),
+      .need_new_valid (need_new_valid),
+      .lookup_ready   (lookup_ready)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,17 +246,21 @@ module lm_vfseq_rail
     end
   end
 
+  // The fail-safe ratio is at least the lowest ratio, so a force folds into
+  // the cap of the core and each target takes two compares.
+  assign forced_cap = (fs_ratio < target_cap) ? fs_ratio : target_cap;
+
   always_comb begin
     for (int unsigned c = 0; c < CPR; c++) begin
-      target_d[c] = tick_target_q[c];
-      if ((core_force[c] || vr_fault_q) && (fs_ratio < target_d[c])) begin
-        target_d[c] = fs_ratio;
-      end
-      if (target_d[c] < lowest_ratio) begin
-        target_d[c] = lowest_ratio;
-      end
-      if (target_d[c] > target_cap) begin
-        target_d[c] = target_cap;
+      core_cap[c] = (core_force[c] || vr_fault_q) ? forced_cap : target_cap;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < CPR; c++) begin
+      target_d[c] = (tick_target_q[c] < lowest_ratio) ? lowest_ratio : tick_target_q[c];
+      if (target_d[c] > core_cap[c]) begin
+        target_d[c] = core_cap[c];
       end
     end
   end
@@ -295,6 +309,7 @@ module lm_vfseq_rail
         .lm_clk_ratio    (lm_clk_ratio[c]),
         .core_idle       (core_idle[c]),
         .core_awaited    (core_awaited[c]),
+        .core_live       (core_live[c]),
         .core_busy       (core_busy[c]),
         .core_fault_q    (core_fault_q[c]),
         .core_known_q    (core_known_q[c]),
@@ -306,6 +321,7 @@ module lm_vfseq_rail
   end
 
   assign any_awaited = |core_awaited;
+  assign any_live    = |core_live;
 
   // CORE SETS
   always_comb begin
@@ -387,7 +403,8 @@ module lm_vfseq_rail
   end
 
   // INCREASE QUEUE
-  assign up_held = rail_droop || (snsif_need < need_q);
+  // A need still being looked up holds the queue like a need not yet covered.
+  assign up_held = rail_droop || !need_valid || (snsif_need < need_q);
 
   lm_vfseq_stagger u_stagger (
       .clk         (clk),
@@ -519,7 +536,7 @@ module lm_vfseq_rail
         end
       end
       RAIL_BOOT_SETTLE: begin
-        if (settled && enable) begin
+        if (settled && enable && lookup_ready) begin
           vr_issue      = 1'b1;
           vr_issue_code = boot_code;
           state_d       = RAIL_BOOT_VOLT;
@@ -535,10 +552,11 @@ module lm_vfseq_rail
       RAIL_IDLE: begin
         settle_clear = target_diff || target_diff_q;
         if (settled && enable) begin
-          if (table_pending_q && tick_guard_done && (need_new_q <= vcode_safe) && !vr_busy) begin
+          if (table_pending_q && tick_guard_done && need_new_valid && (need_new_q <= vcode_safe)
+              && !vr_busy) begin
             adopt        = 1'b1;
             settle_clear = 1'b1;
-          end else if ((|dec_set) || (|inc_set) || (vreq_q != vcode_ack_q)) begin
+          end else if (lookup_ready && ((|dec_set) || (|inc_set) || (vreq_q != vcode_ack_q))) begin
             issue_kind = ISSUE_DOWN;
             vr_issue   = (vreq_q > vcode_safe);
             state_d    = RAIL_DOWN;
@@ -553,11 +571,13 @@ module lm_vfseq_rail
         end
       end
       RAIL_VDOWN_PREP: begin
-        if (settled) begin
+        if (settled && lookup_ready) begin
           if (leave_step) begin
             state_d = RAIL_IDLE;
           end else if (vreq_q < vcode_ack_q) begin
-            if (enable && !rail_droop) begin
+            // A fail-safe request of a core that recovers from a clock fault
+            // is a frequency decrease too, so it holds the voltage decrease.
+            if (enable && !rail_droop && !any_live) begin
               vr_issue = 1'b1;
               state_d  = RAIL_VDOWN;
             end
@@ -574,7 +594,7 @@ module lm_vfseq_rail
         end
       end
       RAIL_UP_PREP: begin
-        if (settled) begin
+        if (settled && lookup_ready) begin
           if (leave_step || !(|inc_set) || raise_first) begin
             state_d = RAIL_IDLE;
           end else begin
@@ -619,7 +639,9 @@ module lm_vfseq_rail
           issue_kind = ISSUE_FAILSAFE;
         end
         settle_clear = any_awaited || (|failsafe_set);
-        if (settled && enable) begin
+        // The settle count sees a new fail-safe decrease a cycle late, so the
+        // code also waits for the clock requests of this very cycle.
+        if (settled && enable && lookup_ready && !any_live && !(|failsafe_set)) begin
           if (failsafe_code == vcode_ack_q) begin
             vr_fault_clear = 1'b1;
             state_d        = RAIL_IDLE;

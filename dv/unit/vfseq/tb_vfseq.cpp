@@ -233,6 +233,7 @@ class Bench {
   long clk_increases_ = 0;
   long vr_decreases_ = 0;
   long clk_timeouts_ = 0;
+  int late_core_ = -1;  // silent until its request times out, then late
   long vr_timeouts_ = 0;
   long unexpected_ = 0;
   long adoptions_ = 0;
@@ -287,6 +288,7 @@ class Bench {
   bool commit_pending_ = false;
   Table commit_table_[kRails];
   long commit_cycle_[kRails] = {};
+  long adopt_cycle_[kRails] = {};  // first cycle with the pending flag low
 
   void commit_table(int r, const Table& t) {
     commit_pending_ = true;
@@ -733,6 +735,7 @@ class Bench {
         }
         in_use_[r] = cfg_.table[r];
         pending_[r] = false;
+        adopt_cycle_[r] = cycle_;
         adoptions_++;
       }
     }
@@ -848,6 +851,10 @@ class Bench {
       const bool seen = get(t->evt_clk_timeout, c, 1);
       check(seen == expect_timeout, "clock timeout event", c, seen, expect_timeout);
       clk_timeouts_ += seen;
+      if (seen && c == late_core_) {
+        clk_[c].never_until = cycle_ + cfg_.clk_timeout;
+        late_core_ = -1;
+      }
     }
     for (int r = 0; r < kRails; r++) {
       const PortTrack& p = vr_track_[r];
@@ -1026,7 +1033,8 @@ bool test_random(Bench& b) {
     }
     if (b.chance(0.2)) {
       const int c = static_cast<int>(b.rnd(0, kCores - 1));
-      b.clk_[c].never_until = b.cycle_ + b.rnd(b.cfg_.clk_timeout, 3 * b.cfg_.clk_timeout);
+      const long until = b.cycle_ + b.rnd(b.cfg_.clk_timeout, 3 * b.cfg_.clk_timeout);
+      if (c != b.late_core_) b.clk_[c].never_until = until;
     }
     if (it == 5) {
       // One core gets a large move at the next tick and answers it late.
@@ -1034,7 +1042,10 @@ bool test_random(Bench& b) {
       b.target_[c] = (b.clk_[c].cur > 70) ? 8 : 130;
       b.therm_force_[c] = false;
       b.safe_force_[c] = false;
-      b.clk_[c].never_until = b.cycle_ + kInterval + 2 * b.cfg_.clk_timeout + 200;
+      // It stays silent until its request times out, whenever the rail
+      // reaches it, and acknowledges a timeout period later.
+      b.clk_[c].never_until = 1L << 40;
+      b.late_core_ = c;
     }
     if (b.chance(0.15) || it == 10) {
       const int r = static_cast<int>(b.rnd(0, kRails - 1));
@@ -1933,6 +1944,150 @@ bool test_safe_rail(Bench& b) {
   return b.errors_ == 0;
 }
 
+// Tables and fused offsets committed under traffic on every rail in turn.
+// A quiet rail then adopts a table that its voltage covers within the bound
+// after the tick guard.
+bool test_lookup_table(Bench& b) {
+  for (int r = 0; r < kRails; r++) {
+    b.snsif_hold_[r] = -1;
+    b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 12));
+  }
+  random_pace(b, 24, 48);
+  bring_up(b);
+  for (int it = 0; it < 24 && b.errors_ == 0; it++) {
+    set_targets_random(b, 0, 150);
+    const int r = it % kRails;
+    Table t = b.cfg_.table[r];
+    const int shift = static_cast<int>(b.rnd(0, 24)) - 12;
+    for (int i = 0; i < kPoints; i++) t.vcode[i] = sat8(t.vcode[i] + shift);
+    if (b.chance(0.4)) t.offset = static_cast<int>(b.rnd(0, 8)) - 4;
+    b.commit_table(r, t);
+    to_tick(b);
+    b.run(static_cast<long>(b.rnd(0, 400)));
+  }
+  if (b.adoptions_ < 12) b.error("lookup_table: too few adoptions under traffic");
+  to_tick(b);
+  if (!b.settle(40000)) b.error("lookup_table: no settle");
+  b.check_settled("lookup_table settled ratio");
+
+  // Allowed from T + 17, adopted by T + 49, flag low from T + 50.
+  constexpr long kAdoptLimit = 16 + 32 + 1;
+  long adopt_worst = 0;
+  for (int k = 0; k < 6 && b.errors_ == 0; k++) {
+    for (int r = 0; r < kRails; r++) {
+      Table t = b.cfg_.table[r];
+      const int lower = static_cast<int>(b.rnd(1, 6));
+      for (int i = 0; i < kPoints; i++) t.vcode[i] = sat8(t.vcode[i] - lower);
+      if (k % 3 == 2) t.offset = std::max(-4, t.offset - 1);
+      b.commit_table_[r] = t;
+    }
+    b.commit_pending_ = true;
+    to_tick(b);
+    b.run(100);
+    for (int r = 0; r < kRails; r++) {
+      b.check(!b.pending_[r], "quiet rail adopts", r, b.pending_[r], 0);
+      b.check(b.adopt_cycle_[r] - b.commit_cycle_[r] <= kAdoptLimit, "adoption bound", r,
+              b.adopt_cycle_[r] - b.commit_cycle_[r], kAdoptLimit);
+      adopt_worst = std::max(adopt_worst, b.adopt_cycle_[r] - b.commit_cycle_[r]);
+    }
+    if (!b.settle(20000)) b.error("lookup_table: no settle after a lower table");
+    b.check_settled("lookup_table settled after a lower table");
+  }
+  std::printf("lookup_table: pending flag low at most %ld cycles after the commit\n", adopt_worst);
+  return b.errors_ == 0;
+}
+
+// Adaptive offsets and guardbands stepped at arbitrary cycles while the
+// rails climb and fall, and fused offsets committed at ticks.
+bool test_lookup_offset(Bench& b) {
+  for (int r = 0; r < kRails; r++) {
+    b.snsif_hold_[r] = -1;
+    b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 12));
+  }
+  random_pace(b, 16, 48);
+  bring_up(b);
+  set_targets_random(b, 40, 140);
+  to_tick(b);
+  for (int it = 0; it < 80 && b.errors_ == 0; it++) {
+    const int r = static_cast<int>(b.rnd(0, kRails - 1));
+    b.cfg_.agb[r] = static_cast<int>(b.rnd(0, 14)) - 4;
+    if (b.chance(0.3)) b.cfg_.guardband[r] = static_cast<int>(b.rnd(0, 12));
+    if (it % 10 == 0) set_targets_random(b, 0, 160);
+    if (it % 16 == 5) {
+      Table t = b.cfg_.table[r];
+      t.offset = (t.offset >= 3) ? t.offset - 5 : t.offset + 2;
+      b.commit_table(r, t);
+    }
+    b.run(static_cast<long>(b.rnd(3, 150)));
+  }
+  for (int r = 0; r < kRails; r++) b.cfg_.agb[r] = std::max(0, b.cfg_.agb[r]);
+  to_tick(b);
+  if (!b.settle(40000)) b.error("lookup_offset: no settle");
+  b.check_settled("lookup_offset settled ratio");
+  if (b.vr_decreases_ < 2 * kRails) b.error("lookup_offset: too few voltage decreases");
+  return b.errors_ == 0;
+}
+
+// Forces toggled every few cycles, so core targets change while lookups of
+// the earlier targets are still running.
+bool test_lookup_target(Bench& b) {
+  for (int r = 0; r < kRails; r++) {
+    b.snsif_hold_[r] = -1;
+    b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 6));
+  }
+  random_pace(b, 8, 64);
+  bring_up(b);
+  set_targets_random(b, 60, 160);
+  to_tick(b);
+  const long end = b.cycle_ + 8 * kInterval;
+  while (b.cycle_ < end && b.errors_ == 0) {
+    const int c = static_cast<int>(b.rnd(0, kCores - 1));
+    b.therm_force_[c] = !b.therm_force_[c];
+    if (b.chance(0.02)) set_targets_random(b, 0, 160);
+    b.run(static_cast<long>(b.rnd(1, 12)));
+  }
+  for (int c = 0; c < kCores; c++) b.therm_force_[c] = false;
+  to_tick(b);
+  if (!b.settle(40000)) b.error("lookup_target: no settle");
+  b.check_settled("lookup_target settled ratio");
+  if (b.clk_increases_ < 4 * kCores) b.error("lookup_target: too few increases");
+  return b.errors_ == 0;
+}
+
+// A regulator and a clock generator that always answer after their
+// timeouts while the targets move. The rail must go on sequencing through
+// its fault handling, then settle once both answer in time again.
+bool test_late_agents(Bench& b) {
+  for (int r = 0; r < kRails; r++) {
+    b.snsif_hold_[r] = -1;
+    b.snsif_lag_[r] = 3;
+  }
+  b.cfg_.vr_timeout = 400;
+  b.cfg_.clk_timeout = 300;
+  bring_up(b);
+  b.vr_[0].lat_min = b.vr_[0].lat_max = 700;
+  b.clk_[kCores - 1].lat_min = b.clk_[kCores - 1].lat_max = 450;
+  const long vr_before = b.vr_timeouts_;
+  const long clk_before = b.clk_timeouts_;
+  for (int it = 0; it < 24 && b.errors_ == 0; it++) {
+    set_targets_random(b, 0, 150);
+    to_tick(b);
+    b.run(static_cast<long>(b.rnd(0, 3 * kInterval)));
+  }
+  std::printf("late_agents: %ld regulator and %ld clock timeouts\n", b.vr_timeouts_ - vr_before,
+              b.clk_timeouts_ - clk_before);
+  if (b.vr_timeouts_ - vr_before < 4) b.error("late_agents: the late rail stopped requesting");
+  if (b.clk_timeouts_ - clk_before < 4) b.error("late_agents: the late core stopped being requested");
+  b.vr_[0].lat_min = 5;
+  b.vr_[0].lat_max = 120;
+  b.clk_[kCores - 1].lat_min = 1;
+  b.clk_[kCores - 1].lat_max = 30;
+  to_tick(b);
+  if (!b.settle(40000)) b.error("late_agents: no settle");
+  b.check_settled("late_agents settled ratio");
+  return b.errors_ == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1970,6 +2125,10 @@ int main(int argc, char** argv) {
   else if (test == "agb_raise_held") ok = test_agb_raise_held(b);
   else if (test == "agb_lower") ok = test_agb_lower(b);
   else if (test == "safe_rail") ok = test_safe_rail(b);
+  else if (test == "lookup_table") ok = test_lookup_table(b);
+  else if (test == "lookup_offset") ok = test_lookup_offset(b);
+  else if (test == "lookup_target") ok = test_lookup_target(b);
+  else if (test == "late_agents") ok = test_late_agents(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

@@ -182,7 +182,7 @@ itself, so saturation and anti-windup act on one register.
      - ``aw_margin``
      - 255
    * - current, rail r
-     - lower of ``rail_curr[r]`` and the previous pass's sample
+     - lowest of ``rail_curr[r]`` and the samples of the two previous passes
      - ``curr_limit[r]``
      - ``curr_kp``, ``curr_ki``
      - max of ``target[c]`` over the cores of rail r
@@ -211,19 +211,26 @@ The update of one loop, with ``m_prev`` the measurement the loop used in its
 previous pass, is:
 
 #. ``d = s - m`` and ``dm = sat24(m - m_prev)``.
-#. ``e = 0`` if ``-b < d < b``, otherwise ``e = sat24(min(d, r))``.
+#. ``e = 0`` if ``-a < d < b`` and the loop is not chasing, otherwise
+   ``e = sat24(min(d, r))``.
 #. ``u1 = u + sat34(ki x e) - sat34(kp x dm)``, exact, as a signed value.
 #. ``u2 = clamp(u1, (A - M) x 2^16, (A + M) x 2^16)``, the tracking clamp.
 #. ``u3 = clamp(u2, 0, R x 2^16)``, the saturation.
-#. ``u = u3`` and ``m_prev = m``. The loop output is ``u3 >> 16``.
+#. ``u = u3`` and ``m_prev = m``. A current loop also sets its chase flag
+   ``h`` when ``e < 0`` and clears it otherwise. The loop output is
+   ``u3 >> 16``.
 
 The rise bound is ``r = floor(s / 8)`` for the current, burst and sustained
-loops. The thermal loops have no rise bound (``r = d``). The dead band is
-``b = floor(s / 64)`` for the current loops and 0 for the others. Both ``r``
-and ``b`` are 0 when ``s`` is not positive, where ``d`` cannot be positive
-either. ``A - M`` can be negative and ``A + M`` can exceed ``R``. The
-tracking clamp comes first, so when ``A - M`` is above ``R`` the state
-settles at ``R x 2^16``.
+loops. The thermal loops have no rise bound (``r = d``). The dead band of a
+current loop reaches ``b = floor(s / 64)`` below the setpoint and
+``a = floor(s / 128)`` above it, and the other loops have none
+(``a = b = 0``). A current loop is chasing when ``h`` is set and
+``d < -c``, with the settle margin ``c = floor(s / 256)``. The other loops
+never chase, and with no dead band they need not. ``r``,
+``a``, ``b`` and ``c`` are 0 when ``s`` is not positive, where ``d`` cannot
+be positive either. ``A - M`` can be negative and ``A + M`` can exceed
+``R``. The tracking clamp comes first, so when ``A - M`` is above ``R`` the
+state settles at ``R x 2^16``.
 
 The tracking clamp keeps every output within the margin of what was actually
 applied, above and below. A loop that is not in control therefore waits one
@@ -259,17 +266,33 @@ Current loop
 The current loop differs from the others in two ways, both because of how
 rail current moves on a loaded rail:
 
-- It acts on the lower of this pass's ``rail_curr[r]`` and the sample of the
-  previous pass. Each change of a rail's voltage code lets its current jump
-  by about 12% for one interval while the droop thresholds follow. The loop
-  sees such a jump two intervals late, when it is already over, and
-  integrating it only moves the voltage again, which starts the next jump.
-  A real rise of current is seen one pass later than before.
-- It does not integrate an error within ``s / 64`` of the limit. The rail's
-  frequency increases wait while the rail is in droop, so a higher ceiling
-  mostly raises the rail voltage, and the current then moves in steps of
-  about 2% at each V-F point. Without the dead band the integrator crept
-  across a point, stepped back and stepped again.
+- It acts on the lowest of this pass's ``rail_curr[r]`` and the samples of
+  the two previous passes. Each change of a rail's voltage code lets its
+  current jump by about 12% while the droop thresholds follow, and the jump
+  often spans two telemetry windows. The loop sees it when it is already
+  over, and integrating it only moves the voltage again, which starts the
+  next jump. A real rise of current is seen up to two passes later.
+- Its dead band reaches ``s / 64`` below the setpoint and ``s / 128``
+  above it. The rail's frequency increases wait while the rail is in droop,
+  so a higher ceiling mostly raises the rail voltage, and the current then
+  moves in steps of about 1.5 to 2.5% at each V-F point. The band is 2.3%
+  wide, so the loop can rest on one point. It lies low because the jump at a
+  voltage change always raises the current, and so does the drift at a
+  fixed ceiling (leakage warming), so the 8-interval mean runs above the
+  level that the loop measures.
+- A loop that left its band above the setpoint chases. It keeps lowering its
+  output inside the band until its error is within ``s / 256`` or changes
+  sign, so it crosses to the V-F point below the setpoint and rests there.
+  Without the chase the integrator stopped as soon as it was back inside the
+  band, the drift held the current at the band edge, and the jump of the
+  next voltage change took the 8-interval mean out of the 2% band. A loop
+  below its band does not chase. While the rail is in droop a rising
+  ceiling raises the voltage and not yet the frequency, and a ceiling driven
+  on through the band ran far ahead of the running ratio. When the rail
+  left droop the frequency caught up in one step, and the current jumped far
+  past the limit long after the loop had settled. With a chase in both directions
+  and the band at ``s / 64`` on both sides, the release from a ceiling of 0
+  settled only after 234 us (``make windup``).
 
 EWMAs
 ~~~~~
@@ -386,7 +409,8 @@ sets every state to its reset value and ends.
      - 65535 x 2^16
    * - ``u`` of the current and thermal loops
      - 255 x 2^16
-   * - ``trim``, both ``S``, every ``m_prev``, each rail's previous sample
+   * - ``trim``, both ``S``, every ``m_prev``, each rail's two previous
+       samples and chase flag
      - 0
    * - primed flag, sustained-unclamped flag
      - 0
@@ -394,16 +418,17 @@ sets every state to its reset value and ends.
 The first enabled pass after reset or after a disabled pass finds the primed
 flag clear. It loads both EWMAs with ``P << 20`` instead of filtering, uses
 ``dm = 0`` in every loop and ``rail_curr[r]`` alone as the current
-measurement, holds the trim (the unclamped flag is clear), and
+measurement, loads both previous samples of each rail with ``rail_curr[r]``,
+holds the trim (the unclamped flag is clear), and
 sets the primed flag. Every loop then starts from its reset state, which the
 tracking clamp pulls to one margin above the applied value at once.
 
 When ``tel_stale[r]`` is set in ``pmeter_limit_pub_q`` the current loop of rail r
-is not run. Its state is set to ``failsafe_ratio x 2^16`` and its ``m_prev`` to
-``rail_curr[r]``, so the rail ceiling is the fail-safe ratio and the loop
-resumes from it without a proportional kick once telemetry returns. The
-previous sample is written with ``m_prev`` in every enabled pass, stale or
-not. A stale rail
+is not run. Its state is set to ``failsafe_ratio x 2^16``, its ``m_prev`` to
+``rail_curr[r]`` and its chase flag is cleared, so the rail ceiling is the
+fail-safe ratio and the loop resumes from it without a proportional kick once
+telemetry returns. The previous samples move on with ``m_prev`` in every
+enabled pass, stale or not. A stale rail
 has no effect while the loops are disabled.
 
 Bumpless change
@@ -461,15 +486,14 @@ about 64 codes per interval and let the burst window overshoot. Other packages s
 ``sust_ki`` and ``burst_ki`` with the inverse of their nJ per code.
 
 A rail of eight cores on heavy work moves about 0.86 A, or 27 telemetry
-steps, per ceiling code, with the same four intervals of delay. The current
-loop integrates only outside its dead band, where the error is small, so it
-needs more gain than the package loops to catch a slow drift of the rail
-current (leakage warming, a guardband step) before the 8-interval mean
-leaves the 2% band. In ``make limits`` kp 128 and ki 384 met every current
-step, while the release from a ceiling of 0 in ``make windup`` took 230 us.
-With kp 128 and ki 256 the 10% step down took 210 us, and with kp 64 and
-ki 512 or kp 192 and ki 384 the 10% step up took 311 or 321 us. Other rails
-scale both gains with the inverse of their steps per code.
+steps, per ceiling code on average, with the same four intervals of delay,
+but in steps of one V-F point. The gains set how fast the current loop moves
+between points, while the dead band and the chase decide where it rests. In
+``make limits`` every current step settled within 73 us at kp 128 and ki 384
+and at the four corners of 0.75 and 1.25 times each gain. The release from a
+ceiling of 0 in ``make windup`` still misses 200 us at the documented gains
+and at three of the corners. Other rails scale both gains with the inverse of
+their steps per code.
 
 .. list-table::
    :header-rows: 1
@@ -545,8 +569,8 @@ pass above. Each product is formed from two 16 x 12 partial products of the
 high and low halves of the 24-bit operand, and the two pairs of multipliers
 sit alone in their stages with registered operands. An update is written back
 eight cycles after it is issued. The saturation stage also applies the
-dead band and the rise bound, which the stage before it forms from the
-setpoint. The EWMAs, the trim, the burst setpoint and
+dead band, the chase and the rise bound, which the stage before it forms from
+the setpoint, and the chase flag travels with the update to its write-back. The EWMAs, the trim, the burst setpoint and
 the rail maxima of the targets are formed by a short prelude while the thermal
 updates run. The EWMA state update is split over two stages and the new
 windows are ready in cycle 5. The burst setpoint takes three more stages
@@ -584,7 +608,8 @@ written as follows:
      - 8
    * - ``u`` and ``m_prev`` of the thermal loop of core c
      - c + 9
-   * - ``u``, ``m_prev`` and the previous sample of the current loop of rail r
+   * - ``u``, ``m_prev``, chase flag and both previous samples of the
+       current loop of rail r
      - ``NUM_CORES`` + r + 9
    * - ``u`` and ``m_prev`` of the burst loop
      - ``max(N - 1, 8)`` + 8
@@ -665,6 +690,9 @@ hold these properties:
   ``request[c]`` and its two ceilings,
 - every loop state written lies within its saturation range and, for the PI
   loops, within its tracking window or at the range limit,
+- an update integrates an error inside the dead band only while chasing, an
+  error it integrates has the sign of ``d``, and the chase flag it writes
+  back is set exactly when that error is negative,
 - ``-trim_range <= trim <= trim_range``,
 - each published target lies in ``[lo[c], hi[c]]`` of its pass,
 - the published ``sum`` is the sum of the targets, and at most the budget
@@ -715,6 +743,11 @@ first-order thermal model per core.
        and measurement terms of one pass
    * - ``limit_stale``
      - a stale rail publishes the fail-safe ceiling and resumes from it
+   * - ``limit_current``
+     - driven rail samples: the dead band holds the ceiling from inside, a
+       loop that left it above the setpoint chases through it to the settle
+       margin, one below it stops at the band, and a jump of two samples is
+       not integrated
    * - ``limit_thermal``
      - hot cores settle within 1 C above and 3 C below their limit
    * - ``alloc_directed``

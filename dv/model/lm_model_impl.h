@@ -169,15 +169,17 @@ class limit_model {
   struct loop {
     int64_t u;
     int64_t m_prev;
+    bool chase;  // last integrated error negative, current loops only
   };
   void clear_states();
   int64_t burst_setpoint(const limit_cfg& lim) const;
   bool update(loop& state, int64_t measure, int64_t setpoint, uint32_t kp, uint32_t ki, int64_t applied,
               int64_t margin, int64_t range, bool first, bool deadband, bool bounded);
   model_size size_;
-  loop sust_{0, 0}, burst_{0, 0};
+  loop sust_{0, 0, false}, burst_{0, 0, false};
   std::vector<loop> curr_, therm_;
-  std::vector<int64_t> curr_last_;  // raw telemetry current of the previous pass
+  std::vector<int64_t> curr_last_;   // raw telemetry current of the previous pass
+  std::vector<int64_t> curr_older_;  // and of the pass before it
   int64_t trim_ = 0, sust_ewma_ = 0, burst_ewma_ = 0;
   bool primed_ = false, unclamped_ = false;
 };

@@ -22,11 +22,12 @@ void limit_model::reset(const model_size& size, const config& cfg) {
 }
 
 void limit_model::clear_states() {
-  sust_ = loop{int64_t(65535) << 16, 0};
-  burst_ = loop{int64_t(65535) << 16, 0};
-  curr_.assign(size_.rails, loop{int64_t(255) << 16, 0});
+  sust_ = loop{int64_t(65535) << 16, 0, false};
+  burst_ = loop{int64_t(65535) << 16, 0, false};
+  curr_.assign(size_.rails, loop{int64_t(255) << 16, 0, false});
   curr_last_.assign(size_.rails, 0);
-  therm_.assign(size_.cores, loop{int64_t(255) << 16, 0});
+  curr_older_.assign(size_.rails, 0);
+  therm_.assign(size_.cores, loop{int64_t(255) << 16, 0, false});
   trim_ = 0;
   sust_ewma_ = burst_ewma_ = 0;
   primed_ = false;
@@ -37,18 +38,25 @@ void limit_model::clear_states() {
 bool limit_model::update(loop& state, int64_t measure, int64_t setpoint, uint32_t kp, uint32_t ki,
                          int64_t applied, int64_t margin, int64_t range, bool first, bool deadband,
                          bool bounded) {
-  // Rise bound of 1/8 of the setpoint except on the thermal loops, and the
-  // current loop's dead band of 1/64
+  // Rise bound of 1/8 of the setpoint except on the thermal loops. The
+  // current loop's dead band, 1/64 of the setpoint below it and 1/128 above,
+  // does not hold a loop that left it above the setpoint, until its error is
+  // within 1/256.
   const int64_t error = setpoint - measure;
   const int64_t rise = bounded && setpoint > 0 ? setpoint >> 3 : error;
   const int64_t band = deadband && setpoint > 0 ? setpoint >> 6 : 0;
-  const int64_t e = (error < band && error > -band) ? 0 : sat24(std::min(error, rise));
+  const int64_t band_above = deadband && setpoint > 0 ? setpoint >> 7 : 0;
+  const int64_t settle = deadband && setpoint > 0 ? setpoint >> 8 : 0;
+  const bool chasing = state.chase && error < -settle;
+  const bool inside = error < band && error > -band_above;
+  const int64_t e = (inside && !chasing) ? 0 : sat24(std::min(error, rise));
   const int64_t dm = first ? 0 : sat24(measure - state.m_prev);
   const int64_t u1 = state.u + sat34(int64_t(ki) * e) - sat34(int64_t(kp) * dm);
   const int64_t u2 = clamp64(u1, (applied - margin) * 65536, (applied + margin) * 65536);
   const int64_t u3 = clamp64(u2, 0, range * 65536);
   state.u = u3;
   state.m_prev = measure;
+  state.chase = deadband && e < 0;
   return u3 == u1;
 }
 
@@ -94,11 +102,13 @@ void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& 
   const int per_rail = size_.cores_per_rail();
   for (int r = 0; r < size_.rails; r++) {
     const int64_t sample = power.rail_curr[r];
-    const int64_t measure = first ? sample : std::min(sample, curr_last_[r]);
+    const int64_t measure = first ? sample : std::min({sample, curr_last_[r], curr_older_[r]});
+    curr_older_[r] = first ? sample : curr_last_[r];
     curr_last_[r] = sample;
     if (power.tel_stale[r]) {
       curr_[r].u = int64_t(cfg.safe.failsafe_ratio) << 16;
       curr_[r].m_prev = sample;
+      curr_[r].chase = false;
       continue;
     }
     int64_t highest = 0;

@@ -125,7 +125,9 @@ module lm_limit
   logic [NUM_CORES-1:0][TEMP_W-1:0] therm_prev_q;
   logic [NUM_RAILS-1:0][TEL_W-1:0] rail_prev_q;
   logic [NUM_RAILS-1:0][TEL_W-1:0] rail_last_q;  // raw sample of the previous pass
+  logic [NUM_RAILS-1:0][TEL_W-1:0] rail_older_q;  // and of the pass before it
   logic [NUM_RAILS-1:0][TEL_W-1:0] rail_meas;
+  logic [NUM_RAILS-1:0] rail_chase_q;  // last integrated error negative
   logic [POWER_W-1:0] burst_prev_q;
   logic [POWER_W-1:0] sust_prev_q;
 
@@ -146,6 +148,7 @@ module lm_limit
   logic [BUDGET_W-1:0] issue_range;
   logic issue_deadband;
   logic issue_rise_bound;
+  logic issue_chase;
 
   // Write-back
   logic wb_valid;
@@ -153,6 +156,7 @@ module lm_limit
   index_t wb_index;
   state_t wb_state;
   logic wb_unclamped;
+  logic wb_chase;
 
   lm_limit_pub_t pub_d;
 
@@ -441,14 +445,17 @@ module lm_limit
   assign issue_rail = RAIL_IDX_W'(issue_index - index_t'(NUM_CORES));
 
   // RAIL CURRENT
-  // The current loop acts on the lower of the last two samples. A one-interval
-  // excursion ends before the loop can act on it, and integrating it only
-  // moves the rail voltage, which starts the next excursion.
+  // The current loop acts on the lowest of the last three samples. The jump
+  // after a change of the rail voltage can span two telemetry windows, and
+  // integrating it only moves the voltage again, which starts the next jump.
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       rail_meas[r] = pmeter_limit_pub_q.rail_curr[r];
       if (primed_q && (rail_last_q[r] < rail_meas[r])) begin
         rail_meas[r] = rail_last_q[r];
+      end
+      if (primed_q && (rail_older_q[r] < rail_meas[r])) begin
+        rail_meas[r] = rail_older_q[r];
       end
     end
   end
@@ -466,6 +473,7 @@ module lm_limit
     issue_range      = CEIL_RANGE;
     issue_deadband   = 1'b0;
     issue_rise_bound = 1'b1;
+    issue_chase      = 1'b0;
     unique case (issue_kind)
       KIND_THERM: begin
         issue_meas = MEAS_W'(therm_limit_pub_q.temp[issue_core]);
@@ -486,6 +494,7 @@ module lm_limit
         issue_state    = rail_state_q[issue_rail];
         issue_applied  = BUDGET_W'(rail_max_q[issue_rail]);
         issue_deadband = 1'b1;
+        issue_chase    = rail_chase_q[issue_rail];
       end
       KIND_BURST: begin
         issue_meas     = pmeter_limit_pub_q.pkg_power;
@@ -539,10 +548,12 @@ module lm_limit
       .issue_range     (issue_range),
       .issue_deadband  (issue_deadband),
       .issue_rise_bound(issue_rise_bound),
+      .issue_chase     (issue_chase),
       .wb_valid        (wb_valid),
       .wb_index        (wb_index),
       .wb_state        (wb_state),
-      .wb_unclamped    (wb_unclamped)
+      .wb_unclamped    (wb_unclamped),
+      .wb_chase        (wb_chase)
   );
 
   // WRITE-BACK
@@ -570,27 +581,35 @@ module lm_limit
   end
 
   // CURRENT LOOP STATES
-  // A stale rail takes the fail-safe ceiling in place of its update.
+  // A stale rail takes the fail-safe ceiling in place of its update. The
+  // first pass loads both previous samples, so the next takes no stale zero.
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
     always_ff @(posedge clk_gated or negedge rst_n) begin
       if (!rst_n) begin
         rail_state_q[r] <= CEIL_STATE_INIT;
         rail_prev_q[r]  <= '0;
         rail_last_q[r]  <= '0;
+        rail_older_q[r] <= '0;
+        rail_chase_q[r] <= 1'b0;
       end else if (clear) begin
         rail_state_q[r] <= CEIL_STATE_INIT;
         rail_prev_q[r]  <= '0;
         rail_last_q[r]  <= '0;
+        rail_older_q[r] <= '0;
+        rail_chase_q[r] <= 1'b0;
       end else begin
         if (wb_write && (wb_index == index_t'(NUM_CORES + r))) begin
           if (pmeter_limit_pub_q.tel_stale[r]) begin
             rail_state_q[r] <= STATE_W'({regs_units_safe_cfg_q.failsafe_ratio, FRAC_W'(0)});
+            rail_chase_q[r] <= 1'b0;
           end else begin
             rail_state_q[r] <= wb_state;
+            rail_chase_q[r] <= wb_chase;
           end
           rail_prev_q[r] <= pmeter_limit_pub_q.tel_stale[r] ? pmeter_limit_pub_q.rail_curr[r]
               : rail_meas[r];
           rail_last_q[r] <= pmeter_limit_pub_q.rail_curr[r];
+          rail_older_q[r] <= primed_q ? rail_last_q[r] : pmeter_limit_pub_q.rail_curr[r];
         end
       end
     end

@@ -25,20 +25,30 @@ bind lm_limit lm_limit_chk u_limit_chk (
 );
 
 bind lm_limit_pi lm_limit_pi_chk #(
-    .STATE_W(STATE_W),
-    .SUM_W  (SUM_W),
-    .RANGE_W(BUDGET_W),
-    .FRAC_W (FRAC_W)
+    .STATE_W  (STATE_W),
+    .SUM_W    (SUM_W),
+    .RANGE_W  (BUDGET_W),
+    .FRAC_W   (FRAC_W),
+    .ERR_RAW_W(ERR_RAW_W),
+    .ERR_W    (ERR_W)
 ) u_pi_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .track_valid(valid_q[7]),
-    .track_value(track_d.value),
-    .track_low  (track_low),
-    .track_high (track_high),
-    .track_below(track_d.below),
-    .track_above(track_d.above),
-    .wb_valid   (wb_valid),
-    .wb_state   (wb_state),
-    .wb_range   (track_q.range)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sat_valid     (valid_q[2]),
+    .sat_raw_error (error_q.error),
+    .sat_band_high (error_q.band_high),
+    .sat_band_low  (error_q.band_low),
+    .sat_settle_low(error_q.settle_low),
+    .sat_chase_in  (error_q.chase),
+    .sat_error     (sat_d.error),
+    .sat_chase_out (sat_d.chase),
+    .track_valid   (valid_q[7]),
+    .track_value   (track_d.value),
+    .track_low     (track_low),
+    .track_high    (track_high),
+    .track_below   (track_d.below),
+    .track_above   (track_d.above),
+    .wb_valid      (wb_valid),
+    .wb_state      (wb_state),
+    .wb_range      (track_q.range)
 );

@@ -24,10 +24,12 @@ module lm_limit_pi
     input  logic        [   BUDGET_W-1:0] issue_range,
     input  logic                          issue_deadband,
     input  logic                          issue_rise_bound,
+    input  logic                          issue_chase,
     output logic                          wb_valid,
     output logic        [    INDEX_W-1:0] wb_index,
     output logic        [    STATE_W-1:0] wb_state,
-    output logic                          wb_unclamped
+    output logic                          wb_unclamped,
+    output logic                          wb_chase
 );
 
   localparam int unsigned ERR_W = 24;
@@ -41,7 +43,9 @@ module lm_limit_pi
   localparam int unsigned SUM_W = STATE_W + 4;
   localparam int unsigned BOUND_W = BUDGET_W + 2;
   localparam int unsigned RISE_SHIFT = 3;  // rise error bound, 1/8 of the setpoint
-  localparam int unsigned BAND_SHIFT = 6;  // dead band, 1/64 of the setpoint
+  localparam int unsigned BAND_SHIFT = 6;  // dead band below the setpoint, 1/64
+  localparam int unsigned BAND_ABOVE_SHIFT = 7;  // and above it, 1/128
+  localparam int unsigned SETTLE_SHIFT = 8;  // a chase ends within 1/256 of the setpoint
 
   localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
   localparam logic signed [ERR_RAW_W-1:0] ERR_RAW_MAX = {1'b0, {(ERR_RAW_W - 1) {1'b1}}};
@@ -66,6 +70,7 @@ module lm_limit_pi
     logic [BUDGET_W-1:0]      range;
     logic                     deadband;
     logic                     rise_bound;
+    logic                     chase;
   } operand_stage_t;
 
   // Raw error, measurement step and tracking window
@@ -75,6 +80,8 @@ module lm_limit_pi
     logic signed [ERR_RAW_W-1:0]   rise_max;
     logic signed [ERR_RAW_W-1:0]   band_high;
     logic signed [ERR_RAW_W-1:0]   band_low;
+    logic signed [ERR_RAW_W-1:0]   settle_low;
+    logic                          chase;
     logic signed [DMEAS_RAW_W-1:0] dmeas;
     logic [GAIN_CTRL_W-1:0]        kp;
     logic [GAIN_CTRL_W-1:0]        ki;
@@ -87,6 +94,7 @@ module lm_limit_pi
   // Saturated error and step
   typedef struct packed {
     index_t                    index;
+    logic                      chase;
     logic signed [ERR_W-1:0]   error;
     logic signed [ERR_W-1:0]   dmeas;
     logic [GAIN_CTRL_W-1:0]    kp;
@@ -100,6 +108,7 @@ module lm_limit_pi
   // Integral partial products
   typedef struct packed {
     index_t                    index;
+    logic                      chase;
     logic signed [PART_W-1:0]  integral_low;
     logic signed [PART_W-1:0]  integral_high;
     logic signed [ERR_W-1:0]   dmeas;
@@ -113,6 +122,7 @@ module lm_limit_pi
   // Integral term and proportional partial products
   typedef struct packed {
     index_t                    index;
+    logic                      chase;
     logic signed [TERM_W-1:0]  integral;
     logic signed [PART_W-1:0]  proportional_low;
     logic signed [PART_W-1:0]  proportional_high;
@@ -125,6 +135,7 @@ module lm_limit_pi
   // Proportional term and state plus integral
   typedef struct packed {
     index_t                    index;
+    logic                      chase;
     sum_t                      partial;
     logic signed [TERM_W-1:0]  proportional;
     logic signed [BOUND_W-1:0] low;
@@ -135,6 +146,7 @@ module lm_limit_pi
   // Unclamped new state
   typedef struct packed {
     index_t                    index;
+    logic                      chase;
     sum_t                      value;
     logic signed [BOUND_W-1:0] low;
     logic signed [BOUND_W-1:0] high;
@@ -144,6 +156,7 @@ module lm_limit_pi
   // Tracked state, with where the unclamped value lay
   typedef struct packed {
     index_t              index;
+    logic                chase;
     sum_t                value;
     logic                below;
     logic                above;
@@ -175,6 +188,8 @@ module lm_limit_pi
   sum_t                               raw_range_high;
   sum_t                               range_high;
   logic                 [STATE_W-1:0] state_new;
+  logic                               in_band;
+  logic                               chasing;
 
   logic signed          [ LANE_W-1:0] ki_operand;
   logic signed          [ LANE_W-1:0] kp_operand;
@@ -225,6 +240,7 @@ module lm_limit_pi
       operand_q.range      <= issue_range;
       operand_q.deadband   <= issue_deadband;
       operand_q.rise_bound <= issue_rise_bound;
+      operand_q.chase      <= issue_chase;
     end
   end
 
@@ -234,15 +250,19 @@ module lm_limit_pi
     error_d.error = ERR_RAW_W'(operand_q.setpoint) - $signed(ERR_RAW_W'(operand_q.meas));
     error_d.rise_max = ERR_RAW_MAX;
     error_d.band_high = '0;
+    error_d.band_low = '0;
+    error_d.settle_low = '0;
     if (operand_q.setpoint > 0) begin
       if (operand_q.rise_bound) begin
         error_d.rise_max = ERR_RAW_W'(operand_q.setpoint >>> RISE_SHIFT);
       end
       if (operand_q.deadband) begin
-        error_d.band_high = ERR_RAW_W'(operand_q.setpoint >>> BAND_SHIFT);
+        error_d.band_high  = ERR_RAW_W'(operand_q.setpoint >>> BAND_SHIFT);
+        error_d.band_low   = -ERR_RAW_W'(operand_q.setpoint >>> BAND_ABOVE_SHIFT);
+        error_d.settle_low = -ERR_RAW_W'(operand_q.setpoint >>> SETTLE_SHIFT);
       end
     end
-    error_d.band_low = -error_d.band_high;
+    error_d.chase = operand_q.chase;
     error_d.dmeas = $signed(DMEAS_RAW_W'(operand_q.meas)) - $signed(DMEAS_RAW_W'(operand_q.prev));
     error_d.kp = operand_q.kp;
     error_d.ki = operand_q.ki;
@@ -259,15 +279,21 @@ module lm_limit_pi
   end
 
   // DEAD BAND, RISE BOUND AND SATURATION
+  // A current loop that left its dead band above the setpoint keeps lowering
+  // its output inside the band until its error is within the settle margin.
+  assign in_band = (error_q.error < error_q.band_high) && (error_q.error > error_q.band_low);
+  assign chasing = error_q.chase && (error_q.error < error_q.settle_low);
+
   always_comb begin
     sat_d.index = error_q.index;
-    if ((error_q.error < error_q.band_high) && (error_q.error > error_q.band_low)) begin
+    if (in_band && !chasing) begin
       sat_d.error = '0;
     end else if (error_q.error > error_q.rise_max) begin
       sat_d.error = sat_error(error_q.rise_max);
     end else begin
       sat_d.error = sat_error(error_q.error);
     end
+    sat_d.chase = sat_d.error < 0;
     sat_d.dmeas = sat_error(ERR_RAW_W'(error_q.dmeas));
     sat_d.kp    = error_q.kp;
     sat_d.ki    = error_q.ki;
@@ -292,6 +318,7 @@ module lm_limit_pi
 
   always_comb begin
     integral_part_d.index         = sat_q.index;
+    integral_part_d.chase         = sat_q.chase;
     integral_part_d.integral_low  = ki_operand * error_low;
     integral_part_d.integral_high = ki_operand * error_high;
     integral_part_d.dmeas         = sat_q.dmeas;
@@ -315,6 +342,7 @@ module lm_limit_pi
 
   always_comb begin
     integral_d.index = integral_part_q.index;
+    integral_d.chase = integral_part_q.chase;
     integral_d.integral = sat_term((PROD_W'(integral_part_q.integral_high) <<< SPLIT_W) +
                                    PROD_W'(integral_part_q.integral_low));
     integral_d.proportional_low = kp_operand * dmeas_low;
@@ -334,6 +362,7 @@ module lm_limit_pi
   // PROPORTIONAL TERM AND STATE PLUS INTEGRAL
   always_comb begin
     proportional_d.index = integral_q.index;
+    proportional_d.chase = integral_q.chase;
     proportional_d.partial = $signed(SUM_W'(integral_q.state)) + SUM_W'(integral_q.integral);
     proportional_d.proportional = sat_term((PROD_W'(integral_q.proportional_high) <<< SPLIT_W) +
                                            PROD_W'(integral_q.proportional_low));
@@ -351,6 +380,7 @@ module lm_limit_pi
   // NEW STATE
   always_comb begin
     raw_d.index = proportional_q.index;
+    raw_d.chase = proportional_q.chase;
     raw_d.value = proportional_q.partial - SUM_W'(proportional_q.proportional);
     raw_d.low   = proportional_q.low;
     raw_d.high  = proportional_q.high;
@@ -370,6 +400,7 @@ module lm_limit_pi
 
   always_comb begin
     track_d.index        = raw_q.index;
+    track_d.chase        = raw_q.chase;
     track_d.value        = raw_q.value;
     track_d.below        = raw_q.value < track_low;
     track_d.above        = raw_q.value > track_high;
@@ -410,5 +441,6 @@ module lm_limit_pi
   assign wb_valid = valid_q[8];
   assign wb_index = track_q.index;
   assign wb_state = state_new;
+  assign wb_chase = track_q.chase;
 
 endmodule

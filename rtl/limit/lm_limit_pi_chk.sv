@@ -1,24 +1,55 @@
 // Assertions on the shared PI datapath, bound into lm_limit_pi.
 
 module lm_limit_pi_chk #(
-    parameter int unsigned STATE_W = 32,
-    parameter int unsigned SUM_W   = 35,
-    parameter int unsigned RANGE_W = 16,
-    parameter int unsigned FRAC_W  = 16
+    parameter int unsigned STATE_W   = 32,
+    parameter int unsigned SUM_W     = 35,
+    parameter int unsigned RANGE_W   = 16,
+    parameter int unsigned FRAC_W    = 16,
+    parameter int unsigned ERR_RAW_W = 27,
+    parameter int unsigned ERR_W     = 24
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      track_valid,
-    input logic signed [  SUM_W-1:0] track_value,
-    input logic signed [  SUM_W-1:0] track_low,
-    input logic signed [  SUM_W-1:0] track_high,
-    input logic                      track_below,
-    input logic                      track_above,
-    input logic                      wb_valid,
-    input logic        [STATE_W-1:0] wb_state,
-    input logic        [RANGE_W-1:0] wb_range
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        sat_valid,
+    input logic signed [ERR_RAW_W-1:0] sat_raw_error,
+    input logic signed [ERR_RAW_W-1:0] sat_band_high,
+    input logic signed [ERR_RAW_W-1:0] sat_band_low,
+    input logic signed [ERR_RAW_W-1:0] sat_settle_low,
+    input logic                        sat_chase_in,
+    input logic signed [    ERR_W-1:0] sat_error,
+    input logic                        sat_chase_out,
+    input logic                        track_valid,
+    input logic signed [    SUM_W-1:0] track_value,
+    input logic signed [    SUM_W-1:0] track_low,
+    input logic signed [    SUM_W-1:0] track_high,
+    input logic                        track_below,
+    input logic                        track_above,
+    input logic                        wb_valid,
+    input logic        [  STATE_W-1:0] wb_state,
+    input logic        [  RANGE_W-1:0] wb_range
 );
 
+  logic in_band;
+  logic chasing;
+
+  assign in_band = (sat_raw_error < sat_band_high) && (sat_raw_error > sat_band_low);
+  assign chasing = sat_chase_in && (sat_raw_error < sat_settle_low);
+
+  // DEAD BAND AND CHASE
+  a_band_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sat_valid && in_band && !chasing |-> sat_error == '0);
+
+  a_error_sign :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sat_valid && !(in_band && !chasing) |->
+        (sat_error > 0) == (sat_raw_error > 0) && (sat_error < 0) == (sat_raw_error < 0));
+
+  a_chase_direction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sat_valid |-> sat_chase_out == (sat_error < 0));
+
+  // STATE BOUNDS
   a_tracking_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     track_valid |-> track_value >= track_low && track_value <= track_high);
@@ -28,6 +59,13 @@ module lm_limit_pi_chk #(
     wb_valid |-> SUM_W'(wb_state) <= (SUM_W'(wb_range) << FRAC_W));
 
   // COVER POINTS
+  c_chase_inside :
+  cover property (@(posedge clk) disable iff (!rst_n) sat_valid && in_band && chasing);
+
+  c_chase_ends :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sat_valid && in_band && sat_chase_in && !chasing);
+
   c_track_low :
   cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_below);
 

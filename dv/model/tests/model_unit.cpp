@@ -163,6 +163,82 @@ void test_limit() {
   expect("disabled cap", 225, limit.pub.cap[1]);
 }
 
+// CURRENT LOOP
+// kp 0 and ki 4096 move the ceiling by e / 16 codes per pass, and a margin of
+// 255 around targets of 128 leaves the tracking clamp open.
+void test_current_loop() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_limit = true;
+  cfg.limit.aw_margin = 255;
+  cfg.limit.pkg_max = 0xffff;
+  cfg.limit.sust_limit = 100000;
+  cfg.limit.burst_limit = 100000;
+  cfg.limit.curr_limit.assign(1, 6400);
+  cfg.limit.curr_kp = 0;
+  cfg.limit.curr_ki = 4096;
+  for (int c = 0; c < 4; c++) {
+    cfg.limit.temp_limit[c] = 1023;
+    cfg.limit.core_max[c] = 255;
+    cfg.limit.request[c] = 255;
+  }
+  lm::limit_model limit;
+  limit.reset(size, cfg);
+  lm::pmeter_pub power;
+  power.core_power.assign(4, 0);
+  power.rail_power.assign(1, 0);
+  power.pkg_power = 5000;
+  power.tel_stale.assign(1, false);
+  power.gain.assign(1, 0x4000);
+  lm::therm_pub therm;
+  therm.temp.assign(4, 4096);
+  therm.warn.assign(4, false);
+  therm.high.assign(4, false);
+  therm.crit.assign(4, false);
+  therm.fault.assign(4, false);
+  lm::alloc_pub alloc;
+  alloc.target.assign(4, 128);
+  alloc.sum = 512;
+
+  // Dead band 100 below the limit and 50 above, settle margin 25, rise bound 800
+  struct Pass {
+    const char* what;
+    uint32_t sample;
+    uint32_t ceiling;
+  };
+  const Pass passes[] = {
+      {"first pass at the limit", 6400, 255},
+      {"jump, first sample", 6700, 255},
+      {"jump, second sample", 6700, 255},
+      {"third sample above the band: 255 - 300 / 16", 6700, 236},
+      {"above the band", 6700, 217},
+      {"above the band again", 6700, 198},
+      {"chasing inside the band: 198.75 - 30 / 16", 6430, 196},
+      {"inside the settle margin", 6410, 196},
+      {"inside the band, older sample lower", 6430, 196},
+      {"inside the band, older sample lower again", 6430, 196},
+      {"inside the band, not chasing", 6430, 196},
+      {"on the upper edge, older samples lower", 6450, 196},
+      {"on the upper edge, older sample lower", 6450, 196},
+      {"on the upper edge: 196.875 - 50 / 16", 6450, 193},
+      {"below the band: 193.75 + 110 / 16", 6290, 200},
+      {"inside the band, older samples lower", 6360, 207},
+      {"inside the band, older sample lower", 6360, 214},
+      {"inside the band below the limit, no chase upward", 6360, 214},
+      {"inside the band above the limit, older samples lower", 6430, 214},
+      {"inside the band above the limit, older sample lower", 6430, 214},
+      {"inside the band above the limit, not chasing", 6430, 214},
+  };
+  for (const Pass& pass : passes) {
+    power.rail_curr.assign(1, pass.sample);
+    limit.start_pass(cfg, false, power, therm, alloc);
+    limit.publish(cfg);
+    expect(pass.what, pass.ceiling, limit.pub.rail_ceil[0]);
+  }
+}
+
 // THERMAL FILTER
 void test_therm() {
   lm::model_size size;
@@ -737,6 +813,7 @@ int main() {
   test_alloc();
   test_leakage();
   test_limit();
+  test_current_loop();
   test_therm();
   test_fast();
   test_didt();

@@ -65,6 +65,8 @@ class LimitModel {
     therm_prev_.assign(cores_, 0);
     rail_prev_.assign(rails_, 0);
     rail_last_.assign(rails_, 0);
+    rail_older_.assign(rails_, 0);
+    rail_chase_.assign(rails_, false);
     burst_prev_ = sust_prev_ = 0;
     sust_s_ = burst_s_ = 0;
     trim_ = 0;
@@ -124,21 +126,25 @@ class LimitModel {
       }
     }
     for (int r = 0; r < rails_; ++r) {
-      // The lower of this sample and the previous one
+      // The lowest of this sample and the two before it
       const int64_t sample = in.rail_curr[r];
-      const int64_t measure = primed_ ? std::min(sample, rail_last_[r]) : sample;
+      const int64_t measure = primed_ ? std::min({sample, rail_last_[r], rail_older_[r]}) : sample;
       int64_t u = int64_t(cfg.failsafe_ratio) << 16, prev = sample;
+      bool chase = false;
       if (!in.tel_stale[r]) {
         u = rail_u_[r];
         prev = rail_prev_[r];
+        chase = rail_chase_[r];
         uint32_t high = 0;
         for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
         update(u, prev, measure, cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki, high, cfg.aw_margin,
-               255, true, true);
+               255, true, true, &chase);
       }
       if (kept(cores_ + 1 + r)) {
         rail_u_[r] = u;
         rail_prev_[r] = prev;
+        rail_chase_[r] = chase;
+        rail_older_[r] = primed_ ? rail_last_[r] : sample;
         rail_last_[r] = sample;
       }
     }
@@ -192,12 +198,21 @@ class LimitModel {
 
  private:
   // Velocity-form PI, proportional on the measurement; returns true when no clamp acted.
+  // A current loop passes its chase flag, set when its last integrated error
+  // was negative. The flag keeps it lowering its output inside its dead band
+  // (1/64 of the setpoint below it, 1/128 above) until the error is within
+  // 1/256.
   bool update(int64_t& u, int64_t& prev, int64_t m, int64_t s, uint32_t kp, uint32_t ki, int64_t applied,
-              int64_t margin, int64_t range, bool deadband, bool bounded) const {
+              int64_t margin, int64_t range, bool deadband, bool bounded, bool* chase = nullptr) const {
     const int64_t m_prev = primed_ ? prev : m;
-    const int64_t rise = bounded && s > 0 ? floor_shift(s, 3) : s - m;
+    const int64_t d = s - m;
+    const int64_t rise = bounded && s > 0 ? floor_shift(s, 3) : d;
     const int64_t band = deadband && s > 0 ? floor_shift(s, 6) : 0;
-    const int64_t e = (s - m < band && s - m > -band) ? 0 : sat24(std::min(s - m, rise));
+    const int64_t band_above = deadband && s > 0 ? floor_shift(s, 7) : 0;
+    const int64_t near = deadband && s > 0 ? floor_shift(s, 8) : 0;
+    const bool chasing = chase && *chase && d < -near;
+    const int64_t e = (d < band && d > -band_above && !chasing) ? 0 : sat24(std::min(d, rise));
+    if (chase) *chase = e < 0;
     const int64_t dm = sat24(m - m_prev);
     const int64_t u1 = u + sat_term(int64_t(ki) * e) - sat_term(int64_t(kp) * dm);
     int64_t u2 = std::clamp<int64_t>(u1, (applied - margin) * 65536, (applied + margin) * 65536);
@@ -208,7 +223,8 @@ class LimitModel {
   }
 
   int cores_, rails_;
-  std::vector<int64_t> therm_u_, rail_u_, therm_prev_, rail_prev_, rail_last_;
+  std::vector<int64_t> therm_u_, rail_u_, therm_prev_, rail_prev_, rail_last_, rail_older_;
+  std::vector<bool> rail_chase_;
   int64_t burst_u_ = 0, sust_u_ = 0, burst_prev_ = 0, sust_prev_ = 0;
   int64_t sust_s_ = 0, burst_s_ = 0, trim_ = 0;
   bool primed_ = false, unclamped_ = false;

@@ -513,6 +513,80 @@ bool test_stale(Bench& b) {
   return b.verdict("limit_stale");
 }
 
+// CURRENT LOOP DEAD BAND AND CHASE
+// Rail samples are driven directly and the targets held, so only the rules of
+// the current loop move the ceiling. With kp at 0 and ki at 4096 a pass moves
+// the ceiling by e / 16 codes, and the tracking window spans the whole range.
+bool test_current(Bench& b) {
+  tuned_cfg(b);
+  constexpr uint32_t kSetpoint = 6400;
+  constexpr uint32_t kBelow = kSetpoint / 64;  // dead band below the limit
+  constexpr uint32_t kAbove = kSetpoint / 128;  // and above it
+  constexpr uint32_t kSettle = kSetpoint / 256;
+  b.cfg.curr_limit.assign(b.rails(), kSetpoint);
+  b.cfg.curr_kp = 0;
+  b.cfg.curr_ki = 4096;
+  b.cfg.aw_margin = 255;
+  b.cfg.sust_limit = full_power(b);
+  b.cfg.burst_limit = full_power(b);
+  b.limit_direct = true;
+  b.direct_target.assign(b.cores(), 128);
+  b.direct_target_sum = 128 * b.cores();
+  b.in.pkg_power = full_power(b) / 2;
+  b.reset();
+
+  // Each step drives every rail with one sample for a number of passes and
+  // says how the ceiling of every pass must move against the pass before.
+  enum Move { kHolds, kFalls, kRises };
+  struct Step {
+    const char* what;
+    uint32_t sample;
+    int passes;
+    Move move;
+  };
+  const Step steps[] = {
+      {"above the band, older samples lower", kSetpoint + 3 * kBelow, 2, kHolds},
+      {"above the band", kSetpoint + 3 * kBelow, 3, kFalls},
+      {"inside the band while chasing down", kSetpoint + 3 * kAbove / 4, 4, kFalls},
+      {"inside the settle margin", kSetpoint + kSettle / 2, 3, kHolds},
+      {"inside the band from inside", kSetpoint + 3 * kAbove / 4, 3, kHolds},
+      {"on the upper edge, older samples lower", kSetpoint + kAbove, 2, kHolds},
+      {"on the upper edge", kSetpoint + kAbove, 1, kFalls},
+      {"below the band", kSetpoint - 3 * kBelow / 2, 2, kRises},
+      {"inside the band, older samples lower", kSetpoint - kBelow / 2, 2, kRises},
+      {"inside the band below the limit", kSetpoint - kBelow / 2, 3, kHolds},
+      {"at the setpoint", kSetpoint, 3, kHolds},
+      {"jump over two samples", kSetpoint + 10 * kBelow, 2, kHolds},
+      {"back at the setpoint", kSetpoint, 3, kHolds},
+      {"jump held for three samples, first two", kSetpoint + 10 * kBelow, 2, kHolds},
+      {"jump held for three samples, third", kSetpoint + 10 * kBelow, 1, kFalls},
+  };
+  std::vector<uint32_t> ceiling(b.rails());
+  b.in.rail_curr.assign(b.rails(), kSetpoint);
+  for (int i = 0; i < 3; ++i) b.run_interval();
+  for (int r = 0; r < b.rails(); ++r) ceiling[r] = b.limit_pub.rail_ceil[r];
+  for (const Step& step : steps) {
+    for (int n = 0; n < step.passes; ++n) {
+      b.in.rail_curr.assign(b.rails(), step.sample);
+      b.run_interval();
+      check_timing(b);
+      for (int r = 0; r < b.rails(); ++r) {
+        const uint32_t now = b.limit_pub.rail_ceil[r];
+        const bool ok = step.move == kHolds ? now == ceiling[r]
+                        : step.move == kFalls ? now < ceiling[r]
+                                              : now > ceiling[r];
+        char text[160];
+        std::snprintf(text, sizeof(text), "%s, pass %d: rail %d ceiling %u after %u", step.what, n + 1, r,
+                      now, ceiling[r]);
+        b.check(ok, text);
+        ceiling[r] = now;
+      }
+    }
+    std::printf("  %-42s rail 0 ceiling %u\n", step.what, ceiling[0]);
+  }
+  return b.verdict("limit_current");
+}
+
 // THERMAL LOOPS
 bool test_thermal(Bench& b) {
   tuned_cfg(b);
@@ -552,6 +626,7 @@ bool run_limit_test(const std::string& name, Bench& bench) {
   if (name == "limit_floor") return test_floor(bench);
   if (name == "limit_bumpless") return test_bumpless(bench);
   if (name == "limit_stale") return test_stale(bench);
+  if (name == "limit_current") return test_current(bench);
   if (name == "limit_thermal") return test_thermal(bench);
   if (name == "limit_early") return test_early(bench);
   std::printf("FAIL: unknown test %s\n", name.c_str());

@@ -263,7 +263,7 @@ overshoot to bound.
 Current loop
 ~~~~~~~~~~~~
 
-The current loop differs from the others in two ways, both because of how
+The current loop differs from the others in three ways, all because of how
 rail current moves on a loaded rail:
 
 - It acts on the lowest of this pass's ``rail_curr[r]`` and the samples of
@@ -286,13 +286,10 @@ rail current moves on a loaded rail:
   Without the chase the integrator stopped as soon as it was back inside the
   band, the drift held the current at the band edge, and the jump of the
   next voltage change took the 8-interval mean out of the 2% band. A loop
-  below its band does not chase. While the rail is in droop a rising
-  ceiling raises the voltage and not yet the frequency, and a ceiling driven
-  on through the band ran far ahead of the running ratio. When the rail
-  left droop the frequency caught up in one step, and the current jumped far
-  past the limit long after the loop had settled. With a chase in both directions
-  and the band at ``s / 64`` on both sides, the release from a ceiling of 0
-  settled only after 234 us (``make windup``).
+  below its band does not chase. While the rail is in droop a rising ceiling
+  raises the voltage and not yet the frequency, so a ceiling driven on
+  through the band can run ahead of the running ratio, and the frequency
+  then catches up in one step when the rail leaves droop.
 
 EWMAs
 ~~~~~

@@ -376,11 +376,10 @@ Every target run, short and full, is compared with the reference model in
 every cycle (``--model``), and a mismatch fails the run like a missed figure.
 The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
 time without it and 100 to 118 s with it on a loaded machine. With the model
-the full runs took 9 s (``make latency``), 371 s (``make capping``), 247 s
-(``make metering``), 209 s (``make limits``) and 245 s (``make windup``) of
-CPU time. Every one of them agreed with the model except ``make windup``,
-which reports one open mismatch that starts in the sensor intake (rail 3,
-interval 2847).
+the full runs took 9 s (``make latency``), 371 s (``make capping``) and 247 s
+(``make metering``) of CPU time. Every one of them agreed with the model.
+With the gain corners of the current loop, ``make limits`` took 453 s and
+``make windup`` 374 s, and both agreed with the model in every cycle.
 
 The latency run crosses one sensor at a time on every core, then whole
 rails, then all cores, 512 crossings in all.
@@ -439,8 +438,11 @@ time of 200 us, since no time is stated.
 
 The current loop uses the gains of the tuning table in Limit Loops and Budget
 Allocator (kp 128, ki 384, for about 27 telemetry steps of 1/32 A per ratio
-code). No thermal tuning is documented, so the thermal gains (kp
-11000, ki 400) are placed for the plant's hot core, which moves about 0.3 C
+code). The full run then repeats the three current steps at the four corners
+of 0.75 and 1.25 times each gain (kp 96 or 160 with ki 288 or 480), each
+from the lifted limit after 100 intervals. The short run uses the
+documented gains alone. No thermal tuning is documented, so the thermal
+gains (kp 11000, ki 400) are placed for the plant's hot core, which moves about 0.3 C
 per code through a 100 us pole.
 
 Saturation and release
@@ -456,7 +458,9 @@ releases it.
   floor sum and, for the sustained loop, the trim must hold.
 - Rail 0's current loop with a 1 A limit and the hot cores' thermal loops
   with a 35 C limit, below ambient. Their ceilings must be 0 over the second
-  half of the hold.
+  half of the hold. The full run holds and releases the current loop at the
+  documented gains and then at each of the four corners above, one after
+  the other, so every corner starts from a warmer package.
 
 On release the output must move in the first pass, which shows that no
 stored integral is being unwound, and the step must settle as above. The
@@ -515,11 +519,20 @@ did not settle within its phase.
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us
-     - 49, 15, 9 us
+     - 45, 16, 37 us
      - ``make limits``
    * - rail current, mean after settling
      - within 2%
-     - 0.88%, 0.18%, -0.31%
+     - 0.03%, -0.58%, -0.29%
+     - ``make limits``
+   * - rail current at the gain corners, settling at 0.8 of demand, down, up
+     - within 200 us
+     - kp 96, ki 288: 38, 46, 73 us; kp 96, ki 480: 53, 39, 35 us;
+       kp 160, ki 288: 27, 18, 66 us; kp 160, ki 480: 45, 30, 32 us
+     - ``make limits``
+   * - rail current at the gain corners, mean after settling, worst
+     - within 2%
+     - -1.37% (kp 96, ki 288, step down)
      - ``make limits``
    * - hot-core temperature, settling at 75 C, 70 C, 75 C
      - within 200 us
@@ -543,7 +556,16 @@ did not settle within its phase.
      - ``make windup``
    * - settling after release (sustained, burst, current, thermal)
      - within 200 us
-     - 57 us, 56 us, 230 us (missed), 42 us
+     - 57 us, 56 us, 324 us (missed), 42 us
+     - ``make windup``
+   * - current release at the gain corners (kp 96 with ki 288 and 480, then
+       kp 160 with ki 288 and 480)
+     - within 200 us
+     - 202 us (missed), 278 us (missed), 161 us, 207 us (missed)
+     - ``make windup``
+   * - mean current after release, documented gains and corners
+     - within 2%
+     - -0.98%, 0.13%, -0.18%, 0.12%, 0.34%
      - ``make windup``
    * - burst window peak after release (sustained, burst)
      - under 1.05 of the burst limit
@@ -551,7 +573,8 @@ did not settle within its phase.
      - ``make windup``
    * - highest 8-interval mean after release (sustained, burst, current)
      - none stated
-     - 1.054, 1.055 and 1.076 times the limit
+     - 1.054, 1.055 and 1.048 times the limit, and 1.035, 1.038, 1.030 and
+       1.088 for the current loop at the corners
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
@@ -577,26 +600,33 @@ release (Limit Loops and Budget Allocator, Rise bound and Current loop):
   the floors raised its budget by a whole package margin per pass, the
   8-interval mean reached 2.39 times the burst limit and the window 1.070 of
   it.
-- The current loop acts on the lower of its last two samples. On the vector
-  workload every change of a rail's voltage code gave a one-interval jump of
-  about 12 A, which the loop integrated. That moved the voltage again and
-  kept a limit cycle going that pushed the 8-interval mean out of the band.
-- The current loop does not integrate within 1/64 of its limit. Frequency
-  increases wait while the rail is in droop, so a higher ceiling mostly
-  raises the voltage and the current moves in steps of about 2% at each V-F
-  point. Without the dead band the integrator crept across a point and back.
+- The current loop acts on the lowest of its last three samples. On the
+  vector workload every change of a rail's voltage code gives a jump of
+  about 12 A, often over two telemetry windows, which the loop would
+  integrate. That moves the voltage again and keeps a limit cycle going that
+  pushes the 8-interval mean out of the band.
+- The current loop's dead band reaches 1/64 of its limit below it and 1/128
+  above, and a loop that left the band above the limit chases through it
+  down to 1/256. Frequency increases wait while the rail is in droop, so a
+  higher ceiling mostly raises the voltage and the current moves in steps of
+  about 1.5 to 2.5% at each V-F point. Without a dead band the integrator
+  crept across a point and back. Without the chase a current that drifted up
+  at a fixed ceiling (leakage warming, guardband steps) was held at the band
+  edge until the jump of the next voltage change took the mean out.
 
-The ``make limits`` figures hold at the documented current gains (kp 128,
-ki 384). The current release of ``make windup`` still misses, at 230 us. Its
-8-interval mean first runs 7.6% over the limit and then stays near the edge
-of the band. It settled in 143 us with the same current loop while the
-thermal loops were still under the rise bound, so the figure moves with
-small changes of the plant's path. Three neighbouring gain pairs each missed
-one step of ``make limits``: kp 128 and ki 256 took 210 us after the 10% step
-down, kp 64 and ki 512 took 311 us and kp 192 and ki 384 took 321 us after
-the 10% step up. The margin is therefore small. The slow part is a drift of the rail current at a fixed ceiling
-(leakage warming, guardband steps) that the loop has to follow from outside
-its dead band.
+With these rules ``make limits`` meets every current step at the documented
+gains and at the four corners of 0.75 and 1.25 times each gain, the slowest
+in 73 us. With the earlier rules (lower of two samples, a dead band of 1/64
+on both sides and no chase) the documented pair met every step, but kp 128
+and ki 256 took 210 us after the 10% step down, and kp 64 and ki 512 or
+kp 192 and ki 384 took 311 and 321 us after the 10% step up.
+
+The current release of ``make windup`` still misses, at 324 us with the
+documented gains and at 202, 278 and 207 us at three of the four corners,
+against 230 us with the earlier rules. It starts from a ceiling of 0 with the
+package at its warmest. The mean after settling lies within 1% of the limit,
+but single 8-interval means reach 1.9% over it long after the step first
+settled. We have not found the cause of these late excursions.
 
 The idle error of earlier runs was calibration that had not converged. On an
 idle rail of about 3.5 W a window removes about 5% of the gain error, and

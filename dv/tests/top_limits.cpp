@@ -79,6 +79,24 @@ class CriticalChecker {
   int id_ = 0;
 };
 
+// CURRENT LOOP GAINS
+// The documented pair first, then in a full run the four corners of 0.75 and
+// 1.25 times each gain.
+struct CurrentGains {
+  uint32_t kp, ki;
+};
+
+std::vector<CurrentGains> current_gains(const TopConfig& cfg, bool full) {
+  std::vector<CurrentGains> gains = {{cfg.curr_kp, cfg.curr_ki}};
+  if (!full) return gains;
+  for (uint32_t kp_quarters : {3u, 5u}) {
+    for (uint32_t ki_quarters : {3u, 5u}) {
+      gains.push_back({cfg.curr_kp * kp_quarters / 4, cfg.curr_ki * ki_quarters / 4});
+    }
+  }
+  return gains;
+}
+
 // COMMON SETUP
 struct LoopRun {
   TopEnv env;
@@ -145,6 +163,11 @@ struct LoopRun {
     env.report(line);
   }
 
+  void write_current_gains(const CurrentGains& gains) {
+    env.write(LM_LIM_CURR_GAIN, gains.kp | (gains.ki << 16));
+    env.commit();
+  }
+
   int finish(const char* what) {
     env.report(pass ? std::string(what) + " targets met" : std::string(what) + " targets missed");
     list_mismatches(env);
@@ -187,31 +210,46 @@ int limits(const TestArgs& args) {
       {"current limit down 10%", 0.72},
       {"current limit up 10%", 0.8},
   };
-  for (const CurrentPhase& phase : current_phases) {
-    const uint32_t code = static_cast<uint32_t>(std::lround(phase.fraction * demand_amps * kTelPerAmp));
-    const double limit_amps = code / kTelPerAmp;
-    env.write(LM_LIM_CURR_LIMIT(0), code);
-    env.commit();
-    std::vector<double> amps;
-    bool others_kept = true;
-    for (unsigned n = 0; n < 400 / quick; ++n) {
-      next_interval(h);
-      amps.push_back(probe.rail_amps(0));
-      if (n % 8 == 7) {
-        for (unsigned c = kCoresPerRail; c < kNumCores; c += 3) others_kept &= run.target(c) == kRequest;
-      }
+  // Each corner starts from the lifted limit, as the documented pair does.
+  bool lifted = true;
+  for (const CurrentGains& gains : current_gains(cfg, args.full)) {
+    if (!lifted) {
+      env.write(LM_LIM_CURR_LIMIT(0), 0xFFFF);
+      env.commit();
+      for (unsigned n = 0; n < 100; ++n) next_interval(h);
     }
-    const Settling s = settle(amps, limit_amps, 0.02 * limit_amps, 0.02 * limit_amps);
-    const double error = 100.0 * (s.mean - limit_amps) / limit_amps;
-    run.report(phase.name, "A", limit_amps, s);
-    run.pass &= h.check(s.settled && s.settle_us <= 200.0, "%s: settled in %.0f us", phase.name,
-                        s.settle_us);
-    run.pass &= h.check(std::fabs(error) <= 2.0, "%s: mean rail current within 2%% (%.2f%%)",
-                        phase.name, error);
-    run.pass &= h.check(others_kept, "%s: cores of the other rails keep their requests", phase.name);
+    lifted = false;
+    run.write_current_gains(gains);
+    char gain_text[40];
+    std::snprintf(gain_text, sizeof(gain_text), "kp %u, ki %u", gains.kp, gains.ki);
+    for (const CurrentPhase& phase : current_phases) {
+      const uint32_t code = static_cast<uint32_t>(std::lround(phase.fraction * demand_amps * kTelPerAmp));
+      const double limit_amps = code / kTelPerAmp;
+      env.write(LM_LIM_CURR_LIMIT(0), code);
+      env.commit();
+      std::vector<double> amps;
+      bool others_kept = true;
+      for (unsigned n = 0; n < 400 / quick; ++n) {
+        next_interval(h);
+        amps.push_back(probe.rail_amps(0));
+        if (n % 8 == 7) {
+          for (unsigned c = kCoresPerRail; c < kNumCores; c += 3) others_kept &= run.target(c) == kRequest;
+        }
+      }
+      const Settling s = settle(amps, limit_amps, 0.02 * limit_amps, 0.02 * limit_amps);
+      const double error = 100.0 * (s.mean - limit_amps) / limit_amps;
+      run.report(phase.name, "A", limit_amps, s, gain_text);
+      run.pass &= h.check(s.settled && s.settle_us <= 200.0, "%s, %s: settled in %.0f us", phase.name,
+                          gain_text, s.settle_us);
+      run.pass &= h.check(std::fabs(error) <= 2.0, "%s, %s: mean rail current within 2%% (%.2f%%)",
+                          phase.name, gain_text, error);
+      run.pass &= h.check(others_kept, "%s, %s: cores of the other rails keep their requests",
+                          phase.name, gain_text);
+    }
   }
   env.write(LM_LIM_CURR_LIMIT(0), 0xFFFF);
   env.commit();
+  run.write_current_gains(current_gains(cfg, false).front());
 
   // Hot cores heat through the thermal network from a cool package.
   run.set_workloads([&](unsigned) { return &run.light; });
@@ -434,18 +472,22 @@ int windup(const TestArgs& args) {
     if (n >= 50 / std::min(quick, 2u)) demand_amps += probe.rail_amps(0);
   }
   demand_amps /= 50 / std::min(quick, 2u);
-  env.write(LM_LIM_CURR_LIMIT(0), static_cast<uint32_t>(kTelPerAmp));
-  env.commit();
-  std::vector<uint32_t> ceilings;
-  for (unsigned n = 0; n < hold; ++n) {
-    next_interval(h);
-    ceilings.push_back(env.read(LM_LIM_RAIL_CEIL(0)) & 0xFF);
-  }
-  const bool current_held = held_at_zero("current at 1 A", ceilings);
-  std::snprintf(text, sizeof(text), "%-34s %9.2f A   rail ceiling %s", "current at 1 A", 1.0,
-                current_held ? "held at 0" : "not held");
-  env.report(text);
-  {
+  for (const CurrentGains& gains : current_gains(cfg, args.full)) {
+    run.write_current_gains(gains);
+    char gain_text[40];
+    std::snprintf(gain_text, sizeof(gain_text), "kp %u, ki %u", gains.kp, gains.ki);
+    env.write(LM_LIM_CURR_LIMIT(0), static_cast<uint32_t>(kTelPerAmp));
+    env.commit();
+    std::vector<uint32_t> ceilings;
+    for (unsigned n = 0; n < hold; ++n) {
+      next_interval(h);
+      ceilings.push_back(env.read(LM_LIM_RAIL_CEIL(0)) & 0xFF);
+    }
+    const bool current_held = held_at_zero("current at 1 A", ceilings);
+    std::snprintf(text, sizeof(text), "%-34s %9.2f A   rail ceiling %s, %s", "current at 1 A", 1.0,
+                  current_held ? "held at 0" : "not held", gain_text);
+    env.report(text);
+
     const uint32_t code = static_cast<uint32_t>(std::lround(0.8 * demand_amps * kTelPerAmp));
     const double limit_amps = code / kTelPerAmp;
     env.write(LM_LIM_CURR_LIMIT(0), code);
@@ -459,15 +501,19 @@ int windup(const TestArgs& args) {
     }
     const Settling s = settle(amps, limit_amps, 0.02 * limit_amps, 0.02 * limit_amps);
     const double error = 100.0 * (s.mean - limit_amps) / limit_amps;
-    std::snprintf(text, sizeof(text), "first peak 8 %.3f of the limit", peak_mean8(amps) / limit_amps);
+    std::snprintf(text, sizeof(text), "first peak 8 %.3f of the limit, %s", peak_mean8(amps) / limit_amps,
+                  gain_text);
     run.report("current released", "A", limit_amps, s, text);
-    run.pass &= h.check(first_ceiling > 0, "current released: ceiling rises in the first pass");
-    run.pass &= h.check(s.settled && s.settle_us <= 200.0, "current released: settled in %.0f us",
-                        s.settle_us);
-    run.pass &= h.check(std::fabs(error) <= 2.0, "current released: mean within 2%% (%.2f%%)", error);
+    run.pass &= h.check(first_ceiling > 0, "current released, %s: ceiling rises in the first pass",
+                        gain_text);
+    run.pass &= h.check(s.settled && s.settle_us <= 200.0, "current released, %s: settled in %.0f us",
+                        gain_text, s.settle_us);
+    run.pass &= h.check(std::fabs(error) <= 2.0, "current released, %s: mean within 2%% (%.2f%%)",
+                        gain_text, error);
   }
   env.write(LM_LIM_CURR_LIMIT(0), 0xFFFF);
   env.commit();
+  run.write_current_gains(current_gains(cfg, false).front());
 
   // Thermal loops of the hot cores, held below ambient
   run.set_workloads([&](unsigned c) { return hot_core(c) ? &run.heavy : &run.light; });

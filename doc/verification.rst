@@ -625,8 +625,17 @@ The current release of ``make windup`` still misses, at 324 us with the
 documented gains and at 202, 278 and 207 us at three of the four corners,
 against 230 us with the earlier rules. It starts from a ceiling of 0 with the
 package at its warmest. The mean after settling lies within 1% of the limit,
-but single 8-interval means reach 1.9% over it long after the step first
-settled. We have not found the cause of these late excursions.
+but single 8-interval means leave the band long after the step first
+settled. With the documented gains, core 0 of rail 0 stays at ratio 131
+while the ceiling moves between 147 and 163, so the rail is held in droop and
+the ceiling sets only its voltage. The rail current drifts up by about 2% in
+80 intervals as the package warms, and the loop steps down one voltage point
+four times. The interval of each voltage change carries 10 to 12% more
+current and the next one up to 9% more, which alone moves an 8-interval mean
+by 1.3 to 2.4%, and the last step came 318 us after the release
+(``make windup``).
+No rule of the loop avoids this while the drift lasts, since every step to
+follow it brings its own jump.
 
 The idle error of earlier runs was calibration that had not converged. On an
 idle rail of about 3.5 W a window removes about 5% of the gain error, and

@@ -166,11 +166,12 @@ Second review
        capacity 10 rejected, 12 accepted); ``top_didt_review`` (the accepted
        set meets its bound with every requester raised at once)
 
-Guardband review
-----------------
+Review of the revision
+----------------------
 
-The rows below concern the work on the guardband target and the adaptive
-guardband rules.
+The revision of the plan for the guardband, the meter's voltage law and the
+area budget went to one reviewer with the requirements and the whole plan.
+The rows below are the faults shown, each fixed in the revision.
 
 .. list-table::
    :header-rows: 1
@@ -192,6 +193,19 @@ guardband rules.
        static guardband with the droop response on), and the change follows
        what they show limits the figure.
      - the bound runs in ``make guardband`` and the guardband target run
+   * - RV-2
+     - With need and fmax from a serial lookup, an increase that raised the
+       need by 10 codes could go out once the voltage was acknowledged, with
+       the thresholds still at the old need for 35 to 85 cycles, so a droop
+       of the increase's own current step crossed nothing and failed timing.
+     - high
+     - A frequency increase is issued only after ``lm_snsif`` has refreshed
+       every threshold of the rail for the new need.
+     - ``top_increase_droop_min`` and ``top_increase_droop_wide1`` (need
+       raised by 10 codes at 4 x 1 and 64 x 1, every sensor one below the new
+       level-2 threshold in the cycle the first increase request rises, every
+       core stretched two cycles later, then a plant droop at a second
+       increase with no timing failure)
    * - RV-3
      - A heavy phase holds the die 20 mV below the regulator. Level 1 holds,
        the baseline freeze times out, tracking absorbs the sag, the
@@ -214,3 +228,15 @@ guardband rules.
      - ``agb_default``, ``agb_min``, ``agb_max`` (a deep droop counts once, a
        burst of rings counts once, a window held but for one cycle steps
        up); ``top_climb_vector``
+   * - RV-5
+     - A budget of 160,000 cells left 118,000 for logic against 289,000 in
+       the block. ASAP7 has no enable flop, so about 42,000 enabled flops
+       carry as many multiplexers, and staging the read multiplexer saves
+       nothing.
+     - medium
+     - A budget of 200,000 cells, ``lm_vfseq`` at most 30,000 and
+       ``lm_regs`` at most 60,000, with the enable multiplexers counted as a
+       fixed cost, an accounting per unit, and layout at the largest sweep
+       point that routes on the machine.
+     - ``make synth`` (prints the budget and the per-unit table and fails
+       over budget); ``make pnr`` at the laid-out size

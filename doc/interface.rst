@@ -410,6 +410,12 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
      - RW
      - 0x00000100
      - ``coef[e]`` [11:0]
+   * - 0x0280 + 4r
+     - ``PM_VLAW(r)``
+     - RW
+     - 0x00B40000
+     - ``vlaw_slope[r]`` [11:0] (signed, 2^-16 per voltage code),
+       ``vlaw_vref[r]`` [23:16] (voltage code)
    * - 0x0300 + 4i
      - ``PM_LEAK(i)``
      - RW
@@ -773,8 +779,9 @@ every feature off. Each V-F table is monotonic with point p at ratio 8 + 7p
 and code 120 + 3p, and the fail-safe point (ratio 40, code 180) lies inside
 the voltage range of 100 to 230. The guardband of 12 codes is above both
 droop release margins (10 and 6), so a rail that holds its target voltage
-sits above its thresholds. The status registers hold whatever their source
-drives.
+sits above its thresholds. The meter's reset slope of zero leaves dynamic
+energy scaled by the pure square of the voltage, whatever the reference. The
+status registers hold whatever their source drives.
 
 The di/dt reset values (capacity 32, refill 4, vector cost 8, matrix cost 16)
 pass checks 20 to 22 at every size. The reset ``wait_bound`` depends on the

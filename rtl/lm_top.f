@@ -20,6 +20,7 @@ rtl/droop/lm_droop_core.sv
 rtl/droop/lm_droop.sv
 rtl/therm/lm_therm.sv
 rtl/pmeter/lm_pmeter_mac.sv
+rtl/pmeter/lm_pmeter_vlaw.sv
 rtl/pmeter/lm_pmeter_post.sv
 rtl/pmeter/lm_pmeter_tel.sv
 rtl/pmeter/lm_pmeter_cal.sv

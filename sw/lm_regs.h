@@ -305,6 +305,15 @@
 #define LM_PM_COEF_COEF_SHIFT 0u
 #define LM_PM_COEF_COEF_MASK 0x00000FFFu
 
+/* Voltage law, dynamic energy x (1 + slope x (v - vref)), slope signed */
+#define LM_PM_VLAW(r) (0x0280u + 4u * (r))
+#define LM_PM_VLAW_ACCESS LM_ACC_RW
+#define LM_PM_VLAW_RESET 0x00B40000u
+#define LM_PM_VLAW_SLOPE_SHIFT 0u
+#define LM_PM_VLAW_SLOPE_MASK 0x00000FFFu
+#define LM_PM_VLAW_VREF_SHIFT 16u
+#define LM_PM_VLAW_VREF_MASK 0x00FF0000u
+
 /* Leakage table entry i = temperature point * 8 + voltage point */
 #define LM_PM_LEAK(i) (0x0300u + 4u * (i))
 #define LM_PM_LEAK_ACCESS LM_ACC_RW

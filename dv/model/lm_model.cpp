@@ -49,6 +49,8 @@ config::config(const model_size& size) {
   pmeter.coef.assign(size.events, 0);
   pmeter.leak.assign(64, 0);
   pmeter.gain_init.assign(size.rails, 0);
+  pmeter.vlaw_slope.assign(size.rails, 0);
+  pmeter.vlaw_vref.assign(size.rails, 0);
   limit.curr_limit.assign(size.rails, 0);
   limit.temp_limit.assign(size.cores, 0);
   limit.core_max.assign(size.cores, 0);

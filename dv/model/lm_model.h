@@ -129,6 +129,8 @@ struct pmeter_cfg {
   std::vector<uint32_t> leak;            // 64, index temp * 8 + volt
   uint32_t dyn_shift = 0;
   std::vector<uint32_t> gain_init;       // rails, u2.14
+  std::vector<uint32_t> vlaw_slope;      // rails, signed 12 bits
+  std::vector<uint32_t> vlaw_vref;       // rails, voltage code
   uint32_t cal_log2 = 0;
   uint32_t cal_step_shift = 0;
   uint32_t tel_timeout = 0;

@@ -140,6 +140,7 @@ class pmeter_model {
                   const therm_pub& therm);
   void publish(const std::vector<std::vector<uint32_t>>& snapshot);
   static uint32_t leakage(const std::vector<uint32_t>& table, uint32_t v, uint32_t temp);
+  static uint32_t voltage_factor(uint32_t v, uint32_t slope, uint32_t vref);
 
  private:
   struct pass_inputs {

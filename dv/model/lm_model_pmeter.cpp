@@ -12,6 +12,14 @@ uint32_t clampg(int64_t gain) { return uint32_t(clamp64(gain, kGainMin, kGainMax
 uint32_t sat24(uint64_t value) { return value > 0xffffff ? 0xffffff : uint32_t(value); }
 }  // namespace
 
+uint32_t pmeter_model::voltage_factor(uint32_t v, uint32_t slope, uint32_t vref) {
+  const int64_t vsq = (int64_t(v) * v) >> 8;
+  const int64_t s = int64_t(slope & 0x7ff) - int64_t(slope & 0x800);
+  const int64_t dv = int64_t(v) - int64_t(vref) * 16;
+  const int64_t law = clamp64((int64_t(1) << 15) + ((s * dv) >> 5), 0, 0xffff);
+  return uint32_t(std::min<int64_t>((vsq * law) >> 15, 0xffff));
+}
+
 void pmeter_model::reset(const model_size& size, const config& cfg) {
   (void)cfg;
   size_ = size;
@@ -97,8 +105,8 @@ void pmeter_model::publish(const std::vector<std::vector<uint32_t>>& snapshot) {
       uint64_t activity = 0;
       for (int e = 0; e < size_.events; e++) activity += uint64_t(cfg.coef[e]) * snapshot[c][e];
       const uint64_t v = pass_.vmean[r];
-      const uint64_t vsq = (v * v) >> 8;
-      const uint32_t dyn = sat24((activity * vsq) >> cfg.dyn_shift);
+      const uint64_t vscale = voltage_factor(uint32_t(v), cfg.vlaw_slope[r], cfg.vlaw_vref[r]);
+      const uint32_t dyn = sat24((activity * vscale) >> cfg.dyn_shift);
       const uint32_t leak = leakage(cfg.leak, uint32_t(v), pass_.temp[c]);
       const uint32_t energy = sat24(uint64_t(dyn) + leak);
       core_power[c] = sat24((uint64_t(energy) * applied[r]) >> 14);

@@ -36,6 +36,7 @@ void regs_model::build_map() {
   add(LM_PM_CTRL, 0x00ffff1f, LM_PM_CTRL_RESET, false);
   for (int r = 0; r < size_.rails; r++) add(LM_PM_GAIN_INIT(r), 0xffff, LM_PM_GAIN_INIT_RESET, false);
   for (int e = 0; e < size_.events; e++) add(LM_PM_COEF(e), 0xfff, LM_PM_COEF_RESET, false);
+  for (int r = 0; r < size_.rails; r++) add(LM_PM_VLAW(r), 0x00ff0fff, LM_PM_VLAW_RESET, false);
   for (int i = 0; i < 64; i++) add(LM_PM_LEAK(i), 0xffff, LM_PM_LEAK_RESET(i), false);
   add(LM_LIM_SUST_LIMIT, 0xffffff, LM_LIM_SUST_LIMIT_RESET, false);
   add(LM_LIM_BURST_LIMIT, 0xffffff, LM_LIM_BURST_LIMIT_RESET, false);
@@ -140,6 +141,10 @@ config regs_model::decode(bool use_shadow) const {
   cfg.pmeter.tel_timeout = field(pm, 16, 8);
   for (int r = 0; r < size_.rails; r++) cfg.pmeter.gain_init[r] = field(word(LM_PM_GAIN_INIT(r)), 0, 16);
   for (int e = 0; e < size_.events; e++) cfg.pmeter.coef[e] = field(word(LM_PM_COEF(e)), 0, 12);
+  for (int r = 0; r < size_.rails; r++) {
+    cfg.pmeter.vlaw_slope[r] = field(word(LM_PM_VLAW(r)), 0, 12);
+    cfg.pmeter.vlaw_vref[r] = field(word(LM_PM_VLAW(r)), 16, 8);
+  }
   for (int i = 0; i < 64; i++) cfg.pmeter.leak[i] = field(word(LM_PM_LEAK(i)), 0, 16);
 
   cfg.limit.sust_limit = field(word(LM_LIM_SUST_LIMIT), 0, 24);

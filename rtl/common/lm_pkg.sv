@@ -53,6 +53,7 @@ package lm_pkg;
   localparam int unsigned VCODE_W = 8;  // 5 mV per LSB
   localparam int unsigned VMODEL_FRAC = 4;
   localparam int unsigned VMODEL_W = VCODE_W + VMODEL_FRAC;  // modelled voltage, u8.4
+  localparam int unsigned VSCALE_W = 2 * VCODE_W;  // scaled squared voltage codes
   localparam int unsigned RATIO_W = 8;  // 25 MHz per LSB
   localparam int unsigned COEF_W = 12;
   localparam int unsigned TEL_W = 16;  // volt 1/32 mV, current 1/128 A per LSB
@@ -64,6 +65,7 @@ package lm_pkg;
   localparam int unsigned LEVEL_W = 16;  // water-filling level
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned GAIN_W = 16;  // meter gain, u2.14
+  localparam int unsigned VLAW_SLOPE_W = 12;  // signed, 2^-16 per voltage code
   localparam int unsigned KGAIN_W = 10;  // sensor codes per voltage code, u2.8
   localparam int unsigned IRGAIN_W = 12;
   localparam int unsigned GAIN_CTRL_W = 16;  // PI gains, value x 2^-16
@@ -193,6 +195,8 @@ package lm_pkg;
     logic [LEAK_POINTS*LEAK_POINTS-1:0][LEAK_W-1:0] leak;  // index temp * 8 + volt
     logic [4:0] dyn_shift;
     logic [NUM_RAILS-1:0][GAIN_W-1:0] gain_init;
+    logic [NUM_RAILS-1:0][VLAW_SLOPE_W-1:0] vlaw_slope;
+    logic [NUM_RAILS-1:0][VCODE_W-1:0] vlaw_vref;
     logic [3:0] cal_log2;
     logic [3:0] cal_step_shift;
     logic [7:0] tel_timeout;

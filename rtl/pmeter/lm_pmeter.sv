@@ -121,6 +121,20 @@ module lm_pmeter
       .stream_energy    (stream_energy)
   );
 
+  // VOLTAGE LAW
+  logic [NUM_RAILS-1:0][VSCALE_W-1:0] vscale_q;
+
+  lm_pmeter_vlaw u_vlaw (
+      .clk                 (clk_gated),
+      .rst_n               (rst_n),
+      .flush               (regs_units_tick_q),
+      .read_start          (read_start),
+      .vfseq_pmeter_vmean_q(vfseq_pmeter_vmean_q),
+      .vlaw_slope          (regs_pmeter_cfg_q.vlaw_slope),
+      .vlaw_vref           (regs_pmeter_cfg_q.vlaw_vref),
+      .vscale_q            (vscale_q)
+  );
+
   // CORE POWER
   logic [NUM_CORES-1:0][POWER_W-1:0] core_power_q;
   logic [NUM_RAILS-1:0][POWER_W-1:0] rail_power_q;
@@ -141,6 +155,7 @@ module lm_pmeter
       .stream_rail         (stream_rail),
       .stream_energy       (stream_energy),
       .vfseq_pmeter_vmean_q(vfseq_pmeter_vmean_q),
+      .vscale_q            (vscale_q),
       .therm_pmeter_temp_q (therm_pmeter_pub_q.temp),
       .leak                (regs_pmeter_cfg_q.leak),
       .dyn_shift           (regs_pmeter_cfg_q.dyn_shift),

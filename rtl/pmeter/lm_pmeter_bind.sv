@@ -11,5 +11,9 @@ bind lm_pmeter lm_pmeter_chk u_lm_pmeter_chk (
     .read_active       (u_mac.read_active),
     .serial_active_q   (u_mac.serial_active_q),
     .serial_load       (u_mac.serial_load),
-    .gain_q            (u_cal.gain_q)
+    .gain_q            (u_cal.gain_q),
+    .vscale_write      (u_vlaw.tag5_q.valid),
+    .vscale_rail       (u_vlaw.tag5_q.rail),
+    .post_take         (u_post.tag1_q.valid),
+    .post_rail         (u_post.tag1_q.rail)
 );

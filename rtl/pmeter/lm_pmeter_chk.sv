@@ -13,7 +13,11 @@ module lm_pmeter_chk
     input logic                                         read_active,
     input logic                                         serial_active_q,
     input logic                                         serial_load,
-    input logic           [  NUM_RAILS-1:0][GAIN_W-1:0] gain_q
+    input logic           [  NUM_RAILS-1:0][GAIN_W-1:0] gain_q,
+    input logic                                         vscale_write,
+    input logic           [ RAIL_IDX_W-1:0]             vscale_rail,
+    input logic                                         post_take,
+    input logic           [ RAIL_IDX_W-1:0]             post_rail
 );
 
   localparam logic [GAIN_W-1:0] GAIN_MIN = 16'h2000;
@@ -71,6 +75,27 @@ module lm_pmeter_chk
   // CORE STREAM
   a_stream_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) !(serial_load && serial_active_q));
+
+  // VOLTAGE LAW
+  // The post stages read a rail's factor only after this pass has written it.
+  logic [NUM_RAILS-1:0] vscale_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vscale_written_q <= '0;
+    end else if (regs_units_tick_q) begin
+      vscale_written_q <= '0;
+    end else if (vscale_write) begin
+      vscale_written_q[vscale_rail] <= 1'b1;
+    end
+  end
+
+  a_vscale_before_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_take && !regs_units_tick_q |-> vscale_written_q[post_rail]);
+
+  a_vscale_inside_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) vscale_write |-> pmeter_regs_busy_q);
 
   // GAINS
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail

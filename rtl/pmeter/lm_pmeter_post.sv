@@ -16,6 +16,7 @@ module lm_pmeter_post
     input  logic [             RAIL_IDX_W-1:0]               stream_rail,
     input  logic [                  ACC_W-1:0]               stream_energy,
     input  logic [              NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_pmeter_vmean_q,
+    input  logic [              NUM_RAILS-1:0][VSCALE_W-1:0] vscale_q,
     input  logic [              NUM_CORES-1:0][  TEMP_W-1:0] therm_pmeter_temp_q,
     input  logic [LEAK_POINTS*LEAK_POINTS-1:0][  LEAK_W-1:0] leak,
     input  logic [                        4:0]               dyn_shift,
@@ -27,11 +28,8 @@ module lm_pmeter_post
 );
 
   localparam int unsigned HALF_W = ACC_W / 2;
-  localparam int unsigned VSQ_W = 2 * VMODEL_W;
-  localparam int unsigned VSQ_FRAC = 2 * VMODEL_FRAC;
-  localparam int unsigned VSQ_INT_W = 2 * VMODEL_W - VSQ_FRAC;  // squared voltage codes
-  localparam int unsigned DYN_W = ACC_W + VSQ_INT_W;
-  localparam int unsigned PART_W = HALF_W + VSQ_INT_W;
+  localparam int unsigned DYN_W = ACC_W + VSCALE_W;
+  localparam int unsigned PART_W = HALF_W + VSCALE_W;
   localparam int unsigned LEAK_IDX_W = $clog2(LEAK_POINTS);
   localparam int unsigned VFRAC_W = VMODEL_W - LEAK_IDX_W;
   localparam int unsigned TFRAC_W = TEMP_W - LEAK_IDX_W;
@@ -90,7 +88,7 @@ module lm_pmeter_post
     end
   end
 
-  // STAGE 2 SQUARE AND TABLE READ
+  // STAGE 2 VOLTAGE FACTOR AND TABLE READ
   leak_idx_t volt_lo;
   leak_idx_t volt_hi;
   leak_idx_t temp_lo;
@@ -114,7 +112,7 @@ module lm_pmeter_post
 
   tag_t                        tag2_q;
   logic        [    ACC_W-1:0] energy2_q;
-  logic        [VSQ_INT_W-1:0] vsq2_q;
+  logic        [ VSCALE_W-1:0] vsq2_q;
   logic        [   LEAK_W-1:0] leak_ll2_q;
   logic        [   LEAK_W-1:0] leak_hl2_q;
   logic signed [  LDIFF_W-1:0] vdiff_lo2_q;
@@ -139,7 +137,7 @@ module lm_pmeter_post
       if (tag1_q.valid) begin
         tag2_q <= tag1_q;
         energy2_q <= energy1_q;
-        vsq2_q <= VSQ_INT_W'((VSQ_W'(volt1_q) * VSQ_W'(volt1_q)) >> VSQ_FRAC);
+        vsq2_q <= vscale_q[tag1_q.rail];
         leak_ll2_q <= leak_ll;
         leak_hl2_q <= leak_hl;
         vdiff_lo2_q <= $signed({1'b0, leak_lh}) - $signed({1'b0, leak_ll});

@@ -56,6 +56,7 @@ module lm_regs_cfg_decode
   assign select.sns_rail = aligned && addr[ADDR_W-1:5] == ADDR_SNS_RAIL[ADDR_W-1:5];
   assign select.pm_gain = aligned && addr[ADDR_W-1:5] == ADDR_PM_GAIN_INIT[ADDR_W-1:5];
   assign select.pm_coef = aligned && addr[ADDR_W-1:6] == ADDR_PM_COEF[ADDR_W-1:6];
+  assign select.pm_vlaw = aligned && addr[ADDR_W-1:5] == ADDR_PM_VLAW[ADDR_W-1:5];
   assign select.pm_leak = aligned && addr[ADDR_W-1:8] == ADDR_PM_LEAK[ADDR_W-1:8];
   assign select.lim_curr = aligned && addr[ADDR_W-1:5] == ADDR_LIM_CURR_LIMIT[ADDR_W-1:5];
   assign select.lim_core = aligned && addr[ADDR_W-1:8] == ADDR_LIM_CORE[ADDR_W-1:8];

@@ -20,6 +20,7 @@ module lm_regs_cfg_read
   logic               in_sns_rail;
   logic               in_pm_gain;
   logic               in_pm_coef;
+  logic               in_pm_vlaw;
   logic               in_pm_leak;
   logic               in_lim_curr;
   logic               in_lim_core;
@@ -35,6 +36,7 @@ module lm_regs_cfg_read
   lm_data_t           sns_off_word   [ 2];
   lm_data_t           sns_rail_word  [ 8];
   lm_data_t           pm_gain_word   [ 8];
+  lm_data_t           pm_vlaw_word   [ 8];
   lm_data_t           lim_curr_word  [ 8];
   lm_data_t           vf_guard_word  [ 8];
   lm_data_t           pm_coef_word   [16];
@@ -57,6 +59,7 @@ module lm_regs_cfg_read
   assign in_sns_rail   = aligned && addr[ADDR_W-1:5] == ADDR_SNS_RAIL[ADDR_W-1:5];
   assign in_pm_gain    = aligned && addr[ADDR_W-1:5] == ADDR_PM_GAIN_INIT[ADDR_W-1:5];
   assign in_pm_coef    = aligned && addr[ADDR_W-1:6] == ADDR_PM_COEF[ADDR_W-1:6];
+  assign in_pm_vlaw    = aligned && addr[ADDR_W-1:5] == ADDR_PM_VLAW[ADDR_W-1:5];
   assign in_pm_leak    = aligned && addr[ADDR_W-1:8] == ADDR_PM_LEAK[ADDR_W-1:8];
   assign in_lim_curr   = aligned && addr[ADDR_W-1:5] == ADDR_LIM_CURR_LIMIT[ADDR_W-1:5];
   assign in_lim_core   = aligned && addr[ADDR_W-1:8] == ADDR_LIM_CORE[ADDR_W-1:8];
@@ -93,6 +96,9 @@ module lm_regs_cfg_read
     if (r < int'(NUM_RAILS)) begin : g_used
       assign sns_rail_word[r] = {4'd0, cfg.snsif.ir_gain[r], 6'd0, cfg.snsif.k_gain[r]};
       assign pm_gain_word[r]  = {16'd0, cfg.pmeter.gain_init[r]};
+      assign pm_vlaw_word[r]  = {
+        8'd0, cfg.pmeter.vlaw_vref[r], 4'd0, cfg.pmeter.vlaw_slope[r]
+      };
       assign lim_curr_word[r] = {16'd0, cfg.limit.curr_limit[r]};
       assign vf_guard_word[r] = {24'd0, cfg.vfseq.guardband[r]};
       for (genvar p = 0; p < VF_POINTS; p++) begin : g_point
@@ -101,6 +107,7 @@ module lm_regs_cfg_read
     end else begin : g_unused
       assign sns_rail_word[r] = '0;
       assign pm_gain_word[r]  = '0;
+      assign pm_vlaw_word[r]  = '0;
       assign lim_curr_word[r] = '0;
       assign vf_guard_word[r] = '0;
       for (genvar p = 0; p < VF_POINTS; p++) begin : g_point
@@ -245,6 +252,10 @@ module lm_regs_cfg_read
         if (in_pm_gain && rail_valid) begin
           cfg_read_hit  = 1'b1;
           cfg_read_data = pm_gain_word[rail_index];
+        end
+        if (in_pm_vlaw && rail_valid) begin
+          cfg_read_hit  = 1'b1;
+          cfg_read_data = pm_vlaw_word[rail_index];
         end
         if (in_lim_curr && rail_valid) begin
           cfg_read_hit  = 1'b1;

@@ -142,6 +142,10 @@ module lm_regs_cfg_write
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_pm_rail
     assign cfg_write_new.pmeter.gain_init[r] = (decoded.pm_gain && int'(rail_index) == r) ? data[15:0]
         : old.pmeter.gain_init[r];
+    assign cfg_write_new.pmeter.vlaw_slope[r] = (decoded.pm_vlaw && int'(rail_index) == r)
+        ? data[VLAW_SLOPE_W-1:0] : old.pmeter.vlaw_slope[r];
+    assign cfg_write_new.pmeter.vlaw_vref[r] = (decoded.pm_vlaw && int'(rail_index) == r)
+        ? data[23:16] : old.pmeter.vlaw_vref[r];
   end
 
   // LIMIT LOOPS

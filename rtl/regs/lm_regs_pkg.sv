@@ -44,6 +44,7 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_PM_CTRL = 16'h0200;
   localparam lm_addr_t ADDR_PM_GAIN_INIT = 16'h0220;
   localparam lm_addr_t ADDR_PM_COEF = 16'h0240;
+  localparam lm_addr_t ADDR_PM_VLAW = 16'h0280;
   localparam lm_addr_t ADDR_PM_LEAK = 16'h0300;
   localparam lm_addr_t ADDR_LIM_SUST_LIMIT = 16'h0400;
   localparam lm_addr_t ADDR_LIM_BURST_LIMIT = 16'h0404;
@@ -239,6 +240,7 @@ package lm_regs_pkg;
     logic pm_ctrl;
     logic pm_gain;
     logic pm_coef;
+    logic pm_vlaw;
     logic pm_leak;
     logic lim_sust_limit;
     logic lim_burst_limit;
@@ -356,6 +358,8 @@ package lm_regs_pkg;
     cfg.pmeter.dyn_shift = 5'd8;
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       cfg.pmeter.gain_init[r] = 16'h4000;
+      cfg.pmeter.vlaw_slope[r] = '0;
+      cfg.pmeter.vlaw_vref[r] = VCODE_W'(180);
     end
     cfg.pmeter.cal_log2 = 4'd4;
     cfg.pmeter.cal_step_shift = 4'd4;

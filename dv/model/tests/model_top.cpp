@@ -108,6 +108,7 @@ void base_config(model_bench& bench, std::mt19937& rng, bool random) {
                             (uint32_t(kSize.act_w) + 12 + pick(0, 2)));
   for (int r = 0; r < kSize.rails; r++) {
     bench.write(LM_PM_GAIN_INIT(r), pick(0x3000, 0x5000) | (random ? 0 : 0x4000));
+    bench.write(LM_PM_VLAW(r), random ? (pick(120, 220) << 16) | pick(0, 0xfff) : LM_PM_VLAW_RESET);
     bench.write(LM_LIM_CURR_LIMIT(r), pick(0x1800, 0x3000));
   }
   for (int e = 0; e < kSize.events; e++) bench.write(LM_PM_COEF(e), random ? pick(1, 0xfff) : 0x100 + e);
@@ -447,6 +448,7 @@ int test_regrand(model_bench& bench, const options& opt) {
   for (int r = 0; r < 8; r++) {
     addrs.push_back(LM_SNS_RAIL(r));
     addrs.push_back(LM_PM_GAIN_INIT(r));
+    addrs.push_back(LM_PM_VLAW(r));
     addrs.push_back(LM_VF_GUARD(r));
     addrs.push_back(LM_LIM_CURR_LIMIT(r));
     addrs.push_back(LM_VF_TABLE(r, rng() % 32));

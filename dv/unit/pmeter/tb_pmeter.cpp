@@ -46,6 +46,8 @@ struct Config {
   std::vector<unsigned> leak = std::vector<unsigned>(64, 0);
   unsigned dyn_shift = 20;
   std::vector<unsigned> gain_init = std::vector<unsigned>(kRails, 0x4000);
+  std::vector<unsigned> vlaw_slope = std::vector<unsigned>(kRails, 0);
+  std::vector<unsigned> vlaw_vref = std::vector<unsigned>(kRails, 180);
   unsigned cal_log2 = 2;
   unsigned cal_step_shift = 1;
   unsigned tel_timeout = 0;
@@ -60,6 +62,12 @@ struct Record {
   std::vector<bool> stale = std::vector<bool>(kRails, false);
   std::vector<unsigned> gain = std::vector<unsigned>(kRails, 0);
 };
+
+// Voltage-law corners reached, kept over model resets
+struct LawCoverage {
+  long law_low = 0, law_high = 0, law_below = 0, law_above = 0, vscale_sat = 0;
+};
+LawCoverage coverage;
 
 class Model {
  public:
@@ -77,6 +85,32 @@ class Model {
   std::vector<unsigned> samp_curr = std::vector<unsigned>(kRails, 0);
   // last pass, before gain, for the synthetic plant
   std::vector<uint64_t> raw_rail = std::vector<uint64_t>(kRails, 0);
+
+  // The voltage law from its description: the squared voltage scaled by
+  // 1 + slope x (v - vref), both clamped to 16 bits.
+  uint64_t voltage_factor(unsigned v, unsigned slope, unsigned vref) {
+    int64_t vsq = (int64_t(v) * v) >> 8;
+    int64_t s = (slope & 0x800) ? int64_t(slope) - 4096 : int64_t(slope);
+    int64_t dv = int64_t(v) - int64_t(vref) * 16;
+    int64_t law = 32768 + floor_div_pow2(s * dv, 5);
+    if (law < 0) {
+      law = 0;
+      ++coverage.law_low;
+    } else if (law > 65535) {
+      law = 65535;
+      ++coverage.law_high;
+    } else if (law < 32768) {
+      ++coverage.law_below;
+    } else if (law > 32768) {
+      ++coverage.law_above;
+    }
+    int64_t scaled = (vsq * law) >> 15;
+    if (scaled > 65535) {
+      scaled = 65535;
+      ++coverage.vscale_sat;
+    }
+    return static_cast<uint64_t>(scaled);
+  }
 
   void tel_cycle(const std::vector<bool>& valid, const std::vector<unsigned>& volt,
                  const std::vector<unsigned>& curr, bool tick) {
@@ -137,8 +171,7 @@ class Model {
       int r = c / kCoresPerRail;
       uint64_t a = 0;
       for (int e = 0; e < kEvents; ++e) a += uint64_t(cfg.coef[e]) * count[c][e];
-      uint64_t v = vmean[r];
-      uint64_t vsq = (v * v) >> 8;
+      uint64_t vsq = voltage_factor(vmean[r], cfg.vlaw_slope[r], cfg.vlaw_vref[r]);
       uint64_t dyn = std::min((a * vsq) >> cfg.dyn_shift, kPowerMax);
       uint64_t est = std::min(dyn + leakage(cfg, vmean[r], temp[c]), kPowerMax);
       raw_rail[r] += est;
@@ -214,6 +247,8 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 64; ++i) put_bits(top->leak, i * 16, 16, cfg.leak[i]);
     top->dyn_shift = cfg.dyn_shift;
     for (int r = 0; r < kRails; ++r) put_bits(top->gain_init, r * 16, 16, cfg.gain_init[r]);
+    for (int r = 0; r < kRails; ++r) put_bits(top->vlaw_slope, r * 12, 12, cfg.vlaw_slope[r]);
+    for (int r = 0; r < kRails; ++r) put_bits(top->vlaw_vref, r * 8, 8, cfg.vlaw_vref[r]);
     top->cal_log2 = cfg.cal_log2;
     top->cal_step_shift = cfg.cal_step_shift;
     top->tel_timeout = cfg.tel_timeout;
@@ -286,6 +321,8 @@ int main(int argc, char** argv) {
 
   const unsigned vcorner[] = {0, 0xfff, 32u << 4, (32u << 4) + 1, (224u << 4), (224u << 4) + 7, 0x1ff, 0x200};
   const unsigned tcorner[] = {0, 0x3fff, 128u << 4, (128u << 4) + 1, (896u << 4), (896u << 4) + 5, 0x7ff, 0x800};
+  const unsigned scorner[] = {0, 0x7ff, 0x800, 98, 0xf9e, 0x400, 1, 0xfff, 0x7ff, 0x800};
+  const unsigned rcorner[] = {180, 0, 0, 180, 180, 32, 255, 255, 255, 0};
 
   tune_dyn_shift(typical);
   fill_activity(4, typical / 2, typical * 3 / 2);
@@ -328,7 +365,11 @@ int main(int argc, char** argv) {
           if (k == 6) for (int i = 0; i < 64; ++i) cfg.leak[i] = rnd(2) ? 0xffff : rnd(65536);
           if (k == 7) for (int i = 0; i < 64; ++i) cfg.leak[i] = 65535 - i * 1000;
           if (k == 8) for (int e = 0; e < kEvents; ++e) cfg.coef[e] = 0xfff;
-          for (int r = 0; r < kRails; ++r) vmean[r] = vcorner[(k + r) % 8];
+          for (int r = 0; r < kRails; ++r) {
+            vmean[r] = vcorner[(k + r) % 8];
+            cfg.vlaw_slope[r] = scorner[(k + 3 * r) % 10];
+            cfg.vlaw_vref[r] = rcorner[(k + 3 * r) % 10];
+          }
           for (int c = 0; c < kCores; ++c) temp[c] = tcorner[(k + c) % 8];
         } else if (k < kCalStart) {
           if (rnd(3) == 0) {
@@ -343,6 +384,8 @@ int main(int argc, char** argv) {
           for (int r = 0; r < kRails; ++r) {
             cfg.gain_init[r] = rnd(4) == 0 ? rnd(65536) : 0x3000 + rnd(0x3000);
             vmean[r] = rnd(4096);
+            cfg.vlaw_slope[r] = rnd(4) == 0 ? rnd(4096) : (rnd(400) - 200) & 0xfff;
+            cfg.vlaw_vref[r] = rnd(256);
           }
           for (int c = 0; c < kCores; ++c) temp[c] = rnd(16384);
         } else if (k == kCalStart) {
@@ -359,6 +402,8 @@ int main(int argc, char** argv) {
             cfg.gain_init[r] = 0x4000;
             g_true[r] = 0.6 + 1.2 * (r + 1) / (kRails + 1);
             vmean[r] = 160 << 4;
+            cfg.vlaw_slope[r] = 98;
+            cfg.vlaw_vref[r] = 150;
           }
           for (int c = 0; c < kCores; ++c) temp[c] = (400 + rnd(200)) << 4;
         } else if (early_interval) {
@@ -515,6 +560,14 @@ int main(int argc, char** argv) {
               kEvents, kActW, kMacs, kGroups);
   std::printf("stale intervals %d, frozen-gain checks %d\n", stale_seen_intervals, stale_frozen_checks);
   std::printf("saturated core %ld rail %ld package %ld\n", sat_core, sat_rail, sat_pkg);
+  std::printf("voltage law: factor clamped low %ld, high %ld, below one %ld, above one %ld, "
+              "scale saturated %ld\n",
+              coverage.law_low, coverage.law_high, coverage.law_below, coverage.law_above, coverage.vscale_sat);
+  check(coverage.law_low > 0, "law clamped low seen", cycle, 0, coverage.law_low, 1);
+  check(coverage.law_high > 0, "law clamped high seen", cycle, 0, coverage.law_high, 1);
+  check(coverage.law_below > 0, "law below one seen", cycle, 0, coverage.law_below, 1);
+  check(coverage.law_above > 0, "law above one seen", cycle, 0, coverage.law_above, 1);
+  check(coverage.vscale_sat > 0, "scale saturation seen", cycle, 0, coverage.vscale_sat, 1);
   std::printf("resets in mid-pass %d\n", resets);
   std::printf("early ticks %ld\n", early_ticks);
   check(early_ticks == 4, "early ticks", cycle, 0, early_ticks, 4);

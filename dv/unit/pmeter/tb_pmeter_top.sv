@@ -14,6 +14,8 @@ module tb_pmeter_top
     input  logic [LEAK_POINTS*LEAK_POINTS-1:0][  LEAK_W-1:0] leak,
     input  logic [                        4:0]               dyn_shift,
     input  logic [              NUM_RAILS-1:0][  GAIN_W-1:0] gain_init,
+    input  logic [              NUM_RAILS-1:0][VLAW_SLOPE_W-1:0] vlaw_slope,
+    input  logic [              NUM_RAILS-1:0][ VCODE_W-1:0] vlaw_vref,
     input  logic [                        3:0]               cal_log2,
     input  logic [                        3:0]               cal_step_shift,
     input  logic [                        7:0]               tel_timeout,
@@ -48,6 +50,8 @@ module tb_pmeter_top
     cfg.leak           = leak;
     cfg.dyn_shift      = dyn_shift;
     cfg.gain_init      = gain_init;
+    cfg.vlaw_slope     = vlaw_slope;
+    cfg.vlaw_vref      = vlaw_vref;
     cfg.cal_log2       = cal_log2;
     cfg.cal_step_shift = cal_step_shift;
     cfg.tel_timeout    = tel_timeout;

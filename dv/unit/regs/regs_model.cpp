@@ -152,6 +152,8 @@ RegsModel::RegsModel() {
   for (unsigned r = 0; r < NR; r++)
     add(LM_PM_GAIN_INIT(r), LM_PM_GAIN_INIT_RESET, LM_PM_GAIN_INIT_GAIN_MASK, false);
   for (unsigned e = 0; e < NE; e++) add(LM_PM_COEF(e), LM_PM_COEF_RESET, LM_PM_COEF_COEF_MASK, false);
+  for (unsigned r = 0; r < NR; r++)
+    add(LM_PM_VLAW(r), LM_PM_VLAW_RESET, LM_PM_VLAW_SLOPE_MASK | LM_PM_VLAW_VREF_MASK, false);
   for (unsigned i = 0; i < LM_LEAK_ENTRIES; i++)
     add(LM_PM_LEAK(i), LM_PM_LEAK_RESET(i), LM_PM_LEAK_LEAK_MASK, false);
   add(LM_LIM_SUST_LIMIT, LM_LIM_SUST_LIMIT_RESET, LM_LIM_POWER_MASK, false);

@@ -7,6 +7,7 @@
 #include "lm_regs.h"
 #include "top_env.h"
 #include "top_loops.h"
+#include "top_vlaw.h"
 
 namespace lm {
 namespace {
@@ -218,6 +219,29 @@ int metering(const TestArgs& args) {
   const unsigned quick = args.full ? 1 : 4;
   const unsigned window = 1u << cfg.cal_log2;
   const unsigned measure = 320 / quick;
+
+  // Voltage law from the bring-up routine, on the compute workload
+  Workload kernel;
+  if (!env.load_workload("compute", kernel)) return env.finish();
+  const VlawPlan plan;
+  const VlawFit law = characterize_vlaw(env, kernel, plan);
+  program_vlaw(env, law);
+  env.report("Voltage law, calibrated gain spread between ratios " + std::to_string(plan.ratio_low) +
+             " and " + std::to_string(plan.ratio_high) + " on compute, " +
+             std::to_string(law.intervals) + " intervals");
+  env.report("setting   rail   slope (2^-16 per code)   vref   gain spread %");
+  for (std::size_t k = 0; k < law.spread.size(); ++k) {
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      char line[120];
+      std::snprintf(line, sizeof(line), "%7zu   %4u   %22.0f   %4u   %12.3f", k, r,
+                    law.slope_tried[k][r], law.vref[r], 100.0 * law.spread[k][r]);
+      env.report(line);
+    }
+  }
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    h.check(std::fabs(law.spread.back()[r]) < 0.005, "rail %u: gain spread %.3f%% after the law",
+            r, 100.0 * law.spread.back()[r]);
+  }
 
   env.report("Metering, package estimate against the plant's true power in each interval");
   env.report("workload   calibration us   intervals   mean true nJ   worst error %   mean error %   rail 0 gain");

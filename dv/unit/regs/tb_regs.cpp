@@ -376,8 +376,10 @@ static void test_access(Tb& tb) {
     tb.check(tb.apb(false, LM_CORE_RATIO(NC), 0).err, "status slot at NUM_CORES errors");
   }
   tb.check(tb.apb(false, LM_RESID(NC), 0).err, "residency slot at NUM_CORES errors");
-  tb.check(tb.apb(false, LM_PM_COEF(NE), 0).err, "event slot at NUM_EVENTS errors");
+  // The slot after the sixteenth event is PM_VLAW(0).
+  if (NE < LM_MAX_EVENTS) tb.check(tb.apb(false, LM_PM_COEF(NE), 0).err, "event slot at NUM_EVENTS errors");
   if (NR < LM_MAX_RAILS) {
+    tb.check(tb.apb(false, LM_PM_VLAW(NR), 0).err, "voltage law of a missing rail errors");
     tb.check(tb.apb(false, LM_VF_TABLE(NR, 0), 0).err, "table of a missing rail errors");
     tb.check(tb.apb(true, LM_VF_GUARD(NR), 0).err, "guard of a missing rail errors");
     tb.check(tb.apb(false, LM_ENERGY_RAIL_LO(NR), 0).err, "energy of a missing rail errors");

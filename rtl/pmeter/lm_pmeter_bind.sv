@@ -11,6 +11,7 @@ bind lm_pmeter lm_pmeter_chk u_lm_pmeter_chk (
     .read_active       (u_mac.read_active),
     .serial_active_q   (u_mac.serial_active_q),
     .serial_load       (u_mac.serial_load),
+    .stream_valid      (u_mac.stream_valid),
     .gain_q            (u_cal.gain_q),
     .vscale_write      (u_vlaw.tag5_q.valid),
     .vscale_rail       (u_vlaw.tag5_q.rail),

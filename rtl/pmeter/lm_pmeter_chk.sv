@@ -13,6 +13,7 @@ module lm_pmeter_chk
     input logic                                         read_active,
     input logic                                         serial_active_q,
     input logic                                         serial_load,
+    input logic                                         stream_valid,
     input logic           [  NUM_RAILS-1:0][GAIN_W-1:0] gain_q,
     input logic                                         vscale_write,
     input logic           [ RAIL_IDX_W-1:0]             vscale_rail,
@@ -75,6 +76,10 @@ module lm_pmeter_chk
   // CORE STREAM
   a_stream_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) !(serial_load && serial_active_q));
+
+  // The post stages take two cycles per core.
+  a_stream_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_valid |=> !stream_valid);
 
   // VOLTAGE LAW
   // The post stages read a rail's factor only after this pass has written it.

@@ -175,11 +175,13 @@ module lm_pmeter_mac
   // CORE STREAM
   // The next group overwrites the accumulators in the cycle after its first
   // index, so the finished sums are copied to a hold bank and streamed from
-  // there. NUM_MACS is below NUM_EVENTS at every size, so the bank is empty
-  // again before the next group finishes.
+  // there, one core every second cycle for the shared multipliers of the post
+  // stages. Twice NUM_MACS is below NUM_EVENTS at every size, so the bank
+  // is empty again before the next group finishes.
   logic [  NUM_MACS-1:0][ACC_W-1:0] hold_q;
 
   logic                             serial_active_q;
+  logic                             serial_second_q;
   logic [ MAC_IDX_W-1:0]            serial_mac_q;
   logic [CORE_IDX_W-1:0]            serial_core_q;
   logic [RAIL_IDX_W-1:0]            serial_rail_q;
@@ -202,20 +204,26 @@ module lm_pmeter_mac
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       serial_active_q  <= 1'b0;
+      serial_second_q  <= 1'b0;
       serial_mac_q     <= '0;
       serial_core_q    <= '0;
       serial_rail_q    <= '0;
       serial_in_rail_q <= '0;
     end else if (flush || read_start) begin
       serial_active_q  <= 1'b0;
+      serial_second_q  <= 1'b0;
       serial_core_q    <= '0;
       serial_rail_q    <= '0;
       serial_in_rail_q <= '0;
     end else if (serial_load) begin
       serial_active_q <= 1'b1;
+      serial_second_q <= 1'b0;
       serial_mac_q    <= '0;
+    end else if (serial_active_q && !serial_second_q) begin
+      serial_second_q <= 1'b1;
     end else if (serial_active_q) begin
-      serial_core_q <= serial_core_q + 1'b1;
+      serial_second_q <= 1'b0;
+      serial_core_q   <= serial_core_q + 1'b1;
       if (serial_in_rail_q == IN_RAIL_W'(CORES_PER_RAIL - 1)) begin
         serial_in_rail_q <= '0;
         serial_rail_q    <= serial_rail_q + 1'b1;
@@ -230,7 +238,7 @@ module lm_pmeter_mac
     end
   end
 
-  assign stream_valid      = serial_active_q;
+  assign stream_valid      = serial_active_q && !serial_second_q;
   assign stream_first      = serial_core_q == '0;
   assign stream_last       = serial_core_q == CORE_IDX_W'(NUM_CORES - 1);
   assign stream_rail_first = serial_in_rail_q == '0;

@@ -44,6 +44,7 @@ module lm_pmeter_post
   localparam logic [POWER_W-1:0] POWER_MAX = '1;
 
   typedef logic [LEAK_IDX_W-1:0] leak_idx_t;
+  typedef logic [LEAK_POINTS-1:0][LEAK_POINTS-1:0][LEAK_W-1:0] leak_table_t;  // temperature, voltage
 
   typedef struct packed {
     logic                  valid;
@@ -59,7 +60,11 @@ module lm_pmeter_post
   endfunction
 
   // STAGE 1 OPERANDS
+  // A core arrives every second cycle at most, so each stage holds its
+  // registers for two cycles. Stages 2, 3 and 9 use the second cycle for the
+  // other half of their work on the same core.
   tag_t                tag1_q;
+  logic                second1_q;
   logic [   ACC_W-1:0] energy1_q;
   logic [VMODEL_W-1:0] volt1_q;
   logic [  TEMP_W-1:0] temp1_q;
@@ -68,12 +73,14 @@ module lm_pmeter_post
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag1_q    <= '0;
+      second1_q <= 1'b0;
       energy1_q <= '0;
       volt1_q   <= '0;
       temp1_q   <= '0;
       gain1_q   <= '0;
     end else begin
       tag1_q.valid <= stream_valid && !flush;
+      second1_q    <= tag1_q.valid && !flush;
       if (stream_valid) begin
         tag1_q.first      <= stream_first;
         tag1_q.last       <= stream_last;
@@ -89,68 +96,70 @@ module lm_pmeter_post
   end
 
   // STAGE 2 VOLTAGE FACTOR AND TABLE READ
-  leak_idx_t volt_lo;
-  leak_idx_t volt_hi;
-  leak_idx_t temp_lo;
-  leak_idx_t temp_hi;
+  // The first cycle reads the lower temperature row and the second the upper
+  // one, each as a pair of neighbouring voltage points.
+  leak_idx_t                                 volt_lo;
+  leak_idx_t                                 volt_hi;
+  leak_idx_t                                 temp_lo;
+  leak_idx_t                                 temp_row;
+  leak_table_t                               leak_table;
+  logic        [LEAK_POINTS-1:0][LEAK_W-1:0] leak_row;
+  logic        [     LEAK_W-1:0]             leak_base;
+  logic        [     LEAK_W-1:0]             leak_next;
 
   assign volt_lo = volt1_q[VMODEL_W-1-:LEAK_IDX_W];
   assign temp_lo = temp1_q[TEMP_W-1-:LEAK_IDX_W];
   assign volt_hi = next_point(volt_lo);
-  assign temp_hi = next_point(temp_lo);
+  assign temp_row = second1_q ? next_point(temp_lo) : temp_lo;
+  assign leak_table = leak_table_t'(leak);
+  assign leak_row = leak_table[temp_row];
+  assign leak_base = leak_row[volt_lo];
+  assign leak_next = leak_row[volt_hi];
 
-  // Table corners, named temperature then voltage
-  logic [LEAK_W-1:0] leak_ll;
-  logic [LEAK_W-1:0] leak_lh;
-  logic [LEAK_W-1:0] leak_hl;
-  logic [LEAK_W-1:0] leak_hh;
-
-  assign leak_ll = leak[{temp_lo, volt_lo}];
-  assign leak_lh = leak[{temp_lo, volt_hi}];
-  assign leak_hl = leak[{temp_hi, volt_lo}];
-  assign leak_hh = leak[{temp_hi, volt_hi}];
-
-  tag_t                        tag2_q;
-  logic        [    ACC_W-1:0] energy2_q;
-  logic        [ VSCALE_W-1:0] vsq2_q;
-  logic        [   LEAK_W-1:0] leak_ll2_q;
-  logic        [   LEAK_W-1:0] leak_hl2_q;
-  logic signed [  LDIFF_W-1:0] vdiff_lo2_q;
-  logic signed [  LDIFF_W-1:0] vdiff_hi2_q;
-  logic        [  VFRAC_W-1:0] vfrac2_q;
-  logic        [  TFRAC_W-1:0] tfrac2_q;
-  logic        [   GAIN_W-1:0] gain2_q;
+  tag_t                       tag2_q;
+  logic                       second2_q;
+  logic        [  HALF_W-1:0] energy_half2_q;  // upper half, then lower half
+  logic        [VSCALE_W-1:0] vsq2_q;
+  logic        [  LEAK_W-1:0] leak_base2_q;  // lower row, then upper row
+  logic signed [ LDIFF_W-1:0] vdiff2_q;
+  logic        [ VFRAC_W-1:0] vfrac2_q;
+  logic        [ TFRAC_W-1:0] tfrac2_q;
+  logic        [  GAIN_W-1:0] gain2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag2_q      <= '0;
-      energy2_q   <= '0;
-      vsq2_q      <= '0;
-      leak_ll2_q  <= '0;
-      leak_hl2_q  <= '0;
-      vdiff_lo2_q <= '0;
-      vdiff_hi2_q <= '0;
-      vfrac2_q    <= '0;
-      tfrac2_q    <= '0;
-      gain2_q     <= '0;
+      tag2_q         <= '0;
+      second2_q      <= 1'b0;
+      energy_half2_q <= '0;
+      vsq2_q         <= '0;
+      leak_base2_q   <= '0;
+      vdiff2_q       <= '0;
+      vfrac2_q       <= '0;
+      tfrac2_q       <= '0;
+      gain2_q        <= '0;
     end else begin
       if (tag1_q.valid) begin
-        tag2_q <= tag1_q;
-        energy2_q <= energy1_q;
-        vsq2_q <= vscale_q[tag1_q.rail];
-        leak_ll2_q <= leak_ll;
-        leak_hl2_q <= leak_hl;
-        vdiff_lo2_q <= $signed({1'b0, leak_lh}) - $signed({1'b0, leak_ll});
-        vdiff_hi2_q <= $signed({1'b0, leak_hh}) - $signed({1'b0, leak_hl});
-        vfrac2_q <= volt1_q[VFRAC_W-1:0];
-        tfrac2_q <= temp1_q[TFRAC_W-1:0];
-        gain2_q <= gain1_q;
+        tag2_q         <= tag1_q;
+        energy_half2_q <= energy1_q[ACC_W-1-:HALF_W];
+        vsq2_q         <= vscale_q[tag1_q.rail];
+        vfrac2_q       <= volt1_q[VFRAC_W-1:0];
+        tfrac2_q       <= temp1_q[TFRAC_W-1:0];
+        gain2_q        <= gain1_q;
+      end else if (second1_q) begin
+        energy_half2_q <= energy1_q[HALF_W-1:0];
+      end
+      if (tag1_q.valid || second1_q) begin
+        leak_base2_q <= leak_base;
+        vdiff2_q     <= $signed({1'b0, leak_next}) - $signed({1'b0, leak_base});
       end
       tag2_q.valid <= tag1_q.valid && !flush;
+      second2_q    <= tag2_q.valid && !flush;
     end
   end
 
   // STAGE 3 PRODUCTS
+  // One multiplier of each kind, upper energy half and lower row in the
+  // first cycle, lower energy half and upper row in the second.
   tag_t                      tag3_q;
   logic        [ PART_W-1:0] dyn_hi3_q;
   logic        [ PART_W-1:0] dyn_lo3_q;
@@ -160,6 +169,11 @@ module lm_pmeter_post
   logic        [ LEAK_W-1:0] leak_hl3_q;
   logic        [TFRAC_W-1:0] tfrac3_q;
   logic        [ GAIN_W-1:0] gain3_q;
+  logic        [ PART_W-1:0] dyn_product;
+  logic signed [VSTEP_W-1:0] vstep_product;
+
+  assign dyn_product   = PART_W'(energy_half2_q) * PART_W'(vsq2_q);
+  assign vstep_product = VSTEP_W'(vdiff2_q) * VSTEP_W'($signed({1'b0, vfrac2_q}));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,17 +188,19 @@ module lm_pmeter_post
       gain3_q     <= '0;
     end else begin
       if (tag2_q.valid) begin
+        dyn_hi3_q   <= dyn_product;
+        vstep_lo3_q <= vstep_product;
+        leak_ll3_q  <= leak_base2_q;
+      end
+      if (second2_q) begin
         tag3_q      <= tag2_q;
-        dyn_hi3_q   <= energy2_q[ACC_W-1-:HALF_W] * vsq2_q;
-        dyn_lo3_q   <= energy2_q[HALF_W-1:0] * vsq2_q;
-        vstep_lo3_q <= VSTEP_W'(vdiff_lo2_q) * VSTEP_W'($signed({1'b0, vfrac2_q}));
-        vstep_hi3_q <= VSTEP_W'(vdiff_hi2_q) * VSTEP_W'($signed({1'b0, vfrac2_q}));
-        leak_ll3_q  <= leak_ll2_q;
-        leak_hl3_q  <= leak_hl2_q;
+        dyn_lo3_q   <= dyn_product;
+        vstep_hi3_q <= vstep_product;
+        leak_hl3_q  <= leak_base2_q;
         tfrac3_q    <= tfrac2_q;
         gain3_q     <= gain2_q;
       end
-      tag3_q.valid <= tag2_q.valid && !flush;
+      tag3_q.valid <= second2_q && !flush;
     end
   end
 
@@ -320,29 +336,44 @@ module lm_pmeter_post
 
   assign estimate_sum = ESUM_W'(dyn7_q) + ESUM_W'(leak7_q);
 
-  tag_t               tag8_q;
-  logic [POWER_W-1:0] estimate8_q;
-  logic [ GAIN_W-1:0] gain8_q;
+  tag_t                tag8_q;
+  logic                second8_q;
+  logic [GSPLIT_W-1:0] estimate_half8_q;  // upper half, then lower half
+  logic [GSPLIT_W-1:0] estimate_low8_q;
+  logic [  GAIN_W-1:0] gain8_q;
+  logic [ POWER_W-1:0] estimate;
+
+  assign estimate = estimate_sum[POWER_W] ? POWER_MAX : estimate_sum[POWER_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag8_q      <= '0;
-      estimate8_q <= '0;
-      gain8_q     <= '0;
+      tag8_q           <= '0;
+      second8_q        <= 1'b0;
+      estimate_half8_q <= '0;
+      estimate_low8_q  <= '0;
+      gain8_q          <= '0;
     end else begin
       if (tag7_q.valid) begin
-        tag8_q      <= tag7_q;
-        estimate8_q <= estimate_sum[POWER_W] ? POWER_MAX : estimate_sum[POWER_W-1:0];
-        gain8_q     <= gain7_q;
+        tag8_q           <= tag7_q;
+        estimate_half8_q <= estimate[POWER_W-1-:GSPLIT_W];
+        estimate_low8_q  <= estimate[GSPLIT_W-1:0];
+        gain8_q          <= gain7_q;
+      end else if (tag8_q.valid) begin
+        estimate_half8_q <= estimate_low8_q;
       end
       tag8_q.valid <= tag7_q.valid && !flush;
+      second8_q    <= tag8_q.valid && !flush;
     end
   end
 
   // STAGE 9 GAIN PRODUCTS
+  // One multiplier, upper half in the first cycle and lower half in the second
   tag_t               tag9_q;
   logic [GPART_W-1:0] gain_hi9_q;
   logic [GPART_W-1:0] gain_lo9_q;
+  logic [GPART_W-1:0] gain_product;
+
+  assign gain_product = GPART_W'(estimate_half8_q) * GPART_W'(gain8_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,11 +382,13 @@ module lm_pmeter_post
       gain_lo9_q <= '0;
     end else begin
       if (tag8_q.valid) begin
-        tag9_q     <= tag8_q;
-        gain_hi9_q <= GPART_W'(estimate8_q[POWER_W-1-:GSPLIT_W]) * GPART_W'(gain8_q);
-        gain_lo9_q <= GPART_W'(estimate8_q[GSPLIT_W-1:0]) * GPART_W'(gain8_q);
+        gain_hi9_q <= gain_product;
       end
-      tag9_q.valid <= tag8_q.valid && !flush;
+      if (second8_q) begin
+        tag9_q     <= tag8_q;
+        gain_lo9_q <= gain_product;
+      end
+      tag9_q.valid <= second8_q && !flush;
     end
   end
 

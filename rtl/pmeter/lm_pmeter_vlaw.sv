@@ -3,14 +3,14 @@
 module lm_pmeter_vlaw
   import lm_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    flush,
-    input  logic                                    read_start,
-    input  logic [NUM_RAILS-1:0][     VMODEL_W-1:0] vfseq_pmeter_vmean_q,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   flush,
+    input  logic                                   read_start,
+    input  logic [NUM_RAILS-1:0][    VMODEL_W-1:0] vfseq_pmeter_vmean_q,
     input  logic [NUM_RAILS-1:0][VLAW_SLOPE_W-1:0] vlaw_slope,
-    input  logic [NUM_RAILS-1:0][      VCODE_W-1:0] vlaw_vref,
-    output logic [NUM_RAILS-1:0][     VSCALE_W-1:0] vscale_q
+    input  logic [NUM_RAILS-1:0][     VCODE_W-1:0] vlaw_vref,
+    output logic [NUM_RAILS-1:0][    VSCALE_W-1:0] vscale_q
 );
 
   localparam int unsigned VSQ_W = 2 * VMODEL_W;
@@ -102,7 +102,7 @@ module lm_pmeter_vlaw
   end
 
   // STAGE 3 SLOPE PRODUCT
-  tag_t                     tag3_q;
+  tag_t                       tag3_q;
   logic        [VSCALE_W-1:0] vsq3_q;
   logic signed [  TERM_W-1:0] term3_q;
 

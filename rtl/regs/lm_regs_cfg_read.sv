@@ -96,9 +96,7 @@ module lm_regs_cfg_read
     if (r < int'(NUM_RAILS)) begin : g_used
       assign sns_rail_word[r] = {4'd0, cfg.snsif.ir_gain[r], 6'd0, cfg.snsif.k_gain[r]};
       assign pm_gain_word[r]  = {16'd0, cfg.pmeter.gain_init[r]};
-      assign pm_vlaw_word[r]  = {
-        8'd0, cfg.pmeter.vlaw_vref[r], 4'd0, cfg.pmeter.vlaw_slope[r]
-      };
+      assign pm_vlaw_word[r]  = {8'd0, cfg.pmeter.vlaw_vref[r], 4'd0, cfg.pmeter.vlaw_slope[r]};
       assign lim_curr_word[r] = {16'd0, cfg.limit.curr_limit[r]};
       assign vf_guard_word[r] = {24'd0, cfg.vfseq.guardband[r]};
       for (genvar p = 0; p < VF_POINTS; p++) begin : g_point

@@ -357,9 +357,9 @@ package lm_regs_pkg;
     end
     cfg.pmeter.dyn_shift = 5'd8;
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      cfg.pmeter.gain_init[r] = 16'h4000;
+      cfg.pmeter.gain_init[r]  = 16'h4000;
       cfg.pmeter.vlaw_slope[r] = '0;
-      cfg.pmeter.vlaw_vref[r] = VCODE_W'(180);
+      cfg.pmeter.vlaw_vref[r]  = VCODE_W'(180);
     end
     cfg.pmeter.cal_log2 = 4'd4;
     cfg.pmeter.cal_step_shift = 4'd4;

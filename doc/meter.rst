@@ -319,13 +319,27 @@ sum
 
 fits in 32 bits at every size, so it is exact and needs no saturation.
 
-The rail's voltage factor comes from its interval mean ``v`` (u8.4) as
-``vsq = floor(v * v / 2^8)``, a 16-bit integer in squared voltage codes. The
-core's dynamic energy is
+The rail's voltage factor comes from its interval mean ``v`` (u8.4), its
+slope ``s`` (``vlaw_slope``, signed 12 bits, 2^-16 per voltage code) and its
+reference ``vref`` (``vlaw_vref``, a voltage code). It is the square of the
+voltage times ``1 + s (v - vref)``, both as integers:
 
-``dyn_c = sat24(floor(A_c * vsq / 2^dyn_shift))``
+- ``vsq = floor(v * v / 2^8)``, 16 bits, in squared voltage codes;
+- ``d = v - vref * 16``, 13 bits signed, in 1/16 of a code;
+- ``law = clamp(2^15 + floor(s * d / 2^5), 0, 2^16 - 1)``, u1.15, where
+  ``s * d`` is the full 25-bit signed product in 2^-20;
+- ``vscale = min(floor(vsq * law / 2^15), 2^16 - 1)``.
 
-where ``A_c * vsq`` is the full 48-bit product.
+With ``s = 0`` the law is exactly ``2^15`` and ``vscale = vsq``, the pure
+square, which is the reset behaviour. The clamps act only when
+``s (v - vref)`` comes near -1 or +1, and the saturation only when the scaled
+square passes 2^16 - 1 (a law of 1.24 at 1.15 V, where the square is 52,900).
+None of them is reached at the slopes found on the die, and the unit
+testbench drives all three on purpose. The core's dynamic energy is
+
+``dyn_c = sat24(floor(A_c * vscale / 2^dyn_shift))``
+
+where ``A_c * vscale`` is the full 48-bit product.
 
 Leakage
 ~~~~~~~
@@ -485,9 +499,13 @@ the second clock edge, after the flop has opened the gate.
 The thermal pass is a four-stage pipeline on one datapath (read, step with
 rounding, filter add, trip compare and write-back) that takes one core per
 cycle. The input flops, critical flags, fault flags and their outputs are on
-the ungated clock.
+the ungated clock. Each core's critical flag takes one compare per cycle,
+against ``crit_clr`` while the flag is set and ``crit_set`` otherwise. That
+is the rule of Critical temperature because the apply checks keep
+``crit_clr`` at or below ``crit_set``, and ``lm_therm_chk`` asserts it while
+the unit is enabled.
 
-The meter is split into four modules.
+The meter is split into five modules.
 
 .. list-table::
    :header-rows: 1
@@ -498,12 +516,20 @@ The meter is split into four modules.
    * - ``lm_pmeter_mac``
      - gated
      - index walk, count select, ``NUM_MACS`` 12 x ``ACT_W`` multipliers,
-       32-bit accumulators, hold bank and the core stream
+       32-bit accumulators, hold bank and the core stream, one core every
+       second cycle
+   * - ``lm_pmeter_vlaw``
+     - gated
+     - one rail per cycle from ``T+1``, six stages (operands, 12 x 12
+       square and offset, 12 x 13 slope product, law clamp, 16 x 16 scale
+       product, saturate and write), a ``vscale`` register per rail
    * - ``lm_pmeter_post``
      - gated
-     - twelve stages per core (voltage square, 32 x 16 product as two
-       16 x 16 halves, shift and saturate, leakage steps, gain product as two
-       12 x 16 halves, rail and package sums)
+     - twelve stages, each holding a core for two cycles (voltage factor
+       and one table row per cycle, 32 x 16 product as two 16 x 16 halves
+       and the two voltage steps on one multiplier each, shift and saturate,
+       leakage steps, gain product as two 12 x 16 halves on one multiplier,
+       rail and package sums)
    * - ``lm_pmeter_tel``
      - both
      - telemetry capture and miss counts on the ungated clock, tick samples
@@ -513,9 +539,23 @@ The meter is split into four modules.
      - one rail per cycle, telemetry product, 40-bit difference sum as two
        20-bit halves, shift, clamp and gain write
 
+The voltage factor depends on the rail alone, so it is computed once per
+rail at the start of the pass rather than once per core. Rail ``r`` is
+written at the edge that ends ``T+6+r``, and its first core reaches the
+post stages no earlier than ``T+NUM_EVENTS+6+r``, so every factor is ready
+with at least ``NUM_EVENTS - 1`` cycles to spare and the pass is no longer.
+
 We copy the accumulators into the hold bank when a group finishes, because
 the next group's first product lands in them one cycle later. The bank drains
-in ``NUM_MACS`` cycles, which is less than ``NUM_EVENTS`` at every size.
+in ``2 x NUM_MACS`` cycles, which is less than ``NUM_EVENTS`` at every size.
+
+The cores arrive at the post stages at most once every second cycle, so the
+stages that split a product in two (stages 3 and 9) run both halves on one
+multiplier, the first half in the first cycle and the second in the next,
+and stage 2 reads the lower temperature row of the leakage table in the
+first cycle and the upper row in the second. Each multiplier still has
+registered operands and a stage of its own. Stages 3 and 9 pass the core
+on after their second cycle.
 
 Checks
 ------
@@ -530,9 +570,16 @@ concurrent assertions:
   not at a tick that finds the unit busy;
 - ``lm_core_act_idx`` is zero outside the read pass, steps by one modulo
   ``NUM_EVENTS`` inside it, and is zero in the cycle after every tick;
+- the core stream never presents a core in two consecutive cycles
+  (``a_stream_spacing``);
 - the emergency level and force follow the critical flag and are zero while the
   thermal unit is disabled;
-- every gain register stays within ``[0x2000, 0x7FFF]``.
+- ``crit_clr`` is at or below ``crit_set`` while the thermal unit is enabled
+  (``a_crit_hysteresis``);
+- every gain register stays within ``[0x2000, 0x7FFF]``;
+- the post stages read a rail's voltage factor only after the pass has
+  written it (``a_vscale_before_use``), and the factors are written only
+  while the meter is busy.
 
 Results
 -------
@@ -547,10 +594,10 @@ their own models. ``lm_therm`` gets one in ``T+1``, one in the middle of the
 pass and one in its last busy cycle. ``lm_pmeter`` gets one in ``T+1`` and
 one in the middle of the read walk with calibration on (the tainted window is
 then seen in the later gains), and one in the middle of the read walk and one
-eight cycles after it, with the last group in the post-processing stages,
-with calibration off. An early tick inside the calibration stages is not
-tested, because the testbench cannot tell from this document which rails the
-pass has reached.
+eight cycles after it, with the last group in the stream and the
+post-processing stages, with calibration off. An early tick inside the
+calibration stages is not tested, because the testbench cannot tell from
+this document which rails the pass has reached.
 
 .. list-table::
    :header-rows: 1
@@ -560,40 +607,41 @@ pass has reached.
      - ``lm_pmeter``
    * - 4 x 1, 8 x 8
      - 7
-     - 40
+     - 43
    * - 32 x 4, 16 x 16
      - 35
-     - 283
+     - 286
    * - 40 x 8, 16 x 16
      - 43
-     - 254
+     - 256
    * - 64 x 1, 16 x 16
      - 67
-     - 282
+     - 287
    * - 64 x 8, 16 x 16
      - 67
-     - 289
+     - 294
 
 The thermal pass takes ``NUM_CORES + 3`` cycles. The meter pass is the read
 walk of ``G * NUM_EVENTS`` cycles, four cycles of MAC pipeline, the stream of
-the last group, twelve post-processing stages and, with calibration on, one
-cycle per rail plus six.
+the last group at two cycles per core, fourteen cycles of post-processing
+and, with calibration on, one cycle per rail plus six.
 
 Accuracy against the die
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The meter scales dynamic energy by the square of the interval-mean modelled
-voltage, which is the regulator's side of the rail. The die's energy per
-event rises faster than V² because of the short-circuit share, about as
-V^2.3 near 0.9 V on the plant, and follows the die voltage, which sits below
-the modelled voltage by the IR drop and ripples with the load. The plant's
+With slope zero the meter scales dynamic energy by the square of the
+interval-mean modelled voltage, which is the regulator's side of the rail.
+The die's energy per event rises faster than V² because of the
+short-circuit share, about as V^2.3 near 0.9 V on the plant, and follows
+the die voltage, which sits below the modelled voltage by the IR drop and
+ripples with the load. The plant's
 energy law is a fair model of silicon, so the error lies with the meter. One
 gain per rail fits one voltage, and a rail that moves between two voltages
 keeps errors of opposite sign at the two ends.
 
-We traced the resonant workload alone, which moves every core between ratios
-80 and 140 every six intervals (``make metering`` restricted to that
-workload, with temporary plant switches):
+With slope zero we traced the resonant workload alone, which moves every
+core between ratios 80 and 140 every six intervals (``make metering``
+restricted to that workload, with temporary plant switches):
 
 - The error follows the rail voltage almost linearly, from +1.4% at a die
   mean of 855 mV to -2.7% at 1,015 mV.
@@ -605,8 +653,66 @@ workload, with temporary plant switches):
   repeated, the worst interval is 2.25% instead of 3.78%. The rest was not
   analysed further.
 
-The meter therefore still misses 3% on the resonant workload. Closing it
-needs a voltage factor that is not a pure square, for example
-``v² (1 + a (v - v0))`` with ``a`` in a register, fitted from the bench
-kernels at 0.75 V and 0.95 V that already give the event energies. It is not
-built.
+The voltage law (Dynamic energy) closes most of this. A slope per rail
+turns the square into ``v² (1 + s (v - vref))``, and the gain calibration
+absorbs the rest, so the law only has to make one gain fit both ends of the
+swing. The slope comes from the part itself, as below.
+
+Bring-up of the voltage law
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Firmware finds each rail's slope with the block's own registers and the
+regulator telemetry that calibration already uses. It runs once after the
+V-F tables, coefficients and leakage table are programmed, with calibration
+on and one steady workload on every core (``compute`` in the test
+environment). A point is measured as follows:
+
+- Every core is requested at one ratio and the rails settle for two
+  calibration windows.
+- Calibration then runs until the slowest rail keeps 0.2% of its gain error.
+  A window removes about ``P / (g x 2^cal_step_shift)`` of it, with ``P``
+  from ``PM_RAIL_POWER`` and the gain ``g`` from ``PM_RAIL_TEL``, which sets
+  the number of windows.
+- The gain and the ``vmean`` field of ``VF_RAIL_VMODEL`` are averaged over
+  four more windows.
+
+Each slope setting is measured at a low ratio (80) and a high one (140),
+and its spread is ``g_high / g_low - 1``, which is zero when the law
+follows the die. The routine measures three settings:
+
+1. Slope zero. Each rail's ``vref`` is then set to its two mean voltages'
+   midpoint, rounded to a code.
+2. The slope that would cancel the spread if the whole estimate followed
+   the law, ``s' = (R - 1) / (d_high - R d_low)`` with
+   ``R = (1 + spread) (1 + s d_high) / (1 + s d_low)`` and ``d`` the mean
+   voltage less ``vref`` in codes. Leakage does not follow the law, so this
+   step falls short.
+3. The secant through the first two settings. This setting is kept, and its
+   measured spread is the check (below 0.5% on every rail).
+
+Every slope is rounded to the 2^-16 step and clamped to the 12-bit range.
+The routine never reads the plant's parameters.
+
+On the plant at the default size, seed 1 (``make metering``), the routine
+takes 1,296 intervals and gives these gain spreads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Slope (2^-16 per code)
+     - Spread, rails 0 to 3
+   * - 1
+     - 0
+     - 2.613%, 2.614%, 2.804%, 2.637%
+   * - 2
+     - 50, 51, 52, 50
+     - 0.446%, 0.384%, 0.391%, 0.422%
+   * - 3
+     - 60 on every rail
+     - 0.005%, -0.021%, 0.017%, -0.033%
+
+The references are 189, 188, 189 and 187. With the kept law the worst
+resonant interval is 2.30% instead of 3.93%. The other workloads and their
+figures are in Verification (Metering).
+

@@ -142,8 +142,8 @@ regulator per rail and a clock generator per core. Workloads are in
   ratio and its own voltage. Every event has a true energy that differs from
   the nominal table by a few percent, drawn once per die, and every core
   scales all of its events by its own factor. Energy per event rises by 0.3
-  of itself per volt above 0.8 V, a short-circuit share the meter's V² does
-  not follow.
+  of itself per volt above 0.8 V, a short-circuit share that the meter's
+  voltage law follows only after bring-up.
 - Leakage is a subthreshold term, exponential in voltage and temperature,
   plus a gate term cubic in voltage. Each core carries its own log-normal
   factor on both.
@@ -376,11 +376,11 @@ Every target run, short and full, is compared with the reference model in
 every cycle (``--model``), and a mismatch fails the run like a missed figure.
 The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
 time without it and 100 to 118 s with it on a loaded machine. With the model
-the full runs took 9 s (``make latency``), 371 s (``make capping``), 247 s
-(``make metering``), 209 s (``make limits``) and 245 s (``make windup``) of
-CPU time. Every one of them agreed with the model except ``make windup``,
-which reports one open mismatch that starts in the sensor intake (rail 3,
-interval 2847).
+the full runs took 9 s (``make latency``), 371 s (``make capping``), 349 s
+(``make metering``, with the voltage-law bring-up), 209 s (``make limits``)
+and 245 s (``make windup``) of CPU time. Every one of them agreed with the
+model except ``make windup``, which reports one open mismatch that starts in
+the sensor intake (rail 3, interval 2847).
 
 The latency run crosses one sensor at a time on every core, then whole
 rails, then all cores, 512 crossings in all.
@@ -469,8 +469,11 @@ Metering
 The metering run covers idle, compute, vector-heavy, bursty and resonant
 workloads and compares the package estimate of every interval with the
 plant's true energy over 320 intervals per workload. The meter is programmed
-from a bench characterization of the die. Calibration moves a rail's gain by
-its mean telemetry difference shifted by ``cal_step_shift`` once per window,
+from a bench characterization of the die, and its voltage law from the
+bring-up routine of Thermal intake and power meter (Bring-up of the voltage
+law), which runs on the compute workload before the measured runs and reads
+only the block's registers. Calibration moves a rail's gain by its mean
+telemetry difference shifted by ``cal_step_shift`` once per window,
 so each window removes a fraction of about ``P / (g x 2^cal_step_shift)`` of
 the rail's error, with ``P`` the rail power in nJ and ``g`` the gain in
 2^-14 steps. Each workload is calibrated for the number of windows that
@@ -555,11 +558,11 @@ did not settle within its phase.
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
-     - 0.02%, 0.08%, 1.58%, 3.93%, 0.11%
+     - 0.05%, 0.10%, 1.49%, 2.30%, 0.17%
      - ``make metering``
    * - metering, mean error on idle
      - none stated
-     - -0.09%
+     - -0.12%
      - ``make metering``
 
 The burst loop now holds interval power at a setpoint formed from the
@@ -601,17 +604,23 @@ its dead band.
 The idle error of earlier runs was calibration that had not converged. On an
 idle rail of about 3.5 W a window removes about 5% of the gain error, and
 96 intervals left most of the error of the previous workload. With the
-calibration sized as above the worst idle interval is 0.11% off.
+calibration sized as above the worst idle interval is 0.17% off.
 
 The resonant run moves every core between ratios 80 and 140 every six
 intervals, so the rails swing by about 165 mV. The die's energy per event
-rises faster than the square of the voltage, while the meter scales every
-coefficient by the square, so a rail gain calibrated over both points leaves
-errors of opposite sign at the two ends. Thermal intake and power meter
-(Accuracy against the die) gives the measured split. The short-circuit share
-of the plant accounts for about 1.5 of the 3.8 points, and the plant's energy
-law is kept, since the meter's pure square is the side that is wrong. The
-bursty run stays at one ratio and is within 1.6%.
+rises faster than the square of the voltage, and with the pure square one
+gain per rail left errors of opposite sign at the two ends, 3.93% in the
+worst interval. The meter now scales dynamic energy by ``v² (1 + s (v -
+vref))`` with the slope found by the bring-up routine, and the worst
+resonant interval is 2.30% (``make metering``). The routine spends 1,296
+intervals on the compute workload before the measured runs. It finds a
+slope of 60 (2^-16 per code, about 0.18 per volt) on every rail, with
+``vref`` 187 to 189, and leaves a gain spread of -0.033% to 0.017% between
+the two ratios, against 2.61% to 2.80% with the pure square. The slope is
+below the plant's short-circuit share of 0.3 per volt, which the routine
+never reads, and we did not analyse the difference. The plant's energy law
+is unchanged.
+The bursty run stays at one ratio and is within 1.5%.
 
 Guardband and current steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

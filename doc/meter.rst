@@ -520,9 +520,10 @@ The meter is split into five modules.
        second cycle
    * - ``lm_pmeter_vlaw``
      - gated
-     - one rail per cycle from ``T+1``, six stages (operands, 12 x 12
-       square and offset, 12 x 13 slope product, law clamp, 16 x 16 scale
-       product, saturate and write), a ``vscale`` register per rail
+     - one rail every second cycle from ``T+1``, six stages (operands,
+       multiplier operands, 13 x 13 signed product for the square and then
+       the slope product, law clamp, 16 x 16 scale product, saturate and
+       write), a ``vscale`` register per rail
    * - ``lm_pmeter_post``
      - gated
      - twelve stages, each holding a core for two cycles (voltage factor
@@ -539,11 +540,18 @@ The meter is split into five modules.
      - one rail per cycle, telemetry product, 40-bit difference sum as two
        20-bit halves, shift, clamp and gain write
 
+The 16 x 16 multiplier and its operand flops sit in ``lm_pmeter`` and serve
+both ``lm_pmeter_vlaw`` (scale product) and ``lm_pmeter_cal`` (telemetry
+product).
+
 The voltage factor depends on the rail alone, so it is computed once per
 rail at the start of the pass rather than once per core. Rail ``r`` is
-written at the edge that ends ``T+6+r``, and its first core reaches the
-post stages no earlier than ``T+NUM_EVENTS+6+r``, so every factor is ready
-with at least ``NUM_EVENTS - 1`` cycles to spare and the pass is no longer.
+written at the edge that ends ``T+7+2r``, and its first core reaches the
+post stages no earlier than ``T+NUM_EVENTS+6+2r``, so every factor is ready
+with at least ``NUM_EVENTS - 2`` cycles to spare and the pass is no longer.
+The last factor is written by ``T+21`` and calibration starts after the
+post stages, so the two never use the shared multiplier in the same cycle
+(``a_shared_multiplier``).
 
 We copy the accumulators into the hold bank when a group finishes, because
 the next group's first product lands in them one cycle later. The bank drains
@@ -579,7 +587,9 @@ concurrent assertions:
 - every gain register stays within ``[0x2000, 0x7FFF]``;
 - the post stages read a rail's voltage factor only after the pass has
   written it (``a_vscale_before_use``), and the factors are written only
-  while the meter is busy.
+  while the meter is busy;
+- the voltage law and calibration never load the shared multiplier in the
+  same cycle (``a_shared_multiplier``).
 
 Results
 -------

@@ -121,6 +121,37 @@ module lm_pmeter
       .stream_energy    (stream_energy)
   );
 
+  // SHARED MULTIPLIER
+  // The voltage law multiplies in the first cycles of the pass and
+  // calibration after the post stages, so one 16 x 16 multiplier with its
+  // operand flops serves both.
+  localparam int unsigned MUL_W = 16;
+
+  logic               vlaw_mul_load;
+  logic [  MUL_W-1:0] vlaw_mul_left;
+  logic [  MUL_W-1:0] vlaw_mul_right;
+  logic               cal_mul_load;
+  logic [  MUL_W-1:0] cal_mul_left;
+  logic [  MUL_W-1:0] cal_mul_right;
+  logic [  MUL_W-1:0] mul_left_q;
+  logic [  MUL_W-1:0] mul_right_q;
+  logic [2*MUL_W-1:0] mul_product;
+
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_left_q  <= '0;
+      mul_right_q <= '0;
+    end else if (vlaw_mul_load) begin
+      mul_left_q  <= vlaw_mul_left;
+      mul_right_q <= vlaw_mul_right;
+    end else if (cal_mul_load) begin
+      mul_left_q  <= cal_mul_left;
+      mul_right_q <= cal_mul_right;
+    end
+  end
+
+  assign mul_product = (2 * MUL_W)'(mul_left_q) * (2 * MUL_W)'(mul_right_q);
+
   // VOLTAGE LAW
   logic [NUM_RAILS-1:0][VSCALE_W-1:0] vscale_q;
 
@@ -132,6 +163,10 @@ module lm_pmeter
       .vfseq_pmeter_vmean_q(vfseq_pmeter_vmean_q),
       .vlaw_slope          (regs_pmeter_cfg_q.vlaw_slope),
       .vlaw_vref           (regs_pmeter_cfg_q.vlaw_vref),
+      .mul_load            (vlaw_mul_load),
+      .mul_left            (vlaw_mul_left),
+      .mul_right           (vlaw_mul_right),
+      .mul_product         (mul_product),
       .vscale_q            (vscale_q)
   );
 
@@ -202,6 +237,10 @@ module lm_pmeter
       .volt_sample_q (volt_sample_q),
       .curr_sample_q (curr_sample_q),
       .stale_sample_q(stale_sample_q),
+      .mul_load      (cal_mul_load),
+      .mul_left      (cal_mul_left),
+      .mul_right     (cal_mul_right),
+      .mul_product   (mul_product),
       .gain_applied_q(gain_applied_q),
       .cal_done      (cal_done)
   );

@@ -15,6 +15,8 @@ bind lm_pmeter lm_pmeter_chk u_lm_pmeter_chk (
     .gain_q            (u_cal.gain_q),
     .vscale_write      (u_vlaw.tag5_q.valid),
     .vscale_rail       (u_vlaw.tag5_q.rail),
+    .vlaw_mul_load     (vlaw_mul_load),
+    .cal_mul_load      (cal_mul_load),
     .post_take         (u_post.tag1_q.valid),
     .post_rail         (u_post.tag1_q.rail)
 );

@@ -17,6 +17,10 @@ module lm_pmeter_cal
     input  logic [NUM_RAILS-1:0][  TEL_W-1:0] volt_sample_q,
     input  logic [NUM_RAILS-1:0][  TEL_W-1:0] curr_sample_q,
     input  logic [NUM_RAILS-1:0]              stale_sample_q,
+    output logic                              mul_load,
+    output logic [    TEL_W-1:0]              mul_left,
+    output logic [    TEL_W-1:0]              mul_right,
+    input  logic [  2*TEL_W-1:0]              mul_product,
     output logic [NUM_RAILS-1:0][ GAIN_W-1:0] gain_applied_q,
     output logic                              cal_done
 );
@@ -81,19 +85,21 @@ module lm_pmeter_cal
   end
 
   // STAGE 1 READ
+  // Voltage and current go to the operand flops of the 16 x 16 multiplier
+  // that the voltage law uses at the start of the pass.
   logic [NUM_RAILS-1:0][DIFF_W-1:0] diff_q;
   logic [NUM_RAILS-1:0]             taint_q;
 
   tag_t                             tag1_q;
-  logic [    TEL_W-1:0]             volt1_q;
-  logic [    TEL_W-1:0]             curr1_q;
   logic [  POWER_W-1:0]             power1_q;
+
+  assign mul_load  = walk_valid;
+  assign mul_left  = volt_sample_q[walk_rail];
+  assign mul_right = curr_sample_q[walk_rail];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag1_q   <= '0;
-      volt1_q  <= '0;
-      curr1_q  <= '0;
       power1_q <= '0;
     end else begin
       tag1_q.valid <= walk_valid && !flush;
@@ -101,8 +107,6 @@ module lm_pmeter_cal
         tag1_q.last  <= walk_last;
         tag1_q.rail  <= walk_rail;
         tag1_q.taint <= taint_q[walk_rail] || stale_sample_q[walk_rail];
-        volt1_q      <= volt_sample_q[walk_rail];
-        curr1_q      <= curr_sample_q[walk_rail];
         power1_q     <= rail_power_q[walk_rail];
       end
     end
@@ -121,7 +125,7 @@ module lm_pmeter_cal
     end else begin
       if (tag1_q.valid) begin
         tag2_q       <= tag1_q;
-        tel_power2_q <= TEL_POWER_W'((TEL_PROD_W'(volt1_q) * TEL_PROD_W'(curr1_q)) >> TEL_SHIFT);
+        tel_power2_q <= TEL_POWER_W'(mul_product >> TEL_SHIFT);
         power2_q     <= power1_q;
       end
       tag2_q.valid <= tag1_q.valid && !flush;

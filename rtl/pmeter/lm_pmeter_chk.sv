@@ -17,6 +17,8 @@ module lm_pmeter_chk
     input logic           [  NUM_RAILS-1:0][GAIN_W-1:0] gain_q,
     input logic                                         vscale_write,
     input logic           [ RAIL_IDX_W-1:0]             vscale_rail,
+    input logic                                         vlaw_mul_load,
+    input logic                                         cal_mul_load,
     input logic                                         post_take,
     input logic           [ RAIL_IDX_W-1:0]             post_rail
 );
@@ -98,6 +100,9 @@ module lm_pmeter_chk
   a_vscale_before_use :
   assert property (@(posedge clk) disable iff (!rst_n)
     post_take && !regs_units_tick_q |-> vscale_written_q[post_rail]);
+
+  a_shared_multiplier :
+  assert property (@(posedge clk) disable iff (!rst_n) !(vlaw_mul_load && cal_mul_load));
 
   a_vscale_inside_pass :
   assert property (@(posedge clk) disable iff (!rst_n) vscale_write |-> pmeter_regs_busy_q);

@@ -3,20 +3,24 @@
 module lm_pmeter_vlaw
   import lm_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   flush,
-    input  logic                                   read_start,
-    input  logic [NUM_RAILS-1:0][    VMODEL_W-1:0] vfseq_pmeter_vmean_q,
-    input  logic [NUM_RAILS-1:0][VLAW_SLOPE_W-1:0] vlaw_slope,
-    input  logic [NUM_RAILS-1:0][     VCODE_W-1:0] vlaw_vref,
-    output logic [NUM_RAILS-1:0][    VSCALE_W-1:0] vscale_q
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    flush,
+    input  logic                                    read_start,
+    input  logic [ NUM_RAILS-1:0][    VMODEL_W-1:0] vfseq_pmeter_vmean_q,
+    input  logic [ NUM_RAILS-1:0][VLAW_SLOPE_W-1:0] vlaw_slope,
+    input  logic [ NUM_RAILS-1:0][     VCODE_W-1:0] vlaw_vref,
+    output logic                                    mul_load,
+    output logic [  VSCALE_W-1:0]                   mul_left,
+    output logic [  VSCALE_W-1:0]                   mul_right,
+    input  logic [2*VSCALE_W-1:0]                   mul_product,
+    output logic [ NUM_RAILS-1:0][    VSCALE_W-1:0] vscale_q
 );
 
-  localparam int unsigned VSQ_W = 2 * VMODEL_W;
   localparam int unsigned VSQ_FRAC = 2 * VMODEL_FRAC;
-  localparam int unsigned DV_W = VMODEL_W + 1;
-  localparam int unsigned TERM_W = VLAW_SLOPE_W + DV_W;
+  localparam int unsigned MUL_W = VMODEL_W + 1;  // signed operands of the shared multiplier
+  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned TERM_W = VLAW_SLOPE_W + MUL_W;
   localparam int unsigned TERM_SHIFT = 5;  // 2^-20 to 2^-15
   localparam int unsigned LAW_W = 16;  // u1.15
   localparam int unsigned LAW_FRAC = 15;
@@ -32,44 +36,58 @@ module lm_pmeter_vlaw
   } tag_t;
 
   // RAIL WALK
+  // One rail every second cycle, so that the square and the slope product
+  // share one multiplier.
   logic                  walk_active_q;
   logic                  walk_active;
+  logic                  walk_second_q;
+  logic                  walk_issue;
   logic [RAIL_IDX_W-1:0] walk_rail_q;
   logic                  walk_last;
 
   // The tick that raises read_start in the next cycle has already cleared
   // the rail count.
   assign walk_active = read_start || walk_active_q;
+  assign walk_issue  = walk_active && !walk_second_q;
   assign walk_last   = walk_rail_q == RAIL_IDX_W'(NUM_RAILS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active_q <= 1'b0;
+      walk_second_q <= 1'b0;
       walk_rail_q   <= '0;
     end else if (flush) begin
       walk_active_q <= 1'b0;
+      walk_second_q <= 1'b0;
       walk_rail_q   <= '0;
+    end else if (walk_issue) begin
+      walk_active_q <= 1'b1;
+      walk_second_q <= 1'b1;
     end else if (walk_active) begin
       walk_active_q <= !walk_last;
+      walk_second_q <= 1'b0;
       walk_rail_q   <= walk_last ? '0 : walk_rail_q + 1'b1;
     end
   end
 
   // STAGE 1 OPERANDS
   tag_t                           tag1_q;
+  logic                           second1_q;
   logic        [    VMODEL_W-1:0] volt1_q;
   logic signed [VLAW_SLOPE_W-1:0] slope1_q;
   logic        [     VCODE_W-1:0] vref1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag1_q   <= '0;
-      volt1_q  <= '0;
-      slope1_q <= '0;
-      vref1_q  <= '0;
+      tag1_q    <= '0;
+      second1_q <= 1'b0;
+      volt1_q   <= '0;
+      slope1_q  <= '0;
+      vref1_q   <= '0;
     end else begin
-      tag1_q.valid <= walk_active && !flush;
-      if (walk_active) begin
+      tag1_q.valid <= walk_issue && !flush;
+      second1_q    <= tag1_q.valid && !flush;
+      if (walk_issue) begin
         tag1_q.rail <= walk_rail_q;
         volt1_q     <= vfseq_pmeter_vmean_q[walk_rail_q];
         slope1_q    <= $signed(vlaw_slope[walk_rail_q]);
@@ -78,33 +96,44 @@ module lm_pmeter_vlaw
     end
   end
 
-  // STAGE 2 SQUARE AND OFFSET
-  tag_t                           tag2_q;
-  logic        [    VSCALE_W-1:0] vsq2_q;
-  logic signed [        DV_W-1:0] dv2_q;
-  logic signed [VLAW_SLOPE_W-1:0] slope2_q;
+  // STAGE 2 MULTIPLIER OPERANDS
+  // The voltage twice in the first cycle, the slope and the offset in the
+  // second.
+  tag_t                    tag2_q;
+  logic                    second2_q;
+  logic signed [MUL_W-1:0] left2_q;
+  logic signed [MUL_W-1:0] right2_q;
+  logic signed [MUL_W-1:0] volt_operand;
+
+  assign volt_operand = $signed({1'b0, volt1_q});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag2_q   <= '0;
-      vsq2_q   <= '0;
-      dv2_q    <= '0;
-      slope2_q <= '0;
+      tag2_q    <= '0;
+      second2_q <= 1'b0;
+      left2_q   <= '0;
+      right2_q  <= '0;
     end else begin
       if (tag1_q.valid) begin
         tag2_q   <= tag1_q;
-        vsq2_q   <= VSCALE_W'((VSQ_W'(volt1_q) * VSQ_W'(volt1_q)) >> VSQ_FRAC);
-        dv2_q    <= $signed({1'b0, volt1_q}) - $signed({1'b0, vref1_q, VMODEL_FRAC'(0)});
-        slope2_q <= slope1_q;
+        left2_q  <= volt_operand;
+        right2_q <= volt_operand;
+      end else if (second1_q) begin
+        left2_q  <= MUL_W'(slope1_q);
+        right2_q <= volt_operand - $signed({1'b0, vref1_q, VMODEL_FRAC'(0)});
       end
       tag2_q.valid <= tag1_q.valid && !flush;
+      second2_q    <= tag2_q.valid && !flush;
     end
   end
 
-  // STAGE 3 SLOPE PRODUCT
+  // STAGE 3 SQUARE, THEN SLOPE PRODUCT
   tag_t                       tag3_q;
   logic        [VSCALE_W-1:0] vsq3_q;
   logic signed [  TERM_W-1:0] term3_q;
+  logic signed [  PROD_W-1:0] product;
+
+  assign product = PROD_W'(left2_q) * PROD_W'(right2_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,11 +142,13 @@ module lm_pmeter_vlaw
       term3_q <= '0;
     end else begin
       if (tag2_q.valid) begin
-        tag3_q  <= tag2_q;
-        vsq3_q  <= vsq2_q;
-        term3_q <= TERM_W'(slope2_q) * TERM_W'(dv2_q);
+        vsq3_q <= VSCALE_W'($unsigned(product >>> VSQ_FRAC));
       end
-      tag3_q.valid <= tag2_q.valid && !flush;
+      if (second2_q) begin
+        tag3_q  <= tag2_q;
+        term3_q <= TERM_W'(product);
+      end
+      tag3_q.valid <= second2_q && !flush;
     end
   end
 
@@ -130,20 +161,20 @@ module lm_pmeter_vlaw
   assign law_sum = LAW_ONE + LAW_SUM_W'(term3_q >>> TERM_SHIFT);
   assign law_clamped = (law_sum < 0) ? '0 : (law_sum > LAW_MAX) ? '1 : LAW_W'($unsigned(law_sum));
 
-  tag_t                tag4_q;
-  logic [VSCALE_W-1:0] vsq4_q;
-  logic [   LAW_W-1:0] law4_q;
+  // The square and the factor go to the operand flops of the 16 x 16
+  // multiplier that calibration uses at the end of the pass.
+  tag_t tag4_q;
+
+  assign mul_load  = tag3_q.valid;
+  assign mul_left  = vsq3_q;
+  assign mul_right = law_clamped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag4_q <= '0;
-      vsq4_q <= '0;
-      law4_q <= '0;
     end else begin
       if (tag3_q.valid) begin
         tag4_q <= tag3_q;
-        vsq4_q <= vsq3_q;
-        law4_q <= law_clamped;
       end
       tag4_q.valid <= tag3_q.valid && !flush;
     end
@@ -160,7 +191,7 @@ module lm_pmeter_vlaw
     end else begin
       if (tag4_q.valid) begin
         tag5_q    <= tag4_q;
-        scaled5_q <= SCALED_W'(vsq4_q) * SCALED_W'(law4_q);
+        scaled5_q <= mul_product;
       end
       tag5_q.valid <= tag4_q.valid && !flush;
     end

@@ -499,11 +499,7 @@ the second clock edge, after the flop has opened the gate.
 The thermal pass is a four-stage pipeline on one datapath (read, step with
 rounding, filter add, trip compare and write-back) that takes one core per
 cycle. The input flops, critical flags, fault flags and their outputs are on
-the ungated clock. Each core's critical flag takes one compare per cycle,
-against ``crit_clr`` while the flag is set and ``crit_set`` otherwise. That
-is the rule of Critical temperature because the apply checks keep
-``crit_clr`` at or below ``crit_set``, and ``lm_therm_chk`` asserts it while
-the unit is enabled.
+the ungated clock.
 
 The meter is split into five modules.
 
@@ -582,8 +578,6 @@ concurrent assertions:
   (``a_stream_spacing``);
 - the emergency level and force follow the critical flag and are zero while the
   thermal unit is disabled;
-- ``crit_clr`` is at or below ``crit_set`` while the thermal unit is enabled
-  (``a_crit_hysteresis``);
 - every gain register stays within ``[0x2000, 0x7FFF]``;
 - the post stages read a rail's voltage factor only after the pass has
   written it (``a_vscale_before_use``), and the factors are written only

@@ -153,8 +153,8 @@ module lm_pmeter_vlaw
   end
 
   // STAGE 4 LAW FACTOR
-  // The factor is clamped to [0, 2 - 2^-15], which no slope in range reaches
-  // inside the operating voltages.
+  // The factor is clamped to [0, 2 - 2^-15]. Only slopes far above those of
+  // bring-up reach the clamp inside the operating voltages.
   logic signed [LAW_SUM_W-1:0] law_sum;
   logic        [    LAW_W-1:0] law_clamped;
 

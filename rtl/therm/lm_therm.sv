@@ -109,13 +109,11 @@ module lm_therm
     end
   end
 
-  // Each core compares once, against the clear point while its flag is set
-  // and the set point otherwise. The apply checks keep crit_clr at or below
-  // crit_set, where this is the set, clear and hold rule.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      crit_d[c] = enable && code_in_q[c] >= (crit_q[c] ? regs_therm_cfg_q.crit_clr
-          : regs_therm_cfg_q.crit_set);
+      crit_d[c] = enable
+          && (code_in_q[c] >= regs_therm_cfg_q.crit_set
+          || (crit_q[c] && code_in_q[c] >= regs_therm_cfg_q.crit_clr));
       fault_d[c] = enable && (fault_set[c] || (fault_q[c] && !regs_therm_cmd_q.fault_clr[c]));
     end
   end

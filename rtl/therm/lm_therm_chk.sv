@@ -38,10 +38,6 @@ module lm_therm_chk
   a_busy_after_tick :
   assert property (@(posedge clk) disable iff (!rst_n) regs_units_tick_q |=> therm_regs_busy_q);
 
-  // The one-compare critical flag relies on the hysteresis apply check.
-  a_crit_hysteresis :
-  assert property (@(posedge clk) disable iff (!rst_n) enable |-> crit_clr <= crit_set);
-
   a_overrun_holds_pub :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_units_tick_q && therm_regs_busy_q |=> $stable(

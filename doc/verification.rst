@@ -376,7 +376,7 @@ Every target run, short and full, is compared with the reference model in
 every cycle (``--model``), and a mismatch fails the run like a missed figure.
 The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
 time without it and 100 to 118 s with it on a loaded machine. With the model
-the full runs took 9 s (``make latency``), 371 s (``make capping``), 324 s
+the full runs took 9 s (``make latency``), 371 s (``make capping``), 258 s
 (``make metering``, with the voltage-law bring-up), 209 s (``make limits``)
 and 245 s (``make windup``) of CPU time. Every one of them agreed with the
 model except ``make windup``, which reports one open mismatch that starts in

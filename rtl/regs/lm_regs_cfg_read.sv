@@ -23,6 +23,7 @@ module lm_regs_cfg_read
   logic                in_sns_off;
   logic                in_sns_rail;
   logic                in_pm_gain;
+  logic                in_pm_vlaw;
   logic                in_pm_coef;
   logic                in_pm_leak;
   logic                in_lim_curr;
@@ -39,6 +40,7 @@ module lm_regs_cfg_read
   lm_data_t            sns_off_word    [2] [ 2];
   lm_data_t            sns_rail_word   [2] [ 8];
   lm_data_t            pm_gain_word    [2] [ 8];
+  lm_data_t            pm_vlaw_word    [2] [ 8];
   lm_data_t            lim_curr_word   [2] [ 8];
   lm_data_t            vf_guard_word   [2] [ 8];
   lm_data_t            pm_coef_word    [2] [16];
@@ -70,6 +72,7 @@ module lm_regs_cfg_read
   assign in_sns_off    = aligned && addr[ADDR_W-1:3] == ADDR_SNS_OFF[ADDR_W-1:3];
   assign in_sns_rail   = aligned && addr[ADDR_W-1:5] == ADDR_SNS_RAIL[ADDR_W-1:5];
   assign in_pm_gain    = aligned && addr[ADDR_W-1:5] == ADDR_PM_GAIN_INIT[ADDR_W-1:5];
+  assign in_pm_vlaw    = aligned && addr[ADDR_W-1:5] == ADDR_PM_VLAW[ADDR_W-1:5];
   assign in_pm_coef    = aligned && addr[ADDR_W-1:6] == ADDR_PM_COEF[ADDR_W-1:6];
   assign in_pm_leak    = aligned && addr[ADDR_W-1:8] == ADDR_PM_LEAK[ADDR_W-1:8];
   assign in_lim_curr   = aligned && addr[ADDR_W-1:5] == ADDR_LIM_CURR_LIMIT[ADDR_W-1:5];
@@ -110,6 +113,9 @@ module lm_regs_cfg_read
           4'd0, view[v].snsif.ir_gain[r], 6'd0, view[v].snsif.k_gain[r]
         };
         assign pm_gain_word[v][r] = {16'd0, view[v].pmeter.gain_init[r]};
+        assign pm_vlaw_word[v][r] = {
+          8'd0, view[v].pmeter.vlaw_vref[r], 4'd0, view[v].pmeter.vlaw_slope[r]
+        };
         assign lim_curr_word[v][r] = {16'd0, view[v].limit.curr_limit[r]};
         assign vf_guard_word[v][r] = {24'd0, view[v].vfseq.guardband[r]};
         for (genvar p = 0; p < VF_POINTS; p++) begin : g_point
@@ -120,6 +126,7 @@ module lm_regs_cfg_read
       end else begin : g_unused
         assign sns_rail_word[v][r] = '0;
         assign pm_gain_word[v][r]  = '0;
+        assign pm_vlaw_word[v][r]  = '0;
         assign lim_curr_word[v][r] = '0;
         assign vf_guard_word[v][r] = '0;
         for (genvar p = 0; p < VF_POINTS; p++) begin : g_point
@@ -170,6 +177,7 @@ module lm_regs_cfg_read
       for (int unsigned r = 0; r < 8; r++) begin
         array_data[v] |= sns_rail_word[v][r] & {DATA_W{in_sns_rail && rail_sel[r]}};
         array_data[v] |= pm_gain_word[v][r] & {DATA_W{in_pm_gain && rail_sel[r]}};
+        array_data[v] |= pm_vlaw_word[v][r] & {DATA_W{in_pm_vlaw && rail_sel[r]}};
         array_data[v] |= lim_curr_word[v][r] & {DATA_W{in_lim_curr && rail_sel[r]}};
         array_data[v] |= vf_guard_word[v][r] & {DATA_W{in_vf_guard && rail_sel[r]}};
         for (int unsigned p = 0; p < 32; p++) begin
@@ -307,6 +315,9 @@ module lm_regs_cfg_read
             cfg_read_hit = 1'b1;
           end
           if (in_pm_gain && rail_valid) begin
+            cfg_read_hit = 1'b1;
+          end
+          if (in_pm_vlaw && rail_valid) begin
             cfg_read_hit = 1'b1;
           end
           if (in_lim_curr && rail_valid) begin

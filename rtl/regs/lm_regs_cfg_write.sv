@@ -328,6 +328,27 @@ module lm_regs_cfg_write
     end
   end
 
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_pm_vlaw
+    logic element_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (word_clk.pm_vlaw),
+        .en       (cfg_write_reload || int'(rail_index) == r),
+        .test_mode(test_mode),
+        .clk_gated(element_clk)
+    );
+
+    always_ff @(posedge element_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.pmeter.vlaw_slope[r] <= RESET.pmeter.vlaw_slope[r];
+        shadow_q.pmeter.vlaw_vref[r]  <= RESET.pmeter.vlaw_vref[r];
+      end else begin
+        shadow_q.pmeter.vlaw_slope[r] <= load.pmeter.vlaw_slope[r];
+        shadow_q.pmeter.vlaw_vref[r]  <= load.pmeter.vlaw_vref[r];
+      end
+    end
+  end
+
   // LIMIT LOOPS
   always_ff @(posedge word_clk.lim_sust_limit or negedge rst_n) begin
     if (!rst_n) begin

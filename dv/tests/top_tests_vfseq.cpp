@@ -231,7 +231,9 @@ int sweep(const TestArgs& args) {
   env.cfg.sust_limit = 0xFFFFFF;
   env.cfg.burst_limit = 0xFFFFFF;
   if (!env.bring_up(env.cfg.ctrl)) return env.finish();
+  // The plant keeps a pointer to its workload, so both live to the end.
   Workload workload;
+  Workload heavy;
   if (env.load_workload("compute", workload)) env.plant->set_workload(&workload);
 
   env.set_requests(std::vector<uint32_t>(kNumCores, 120));
@@ -254,7 +256,6 @@ int sweep(const TestArgs& args) {
   // Only the full sweep runs it, because that sweep runs without the reference
   // model, which reports sequencer mismatches on long full-load vector runs.
   if (args.full) {
-    Workload heavy;
     if (env.load_workload("vector", heavy)) env.plant->set_workload(&heavy);
     env.cfg.pkg_max = 0xFFFF;
     env.write(LM_LIM_PKG, (env.cfg.aw_margin & 0xFFFF) | (env.cfg.pkg_max << 16));

@@ -8,6 +8,21 @@ its ports only, with a plant around it and the transaction-level reference
 model beside it. Every simulation runs with assertions on, random initial
 state (``--x-initial unique``, ``+verilator+rand+reset+2``) and fixed seeds.
 
+The harness gives the synchronized reset a falling edge at time zero, before
+the first check. Driving ``rst_n`` from high to low is not enough, because the
+two flops of the reset synchronizer start at random values too. When the
+second one starts low, the block reset is low from time zero with no falling
+edge, and every asynchronous-reset flop of the units keeps its random value
+until the first clock edge. The harness therefore holds ``test_mode`` high
+for the two evaluations at time zero, so that the block reset follows
+``rst_n`` through the bypass and falls with it, and drops ``test_mode``
+before any clock edge. The unit testbenches drive the units' reset directly
+and see its edge. ``top_reset_start`` checks the result at the ports with
+random flop values on eight seeds: every request and grant is low, and
+``apb_pready`` too, from time zero through the reset and the first cycles
+after the release, and the reference model compares every output from the
+first edge on.
+
 Bound checkers
 --------------
 
@@ -270,8 +285,9 @@ Tests
        bring-up, the need handshake with the sensor intake, increase spacing
        and step, the boot and fail-safe floors, guardband offset steps
    * - top level
-     - ``top_*`` (16 tests)
-     - register smoke, reset in traffic, reset protection, latency, vote,
+     - ``top_*`` (17 tests)
+     - register smoke, reset in traffic, reset protection, reset from random
+       flop values on eight seeds (``top_reset_start``), latency, vote,
        sensor faults with ``SNS_BAD`` enabled, commanded step, droop during a
        frequency change, shadow write at the tick, missing acknowledges,
        reset with rails below the boot code, the edge interrupts
@@ -1097,14 +1113,16 @@ low in mission mode and tied low in every testbench. Exclusions are listed in
 that must still be on the first line, and the reason. An exclusion removes
 every line and branch point on its lines.
 
-In the coverage builds the six ``top_didt_*`` tests fail. The wake checker of
-the harness sees ``lm_core_wake_gnt`` high at cycle 0, before the first reset
-edge, with the grant flops still at their random initial values. The same
-tests pass in ``make test`` with the same seed and flags, so only the
-coverage options differ. We have not found the cause. The asynchronous reset
-would clear the grants at the falling edge of ``rst_n`` in the harness's first
-cycle, so either that edge is not seen in the coverage build or the checker
-samples the ports before it.
+In the coverage builds the six ``top_didt_*`` tests failed with
+``lm_core_wake_gnt`` high at cycle 0. The cause was the reset at time zero
+described at the start of this document. With ``+verilator+rand+reset+2``
+the second synchronizer flop started low in the coverage builds and high in
+the test builds, because the coverage counters change the sequence of random
+initial values. The block reset then had no falling edge, the grant flops of
+``lm_didt`` kept their random values until the first clock edge, and the
+wake checker, which checks the grants from the first cycle of reset, saw
+them. The harness now resets every flop before the first check in every
+build. The RTL was not at fault.
 
 Cover points
 ~~~~~~~~~~~~

@@ -119,13 +119,21 @@ Harness::Harness(int argc, char** argv)
   context_->fatalOnError(false);
   context_->errorLimit(1 << 30);
   top_.reset(new Vlm_top(context_.get(), "lm_top"));
-  // Start with reset released and then assert it, so the asynchronous reset
-  // sees a falling edge over the random initial state.
+  // Give the synchronized reset a falling edge before the first check.
+  // Driving rst_n from high to low is not enough, because the synchronizer
+  // flops start at random values and may already hold the block reset low,
+  // and then the units' flops keep their random values until the first
+  // clock edge. test_mode passes rst_n straight through for these two
+  // evaluations and is low again before any clock edge.
   inputs_.rst_n = true;
+  inputs_.test_mode = true;
   top_->clk = 0;
   apply_inputs();
   top_->eval();
   inputs_.rst_n = false;
+  apply_inputs();
+  top_->eval();
+  inputs_.test_mode = false;
   apply_inputs();
   top_->eval();
   sample_outputs();

@@ -110,18 +110,16 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   check.cycle = cycles;
   check.stamp = stamp;
 
-  // Reset and its two-flop synchronized release. Before the first clock
-  // edge the flops hold their initial state, because a reset that is low
-  // from time zero has no falling edge.
+  // Reset and its two-flop synchronized release. The outputs are checked
+  // from the first edge, because the harness resets every flop before it.
   if (!in.rst_n) {
     in_reset = true;
     sync_count = 0;
     cycles = 0;
     reset_all();
-    if (edges_seen++ > 0) check_outputs(in, out);
+    check_outputs(in, out);
     return;
   }
-  edges_seen++;
   if (in_reset) {
     check_outputs(in, out);
     if (++sync_count >= 2 || in.test_mode) {

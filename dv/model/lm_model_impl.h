@@ -600,7 +600,6 @@ class model_impl {
   safe_model safe;
 
   bool in_reset = true;
-  uint64_t edges_seen = 0;
   int sync_count = 0;
   uint64_t cycles = 0;
   uint64_t stamp = 0;

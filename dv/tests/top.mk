@@ -30,6 +30,15 @@ TESTS += $(TOP_TESTS) top_sweep_min top_sweep_max
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(BUILD)/results/%.res: $(BUILD)/top/default/lm_top_tb
 	$(call run_test,$*,$(call top_run,default,$(patsubst top_%,%,$*),--model))
 
+# Reset from random flop values, on eight seeds of the initial values
+RESET_START_SEEDS := 1 2 3 4 5 6 7 8
+TESTS += top_reset_start
+
+$(BUILD)/results/top_reset_start.res: $(BUILD)/top/default/lm_top_tb
+	$(call run_test,top_reset_start,set -e; for s in $(RESET_START_SEEDS); do \
+	  $(BUILD)/top/default/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$$s --seed $$s \
+	  --cases dv/tests/cases --test reset_start --model; done)
+
 $(BUILD)/results/top_sweep_min.res: $(BUILD)/top/min/lm_top_tb
 	$(call run_test,top_sweep_min,$(call top_run,min,sweep,--model))
 

@@ -149,6 +149,67 @@ int reset_traffic(const TestArgs& args) {
   return env.finish();
 }
 
+// RESET FROM RANDOM FLOP VALUES
+// The binary runs with random initial flop values. Every request and grant
+// must be low from time zero, before any clock edge, and through the reset
+// and the two cycles of the synchronized release. The reference model checks
+// every other output from the first cycle after the release.
+int reset_start(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+
+  auto quiet = [&](const char* when) {
+    const TopOutputs& out = h.out();
+    bool low = !out.apb_pready && !out.apb_pslverr && !out.lm_irq;
+    for (unsigned r = 0; r < kNumRails; ++r) low = low && !out.lm_vr_req[r];
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      low = low && !out.lm_clk_req[c] && !out.lm_core_wake_gnt[c];
+    }
+    h.check(low, "%s: every request and grant low, apb_pready low (cycle %llu)", when,
+            static_cast<unsigned long long>(h.cycle()));
+    bool prot = true;
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      prot = prot && out.lm_core_stretch[c] && out.lm_core_throttle[c] == 7;
+    }
+    h.check(prot, "%s: stretch 1 and throttle 7 (cycle %llu)", when,
+            static_cast<unsigned long long>(h.cycle()));
+  };
+
+  // Time zero, before the first edge
+  h.check(!h.in().rst_n, "reset held from time zero");
+  quiet("time zero");
+
+  // Reset held, with wake requests and acknowledges high at every port
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    h.in().core_lm_wake_req[c] = (1u << kNumWake) - 1;
+    h.in().clk_lm_ack[c] = 1;
+  }
+  for (unsigned r = 0; r < kNumRails; ++r) h.in().vr_lm_ack[r] = 1;
+  for (unsigned n = 0; n < 4; ++n) {
+    h.step();
+    quiet("in reset");
+  }
+
+  // Release with the inputs idle, and the two cycles of the synchronizer
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    h.in().core_lm_wake_req[c] = 0;
+    h.in().clk_lm_ack[c] = 0;
+  }
+  for (unsigned r = 0; r < kNumRails; ++r) h.in().vr_lm_ack[r] = 0;
+  h.set_reset(false);
+  quiet("released");
+  for (unsigned n = 0; n < 3; ++n) {
+    h.step();
+    quiet("first cycles after the release");
+  }
+
+  // The block then answers a read
+  bool error = false;
+  h.check(h.apb_read(LM_ID, &error) == 0x4C4D0001u && !error, "ID reads after the release");
+  h.step(16);
+  return env.finish();
+}
+
 // RESET PROTECTION
 int reset_protect(const TestArgs& args) {
   TopEnv env(args);
@@ -280,6 +341,7 @@ int shadow_tick(const TestArgs& args) {
 RegisterTest register_regs_smoke("regs_smoke", regs_smoke);
 RegisterTest register_reset_traffic("reset_traffic", reset_traffic);
 RegisterTest register_reset_protect("reset_protect", reset_protect);
+RegisterTest register_reset_start("reset_start", reset_start);
 RegisterTest register_shadow_tick("shadow_tick", shadow_tick);
 
 }  // namespace

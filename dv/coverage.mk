@@ -1,13 +1,17 @@
 # COVERAGE
 # make coverage runs the test list of make test on coverage builds of the
 # same testbenches, under $(COV_BUILD), then merges the data and reports line,
-# branch and cover-point figures against COV_TARGET. The test rules are the
-# ones make test uses. The sub-make only changes the build folder, adds the
-# coverage options and the coverage writer to every Verilator call, and gives
-# each test its own data file.
+# branch and cover-point figures per unit against COV_TARGET. The test rules
+# are the ones make test uses. The sub-make only changes the build folder,
+# adds the coverage options and the coverage writer to every Verilator call,
+# and gives each test its own data file, so the runs spread over COV_JOBS
+# parallel jobs and verilator_coverage merges their files at the end. As in
+# make test, the lm_top binaries are built in a first pass and the long runs
+# start first. The report fails the target when a test failed that is not
+# known to fail, or when a test left no result or no data file.
 
 COV_BUILD ?= $(BUILD)/cov
-COV_JOBS ?= 2
+COV_JOBS ?= 8
 COV_TARGET ?= 90
 COV_WAIVERS := dv/coverage_waivers.txt
 
@@ -23,9 +27,9 @@ COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user \
 coverage:
 	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/data $(COV_BUILD)/logs
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(COV_JOBS) BUILD=$(COV_BUILD) LM_COVERAGE_RUN=1 \
+	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) LM_COVERAGE_RUN=1 JOBS=$(COV_JOBS) \
 	  VERILATOR="$(COV_VERILATOR)" coverage-tests; \
-	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s"
+	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s on $(COV_JOBS) jobs"
 	@$(MAKE) --no-print-directory coverage-report
 
 coverage-report:
@@ -35,11 +39,11 @@ coverage-report:
 
 ifdef LM_COVERAGE_RUN
 
-# The lm_top builds go first, as in make test. The list is made here,
-# because the Makefile sets TOP_FIRST after this file is read.
-COV_TOP_FIRST := $(filter $(BUILD)/results/top_% $(BUILD)/results/model_%,$(RESULTS))
-
-coverage-tests: $(COV_TOP_FIRST) $(filter-out $(COV_TOP_FIRST),$(RESULTS))
+# The two passes of make test. The lists are expanded in the recipe,
+# because the Makefile sets them after this file is read.
+coverage-tests:
+	$(if $(strip $(TOP_BINARIES)),@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_BINARIES) || true)
+	$(if $(strip $(TEST_ORDER)),@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER) || true)
 
 # The run_test of make test with the data file of the test in the environment
 define run_test

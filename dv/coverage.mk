@@ -28,7 +28,7 @@ coverage:
 	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/data $(COV_BUILD)/logs
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) LM_COVERAGE_RUN=1 JOBS=$(COV_JOBS) \
-	  VERILATOR="$(COV_VERILATOR)" coverage-tests; \
+	  VL_OPT_SLOW=-O0 VERILATOR="$(COV_VERILATOR)" coverage-tests; \
 	echo "coverage: builds and runs took $$(( $$(date +%s) - start )) s on $(COV_JOBS) jobs"
 	@$(MAKE) --no-print-directory coverage-report
 

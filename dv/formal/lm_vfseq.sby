@@ -1,13 +1,28 @@
+[tasks]
+bmc
+legal
+prove
+
 [options]
-mode bmc
-depth 24
+bmc: mode bmc
+bmc: depth 24
+legal: mode bmc
+legal: depth 40
+prove: mode prove
+prove: depth 12
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+legal: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 
 [script]
-read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 -G RESET_TABLE=1 -G TIMEOUT_MAX=3 --top lm_vfseq_formal lm_pkg.sv lm_first_set.sv lm_vfseq_need.sv lm_vfseq_fmax.sv lm_vfseq_max.sv lm_vfseq_hs.sv lm_vfseq_vmodel.sv lm_vfseq_core.sv lm_vfseq_stagger.sv lm_vfseq_plan.sv lm_vfseq_rail.sv lm_vfseq.sv lm_vfseq_formal.sv
+bmc: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 -G RESET_TABLE=1 -G TIMEOUT_MAX=3 --top lm_vfseq_formal lm_pkg.sv lm_first_set.sv lm_vfseq_need.sv lm_vfseq_fmax.sv lm_vfseq_max.sv lm_vfseq_hs.sv lm_vfseq_vmodel.sv lm_vfseq_core.sv lm_vfseq_stagger.sv lm_vfseq_plan.sv lm_vfseq_rail.sv lm_vfseq.sv lm_vfseq_formal_lemmas.sv lm_vfseq_formal.sv
+legal: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 -G FROM_RESET=0 --top lm_vfseq_formal lm_pkg.sv lm_first_set.sv lm_vfseq_need.sv lm_vfseq_fmax.sv lm_vfseq_max.sv lm_vfseq_hs.sv lm_vfseq_vmodel.sv lm_vfseq_core.sv lm_vfseq_stagger.sv lm_vfseq_plan.sv lm_vfseq_rail.sv lm_vfseq.sv lm_vfseq_formal_lemmas.sv lm_vfseq_formal.sv
+prove: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 --top lm_vfseq_formal lm_pkg.sv lm_first_set.sv lm_vfseq_need.sv lm_vfseq_fmax.sv lm_vfseq_max.sv lm_vfseq_hs.sv lm_vfseq_vmodel.sv lm_vfseq_core.sv lm_vfseq_stagger.sv lm_vfseq_plan.sv lm_vfseq_rail.sv lm_vfseq.sv lm_vfseq_formal_lemmas.sv lm_vfseq_formal.sv
 prep -top lm_vfseq_formal
+bmc: chformal -assert -remove c:*l_*
+legal: chformal -assert -remove c:*l_*
 
 [files]
 ../../rtl/common/lm_pkg.sv
@@ -22,4 +37,5 @@ prep -top lm_vfseq_formal
 ../../rtl/vfseq/lm_vfseq_plan.sv
 ../../rtl/vfseq/lm_vfseq_rail.sv
 ../../rtl/vfseq/lm_vfseq.sv
+lm_vfseq_formal_lemmas.sv
 lm_vfseq_formal.sv

@@ -1,8 +1,9 @@
-// Formal wrapper of the V-F sequencer with the safe-voltage invariant as one expression per core.
+// Formal wrapper of the V-F sequencer with the safe-voltage invariant stated on its ports.
 
 module lm_vfseq_formal
   import lm_pkg::*;
 #(
+    parameter bit          FROM_RESET  = 1'b1,
     parameter bit          RESET_TABLE = 1'b0,
     parameter int unsigned TIMEOUT_MAX = 65535
 ) (
@@ -27,8 +28,9 @@ module lm_vfseq_formal
   localparam int unsigned SUM_W = VCODE_W + 2;
 
   // RESET
-  // The solver may start from any state, so reset is held in the first cycle
-  // and never again. This is the one initial value of the wrapper.
+  // From reset, reset is held in the first cycle and never again. Without
+  // it, the first state is any state that passes the lemmas of the lemma
+  // file, and reset is never applied.
   logic rst_n;
   logic started_q = 1'b0;
 
@@ -36,11 +38,13 @@ module lm_vfseq_formal
     started_q <= 1'b1;
   end
 
-  assign rst_n = started_q;
+  assign rst_n = FROM_RESET ? started_q : 1'b1;
 
   // CONFIGURATION
-  // Configuration and fuses are constant and pass the apply checks of the
-  // sequencer. Acknowledges, ticks, targets, forces, droop and need are free.
+  // Configuration and fuses are constant and pass the apply checks. The
+  // tables, the guardband, the code range, the timeouts and the fused
+  // offsets are otherwise free. Targets, forces, the adaptive offset, ticks,
+  // droop, need and the acknowledge timing are free in every cycle.
   lm_vfseq_cfg_t                               cfg_q;
   lm_safe_cfg_t                                safe_cfg_q;
   lm_ctrl_cfg_t                                ctrl_q;
@@ -66,8 +70,8 @@ module lm_vfseq_formal
     end
   end
 
-  // The bounded proof can fix the tables at their reset values and shorten
-  // the timeouts with the parameters above, to reach deeper.
+  // The short bounded run may fix the tables at their reset values and
+  // shorten the timeouts with the parameters above, to reach deeper.
   always_comb begin
     assume (table_legal);
     assume (int'(regs_vfseq_cfg_q.vr_timeout) <= TIMEOUT_MAX
@@ -140,55 +144,186 @@ module lm_vfseq_formal
       .vfseq_units_evt_q       (vfseq_units_evt_q)
   );
 
-  // RAIL 0 STATE
-  logic [     VF_POINTS-1:0][RATIO_W-1:0] use_ratio;
-  logic [     VF_POINTS-1:0][VCODE_W-1:0] use_vcode;
-  logic [      OFFSET_W-1:0]              use_offset;
-  logic                                   volt_known;
-  logic [       VCODE_W-1:0]              vcode_ack;
-  logic [CORES_PER_RAIL-1:0]              core_known;
-  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_ratio;
+  // REGULATOR AGENTS
+  // An acknowledge is a one-cycle pulse, at most one per transfer, from the
+  // cycle after the request rises on. The agent's code is known from its
+  // first acknowledge, and a request in flight counts at the lower of the
+  // two codes.
+  logic [NUM_RAILS-1:0]              vr_req_q;
+  logic [NUM_RAILS-1:0]              vr_acked_q;
+  logic [NUM_RAILS-1:0]              volt_known_q;
+  logic [NUM_RAILS-1:0][VCODE_W-1:0] vcode_ack_q;
+  logic [NUM_RAILS-1:0][VCODE_W-1:0] safe_vcode;
 
-  assign use_ratio  = u_vfseq.gen_rail[0].u_rail.use_ratio_q;
-  assign use_vcode  = u_vfseq.gen_rail[0].u_rail.u_plan.use_vcode_q;
-  assign use_offset = u_vfseq.gen_rail[0].u_rail.u_plan.use_offset_q;
-  assign volt_known = u_vfseq.gen_rail[0].u_rail.volt_known_q;
-  assign vcode_ack  = u_vfseq.gen_rail[0].u_rail.vcode_ack_q;
-  assign core_known = u_vfseq.gen_rail[0].u_rail.core_known_q;
-  assign core_ratio = u_vfseq.gen_rail[0].u_rail.core_ratio_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vr_req_q     <= '0;
+      vr_acked_q   <= '0;
+      volt_known_q <= '0;
+      vcode_ack_q  <= '0;
+    end else begin
+      vr_req_q <= lm_vr_req;
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        vr_acked_q[r] <= lm_vr_req[r] && (vr_acked_q[r] || vr_lm_ack[r]);
+        if (vr_lm_ack[r]) begin
+          volt_known_q[r] <= 1'b1;
+          vcode_ack_q[r]  <= lm_vr_code[r];
+        end
+      end
+    end
+  end
 
-  // SAFE VOLTAGE AND ITS FMAX
-  // The lower of the acknowledged code and a decrease in flight, and the
-  // highest table ratio whose code with the offset lies at or below it.
-  logic [VCODE_W-1:0] safe_vcode;
-  logic [RATIO_W-1:0] safe_fmax;
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      assume (!vr_lm_ack[r] || (lm_vr_req[r] && vr_req_q[r] && !vr_acked_q[r]));
+      safe_vcode[r] = (lm_vr_req[r] && (lm_vr_code[r] < vcode_ack_q[r])) ? lm_vr_code[r] : vcode_ack_q[r];
+    end
+  end
 
-  assign safe_vcode = (lm_vr_req[0] && (lm_vr_code[0] < vcode_ack)) ? lm_vr_code[0] : vcode_ack;
+  // CLOCK-GENERATOR AGENTS
+  // The same protocol, and a core changing ratio runs at no more than the
+  // larger of its old and new ratios.
+  logic [NUM_CORES-1:0]              clk_req_q;
+  logic [NUM_CORES-1:0]              clk_acked_q;
+  logic [NUM_CORES-1:0]              core_known_q;
+  logic [NUM_CORES-1:0][RATIO_W-1:0] core_ratio_q;
+  logic [NUM_CORES-1:0][RATIO_W-1:0] exposure;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_req_q    <= '0;
+      clk_acked_q  <= '0;
+      core_known_q <= '0;
+      core_ratio_q <= '0;
+    end else begin
+      clk_req_q <= lm_clk_req;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        clk_acked_q[c] <= lm_clk_req[c] && (clk_acked_q[c] || clk_lm_ack[c]);
+        if (clk_lm_ack[c]) begin
+          core_known_q[c] <= 1'b1;
+          core_ratio_q[c] <= lm_clk_ratio[c];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      assume (!clk_lm_ack[c] || (lm_clk_req[c] && clk_req_q[c] && !clk_acked_q[c]));
+      exposure[c] = (lm_clk_req[c] && (lm_clk_ratio[c] > core_ratio_q[c])) ? lm_clk_ratio[c] : core_ratio_q[c];
+    end
+  end
+
+  // FMAX OF THE SAFE VOLTAGE
+  // The highest ratio of the committed table whose code with the fused
+  // offset is at or below the safe voltage, 0 when no point is.
+  logic [NUM_RAILS-1:0][RATIO_W-1:0] safe_fmax;
 
   always_comb begin
     logic signed [  SUM_W-1:0] sum;
     logic        [VCODE_W-1:0] need;
-    safe_fmax = '0;
-    for (int unsigned p = 0; p < VF_POINTS; p++) begin
-      sum  = $signed({2'b00, use_vcode[p]}) + SUM_W'($signed(use_offset));
-      need = (sum < 0) ? '0 : ((sum > 255) ? '1 : sum[VCODE_W-1:0]);
-      if (need <= safe_vcode) begin
-        safe_fmax = use_ratio[p];
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      safe_fmax[r] = '0;
+      for (int unsigned p = 0; p < VF_POINTS; p++) begin
+        sum  = $signed({2'b00, regs_vfseq_cfg_q.vf_vcode[r][p]}) + SUM_W'($signed(fuse_lm_vf_offset[r]));
+        need = (sum < 0) ? '0 : ((sum > 255) ? '1 : sum[VCODE_W-1:0]);
+        if (need <= safe_vcode[r]) begin
+          safe_fmax[r] = regs_vfseq_cfg_q.vf_ratio[r][p];
+        end
       end
     end
   end
 
-  // PROPERTIES
-  for (genvar c = 0; c < CORES_PER_RAIL; c++) begin : gen_core
-    logic [RATIO_W-1:0] exposure;
+  // INVARIANT
+  // The second form also covers a request in flight to a core whose ratio
+  // is not known yet, which induction needs.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
+    localparam int unsigned RAIL = c / CORES_PER_RAIL;
 
-    assign exposure = (lm_clk_req[c] && lm_clk_ratio[c] > core_ratio[c]) ? lm_clk_ratio[c] : core_ratio[c];
+    logic invariant;
+    logic invariant_open;
+
+    assign invariant = !(volt_known_q[RAIL] && core_known_q[c]) || exposure[c] <= safe_fmax[RAIL];
+    assign invariant_open = !(volt_known_q[RAIL] && lm_clk_req[c]) || lm_clk_ratio[c] <= safe_fmax[RAIL];
 
     always_comb begin
-      if (rst_n) begin
-        a_invariant : assert (!(volt_known && core_known[c]) || exposure <= safe_fmax);
+      if (!FROM_RESET && !started_q) begin
+        assume (invariant && invariant_open);
+      end else if (rst_n) begin
+        a_invariant : assert (invariant);
+        a_invariant_open : assert (invariant_open);
       end
     end
   end
+
+  // LEMMAS
+  // The lemma file holds every reference to the internals of the design, so
+  // it is the one file to redo when the internals change.
+  localparam int unsigned CPR = CORES_PER_RAIL;
+
+  logic [CPR-1:0][1:0] clk_hs_state_q;
+  logic [CPR-1:0]      clk_hs_ack_q;
+  logic [CPR-1:0]      clk_hs_req_seen_q;
+  logic [CPR-1:0]      clk_recover_q;
+  logic [CPR-1:0]      clk_fault_q;
+
+  for (genvar c = 0; c < CPR; c++) begin : gen_lemma_core
+    assign clk_hs_state_q[c]    = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.u_hs.state_q;
+    assign clk_hs_ack_q[c]      = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.u_hs.ack_q;
+    assign clk_hs_req_seen_q[c] = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.u_hs.req_seen_q;
+    assign clk_recover_q[c]     = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.recover_q;
+    assign clk_fault_q[c]       = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.core_fault_q;
+  end
+
+  lm_vfseq_formal_lemmas #(
+      .FROM_RESET(FROM_RESET)
+  ) u_lemmas (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .started_q        (started_q),
+      .vr_req_q         (vr_req_q[0]),
+      .vr_acked_q       (vr_acked_q[0]),
+      .volt_known_q     (volt_known_q[0]),
+      .vcode_ack_q      (vcode_ack_q[0]),
+      .clk_req_q        (clk_req_q[CPR-1:0]),
+      .clk_acked_q      (clk_acked_q[CPR-1:0]),
+      .core_known_q     (core_known_q[CPR-1:0]),
+      .core_ratio_q     (core_ratio_q[CPR-1:0]),
+      .lm_vr_req        (lm_vr_req[0]),
+      .lm_vr_code       (lm_vr_code[0]),
+      .lm_clk_req       (lm_clk_req[CPR-1:0]),
+      .lm_clk_ratio     (lm_clk_ratio[CPR-1:0]),
+      .cfg_vf_ratio     (regs_vfseq_cfg_q.vf_ratio[0]),
+      .cfg_vf_vcode     (regs_vfseq_cfg_q.vf_vcode[0]),
+      .fuse_vf_offset   (fuse_lm_vf_offset[0]),
+      .run              (u_vfseq.run),
+      .rail_state_q     (u_vfseq.gen_rail[0].u_rail.state_q),
+      .use_ratio_q      (u_vfseq.gen_rail[0].u_rail.use_ratio_q),
+      .use_vcode_q      (u_vfseq.gen_rail[0].u_rail.u_plan.use_vcode_q),
+      .use_offset_q     (u_vfseq.gen_rail[0].u_rail.u_plan.use_offset_q),
+      .use_loaded_q     (u_vfseq.gen_rail[0].u_rail.u_plan.use_loaded_q),
+      .table_pending_q  (u_vfseq.gen_rail[0].u_rail.table_pending_q),
+      .vr_hs_state_q    (u_vfseq.gen_rail[0].u_rail.u_vr_hs.state_q),
+      .vr_hs_ack_q      (u_vfseq.gen_rail[0].u_rail.u_vr_hs.ack_q),
+      .vr_hs_req_seen_q (u_vfseq.gen_rail[0].u_rail.u_vr_hs.req_seen_q),
+      .rail_volt_known_q(u_vfseq.gen_rail[0].u_rail.volt_known_q),
+      .rail_vcode_ack_q (u_vfseq.gen_rail[0].u_rail.vcode_ack_q),
+      .rail_vr_fault_q  (u_vfseq.gen_rail[0].u_rail.vr_fault_q),
+      .settle_q         (u_vfseq.gen_rail[0].u_rail.settle_q),
+      .vcode_safe       (u_vfseq.gen_rail[0].u_rail.vcode_safe),
+      .fmax_covered_q   (u_vfseq.gen_rail[0].u_rail.u_plan.u_fmax_safe.covered_q),
+      .fmax_safe_q      (u_vfseq.gen_rail[0].u_rail.fmax_safe_q),
+      .desired_valid_q  (u_vfseq.gen_rail[0].u_rail.desired_valid_q),
+      .desired_q        (u_vfseq.gen_rail[0].u_rail.desired_q),
+      .target_q         (u_vfseq.gen_rail[0].u_rail.target_q),
+      .run_target_q     (u_vfseq.gen_rail[0].u_rail.run_target_q),
+      .clk_hs_state_q   (clk_hs_state_q),
+      .clk_hs_ack_q     (clk_hs_ack_q),
+      .clk_hs_req_seen_q(clk_hs_req_seen_q),
+      .clk_recover_q    (clk_recover_q),
+      .clk_fault_q      (clk_fault_q),
+      .rail_core_known_q(u_vfseq.gen_rail[0].u_rail.core_known_q),
+      .rail_core_ratio_q(u_vfseq.gen_rail[0].u_rail.core_ratio_q)
+  );
 
 endmodule

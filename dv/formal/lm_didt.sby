@@ -3,6 +3,9 @@ order
 wait_n2
 wait_n2_bmc
 wait_n8_bmc
+wait_n8
+wait_n2_full
+wait_n8_ind
 
 [options]
 order: mode prove
@@ -12,23 +15,35 @@ wait_n2_bmc: mode bmc
 wait_n2_bmc: depth 18
 wait_n8_bmc: mode bmc
 wait_n8_bmc: depth 14
+wait_n8: mode prove
+wait_n2_full: mode prove
+wait_n8_ind: mode prove
+wait_n8_ind: depth 3
 
 [engines]
 order: smtbmc yices
 wait_n2: abc pdr
 wait_n2_bmc: smtbmc bitwuzla
 wait_n8_bmc: smtbmc bitwuzla
+wait_n8: abc pdr
+wait_n2_full: abc pdr
+wait_n8_ind: smtbmc bitwuzla
 
 [script]
 order: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 --top lm_didt_formal lm_pkg.sv lm_didt_age.sv lm_didt_bucket.sv lm_didt_rail.sv lm_didt.sv lm_didt_formal.sv
 wait_n2: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=4 -G CAPACITY_MAX=15 -G REFILL_MAX=7 -G COST_MAX=7 -G BOUND_MAX=31 --top lm_didt_formal lm_pkg.sv lm_didt_age.sv lm_didt_bucket.sv lm_didt_rail.sv lm_didt.sv lm_didt_formal.sv
 wait_n2_bmc: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=4 --top lm_didt_formal lm_pkg.sv lm_didt_age.sv lm_didt_bucket.sv lm_didt_rail.sv lm_didt.sv lm_didt_formal.sv
+wait_n2_full: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=4 --top lm_didt_formal lm_pkg.sv lm_didt_age.sv lm_didt_bucket.sv lm_didt_rail.sv lm_didt.sv lm_didt_formal.sv
 wait_n8_bmc: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 --top lm_didt_formal lm_pkg.sv lm_didt_age.sv lm_didt_bucket.sv lm_didt_rail.sv lm_didt.sv lm_didt_formal.sv
+wait_n8: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 --top lm_didt_formal lm_pkg.sv lm_didt_age.sv lm_didt_bucket.sv lm_didt_rail.sv lm_didt.sv lm_didt_formal.sv
+wait_n8_ind: read_slang -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 --top lm_didt_formal lm_pkg.sv lm_didt_age.sv lm_didt_bucket.sv lm_didt_rail.sv lm_didt.sv lm_didt_formal.sv
 prep -top lm_didt_formal
-order: chformal -assert -remove c:*a_wait_bound*
+order: chformal -assert -remove c:*a_wait_bound* c:*l_wait_*
 wait_n2: chformal -assert -remove c:*a_one_grant* c:*a_tokens* c:*a_oldest* c:*a_grant_cost* c:*l_*
 wait_n2_bmc: chformal -assert -remove c:*a_one_grant* c:*a_tokens* c:*a_oldest* c:*a_grant_cost* c:*l_*
+wait_n2_full: chformal -assert -remove c:*a_one_grant* c:*a_tokens* c:*a_oldest* c:*a_grant_cost* c:*l_*
 wait_n8_bmc: chformal -assert -remove c:*a_one_grant* c:*a_tokens* c:*a_oldest* c:*a_grant_cost* c:*l_*
+wait_n8: chformal -assert -remove c:*a_one_grant* c:*a_tokens* c:*a_oldest* c:*a_grant_cost* c:*l_*
 
 [files]
 ../../rtl/common/lm_pkg.sv

@@ -229,6 +229,29 @@ module lm_didt_formal
     end
   end
 
+  // WAIT LEMMAS
+  // For a request waiting in an enabled cycle, with a requests ahead of it,
+  // n the count of this cycle and T the tokens, the rest of its wait is at
+  // most a + 1 grant cycles and at most enough refills to cover a + 1 of the
+  // largest costs. Both must fit in the bound, so each is kept as a lemma.
+  for (genvar i = 0; i < NUM_REQ; i++) begin : gen_wait_lemma
+    int unsigned ahead_count;
+    int          slack;
+
+    always_comb begin
+      ahead_count = 0;
+      for (int unsigned j = 0; j < NUM_REQ; j++) begin
+        ahead_count = ahead_count + int'(ahead_now[i][j]);
+      end
+      slack = int'(cfg.wait_bound) - DIDT_LATENCY + 1 - int'(count_now[i]);
+      if (rst_n && waiting[i] && didt_en) begin
+        l_wait_grants : assert (slack >= int'(ahead_count));
+        l_wait_tokens :
+        assert (int'(cfg.refill) * slack >= (int'(ahead_count) + 1) * int'(cost_max) - int'(tokens_now));
+      end
+    end
+  end
+
   // LEMMAS
   // Links from the port view to the rail's own flops, so that induction
   // closes. Each is proved with the properties above.

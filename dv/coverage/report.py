@@ -290,6 +290,22 @@ def main():
     for file in sorted(missed_branches, key=lambda f: -len(missed_branches[f])):
         detail.append(f"{file} ({len(missed_branches[file])}): {', '.join(missed_branches[file])}")
     detail.append("")
+
+    # Source text of every missed line and branch, by unit
+    detail.append("UNCOVERED BY UNIT")
+    for unit in sorted({unit_of(f) for f in list(missed_lines) + list(missed_branches)}):
+        detail.append(f"{unit}:")
+        for file in sorted(f for f in set(missed_lines) | set(missed_branches) if unit_of(f) == unit):
+            source = pathlib.Path(file).read_text().splitlines()
+            numbers = set(missed_lines.get(file, set()))
+            numbers |= {int(item.split(":", 1)[0]) for item in missed_branches.get(file, [])}
+            for number in sorted(numbers):
+                arms = [item.split(" ", 1)[1] for item in missed_branches.get(file, [])
+                        if int(item.split(":", 1)[0]) == number]
+                kind = "line" if number in missed_lines.get(file, set()) else "branch"
+                note = f" [{', '.join(arms)}]" if arms else ""
+                detail.append(f"  {file}:{number} {kind}{note}: {source[number - 1].strip()}")
+    detail.append("")
     detail.append("PRODUCT FILES WITHOUT COVERAGE POINTS")
     detail += no_points
     detail.append("")

@@ -24,8 +24,13 @@ COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user \
 
 .PHONY: coverage coverage-report coverage-tests
 
+# A precompiled header of the construction code made by an earlier build at
+# another optimization level is refused by g++, and make would not rebuild
+# it, so it is removed once when the builds move to -O0.
 coverage:
 	@rm -rf $(COV_BUILD)/results $(COV_BUILD)/data $(COV_BUILD)/logs
+	@if [ ! -e $(COV_BUILD)/slow_O0.stamp ]; then \
+	  rm -f $(COV_BUILD)/top/*/obj/*__pch.h.slow.gch; mkdir -p $(COV_BUILD); touch $(COV_BUILD)/slow_O0.stamp; fi
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory BUILD=$(COV_BUILD) LM_COVERAGE_RUN=1 JOBS=$(COV_JOBS) \
 	  VL_OPT_SLOW=-O0 VERILATOR="$(COV_VERILATOR)" coverage-tests; \

@@ -2,7 +2,10 @@
 
 FORMAL_PROOFS := dv/formal/lm_didt.sby:order dv/formal/lm_safe_log.sby dv/formal/lm_didt.sby:wait_n2 \
   dv/formal/lm_vfseq.sby:bmc dv/formal/lm_didt.sby:wait_n2_bmc dv/formal/lm_didt.sby:wait_n8_bmc
-FORMAL_TIMEOUT ?= 240
+# The sequencer run on the ports took 371 s of CPU to depth 24, against
+# 122 s for the earlier wrapper on the unit's internals, so the limit per
+# proof is 480 s instead of 240 s.
+FORMAL_TIMEOUT ?= 480
 
 # The long proofs run to a depth that takes longer than CI allows.
 FORMAL_LONG_PROOFS := dv/formal/lm_vfseq.sby:legal

@@ -141,6 +141,12 @@ module lm_vfseq_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       volt_known_q && core_known_q[c] |-> exposure <= safe_fmax);
 
+    // Also a request to a core whose ratio is not known yet, as the formal
+    // wrapper needs it for induction
+    a_clk_invariant_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      volt_known_q && lm_clk_req[c] |-> lm_clk_ratio[c] <= safe_fmax);
+
     a_clk_increase_droop :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         lm_clk_req[c]

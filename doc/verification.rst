@@ -736,7 +736,7 @@ Formal proofs
 ``make formal`` runs SymbiYosys on small wrappers in ``dv/formal`` and prints
 one line per proof with its result, whether it is bounded, and its depth.
 Anything other than PASS fails the target: a failed or undecided proof, an
-error, a proof that runs past 240 s, or a missing tool. The wrappers use the
+error, a proof that runs past 480 s, or a missing tool. The wrappers use the
 product RTL unchanged, hold reset in the first cycle only and drive every
 other input freely except where an assumption is listed below.
 
@@ -768,11 +768,11 @@ concurrent SVA in the bound checker, which every simulation runs.
      - abc pdr
      - unbounded
      - 14 s
-   * - ``vfseq``
-     - 4 x 1, rail 0, reset V-F table, timeouts of 3 cycles or less
+   * - ``vfseq_bmc``
+     - 4 x 1, ports of rail 0, reset V-F table, timeouts of 3 cycles or less
      - smtbmc, bitwuzla
-     - bounded, depth 24
-     - 122 s
+     - bounded from reset, depth 24
+     - 371 s
    * - ``didt_wait_n2_bmc``
      - 4 x 4, 2 requesters on rail 0
      - smtbmc, bitwuzla
@@ -785,7 +785,11 @@ concurrent SVA in the bound checker, which every simulation runs.
      - 79 s
 
 The times are from one run of ``make formal`` with two proofs at a time,
-which took about 4 minutes in all.
+which took about 4 minutes in all, except ``vfseq_bmc``. Its time is the
+CPU time of a run of its own on a shared machine at a load average of about
+24 on 8 cores, which took 40 minutes of wall time, and we have not timed the
+whole target with it. ``make formal-long`` runs ``vfseq_legal``, bounded
+from a legal state, to depth 7 (about 10 minutes of CPU).
 
 Di/dt scheduler
 ~~~~~~~~~~~~~~~
@@ -831,9 +835,28 @@ past the wait bound ``B``.
   requesters. This includes the worst case of the apply check, with every
   requester raised at once into the empty bucket that reset leaves.
 
-With the full ranges abc pdr did not converge in 5 minutes at either size,
-nor at 8 requesters with the narrowed ranges, and we have not written an
-inductive invariant for the wait bound.
+``didt_order`` runs at 4 x 1, so it proves the token budget (no grant
+costs more than the bucket holds) for the 8 requesters of a full rail with
+every legal configuration, unbounded. For the wait bound at 8 requesters we
+have no unbounded result.
+
+- abc pdr on the full legal ranges (``lm_didt.sby`` task ``wait_n8``) was
+  at frame 12 after 20 minutes and was stopped. At 2 requesters with the
+  full ranges (task ``wait_n2_full``) it was at frame 7 when it timed out
+  after 10 minutes. The largest requester count that finishes in ten
+  minutes is therefore 2, with the narrowed ranges of ``didt_wait_n2``.
+- The deepest bounded run at 8 requesters from reset is depth 14
+  (``didt_wait_n8_bmc``). A run to depth 40 had not finished step 14
+  after 25 minutes on the shared machine.
+- Task ``wait_n8_ind`` adds two lemmas for k-induction. For a request
+  waiting in an enabled cycle with ``a`` requests ahead, ``n`` the count of
+  the cycle and ``T`` the tokens, the slack ``s = B - L + 1 - n`` must cover
+  ``a`` grant cycles (``s >= a``) and ``refill * s >= (a + 1) * C - T``.
+  The base case passed to depth 3, and the induction step, with products
+  of two free terms, had not finished after 28 minutes, so the lemmas are
+  not proved.
+
+These tasks are not in ``make formal`` or ``make formal-long``.
 
 Supervisor log
 ~~~~~~~~~~~~~~
@@ -861,29 +884,57 @@ head pointer.
 Sequencer invariant
 ~~~~~~~~~~~~~~~~~~~
 
-The wrapper asserts the invariant of the Sequencer document on the four cores
-of rail 0. Whenever the rail's voltage and the core's ratio are known, the
-larger of the core's ratio and the ratio of an open increase must not exceed
-fmax of the safe voltage, the lower of the acknowledged code and a decrease
-in flight, under the table and offset in use. The regulator and clock
-acknowledges, ticks, targets, forces, droop and need are free in every cycle,
-so an acknowledge can come at once, late or never. The configuration and the
-fuses are constant and pass apply checks 1 and 16 to 19.
+The wrapper states the invariant of the Sequencer document on the ports of
+``lm_vfseq`` at 4 x 1, so that the property and its environment stay valid
+when the unit's internals change. It keeps its own regulator and
+clock-generator agents. An acknowledge is assumed only where the Interface
+document (Handshakes) allows one: a one-cycle pulse, at most one per
+transfer, from the cycle after the request rises. A rail's code is known from
+its first acknowledge and a core's ratio from its own first one. The safe code
+is the lower of the last acknowledged code and the code of an open request,
+a core's exposure is the larger of its ratio and the ratio of an open
+request, and fmax is taken from the committed table with the fused offset.
+For every core the wrapper asserts
 
-The proof is small. With every table free, a cover run looking for an
-increase in a known state reached depth 26 in about 2.5 minutes without
-finding one, so the proof fixes every table at its reset values and caps
-both timeouts at 3 cycles. A cover run then showed that the rail's voltage
-and every core's ratio are first known in cycle 19 after reset. The proof
-therefore checks the invariant over cycles 19 to 23 only, the end of
-bring-up and the first cycles after it. The cover of an increase in a known
-state was not reached by depth 23 either, so increases under the invariant
-are not covered.
+- ``a_invariant``: while the rail's code and the core's ratio are known, the
+  exposure is at most fmax of the safe code,
+- ``a_invariant_open``: while the rail's code is known, the ratio of an open
+  request is at most fmax of the safe code, also for a core whose ratio is
+  not known yet. Induction needs this form.
 
-A counterexample trace of this wrapper is not written. In the cover run and
-in a run with a deliberately false assertion the solver found the state in
-about 25 s and then did not finish writing the VCD, so a real failure would show
-as a time-out of ``make formal``, which still fails the target.
+The configuration and the fuses are constant over the trace and pass apply
+checks 1 and 16 to 19. Within that the tables, guardband, code range, boot
+and fail-safe codes, timeouts and fused offsets are free. Targets, forces,
+the adaptive offset, ticks, droop, need, the supervisor's rail input and the
+acknowledge timing are free in every cycle, so an acknowledge can come at
+once, late or never. A table committed after bring-up is not covered.
+
+Every reference to the unit's internals is in ``lm_vfseq_formal_lemmas.sv``
+and in the port list that connects it, so only these need redoing when the
+internals change. The lemmas tie the unit's handshake, known-ratio and
+known-code flops to the wrapper's agents, the table in use to the committed
+table, the rail states to the regulator transfer, the fmax pipeline to the
+safe code in the increase phase, and the step ratios latched there to fmax.
+
+- ``vfseq_bmc`` (``make formal``) runs from reset with every table at its
+  reset values and both timeouts at 3 cycles or less, to depth 24 (371 s of CPU).
+- ``vfseq_legal`` (``make formal-long``) starts from an arbitrary legal
+  state instead of reset, with every table and timeout free. The state
+  passes every lemma and both invariants, and the rail is idle at a step
+  boundary with no transfer open and no fault. The lookup pipelines, targets,
+  step ratios, the stagger queue and every counter start free, and the
+  settle windows of the rail must flush them before they are used. It
+  reaches depth 7, that is 7 cycles from the legal state, in about 10 minutes
+  of CPU (50 minutes of wall time at that load). The next step had not
+  finished after a further 35 minutes.
+- No unbounded proof was reached. k-induction at depth 12 with the lemmas
+  of an earlier stage failed on a lemma, and the bounded run from a legal
+  state found that the need pipeline (``lm_vfseq_max`` and
+  ``lm_vfseq_need``) must be tied to the exposures before a voltage
+  decrease, which the lemma file does not yet do. The remaining lemmas are
+  the five pipeline stages of the need of the reach, the voltage request
+  against that need in the decrease and fail-safe states, and the boot
+  states with unknown cores.
 
 Lemmas and twins
 ~~~~~~~~~~~~~~~~
@@ -909,8 +960,8 @@ properties.
      - ``lm_didt_chk``: ``a_tokens_kept`` (new)
    * - ``a_wait_bound``
      - ``lm_didt_chk``: ``a_wait_bound``
-   * - ``a_invariant`` (sequencer)
-     - ``lm_vfseq_chk``: ``a_clk_invariant``
+   * - ``a_invariant``, ``a_invariant_open`` (sequencer)
+     - ``lm_vfseq_chk``: ``a_clk_invariant``, ``a_clk_invariant_open`` (new)
    * - ``a_pick_order``
      - ``lm_safe_pick_chk``: ``a_pick_lowest``, ``a_pick_hold``,
        ``a_pending_*``
@@ -939,8 +990,10 @@ Not proved
 - A reset after the first cycle.
 - The di/dt status (worst wait, grant count, violation flag), and the
   supervisor's records, raises and fail-safe outputs.
-- The sequencer's invariant past cycle 23, with any table other than the
-  reset table, or with timeouts longer than 3 cycles.
+- The sequencer's invariant without a bound. From reset it is checked to
+  depth 24 on the reset table with timeouts of 3 cycles or less, and from an
+  idle legal state to depth 7 with every table and timeout free. A
+  table committed after bring-up is not covered.
 - Any size other than those in the table.
 
 Tool notes
@@ -975,6 +1028,16 @@ unit. The builds are kept, so a second run only rebuilds what changed. Each
 binary writes its data from the final block of a small module bound into its
 top (``dv/coverage``), and each test gets a data file of its own.
 
+The runs are spread over ``COV_JOBS`` parallel jobs, 8 by default, in the
+two passes of ``make test``: the lm_top and model binaries first, then the
+tests with the long target runs at the head. Since every test writes its own
+file, the split needs no bookkeeping, and ``verilator_coverage --write``
+merges the files at the end. The construction code of the coverage builds is
+compiled without optimization (``VL_OPT_SLOW=-O0``). At the default size it
+holds the table of coverage points of lm_top as one function of about 6,500
+calls, on which g++ at ``-O1`` was still busy after 21 minutes, and which
+runs once per test.
+
 We count the product RTL only, which is ``rtl/*/*.sv`` without the checkers
 and binds. The testbench wrappers and the checkers are left out.
 
@@ -997,20 +1060,17 @@ counted. ``model_unit`` has no RTL and writes none.
 Results
 ~~~~~~~
 
-The figures below are from one ``make coverage`` run under ``taskset -c 0,1``
-that did not finish in the time we had. It ran 99 of the 150 tests that ``make
-test`` held at the time (167 since the supervisor tests landed) before we
-stopped it. 92 passed, ``top_guardband_short`` failed as listed, and the six
-``top_didt_*`` tests failed (below). Not run were the ``regs_*`` tests other
-than ``regs_access_default`` and ``regs_access_min``, every ``safe_*``,
-``snsif_*``, ``therm_*`` and ``vfseq_*`` test, ``didt_wide1``,
-``top_sweep_min``, ``top_sweep_max``, the ``model_*`` tests at the default
-size and the five target runs. The figures are therefore a lower bound, and
-``make coverage`` fails on this run because of the missing results and the
-failed tests. The builds alone took most of the time: the coverage build of
-``lm_top`` at the default size took 1,520 s of Verilator and C++ on two shared
-cores, against 165 s at 4 x 1 and 411 s at 64 x 8, where the C++ is built
-without optimization.
+The figures below are from one ``make coverage`` run with ``COV_JOBS=4``,
+on a shared machine at a load average of about 24 on 8 cores. Of the 169
+tests, 167 passed and ``top_guardband_short`` failed as listed.
+``didt_wide1`` had not finished its coverage build (the one file of the
+64 x 1 unit model at ``-O1``, over 26 minutes) when we took the figures, so
+``make coverage`` fails on this run for its missing result. The run reused
+the builds and the compiler cache of two earlier runs that we stopped, and
+took about 70 minutes of wall time for the 168 tests, with the long target
+runs getting about a sixth of a core each. That is not the time of a clean
+run, and we have not timed one on 8 free cores. All 48 cover points were
+hit.
 
 .. list-table::
    :header-rows: 1
@@ -1048,14 +1108,14 @@ without optimization.
    * - ``lib``
      - 3 of 3
      - 100.0%
-     - 6 of 6
+     - 8 of 8
      - 100.0%
-     - 2
+     - 0
    * - ``limit``
-     - 287 of 291
-     - 98.6%
-     - 104 of 106
-     - 98.1%
+     - 304 of 308
+     - 98.7%
+     - 114 of 116
+     - 98.3%
      - 0
    * - ``pmeter``
      - 126 of 128
@@ -1064,54 +1124,82 @@ without optimization.
      - 98.9%
      - 0
    * - ``regs``
-     - 338 of 338
+     - 387 of 387
      - 100.0%
-     - 306 of 306
+     - 318 of 318
+     - 100.0%
+     - 0
+   * - ``safe``
+     - 105 of 105
+     - 100.0%
+     - 58 of 58
      - 100.0%
      - 0
    * - ``snsif``
-     - 246 of 250
-     - 98.4%
-     - 72 of 78
-     - 92.3%
+     - 247 of 250
+     - 98.8%
+     - 75 of 78
+     - 96.2%
      - 0
    * - ``therm``
      - 57 of 59
      - 96.6%
-     - 37 of 38
-     - 97.4%
+     - 38 of 38
+     - 100.0%
      - 0
    * - ``vfseq``
-     - 367 of 396
-     - 92.7%
-     - 217 of 228
-     - 95.2%
+     - 390 of 403
+     - 96.8%
+     - 233 of 238
+     - 97.9%
      - 0
    * - total
-     - 1715 of 1756
-     - 97.7%
-     - 1110 of 1134
-     - 97.9%
-     - 2
+     - 1,910 of 1,934
+     - 98.8%
+     - 1,212 of 1,226
+     - 98.9%
+     - 0
 
-The run was made before ``lm_safe`` was wired into ``lm_top``, and its own
-tests had not run, so it has no figure. The largest uncovered regions so far are:
+The lines and branch arms not hit, by unit, and what would hit them:
 
-- ``lm_vfseq_rail`` (20 lines, 4 branch arms): late regulator acknowledges
-  at boot and in fail-safe, table adoption and the fail-safe exit, which the
-  sequencer's own tests drive and which had not run
-- ``lm_vfseq_plan`` (6 lines)
-- ``lm_limit_pi`` (4 lines, 2 arms), the saturation of the error and term
-  functions
-- ``lm_snsif_track`` (4 lines, 4 arms)
-- ``lm_pmeter_cal``, ``lm_therm`` and ``lm_vfseq_stagger`` (2 lines each)
+- ``didt``: the saturation of a wait counter at 1023 (``lm_didt_rail``
+  lines 113 and 162), a request held for 1,023 enabled cycles without a
+  grant, which a legal configuration does not allow. The unit testbench could
+  drive a capacity below the cost.
+- ``limit``: the clamps of the error and the term in ``lm_limit_pi``
+  (lines 187 to 198), an error or product past the clamp, which needs a
+  setpoint and measurement far apart with the largest gains.
+- ``pmeter``: the clamps of the calibration gain (``lm_pmeter_cal`` lines 48
+  to 50), a telemetry ratio outside the gain range, and the saturation of the
+  missed-telemetry count at all ones (``lm_pmeter_tel`` line 53), telemetry
+  withheld for 2^w intervals.
+- ``snsif``: the saturation of the range count (``lm_snsif`` line 108) and
+  of the residual (``lm_snsif_track`` lines 299 and 300), a warm-up count
+  already at 0 (line 343), the ``default`` of a case whose other items cover
+  every state (line 246, unreachable), and the padding arm of the vote's
+  adder tree (``lm_snsif`` line 47), taken only when the cores of a rail are
+  not a power of two, as at the ``odd`` size point, which ``make test`` does
+  not build.
+- ``therm``: the saturation of the stuck count (``lm_therm`` lines 247 and
+  248), a code held for the whole count range.
+- ``vfseq``: a regulator timeout during a voltage decrease
+  (``lm_vfseq_rail`` lines 529 and 530), the unit disabled during bring-up
+  or a regulator fault (the else arms at 511, 607 and 615), a fail-safe
+  decrease held by droop (623), a pending table whose lowest point needs
+  more than ``vmax`` (230 and 231), the saturation of the lowest point's need
+  (``lm_vfseq_plan`` lines 228 to 231), a handshake timer at 65,535
+  (``lm_vfseq_hs`` line 112), and the ``default`` items of fully decoded
+  state machines (``lm_vfseq`` line 109, ``lm_vfseq_rail`` lines 343 to 345
+  and 638, unreachable). The first four are reachable in the unit
+  testbench with a late regulator agent, a disable, a droop or a table, and
+  are the cheapest to add. We have not added them.
 
-The only exclusion is the scan bypass of the reset synchronizer
-(``lm_rst_sync``, ``test_mode ? rst_n : sync_q[1]``). ``test_mode`` is held
-low in mission mode and tied low in every testbench. Exclusions are listed in
-``dv/coverage_waivers.txt``, one per line with its file, line range, the text
-that must still be on the first line, and the reason. An exclusion removes
-every line and branch point on its lines.
+There is no exclusion. The scan bypass of the reset synchronizer
+(``lm_rst_sync``, ``test_mode ? rst_n : sync_q[1]``) was excluded before,
+and both arms are now run, because the harness holds ``test_mode`` high at
+time zero. Exclusions go in ``dv/coverage_waivers.txt``, one per line with
+its file, line range, the text that must still be on the first line, and the
+reason. An exclusion removes every line and branch point on its lines.
 
 In the coverage builds the six ``top_didt_*`` tests failed with
 ``lm_core_wake_gnt`` high at cycle 0. The cause was the reset at time zero
@@ -1141,152 +1229,150 @@ when any instance hits it.
      - Cycles hit
    * - ``lm_droop_chk.c_rail_vote``
      - a rail vote asserts a droop level (vote)
-     - 175675
+     - 646383
    * - ``lm_droop_chk.c_protect_release``
      - reset protection released after bring-up
-     - 70
+     - 97
    * - ``lm_droop_chk.c_droop_while_disabled``
      - a droop set while the droop response is off
      - 246
    * - ``lm_droop_core_chk.c_stretch_hold``
      - stretch held past level 2 by the minimum hold
-     - 156278
+     - 145065
    * - ``lm_droop_core_chk.c_ramp_dwell``
      - throttle ramp dwelling between release steps
-     - 7130470
+     - 5822006
    * - ``lm_droop_core_chk.c_ramp_step_down``
      - one staged throttle release step
-     - 154258
+     - 198689
    * - ``lm_snsif_chk.c_rail_blind``
      - a blind rail with the intake on
-     - 496628
+     - 954490
    * - ``lm_snsif_chk.c_sensor_bad``
      - a sensor marked bad (range or stuck)
-     - 19539
+     - 241530
    * - ``lm_snsif_chk.c_sensor_readmit``
      - a bad sensor cleared for re-admission
-     - 8
+     - 233
    * - ``lm_snsif_chk.c_sensor_off``
      - a sensor turned off with the intake on
-     - 12648
+     - 179809
    * - ``lm_therm_chk.c_critical``
      - critical temperature
-     - 2218
+     - 138220
    * - ``lm_therm_chk.c_fault``
      - a thermal sensor fault set
-     - 2
+     - 2255
    * - ``lm_therm_chk.c_force``
      - thermal force to the sequencer
-     - 6220
+     - 172821
    * - ``lm_therm_chk.c_tick_busy``
      - tick while the thermal pass is busy (early tick)
-     - missed
+     - 6
    * - ``lm_pmeter_chk.c_tick_busy``
      - tick while the meter is busy (early tick)
      - 16
    * - ``lm_pmeter_chk.c_gain_step``
      - a calibration step of a rail gain
-     - 886
+     - 2332
    * - ``lm_limit_chk.c_tick_busy``
      - tick inside the limit pass (early tick)
      - 611
    * - ``lm_limit_chk.c_sustained_below_max``
      - sustained budget below the package maximum
-     - 8514604
+     - 11070097
    * - ``lm_limit_chk.c_burst_binds``
      - burst budget below the sustained budget
-     - 1572949
+     - 1984911
    * - ``lm_limit_chk.c_thermal_ceiling``
      - a thermal ceiling below the core maximum
-     - 9677311
+     - 12219093
    * - ``lm_limit_pi_chk.c_track_low``
      - tracking clamp at the low end (saturation)
-     - 89374
+     - 93363
    * - ``lm_limit_pi_chk.c_track_high``
      - tracking clamp at the high end (saturation)
-     - 792879
+     - 958202
    * - ``lm_alloc_chk.c_infeasible``
      - budget below the floor sum
-     - 692553
+     - 920051
    * - ``lm_alloc_chk.c_tick_busy``
      - tick across the allocator pass (early tick)
-     - 615
+     - 614
    * - ``lm_alloc_chk.c_floor_and_cap``
      - one core at its floor and one at its cap
-     - 174959
+     - 223502
    * - ``lm_vfseq_chk.c_droop_in_vr_request``
      - droop during a regulator request
-     - 4058
+     - 9909
    * - ``lm_vfseq_chk.c_droop_in_clk_request``
      - droop during a clock request
-     - 356
+     - 6865
    * - ``lm_vfseq_chk.c_vr_ack``
      - regulator acknowledge
-     - 695
+     - 3615
    * - ``lm_vfseq_chk.c_parallel_clk_requests``
      - clock handshakes of two or more cores at once
-     - 28745
+     - 253500
    * - ``lm_agb_chk.c_tick_busy``
      - tick in the busy cycle
-     - 307
+     - 892
    * - ``lm_agb_chk.c_offset_at_min``
      - offset at the fused minimum
-     - 6886087
+     - 24824863
    * - ``lm_agb_chk.c_offset_at_max``
      - offset at the fused maximum
-     - 9548693
+     - 28772762
    * - ``lm_agb_chk.c_hold_blind``
      - hold on a blind rail
-     - 4510124
+     - 7848536
    * - ``lm_agb_chk.c_hold_fault``
      - hold on a regulator fault
-     - 72971
+     - 295516
    * - ``lm_agb_chk.c_hold_safe``
      - hold from the supervisor
-     - 59032
+     - 306433
    * - ``lm_didt_chk.c_violation``
      - wait-bound violation
-     - 24
+     - 28
    * - ``lm_didt_chk.c_request_held``
      - waiting requests and no grant (bucket short)
-     - 447301
+     - 449413
    * - ``lm_didt_chk.c_all_request``
      - every request of a rail raised at once
-     - 40404
+     - 67268
    * - ``lm_regs_chk.c_pslverr``
      - PSLVERR
-     - 11038
+     - 18670
    * - ``lm_regs_chk.c_write_locked``
      - write while LOCK is set
-     - 110
+     - 1728
    * - ``lm_regs_chk.c_apply_deferred``
      - apply deferred at the tick
      - 44
    * - ``lm_regs_chk.c_applied``
      - configuration applied
-     - 341
+     - 517
    * - ``lm_regs_chk.c_interrupt``
      - interrupt asserted
-     - 144500
+     - 1287345
    * - ``lm_safe_chk.c_core_failsafe``
      - core fail-safe
-     - not run
+     - 731954
    * - ``lm_safe_chk.c_rail_failsafe``
      - rail fail-safe
-     - not run
+     - 594364
    * - ``lm_safe_chk.c_package_failsafe``
      - package fail-safe
-     - not run
+     - 189979
    * - ``lm_safe_chk.c_log_drop``
      - fault dropped on a full log
-     - not run
+     - 292984
    * - ``lm_safe_chk.c_log_overflow_saturated``
      - overflow count saturated
-     - not run
+     - 63
 
-Every point was hit except ``lm_therm_chk.c_tick_busy`` and those of
-``lm_safe_chk``, whose tests had not run. The thermal unit's own tests, which
-drive the early ticks, had not run either, so the miss is not yet a finding.
+Every point was hit in the run of the results above.
 
 Test plan for work not yet done
 -------------------------------

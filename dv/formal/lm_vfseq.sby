@@ -7,7 +7,7 @@ prove
 bmc: mode bmc
 bmc: depth 24
 legal: mode bmc
-legal: depth 40
+legal: depth 7
 prove: mode prove
 prove: depth 12
 

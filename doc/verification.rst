@@ -926,7 +926,7 @@ safe code in the increase phase, and the step ratios latched there to fmax.
   settle windows of the rail must flush them before they are used. It
   reaches depth 7, that is 7 cycles from the legal state, in about 10 minutes
   of CPU (50 minutes of wall time at that load). The next step had not
-  finished after a further 35 minutes.
+  finished when the run stopped at its limit 40 minutes later.
 - No unbounded proof was reached. k-induction at depth 12 with the lemmas
   of an earlier stage failed on a lemma, and the bounded run from a legal
   state found that the need pipeline (``lm_vfseq_max`` and

@@ -1063,9 +1063,10 @@ Results
 The figures below are from one ``make coverage`` run with ``COV_JOBS=4``,
 on a shared machine at a load average of about 24 on 8 cores. Of the 169
 tests, 167 passed and ``top_guardband_short`` failed as listed.
-``didt_wide1`` had not finished its coverage build (the one file of the
-64 x 1 unit model at ``-O1``, over 26 minutes) when we took the figures, so
-``make coverage`` fails on this run for its missing result. The run reused
+``didt_wide1`` had not finished its coverage build, the one file of the
+64 x 1 unit model at ``-O1``, when we stopped the run after 54 minutes of
+wall time (37 minutes of CPU) on it, so ``make coverage`` fails on this run
+for its missing result. That build is now the longest step of the target. The run reused
 the builds and the compiler cache of two earlier runs that we stopped, and
 took about 70 minutes of wall time for the 168 tests, with the long target
 runs getting about a sixth of a core each. That is not the time of a clean

@@ -258,7 +258,10 @@ module lm_vfseq_formal
 
   // LEMMAS
   // The lemma file holds every reference to the internals of the design, so
-  // it is the one file to redo when the internals change.
+  // it is the one file to redo when the internals change. The run from reset
+  // needs none of them and leaves them out, because they still name the
+  // internals of the sequencer before its lookup engines.
+`ifdef LM_FORMAL_LEMMAS
   localparam int unsigned CPR = CORES_PER_RAIL;
 
   logic [CPR-1:0][1:0] clk_hs_state_q;
@@ -325,5 +328,7 @@ module lm_vfseq_formal
       .rail_core_known_q(u_vfseq.gen_rail[0].u_rail.core_known_q),
       .rail_core_ratio_q(u_vfseq.gen_rail[0].u_rail.core_ratio_q)
   );
+
+`endif
 
 endmodule

@@ -89,13 +89,15 @@ module lm_snsif
   end
 
   // RANGE CHECK
-  logic [NUM_CORES-1:0][RANGE_CNT_W-1:0] range_count_q;
-  logic [NUM_CORES-1:0]                  range_fault;
+  logic [  NUM_CORES-1:0][RANGE_CNT_W-1:0] range_count_q;
+  logic [  NUM_CORES-1:0]                  range_fault;
+  logic [RANGE_CNT_W-1:0]                  range_last;
+
+  assign range_last = (cfg.range_limit != '0) ? cfg.range_limit - 1'b1 : '0;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_CORES; s++) begin
-      range_fault[s] = enabled[s] && !in_range[s]
-          && ((RANGE_CNT_W + 1)'(range_count_q[s]) + 1'b1 >= (RANGE_CNT_W + 1)'(cfg.range_limit));
+      range_fault[s] = enabled[s] && !in_range[s] && (range_count_q[s] >= range_last);
     end
   end
 
@@ -199,33 +201,32 @@ module lm_snsif
   end
 
   lm_snsif_track u_track (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .intake_en     (intake_en),
-      .freeze_max    (cfg.freeze_max),
-      .k_gain        (cfg.k_gain),
-      .ir_gain       (cfg.ir_gain),
-      .margin_set    (cfg.margin_set),
-      .margin_rel    (cfg.margin_rel),
-      .range_lo      (cfg.range_lo),
-      .range_hi      (cfg.range_hi),
-      .base_shift    (cfg.base_shift),
-      .warmup        (cfg.warmup),
-      .vmodel        (vfseq_snsif_vmodel_q),
-      .need          (vfseq_snsif_need_q),
-      .rail_curr     (rail_curr),
-      .rail_droop    (droop_snsif_rail_droop_q),
-      .code_s0       (code_s0),
-      .sensor_state  (state_bits),
-      .sensor_enabled(enabled),
-      .visit_write   (visit_write),
-      .visit_sensor  (visit_sensor),
-      .visit_state   (visit_state),
-      .baseline_q    (baseline_q),
-      .thr_set_q     (thr_set_q),
-      .thr_rel_q     (thr_rel_q),
-      .need_used_q   (need_used_q),
-      .timeout_q     (snsif_agb_timeout_q)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .intake_en      (intake_en),
+      .freeze_max     (cfg.freeze_max),
+      .k_gain         (cfg.k_gain),
+      .ir_gain        (cfg.ir_gain),
+      .margin_set     (cfg.margin_set),
+      .margin_rel     (cfg.margin_rel),
+      .base_shift     (cfg.base_shift),
+      .warmup         (cfg.warmup),
+      .vmodel         (vfseq_snsif_vmodel_q),
+      .need           (vfseq_snsif_need_q),
+      .rail_curr      (rail_curr),
+      .rail_droop     (droop_snsif_rail_droop_q),
+      .code_s0        (code_s0),
+      .sensor_in_range(in_range),
+      .sensor_state   (state_bits),
+      .sensor_enabled (enabled),
+      .visit_write    (visit_write),
+      .visit_sensor   (visit_sensor),
+      .visit_state    (visit_state),
+      .baseline_q     (baseline_q),
+      .thr_set_q      (thr_set_q),
+      .thr_rel_q      (thr_rel_q),
+      .need_used_q    (need_used_q),
+      .timeout_q      (snsif_agb_timeout_q)
   );
 
   // SENSOR STATE

@@ -14,8 +14,6 @@ module lm_snsif_track
     input  logic [ NUM_RAILS-1:0][  IRGAIN_W-1:0]            ir_gain,
     input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0]            margin_set,
     input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0]            margin_rel,
-    input  logic [  SENSOR_W-1:0]                            range_lo,
-    input  logic [  SENSOR_W-1:0]                            range_hi,
     input  logic [           3:0]                            base_shift,
     input  logic [   CYCLE_W-1:0]                            warmup,
     input  logic [ NUM_RAILS-1:0][  VMODEL_W-1:0]            vmodel,
@@ -23,6 +21,7 @@ module lm_snsif_track
     input  logic [ NUM_RAILS-1:0][     TEL_W-1:0]            rail_curr,
     input  logic [ NUM_RAILS-1:0]                            rail_droop,
     input  logic [ NUM_CORES-1:0][  SENSOR_W-1:0]            code_s0,
+    input  logic [ NUM_CORES-1:0]                            sensor_in_range,
     input  logic [ NUM_CORES-1:0][           1:0]            sensor_state,
     input  logic [ NUM_CORES-1:0]                            sensor_enabled,
     output logic                                             visit_write,
@@ -267,7 +266,7 @@ module lm_snsif_track
   logic        visit_valid_q;
   logic        code_in_range;
 
-  assign code_in_range = (code_s0[sensor_q] >= range_lo) && (code_s0[sensor_q] <= range_hi);
+  assign code_in_range = sensor_in_range[sensor_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -92,6 +92,10 @@ Ports
      - Dir
      - Type
      - Use
+   * - ``test_mode``
+     - in
+     - 1
+     - opens every clock gate
    * - ``sns_lm_code``
      - in
      - cores x ``SENSOR_W``
@@ -297,6 +301,15 @@ within one pass:
 
 ``need + margin`` is a 9-bit sum and ``K * (need + margin)`` a 19-bit u11.8
 value, so neither saturates.
+
+Each sensor's baseline, warm-up count, thresholds and ``U`` are written only by
+its visits. They sit behind a clock gate of their own, open in the cycle of the
+sensor's write, and take the write data without a multiplexer. As in the
+interval-rate units, every gate is also held open through reset and the first
+cycle after it, when the write data is zero, so the stores take their reset
+values on a clock edge even when the reset has no falling edge in simulation.
+With ``test_mode`` high every gate is open and the stores load the write data
+in every cycle.
 
 Freeze
 ~~~~~~

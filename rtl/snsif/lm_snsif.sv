@@ -5,6 +5,7 @@ module lm_snsif
 (
     input  logic                                           clk,
     input  logic                                           rst_n,
+    input  logic                                           test_mode,
     input  logic           [NUM_CORES-1:0][  SENSOR_W-1:0] sns_lm_code,
     input  lm_ctrl_cfg_t                                   regs_units_ctrl_q,
     input  lm_snsif_cfg_t                                  regs_snsif_cfg_q,
@@ -203,6 +204,7 @@ module lm_snsif
   lm_snsif_track u_track (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_mode      (test_mode),
       .intake_en      (intake_en),
       .freeze_max     (cfg.freeze_max),
       .k_gain         (cfg.k_gain),

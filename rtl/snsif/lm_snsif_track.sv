@@ -8,6 +8,7 @@ module lm_snsif_track
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
+    input  logic                                             test_mode,
     input  logic                                             intake_en,
     input  logic [   CYCLE_W-1:0]                            freeze_max,
     input  logic [ NUM_RAILS-1:0][   KGAIN_W-1:0]            k_gain,
@@ -402,22 +403,82 @@ module lm_snsif_track
   assign visit_sensor = sensor_ops_q.sensor;
   assign visit_state = update_q.state;
 
+  // STORE CLOCK GATES
+  // Each sensor's store has its own gate, open in the cycle of its write. Every
+  // gate is also held open through reset and the first cycle after it, and
+  // the write data is zero in that cycle, so the stores see the reset on a
+  // clock edge and then load their reset values once more.
+  logic                              gate_reset_q;
+  logic [  NUM_CORES-1:0]            store_en;
+  logic [  NUM_CORES-1:0]            store_clk;
+  logic [     BASE_W-1:0]            write_baseline;
+  logic [     WARM_W-1:0]            write_warm_left;
+  logic [NUM_OFFSETS-1:0][THR_W-1:0] write_thr;
+  logic [    VCODE_W-1:0]            write_need;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      baseline_q  <= '0;
-      warm_left_q <= '0;
-      thr_set_q   <= '0;
-      thr_rel_q   <= '0;
-      need_used_q <= '0;
-    end else if (visit_write) begin
-      baseline_q[visit_sensor]   <= update_q.baseline;
-      warm_left_q[visit_sensor]  <= update_q.warm_left;
-      thr_set_q[visit_sensor][0] <= thr_new[0];
-      thr_set_q[visit_sensor][1] <= thr_new[1];
-      thr_rel_q[visit_sensor][0] <= thr_new[2];
-      thr_rel_q[visit_sensor][1] <= thr_new[3];
-      need_used_q[visit_sensor]  <= sensor_ops_q.need;
+      gate_reset_q <= 1'b1;
+    end else begin
+      gate_reset_q <= 1'b0;
     end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      store_en[s] = gate_reset_q || (visit_write && visit_sensor == sensor_idx_t'(s));
+    end
+  end
+
+  always_comb begin
+    if (gate_reset_q) begin
+      write_baseline  = '0;
+      write_warm_left = '0;
+      write_thr       = '0;
+      write_need      = '0;
+    end else begin
+      write_baseline  = update_q.baseline;
+      write_warm_left = update_q.warm_left;
+      write_thr       = thr_new;
+      write_need      = sensor_ops_q.need;
+    end
+  end
+
+  // SENSOR STORES
+  for (genvar s = 0; s < NUM_CORES; s++) begin : g_store
+    logic [     BASE_W-1:0]            baseline_store_q;
+    logic [     WARM_W-1:0]            warm_left_store_q;
+    logic [NUM_OFFSETS-1:0][THR_W-1:0] thr_store_q;
+    logic [    VCODE_W-1:0]            need_store_q;
+
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (store_en[s]),
+        .test_mode(test_mode),
+        .clk_gated(store_clk[s])
+    );
+
+    always_ff @(posedge store_clk[s] or negedge rst_n) begin
+      if (!rst_n) begin
+        baseline_store_q  <= '0;
+        warm_left_store_q <= '0;
+        thr_store_q       <= '0;
+        need_store_q      <= '0;
+      end else begin
+        baseline_store_q  <= write_baseline;
+        warm_left_store_q <= write_warm_left;
+        thr_store_q       <= write_thr;
+        need_store_q      <= write_need;
+      end
+    end
+
+    assign baseline_q[s]   = baseline_store_q;
+    assign warm_left_q[s]  = warm_left_store_q;
+    assign thr_set_q[s][0] = thr_store_q[0];
+    assign thr_set_q[s][1] = thr_store_q[1];
+    assign thr_rel_q[s][0] = thr_store_q[2];
+    assign thr_rel_q[s][1] = thr_store_q[3];
+    assign need_used_q[s]  = need_store_q;
   end
 
 endmodule

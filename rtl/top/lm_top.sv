@@ -195,6 +195,7 @@ module lm_top
   lm_snsif u_snsif (
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
+      .test_mode               (test_mode),
       .sns_lm_code             (sns_lm_code),
       .regs_units_ctrl_q       (regs_units_ctrl_q),
       .regs_snsif_cfg_q        (regs_snsif_cfg_q),

@@ -76,6 +76,7 @@ module tb_snsif_top
   lm_snsif u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .test_mode               (1'b0),
       .sns_lm_code             (code),
       .regs_units_ctrl_q       (ctrl),
       .regs_snsif_cfg_q        (cfg),

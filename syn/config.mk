@@ -13,9 +13,10 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out rtl/lib/lm_clk_gate
   $(SYN_DIR)/lm_clk_gate.sv
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
-# Size macros at their defaults
-export VERILOG_DEFINES = -D LM_NUM_CORES=32 -D LM_NUM_RAILS=4 -D LM_SENSOR_W=8 \
+# Size macros, at their defaults unless the caller names a size point
+LM_SIZE_DEFINES ?= -D LM_NUM_CORES=32 -D LM_NUM_RAILS=4 -D LM_SENSOR_W=8 \
   -D LM_NUM_EVENTS=16 -D LM_ACT_W=16
+export VERILOG_DEFINES = $(LM_SIZE_DEFINES)
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

@@ -54,7 +54,7 @@ vl_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk -f $(CURDIR)/dv/harnes
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | coverage | formal | synth | clean"
+	@echo "make lint | elab | test | coverage | formal | synth | pnr | gatesim | resetx | clean"
 
 # LINT
 # Each size point is its own target, so make -j runs them side by side.
@@ -215,3 +215,47 @@ synth: $(SYNTH_NETLIST)
 	echo "sta $$(( $$(date +%s) - start )) s" > $(SYNTH_DIR)/sta_time.txt
 	@cat $(SYNTH_DIR)/flow_time.txt $(SYNTH_DIR)/sta_time.txt
 	@python3 syn/report.py $(SYNTH_DIR) $(SYNTH_DIR)/flow/reports/asap7/lm_top/base
+
+# LAYOUT
+# The stock flow lays out one reduced size point through routing, then
+# OpenSTA times the routed netlist with its extracted parasitics at each
+# corner and syn/pnr_report.py sums up. The size is a make variable, and the
+# RTL, constraints and flow settings are those of make synth.
+PNR_SIZE ?= 8x2
+PNR_DEFS_8x2 := -D LM_NUM_CORES=8 -D LM_NUM_RAILS=2 -D LM_SENSOR_W=8 -D LM_NUM_EVENTS=16 -D LM_ACT_W=16
+PNR_DEFS := $(PNR_DEFS_$(PNR_SIZE))
+PNR_DIR := $(BUILD)/pnr_$(PNR_SIZE)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
+  LM_SIZE_DEFINES="$(PNR_DEFS)"
+PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/lm_top/base
+PNR_FINAL := $(PNR_RESULTS)/6_final.odb
+PNR_CORES ?= 3
+PNR_CORNERS := WC BC
+
+.PHONY: pnr
+
+$(PNR_FINAL): $(SYNTH_INPUTS)
+	@test -n "$(PNR_DEFS)" || { echo "pnr: no size point $(PNR_SIZE)"; exit 1; }
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "pnr: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+	@rm -rf $(PNR_DIR)/flow
+	@mkdir -p $(PNR_DIR)
+	@start=$$(date +%s); \
+	TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the flow failed"; exit 1; }; \
+	echo "flow $$(( $$(date +%s) - start )) s" > $(PNR_DIR)/flow_time.txt
+
+pnr: $(PNR_FINAL)
+	@set -e; for corner in $(PNR_CORNERS); do \
+	  libs="$$($(PNR_FLOW) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p")"; \
+	  test -n "$$libs" || { echo "pnr: no $$corner liberty files"; exit 1; }; \
+	  rm -rf $(PNR_DIR)/sta_$$corner; \
+	  STA_LIBS="$$libs" STA_NETLIST=$(PNR_RESULTS)/6_final.v STA_SPEF=$(PNR_RESULTS)/6_final.spef \
+	    STA_SDC=syn/constraints.sdc STA_OUT=$(PNR_DIR)/sta_$$corner TMPDIR=/tmp \
+	    sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(PNR_DIR)/sta_$$corner.log 2>&1 \
+	    || { tail -n 20 $(PNR_DIR)/sta_$$corner.log; echo "pnr: OpenSTA failed at $$corner"; exit 1; }; \
+	done
+	@python3 syn/pnr_report.py $(PNR_DIR) $(PNR_CORNERS)
+
+-include dv/gate/gate.mk

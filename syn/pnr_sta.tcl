@@ -1,0 +1,90 @@
+foreach var {STA_LIBS STA_NETLIST STA_SPEF STA_SDC STA_OUT} {
+  if {![info exists ::env($var)] || $::env($var) eq ""} {
+    puts "pnr sta: $var is not set"
+    exit 1
+  }
+}
+set out $::env(STA_OUT)
+file mkdir $out
+
+foreach lib $::env(STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(STA_NETLIST)
+link_design lm_top
+read_sdc $::env(STA_SDC)
+set_propagated_clock [all_clocks]
+read_spef $::env(STA_SPEF)
+
+# The reset tree is buffered now, so the recovery and removal checks of the
+# synchronized reset are timed along with every data path.
+set sta_recovery_removal_checks_enabled 1
+set_cmd_units -time ps
+
+# CHECK GROUPS
+set register_pins [all_registers -data_pins]
+set async_pins [all_registers -async_pins]
+set gate_cells [get_cells -hierarchical -filter "ref_name =~ ICG*"]
+set gate_pins [get_pins -of_objects $gate_cells -filter "direction == input && name == ENA"]
+set sync_cells [get_cells -hierarchical u_rst_sync*]
+
+proc worst_to {pins delay} {
+  if {[llength $pins] == 0} {
+    return "none"
+  }
+  set path_ends [find_timing_paths -to $pins -path_delay $delay -group_path_count 1 \
+    -endpoint_path_count 1]
+  if {[llength $path_ends] == 0} {
+    return "none"
+  }
+  return [format "%.4f" [get_property [lindex $path_ends 0] slack]]
+}
+
+# SUMMARY
+set fh [open $out/summary.rpt w]
+puts $fh "setup_wns [sta::format_time [sta::worst_slack_cmd max] 4]"
+puts $fh "setup_tns [sta::format_time [sta::total_negative_slack_cmd max] 4]"
+puts $fh "hold_wns [sta::format_time [sta::worst_slack_cmd min] 4]"
+puts $fh "hold_tns [sta::format_time [sta::total_negative_slack_cmd min] 4]"
+puts $fh "recovery_wns [worst_to $async_pins max]"
+puts $fh "removal_wns [worst_to $async_pins min]"
+puts $fh "gate_setup_wns [worst_to $gate_pins max]"
+puts $fh "gate_hold_wns [worst_to $gate_pins min]"
+puts $fh "register_pins [llength $register_pins]"
+puts $fh "async_pins [llength $async_pins]"
+puts $fh "gate_cells [llength $gate_cells]"
+puts $fh "sync_cells [llength $sync_cells]"
+puts $fh "time_unit ps"
+close $fh
+
+# WORST PATHS
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $out/setup_paths.rpt
+report_checks -path_delay min -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $out/hold_paths.rpt
+if {[llength $gate_pins] > 0} {
+  report_checks -to $gate_pins -path_delay min_max -digits 1 > $out/gate_paths.rpt
+}
+if {[llength $async_pins] > 0} {
+  report_checks -to $async_pins -path_delay min_max -digits 1 > $out/reset_paths.rpt
+}
+
+# FAILING ENDPOINTS
+# One line for each endpoint with negative slack, with the start of its
+# worst path, for the setup and the hold checks.
+set fh [open $out/endpoints.tsv w]
+puts $fh "check\tslack\tstart\tend"
+foreach {check delay} {setup max hold min} {
+  set path_ends [find_timing_paths -path_delay $delay -group_path_count 1000000 \
+    -endpoint_path_count 1 -slack_max 0]
+  foreach path_end $path_ends {
+    set slack [get_property $path_end slack]
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    puts $fh "$check\t$slack\t$start\t$end"
+  }
+}
+close $fh
+
+puts "pnr sta: reports written to $out"
+exit 0

@@ -12,11 +12,9 @@ module lm_gate_resetx_tb
   localparam int unsigned ReadTimeout = 64;
   localparam int unsigned ReportMax = 20;
 
-  // Mapped regions, read word by word with their holes. Configuration,
-  // active copies and status sit 0x4000 apart.
-  localparam int unsigned NumRegions = 3;
-  localparam int unsigned RegionSpacing = 32'h4000;
-  localparam int unsigned RegionBytes = 32'h1000;
+  // Register addresses, one hex word a line, from +regs=FILE
+  localparam int unsigned MaxAddresses = 4096;
+  logic [APB_ADDR_W-1:0] address_list[MaxAddresses];
 
   // PORTS
   logic                                           clk;
@@ -131,6 +129,8 @@ module lm_gate_resetx_tb
   // APB READ
   // Inputs change on the falling edge, so the zero-delay netlist never sees
   // them move with the clock.
+  string list_file;
+  int unsigned listed;
   int unsigned reads;
   int unsigned x_reads;
   int unsigned error_reads;
@@ -211,18 +211,31 @@ module lm_gate_resetx_tb
     $fflush();
 
     // Register map
-    for (int unsigned region = 0; region < NumRegions; region++) begin
-      for (int unsigned offset = 0; offset < RegionBytes; offset += 4) begin
-        apb_read(APB_ADDR_W'(region * RegionSpacing + offset));
+    for (int unsigned index = 0; index < MaxAddresses; index++) begin
+      address_list[index] = 'x;
+    end
+    if (!$value$plusargs("regs=%s", list_file)) begin
+      $display("resetx: no +regs=FILE given");
+      $display("resetx: FAIL");
+      $finish;
+    end
+    $readmemh(list_file, address_list);
+    listed = 0;
+    while (listed < MaxAddresses && !$isunknown(address_list[listed])) begin
+      listed++;
+    end
+    for (int unsigned index = 0; index < listed; index++) begin
+      apb_read(address_list[index]);
+      if (index % 64 == 63) begin
+        $display("resetx: %0d reads by %0t", index + 1, $time);
+        $fflush();
       end
-      $display("resetx: region at 0x%04h read by %0t", region * RegionSpacing, $time);
-      $fflush();
     end
     check_outputs();
 
     $display("resetx: %0d output checks with X, %0d reads, %0d with X, %0d without PREADY, %0d PSLVERR",
              x_outputs, reads, x_reads, timeouts, error_reads);
-    if (x_outputs == 0 && x_reads == 0 && timeouts == 0 && reads == NumRegions * RegionBytes / 4) begin
+    if (x_outputs == 0 && x_reads == 0 && timeouts == 0 && listed > 0 && reads == listed) begin
       $display("resetx: PASS");
     end else begin
       $display("resetx: FAIL");

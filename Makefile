@@ -246,16 +246,44 @@ $(PNR_FINAL): $(SYNTH_INPUTS)
 	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the flow failed"; exit 1; }; \
 	echo "flow $$(( $$(date +%s) - start )) s" > $(PNR_DIR)/flow_time.txt
 
-pnr: $(PNR_FINAL)
+# $(call pnr_sta,NETLIST,SPEF,OUT_DIR) times a netlist at every corner.
+define pnr_sta
 	@set -e; for corner in $(PNR_CORNERS); do \
 	  libs="$$($(PNR_FLOW) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p")"; \
 	  test -n "$$libs" || { echo "pnr: no $$corner liberty files"; exit 1; }; \
-	  rm -rf $(PNR_DIR)/sta_$$corner; \
-	  STA_LIBS="$$libs" STA_NETLIST=$(PNR_RESULTS)/6_final.v STA_SPEF=$(PNR_RESULTS)/6_final.spef \
-	    STA_SDC=syn/constraints.sdc STA_OUT=$(PNR_DIR)/sta_$$corner TMPDIR=/tmp \
-	    sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(PNR_DIR)/sta_$$corner.log 2>&1 \
-	    || { tail -n 20 $(PNR_DIR)/sta_$$corner.log; echo "pnr: OpenSTA failed at $$corner"; exit 1; }; \
+	  rm -rf $(3)/sta_$$corner; \
+	  STA_LIBS="$$libs" STA_NETLIST=$(1) STA_SPEF=$(2) STA_SDC=syn/constraints.sdc \
+	    STA_OUT=$(3)/sta_$$corner TMPDIR=/tmp \
+	    sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(3)/sta_$$corner.log 2>&1 \
+	    || { tail -n 20 $(3)/sta_$$corner.log; echo "pnr: OpenSTA failed at $$corner"; exit 1; }; \
 	done
-	@python3 syn/pnr_report.py $(PNR_DIR) $(PNR_CORNERS)
+endef
+
+pnr: $(PNR_FINAL)
+	$(call pnr_sta,$(PNR_RESULTS)/6_final.v,$(PNR_RESULTS)/6_final.spef,$(PNR_DIR))
+	@python3 syn/pnr_report.py $(PNR_DIR) final $(PNR_CORNERS)
+
+# STAGE TIMING
+# A stage before routing (PNR_STAGE: 3_place, 4_cts or 5_1_grt of a flow run
+# that has reached it) is timed the same way with parasitics estimated from
+# the placement or the global route. It does not start the flow.
+PNR_STAGE ?= 4_cts
+PNR_STAGE_DIR := $(PNR_DIR)/stage_$(PNR_STAGE)
+PNR_STAGE_PARASITICS = $(if $(filter 5_1_grt,$(PNR_STAGE)),global_routing,placement)
+
+.PHONY: pnr-stage
+
+pnr-stage:
+	@test -f $(PNR_RESULTS)/$(PNR_STAGE).odb || { echo "pnr-stage: no $(PNR_STAGE).odb"; exit 1; }
+	@rm -rf $(PNR_STAGE_DIR)
+	@mkdir -p $(PNR_STAGE_DIR)
+	@libs="$$($(PNR_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	EXPORT_LIBS="$$libs" EXPORT_ODB=$(PNR_RESULTS)/$(PNR_STAGE).odb EXPORT_SDC=syn/constraints.sdc \
+	  EXPORT_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl EXPORT_PARASITICS=$(PNR_STAGE_PARASITICS) \
+	  EXPORT_OUT=$(PNR_STAGE_DIR) TMPDIR=/tmp openroad -exit -no_init -no_splash syn/pnr_export.tcl \
+	  > $(PNR_STAGE_DIR)/export.log 2>&1 \
+	  || { tail -n 20 $(PNR_STAGE_DIR)/export.log; echo "pnr-stage: export failed"; exit 1; }
+	$(call pnr_sta,$(PNR_STAGE_DIR)/netlist.v,$(PNR_STAGE_DIR)/parasitics.spef,$(PNR_STAGE_DIR))
+	@python3 syn/pnr_report.py $(PNR_DIR) $(PNR_STAGE) $(PNR_CORNERS)
 
 -include dv/gate/gate.mk

@@ -99,20 +99,15 @@ def read_endpoints(path):
     return rows
 
 
-def read_power(path, corners):
-    """Total power of each corner from the report_power tables of the final report."""
-    text = read_text(path)
-    power = {}
-    for corner in corners:
-        match = re.search(rf"^Corner: {corner}\s*$(.*?)^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)",
-                          text, re.MULTILINE | re.DOTALL)
-        if not match:
-            fail(f"{path}: no power table for corner {corner}")
-        try:
-            power[corner] = float(match.group(5))
-        except ValueError:
-            fail(f"{path}: the total power of {corner} is not a number")
-    return power
+def read_power(path):
+    """Total power of the report_power table, in watts."""
+    match = re.search(r"^Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)", read_text(path), re.MULTILINE)
+    if not match:
+        fail(f"{path}: no Total line")
+    try:
+        return float(match.group(4))
+    except ValueError:
+        fail(f"{path}: the total power is not a number")
 
 
 def read_drc(path):
@@ -123,47 +118,53 @@ def read_drc(path):
 
 
 def main():
-    if len(sys.argv) < 3:
-        fail("usage: pnr_report.py PNR_DIR CORNER...")
+    if len(sys.argv) < 4:
+        fail("usage: pnr_report.py PNR_DIR STAGE CORNER...")
     pnr_dir = pathlib.Path(sys.argv[1])
-    corners = sys.argv[2:]
+    stage = sys.argv[2]
+    corners = sys.argv[3:]
     flow = pnr_dir / "flow"
     logs = flow / "logs/asap7/lm_top/base"
     reports = flow / "reports/asap7/lm_top/base"
 
     # LAYOUT
-    route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
-    final = read_metrics(logs / "6_report.json", [
-        "finish__design__instance__count", "finish__design__instance__area",
-        "finish__design__instance__utilization", "finish__design__core__area"])
-    drc_errors = int(route["detailedroute__route__drc_errors"])
-    drc_listed = read_drc(reports / "5_route_drc.rpt")
-    if drc_listed != drc_errors:
-        fail(f"the DRC report lists {drc_listed} violations, the route metrics {drc_errors}")
-    print(f"DRC violations after routing: {drc_errors}")
-    print(f"cells {int(final['finish__design__instance__count'])}, "
-          f"cell area {final['finish__design__instance__area']:.1f} um2, "
-          f"core area {final['finish__design__core__area']:.1f} um2, "
-          f"utilization {100 * final['finish__design__instance__utilization']:.1f}%")
-    for name in ("flow_time.txt",):
-        if (pnr_dir / name).is_file():
-            print(read_text(pnr_dir / name).strip())
+    # Only the routed result has DRC figures. A stage before it is timed with
+    # estimated parasitics, and its timing is all that is reported.
+    if stage == "final":
+        sta_root = pnr_dir
+        route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+        final = read_metrics(logs / "6_report.json", [
+            "finish__design__instance__count", "finish__design__instance__area",
+            "finish__design__instance__utilization", "finish__design__core__area"])
+        drc_errors = int(route["detailedroute__route__drc_errors"])
+        drc_listed = read_drc(reports / "5_route_drc.rpt")
+        if drc_listed != drc_errors:
+            fail(f"the DRC report lists {drc_listed} violations, the route metrics {drc_errors}")
+        print(f"DRC violations after routing: {drc_errors}")
+        print(f"cells {int(final['finish__design__instance__count'])}, "
+              f"cell area {final['finish__design__instance__area']:.1f} um2, "
+              f"core area {final['finish__design__core__area']:.1f} um2, "
+              f"utilization {100 * final['finish__design__instance__utilization']:.1f}%")
+        if (pnr_dir / "flow_time.txt").is_file():
+            print(read_text(pnr_dir / "flow_time.txt").strip())
+    else:
+        sta_root = pnr_dir / f"stage_{stage}"
+        print(f"stage {stage}, not routed, parasitics estimated from the placement or global route")
 
     # TIMING AND POWER
-    power = read_power(reports / "6_finish.rpt", corners)
     print()
     columns = ("setup WNS", "setup TNS", "hold WNS", "hold TNS", "recovery", "removal",
                "ICG setup", "ICG hold")
     print(f"{'corner':<7}" + "".join(f"{name:>13}" for name in columns) + f"{'power W':>12}")
     failing = {}
     for corner in corners:
-        sta = pnr_dir / f"sta_{corner}"
+        sta = sta_root / f"sta_{corner}"
         summary = read_summary(sta / "summary.rpt")
+        power = read_power(sta / "power.rpt")
         failing[corner] = read_endpoints(sta / "endpoints.tsv")
         keys = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "recovery_wns", "removal_wns",
                 "gate_setup_wns", "gate_hold_wns")
-        print(f"{corner:<7}" + "".join(f"{summary[key]:13.1f}" for key in keys)
-              + f"{power[corner]:12.3e}")
+        print(f"{corner:<7}" + "".join(f"{summary[key]:13.1f}" for key in keys) + f"{power:12.3e}")
         negative = min(summary["setup_wns"], summary["hold_wns"]) < 0
         if negative and not failing[corner]:
             fail(f"{corner}: negative slack but no failing endpoint listed")

@@ -57,6 +57,10 @@ puts $fh "sync_cells [llength $sync_cells]"
 puts $fh "time_unit ps"
 close $fh
 
+# POWER
+# Default switching activity on every net, the same at each corner
+report_power -digits 6 > $out/power.rpt
+
 # WORST PATHS
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/setup_paths.rpt

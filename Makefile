@@ -246,21 +246,21 @@ $(PNR_FINAL): $(SYNTH_INPUTS)
 	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the flow failed"; exit 1; }; \
 	echo "flow $$(( $$(date +%s) - start )) s" > $(PNR_DIR)/flow_time.txt
 
-# $(call pnr_sta,NETLIST,SPEF,OUT_DIR) times a netlist at every corner.
+# $(call pnr_sta,NETLIST,SPEF,OUT_DIR,PROPAGATED) times a netlist at every corner.
 define pnr_sta
 	@set -e; for corner in $(PNR_CORNERS); do \
 	  libs="$$($(PNR_FLOW) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p")"; \
 	  test -n "$$libs" || { echo "pnr: no $$corner liberty files"; exit 1; }; \
 	  rm -rf $(3)/sta_$$corner; \
 	  STA_LIBS="$$libs" STA_NETLIST=$(1) STA_SPEF=$(2) STA_SDC=syn/constraints.sdc \
-	    STA_OUT=$(3)/sta_$$corner TMPDIR=/tmp \
+	    STA_OUT=$(3)/sta_$$corner STA_PROPAGATED=$(4) TMPDIR=/tmp \
 	    sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(3)/sta_$$corner.log 2>&1 \
 	    || { tail -n 20 $(3)/sta_$$corner.log; echo "pnr: OpenSTA failed at $$corner"; exit 1; }; \
 	done
 endef
 
 pnr: $(PNR_FINAL)
-	$(call pnr_sta,$(PNR_RESULTS)/6_final.v,$(PNR_RESULTS)/6_final.spef,$(PNR_DIR))
+	$(call pnr_sta,$(PNR_RESULTS)/6_final.v,$(PNR_RESULTS)/6_final.spef,$(PNR_DIR),1)
 	@python3 syn/pnr_report.py $(PNR_DIR) final $(PNR_CORNERS)
 
 # STAGE TIMING
@@ -271,19 +271,22 @@ PNR_STAGE ?= 4_cts
 PNR_STAGE_DIR := $(PNR_DIR)/stage_$(PNR_STAGE)
 PNR_STAGE_PARASITICS = $(if $(filter 5_1_grt,$(PNR_STAGE)),global_routing,placement)
 
+PNR_STAGE_PROPAGATED = $(if $(filter 3_place,$(PNR_STAGE)),0,1)
+
 .PHONY: pnr-stage
 
-pnr-stage:
-	@test -f $(PNR_RESULTS)/$(PNR_STAGE).odb || { echo "pnr-stage: no $(PNR_STAGE).odb"; exit 1; }
+$(PNR_STAGE_DIR)/netlist.v: $(PNR_RESULTS)/$(PNR_STAGE).odb syn/pnr_export.tcl
 	@rm -rf $(PNR_STAGE_DIR)
 	@mkdir -p $(PNR_STAGE_DIR)
 	@libs="$$($(PNR_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
-	EXPORT_LIBS="$$libs" EXPORT_ODB=$(PNR_RESULTS)/$(PNR_STAGE).odb EXPORT_SDC=syn/constraints.sdc \
+	EXPORT_LIBS="$$libs" EXPORT_ODB=$< EXPORT_SDC=syn/constraints.sdc \
 	  EXPORT_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl EXPORT_PARASITICS=$(PNR_STAGE_PARASITICS) \
 	  EXPORT_OUT=$(PNR_STAGE_DIR) TMPDIR=/tmp openroad -exit -no_init -no_splash syn/pnr_export.tcl \
 	  > $(PNR_STAGE_DIR)/export.log 2>&1 \
 	  || { tail -n 20 $(PNR_STAGE_DIR)/export.log; echo "pnr-stage: export failed"; exit 1; }
-	$(call pnr_sta,$(PNR_STAGE_DIR)/netlist.v,$(PNR_STAGE_DIR)/parasitics.spef,$(PNR_STAGE_DIR))
+
+pnr-stage: $(PNR_STAGE_DIR)/netlist.v
+	$(call pnr_sta,$<,$(PNR_STAGE_DIR)/parasitics.spef,$(PNR_STAGE_DIR),$(PNR_STAGE_PROPAGATED))
 	@python3 syn/pnr_report.py $(PNR_DIR) $(PNR_STAGE) $(PNR_CORNERS)
 
 -include dv/gate/gate.mk

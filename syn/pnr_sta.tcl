@@ -13,8 +13,13 @@ foreach lib $::env(STA_LIBS) {
 read_verilog $::env(STA_NETLIST)
 link_design lm_top
 read_sdc $::env(STA_SDC)
-set_propagated_clock [all_clocks]
 read_spef $::env(STA_SPEF)
+
+# Before clock-tree synthesis the clock net is one unbuffered net, so the
+# clock stays ideal. From the clock tree on, its latencies are propagated.
+if {[info exists ::env(STA_PROPAGATED)] && $::env(STA_PROPAGATED)} {
+  set_propagated_clock [all_clocks]
+}
 
 # The reset tree is buffered now, so the recovery and removal checks of the
 # synchronized reset are timed along with every data path.

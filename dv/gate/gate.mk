@@ -16,7 +16,8 @@ GATE_SYNTH := $(PNR_RESULTS)/1_2_yosys.v
 # at this size after 20 minutes, so for the harness yosys reads the cell functions from the liberty
 # files of the flow, flattens the routed netlist into them and writes plain
 # Verilog. The clock gate is given as a statetable, which yosys does not
-# read, so its function comes from dv/gate/lm_gate_icg.v.
+# read, so its function comes from dv/gate/lm_gate_icg.v. The physical-only
+# cells come from the empty modules of the flow.
 $(GATE_DIR)/lm_top_gate.v: $(GATE_ROUTED) dv/gate/lm_gate_icg.v
 	@test -f $(GATE_ROUTED) || { echo "gate: no routed netlist, run make pnr first"; exit 1; }
 	@mkdir -p $(@D)
@@ -24,7 +25,8 @@ $(GATE_DIR)/lm_top_gate.v: $(GATE_ROUTED) dv/gate/lm_gate_icg.v
 	test -n "$$libs" || { echo "gate: no liberty files"; exit 1; }; \
 	read_libs=""; for lib in $$libs; do read_libs="$$read_libs read_liberty -ignore_miss_func $$lib;"; done; \
 	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "$$read_libs \
-	  read_verilog dv/gate/lm_gate_icg.v; proc; read_verilog $(GATE_ROUTED); \
+	  read_verilog dv/gate/lm_gate_icg.v; proc; read_verilog $(GATE_STDCELL)/empty.v; \
+	  read_verilog $(GATE_ROUTED); \
 	  hierarchy -check -top lm_top; flatten; opt_clean -purge; write_verilog -noattr $@"
 
 # SIZE POINTS

@@ -13,11 +13,12 @@ GATE_SYNTH := $(PNR_RESULTS)/1_2_yosys.v
 
 # FUNCTIONAL NETLIST
 # Verilator had not finished reading the primitive tables of the cell models
-# at this size after 20 minutes, so for the harness yosys reads the cell functions from the liberty
-# files of the flow, flattens the routed netlist into them and writes plain
-# Verilog. The clock gate is given as a statetable, which yosys does not
-# read, so its function comes from dv/gate/lm_gate_icg.v. The physical-only
-# cells come from the empty modules of the flow.
+# at this size after 20 minutes, so for the harness yosys reads the cell
+# functions from the liberty files of the flow, flattens the routed netlist
+# into them and writes plain Verilog. The clock gate is given as a
+# statetable, which yosys does not read, so its function comes from
+# dv/gate/lm_gate_icg.v. The physical-only cells come from the empty modules
+# of the flow.
 $(GATE_DIR)/lm_top_gate.v: $(GATE_ROUTED) dv/gate/lm_gate_icg.v
 	@test -f $(GATE_ROUTED) || { echo "gate: no routed netlist, run make pnr first"; exit 1; }
 	@mkdir -p $(@D)

@@ -70,6 +70,7 @@ package lm_pkg;
   localparam int unsigned OFFSET_W = 8;  // signed voltage-code offset
   localparam int unsigned CYCLE_W = 16;
   localparam int unsigned STAMP_W = 32;
+  localparam int unsigned WAIT_STAMP_W = CYCLE_W + 1;  // handshake timebase
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned LEAK_W = 16;
   localparam int unsigned LEAK_POINTS = 8;

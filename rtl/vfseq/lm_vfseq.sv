@@ -42,42 +42,62 @@ module lm_vfseq
     START_RUN
   } start_state_e;
 
-  start_state_e                              start_q;
-  logic         [  CYCLE_W-1:0]              start_len_q;
-  logic         [  CYCLE_W-1:0]              start_count_q;
-  logic                                      start_len_en;
-  logic                                      start_count_en;
-  logic                                      run;
-  logic                                      enable;
-  logic                                      target_load;
-  logic                                      tick_seen_q;
+  start_state_e                                 start_q;
+  logic         [     CYCLE_W-1:0]              start_len_q;
+  logic         [WAIT_STAMP_W-1:0]              stamp_q;
+  logic         [WAIT_STAMP_W-1:0]              stamp_next;
+  logic         [WAIT_STAMP_W-1:0]              vr_stamp_limit;
+  logic         [WAIT_STAMP_W-1:0]              clk_stamp_limit;
+  logic                                         start_len_en;
+  logic                                         run;
+  logic                                         enable;
+  logic                                         target_load;
+  logic                                         tick_seen_q;
 
-  logic         [NUM_CORES-1:0]              core_force;
-  logic         [NUM_RAILS-1:0]              rail_vr_take;
-  logic         [NUM_RAILS-1:0]              rail_boot_load;
-  logic         [NUM_RAILS-1:0]              rail_freq_ready;
-  logic         [NUM_RAILS-1:0]              rail_boot_done;
-  logic         [NUM_CORES-1:0][RATIO_W-1:0] core_ratio;
-  logic         [NUM_CORES-1:0]              core_busy;
-  logic         [NUM_CORES-1:0]              core_fault;
-  logic         [NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_ack;
-  logic         [NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_safe;
-  logic         [NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_target;
-  logic         [NUM_RAILS-1:0]              rail_vr_busy;
-  logic         [NUM_RAILS-1:0]              rail_vr_fault;
-  logic         [NUM_RAILS-1:0]              rail_table_pending;
-  logic         [NUM_RAILS-1:0]              evt_vr_timeout;
-  logic         [NUM_RAILS-1:0]              evt_vr_unexpected;
-  logic         [NUM_CORES-1:0]              evt_clk_timeout;
-  logic         [NUM_CORES-1:0]              evt_clk_unexpected;
-  logic                                      mean_sample_due;
-  logic                                      mean_full;
+  logic         [   NUM_CORES-1:0]              core_force;
+  logic         [   NUM_RAILS-1:0]              rail_vr_take;
+  logic         [   NUM_RAILS-1:0]              rail_boot_load;
+  logic         [   NUM_RAILS-1:0]              rail_freq_ready;
+  logic         [   NUM_RAILS-1:0]              rail_boot_done;
+  logic         [   NUM_CORES-1:0][RATIO_W-1:0] core_ratio;
+  logic         [   NUM_CORES-1:0]              core_busy;
+  logic         [   NUM_CORES-1:0]              core_fault;
+  logic         [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_ack;
+  logic         [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_safe;
+  logic         [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_target;
+  logic         [   NUM_RAILS-1:0]              rail_vr_busy;
+  logic         [   NUM_RAILS-1:0]              rail_vr_fault;
+  logic         [   NUM_RAILS-1:0]              rail_table_pending;
+  logic         [   NUM_RAILS-1:0]              evt_vr_timeout;
+  logic         [   NUM_RAILS-1:0]              evt_vr_unexpected;
+  logic         [   NUM_CORES-1:0]              evt_clk_timeout;
+  logic         [   NUM_CORES-1:0]              evt_clk_unexpected;
+  logic                                         mean_sample_due;
+  logic                                         mean_full;
+
+  // HANDSHAKE TIMEBASE
+  // Every handshake stamps its request with this count and times out against
+  // it. It starts at zero in the first cycle after reset, so it also counts
+  // the wait after reset.
+  assign stamp_next = stamp_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_next;
+    end
+  end
+
+  assign vr_stamp_limit = stamp_q - WAIT_STAMP_W'(regs_vfseq_cfg_q.vr_timeout);
+  assign clk_stamp_limit = stamp_q - WAIT_STAMP_W'(regs_vfseq_cfg_q.clk_timeout);
 
   // WAIT AFTER RESET
   // Acknowledges of transfers cut off by the reset are dropped for one
-  // handshake timeout, taken from the configuration of the first cycle.
-  assign start_len_en   = (start_q == START_LOAD);
-  assign start_count_en = (start_q == START_WAIT);
+  // handshake timeout, taken from the configuration of the first cycle. The
+  // timebase is one more than the cycles waited, and it cannot wrap before the
+  // longest wait ends.
+  assign start_len_en = (start_q == START_LOAD);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,20 +110,12 @@ module lm_vfseq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_count_q <= '0;
-    end else if (start_count_en) begin
-      start_count_q <= start_count_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       start_q <= START_LOAD;
     end else begin
       case (start_q)
         START_LOAD: start_q <= START_WAIT;
         START_WAIT: begin
-          if (start_count_q + 1'b1 >= start_len_q) begin
+          if (stamp_q >= WAIT_STAMP_W'(start_len_q)) begin
             start_q <= START_RUN;
           end
         end
@@ -162,8 +174,9 @@ module lm_vfseq
         .vmax                (regs_vfseq_cfg_q.vmax),
         .boot_vcode          (regs_vfseq_cfg_q.boot_vcode),
         .slew                (regs_vfseq_cfg_q.slew),
-        .vr_timeout          (regs_vfseq_cfg_q.vr_timeout),
-        .clk_timeout         (regs_vfseq_cfg_q.clk_timeout),
+        .stamp_next          (stamp_next),
+        .vr_stamp_limit      (vr_stamp_limit),
+        .clk_stamp_limit     (clk_stamp_limit),
         .incr_spacing        (regs_vfseq_cfg_q.incr_spacing),
         .incr_step           (regs_vfseq_cfg_q.incr_step),
         .failsafe_ratio      (regs_units_safe_cfg_q.failsafe_ratio),

@@ -3,27 +3,28 @@
 module lm_vfseq_core
   import lm_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               discard,
-    input  logic               rail_issue,
-    input  logic [RATIO_W-1:0] rail_ratio,
-    input  logic [RATIO_W-1:0] failsafe_ratio,   // effective fail-safe ratio of the rail
-    input  logic [RATIO_W-1:0] top_ratio,        // exposure while the ratio is unknown
-    input  logic [CYCLE_W-1:0] clk_timeout,
-    input  logic               clk_lm_ack,
-    output logic               lm_clk_req,
-    output logic [RATIO_W-1:0] lm_clk_ratio,
-    output logic               core_idle,        // free for a rail request
-    output logic               core_awaited,     // open and not timed out
-    output logic               core_live,        // same, a fail-safe request included
-    output logic               core_busy,
-    output logic               core_fault_q,
-    output logic               core_known_q,
-    output logic [RATIO_W-1:0] core_ratio_q,
-    output logic [RATIO_W-1:0] core_exposure,
-    output logic               evt_timeout_q,
-    output logic               evt_unexpected_q
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    discard,
+    input  logic                    rail_issue,
+    input  logic [     RATIO_W-1:0] rail_ratio,
+    input  logic [     RATIO_W-1:0] failsafe_ratio,   // effective fail-safe ratio of the rail
+    input  logic [     RATIO_W-1:0] top_ratio,        // exposure while the ratio is unknown
+    input  logic [WAIT_STAMP_W-1:0] stamp_next,
+    input  logic [WAIT_STAMP_W-1:0] clk_stamp_limit,
+    input  logic                    clk_lm_ack,
+    output logic                    lm_clk_req,
+    output logic [     RATIO_W-1:0] lm_clk_ratio,
+    output logic                    core_idle,        // free for a rail request
+    output logic                    core_awaited,     // open and not timed out
+    output logic                    core_live,        // same, a fail-safe request included
+    output logic                    core_busy,
+    output logic                    core_fault_q,
+    output logic                    core_known_q,
+    output logic [     RATIO_W-1:0] core_ratio_q,
+    output logic [     RATIO_W-1:0] core_exposure,
+    output logic                    evt_timeout_q,
+    output logic                    evt_unexpected_q
 );
 
   logic               hs_issue;
@@ -48,7 +49,8 @@ module lm_vfseq_core
       .discard         (discard),
       .issue           (hs_issue),
       .issue_data      (hs_issue_ratio),
-      .timeout         (clk_timeout),
+      .stamp_next      (stamp_next),
+      .stamp_limit     (clk_stamp_limit),
       .agent_ack       (clk_lm_ack),
       .req_q           (lm_clk_req),
       .data_q          (lm_clk_ratio),

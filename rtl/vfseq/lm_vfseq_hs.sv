@@ -5,55 +5,56 @@ module lm_vfseq_hs
 #(
     parameter int unsigned DATA_W = 8
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               discard,          // drop acknowledges silently
-    input  logic               issue,
-    input  logic [ DATA_W-1:0] issue_data,
-    input  logic [CYCLE_W-1:0] timeout,
-    input  logic               agent_ack,
-    output logic               req_q,
-    output logic [ DATA_W-1:0] data_q,
-    output logic               busy,
-    output logic               late,
-    output logic               take,
-    output logic               evt_timeout_q,
-    output logic               evt_unexpected_q
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    discard,          // drop acknowledges silently
+    input  logic                    issue,
+    input  logic [      DATA_W-1:0] issue_data,
+    input  logic [WAIT_STAMP_W-1:0] stamp_next,       // timebase of the next cycle
+    input  logic [WAIT_STAMP_W-1:0] stamp_limit,      // timebase less the timeout
+    input  logic                    agent_ack,
+    output logic                    req_q,
+    output logic [      DATA_W-1:0] data_q,
+    output logic                    busy,
+    output logic                    late,
+    output logic                    take,
+    output logic                    evt_timeout_q,
+    output logic                    evt_unexpected_q
 );
 
   typedef enum logic [1:0] {
     HS_IDLE,
+    HS_RISE,
     HS_WAIT,
     HS_LATE
   } hs_state_e;
 
-  hs_state_e               state_q;
-  hs_state_e               state_d;
-  logic                    ack_q;
-  logic                    req_seen_q;
-  logic      [CYCLE_W-1:0] timer_q;
-  logic                    timer_en;
-  logic      [CYCLE_W-1:0] timer_d;
-  logic                    timeout_hit;
-  logic                    unexpected;
+  hs_state_e                    state_q;
+  hs_state_e                    state_d;
+  logic                         ack_q;
+  logic      [WAIT_STAMP_W-1:0] stamp_q;
+  logic      [WAIT_STAMP_W-1:0] stamp_left;
+  logic                         timeout_hit;
+  logic                         unexpected;
 
-  // INPUT FLOPS
+  // INPUT FLOP
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ack_q      <= 1'b0;
-      req_seen_q <= 1'b0;
+      ack_q <= 1'b0;
     end else begin
-      ack_q      <= agent_ack;
-      req_seen_q <= req_q;
+      ack_q <= agent_ack;
     end
   end
 
   // ACKNOWLEDGE PAIRING
-  assign busy        = (state_q != HS_IDLE);
-  assign late        = (state_q == HS_LATE);
-  assign take        = ack_q && req_seen_q && busy;
-  assign unexpected  = ack_q && !take && !discard;
-  assign timeout_hit = (state_q == HS_WAIT) && !take && (timer_q >= timeout);
+  // The registered acknowledge of the first request cycle was sampled before
+  // the request rose, so it is never taken there.
+  assign busy = (state_q != HS_IDLE);
+  assign late = (state_q == HS_LATE);
+  assign take = ack_q && ((state_q == HS_WAIT) || (state_q == HS_LATE));
+  assign unexpected = ack_q && !take && !discard;
+  assign timeout_hit = ((state_q == HS_RISE) || (state_q == HS_WAIT)) && !take
+                    && !stamp_left[WAIT_STAMP_W-1];
 
   // STATE
   always_comb begin
@@ -61,8 +62,11 @@ module lm_vfseq_hs
     case (state_q)
       HS_IDLE: begin
         if (issue) begin
-          state_d = HS_WAIT;
+          state_d = HS_RISE;
         end
+      end
+      HS_RISE: begin
+        state_d = timeout_hit ? HS_LATE : HS_WAIT;
       end
       HS_WAIT: begin
         if (take) begin
@@ -108,18 +112,18 @@ module lm_vfseq_hs
   end
 
   // TIMER
-  // The timer runs only while waiting, and the top count meets every timeout,
-  // so it leaves the wait before it could wrap.
-  assign timer_en = (state_q == HS_IDLE) ? issue : (state_q == HS_WAIT);
-  assign timer_d  = (state_q == HS_IDLE) ? '0 : timer_q + 1'b1;
-
+  // The request is stamped with the timebase of its first cycle. The wait is
+  // never longer than the top timeout, so the difference to the limit keeps
+  // its sign in one bit above the timeout width and the compare is exact.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timer_q <= '0;
-    end else if (timer_en) begin
-      timer_q <= timer_d;
+      stamp_q <= '0;
+    end else if ((state_q == HS_IDLE) && issue) begin
+      stamp_q <= stamp_next;
     end
   end
+
+  assign stamp_left = stamp_limit - stamp_q;
 
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin

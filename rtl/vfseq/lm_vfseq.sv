@@ -36,44 +36,39 @@ module lm_vfseq
 
   localparam int unsigned CPR = CORES_PER_RAIL;
 
-  typedef enum logic [1:0] {
-    START_LOAD,
-    START_WAIT,
-    START_RUN
-  } start_state_e;
+  logic                                 run_q;
+  logic [     CYCLE_W-1:0]              start_len_q;
+  logic [WAIT_STAMP_W-1:0]              stamp_q;
+  logic [WAIT_STAMP_W-1:0]              stamp_next;
+  logic [WAIT_STAMP_W-1:0]              vr_stamp_limit;
+  logic [WAIT_STAMP_W-1:0]              clk_stamp_limit;
+  logic                                 start_len_en;
+  logic                                 start_done;
+  logic                                 run;
+  logic                                 enable;
+  logic                                 target_load;
+  logic                                 tick_seen_q;
 
-  start_state_e                                 start_q;
-  logic         [     CYCLE_W-1:0]              start_len_q;
-  logic         [WAIT_STAMP_W-1:0]              stamp_q;
-  logic         [WAIT_STAMP_W-1:0]              stamp_next;
-  logic         [WAIT_STAMP_W-1:0]              vr_stamp_limit;
-  logic         [WAIT_STAMP_W-1:0]              clk_stamp_limit;
-  logic                                         start_len_en;
-  logic                                         run;
-  logic                                         enable;
-  logic                                         target_load;
-  logic                                         tick_seen_q;
-
-  logic         [   NUM_CORES-1:0]              core_force;
-  logic         [   NUM_RAILS-1:0]              rail_vr_take;
-  logic         [   NUM_RAILS-1:0]              rail_boot_load;
-  logic         [   NUM_RAILS-1:0]              rail_freq_ready;
-  logic         [   NUM_RAILS-1:0]              rail_boot_done;
-  logic         [   NUM_CORES-1:0][RATIO_W-1:0] core_ratio;
-  logic         [   NUM_CORES-1:0]              core_busy;
-  logic         [   NUM_CORES-1:0]              core_fault;
-  logic         [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_ack;
-  logic         [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_safe;
-  logic         [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_target;
-  logic         [   NUM_RAILS-1:0]              rail_vr_busy;
-  logic         [   NUM_RAILS-1:0]              rail_vr_fault;
-  logic         [   NUM_RAILS-1:0]              rail_table_pending;
-  logic         [   NUM_RAILS-1:0]              evt_vr_timeout;
-  logic         [   NUM_RAILS-1:0]              evt_vr_unexpected;
-  logic         [   NUM_CORES-1:0]              evt_clk_timeout;
-  logic         [   NUM_CORES-1:0]              evt_clk_unexpected;
-  logic                                         mean_sample_due;
-  logic                                         mean_full;
+  logic [   NUM_CORES-1:0]              core_force;
+  logic [   NUM_RAILS-1:0]              rail_vr_take;
+  logic [   NUM_RAILS-1:0]              rail_boot_load;
+  logic [   NUM_RAILS-1:0]              rail_freq_ready;
+  logic [   NUM_RAILS-1:0]              rail_boot_done;
+  logic [   NUM_CORES-1:0][RATIO_W-1:0] core_ratio;
+  logic [   NUM_CORES-1:0]              core_busy;
+  logic [   NUM_CORES-1:0]              core_fault;
+  logic [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_ack;
+  logic [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_safe;
+  logic [   NUM_RAILS-1:0][VCODE_W-1:0] rail_vcode_target;
+  logic [   NUM_RAILS-1:0]              rail_vr_busy;
+  logic [   NUM_RAILS-1:0]              rail_vr_fault;
+  logic [   NUM_RAILS-1:0]              rail_table_pending;
+  logic [   NUM_RAILS-1:0]              evt_vr_timeout;
+  logic [   NUM_RAILS-1:0]              evt_vr_unexpected;
+  logic [   NUM_CORES-1:0]              evt_clk_timeout;
+  logic [   NUM_CORES-1:0]              evt_clk_unexpected;
+  logic                                 mean_sample_due;
+  logic                                 mean_full;
 
   // HANDSHAKE TIMEBASE
   // Every handshake stamps its request with this count and times out against
@@ -95,9 +90,9 @@ module lm_vfseq
   // WAIT AFTER RESET
   // Acknowledges of transfers cut off by the reset are dropped for one
   // handshake timeout, taken from the configuration of the first cycle. The
-  // timebase is one more than the cycles waited, and it cannot wrap before the
-  // longest wait ends.
-  assign start_len_en = (start_q == START_LOAD);
+  // timebase is zero in the first cycle and wraps only long after the
+  // longest wait, so it counts the wait too.
+  assign start_len_en = !run_q && (stamp_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,24 +103,17 @@ module lm_vfseq
     end
   end
 
+  assign start_done = !start_len_en && (stamp_q >= WAIT_STAMP_W'(start_len_q));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_q <= START_LOAD;
-    end else begin
-      case (start_q)
-        START_LOAD: start_q <= START_WAIT;
-        START_WAIT: begin
-          if (stamp_q >= WAIT_STAMP_W'(start_len_q)) begin
-            start_q <= START_RUN;
-          end
-        end
-        START_RUN: start_q <= START_RUN;
-        default: start_q <= START_LOAD;
-      endcase
+      run_q <= 1'b0;
+    end else if (start_done) begin
+      run_q <= 1'b1;
     end
   end
 
-  assign run    = (start_q == START_RUN);
+  assign run = run_q;
 
   // ENABLES AND TARGETS
   assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_vfseq;

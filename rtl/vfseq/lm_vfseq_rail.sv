@@ -129,6 +129,8 @@ module lm_vfseq_rail
   logic                                          desired_valid_q;
   logic                                          desired_load;
   logic                                          desired_clear;
+  logic        [           CPR-1:0]              target_below;
+  logic        [           CPR-1:0]              target_equal;
   logic        [           CPR-1:0]              dec_set;
   logic        [           CPR-1:0]              inc_set;
   logic        [           CPR-1:0]              failsafe_set;
@@ -326,10 +328,13 @@ module lm_vfseq_rail
   assign any_live    = |core_live;
 
   // CORE SETS
+  // One magnitude compare per core serves both sets.
   always_comb begin
     for (int unsigned c = 0; c < CPR; c++) begin
-      dec_set[c] = core_idle[c] && core_known_q[c] && (run_target_q[c] < core_ratio_q[c]);
-      inc_set[c]      = core_idle[c] && core_known_q[c] && (run_target_q[c] > core_ratio_q[c])
+      target_below[c] = (run_target_q[c] < core_ratio_q[c]);
+      target_equal[c] = (run_target_q[c] == core_ratio_q[c]);
+      dec_set[c] = core_idle[c] && core_known_q[c] && target_below[c];
+      inc_set[c]      = core_idle[c] && core_known_q[c] && !target_below[c] && !target_equal[c]
                      && (core_ratio_q[c] < fmax_safe_q);
       failsafe_set[c] = core_idle[c] && (core_ratio_q[c] > fs_ratio);
     end

@@ -21,8 +21,9 @@ module lm_vfseq_rail
     input  logic [       VCODE_W-1:0]              vmax,
     input  logic [       VCODE_W-1:0]              boot_vcode,
     input  logic [        SLEW_W-1:0]              slew,
-    input  logic [       CYCLE_W-1:0]              vr_timeout,
-    input  logic [       CYCLE_W-1:0]              clk_timeout,
+    input  logic [  WAIT_STAMP_W-1:0]              stamp_next,
+    input  logic [  WAIT_STAMP_W-1:0]              vr_stamp_limit,
+    input  logic [  WAIT_STAMP_W-1:0]              clk_stamp_limit,
     input  logic [       CYCLE_W-1:0]              incr_spacing,
     input  logic [       RATIO_W-1:0]              incr_step,
     input  logic [       RATIO_W-1:0]              failsafe_ratio,
@@ -128,6 +129,8 @@ module lm_vfseq_rail
   logic                                          desired_valid_q;
   logic                                          desired_load;
   logic                                          desired_clear;
+  logic        [           CPR-1:0]              target_below;
+  logic        [           CPR-1:0]              target_equal;
   logic        [           CPR-1:0]              dec_set;
   logic        [           CPR-1:0]              inc_set;
   logic        [           CPR-1:0]              failsafe_set;
@@ -303,7 +306,8 @@ module lm_vfseq_rail
         .rail_ratio      (core_issue_ratio[c]),
         .failsafe_ratio  (fs_ratio),
         .top_ratio       (top_ratio),
-        .clk_timeout     (clk_timeout),
+        .stamp_next      (stamp_next),
+        .clk_stamp_limit (clk_stamp_limit),
         .clk_lm_ack      (clk_lm_ack[c]),
         .lm_clk_req      (lm_clk_req[c]),
         .lm_clk_ratio    (lm_clk_ratio[c]),
@@ -324,10 +328,13 @@ module lm_vfseq_rail
   assign any_live    = |core_live;
 
   // CORE SETS
+  // One magnitude compare per core serves both sets.
   always_comb begin
     for (int unsigned c = 0; c < CPR; c++) begin
-      dec_set[c] = core_idle[c] && core_known_q[c] && (run_target_q[c] < core_ratio_q[c]);
-      inc_set[c]      = core_idle[c] && core_known_q[c] && (run_target_q[c] > core_ratio_q[c])
+      target_below[c] = (run_target_q[c] < core_ratio_q[c]);
+      target_equal[c] = (run_target_q[c] == core_ratio_q[c]);
+      dec_set[c] = core_idle[c] && core_known_q[c] && target_below[c];
+      inc_set[c]      = core_idle[c] && core_known_q[c] && !target_below[c] && !target_equal[c]
                      && (core_ratio_q[c] < fmax_safe_q);
       failsafe_set[c] = core_idle[c] && (core_ratio_q[c] > fs_ratio);
     end
@@ -434,7 +441,8 @@ module lm_vfseq_rail
       .discard         (!run),
       .issue           (vr_issue),
       .issue_data      ({slew, vr_issue_code}),
-      .timeout         (vr_timeout),
+      .stamp_next      (stamp_next),
+      .stamp_limit     (vr_stamp_limit),
       .agent_ack       (vr_lm_ack),
       .req_q           (lm_vr_req),
       .data_q          (vr_data_q),

@@ -22,9 +22,24 @@ prep -top {top}
 read_slang {defs} --top {top} {gate}
 prep -top {top}
 
-[strategy sat]
+{match}[strategy sat]
 use sat
 depth {depth}
+"""
+
+# Second attempt when the first fails. The net a mutated assignment drives
+# differs by construction, so it is left out of the match, and every matched
+# net is collected into one partition, so the module is cut only at its ports
+# and registers. Cut at the inner nets, eqy loses what two of them share and
+# fails on some mutants that are equivalent.
+NOMATCH = """[match *]
+gold-nomatch {name}
+gate-nomatch {name}
+
+"""
+WHOLE = """[collect *]
+group *
+
 """
 
 
@@ -44,6 +59,21 @@ def module_of(path):
     """Name of the module a file defines."""
     found = re.search(r"^\s*module\s+(\w+)", path.read_text(), re.MULTILINE)
     return found.group(1) if found else path.stem
+
+
+def target_of(row):
+    """Net or variable the row's line assigns, or None for a condition."""
+    code, _ = mutation.split_comment(row["old"], False)
+    if mutation.IF_HEAD.match(code):
+        return None
+    split = mutation.assignment_split(code)
+    if split is None:
+        return None
+    target = code[:split].rstrip("<=").strip()
+    if target.startswith("assign "):
+        target = target[len("assign "):].strip()
+    name = re.match(r"[A-Za-z_]\w*", target)
+    return name.group(0) if name else None
 
 
 def prove(root, row, work, defs, depth):
@@ -67,15 +97,22 @@ def prove(root, row, work, defs, depth):
     mutated.write_text("\n".join(lines) + "\n")
     gate = [mutated if path == original else path for path in gold]
 
-    config = work / "mutant.eqy"
-    config.write_text(EQY_CONFIG.format(
-        defs=defs, top=module_of(original), depth=depth,
-        gold=" ".join(str(path) for path in gold), gate=" ".join(str(path) for path in gate)))
-    result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(config)],
-                            capture_output=True, text=True, check=False)
-    log = result.stdout + result.stderr
-    (work / "eqy.log").write_text(log)
-    return result.returncode == 0, log
+    # The plain proof cuts at every matched net and is the faster one.
+    target = target_of(row)
+    attempts = [("plain", ""), ("whole", (NOMATCH.format(name=target) if target else "") + WHOLE)]
+    log = ""
+    for name, match in attempts:
+        config = work / f"{name}.eqy"
+        config.write_text(EQY_CONFIG.format(
+            defs=defs, top=module_of(original), depth=depth, match=match,
+            gold=" ".join(str(path) for path in gold), gate=" ".join(str(path) for path in gate)))
+        result = subprocess.run(["eqy", "-f", "-d", str(work / f"eqy_{name}"), str(config)],
+                                capture_output=True, text=True, check=False)
+        log += f"# {name} proof\n" + result.stdout + result.stderr
+        (work / "eqy.log").write_text(log)
+        if result.returncode == 0:
+            return True, log
+    return False, log
 
 
 def waiver_text(depth, defs):

@@ -471,3 +471,132 @@ at least at ``failsafe_throttle``. A rail in fail-safe requests at least the
 fail-safe code and holds its guardband offset. The faults that are only
 recorded already have a response in the unit that reports them. The
 Supervision document gives the codes, the cycle-exact rules and the log.
+
+Area accounting
+---------------
+
+The table gives each unit's cells, flops and area in ``make synth`` at the
+default size (ASAP7, slow corner, before placement), with the budget where
+one is set. It is refreshed from ``make synth`` whenever a change moves a
+unit's size by more than 5%. ASAP7 has no flop with an enable, so every
+enabled flop carries a multiplexer and an inverter. We count those as a
+fixed cost of the flops, and the large stores of ``lm_regs`` and
+``lm_snsif`` sit behind clock gates instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Budget (cells)
+   * - ``lm_regs``
+     - 53,597
+     - 14,353
+     - 9,017
+     - 60,000
+   * - ``lm_vfseq``
+     - 63,778
+     - 5,973
+     - 8,076
+     - 30,000
+   * - ``lm_limit``
+     - 37,144
+     - 4,446
+     - 4,850
+     -
+   * - ``lm_pmeter``
+     - 33,355
+     - 4,154
+     - 4,466
+     -
+   * - ``lm_snsif``
+     - 19,099
+     - 4,207
+     - 3,043
+     -
+   * - ``lm_therm``
+     - 14,507
+     - 2,971
+     - 2,181
+     -
+   * - ``lm_didt``
+     - 12,424
+     - 1,520
+     - 1,676
+     -
+   * - ``lm_alloc``
+     - 12,391
+     - 1,186
+     - 1,589
+     -
+   * - ``lm_droop``
+     - 11,340
+     - 1,509
+     - 1,529
+     -
+   * - ``lm_safe``
+     - 5,717
+     - 1,145
+     - 874
+     -
+   * - ``lm_agb``
+     - 6,467
+     - 578
+     - 810
+     -
+   * - total
+     - 269,825
+     - 42,044
+     - 38,112
+     - 200,000
+
+The largest blocks of logic in each unit, with what they do and why they run
+as often as they do. The sizes come from synthesizing each block alone, so
+they are approximate.
+
+- ``lm_vfseq``: the table in use with its 520-bit compare against the
+  register copy, the two lookup engines, the two max trees and the floors
+  (about 7,300 cells a rail). The copy exists because ``lm_regs`` applies a
+  table at the tick and the sequencer may adopt it only when safe, and the
+  compare runs every cycle to raise ``table_pending``. Next come the
+  per-rail sequencing (target clamps, decrease and increase sets, step and
+  request ratios, about 15,000 cells), which runs every cycle because a phase
+  issues to every eligible core at once and a force lowers a target at
+  once, and the clock handshakes (about 300 cells a core) and the increase
+  queue (about 2,300 a rail), because every core can have its own transfer
+  open.
+- ``lm_regs``: the residency and energy counters (about 10,500 cells), since
+  a residency counter steps in every throttled cycle and stays readable, and
+  the energy adders run once per tick. The configuration read (about 9,300),
+  which forms any word of either copy in one wait state. The apply check
+  (about 5,600), mostly 248 compares of the V-F table entries, clocked only
+  after shadow writes but run in parallel to keep its eight-cycle latency.
+- ``lm_limit``: the per-core thermal loops (about 17,000 cells at 32 cores),
+  their state, read multiplexers into the shared PI and the cap selection,
+  written once per core per pass and loaded at each tick. The shared PI
+  datapath (about 10,000), one update per cycle through eight stages. The
+  prelude of each pass (two averaging windows, the trim multiplier and the
+  burst setpoint), once per pass.
+- ``lm_pmeter``: the post-stage multipliers (about 5,400), one per product
+  for every core every interval. The two activity MACs (about 3,900), every
+  cycle of the read walk, because 512 products must fit in 256 cycles. The
+  core-power array and the published record (1,788 flops), which must hold
+  while the next pass runs.
+- ``lm_snsif``: the crossing and range compares (192 comparators), every
+  cycle, because the flags must be ready one edge after the input flop. The
+  per-sensor stores (2,464 flops), written once per visit and read by the
+  compares in every cycle. The range counters and the need minimum tree.
+- ``lm_therm``: the per-core state (1,376 flops) with its 53-bit read and
+  write, once per core per pass. The input, sample and published flops
+  (1,248), every cycle or at the tick. The critical compares (64), every
+  cycle for the two-cycle emergency throttle.
+- ``lm_droop``: the ramp dwell counters (16 bits a core), the stretch hold
+  timers (8 bits a core) and the per-core level, ramp and output logic, all
+  every cycle, since they are the fast path.
+- ``lm_alloc``: the eight-lane share datapath (eight 8 x 16 multipliers,
+  clamps and pair adders), every cycle of a sweep. The per-core target
+  registers and the per-lane operand selects follow.
+- ``lm_didt``, ``lm_safe`` and ``lm_agb`` have not been broken down by block.
+  ``lm_agb`` grew by about 1,500 cells with its residency counter per rail.

@@ -69,6 +69,12 @@ struct LawCoverage {
 };
 LawCoverage coverage;
 
+// Calibration steps past the step clamp, kept over model resets
+struct CalCoverage {
+  long step_low = 0, step_high = 0;
+};
+CalCoverage cal_coverage;
+
 class Model {
  public:
   // calibration state
@@ -192,6 +198,8 @@ class Model {
         if (end) {
           if (!taint[r]) {
             int64_t step = floor_div_pow2(diff[r], cfg.cal_log2 + cfg.cal_step_shift);
+            if (step < -int64_t(kGainMax)) ++cal_coverage.step_low;
+            if (step > int64_t(kGainMax)) ++cal_coverage.step_high;
             gain_reg[r] = clamp_gain(int64_t(gain_reg[r]) + step);
           }
           diff[r] = 0;
@@ -293,6 +301,7 @@ int main(int argc, char** argv) {
   top->eval();
 
   const int kCalStart = 40, kStaleStart = 110, kDisableStart = 150, kEarlyStart = 175;
+  const int kClampStart = kCalStart - 4;
   // Early ticks, as cycles T+e of the pass, each followed by normal passes:
   // T+1 and the middle of the read walk with calibration on, then the middle
   // of the read walk and eight cycles after it, with the last group still in
@@ -388,6 +397,16 @@ int main(int argc, char** argv) {
             cfg.vlaw_vref[r] = rnd(256);
           }
           for (int c = 0; c < kCores; ++c) temp[c] = rnd(16384);
+          if (k >= kClampStart) {
+            // A saturated estimate against zero telemetry, with no shift,
+            // takes the calibration step below its negative clamp.
+            cfg.en_cal = true;
+            cfg.cal_log2 = 0;
+            cfg.cal_step_shift = 0;
+            cfg.tel_timeout = 3;
+            cfg.dyn_shift = 0;
+            for (int r = 0; r < kRails; ++r) cfg.gain_init[r] = 0x4000;
+          }
         } else if (k == kCalStart) {
           for (int e = 0; e < kEvents; ++e) cfg.coef[e] = 100 + rnd(300);
           for (int i = 0; i < 64; ++i) cfg.leak[i] = 50 + (i / 8) * 40 + (i % 8) * 20;
@@ -430,7 +449,13 @@ int main(int argc, char** argv) {
 
       // telemetry
       for (int r = 0; r < kRails; ++r) {
-        if (!in_cal) {
+        if (!in_cal && k >= kClampStart) {
+          if (t == 20 + r) {
+            tel_valid[r] = true;
+            tel_volt[r] = 0;
+            tel_curr[r] = 0;
+          }
+        } else if (!in_cal) {
           if (rnd(kInterval) == 0 || (tick && rnd(8) == 0)) {
             tel_valid[r] = true;
             tel_volt[r] = rnd(65536);
@@ -563,6 +588,10 @@ int main(int argc, char** argv) {
   std::printf("voltage law: factor clamped low %ld, high %ld, below one %ld, above one %ld, "
               "scale saturated %ld\n",
               coverage.law_low, coverage.law_high, coverage.law_below, coverage.law_above, coverage.vscale_sat);
+  std::printf("calibration step clamped low %ld, high %ld\n", cal_coverage.step_low,
+              cal_coverage.step_high);
+  check(cal_coverage.step_low > 0, "calibration step clamped low seen", cycle, 0,
+        cal_coverage.step_low, 1);
   check(coverage.law_low > 0, "law clamped low seen", cycle, 0, coverage.law_low, 1);
   check(coverage.law_high > 0, "law clamped high seen", cycle, 0, coverage.law_high, 1);
   check(coverage.law_below > 0, "law below one seen", cycle, 0, coverage.law_below, 1);

@@ -11,6 +11,15 @@ edge after that. The thresholds themselves move slowly. One shared datapath
 visits the sensors in turn, updates each sensor's baseline and rewrites its
 thresholds.
 
+Level 2 is placed a signed margin above the rail's need. Level 1 is placed
+either the same way or a signed margin from the rail's net modelled voltage
+Vnet, which is the voltage the baseline is tracked against. With level 1 on
+Vnet it asserts when a sensor's code falls below its own tracked quiet code,
+wherever the adaptive guardband has put the rail, and it is a detector of
+transients. A level-1 flag on Vnet that holds for a programmed window is
+masked until the code recovers, since a load step inside an interval sags the
+rail by an IR drop that Vnet only learns from the next telemetry.
+
 Every value in this document is exact. ``floor(x / 2^n)`` rounds toward minus
 infinity and is an arithmetic right shift. ``clamp(x, a, b)`` is
 ``min(max(x, a), b)``. Widths are those of ``lm_pkg``, ``N`` is ``NUM_CORES``
@@ -57,9 +66,21 @@ Formats
    * - Vmodel, IR drop, Vnet
      - 12
      - u8.4 voltage code
-   * - need, ``margin_set``, ``margin_rel``
+   * - need
      - 8
-     - voltage code
+     - unsigned voltage code
+   * - ``margin_set``, ``margin_rel``
+     - 8
+     - signed two's complement voltage code
+   * - ``l1_ref``
+     - 1
+     - level-1 reference, 0 need, 1 Vnet
+   * - ``l1_window`` (W)
+     - 16
+     - cycles, legal up to 255
+   * - level-1 run count
+     - 8
+     - consecutive cycles below the level-1 release, saturating at 255
    * - KV (product K x Vnet, rounded)
      - 18
      - u10.8 sensor code
@@ -67,8 +88,8 @@ Formats
      - ``SENSOR_W + 9``
      - signed two's complement, 8 fraction bits
    * - threshold offset
-     - 19
-     - u11.8 sensor code
+     - 20
+     - signed, 8 fraction bits
    * - threshold
      - ``SENSOR_W + 1``
      - unsigned integer, 0 to ``2^SENSOR_W``
@@ -127,11 +148,19 @@ Ports
    * - ``pmeter_snsif_pub_q``
      - in
      - ``lm_pmeter_pub_t``
-     - ``rail_curr`` only
-   * - ``droop_snsif_rail_droop_q``
+     - ``rail_curr`` and ``tel_stale``
+   * - ``vfseq_snsif_fault_q``
      - in
      - rails
-     - rail droop state, freezes tracking
+     - regulator fault (``vfseq_regs_stat_q.vr_fault``)
+   * - ``vfseq_snsif_busy_q``
+     - in
+     - rails
+     - regulator request open (``vfseq_regs_stat_q.vr_busy``)
+   * - ``vfseq_snsif_req_q``
+     - in
+     - rails x 8
+     - requested code (``vfseq_regs_stat_q.vcode_req``)
    * - ``snsif_droop_set_s1``, ``snsif_droop_hold_s1``
      - out
      - cores x 2
@@ -151,7 +180,12 @@ Ports
    * - ``snsif_agb_timeout_q``
      - out
      - rails
-     - the rail's freeze ran out with the rail still in droop, one-cycle pulse
+     - the rail's need-level freeze ran out with the rail still in droop at a
+       level on need, one-cycle pulse
+   * - ``snsif_agb_droop_q``
+     - out
+     - rails
+     - the rail is in droop at a level on need
    * - ``snsif_regs_stat_q``
      - out
      - ``lm_snsif_stat_t``
@@ -234,7 +268,7 @@ values:
 
 - from cycle ``T``: Vmodel ``V = vfseq_snsif_vmodel_q[r]``,
   ``I = rail_curr[r]``, ``need = vfseq_snsif_need_q[r]``, ``K = k_gain[r]``,
-  ``G = ir_gain[r]``, ``margin_set`` and ``margin_rel``;
+  ``G = ir_gain[r]``, ``margin_set``, ``margin_rel`` and ``l1_ref``;
 - from cycle ``T+5``: ``code`` of sensor ``s``, the sensor's state, ``B`` and
   ``W``, ``range_lo``, ``range_hi``, ``base_shift``, ``warmup``, and the freeze
   flag of rail ``r``.
@@ -291,16 +325,28 @@ The result always lies between ``B`` and ``res``, so no saturation is needed.
 Every written visit also rewrites all four thresholds from the baseline it
 writes (``B'``, which is ``B`` when there was no update) and records
 ``U' = need``. This happens in every state and whether or not the code was in
-range or the rail frozen, so a change of need reaches every enabled sensor
-within one pass:
+range or the rail frozen, so a change of need or of Vnet reaches every enabled
+sensor within one pass. Each threshold is the baseline plus K times the sum
+of its reference and its signed margin. The reference of level 2 is always
+the need. The reference of level 1 is the need when ``l1_ref`` is 0 and Vnet
+when it is 1, and for Vnet the visit's own rounded product ``KV`` stands for
+``K * Vnet``:
 
 .. code-block:: text
 
-   Tset[l] = clamp(floor((B' + K * (need + margin_set[l])) / 2^8), 0, 2^SENSOR_W)
-   Trel[l] = clamp(floor((B' + K * (need + margin_rel[l])) / 2^8), 0, 2^SENSOR_W)
+   off(ref, m) = K * (need + m)                     ref = need
+               = KV + K * m                         ref = Vnet
+   Tset[0] = clamp(floor((B' + off(l1_ref, margin_set[0])) / 2^8), 0, 2^SENSOR_W)
+   Trel[0] = clamp(floor((B' + off(l1_ref, margin_rel[0])) / 2^8), 0, 2^SENSOR_W)
+   Tset[1] = clamp(floor((B' + off(need, margin_set[1])) / 2^8), 0, 2^SENSOR_W)
+   Trel[1] = clamp(floor((B' + off(need, margin_rel[1])) / 2^8), 0, 2^SENSOR_W)
 
-``need + margin`` is a 9-bit sum and ``K * (need + margin)`` a 19-bit u11.8
-value, so neither saturates.
+The margins are signed, ``need + m`` is a 10-bit signed sum and every offset
+fits a 20-bit signed value with 8 fraction bits, so nothing saturates before
+the clamp. Since ``B'`` tracks ``code * 2^8 - KV``, ``B' + KV`` is the
+sensor's quiet code with 8 fraction bits, and a level on Vnet sits ``K * m``
+from it. ``U`` is recorded whatever the reference, and it covers level 2 in
+every case.
 
 Each sensor's baseline, warm-up count, thresholds and ``U`` are written only by
 its visits. They sit behind a clock gate of their own, open in the cycle of the
@@ -311,21 +357,117 @@ values on a clock edge even when the reset has no falling edge in simulation.
 With ``test_mode`` high every gate is open and the stores load the write data
 in every cycle.
 
+Rail levels
+~~~~~~~~~~~
+
+The unit keeps its own copy of the rail level bits of ``lm_droop``, formed
+from its vote flags by the same rule, so that tracking can tell the levels
+apart:
+
+.. code-block:: text
+
+   rl'[r][l] = intake_en & (snsif_droop_rail_set_s1[r][l]
+                            | (rl[r][l] & snsif_droop_rail_hold_s1[r][l]))
+
+``rl`` is zero after reset and equals the level bits of ``lm_droop`` in every
+cycle. A level is on need when it is level 2, or level 1 with ``l1_ref`` = 0:
+
+.. code-block:: text
+
+   need_droop[r](t) = rl[r][1] | (rl[r][0] & !l1_ref)
+   vnet_droop[r](t) = rl[r][0] & l1_ref
+   snsif_agb_droop_q[r](t+1) = rl'[r][1] | (rl'[r][0] & !l1_ref(t))
+
+``snsif_agb_droop_q`` therefore rises and falls in the same cycles as
+``droop_units_rail_droop_q`` when level 1 is on need, and follows level 2
+alone when it is on Vnet. It is zero after reset.
+
+Rail hold
+~~~~~~~~~
+
+A rail's modelled voltage is not its voltage while the regulator is in
+fault, while a request is open past its expected ramp, or while its current
+telemetry is missing, and the baseline would then learn the error into the
+level-2 thresholds. A request is open past its expected ramp when it is
+still open once Vmodel, which ramps at the commanded slew, has reached the
+requested code:
+
+.. code-block:: text
+
+   late[r](t)    = vfseq_snsif_busy_q[r] & (vfseq_snsif_vmodel_q[r] == vfseq_snsif_req_q[r] * 2^4)
+   held[r](t+1)  = vfseq_snsif_fault_q[r](t) | late[r](t) | tel_stale[r](t)
+
+``held`` is zero after reset. While it is set the rail is frozen and every
+level-1 flag of the rail on Vnet is masked (Transient window).
+
 Freeze
 ~~~~~~
 
-Each rail counts the cycles it has been in droop. The count is
-``droop_snsif_rail_droop_q[r]`` ? count + 1 : 0 at every edge, saturating at
-``2^16 - 1``, and zero after reset. The rail is frozen in cycle ``t`` when
-``droop_snsif_rail_droop_q[r](t)`` is set and its count is below
-``freeze_max``. So a droop freezes the baselines of its rail for at most
-``freeze_max`` cycles, and ``freeze_max`` = 0 disables freezing.
+Each rail counts the cycles it has been in droop at a level on need, and
+separately the cycles it has been in level-1 droop on Vnet:
 
-``snsif_agb_timeout_q[r](t+1)`` is set when the rail was frozen in cycle
-``t-1`` and is in droop but no longer frozen in cycle ``t``. It is one pulse
-per droop that outlasts ``freeze_max``, and zero after reset. The adaptive
-guardband takes it as a sag that tracking is about to absorb and raises the
-rail's offset at the next tick.
+.. code-block:: text
+
+   need_count' = need_droop ? min(need_count + 1, 2^16 - 1) : 0
+   vnet_count' = vnet_droop ? min(vnet_count + 1, 255) : 0
+   frozen_need[r](t) = need_droop & (need_count < freeze_max)
+   frozen_vnet[r](t) = vnet_droop & (vnet_count < W)
+   frozen[r](t)      = frozen_need | frozen_vnet | held
+
+Both counts are zero after reset. So a droop at a level on need freezes the
+baselines of its rail for at most ``freeze_max`` cycles, and ``freeze_max`` =
+0 disables that freeze. Level-1 droop on Vnet freezes them for at most W
+cycles, and less when the flags that hold it are masked first. ``held``
+freezes them for as long as it lasts. With W above 255 the Vnet freeze has no
+limit of its own and ends with the droop.
+
+``snsif_agb_timeout_q[r](t+1)`` is set when ``frozen_need`` was set in cycle
+``t-1`` and in cycle ``t`` the rail is in droop at a level on need but
+``frozen_need`` is clear. It is one pulse per need-level droop that outlasts
+``freeze_max``, and zero after reset. The adaptive guardband takes it as a
+sag that tracking is about to absorb and raises the rail's offset at the next
+tick. Level 1 on Vnet never raises it, because it says nothing about the
+guardband.
+
+Tracking time constant
+~~~~~~~~~~~~~~~~~~~~~~
+
+A load step inside an interval sags the rail by its IR drop, and Vnet shows
+that drop only from the next telemetry. Until then the baseline sees the sag
+as a change of the sensor's offset. We require the tracking time constant,
+``2^base_shift`` visits of ``6N`` cycles each, to be long against that lag,
+so that the telemetry corrects the step before the baseline has absorbed it.
+At the reset ``base_shift`` of 6 and 32 sensors the time constant is 12,288
+cycles, about 23 intervals at the reset ``interval_cycles`` of 533 and a
+telemetry timeout of a few intervals. A smaller ``base_shift`` or a slower
+telemetry moves a share of every load step into the level-2 thresholds.
+
+Level-1 reset values
+~~~~~~~~~~~~~~~~~~~~
+
+At reset level 1 is on Vnet, asserts 3 codes below the quiet code and
+releases 1 code below it, with W = 32 cycles. We chose them as follows.
+
+- With both levels a fixed margin above need, a rail that the adaptive
+  guardband trims by 30 mV sits inside its level-1 band and is throttled in
+  about a third of its cycles. On Vnet the level moves with the rail, so a
+  quiet trimmed rail is in neither level.
+- The plant's sensor noise is 0.4 codes rms. An assert 3 codes below the
+  quiet code, plus up to one code of rounding, is more than seven standard
+  deviations away, so noise alone does not raise level 1. The first droop of
+  a resonant burst falls about 6 codes, so it crosses the assert on its way
+  down, some cycles before it crosses a level-2 assert placed just above
+  need.
+- A release 1 code below the quiet code ends the run at every peak of a
+  ringing droop, so each trough starts a new window.
+- W of 32 cycles is three periods of the lowest resonance (50 MHz, 10.7
+  cycles a period) and longer than any trough of it, so a ringing droop is
+  never masked. A static sag lasts until the next telemetry, up to an
+  interval and more, and is masked after 60 ns. The window also bounds the
+  Vnet freeze and the increase wait of the Sequencer document.
+
+These values were set from the workload figures above. We have not yet run
+a sweep of them on the guardband bench.
 
 Flags and votes
 ~~~~~~~~~~~~~~~
@@ -336,12 +478,45 @@ Each flag is written at the end of cycle ``t`` from the code of that cycle:
 
 .. code-block:: text
 
-   set[s][l]  = counted(s) & in_range(code) & (code < Tset[s][l])
-   hold[s][l] = counted(s) & in_range(code) & (code < Trel[s][l])
+   raw_set[s][l]  = counted(s) & in_range(code) & (code < Tset[s][l])
+   raw_hold[s][l] = counted(s) & in_range(code) & (code < Trel[s][l])
+   set[s][1]      = raw_set[s][1]
+   hold[s][1]     = raw_hold[s][1]
+   set[s][0]      = raw_set[s][0] & !masked(s)
+   hold[s][0]     = raw_hold[s][0] & !masked(s)
 
 ``snsif_droop_set_s1[s][l](t+1)`` is ``set[s][l]`` of cycle ``t`` and likewise
 for hold. A bad sensor is never counted, and an out-of-range code never sets a
-flag.
+flag. Level 2 is never masked.
+
+Transient window
+~~~~~~~~~~~~~~~~
+
+Each sensor counts the consecutive cycles in which its code has been below
+its level-1 release threshold, whatever the reference:
+
+.. code-block:: text
+
+   run'[s]   = raw_hold[s][0] ? min(run[s] + 1, 255) : 0
+   masked(s) = l1_ref & ((run[s] >= W) | held[r])
+
+``run`` is zero after reset. Every level-1 assert of a sensor lies inside
+such a run, since an assert threshold is never above its release threshold
+with legal margins. A sensor whose code goes below its level-1 release in
+cycle ``t0`` and stays there therefore raises level-1 flags on Vnet in
+cycles ``t0 + 1`` to ``t0 + W`` at most, and none from ``t0 + W + 1``. The
+mask ends with the run, in the first cycle in which the code is back at or
+above the release threshold (or the sensor is no longer counted or in
+range), and the next cycle below the release starts a new window. A masked
+flag raises no throttle, takes no part in the rail vote, so it holds no rail
+droop and no freeze. ``l1_ref`` = 0 masks nothing. W = 0 masks every level-1
+flag on Vnet, and with W above 255 (which the apply check rejects) nothing
+is masked by the window.
+
+The vote threshold of rail ``r`` is registered from the cycle before, which
+keeps the popcount compare at edge 1 short:
+Votes
+~~~~~
 
 The vote threshold of rail ``r`` is registered from the cycle before, which
 keeps the popcount compare at edge 1 short:
@@ -391,7 +566,9 @@ an increase never waits on it. For rail ``r``:
   enabled in ``t-1``.
 
 A sensor in ``ACQUIRE`` or ``WARMUP`` is included, so the reported value is
-never above the need of any threshold that can raise a flag. A sensor that
+never above the need of any threshold that can raise a flag. Only the levels
+on need take part in this rule. A level-1 threshold on Vnet does not depend
+on need, and ``U`` then stands for the level-2 thresholds alone. A sensor that
 was enabled in ``t-1`` and is not in ``t`` can be left out of the value of
 ``t+1``, which is safe because it is in ``ACQUIRE`` from ``t+1`` and raises
 no flag until a visit has rewritten its thresholds.
@@ -609,6 +786,13 @@ Bound checker modules hold these properties as concurrent assertions:
   cycle before, and a rail with no enabled sensor reports the sequencer's need
   one cycle later;
 - the rail flags match the vote count against ``vote_eff``;
+- a masked level-1 flag raises nothing: with level 1 on Vnet no sensor flag
+  is set at edge 1 from a cycle in which the sensor was masked;
+- level 2 is always on need: the level-2 thresholds a visit writes equal the
+  need formula, whatever ``l1_ref`` is;
+- level 1 on Vnet freezes tracking for at most W cycles: no rail is frozen by
+  ``frozen_vnet`` in a cycle after W consecutive cycles of it, and the
+  timeout pulse comes only from droop at a level on need;
 - the throttle ramp steps down by at most one level per cycle, and only
   after the dwell;
 - a stretch lasts at least ``stretch_hold`` cycles, and the outputs are 1 and
@@ -625,14 +809,18 @@ state is random (``+verilator+rand+reset+2``) and the seeds are fixed.
 
 The ``lm_snsif`` testbench drives a simple sensor plant (code = K x (Vmodel
 - IR drop) + offset + noise, with droops per sensor and per rail, and stuck,
-high and low faults) and forms the rail droop input from the vote flags the
-way ``lm_droop`` does. Its directed parts are baseline convergence and a
+high and low faults). Its directed parts are baseline convergence and a
 commanded voltage step without a droop flag, thresholds and votes, need
 propagation against the bound above, range and stuck faults with
 re-admission and warm-up, vote clamping and a blind rail, IR compensation,
 the rail valid bits, blind rails in warm-up, with every sensor off or bad and
 with the intake disabled, and the one-cycle need of a rail with every sensor
-off, bad or not yet valid. A random part then changes the configuration, enables,
+off, bad or not yet valid. For level 1 on Vnet it adds the mask after
+exactly W cycles below the release, the unmask on release and a new assert
+on the next droop, the freeze limits of both kinds and the timeout pulse of
+need-level droop only, the hold of a rail by a regulator fault, a request
+past its ramp and stale telemetry, and the level-1 thresholds of both
+references with negative margins. A random part then changes the configuration, enables,
 need, current, Vmodel, faults and clears, with resets in between.
 
 The ``lm_droop`` testbench covers the reset protection, the two- and

@@ -84,6 +84,10 @@ Ports
      - in
      - rails
      - the rail is in droop at either level (``droop_units_rail_droop_q``)
+   * - ``snsif_agb_droop_q``
+     - in
+     - rails
+     - the rail is in droop at a level on need (Fast path document)
    * - ``snsif_agb_blind_q``
      - in
      - rails
@@ -91,8 +95,8 @@ Ports
    * - ``snsif_agb_timeout_q``
      - in
      - rails
-     - the baseline freeze of the rail ran out with the rail still in droop,
-       one-cycle pulse
+     - the need-level baseline freeze of the rail ran out with the rail still
+       in droop at a level on need, one-cycle pulse
    * - ``vfseq_agb_fault_q``
      - in
      - rails
@@ -151,8 +155,8 @@ Configuration
    * - ``residency``
      - 8
      - 224
-     - share of a window in droop or stretch, in 1/256, above which the
-       window steps up
+     - share of a window in droop at a level on need or in stretch, in
+       1/256, above which the window steps up
 
 ``quiet_gap`` and ``residency`` are in ``AGB_BURST``, the other fields in
 ``AGB_WINDOW`` and ``AGB_TARGET``. The reset ``quiet_gap`` of 16 cycles is
@@ -168,7 +172,9 @@ Counting
 
 Each rail keeps six terms of the window in progress. All of them are
 updated at the end of every cycle ``t``, with ``quiet(t)`` true when both
-``droop_agb_droop_q[r](t)`` and ``droop_agb_stretch_q[r](t)`` are low:
+``droop_agb_droop_q[r](t)`` and ``droop_agb_stretch_q[r](t)`` are low, and
+``need_quiet(t)`` true when both ``snsif_agb_droop_q[r](t)`` and
+``droop_agb_stretch_q[r](t)`` are low:
 
 - ``count``, 16 bits, adds one for a burst start and saturates at 65535. A
   burst start is a cycle with ``droop_agb_mitig_q[r](t)`` high while
@@ -179,7 +185,8 @@ updated at the end of every cycle ``t``, with ``quiet(t)`` true when both
 - the quiet run counts the consecutive ``quiet`` cycles before ``t``,
   saturating at 255, and is cleared by a cycle that is not quiet;
 - ``balance``, signed and wide enough never to wrap, adds ``256 - residency``
-  in a cycle that is not quiet and subtracts ``residency`` in a quiet cycle;
+  in a cycle that is not ``need_quiet`` and subtracts ``residency`` in a
+  ``need_quiet`` cycle;
 - ``sag`` is set by a cycle with ``snsif_agb_timeout_q[r](t)`` high;
 - ``hold_seen`` is set by any cycle in which the rail is held (see Hold
   causes).
@@ -195,13 +202,19 @@ shorter than ``quiet_gap``. Level-1 droop is never counted as a start, so a
 deep droop is not counted twice and the unit does not regulate the rate of
 level-1 throttling. A rail that sits in droop, or a core that stretches
 without end, starts nothing, and the balance is what sees it. At a window
-end the balance is above zero exactly when the cycles that were not quiet
-are more than ``residency / 256`` of the window's cycles, tick cycle
-included, so a window held in droop for all but one
-cycle passes any ``residency`` below 256 once it is longer than 256 cycles.
+end the balance is above zero exactly when the cycles that were not
+``need_quiet`` are more than ``residency / 256`` of the window's cycles, tick
+cycle included, so a window held in droop for all but one cycle passes any
+``residency`` below 256 once it is longer than 256 cycles.
 
-A baseline freeze that runs out while the rail is still in droop means the
-droop is a sag that tracking is about to take into the thresholds. The unit
+The balance counts only droop at a level on need, that is level 2, and level
+1 while it is placed on need. A level on Vnet follows the rail wherever the
+offset puts it and says nothing about the guardband, so its droop never
+steps the offset up. It still re-arms the rate count as before, because the
+re-arm uses ``quiet``.
+
+A need-level baseline freeze that runs out while the rail is still in droop
+at a level on need means the droop is a sag that tracking is about to take into the thresholds. The unit
 treats it as a window held in droop and steps up at the next tick, without
 waiting for the window to end, so the voltage rises before the baselines
 have absorbed the sag.
@@ -252,7 +265,7 @@ next ``hold`` windows, and a window with a count from ``low_target`` to
 
 The balance decides the tick cycle with two compares of the registered
 balance in parallel, against ``-(256 - residency)`` and against
-``residency``, selected by whether that cycle is quiet, so the tick path has
+``residency``, selected by whether that cycle is ``need_quiet``, so the tick path has
 no adder in front of the compare.
 
 Bounds
@@ -444,12 +457,12 @@ rate and its droop share stays at or below ``residency``, so the droop
 thresholds, not the unit, set how far a rail comes down. We keep these rules
 for firmware that enables the unit:
 
-- A rail trimmed into its level-1 band holds level 1, and the residency rule
-  steps it back up. With the reset level-1 margins (assert 8 codes above
-  need, release at 10) the rail's quiet voltage therefore stays near the
-  level-1 release, about 2 codes below the smallest fixed guardband on the
-  resonant-droop workload. Firmware that wants the deeper trim sets the
-  level-1 margins at or below the level-2 ones.
+- With level 1 on need, a rail trimmed into its level-1 band holds level 1,
+  and the residency rule steps it back up. With level-1 margins of 8 and 10
+  codes above need the rail's quiet voltage stays near the level-1 release,
+  about 2 codes below the smallest fixed guardband on the resonant-droop
+  workload. Level 1 on Vnet, the reset, follows the rail, so a quiet trimmed
+  rail is in neither level and only level 2 limits the trim.
 - ``low_target`` must be above the bursts that the workload's own droops
   start at any guardband, or the offset never leaves the fused maximum. The
   resonant-droop workload bursts four times in a window of 16 intervals and
@@ -522,6 +535,9 @@ The directed tests are these:
   up at a ``residency`` of 224, a droop share equal to the residency not
   stepping up and one cycle more stepping up, and a single droop cycle
   stepping up at a ``residency`` of 0;
+- a window held in droop at a level on Vnet alone (``droop_agb_droop_q``
+  high, ``snsif_agb_droop_q`` low) not stepping up at any ``residency``,
+  while the same droop still delays the re-arm of the rate count;
 - a freeze timeout in droop in the middle of a window stepping up at the
   next tick, with the hold-down after it, a timeout on a rail held at the
   same tick taking the fused maximum, and a timeout in the tick cycle;

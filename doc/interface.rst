@@ -349,9 +349,14 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
    * - 0x0120
      - ``SNS_MARGIN``
      - RW
-     - 0x060A0408
+     - 0x06FF04FD
      - ``margin_set[0]`` [7:0], ``margin_set[1]`` [15:8], ``margin_rel[0]``
-       [23:16], ``margin_rel[1]`` [31:24]
+       [23:16], ``margin_rel[1]`` [31:24], each signed
+   * - 0x0124
+     - ``SNS_L1``
+     - RW
+     - 0x00200001
+     - ``l1_ref`` [0] (0 need, 1 Vnet), ``l1_window`` [31:16]
    * - 0x0128 + 4w
      - ``SNS_OFF(w)``
      - RW
@@ -782,9 +787,11 @@ unit index.
 The reset values are chosen for a working block at the default size with
 every feature off. Each V-F table is monotonic with point p at ratio 8 + 7p
 and code 120 + 3p, and the fail-safe point (ratio 40, code 180) lies inside
-the voltage range of 100 to 230. The guardband of 12 codes is above both
-droop release margins (10 and 6), so a rail that holds its target voltage
-sits above its thresholds. The meter's reset slope of zero leaves dynamic
+the voltage range of 100 to 230. The guardband of 12 codes is above the
+level-2 release margin of 6, so a rail that holds its target voltage sits
+above its level-2 thresholds. Level 1 is on Vnet at reset, asserting 3 codes
+and releasing 1 code below each sensor's quiet code, with a window of 32
+cycles. The Fast path document gives the reasons for these values. The meter's reset slope of zero leaves dynamic
 energy scaled by the pure square of the voltage, whatever the reference. The
 status registers hold whatever their source drives.
 
@@ -874,7 +881,8 @@ tick that is not deferred, together with any later write.
      - ``margin_rel[l]`` >= ``margin_set[l]`` for l = 0 and 1, INDEX = l
    * - 5
      - ``SNS_MARGIN_ORDER``
-     - ``margin_set[0]`` >= ``margin_set[1]``
+     - ``margin_set[0]`` >= ``margin_set[1]``, checked only with ``l1_ref``
+       = 0
    * - 6
      - ``DROOP_L1``
      - ``throttle_l1`` >= 1
@@ -941,6 +949,16 @@ tick that is not deferred, together with any later write.
    * - 26
      - ``AGB_TARGET``
      - ``low_target`` <= ``high_target``
+   * - 27
+     - ``SNS_L2_MARGIN``
+     - ``margin_set[1]`` >= 0 and ``margin_rel[1]`` >= 0, INDEX = 0 for the
+       assert and 1 for the release (the assert first)
+   * - 28
+     - ``SNS_L1_VNET``
+     - with ``l1_ref`` = 1, ``margin_set[0]`` < ``margin_rel[0]`` < 0
+   * - 29
+     - ``SNS_L1_WINDOW``
+     - ``l1_window`` <= 255
 
 In checks 22 to 24, C is the larger of ``cost[0]`` and ``cost[1]``, L is the
 grant latency ``DIDT_LATENCY`` = 2 and N is the number of requesters on a
@@ -948,6 +966,16 @@ rail, 2 x ``NUM_CORES`` / ``NUM_RAILS``. The arithmetic is exact, with no
 wrap. For example, with 16 requesters, costs of 10, a capacity of 10, a
 refill of 3 and ``wait_bound`` = 56, the apply is rejected with
 ``DIDT_CAPACITY``, and a capacity of 12 makes it legal.
+
+The four margins are compared as signed 8-bit values in checks 4, 5, 27 and
+28. Level 2 is never placed below need. With level 1 on need, checks 4, 5
+and 27 keep both level-1 margins at or above zero as well, and check 28 does
+not apply. With level 1 on Vnet, check 5 does not apply and check 28 keeps
+level 1 below the quiet code with its assert below its release. For example,
+``l1_ref`` = 1 with ``margin_set[0]`` = -3 and ``margin_rel[0]`` = -1 is
+legal, and ``margin_rel[0]`` = 0 or ``margin_set[0]`` = ``margin_rel[0]`` =
+-2 is rejected with check 28. Check 29 follows the width of the per-sensor
+run count of the Fast path document.
 
 The limits ``base_shift`` <= 15 and ``filt_shift`` <= 7 hold by the width of
 their fields and need no check. Every check uses the shadow values, so
@@ -962,8 +990,10 @@ does nothing. Once it is set, every write to ``LOCK``, ``SAFE``,
 ``AGB_BURST`` completes with ``apb_pslverr`` and changes nothing. The shadow and the
 active copies of ``SAFE`` (0x0780) are covered, and the supervision
 registers from 0x8A00 are not, so firmware can still clear faults and read
-the fault log. ``LOCK`` only blocks APB writes, so shadow values written
-before it was set are still applied by the next ``COMMIT``.
+the fault log. The droop margins and ``SNS_L1`` are not covered, since they
+place the droop response relative to the rail and move no voltage. ``LOCK``
+only blocks APB writes, so shadow values written before it was set are still
+applied by the next ``COMMIT``.
 
 Commands
 ~~~~~~~~

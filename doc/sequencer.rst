@@ -87,7 +87,7 @@ Ports
    * - ``snsif_vfseq_need_q``
      - in
      - rails x 8
-     - need code that every threshold of the rail was computed with
+     - need code that every threshold of the rail on need was computed with
    * - ``lm_clk_ratio``, ``lm_clk_req``, ``clk_lm_ack``
      - out, out, in
      - cores x 8, cores, cores
@@ -385,8 +385,11 @@ An increase request is a clock request whose ratio is above the core's known
 ratio. The queue of an increase phase is served as follows.
 
 - A request goes out only while the unit is enabled, in a cycle that follows
-  a cycle in which the rail was not in droop, ``need(M)`` was valid and
-  ``snsif_vfseq_need_q[r]`` was at least ``vfseq_snsif_need_q[r]``.
+  a cycle in which the rail was not in droop at either level, ``need(M)``
+  was valid and ``snsif_vfseq_need_q[r]`` was at least
+  ``vfseq_snsif_need_q[r]``. Only the levels on need take part in this
+  refresh rule. Level 2 is always on need, and a level-1 threshold on Vnet
+  does not depend on need.
 - With ``incr_spacing`` at 0 every queued core requests in the first such
   cycle, all together.
 - With a nonzero ``incr_spacing`` one core requests at a time, lowest core
@@ -463,11 +466,30 @@ failure with the full default workload.
 Increases under held droop
 --------------------------
 
-An increase request waits for a cycle after a cycle without rail droop, so a
-rail that holds droop holds every increase of its cores. With ``lm_agb``
+An increase request waits for a cycle after a cycle without rail droop at
+either level, so a rail that holds droop holds every increase of its cores.
+
+A sag that holds level 1 on Vnet (a load step before its telemetry) ends
+within a bounded time of its own. Every level-1 flag on Vnet is masked after
+W cycles below its release, the Vnet freeze ends after W cycles, a
+need-level freeze after ``freeze_max`` cycles, and one threshold refresh
+pass of ``6N + 11`` cycles (Fast path document) then rewrites every
+threshold from the baseline and Vnet in use. We therefore bound the wait for
+such a sag by
+
+.. code-block:: text
+
+   max(freeze_max, W) + 6N + 11
+
+cycles from the cycle in which the last of its sensors falls below the
+level-1 release, with ``N`` the number of sensors. A level-1 flag that
+rises again on a new droop starts a new window, and the wait is then set by
+the droops themselves.
+
+For droop at a level on need the residency rule bounds the wait. With ``lm_agb``
 enabled and the rail not held, the residency rule of the adaptive guardband
 steps the offset up by ``step`` at every window end at which the rail was in
-droop for more than ``residency / 256`` of the window. Each step raises
+droop at a level on need for more than ``residency / 256`` of the window. Each step raises
 ``Vreq``. While droop holds the increase queue, a raise of ``Vreq`` abandons
 the queue as a change of targets does, the rail waits for its open requests,
 and the raised code goes out at the boundary, since droop holds no voltage

@@ -951,8 +951,7 @@ tick that is not deferred, together with any later write.
      - ``low_target`` <= ``high_target``
    * - 27
      - ``SNS_L2_MARGIN``
-     - ``margin_set[1]`` >= 0 and ``margin_rel[1]`` >= 0, INDEX = 0 for the
-       assert and 1 for the release (the assert first)
+     - ``margin_set[1]`` >= 0 and ``margin_rel[1]`` >= 0
    * - 28
      - ``SNS_L1_VNET``
      - with ``l1_ref`` = 1, ``margin_set[0]`` < ``margin_rel[0]`` < 0

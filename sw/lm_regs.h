@@ -205,10 +205,11 @@
 #define LM_SNS_STUCK_WINDOW_SHIFT 0u
 #define LM_SNS_STUCK_WINDOW_MASK 0x0000FFFFu
 
-/* Level 1 is margin index 0, level 2 is index 1 */
+/* Level 1 is margin index 0, level 2 is index 1. Each margin is a signed
+   8-bit voltage code. */
 #define LM_SNS_MARGIN 0x0120u
 #define LM_SNS_MARGIN_ACCESS LM_ACC_RW
-#define LM_SNS_MARGIN_RESET 0x060A0408u
+#define LM_SNS_MARGIN_RESET 0x06FF04FDu
 #define LM_SNS_MARGIN_SET_L1_SHIFT 0u
 #define LM_SNS_MARGIN_SET_L1_MASK 0x000000FFu
 #define LM_SNS_MARGIN_SET_L2_SHIFT 8u
@@ -217,6 +218,16 @@
 #define LM_SNS_MARGIN_REL_L1_MASK 0x00FF0000u
 #define LM_SNS_MARGIN_REL_L2_SHIFT 24u
 #define LM_SNS_MARGIN_REL_L2_MASK 0xFF000000u
+
+/* Level-1 reference (0 need, 1 Vnet) and transient window in cycles */
+#define LM_SNS_L1 0x0124u
+#define LM_SNS_L1_ACCESS LM_ACC_RW
+#define LM_SNS_L1_RESET 0x00200001u
+#define LM_SNS_L1_REF_SHIFT 0u
+#define LM_SNS_L1_REF_MASK 0x00000001u
+#define LM_SNS_L1_WINDOW_SHIFT 16u
+#define LM_SNS_L1_WINDOW_MASK 0xFFFF0000u
+#define LM_SNS_L1_WINDOW_MAX 255u
 
 /* Sensor off bit map, word w covers sensors 32w to 32w+31 */
 #define LM_SNS_OFF(w) (0x0128u + 4u * (w))
@@ -818,6 +829,9 @@
 #define LM_CHECK_DIDT_RATE 24u
 #define LM_CHECK_AGB_WINDOW 25u
 #define LM_CHECK_AGB_TARGET 26u
+#define LM_CHECK_SNS_L2_MARGIN 27u
+#define LM_CHECK_SNS_L1_VNET 28u
+#define LM_CHECK_SNS_L1_WINDOW 29u
 
 /* Cycles of the apply check. A configuration write completing in the tick
    cycle or in the 7 cycles before it defers the apply to the next tick. */

@@ -130,8 +130,10 @@ package lm_pkg;
     logic [SENSOR_W-1:0] range_hi;
     logic [7:0] range_limit;
     logic [CYCLE_W-1:0] stuck_window;
-    logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_set;
-    logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_rel;
+    logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_set;  // signed
+    logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_rel;  // signed
+    logic l1_ref;  // level-1 reference, 0 need, 1 Vnet
+    logic [CYCLE_W-1:0] l1_window;
     logic [NUM_CORES-1:0] sensor_off;
     logic [NUM_RAILS-1:0][KGAIN_W-1:0] k_gain;
     logic [NUM_RAILS-1:0][IRGAIN_W-1:0] ir_gain;

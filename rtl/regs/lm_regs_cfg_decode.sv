@@ -25,6 +25,7 @@ module lm_regs_cfg_decode
   assign select.sns_range = addr == ADDR_SNS_RANGE;
   assign select.sns_stuck = addr == ADDR_SNS_STUCK;
   assign select.sns_margin = addr == ADDR_SNS_MARGIN;
+  assign select.sns_l1 = addr == ADDR_SNS_L1;
   assign select.droop_ctrl = addr == ADDR_DROOP_CTRL;
   assign select.therm_ctrl = addr == ADDR_THERM_CTRL;
   assign select.therm_warn = addr == ADDR_THERM_WARN;

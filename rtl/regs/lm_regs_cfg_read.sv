@@ -229,6 +229,7 @@ module lm_regs_cfg_read
           word = {PAD_SENSOR'(0), cfg.snsif.range_hi, PAD_SENSOR'(0), cfg.snsif.range_lo};
         end
         ADDR_SNS_STUCK:       word = {16'd0, cfg.snsif.stuck_window};
+        ADDR_SNS_L1:          word = {cfg.snsif.l1_window, 15'd0, cfg.snsif.l1_ref};
         ADDR_SNS_MARGIN: begin
           word = {
             cfg.snsif.margin_rel[1],

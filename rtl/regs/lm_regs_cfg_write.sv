@@ -152,6 +152,16 @@ module lm_regs_cfg_write
     end
   end
 
+  always_ff @(posedge word_clk.sns_l1 or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q.snsif.l1_ref    <= RESET.snsif.l1_ref;
+      shadow_q.snsif.l1_window <= RESET.snsif.l1_window;
+    end else begin
+      shadow_q.snsif.l1_ref    <= load.snsif.l1_ref;
+      shadow_q.snsif.l1_window <= load.snsif.l1_window;
+    end
+  end
+
   for (genvar w = 0; w < BITMAP_WORDS; w++) begin : g_sns_off
     localparam int unsigned FIRST = 32 * w;
     localparam int unsigned LAST = (FIRST + 32 < NUM_CORES) ? FIRST + 31 : NUM_CORES - 1;

@@ -51,6 +51,9 @@ module lm_regs_check
     logic [NUM_WAKE-1:0]   cost;
     logic                  window;
     logic                  target;
+    logic                  l2_margin;
+    logic                  l1_vnet;
+    logic                  l1_window;
   } lm_check_fail_t;
 
   typedef struct packed {
@@ -120,13 +123,22 @@ module lm_regs_check
   assign compare_d.fail.vote = cfg.snsif.vote == '0;
   assign compare_d.fail.sns_range = cfg.snsif.range_lo >= cfg.snsif.range_hi;
 
+  // Margins are signed voltage codes
   always_comb begin
     for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-      compare_d.fail.margin_rel[l] = cfg.snsif.margin_rel[l] < cfg.snsif.margin_set[l];
+      compare_d.fail.margin_rel[l] = $signed(cfg.snsif.margin_rel[l])
+          < $signed(cfg.snsif.margin_set[l]);
     end
   end
 
-  assign compare_d.fail.margin_order = cfg.snsif.margin_set[0] < cfg.snsif.margin_set[1];
+  assign compare_d.fail.margin_order = !cfg.snsif.l1_ref
+      && ($signed(cfg.snsif.margin_set[0]) < $signed(cfg.snsif.margin_set[1]));
+  assign compare_d.fail.l2_margin = cfg.snsif.margin_set[1][VCODE_W-1]
+      || cfg.snsif.margin_rel[1][VCODE_W-1];
+  assign compare_d.fail.l1_vnet = cfg.snsif.l1_ref
+      && (!cfg.snsif.margin_rel[0][VCODE_W-1]
+      || ($signed(cfg.snsif.margin_set[0]) >= $signed(cfg.snsif.margin_rel[0])));
+  assign compare_d.fail.l1_window = cfg.snsif.l1_window > CYCLE_W'(L1_WINDOW_MAX);
   assign compare_d.fail.droop_l1 = cfg.droop.throttle_l1 == '0;
   assign compare_d.fail.droop_order = cfg.droop.throttle_l2 < cfg.droop.throttle_l1;
   assign compare_d.fail.warn_hyst = cfg.therm.warn_clr > cfg.therm.warn_set;
@@ -231,6 +243,9 @@ module lm_regs_check
   // STAGE 3, CHECK VECTOR
   // Bit k-1 stands for check k, so the lowest set bit names the first failing check.
   assign select_d.fail_check = {
+    reduce_q.fail.l1_window,
+    reduce_q.fail.l1_vnet,
+    reduce_q.fail.l2_margin,
     reduce_q.fail.target,
     reduce_q.fail.window,
     reduce_q.rate_supply < reduce_q.rate_demand,

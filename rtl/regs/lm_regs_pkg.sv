@@ -33,6 +33,7 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_SNS_RANGE = 16'h0118;
   localparam lm_addr_t ADDR_SNS_STUCK = 16'h011C;
   localparam lm_addr_t ADDR_SNS_MARGIN = 16'h0120;
+  localparam lm_addr_t ADDR_SNS_L1 = 16'h0124;
   localparam lm_addr_t ADDR_SNS_OFF = 16'h0128;
   localparam lm_addr_t ADDR_SNS_RAIL = 16'h0140;
   localparam lm_addr_t ADDR_DROOP_CTRL = 16'h0180;
@@ -181,10 +182,14 @@ package lm_regs_pkg;
     CHECK_DIDT_BOUND = 8'd23,
     CHECK_DIDT_RATE = 8'd24,
     CHECK_AGB_WINDOW = 8'd25,
-    CHECK_AGB_TARGET = 8'd26
+    CHECK_AGB_TARGET = 8'd26,
+    CHECK_SNS_L2_MARGIN = 8'd27,
+    CHECK_SNS_L1_VNET = 8'd28,
+    CHECK_SNS_L1_WINDOW = 8'd29
   } lm_check_e;
 
-  localparam int unsigned NUM_CHECKS = 26;
+  localparam int unsigned NUM_CHECKS = 29;
+  localparam int unsigned L1_WINDOW_MAX = 255;  // width of the per-sensor run count
 
   // The apply uses the check of the shadow set as it stood this many cycles
   // before the tick, and a configuration write inside that window defers it.
@@ -230,6 +235,7 @@ package lm_regs_pkg;
     logic sns_range;
     logic sns_stuck;
     logic sns_margin;
+    logic sns_l1;
     logic sns_off;
     logic sns_rail;
     logic droop_ctrl;
@@ -326,10 +332,12 @@ package lm_regs_pkg;
     cfg.snsif.range_hi = '1;
     cfg.snsif.range_limit = 8'd16;
     cfg.snsif.stuck_window = CYCLE_W'(4096);
-    cfg.snsif.margin_set[0] = VCODE_W'(8);
+    cfg.snsif.margin_set[0] = VCODE_W'(-3);
     cfg.snsif.margin_set[1] = VCODE_W'(4);
-    cfg.snsif.margin_rel[0] = VCODE_W'(10);
+    cfg.snsif.margin_rel[0] = VCODE_W'(-1);
     cfg.snsif.margin_rel[1] = VCODE_W'(6);
+    cfg.snsif.l1_ref = 1'b1;
+    cfg.snsif.l1_window = CYCLE_W'(32);
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       cfg.snsif.k_gain[r] = KGAIN_W'(256);
     end
@@ -462,6 +470,8 @@ package lm_regs_pkg;
     cfg.snsif.margin_set[1] = data[15:8];
     cfg.snsif.margin_rel[0] = data[23:16];
     cfg.snsif.margin_rel[1] = data[31:24];
+    cfg.snsif.l1_ref = data[0];
+    cfg.snsif.l1_window = data[31:16];
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       cfg.snsif.sensor_off[c] = data[c%32];
     end

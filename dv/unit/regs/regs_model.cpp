@@ -127,6 +127,7 @@ RegsModel::RegsModel() {
   add(LM_SNS_RANGE, LM_SNS_RANGE_RESET(SW), sensor_mask | (sensor_mask << 16), false);
   add(LM_SNS_STUCK, LM_SNS_STUCK_RESET, LM_SNS_STUCK_WINDOW_MASK, false);
   add(LM_SNS_MARGIN, LM_SNS_MARGIN_RESET, 0xFFFFFFFFu, false);
+  add(LM_SNS_L1, LM_SNS_L1_RESET, LM_SNS_L1_REF_MASK | LM_SNS_L1_WINDOW_MASK, false);
   for (unsigned w = 0; w < WORDS; w++) {
     unsigned left = NC - 32 * w;
     add(LM_SNS_OFF(w), LM_SNS_OFF_RESET, left >= 32 ? 0xFFFFFFFFu : (1u << left) - 1u, false);
@@ -252,15 +253,19 @@ unsigned RegsModel::legality(const std::map<uint32_t, uint32_t>& sh, unsigned& i
   uint32_t range = sh.at(LM_SNS_RANGE);
   if (field(range, LM_SNS_RANGE_LO_MASK, 0) >= field(range, LM_SNS_RANGE_HI_MASK, 16))
     return LM_CHECK_SNS_RANGE;
+  // Margins are signed 8-bit voltage codes
   uint32_t margin = sh.at(LM_SNS_MARGIN);
-  uint32_t set[2] = {margin & 0xFFu, (margin >> 8) & 0xFFu};
-  uint32_t rel[2] = {(margin >> 16) & 0xFFu, (margin >> 24) & 0xFFu};
+  int32_t set[2] = {(int8_t)(margin & 0xFFu), (int8_t)((margin >> 8) & 0xFFu)};
+  int32_t rel[2] = {(int8_t)((margin >> 16) & 0xFFu), (int8_t)((margin >> 24) & 0xFFu)};
+  uint32_t l1_word = sh.at(LM_SNS_L1);
+  bool on_vnet = field(l1_word, LM_SNS_L1_REF_MASK, LM_SNS_L1_REF_SHIFT) != 0;
+  uint32_t l1_window = field(l1_word, LM_SNS_L1_WINDOW_MASK, LM_SNS_L1_WINDOW_SHIFT);
   for (unsigned l = 0; l < 2; l++)
     if (rel[l] < set[l]) {
       index = l;
       return LM_CHECK_SNS_MARGIN_REL;
     }
-  if (set[0] < set[1]) return LM_CHECK_SNS_MARGIN_ORDER;
+  if (!on_vnet && set[0] < set[1]) return LM_CHECK_SNS_MARGIN_ORDER;
   uint32_t droop = sh.at(LM_DROOP_CTRL);
   uint32_t l1 = droop & 7u, l2 = (droop >> 4) & 7u;
   if (l1 < 1) return LM_CHECK_DROOP_L1;
@@ -326,6 +331,11 @@ unsigned RegsModel::legality(const std::map<uint32_t, uint32_t>& sh, unsigned& i
   if (field(target, LM_AGB_TARGET_LOW_MASK, LM_AGB_TARGET_LOW_SHIFT) >
       field(target, LM_AGB_TARGET_HIGH_MASK, LM_AGB_TARGET_HIGH_SHIFT))
     return LM_CHECK_AGB_TARGET;
+
+  // Level references
+  if (set[1] < 0 || rel[1] < 0) return LM_CHECK_SNS_L2_MARGIN;
+  if (on_vnet && !(set[0] < rel[0] && rel[0] < 0)) return LM_CHECK_SNS_L1_VNET;
+  if (l1_window > LM_SNS_L1_WINDOW_MAX) return LM_CHECK_SNS_L1_WINDOW;
   return LM_CHECK_NONE;
 }
 

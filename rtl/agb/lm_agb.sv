@@ -16,6 +16,7 @@ module lm_agb
     input  logic         [NUM_RAILS-1:0]               droop_agb_mitig_q,
     input  logic         [NUM_RAILS-1:0]               droop_agb_stretch_q,
     input  logic         [NUM_RAILS-1:0]               droop_agb_droop_q,
+    input  logic         [NUM_RAILS-1:0]               snsif_agb_droop_q,
     input  logic         [NUM_RAILS-1:0]               snsif_agb_blind_q,
     input  logic         [NUM_RAILS-1:0]               snsif_agb_timeout_q,
     input  logic         [NUM_RAILS-1:0]               vfseq_agb_fault_q,
@@ -158,10 +159,12 @@ module lm_agb
   end
 
   // RESIDENCY
-  // The balance adds 256 - residency in every cycle of rail droop or
-  // stretch and takes residency off in every other cycle, so it is above zero
-  // at a window end exactly when those cycles are more than residency / 256
-  // of the window. The tick cycle is decided by two compares in parallel.
+  // The balance adds 256 - residency in every cycle of rail droop at a level
+  // on need or stretch and takes residency off in every other cycle, so it is
+  // above zero at a window end exactly when those cycles are more than
+  // residency / 256 of the window. The tick cycle is decided by two compares
+  // in parallel. A level on Vnet follows the rail and is left out.
+  logic     [NUM_RAILS-1:0] need_quiet;
   balance_t [NUM_RAILS-1:0] balance_q;
   balance_t [NUM_RAILS-1:0] balance_next;
   logic     [NUM_RAILS-1:0] resident;
@@ -175,7 +178,8 @@ module lm_agb
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      if (!quiet[r]) begin
+      need_quiet[r] = !snsif_agb_droop_q[r] && !droop_agb_stretch_q[r];
+      if (!need_quiet[r]) begin
         balance_next[r] = balance_q[r] + share_in;
         resident[r]     = balance_q[r] > -share_in;
       end else begin
@@ -190,7 +194,7 @@ module lm_agb
       balance_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        if (tick || !quiet[r] || cfg.residency != '0) begin
+        if (tick || !need_quiet[r] || cfg.residency != '0) begin
           balance_q[r] <= restart[r] ? balance_t'(0) : balance_next[r];
         end
       end

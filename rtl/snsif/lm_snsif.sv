@@ -14,7 +14,9 @@ module lm_snsif
     input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_valid_q,
     input  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_need_q,
     input  lm_pmeter_pub_t                                 pmeter_snsif_pub_q,
-    input  logic           [NUM_RAILS-1:0]                 droop_snsif_rail_droop_q,
+    input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_fault_q,
+    input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_busy_q,
+    input  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_req_q,
     output logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_set_s1,
     output logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_hold_s1,
     output logic           [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_set_s1,
@@ -22,6 +24,7 @@ module lm_snsif
     output logic                                           snsif_droop_ready_q,
     output logic           [NUM_RAILS-1:0][   VCODE_W-1:0] snsif_vfseq_need_q,
     output logic           [NUM_RAILS-1:0]                 snsif_agb_timeout_q,
+    output logic           [NUM_RAILS-1:0]                 snsif_agb_droop_q,
     output lm_snsif_stat_t                                 snsif_regs_stat_q
 );
 
@@ -30,6 +33,7 @@ module lm_snsif
   localparam int unsigned RANGE_CNT_W = 8;
   localparam int unsigned WINDOW_W = CYCLE_W;
   localparam int unsigned NEED_GROUP = 8;
+  localparam int unsigned RUN_W = 8;  // level-1 run count, the apply check keeps W within it
   localparam int unsigned POP_LEVELS = (CORES_PER_RAIL > 2) ? $clog2(CORES_PER_RAIL) : 1;
   localparam int unsigned POP_N = 1 << POP_LEVELS;
   localparam int unsigned NEED_GROUPS = (CORES_PER_RAIL + NEED_GROUP - 1) / NEED_GROUP;
@@ -181,6 +185,54 @@ module lm_snsif
     end
   end
 
+  // RAIL HOLD
+  // Vmodel or the IR term is not the rail's voltage on a regulator fault, a
+  // request still open once Vmodel has ramped to it, or stale telemetry.
+  logic [NUM_RAILS-1:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        held_q[r] <= vfseq_snsif_fault_q[r] || pmeter_snsif_pub_q.tel_stale[r]
+            || (vfseq_snsif_busy_q[r]
+            && vfseq_snsif_vmodel_q[r] == {vfseq_snsif_req_q[r], {(VMODEL_W - VCODE_W) {1'b0}}});
+      end
+    end
+  end
+
+  // RAIL LEVELS
+  // Copy of the rail level bits of lm_droop, from the same vote flags, so
+  // that tracking can tell a level on need from a level on Vnet.
+  logic [NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_level_q;
+  logic [NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_level_d;
+  logic [NUM_RAILS-1:0]                 need_droop;
+  logic [NUM_RAILS-1:0]                 vnet_droop;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
+        rail_level_d[r][l] = intake_en && (snsif_droop_rail_set_s1[r][l]
+            || (rail_level_q[r][l] && snsif_droop_rail_hold_s1[r][l]));
+      end
+      need_droop[r] = rail_level_q[r][1] || (rail_level_q[r][0] && !cfg.l1_ref);
+      vnet_droop[r] = rail_level_q[r][0] && cfg.l1_ref;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rail_level_q      <= '0;
+      snsif_agb_droop_q <= '0;
+    end else begin
+      rail_level_q <= rail_level_d;
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        snsif_agb_droop_q[r] <= rail_level_d[r][1] || (rail_level_d[r][0] && !cfg.l1_ref);
+      end
+    end
+  end
+
   // SHARED DATAPATH
   logic                                                      visit_write;
   logic          [CORE_IDX_W-1:0]                            visit_sensor;
@@ -207,6 +259,8 @@ module lm_snsif
       .test_mode      (test_mode),
       .intake_en      (intake_en),
       .freeze_max     (cfg.freeze_max),
+      .l1_ref         (cfg.l1_ref),
+      .l1_window      (cfg.l1_window),
       .k_gain         (cfg.k_gain),
       .ir_gain        (cfg.ir_gain),
       .margin_set     (cfg.margin_set),
@@ -216,7 +270,9 @@ module lm_snsif
       .vmodel         (vfseq_snsif_vmodel_q),
       .need           (vfseq_snsif_need_q),
       .rail_curr      (rail_curr),
-      .rail_droop     (droop_snsif_rail_droop_q),
+      .need_droop     (need_droop),
+      .vnet_droop     (vnet_droop),
+      .rail_held      (held_q),
       .code_s0        (code_s0),
       .sensor_in_range(in_range),
       .sensor_state   (state_bits),
@@ -281,14 +337,49 @@ module lm_snsif
   end
 
   // CROSSING FLAGS
+  logic [NUM_CORES-1:0][NUM_LEVELS-1:0] set_raw;
+  logic [NUM_CORES-1:0][NUM_LEVELS-1:0] hold_raw;
   logic [NUM_CORES-1:0][NUM_LEVELS-1:0] set_d;
   logic [NUM_CORES-1:0][NUM_LEVELS-1:0] hold_d;
+  logic [NUM_CORES-1:0]                 masked;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_CORES; s++) begin
       for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-        set_d[s][l]  = counted[s] && in_range[s] && (THR_W'(code_s0[s]) < thr_set_q[s][l]);
-        hold_d[s][l] = counted[s] && in_range[s] && (THR_W'(code_s0[s]) < thr_rel_q[s][l]);
+        set_raw[s][l]  = counted[s] && in_range[s] && (THR_W'(code_s0[s]) < thr_set_q[s][l]);
+        hold_raw[s][l] = counted[s] && in_range[s] && (THR_W'(code_s0[s]) < thr_rel_q[s][l]);
+      end
+    end
+  end
+
+  // TRANSIENT WINDOW
+  // A level-1 run on Vnet that reaches W cycles below the release is masked
+  // until the code is back above it.
+  logic [NUM_CORES-1:0][RUN_W-1:0] run_q;
+  logic [NUM_CORES-1:0]            run_full;
+  logic                            window_wide;
+
+  assign window_wide = cfg.l1_window[CYCLE_W-1:RUN_W] != '0;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      run_full[s] = !window_wide && (run_q[s] >= cfg.l1_window[RUN_W-1:0]);
+      masked[s]   = cfg.l1_ref && (run_full[s] || held_q[s/CORES_PER_RAIL]);
+      set_d[s]    = {set_raw[s][1], set_raw[s][0] && !masked[s]};
+      hold_d[s]   = {hold_raw[s][1], hold_raw[s][0] && !masked[s]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_CORES; s++) begin
+        if (!hold_raw[s][0]) begin
+          run_q[s] <= '0;
+        end else if (run_q[s] != '1) begin
+          run_q[s] <= run_q[s] + 1'b1;
+        end
       end
     end
   end

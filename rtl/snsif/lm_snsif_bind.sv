@@ -25,5 +25,15 @@ bind lm_snsif lm_snsif_chk u_snsif_chk (
     .rail_set_s1 (snsif_droop_rail_set_s1),
     .rail_hold_s1(snsif_droop_rail_hold_s1),
     .need_in     (vfseq_snsif_need_q),
-    .need_q      (snsif_vfseq_need_q)
+    .need_q      (snsif_vfseq_need_q),
+    .l1_ref      (regs_snsif_cfg_q.l1_ref),
+    .l1_window   (regs_snsif_cfg_q.l1_window),
+    .k_gain      (regs_snsif_cfg_q.k_gain),
+    .margin_set  (regs_snsif_cfg_q.margin_set),
+    .margin_rel  (regs_snsif_cfg_q.margin_rel),
+    .baseline_q  (baseline_q),
+    .masked      (masked),
+    .need_droop  (need_droop),
+    .frozen_vnet (u_track.frozen_vnet),
+    .timeout_q   (snsif_agb_timeout_q)
 );

@@ -29,7 +29,17 @@ module lm_snsif_chk
     input logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0]            rail_set_s1,
     input logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0]            rail_hold_s1,
     input logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need_in,
-    input logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need_q
+    input logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need_q,
+    input logic                                             l1_ref,
+    input logic [   CYCLE_W-1:0]                            l1_window,
+    input logic [ NUM_RAILS-1:0][   KGAIN_W-1:0]            k_gain,
+    input logic [NUM_LEVELS-1:0][   VCODE_W-1:0]            margin_set,
+    input logic [NUM_LEVELS-1:0][   VCODE_W-1:0]            margin_rel,
+    input logic [ NUM_CORES-1:0][  SENSOR_W+8:0]            baseline_q,
+    input logic [ NUM_CORES-1:0]                            masked,
+    input logic [ NUM_RAILS-1:0]                            need_droop,
+    input logic [ NUM_RAILS-1:0]                            frozen_vnet,
+    input logic [ NUM_RAILS-1:0]                            timeout_q
 );
 
   // Every history term is an explicit checker flop and every property a
@@ -109,6 +119,107 @@ module lm_snsif_chk
     end
   end
 
+  // LEVEL 1 ON VNET
+  // The flag of cycle t+1 was formed with the reference and window of cycle
+  // t. flag_run counts the consecutive level-1 hold flags on Vnet seen at the
+  // output, which may never pass the window.
+  localparam int unsigned RUN_MAX = 255;
+  localparam int unsigned CFG_SETTLED = 13;
+
+  logic [NUM_CORES-1:0]              masked_q;
+  logic                              ref_q;
+  logic [  CYCLE_W-1:0]              window_q;
+  logic [NUM_CORES-1:0][        8:0] flag_run;
+  logic [NUM_CORES-1:0][        8:0] flag_run_q;
+  logic [NUM_CORES-1:0]              written_q;
+  logic [          3:0]              cfg_age_q;
+  logic [NUM_RAILS-1:0][KGAIN_W-1:0] k_gain_q;
+  logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_set_q;
+  logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_rel_q;
+
+  function automatic logic [THR_W-1:0] need_threshold(
+      input logic [SENSOR_W+8:0] base, input logic [KGAIN_W-1:0] gain,
+      input logic [VCODE_W-1:0] need, input logic [VCODE_W-1:0] margin);
+    logic signed [31:0] sum;
+    logic signed [31:0] whole;
+    sum = 32'($signed(base)) + $signed({22'd0, gain}) * (32'(need) + 32'($signed(margin)));
+    whole = sum >>> 8;
+    if (whole < 0) begin
+      return '0;
+    end else if (whole > $signed(32'(1 << SENSOR_W))) begin
+      return THR_W'(1 << SENSOR_W);
+    end
+    return THR_W'(whole);
+  endfunction
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      flag_run[s] = (hold_s1[s][0] && ref_q) ? flag_run_q[s] + 1'b1 : '0;
+      if (flag_run[s] > 9'(RUN_MAX + 1)) begin
+        flag_run[s] = 9'(RUN_MAX + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_run_q <= '0;
+      written_q  <= '0;
+      cfg_age_q  <= '0;
+    end else begin
+      flag_run_q <= flag_run;
+      for (int unsigned s = 0; s < NUM_CORES; s++) begin
+        written_q[s] <= visit_write && visit_sensor == CORE_IDX_W'(s);
+      end
+      if (k_gain != k_gain_q || margin_set != margin_set_q || margin_rel != margin_rel_q) begin
+        cfg_age_q <= '0;
+      end else if (cfg_age_q != '1) begin
+        cfg_age_q <= cfg_age_q + 1'b1;
+      end
+    end
+  end
+
+  // The visit took K and the margins 13 cycles before the compare, which
+  // holds only while they have not changed since.
+  logic cfg_settled;
+
+  assign cfg_settled = cfg_age_q >= CFG_SETTLED && k_gain == k_gain_q
+      && margin_set == margin_set_q && margin_rel == margin_rel_q;
+
+  // The stores sit on gated clocks, so the written values are copied here
+  // one cycle after the write and compared from those copies.
+  logic [NUM_CORES-1:0]                   written_q2;
+  logic [NUM_CORES-1:0][     THR_W-1:0]   thr2_set_q;
+  logic [NUM_CORES-1:0][     THR_W-1:0]   thr2_rel_q;
+  logic [NUM_CORES-1:0][  SENSOR_W+8:0]   base_write_q;
+  logic [NUM_CORES-1:0][   VCODE_W-1:0]   need_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q2 <= '0;
+    end else begin
+      written_q2 <= written_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < NUM_CORES; s++) begin
+      thr2_set_q[s] <= thr_set_q[s][1];
+      thr2_rel_q[s] <= thr_rel_q[s][1];
+    end
+    base_write_q <= baseline_q;
+    need_write_q <= need_used_q;
+  end
+
+  always_ff @(posedge clk) begin
+    masked_q     <= masked;
+    ref_q        <= l1_ref;
+    window_q     <= l1_window;
+    k_gain_q     <= k_gain;
+    margin_set_q <= margin_set;
+    margin_rel_q <= margin_rel;
+  end
+
   // RAIL HISTORY
   logic [NUM_RAILS-1:0]              rail_seen_q;
   logic [NUM_RAILS-1:0]              rail_sees_q;
@@ -145,11 +256,31 @@ module lm_snsif_chk
 
     a_set_on_crossing :
     assert property (@(posedge clk) disable iff (!rst_n)
-        past_valid_q[0] |-> set_s1[s] == cross_set_q[s]);
+        past_valid_q[0] |-> set_s1[s] == {cross_set_q[s][1], cross_set_q[s][0] && !masked_q[s]});
 
     a_hold_on_crossing :
     assert property (@(posedge clk) disable iff (!rst_n)
-        past_valid_q[0] |-> hold_s1[s] == cross_rel_q[s]);
+        past_valid_q[0] |-> hold_s1[s] == {cross_rel_q[s][1], cross_rel_q[s][0] && !masked_q[s]});
+
+    a_masked_no_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] && masked_q[s] |-> !set_s1[s][0] && !hold_s1[s][0]);
+
+    a_mask_only_on_vnet :
+    assert property (@(posedge clk) disable iff (!rst_n) masked[s] |-> l1_ref);
+
+    a_window_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] && window_q <= CYCLE_W'(RUN_MAX) |-> CYCLE_W'(flag_run[s]) <= window_q);
+
+    a_level2_on_need :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[1] && written_q2[s] && cfg_settled
+        |-> (thr2_set_q[s] == need_threshold(
+        base_write_q[s], k_gain[RAIL], need_write_q[s], margin_set[1]
+    )) && (thr2_rel_q[s] == need_threshold(
+        base_write_q[s], k_gain[RAIL], need_write_q[s], margin_rel[1]
+    )));
 
     a_visit_enabled :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,6 +309,30 @@ module lm_snsif_chk
       end else begin
         vote_expect[r] = (healthy == '0) ? VOTE_W'(1'b1) : healthy;
       end
+    end
+  end
+
+  // Level 1 on Vnet freezes at most W cycles
+  logic [NUM_RAILS-1:0][8:0] vnet_frozen_run;
+  logic [NUM_RAILS-1:0][8:0] vnet_frozen_run_q;
+  logic [NUM_RAILS-1:0]      need_droop_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      vnet_frozen_run[r] = frozen_vnet[r] ? vnet_frozen_run_q[r] + 1'b1 : '0;
+      if (vnet_frozen_run[r] > 9'(RUN_MAX + 1)) begin
+        vnet_frozen_run[r] = 9'(RUN_MAX + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vnet_frozen_run_q <= '0;
+      need_droop_q      <= '0;
+    end else begin
+      vnet_frozen_run_q <= vnet_frozen_run;
+      need_droop_q      <= need_droop;
     end
   end
 
@@ -219,6 +374,14 @@ module lm_snsif_chk
     a_need_bypass :
     assert property (@(posedge clk) disable iff (!rst_n)
         past_valid_q[0] && !rail_seen_q[r] |-> need_q[r] == need_in_q[r]);
+
+    a_vnet_freeze_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        l1_window <= CYCLE_W'(RUN_MAX) |-> CYCLE_W'(vnet_frozen_run[r]) <= l1_window);
+
+    a_timeout_on_need :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] && timeout_q[r] |-> need_droop_q[r]);
 
     a_blind_no_vote :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,6 +11,8 @@ module lm_snsif_track
     input  logic                                             test_mode,
     input  logic                                             intake_en,
     input  logic [   CYCLE_W-1:0]                            freeze_max,
+    input  logic                                             l1_ref,
+    input  logic [   CYCLE_W-1:0]                            l1_window,
     input  logic [ NUM_RAILS-1:0][   KGAIN_W-1:0]            k_gain,
     input  logic [ NUM_RAILS-1:0][  IRGAIN_W-1:0]            ir_gain,
     input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0]            margin_set,
@@ -20,7 +22,9 @@ module lm_snsif_track
     input  logic [ NUM_RAILS-1:0][  VMODEL_W-1:0]            vmodel,
     input  logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need,
     input  logic [ NUM_RAILS-1:0][     TEL_W-1:0]            rail_curr,
-    input  logic [ NUM_RAILS-1:0]                            rail_droop,
+    input  logic [ NUM_RAILS-1:0]                            need_droop,
+    input  logic [ NUM_RAILS-1:0]                            vnet_droop,
+    input  logic [ NUM_RAILS-1:0]                            rail_held,
     input  logic [ NUM_CORES-1:0][  SENSOR_W-1:0]            code_s0,
     input  logic [ NUM_CORES-1:0]                            sensor_in_range,
     input  logic [ NUM_CORES-1:0][           1:0]            sensor_state,
@@ -37,15 +41,17 @@ module lm_snsif_track
 
   localparam int unsigned PHASE_W = 3;
   localparam int unsigned MUL_W = 16;
-  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned MUL_B_W = MUL_W + 1;  // signed, takes the unsigned current and signed sums
+  localparam int unsigned PROD_W = MUL_W + MUL_B_W + 1;
   localparam int unsigned KV_W = 18;  // u10.8
   localparam int unsigned RES_RAW_W = 20;  // code * 2^8 - KV, signed
   localparam int unsigned DIFF_W = BASE_W + 1;
   localparam int unsigned STEP_W = BASE_W + 2;
-  localparam int unsigned THR_OFFSET_W = 19;  // u11.8
+  localparam int unsigned THR_OFFSET_W = 20;  // signed, 8 fraction bits
   localparam int unsigned SUM_W = 22;  // baseline + offset, signed
   localparam int unsigned WARM_W = CYCLE_W;
   localparam int unsigned FREEZE_W = CYCLE_W;
+  localparam int unsigned VNET_COUNT_W = 8;
   localparam int unsigned POS_W = (CORES_PER_RAIL > 1) ? $clog2(CORES_PER_RAIL) : 1;
   localparam int unsigned NUM_OFFSETS = 2 * NUM_LEVELS;
 
@@ -79,6 +85,7 @@ module lm_snsif_track
     logic [IRGAIN_W-1:0]                ir_gain;
     logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_set;
     logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_rel;
+    logic                               l1_ref;
   } rail_ops_t;
 
   // Sensor operands, taken five cycles later
@@ -92,6 +99,7 @@ module lm_snsif_track
     logic [3:0]          shift;
     logic [WARM_W-1:0]   warmup;
     logic [VCODE_W-1:0]  need;
+    logic                l1_ref;
   } sensor_ops_t;
 
   // New sensor values before the threshold adds
@@ -146,18 +154,29 @@ module lm_snsif_track
   end
 
   // FREEZE
-  logic [NUM_RAILS-1:0][FREEZE_W-1:0] freeze_count_q;
-  logic [NUM_RAILS-1:0]               frozen;
+  // Droop at a level on need freezes for up to freeze_max cycles, level 1 on
+  // Vnet for up to W, and a held rail for as long as it is held.
+  logic [NUM_RAILS-1:0][    FREEZE_W-1:0] freeze_count_q;
+  logic [NUM_RAILS-1:0][VNET_COUNT_W-1:0] vnet_count_q;
+  logic [NUM_RAILS-1:0]                   frozen_need;
+  logic [NUM_RAILS-1:0]                   frozen_vnet;
+  logic [NUM_RAILS-1:0]                   frozen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freeze_count_q <= '0;
+      vnet_count_q   <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        if (!rail_droop[r]) begin
+        if (!need_droop[r]) begin
           freeze_count_q[r] <= '0;
         end else if (freeze_count_q[r] != '1) begin
           freeze_count_q[r] <= freeze_count_q[r] + 1'b1;
+        end
+        if (!vnet_droop[r]) begin
+          vnet_count_q[r] <= '0;
+        end else if (vnet_count_q[r] != '1) begin
+          vnet_count_q[r] <= vnet_count_q[r] + 1'b1;
         end
       end
     end
@@ -165,20 +184,22 @@ module lm_snsif_track
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      frozen[r] = rail_droop[r] && (freeze_count_q[r] < freeze_max);
+      frozen_need[r] = need_droop[r] && (freeze_count_q[r] < freeze_max);
+      frozen_vnet[r] = vnet_droop[r] && (CYCLE_W'(vnet_count_q[r]) < l1_window);
+      frozen[r]      = frozen_need[r] || frozen_vnet[r] || rail_held[r];
     end
   end
 
-  // Freeze timeout, the first cycle of a droop that is no longer frozen
-  logic [NUM_RAILS-1:0] frozen_q;
+  // Freeze timeout, the first cycle of a need-level droop no longer frozen
+  logic [NUM_RAILS-1:0] frozen_need_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frozen_q  <= '0;
-      timeout_q <= '0;
+      frozen_need_q <= '0;
+      timeout_q     <= '0;
     end else begin
-      frozen_q  <= frozen;
-      timeout_q <= frozen_q & rail_droop & ~frozen;
+      frozen_need_q <= frozen_need;
+      timeout_q     <= frozen_need_q & need_droop & ~frozen_need;
     end
   end
 
@@ -194,31 +215,42 @@ module lm_snsif_track
       rail_ops_q.ir_gain    <= ir_gain[rail_q];
       rail_ops_q.margin_set <= margin_set;
       rail_ops_q.margin_rel <= margin_rel;
+      rail_ops_q.l1_ref     <= l1_ref;
     end
   end
 
   // MULTIPLIER
   // Six products per visit, one per cycle: IR drop, K x Vnet and the four
-  // threshold offsets K x (need + margin).
-  logic [MUL_W-1:0] mul_a;
-  logic [MUL_W-1:0] mul_b;
-  logic [MUL_W-1:0] mul_a_q;
-  logic [MUL_W-1:0] mul_b_q;
-  logic [PROD_W-1:0] mul_p_q;
-  logic [VMODEL_W-1:0] vnet_q;
+  // threshold offsets K x (reference + margin). The level-1 offsets on Vnet
+  // take K x margin here and KV is added when they are stored.
+  logic [       MUL_W-1:0] mul_a;
+  logic [     MUL_B_W-1:0] mul_b;
+  logic [       MUL_W-1:0] mul_a_q;
+  logic [     MUL_B_W-1:0] mul_b_q;
+  logic [      PROD_W-1:0] mul_p_q;
+  logic [    VMODEL_W-1:0] vnet_q;
+  logic [     MUL_B_W-1:0] need_base;
+  logic [     MUL_B_W-1:0] l1_base;
+
+  function automatic logic [MUL_B_W-1:0] margin_ext(input logic [VCODE_W-1:0] margin);
+    return {{(MUL_B_W - VCODE_W) {margin[VCODE_W-1]}}, margin};
+  endfunction
+
+  assign need_base = MUL_B_W'(rail_ops_q.need);
+  assign l1_base   = rail_ops_q.l1_ref ? '0 : need_base;
 
   always_comb begin
     mul_a = MUL_W'(rail_ops_q.k_gain);
     case (phase_q)
       PH_IR: begin
         mul_a = MUL_W'(rail_ops_q.ir_gain);
-        mul_b = rail_ops_q.curr;
+        mul_b = MUL_B_W'(rail_ops_q.curr);
       end
-      PH_SET0: mul_b = MUL_W'(rail_ops_q.need) + MUL_W'(rail_ops_q.margin_set[0]);
-      PH_SET1: mul_b = MUL_W'(rail_ops_q.need) + MUL_W'(rail_ops_q.margin_set[1]);
-      PH_KV: mul_b = MUL_W'(vnet_q);
-      PH_SENSOR: mul_b = MUL_W'(rail_ops_q.need) + MUL_W'(rail_ops_q.margin_rel[0]);
-      PH_RAIL: mul_b = MUL_W'(rail_ops_q.need) + MUL_W'(rail_ops_q.margin_rel[1]);
+      PH_SET0: mul_b = l1_base + margin_ext(rail_ops_q.margin_set[0]);
+      PH_SET1: mul_b = need_base + margin_ext(rail_ops_q.margin_set[1]);
+      PH_KV: mul_b = MUL_B_W'(vnet_q);
+      PH_SENSOR: mul_b = l1_base + margin_ext(rail_ops_q.margin_rel[0]);
+      PH_RAIL: mul_b = need_base + margin_ext(rail_ops_q.margin_rel[1]);
       default: mul_b = '0;
     endcase
   end
@@ -227,7 +259,7 @@ module lm_snsif_track
     if (intake_en) begin
       mul_a_q <= mul_a;
       mul_b_q <= mul_b;
-      mul_p_q <= mul_a_q * mul_b_q;
+      mul_p_q <= PROD_W'($signed({1'b0, mul_a_q}) * $signed(mul_b_q));
     end
   end
 
@@ -244,18 +276,21 @@ module lm_snsif_track
 
   // THRESHOLD OFFSETS
   // The next visit overwrites the level-1 assert offset before the threshold
-  // adds of this one, so that offset is copied once more.
+  // adds of this one, so that offset is copied once more. Both level-1
+  // offsets are stored after this visit's KV has landed, which is when the
+  // Vnet reference adds it.
   logic [ NUM_OFFSETS-1:0][THR_OFFSET_W-1:0] offset_q;
   logic [THR_OFFSET_W-1:0]                   offset_set0_q;
+  logic [THR_OFFSET_W-1:0]                   kv_add;
 
   always_ff @(posedge clk) begin
     if (intake_en) begin
       case (phase_q)
         PH_KV: offset_q[0] <= mul_p_q[THR_OFFSET_W-1:0];
         PH_SENSOR: offset_q[1] <= mul_p_q[THR_OFFSET_W-1:0];
-        PH_IR: offset_q[2] <= mul_p_q[THR_OFFSET_W-1:0];
+        PH_IR: offset_q[2] <= mul_p_q[THR_OFFSET_W-1:0] + kv_add;
         PH_SET0: offset_q[3] <= mul_p_q[THR_OFFSET_W-1:0];
-        PH_SET1: offset_set0_q <= offset_q[0];
+        PH_SET1: offset_set0_q <= offset_q[0] + kv_add;
         PH_RAIL: ;
         default: ;
       endcase
@@ -290,6 +325,7 @@ module lm_snsif_track
       sensor_ops_q.shift     <= base_shift;
       sensor_ops_q.warmup    <= warmup;
       sensor_ops_q.need      <= rail_ops_q.need;
+      sensor_ops_q.l1_ref    <= rail_ops_q.l1_ref;
     end
   end
 
@@ -303,6 +339,8 @@ module lm_snsif_track
       kv_q <= KV_W'((mul_p_q + KV_ROUND) >> 4);
     end
   end
+
+  assign kv_add = sensor_ops_q.l1_ref ? THR_OFFSET_W'(kv_q) : '0;
 
   assign residual_raw = $signed(RES_RAW_W'({sensor_ops_q.code, 8'h00})) - $signed(RES_RAW_W'(kv_q));
 
@@ -385,7 +423,7 @@ module lm_snsif_track
     for (int unsigned i = 0; i < NUM_OFFSETS; i++) begin
       logic signed [SUM_W-1:0] sum;
       logic signed [SUM_W-9:0] whole;
-      sum   = SUM_W'($signed(update_q.baseline)) + SUM_W'($signed({1'b0, offset_use[i]}));
+      sum   = SUM_W'($signed(update_q.baseline)) + SUM_W'($signed(offset_use[i]));
       whole = (SUM_W - 8)'(sum >>> 8);
       if (whole < 0) begin
         thr_new[i] = '0;

@@ -94,6 +94,7 @@ module lm_top
   logic           [NUM_RAILS-1:0][   VCODE_W-1:0] snsif_vfseq_need_q;
   lm_snsif_stat_t                                 snsif_regs_stat_q;
   logic           [NUM_RAILS-1:0]                 snsif_agb_timeout_q;
+  logic           [NUM_RAILS-1:0]                 snsif_agb_droop_q;
 
   logic           [NUM_RAILS-1:0]                 droop_units_rail_droop_q;
   logic           [NUM_RAILS-1:0]                 droop_agb_mitig_q;
@@ -204,7 +205,9 @@ module lm_top
       .vfseq_snsif_valid_q     (vfseq_snsif_valid_q),
       .vfseq_snsif_need_q      (vfseq_snsif_need_q),
       .pmeter_snsif_pub_q      (pmeter_units_pub_q),
-      .droop_snsif_rail_droop_q(droop_units_rail_droop_q),
+      .vfseq_snsif_fault_q     (vfseq_regs_stat_q.vr_fault),
+      .vfseq_snsif_busy_q      (vfseq_regs_stat_q.vr_busy),
+      .vfseq_snsif_req_q       (vfseq_regs_stat_q.vcode_req),
       .snsif_droop_set_s1      (snsif_droop_set_s1),
       .snsif_droop_hold_s1     (snsif_droop_hold_s1),
       .snsif_droop_rail_set_s1 (snsif_droop_rail_set_s1),
@@ -212,6 +215,7 @@ module lm_top
       .snsif_droop_ready_q     (snsif_droop_ready_q),
       .snsif_vfseq_need_q      (snsif_vfseq_need_q),
       .snsif_agb_timeout_q     (snsif_agb_timeout_q),
+      .snsif_agb_droop_q       (snsif_agb_droop_q),
       .snsif_regs_stat_q       (snsif_regs_stat_q)
   );
 
@@ -331,6 +335,7 @@ module lm_top
       .droop_agb_mitig_q   (droop_agb_mitig_q),
       .droop_agb_stretch_q (droop_agb_stretch_q),
       .droop_agb_droop_q   (droop_units_rail_droop_q),
+      .snsif_agb_droop_q   (snsif_agb_droop_q),
       .snsif_agb_blind_q   (snsif_regs_stat_q.blind),
       .snsif_agb_timeout_q (snsif_agb_timeout_q),
       .vfseq_agb_fault_q   (vfseq_regs_stat_q.vr_fault),

@@ -55,8 +55,10 @@ struct Config {
   unsigned range_hi = kCodeMax - 4;
   unsigned range_limit = 4;
   unsigned stuck_window = 0;
-  unsigned margin_set[kLevels] = {6, 3};
-  unsigned margin_rel[kLevels] = {8, 5};
+  int margin_set[kLevels] = {6, 3};  // signed voltage codes
+  int margin_rel[kLevels] = {8, 5};
+  bool l1_ref = false;  // level 1 on Vnet
+  unsigned l1_window = 32;
   std::vector<bool> sensor_off = std::vector<bool>(kCores, false);
   std::vector<unsigned> k_gain = std::vector<unsigned>(kRails, 0);
   std::vector<unsigned> ir_gain = std::vector<unsigned>(kRails, 0);
@@ -71,7 +73,10 @@ struct Inputs {
   std::vector<bool> valid = std::vector<bool>(kRails, true);
   std::vector<unsigned> need = std::vector<unsigned>(kRails, 0);
   std::vector<unsigned> curr = std::vector<unsigned>(kRails, 0);
-  std::vector<bool> rail_droop = std::vector<bool>(kRails, false);
+  std::vector<bool> tel_stale = std::vector<bool>(kRails, false);
+  std::vector<bool> vr_fault = std::vector<bool>(kRails, false);
+  std::vector<bool> vr_busy = std::vector<bool>(kRails, false);
+  std::vector<unsigned> vr_req = std::vector<unsigned>(kRails, 0);
 };
 
 struct Outputs {
@@ -85,6 +90,7 @@ struct Outputs {
   bool warm[kCores] = {};
   bool blind[kRails] = {};
   bool timeout[kRails] = {};
+  bool agb_droop[kRails] = {};
   int64_t baseline[kCores] = {};
 };
 
@@ -93,7 +99,8 @@ struct Visit {
   int sensor = 0;
   int64_t start = 0;
   unsigned vmodel = 0, curr = 0, need = 0, k = 0, g = 0;
-  unsigned mset[kLevels] = {}, mrel[kLevels] = {};
+  int mset[kLevels] = {}, mrel[kLevels] = {};
+  bool l1_ref = false;
   bool valid = false;
   int64_t base = 0;
   unsigned warm = 0;
@@ -113,8 +120,9 @@ class Model {
   std::vector<unsigned> warm, used_need, range_count;
   std::vector<std::vector<unsigned>> tset, trel;
   unsigned window = 0;
-  std::vector<unsigned> freeze;
-  std::vector<bool> frozen_prev;
+  std::vector<unsigned> freeze, vnet_count, run;
+  std::vector<bool> frozen_prev, held;
+  std::vector<std::vector<bool>> rail_level;
   Outputs out;
   std::vector<unsigned> vote_eff;
   std::vector<unsigned> need_stage;
@@ -138,7 +146,11 @@ class Model {
     trel.assign(kCores, std::vector<unsigned>(kLevels, 0));
     window = 0;
     freeze.assign(kRails, 0);
+    vnet_count.assign(kRails, 0);
+    run.assign(kCores, 0);
     frozen_prev.assign(kRails, false);
+    held.assign(kRails, false);
+    rail_level.assign(kRails, std::vector<bool>(kLevels, false));
     out = Outputs();
     for (int r = 0; r < kRails; ++r) out.blind[r] = true;
     vote_eff.assign(kRails, 1);
@@ -179,12 +191,23 @@ class Model {
     }
     unsigned window_next = (!window_on || window_end) ? 0 : window + 1;
 
-    // Freeze
-    std::vector<bool> frozen(kRails);
-    std::vector<unsigned> freeze_next(kRails);
+    // Rail levels, rail hold and freeze
+    std::vector<bool> need_droop(kRails), vnet_droop(kRails), frozen_need(kRails), frozen(kRails);
+    std::vector<bool> held_next(kRails);
+    std::vector<unsigned> freeze_next(kRails), vnet_next(kRails);
+    std::vector<std::vector<bool>> level_next = rail_level;
     for (int r = 0; r < kRails; ++r) {
-      frozen[r] = in.rail_droop[r] && freeze[r] < c.freeze_max;
-      freeze_next[r] = in.rail_droop[r] ? std::min(freeze[r] + 1, 65535u) : 0;
+      need_droop[r] = rail_level[r][1] || (rail_level[r][0] && !c.l1_ref);
+      vnet_droop[r] = rail_level[r][0] && c.l1_ref;
+      frozen_need[r] = need_droop[r] && freeze[r] < c.freeze_max;
+      bool frozen_vnet = vnet_droop[r] && vnet_count[r] < c.l1_window;
+      frozen[r] = frozen_need[r] || frozen_vnet || held[r];
+      freeze_next[r] = need_droop[r] ? std::min(freeze[r] + 1, 65535u) : 0;
+      vnet_next[r] = vnet_droop[r] ? std::min(vnet_count[r] + 1, 255u) : 0;
+      for (int l = 0; l < kLevels; ++l)
+        level_next[r][l] = en && (out.rail_set[r][l] || (rail_level[r][l] && out.rail_hold[r][l]));
+      held_next[r] = in.vr_fault[r] || in.tel_stale[r] ||
+                     (in.vr_busy[r] && in.vmodel[r] == in.vr_req[r] * 16);
     }
 
     // Visit schedule
@@ -211,6 +234,7 @@ class Model {
           v.mset[l] = c.margin_set[l];
           v.mrel[l] = c.margin_rel[l];
         }
+        v.l1_ref = c.l1_ref;
         visits.push_back(v);
       }
     }
@@ -243,11 +267,18 @@ class Model {
 
     // Flags and votes from this cycle's code
     Outputs next;
+    std::vector<unsigned> run_next(kCores);
     for (int s = 0; s < kCores; ++s) {
       bool counted = state[s] == kActive && active_prev[s];
       for (int l = 0; l < kLevels; ++l) {
         next.set[s][l] = counted && in_range[s] && code_s0[s] < tset[s][l];
         next.hold[s][l] = counted && in_range[s] && code_s0[s] < trel[s][l];
+      }
+      bool masked = c.l1_ref && (run[s] >= c.l1_window || held[s / kPerRail]);
+      run_next[s] = next.hold[s][0] ? std::min(run[s] + 1, 255u) : 0;
+      if (masked) {
+        next.set[s][0] = false;
+        next.hold[s][0] = false;
       }
     }
     std::vector<unsigned> vote_next(kRails);
@@ -310,10 +341,15 @@ class Model {
     range_count = range_next;
     window = window_next;
     freeze = freeze_next;
+    vnet_count = vnet_next;
+    run = run_next;
     for (int r = 0; r < kRails; ++r) {
-      next.timeout[r] = frozen_prev[r] && in.rail_droop[r] && !frozen[r];
-      frozen_prev[r] = frozen[r];
+      next.timeout[r] = frozen_prev[r] && need_droop[r] && !frozen_need[r];
+      frozen_prev[r] = frozen_need[r];
+      next.agb_droop[r] = level_next[r][1] || (level_next[r][0] && !c.l1_ref);
     }
+    rail_level = level_next;
+    held = held_next;
     state = state_next;
     vote_eff = vote_next;
     need_stage = stage_next;
@@ -363,8 +399,10 @@ class Model {
       }
     }
     for (int l = 0; l < kLevels; ++l) {
-      int64_t oset = int64_t(v.k) * (v.need + v.mset[l]);
-      int64_t orel = int64_t(v.k) * (v.need + v.mrel[l]);
+      // Level 2 on need, level 1 on need or on Vnet, with KV for K x Vnet
+      bool on_vnet = l == 0 && v.l1_ref;
+      int64_t oset = on_vnet ? kv + int64_t(v.k) * v.mset[l] : int64_t(v.k) * (int64_t(v.need) + v.mset[l]);
+      int64_t orel = on_vnet ? kv + int64_t(v.k) * v.mrel[l] : int64_t(v.k) * (int64_t(v.need) + v.mrel[l]);
       v.tset[l] = unsigned(clamp64(floor_shift(v.base + oset, 8), 0, int64_t(1) << kSensorW));
       v.trel[l] = unsigned(clamp64(floor_shift(v.base + orel, 8), 0, int64_t(1) << kSensorW));
     }
@@ -393,7 +431,6 @@ class Bench {
   int64_t errors = 0;
   int64_t cycle = 0;
   bool in_reset = false;
-  bool loop_droop = true;
   // event counts, to show that the stimulus reached each behaviour
   int64_t n_set = 0, n_rail_set = 0, n_bad = 0, n_ready = 0, n_timeout = 0;
   std::vector<int64_t> n_rail = std::vector<int64_t>(kRails, 0);
@@ -443,8 +480,10 @@ class Bench {
     dut->range_hi = c.range_hi;
     dut->range_limit = c.range_limit;
     dut->stuck_window = c.stuck_window;
-    dut->margin_set = c.margin_set[0] | (c.margin_set[1] << 8);
-    dut->margin_rel = c.margin_rel[0] | (c.margin_rel[1] << 8);
+    dut->margin_set = (unsigned(c.margin_set[0]) & 0xFFu) | ((unsigned(c.margin_set[1]) & 0xFFu) << 8);
+    dut->margin_rel = (unsigned(c.margin_rel[0]) & 0xFFu) | ((unsigned(c.margin_rel[1]) & 0xFFu) << 8);
+    dut->l1_ref = c.l1_ref;
+    dut->l1_window = c.l1_window;
     for (int s = 0; s < kCores; ++s) {
       put_bits(dut->code, s * kSensorW, kSensorW, in.code[s]);
       put_bits(dut->sensor_off, s, 1, c.sensor_off[s]);
@@ -457,7 +496,10 @@ class Bench {
       put_bits(dut->vmodel_valid, r, 1, in.valid[r]);
       put_bits(dut->need, r * 8, 8, in.need[r]);
       put_bits(dut->rail_curr, r * 16, 16, in.curr[r]);
-      put_bits(dut->rail_droop, r, 1, in.rail_droop[r]);
+      put_bits(dut->tel_stale, r, 1, in.tel_stale[r]);
+      put_bits(dut->vr_fault, r, 1, in.vr_fault[r]);
+      put_bits(dut->vr_busy, r, 1, in.vr_busy[r]);
+      put_bits(dut->vr_req, r * 8, 8, in.vr_req[r]);
     }
   }
 
@@ -510,6 +552,8 @@ class Bench {
       bool timeout = get_bits(dut->timeout, r, 1);
       check(timeout == o.timeout[r], "timeout", r, o.timeout[r], timeout);
       n_timeout += timeout;
+      bool agb_droop = get_bits(dut->agb_droop, r, 1);
+      check(agb_droop == o.agb_droop[r], "agb_droop", r, o.agb_droop[r], agb_droop);
     }
     check(bool(dut->ready) == o.ready, "ready", 0, o.ready, dut->ready);
     n_ready += dut->ready;
@@ -526,19 +570,8 @@ class Bench {
     } else {
       model.edge(in);
     }
-    // rail droop as lm_droop would form it from the vote flags
-    std::vector<bool> droop_next(kRails);
-    for (int r = 0; r < kRails; ++r) {
-      bool set = false, hold = false;
-      for (int l = 0; l < kLevels; ++l) {
-        set = set || get_bits(dut->rail_set_s1, r * 2 + l, 1);
-        hold = hold || get_bits(dut->rail_hold_s1, r * 2 + l, 1);
-      }
-      droop_next[r] = loop_droop && in.cfg.intake_en() && (set || (in.rail_droop[r] && hold));
-    }
     dut->clk = 1;
     dut->eval();
-    in.rail_droop = droop_next;
     std::fill(in.bad_clr.begin(), in.bad_clr.end(), false);
     cycle++;
   }
@@ -556,6 +589,10 @@ class Bench {
       in.vmodel[r] = 160 * 16;
       in.need[r] = 150;
       in.curr[r] = 0;
+      in.tel_stale[r] = false;
+      in.vr_fault[r] = false;
+      in.vr_busy[r] = false;
+      in.vr_req[r] = 0;
       rail_dip[r] = 0.0;
     }
     in.cfg = fresh;
@@ -577,7 +614,6 @@ class Bench {
     run(n);
     dut->rst_n = 1;
     in_reset = false;
-    std::fill(in.rail_droop.begin(), in.rail_droop.end(), false);
   }
 
   int64_t sweep() const { return int64_t(kVisitCycles) * kCores; }
@@ -933,10 +969,248 @@ void scenario_valid(Bench& b) {
   b.wait_warm();
 }
 
+// LEVEL 1 ON VNET
+
+bool flag(Bench& b, int s, int l, bool hold) {
+  return get_bits(hold ? b.dut->hold_s1 : b.dut->set_s1, s * 2 + l, 1);
+}
+
+bool rail_flag(Bench& b, int r, int l, bool hold) {
+  return get_bits(hold ? b.dut->rail_hold_s1 : b.dut->rail_set_s1, r * 2 + l, 1);
+}
+
+// Sensor codes per voltage code at the bench's gain, so that the levels and
+// sags below are the same number of sensor codes at every code width.
+double code_gain() { return Bench::default_k() / 256.0; }
+int volts(double codes) { return int(std::lround(codes / code_gain())); }
+
+// Level 1 on Vnet 3 codes and 1 code below the quiet code, level 2 on need
+// about 8 codes below it, no noise, warmed up and settled.
+void start_vnet(Bench& b, unsigned window) {
+  b.restart(2);
+  const int quiet = int(b.in.vmodel[0] / 16);
+  for (int r = 0; r < kRails; ++r) b.in.need[r] = unsigned(quiet - 3 - volts(8.0));
+  b.in.cfg.l1_ref = true;
+  b.in.cfg.margin_set[0] = -volts(3.0);
+  b.in.cfg.margin_rel[0] = -volts(1.0);
+  b.in.cfg.l1_window = window;
+  b.in.cfg.warmup = 2;
+  for (auto& s : b.sensor) s.noise = 0.0;
+  b.wait_warm();
+  b.run(int(4 * b.sweep()));
+}
+
+// Level 1 on need at the same places
+void level1_on_need(Bench& b) {
+  const int quiet = int(b.in.vmodel[0] / 16);
+  const int need = int(b.in.need[0]);
+  b.in.cfg.l1_ref = false;
+  b.in.cfg.margin_set[0] = quiet - need - volts(3.0);
+  b.in.cfg.margin_rel[0] = quiet - need - volts(1.0);
+  b.run(int(2 * b.sweep()));
+}
+
+// Counts the cycles in which a sensor's level-1 hold flag is up over n cycles.
+int count_flag(Bench& b, int s, int n, bool* set_seen) {
+  int count = 0;
+  for (int i = 0; i < n; ++i) {
+    b.step();
+    count += flag(b, s, 0, true);
+    if (set_seen && flag(b, s, 0, false)) *set_seen = true;
+  }
+  return count;
+}
+
+void scenario_window(Bench& b) {
+  const unsigned window = 10;
+  const double shallow = 5.0 / code_gain();
+  start_vnet(b, window);
+  bool quiet = true;
+  for (int i = 0; i < int(b.sweep()); ++i) {
+    b.step();
+    for (int s = 0; s < kCores; ++s) quiet = quiet && !flag(b, s, 0, true);
+  }
+  b.expect(quiet, "a quiet sensor raises no level-1 flag on Vnet");
+
+  // A sag held well past W raises the flag for exactly W cycles
+  for (int s : {0, kCores - 1}) {
+    bool set_seen = false;
+    b.sensor[s].dip = shallow;
+    int up = count_flag(b, s, int(4 * window), &set_seen);
+    b.expect(set_seen, "a 5-code sag asserts level 1 on Vnet");
+    b.expect(up == int(window), "level 1 on Vnet is masked after exactly W cycles");
+    b.expect(!flag(b, s, 1, false), "the sag stays clear of level 2");
+    // Released above the release threshold, the next sag starts a new window
+    b.sensor[s].dip = 0.0;
+    int after = count_flag(b, s, 6, nullptr);
+    b.expect(after == 0, "the mask ends with the release");
+    b.sensor[s].dip = shallow;
+    up = count_flag(b, s, int(3 * window), nullptr);
+    b.expect(up == int(window), "a new sag asserts level 1 again for W cycles");
+    b.sensor[s].dip = 0.0;
+    b.run(8);
+  }
+
+  // W = 0 masks every level-1 flag on Vnet, W above 255 masks none
+  const int other = 1 % kCores;
+  b.in.cfg.l1_window = 0;
+  b.sensor[other].dip = shallow;
+  b.expect(count_flag(b, other, 20, nullptr) == 0, "W = 0 masks level 1 on Vnet");
+  b.sensor[other].dip = 0.0;
+  b.run(4);
+  // Slow tracking, so that the sag outlasts the run count
+  b.in.cfg.l1_window = 300;
+  b.in.cfg.base_shift = 12;
+  b.sensor[other].dip = shallow;
+  // The flag follows the sag one cycle late, so 279 of the 280 cycles
+  b.expect(count_flag(b, other, 280, nullptr) == 279, "W above 255 masks nothing");
+  b.sensor[other].dip = 0.0;
+  b.in.cfg.base_shift = 3;
+  b.run(4);
+
+  // The same sag with level 1 on need is never masked
+  b.in.cfg.l1_window = window;
+  level1_on_need(b);
+  b.sensor[0].dip = shallow;
+  b.expect(count_flag(b, 0, int(4 * window), nullptr) == int(4 * window) - 1,
+           "level 1 on need is never masked");
+  b.sensor[0].dip = 0.0;
+  b.run(8);
+}
+
+void scenario_vnet_freeze(Bench& b) {
+  const unsigned window = 20;
+  auto agb_droop = [&](int r) { return bool(get_bits(b.dut->agb_droop, r, 1)); };
+  auto timeout = [&](int r) { return bool(get_bits(b.dut->timeout, r, 1)); };
+  start_vnet(b, window);
+  b.in.cfg.freeze_max = 100;
+
+  // A rail-wide sag on Vnet: the rail flag holds W cycles, no need-level droop
+  // and no timeout
+  int rail_up = 0;
+  bool need_seen = false, timeout_seen = false;
+  b.rail_dip[0] = 5.0 / code_gain();
+  for (int i = 0; i < int(3 * b.sweep()); ++i) {
+    b.step();
+    rail_up += rail_flag(b, 0, 0, true);
+    need_seen = need_seen || agb_droop(0);
+    timeout_seen = timeout_seen || timeout(0);
+  }
+  b.rail_dip[0] = 0.0;
+  b.run(int(2 * b.sweep()));
+  if (kPerRail >= 2) b.expect(rail_up == int(window), "rail level 1 on Vnet holds W cycles");
+  b.expect(!need_seen, "level 1 on Vnet is no droop at a level on need");
+  b.expect(!timeout_seen, "level 1 on Vnet never raises the freeze timeout");
+
+  // A deep sag reaches level 2, which is on need
+  need_seen = false;
+  timeout_seen = false;
+  b.rail_dip[0] = 14.0 / code_gain();
+  for (int i = 0; i < 300; ++i) {
+    b.step();
+    need_seen = need_seen || agb_droop(0);
+    timeout_seen = timeout_seen || timeout(0);
+  }
+  b.rail_dip[0] = 0.0;
+  b.run(int(3 * b.sweep()));
+  b.expect(need_seen, "level 2 is droop at a level on need");
+  b.expect(timeout_seen, "level 2 held past freeze_max raises the timeout");
+
+  // Level 1 on need: the shallow sag is need-level droop again. The deep sag
+  // has moved the baselines, so the bench starts afresh.
+  start_vnet(b, window);
+  b.in.cfg.freeze_max = 100;
+  level1_on_need(b);
+  need_seen = false;
+  timeout_seen = false;
+  b.rail_dip[0] = 5.0 / code_gain();
+  for (int i = 0; i < 300; ++i) {
+    b.step();
+    need_seen = need_seen || agb_droop(0);
+    timeout_seen = timeout_seen || timeout(0);
+  }
+  b.rail_dip[0] = 0.0;
+  b.run(int(2 * b.sweep()));
+  b.expect(need_seen, "level 1 on need is droop at a level on need");
+  b.expect(timeout_seen, "level 1 on need held past freeze_max raises the timeout");
+}
+
+void scenario_hold(Bench& b) {
+  const unsigned window = 32;
+  const double shallow = 5.0 / code_gain();
+  start_vnet(b, window);
+  const int r = 0;
+  auto rail_flags = [&](int n) {
+    int count = 0;
+    for (int i = 0; i < n; ++i) {
+      b.step();
+      for (int k = 0; k < kPerRail; ++k) count += flag(b, r * kPerRail + k, 0, true);
+    }
+    return count;
+  };
+
+  for (int cause = 0; cause < 3; ++cause) {
+    if (cause == 0) b.in.vr_fault[r] = true;
+    if (cause == 1) b.in.tel_stale[r] = true;
+    if (cause == 2) {
+      b.in.vr_busy[r] = true;
+      b.in.vr_req[r] = b.in.vmodel[r] / 16;
+    }
+    b.run(3);
+    // Level 1 on Vnet is masked on the held rail
+    b.sensor[r * kPerRail].dip = shallow;
+    b.expect(rail_flags(20) == 0, "a held rail raises no level-1 flag on Vnet");
+    b.sensor[r * kPerRail].dip = 0.0;
+    b.run(4);
+    // Tracking is frozen: a Vmodel step leaves every baseline of the rail alone
+    std::vector<int64_t> before(kPerRail);
+    for (int k = 0; k < kPerRail; ++k) before[k] = b.baseline(r * kPerRail + k);
+    unsigned vmodel = b.in.vmodel[r];
+    b.in.vmodel[r] = vmodel + unsigned(volts(3.0)) * 16;
+    if (cause == 2) b.in.vr_req[r] = b.in.vmodel[r] / 16;
+    b.run(int(2 * b.sweep()));
+    bool same = true;
+    for (int k = 0; k < kPerRail; ++k) same = same && b.baseline(r * kPerRail + k) == before[k];
+    b.expect(same, "a held rail's baselines are frozen");
+    b.in.vmodel[r] = vmodel;
+    if (cause == 2) b.in.vr_req[r] = vmodel / 16;
+    b.run(int(b.sweep()));
+    b.in.vr_fault[r] = false;
+    b.in.tel_stale[r] = false;
+    b.in.vr_busy[r] = false;
+    b.run(int(2 * b.sweep()));
+  }
+
+  // A request still ramping is not held
+  b.in.vr_busy[r] = true;
+  b.in.vr_req[r] = b.in.vmodel[r] / 16 + 2;
+  b.run(3);
+  b.sensor[r * kPerRail].dip = shallow;
+  b.expect(rail_flags(20) > 0, "a request still ramping does not hold the rail");
+  b.sensor[r * kPerRail].dip = 0.0;
+  b.in.vr_busy[r] = false;
+  b.run(8);
+
+  // Level 2 stays on need and is never masked by a hold
+  b.in.vr_fault[r] = true;
+  b.run(3);
+  bool l2 = false;
+  b.sensor[r * kPerRail].dip = 14.0 / code_gain();
+  for (int i = 0; i < 10; ++i) {
+    b.step();
+    l2 = l2 || flag(b, r * kPerRail, 1, false);
+  }
+  b.sensor[r * kPerRail].dip = 0.0;
+  b.in.vr_fault[r] = false;
+  b.run(int(b.sweep()));
+  b.expect(l2, "level 2 asserts on a held rail");
+}
+
 void scenario_random(Bench& b, int cycles) {
   b.restart(3);
   for (int r = 0; r < kRails; ++r) b.in.valid[r] = false;
   b.in.cfg.stuck_window = 300;
+  std::vector<bool> long_sag(kRails, false);
   for (int i = 0; i < cycles; ++i) {
     // configuration changes, as the register file would apply them
     if (b.chance(1.0 / 600)) {
@@ -949,10 +1223,17 @@ void scenario_random(Bench& b, int cycles) {
       c.range_hi = unsigned(kCodeMax - b.irand(0, 6));
       c.range_limit = unsigned(b.irand(0, 6));
       c.stuck_window = b.chance(0.3) ? 0 : unsigned(b.irand(40, 400));
-      c.margin_set[1] = unsigned(b.irand(0, 8));
-      c.margin_set[0] = c.margin_set[1] + unsigned(b.irand(0, 6));
-      c.margin_rel[0] = c.margin_set[0] + unsigned(b.irand(0, 4));
-      c.margin_rel[1] = c.margin_set[1] + unsigned(b.irand(0, 4));
+      c.margin_set[1] = b.irand(0, 8);
+      c.margin_rel[1] = c.margin_set[1] + b.irand(0, 4);
+      c.l1_ref = b.chance(0.5);
+      c.l1_window = b.chance(0.1) ? unsigned(b.irand(0, 300)) : unsigned(b.irand(0, 40));
+      if (c.l1_ref) {
+        c.margin_rel[0] = -b.irand(1, 4);
+        c.margin_set[0] = c.margin_rel[0] - b.irand(1, 5);
+      } else {
+        c.margin_set[0] = c.margin_set[1] + b.irand(0, 6);
+        c.margin_rel[0] = c.margin_set[0] + b.irand(0, 4);
+      }
       for (int r = 0; r < kRails; ++r) {
         c.k_gain[r] = unsigned(std::max(1, int(Bench::default_k()) + b.irand(-20, 20)));
         c.ir_gain[r] = unsigned(b.irand(0, 800));
@@ -970,7 +1251,22 @@ void scenario_random(Bench& b, int cycles) {
         b.in.vmodel[r] = unsigned(std::min(std::max(v, 150 * 16), 175 * 16));
       }
       if (b.chance(1.0 / 300)) b.rail_dip[r] = b.uniform(2.0, 16.0);
-      if (b.rail_dip[r] > 0 && b.chance(1.0 / 6)) b.rail_dip[r] = 0.0;
+      if (b.rail_dip[r] > 0 && !long_sag[r] && b.chance(1.0 / 6)) b.rail_dip[r] = 0.0;
+      // long sags, regulator and telemetry holds
+      if (!long_sag[r] && b.chance(1.0 / 3000)) {
+        long_sag[r] = true;
+        b.rail_dip[r] = b.uniform(2.0, 6.0);
+      }
+      if (long_sag[r] && b.chance(1.0 / 300)) {
+        long_sag[r] = false;
+        b.rail_dip[r] = 0.0;
+      }
+      if (b.chance(1.0 / 4000)) b.in.vr_fault[r] = !b.in.vr_fault[r];
+      if (b.chance(1.0 / 4000)) b.in.tel_stale[r] = !b.in.tel_stale[r];
+      if (b.chance(1.0 / 1000)) {
+        b.in.vr_busy[r] = !b.in.vr_busy[r];
+        b.in.vr_req[r] = b.chance(0.5) ? b.in.vmodel[r] / 16 : unsigned(b.irand(150, 175));
+      }
     }
     for (int s = 0; s < kCores; ++s) {
       Sensor& sn = b.sensor[s];
@@ -1018,6 +1314,8 @@ int main(int argc, char** argv) {
       {"stuck", scenario_stuck},             {"vote", scenario_vote},
       {"ir", scenario_ir},                   {"valid", scenario_valid},
       {"blind", scenario_blind},             {"need_bypass", scenario_need_bypass},
+      {"window", scenario_window},           {"vnet_freeze", scenario_vnet_freeze},
+      {"hold", scenario_hold},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;

@@ -18,6 +18,8 @@ module tb_snsif_top
     input  logic [   CYCLE_W-1:0]                 stuck_window,
     input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0] margin_set,
     input  logic [NUM_LEVELS-1:0][   VCODE_W-1:0] margin_rel,
+    input  logic                                  l1_ref,
+    input  logic [   CYCLE_W-1:0]                 l1_window,
     input  logic [ NUM_CORES-1:0]                 sensor_off,
     input  logic [ NUM_RAILS-1:0][   KGAIN_W-1:0] k_gain,
     input  logic [ NUM_RAILS-1:0][  IRGAIN_W-1:0] ir_gain,
@@ -26,7 +28,10 @@ module tb_snsif_top
     input  logic [ NUM_RAILS-1:0]                 vmodel_valid,
     input  logic [ NUM_RAILS-1:0][   VCODE_W-1:0] need,
     input  logic [ NUM_RAILS-1:0][     TEL_W-1:0] rail_curr,
-    input  logic [ NUM_RAILS-1:0]                 rail_droop,
+    input  logic [ NUM_RAILS-1:0]                 tel_stale,
+    input  logic [ NUM_RAILS-1:0]                 vr_fault,
+    input  logic [ NUM_RAILS-1:0]                 vr_busy,
+    input  logic [ NUM_RAILS-1:0][   VCODE_W-1:0] vr_req,
     output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0] set_s1,
     output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0] hold_s1,
     output logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_set_s1,
@@ -34,6 +39,7 @@ module tb_snsif_top
     output logic                                  ready,
     output logic [ NUM_RAILS-1:0][   VCODE_W-1:0] need_out,
     output logic [ NUM_RAILS-1:0]                 timeout,
+    output logic [ NUM_RAILS-1:0]                 agb_droop,
     output logic [ NUM_CORES-1:0]                 stat_bad,
     output logic [ NUM_CORES-1:0]                 stat_warm,
     output logic [ NUM_RAILS-1:0]                 stat_blind,
@@ -60,12 +66,15 @@ module tb_snsif_top
     cfg.stuck_window = stuck_window;
     cfg.margin_set   = margin_set;
     cfg.margin_rel   = margin_rel;
+    cfg.l1_ref       = l1_ref;
+    cfg.l1_window    = l1_window;
     cfg.sensor_off   = sensor_off;
     cfg.k_gain       = k_gain;
     cfg.ir_gain      = ir_gain;
     cmd.bad_clr      = bad_clr;
     pub              = '0;
     pub.rail_curr    = rail_curr;
+    pub.tel_stale    = tel_stale;
   end
 
   assign stat_bad      = stat.bad;
@@ -85,7 +94,9 @@ module tb_snsif_top
       .vfseq_snsif_valid_q     (vmodel_valid),
       .vfseq_snsif_need_q      (need),
       .pmeter_snsif_pub_q      (pub),
-      .droop_snsif_rail_droop_q(rail_droop),
+      .vfseq_snsif_fault_q     (vr_fault),
+      .vfseq_snsif_busy_q      (vr_busy),
+      .vfseq_snsif_req_q       (vr_req),
       .snsif_droop_set_s1      (set_s1),
       .snsif_droop_hold_s1     (hold_s1),
       .snsif_droop_rail_set_s1 (rail_set_s1),
@@ -93,6 +104,7 @@ module tb_snsif_top
       .snsif_droop_ready_q     (ready),
       .snsif_vfseq_need_q      (need_out),
       .snsif_agb_timeout_q     (timeout),
+      .snsif_agb_droop_q       (agb_droop),
       .snsif_regs_stat_q       (stat)
   );
 

@@ -255,11 +255,15 @@ module lm_snsif_track
     endcase
   end
 
+  logic signed [PROD_W-1:0] mul_p;
+
+  assign mul_p = $signed({1'b0, mul_a_q}) * $signed(mul_b_q);
+
   always_ff @(posedge clk) begin
     if (intake_en) begin
       mul_a_q <= mul_a;
       mul_b_q <= mul_b;
-      mul_p_q <= PROD_W'($signed({1'b0, mul_a_q}) * $signed(mul_b_q));
+      mul_p_q <= $unsigned(mul_p);
     end
   end
 

@@ -45,6 +45,11 @@ struct Inputs {
   std::vector<bool> mitig = std::vector<bool>(kRails, false);
   std::vector<bool> stretch = std::vector<bool>(kRails, false);
   std::vector<bool> droop = std::vector<bool>(kRails, false);
+  // Droop at a level on need. Unless a test drives it apart, every droop is
+  // on need, as with level 1 on need.
+  bool need_apart = false;
+  std::vector<bool> need_droop = std::vector<bool>(kRails, false);
+  bool on_need(int r) const { return need_apart ? need_droop[r] : droop[r]; }
   std::vector<bool> timeout = std::vector<bool>(kRails, false);
   std::vector<bool> blind = std::vector<bool>(kRails, false);
   std::vector<bool> fault = std::vector<bool>(kRails, false);
@@ -99,13 +104,15 @@ class Model {
       bool hold_now = !(c.en_block && c.en_agb) || in.blind[r] || in.fault[r] || in.safe[r];
       // One start per burst, re-armed by quiet_gap cycles out of droop
       const bool quiet = !in.droop[r] && !in.stretch[r];
+      // Residency counts droop at a level on need only
+      const bool need_quiet = !in.on_need(r) && !in.stretch[r];
       const bool start = in.mitig[r] && s.armed;
       if (in.mitig[r] && !s.armed) ++cov.unarmed;
       unsigned count = std::min(s.count + (start ? 1u : 0u), kCountMax);
       if (start) s.armed = false;
       if (c.quiet_gap == 0 || (quiet && s.quiet + 1 >= c.quiet_gap)) s.armed = true;
       s.quiet = quiet ? std::min(s.quiet + 1, 255u) : 0;
-      long long balance = s.balance + (quiet ? -static_cast<long long>(c.residency)
+      long long balance = s.balance + (need_quiet ? -static_cast<long long>(c.residency)
                                              : 256 - static_cast<long long>(c.residency));
       bool sag = s.sag || in.timeout[r];
       bool hold_seen = s.hold_seen || hold_now;
@@ -235,6 +242,7 @@ class Bench {
       put_bits(dut->mitig, r, 1, in.mitig[r]);
       put_bits(dut->stretch, r, 1, in.stretch[r]);
       put_bits(dut->droop, r, 1, in.droop[r]);
+      put_bits(dut->need_droop, r, 1, in.on_need(r));
       put_bits(dut->timeout, r, 1, in.timeout[r]);
       put_bits(dut->blind, r, 1, in.blind[r]);
       put_bits(dut->fault, r, 1, in.fault[r]);
@@ -830,6 +838,56 @@ void test_residency(Bench& b) {
   b.expect(b.offset(0) == 8, "a residency of zero steps up on one droop cycle");
 }
 
+// Droop at a level on Vnet alone never steps up by residency, and still
+// holds off the re-arm of the rate count.
+void test_residency_need(Bench& b) {
+  Config c = quiet_config(2, 1);
+  c.residency = 224;
+  c.hold = 0;
+  c.quiet_gap = 16;
+  b.restart(uniform_fuses(-16, 8), c);
+  b.intervals(2 * 4);
+  b.expect(b.offset(0) == 4, "four quiet windows step down");
+  b.in.cfg.low = 0;
+  b.in.need_apart = true;
+
+  // a whole window in level-1 droop on Vnet
+  b.in.droop[0] = true;
+  b.finish_interval();
+  b.finish_interval();
+  b.finish_interval();
+  b.finish_interval();
+  b.in.droop[0] = false;
+  b.expect(b.offset(0) == 4, "droop on Vnet alone does not step up");
+
+  // the same window with the droop on need steps up
+  b.in.droop[0] = true;
+  b.in.need_droop[0] = true;
+  b.finish_interval();
+  b.finish_interval();
+  b.in.droop[0] = false;
+  b.in.need_droop[0] = false;
+  b.expect(b.offset(0) == 5, "the same droop on need steps up");
+
+  // droop on Vnet between two stretch starts keeps the count disarmed
+  finish_window(b);
+  const unsigned before = b.steps_up(0);
+  b.in.mitig[0] = true;
+  b.step();
+  b.in.mitig[0] = false;
+  b.in.droop[0] = true;
+  b.run(40);
+  b.in.droop[0] = false;
+  b.in.mitig[0] = true;
+  b.step();
+  b.in.mitig[0] = false;
+  finish_window(b);
+  b.expect(b.count(0) == 1, "droop on Vnet holds the re-arm");
+  b.expect(b.steps_up(0) == before, "and adds no residency");
+  b.in.need_apart = false;
+  finish_window(b);
+}
+
 // A freeze timeout in droop ends the window at the next tick with a step up.
 void test_sag(Bench& b) {
   Config c = quiet_config(8, 2);
@@ -935,6 +993,9 @@ void test_random(Bench& b, long cycles) {
     for (int r = 0; r < kRails; ++r) {
       b.in.mitig[r] = b.chance(rate[r]);
       if (b.chance(0.1)) b.in.droop[r] = b.chance(droop_rate[r]);
+      // droop on need is a part of the rail droop
+      if (b.chance(0.1)) b.in.need_droop[r] = b.in.droop[r] && b.chance(0.5);
+      if (!b.in.droop[r]) b.in.need_droop[r] = false;
       b.in.timeout[r] = b.in.droop[r] && b.chance(0.0005);
       if (b.in.stretch[r] && b.chance(0.002)) b.in.stretch[r] = false;
       bool on = hold_left[r] > 0;
@@ -1005,6 +1066,7 @@ int main(int argc, char** argv) {
       {"early", test_early},
       {"burst", test_burst},
       {"residency", test_residency},
+      {"residency_need", test_residency_need},
       {"sag", test_sag},
       {"random", [cycles](Bench& bench) { test_random(bench, cycles); }},
   };

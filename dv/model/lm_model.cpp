@@ -84,6 +84,10 @@ void model_impl::reset_all() {
   agb.reset(size);
   safe.reset(size);
   fuses_loaded = false;
+  table_pending_before.assign(size.rails, false);
+  table_write_rail = -1;
+  table_write_refused = false;
+  table_write_undecided = false;
   count = 0;
   stamp = 0;
   act_idx_q = 0;
@@ -181,6 +185,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
   const std::vector<bool> agb_stretch = fast.agb_stretch_q;
   const std::vector<bool> agb_droop = fast.rail_droop_q;
+  const std::vector<bool> agb_need_droop = fast.agb_need_droop_q;
   const std::vector<bool> agb_timeout = fast.agb_timeout_q;
   std::vector<bool> agb_inputs_known = fast.agb_known;
   for (int r = 0; r < size.rails; r++) {
@@ -201,13 +206,28 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
 
   // The sequencer status follows its ports in the same cycle, so the ports
   // are taken in before a register read samples the status.
+  table_pending_before = regs.table_pending;
   vfseq.set_snsif_need(fast.snsif_need_hi);
+  vfseq.set_tables(regs.shadow.vfseq, regs.active.vfseq, regs.table_pending);
   vfseq.cycle(cfg, in, out, rail_droop, droop_known, therm_force, agb_offset, count, check);
+  for (int r = 0; r < size.rails; r++) {
+    if (vfseq.adopted[r]) regs.adopt(r);
+  }
   const std::vector<bool> vr_fault = vfseq.stat.vr_fault;
   std::vector<bool> agb_hold = vr_fault;
   for (int r = 0; r < size.rails; r++) {
     if (!vfseq.fault_known(r) || !safe_hold_known[r]) agb_inputs_known[r] = false;
     if (safe_hold[r]) agb_hold[r] = true;
+  }
+
+  // Rail hold of the intake: a regulator fault, a request open past its
+  // ramp or missing telemetry, 2 while the model cannot decide it
+  std::vector<int> hold_cause(size.rails, 0);
+  for (int r = 0; r < size.rails; r++) {
+    const bool late = vfseq.stat.vr_busy[r] && vmodel[r] == vfseq.stat.vcode_req[r] << 4;
+    const bool cause = vfseq.stat.vr_fault[r] || late || pmeter.pub.tel_stale[r];
+    const bool known = (vfseq.rail_status_known(r) || !vfseq.valid[r]) && pub_known;
+    hold_cause[r] = known ? (cause ? 1 : 0) : 2;
   }
 
   const uint32_t irq_enable_before = regs.irq_enable;
@@ -223,10 +243,11 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   // Every-cycle parts of the units
   therm.cycle(cfg, in.therm_code, fault_clr);
   pmeter.cycle(cfg, in);
-  fast.cycle(cfg, in, vmodel, need_lo, need_hi, rail_curr, therm_level, vfseq_ready, valid, bad_clr);
+  fast.cycle(cfg, in, vmodel, need_lo, need_hi, rail_curr, therm_level, vfseq_ready, valid, bad_clr, hold_cause);
   vfseq.commit();
   didt.cycle(cfg, in, violation_clr, worst_clr);
-  agb.cycle(cfg, agb_mitig, agb_stretch, agb_droop, agb_timeout, agb_inputs_known, blind, agb_hold);
+  agb.cycle(cfg, agb_mitig, agb_stretch, agb_droop, agb_need_droop, agb_timeout, agb_inputs_known, blind,
+            agb_hold);
 
   // Supervisor, from the unit outputs of this cycle
   safe_cycle(cfg, effect, irq_enable_before, bad_now, bad_known, violation_now);
@@ -237,6 +258,9 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   // Interval boundary
   regs.applied_pulse = false;
   if (is_tick) take_tick(in);
+  if (access_cycle == 2 && table_write_rail >= 0 && regs.table_pending[table_write_rail]) {
+    table_write_refused = true;
+  }
 
   // The apply sets its status bit at the end of the tick cycle itself
   regs.irq_status |= regs.irq_set;
@@ -526,12 +550,33 @@ write_effect model_impl::check_apb(const port_in& in, const port_out& out) {
     // The read value is the register content in the first access cycle
     read_error = !read_register(addr, read_data, read_mask, true);
   }
+  if (access_cycle == 2 && in.apb_pwrite) {
+    // A rail pending in the first access cycle, or made pending by the apply
+    // at its end, refuses the table write
+    table_write_rail = regs.table_rail(addr);
+    if (table_write_rail >= 0) {
+      table_write_refused = table_pending_before[table_write_rail];
+      table_write_undecided = regs.table_pending[table_write_rail] && vfseq.adoption_undecided(table_write_rail);
+    }
+  }
   if (access_cycle < 3) return effect;
   access_cycle = 0;
 
   char name[64];
   if (in.apb_pwrite) {
-    const bool accepted = regs.write(addr, in.apb_pwdata, in.apb_pstrb, effect, cycles);
+    // A table write to a rail whose adoption the model has not placed tells
+    // which side of the adoption its first access cycle was on
+    const int rail = regs.table_rail(addr);
+    bool refused = rail >= 0 && rail == table_write_rail && table_write_refused;
+    if (rail >= 0 && rail == table_write_rail && table_write_undecided && in.apb_pstrb == 0xf && !regs.lock) {
+      refused = out.apb_pslverr;
+      if (!refused && regs.table_pending[rail]) {
+        vfseq.adopt(rail, in);
+        regs.adopt(rail);
+      }
+    }
+    table_write_rail = -1;
+    const bool accepted = regs.write(addr, in.apb_pwdata, in.apb_pstrb, effect, cycles, refused);
     std::snprintf(name, sizeof name, "pslverr write 0x%04x", addr);
     check.expect(check_group::apb, name, accepted ? 0 : 1, out.apb_pslverr);
     return effect;

@@ -100,8 +100,10 @@ struct snsif_cfg {
   uint32_t range_hi = 0;
   uint32_t range_limit = 0;
   uint32_t stuck_window = 0;
-  uint32_t margin_set[2] = {0, 0};
-  uint32_t margin_rel[2] = {0, 0};
+  int32_t margin_set[2] = {0, 0};         // signed voltage codes
+  int32_t margin_rel[2] = {0, 0};
+  uint32_t l1_ref = 0;                    // level-1 reference, 0 need, 1 Vnet
+  uint32_t l1_window = 0;                 // W, cycles
   std::vector<bool> sensor_off;          // cores
   std::vector<uint32_t> k_gain;          // rails, u2.8
   std::vector<uint32_t> ir_gain;         // rails

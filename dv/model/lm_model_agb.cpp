@@ -35,7 +35,8 @@ void agb_model::load_fuses(const port_in& in) {
 }
 
 void agb_model::cycle(const config& cfg, const std::vector<bool>& mitig, const std::vector<bool>& stretch,
-                      const std::vector<bool>& droop, const std::vector<bool>& timeout,
+                      const std::vector<bool>& droop, const std::vector<bool>& need_droop,
+                      const std::vector<bool>& timeout,
                       const std::vector<bool>& inputs_known, const std::vector<bool>& blind,
                       const std::vector<bool>& fault) {
   const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_agb;
@@ -53,8 +54,9 @@ void agb_model::cycle(const config& cfg, const std::vector<bool>& mitig, const s
     if (cfg.agb.quiet_gap == 0 || (quiet && rail.quiet + 1 >= cfg.agb.quiet_gap)) rail.armed = true;
     rail.quiet = quiet ? std::min<uint32_t>(rail.quiet + 1, 255) : 0;
 
-    // Residency balance and freeze timeout
-    rail.balance += quiet ? -int64_t(cfg.agb.residency) : int64_t(256 - cfg.agb.residency);
+    // Residency balance of droop at a levels on need, and freeze timeout
+    const bool need_quiet = !need_droop[r] && !stretch[r];
+    rail.balance += need_quiet ? -int64_t(cfg.agb.residency) : int64_t(256 - cfg.agb.residency);
     if (timeout[r]) rail.sag = true;
     if (!inputs_known[r]) rail.inputs_known = false;
   }

@@ -52,26 +52,31 @@ void fast_model::reset(const model_size& size) {
   agb_mitig_q.assign(size.rails, false);
   agb_known.assign(size.rails, true);
   agb_timeout_q.assign(size.rails, false);
+  agb_need_droop_q.assign(size.rails, false);
   frozen_q_.assign(size.rails, false);
   frozen_maybe_q_.assign(size.rails, false);
   agb_timeout_known.assign(size.rails, true);
   freeze_count_.assign(size.rails, 0);
   freeze_count_hi_.assign(size.rails, 0);
-  droop_unknown_before_.assign(size.rails, false);
+  vnet_count_.assign(size.rails, 0);
+  vnet_count_hi_.assign(size.rails, 0);
+  held_q_.assign(size.rails, 0);
+  rail_level_before_.assign(size.rails, 0);
+  level_unknown_before_.assign(size.rails, 0);
+  level_known_.assign(size.rails, 3);
+  level_quiet_.assign(2 * size.rails, 0);
   baseline_known.assign(size.cores, true);
   state_known.assign(size.cores, true);
   blind_known.assign(size.rails, true);
   blind_unsure = false;
   active_prev_hi_.assign(size.rails, 0);
   active_prev_.assign(size.rails, 0);
-  rail_droop_before_.assign(size.rails, false);
   stretch_no_prot.assign(size.cores, false);
   level_unknown.assign(size.cores, false);
   level_unknown_q.assign(size.cores, false);
   throttle_no_prot.assign(size.cores, 0);
   prot_q_ = 1;
   quiet_.assign(size.cores, 0);
-  rail_quiet_.assign(size.rails, 0);
   visits_.clear();
   window_ = 0;
   intake_was_en_ = false;
@@ -87,10 +92,9 @@ bool fast_model::admitted(const config& cfg, int s) const {
 
 bool fast_model::enabled(const config& cfg, int s) const { return admitted(cfg, s) && !sensor_[s].bad; }
 
-// Threshold of one level for a baseline and need, as the datapath forms it
-uint32_t fast_model::threshold(int64_t base, uint32_t k_gain, uint32_t need, uint32_t margin) const {
-  const int64_t sum = base + int64_t(k_gain) * int64_t(need + margin);
-  const int64_t value = sum >> 8;
+// Threshold from a baseline and the offset of its reference and margin
+uint32_t fast_model::threshold(int64_t base, int64_t offset) const {
+  const int64_t value = (base + offset) >> 8;
   return uint32_t(clamp64(value, 0, int64_t(1) << size_.sensor_w));
 }
 
@@ -153,7 +157,8 @@ bool fast_model::observe(int core, bool stretch, uint32_t throttle, bool throttl
 void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmodel,
                        const std::vector<uint32_t>& need_lo, const std::vector<uint32_t>& need_hi,
                        const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
-                       int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr) {
+                       int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr,
+                       const std::vector<int>& hold_cause) {
   const int n = size_.cores;
   valid_ = &valid;
   const int per_rail = size_.cores_per_rail();
@@ -178,6 +183,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   std::vector<bool> next_agb(size_.rails, false), next_mitig(size_.rails, false);
   std::vector<uint8_t> next_rail_level(size_.rails, 0);
   std::vector<bool> core_unknown(n, false), rail_unknown(size_.rails, false);
+  std::vector<uint8_t> rail_level_unknown(size_.rails, 0);
   for (int r = 0; r < size_.rails; r++) {
     uint8_t level = 0;
     for (int l = 0; l < 2; l++) {
@@ -187,7 +193,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       if (droop_en && (set || (now && hold))) level |= 1 << l;
     }
     next_rail_level[r] = level;
-    rail_unknown[r] = (rail_set_s1_[r].unk | rail_hold_s1_[r].unk) != 0;
+    rail_level_unknown[r] = uint8_t(rail_set_s1_[r].unk | rail_hold_s1_[r].unk);
+    rail_unknown[r] = rail_level_unknown[r] != 0;
   }
   // A core keeps every droop state its undecided flags allow, unless it has
   // lost track and waits for a quiet spell
@@ -278,17 +285,20 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   // otherwise be taken as released.
   const uint32_t settle = cfg.droop.stretch_hold + 8 * std::max<uint32_t>(cfg.droop.ramp_dwell, 1) + 8;
   for (int r = 0; r < size_.rails; r++) {
-    if (rail_unknown[r]) {
-      rail_known[r] = false;
-      counters_known[r] = false;
-      rail_quiet_[r] = 0;
-    } else if (!rail_known[r]) {
-      if (next_rail_level[r] == 0 && rail_level_[r] == 0 && rail_hold_s1_[r].val == 0) {
-        if (++rail_quiet_[r] >= 2) rail_known[r] = true;
-      } else {
-        rail_quiet_[r] = 0;
+    if (rail_unknown[r]) counters_known[r] = false;
+    for (int l = 0; l < 2; l++) {
+      uint32_t& quiet = level_quiet_[2 * r + l];
+      if (rail_level_unknown[r] >> l & 1) {
+        level_known_[r] &= uint8_t(~(1 << l));
+        quiet = 0;
+      } else if (!(level_known_[r] >> l & 1)) {
+        const bool idle = !(next_rail_level[r] >> l & 1) && !(rail_level_[r] >> l & 1) &&
+                          !(rail_hold_s1_[r].val >> l & 1);
+        quiet = idle ? quiet + 1 : 0;
+        if (quiet >= 2) level_known_[r] |= uint8_t(1 << l);
       }
     }
+    rail_known[r] = level_known_[r] == 3;
   }
   for (int c = 0; c < n; c++) {
     const int r = c / per_rail;
@@ -323,6 +333,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   for (int r = 0; r < size_.rails; r++) {
     rail_level_[r] = next_rail_level[r];
     rail_droop_q[r] = next_rail_level[r] != 0;
+    agb_need_droop_q[r] = (next_rail_level[r] & 2) || ((next_rail_level[r] & 1) && !cfg.snsif.l1_ref);
     droop.rail_droop[r] = rail_droop_q[r];
     any_prev_[r] = any_q_[r];
     any_q_[r] = next_any[r];
@@ -354,6 +365,31 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       set[s] = flag2{0, uint8_t(set[s].val | set[s].unk)};
       hold[s] = flag2{0, uint8_t(hold[s].val | hold[s].unk)};
     }
+  }
+
+  // Transient window: a level-1 flag on Vnet is masked once its run below
+  // the release reaches W, and on a held rail
+  const bool l1_vnet = cfg.snsif.l1_ref != 0;
+  for (int s = 0; s < n; s++) {
+    sensor_state& sensor = sensor_[s];
+    const int held = held_q_[s / per_rail];
+    const bool below = hold[s].val & 1;
+    const bool below_maybe = (hold[s].val | hold[s].unk) & 1;
+    if (l1_vnet) {
+      const bool masked = sensor.run_lo >= cfg.snsif.l1_window || held == 1;
+      const bool masked_maybe = sensor.run_hi >= cfg.snsif.l1_window || held != 0;
+      for (flag2* flag : {&set[s], &hold[s]}) {
+        if (masked) {
+          flag->val &= uint8_t(~1);
+          flag->unk &= uint8_t(~1);
+        } else if (masked_maybe && (flag->val & 1)) {
+          flag->val &= uint8_t(~1);
+          flag->unk |= 1;
+        }
+      }
+    }
+    sensor.run_lo = below ? std::min<uint32_t>(sensor.run_lo + 1, 255) : 0;
+    sensor.run_hi = below_maybe ? std::min<uint32_t>(sensor.run_hi + 1, 255) : 0;
   }
   for (int r = 0; r < size_.rails; r++) {
     int active = 0, active_hi = 0;
@@ -463,14 +499,27 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
   window_ = window_on ? (window_end ? 0 : window_ + 1) : 0;
 
-  // Freeze per rail, as it stands this cycle. While the rail's droop state
-  // is undecided, so is the freeze, and the count is known only as a range.
+  // Freeze per rail, as it stands this cycle: droop at a level on need for
+  // up to freeze_max, level 1 on Vnet for up to W, and a held rail. While a
+  // level is undecided, so is its freeze, and its count is known only as a
+  // range.
   std::vector<bool> frozen(size_.rails), frozen_unknown(size_.rails);
+  std::vector<bool> need_droop(size_.rails), need_unknown(size_.rails);
+  std::vector<bool> need_frozen(size_.rails), need_frozen_maybe(size_.rails);
+  std::vector<bool> vnet_droop(size_.rails), vnet_unknown(size_.rails);
   for (int r = 0; r < size_.rails; r++) {
-    const bool surely = rail_droop_before_[r] && !droop_unknown_before_[r];
-    frozen[r] = surely && freeze_count_hi_[r] < cfg.snsif.freeze_max;
-    frozen_unknown[r] = (droop_unknown_before_[r] || surely) && !frozen[r] &&
-                        freeze_count_[r] < cfg.snsif.freeze_max;
+    const uint8_t level = rail_level_before_[r], unknown = level_unknown_before_[r];
+    need_droop[r] = (level & 2) || (!l1_vnet && (level & 1));
+    need_unknown[r] = (unknown & 2) || (!l1_vnet && (unknown & 1));
+    vnet_droop[r] = l1_vnet && (level & 1);
+    vnet_unknown[r] = l1_vnet && (unknown & 1);
+    need_frozen[r] = need_droop[r] && !need_unknown[r] && freeze_count_hi_[r] < cfg.snsif.freeze_max;
+    need_frozen_maybe[r] = !need_frozen[r] && (need_droop[r] || need_unknown[r]) &&
+                           freeze_count_[r] < cfg.snsif.freeze_max;
+    const bool vnet_frozen = vnet_droop[r] && !vnet_unknown[r] && vnet_count_hi_[r] < cfg.snsif.l1_window;
+    const bool vnet_frozen_maybe = (vnet_droop[r] || vnet_unknown[r]) && vnet_count_[r] < cfg.snsif.l1_window;
+    frozen[r] = need_frozen[r] || vnet_frozen || held_q_[r] == 1;
+    frozen_unknown[r] = !frozen[r] && (need_frozen_maybe[r] || vnet_frozen_maybe || held_q_[r] == 2);
   }
 
   // Shared datapath: start, sample and write visits
@@ -498,6 +547,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
         v.margin_set[l] = cfg.snsif.margin_set[l];
         v.margin_rel[l] = cfg.snsif.margin_rel[l];
       }
+      v.l1_ref = cfg.snsif.l1_ref;
       visits_.push_back(v);
     }
     schedule_++;
@@ -590,11 +640,16 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       out.warm_hi = warm_hi;
       out.state = state;
       out.states = states;
+      // Level 1 on Vnet takes the visit's own KV for K x Vnet
+      auto offset = [&](int level, uint32_t need, int32_t margin) {
+        if (level == 0 && v.l1_ref) return kv + int64_t(v.k_gain) * margin;
+        return int64_t(v.k_gain) * (int64_t(need) + margin);
+      };
       for (int l = 0; l < 2; l++) {
-        out.tset_lo[l] = threshold(base, v.k_gain, v.need_lo, v.margin_set[l]);
-        out.tset_hi[l] = threshold(base_hi, v.k_gain, v.need_hi, v.margin_set[l]);
-        out.trel_lo[l] = threshold(base, v.k_gain, v.need_lo, v.margin_rel[l]);
-        out.trel_hi[l] = threshold(base_hi, v.k_gain, v.need_hi, v.margin_rel[l]);
+        out.tset_lo[l] = threshold(base, offset(l, v.need_lo, v.margin_set[l]));
+        out.tset_hi[l] = threshold(base_hi, offset(l, v.need_hi, v.margin_set[l]));
+        out.trel_lo[l] = threshold(base, offset(l, v.need_lo, v.margin_rel[l]));
+        out.trel_hi[l] = threshold(base_hi, offset(l, v.need_hi, v.margin_rel[l]));
       }
       out.u_lo = v.need_lo;
       out.u_hi = v.need_hi;
@@ -642,19 +697,24 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     baseline_known[s] = sensor.base == sensor.base_hi;
   }
   for (int r = 0; r < size_.rails; r++) {
-    const bool droop = rail_droop_before_[r], unknown = droop_unknown_before_[r];
-    // A timeout is sure only when the freeze was sure, the droop still is,
-    // and no count in the range can still be frozen.
-    const bool sure_timeout = frozen_q_[r] && droop && !unknown && !frozen[r] && !frozen_unknown[r];
-    const bool maybe_timeout = (frozen_q_[r] || frozen_maybe_q_[r]) && (droop || unknown) && !frozen[r];
+    const bool droop = need_droop[r], unknown = need_unknown[r];
+    // A timeout is sure only when the need-level freeze was sure, the droop
+    // at a level on need still is, and no count in the range can still be
+    // frozen. Level 1 on Vnet never raises it.
+    const bool sure_timeout = frozen_q_[r] && droop && !unknown && !need_frozen[r] && !need_frozen_maybe[r];
+    const bool maybe_timeout = (frozen_q_[r] || frozen_maybe_q_[r]) && (droop || unknown) && !need_frozen[r];
     agb_timeout_q[r] = sure_timeout;
     agb_timeout_known[r] = sure_timeout == maybe_timeout;
-    frozen_q_[r] = frozen[r];
-    frozen_maybe_q_[r] = frozen_unknown[r];
+    frozen_q_[r] = need_frozen[r];
+    frozen_maybe_q_[r] = need_frozen_maybe[r];
     freeze_count_[r] = droop && !unknown ? std::min<uint32_t>(freeze_count_[r] + 1, 65535) : 0;
     freeze_count_hi_[r] = droop || unknown ? std::min<uint32_t>(freeze_count_hi_[r] + 1, 65535) : 0;
-    rail_droop_before_[r] = rail_droop_q[r];
-    droop_unknown_before_[r] = !rail_known[r];
+    const bool vnet = vnet_droop[r], vnet_maybe = vnet_unknown[r];
+    vnet_count_[r] = vnet && !vnet_maybe ? std::min<uint32_t>(vnet_count_[r] + 1, 255) : 0;
+    vnet_count_hi_[r] = vnet || vnet_maybe ? std::min<uint32_t>(vnet_count_hi_[r] + 1, 255) : 0;
+    rail_level_before_[r] = rail_level_[r];
+    level_unknown_before_[r] = uint8_t(~level_known_[r] & 3);
+    held_q_[r] = hold_cause[r];
   }
   snsif_ready = ready;
 

@@ -8,6 +8,25 @@
 #include <vector>
 
 #include "lm_model.h"
+#include "lm_regs.h"
+
+// LEVEL-1 REFERENCE REGISTER
+// A register header from before SNS_L1 describes a block without it, whose
+// level 1 is on need. The model then takes SNS_L1 at the Interface
+// document's address and fields with level 1 on need at reset, so it still
+// runs against that block.
+#ifndef LM_SNS_L1
+#define LM_SNS_L1 0x0124u
+#define LM_SNS_L1_RESET 0x00000000u
+#define LM_SNS_L1_REF_SHIFT 0u
+#define LM_SNS_L1_REF_MASK 0x00000001u
+#define LM_SNS_L1_WINDOW_SHIFT 16u
+#define LM_SNS_L1_WINDOW_MASK 0xFFFF0000u
+#define LM_SNS_L1_WINDOW_MAX 255u
+#define LM_CHECK_SNS_L2_MARGIN 27u
+#define LM_CHECK_SNS_L1_VNET 28u
+#define LM_CHECK_SNS_L1_WINDOW 29u
+#endif
 
 namespace lm {
 
@@ -221,6 +240,7 @@ class fast_model {
   std::vector<bool> agb_stretch_q;    // droop_agb_stretch_q
   std::vector<bool> agb_mitig_q;      // droop_agb_mitig_q
   std::vector<bool> agb_known;        // both are decided on the rail this cycle
+  std::vector<bool> agb_need_droop_q; // snsif_agb_droop_q, droop at a level on need
   std::vector<bool> agb_timeout_q;    // snsif_agb_timeout_q
   std::vector<bool> agb_timeout_known;
   std::vector<bool> core_known, rail_known, counters_known;
@@ -235,7 +255,8 @@ class fast_model {
   void cycle(const config& cfg, const port_in& in, const std::vector<uint32_t>& vmodel,
              const std::vector<uint32_t>& need_lo, const std::vector<uint32_t>& need_hi,
              const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
-             int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr);
+             int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr,
+             const std::vector<int>& hold_cause);
 
   // A core whose droop flags were undecided keeps every droop state they
   // allow, each with the outputs it gives in this cycle. The observed
@@ -260,6 +281,7 @@ class fast_model {
     uint32_t tset_lo[2] = {0, 0}, tset_hi[2] = {0, 0}, trel_lo[2] = {0, 0}, trel_hi[2] = {0, 0};
     uint32_t u_lo = 0, u_hi = 0;
     uint32_t oor = 0;
+    uint32_t run_lo = 0, run_hi = 0;    // cycles below the level-1 release, a range
     bool changed = true;
     bool active_prev = false, active_prev_maybe = false;
   };
@@ -286,7 +308,8 @@ class fast_model {
     int sensor = 0;
     int age = 0;
     uint32_t vmodel = 0, curr = 0, need_lo = 0, need_hi = 0, k_gain = 0, ir_gain = 0;
-    uint32_t margin_set[2] = {0, 0}, margin_rel[2] = {0, 0};
+    int32_t margin_set[2] = {0, 0}, margin_rel[2] = {0, 0};
+    uint32_t l1_ref = 0;
     uint32_t code = 0;
     int state = 0;
     int64_t base = 0, base_hi = 0;
@@ -299,7 +322,7 @@ class fast_model {
   bool admitted(const config& cfg, int s) const;
   bool enabled(const config& cfg, int s) const;
   const std::vector<int>* valid_ = nullptr;
-  uint32_t threshold(int64_t base, uint32_t k_gain, uint32_t need, uint32_t margin) const;
+  uint32_t threshold(int64_t base, int64_t offset) const;
 
   model_size size_;
   bool intake_en_ = false;
@@ -311,12 +334,16 @@ class fast_model {
   std::vector<core_state> core_;
   std::vector<std::vector<core_cand>> cands_;
   std::vector<uint8_t> rail_level_, any_q_, any_prev_;
-  std::vector<bool> rail_droop_before_;
-  std::vector<bool> frozen_q_;
+  std::vector<uint8_t> rail_level_before_, level_unknown_before_;  // rail level bits as tracking sees them
+  std::vector<uint8_t> level_known_;                                // rail level bits the model has decided
+  std::vector<uint32_t> level_quiet_;                               // per rail and level
+  std::vector<bool> frozen_q_;        // need-level freeze of the last cycle
   std::vector<bool> frozen_maybe_q_;
-  std::vector<uint32_t> freeze_count_, quiet_, rail_quiet_, active_prev_;
-  std::vector<uint32_t> freeze_count_hi_, active_prev_hi_;  // the count if every undecided cycle was a droop cycle
-  std::vector<bool> droop_unknown_before_;
+  std::vector<uint32_t> quiet_, active_prev_;
+  std::vector<uint32_t> freeze_count_, freeze_count_hi_;  // need-level count, a range
+  std::vector<uint32_t> vnet_count_, vnet_count_hi_;      // level-1 droop on Vnet, a range
+  std::vector<int> held_q_;                              // rail hold, 2 while undecided
+  std::vector<uint32_t> active_prev_hi_;
   std::vector<visit> visits_;
   uint32_t window_ = 0;
   bool intake_was_en_ = false;
@@ -344,8 +371,14 @@ class vfseq_model {
   std::vector<bool> evt_vr_ack, evt_clk_ack;   // unexpected acknowledges, per rail and core
   std::vector<int> safe_rail;                  // safe_vfseq_rail_q: 0, 1, or 2 while undecided
 
+  std::vector<bool> adopted;                   // rails whose new table was taken this cycle
+  std::vector<bool> regs_pending_q;            // lm_regs pending flags of the last cycle
+
   void reset(const model_size& size);
   void start(const config& cfg);
+  void set_tables(const vfseq_cfg& shadow, const vfseq_cfg& active, const std::vector<bool>& pending);
+  bool adoption_undecided(int rail) const { return adopt_from_[rail] >= 0; }
+  void adopt(int rail, const port_in& in);
   void cycle(const config& cfg, const port_in& in, const port_out& out,
              const std::vector<bool>& rail_droop, const std::vector<bool>& droop_known,
              const std::vector<bool>& force, const std::vector<int32_t>& agb_offset, uint32_t count,
@@ -415,10 +448,15 @@ class vfseq_model {
   uint32_t boot_floor(const config& cfg, int rail, const port_in& in) const;
   uint32_t failsafe_floor(const config& cfg, int rail, const port_in& in) const;
   void adopt_tables(const config& cfg, const port_in& in);
+  const vfseq_cfg& committed(int rail) const;
+  bool pending(int rail, const port_in& in) const;
   uint32_t fmax_either(int rail, uint32_t vcode) const;
 
   model_size size_;
   vfseq_cfg table_;
+  const vfseq_cfg* shadow_table_ = nullptr;
+  const vfseq_cfg* active_table_ = nullptr;
+  const std::vector<bool>* regs_pending_ = nullptr;
   vfseq_cfg alt_table_;                // pending table while its adoption is undecided
   std::vector<int32_t> alt_offset_;
   std::vector<int64_t> adopt_from_;    // first cycle a pending table could be adopted
@@ -487,8 +525,8 @@ class agb_model {
   void reset(const model_size& size);
   void load_fuses(const port_in& in);
   void cycle(const config& cfg, const std::vector<bool>& mitig, const std::vector<bool>& stretch,
-             const std::vector<bool>& droop, const std::vector<bool>& timeout,
-             const std::vector<bool>& inputs_known, const std::vector<bool>& blind,
+             const std::vector<bool>& droop, const std::vector<bool>& need_droop,
+             const std::vector<bool>& timeout, const std::vector<bool>& inputs_known, const std::vector<bool>& blind,
              const std::vector<bool>& fault);
   void tick(const config& cfg, const port_in& in);
 
@@ -623,12 +661,17 @@ class regs_model {
   bool safe_pop = false, safe_pop_next = false, safe_overflow_clr = false, safe_overflow_clr_next = false;
   int64_t last_config_write = -1000;                   // cycle a shadow write last completed
   uint32_t deferrals = 0;
+  std::vector<bool> table_dirty, table_pending;       // per rail
 
   void reset(const model_size& size);
-  // Returns false when the write completes with PSLVERR.
-  bool write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect, uint64_t cycle);
+  // Returns false when the write completes with PSLVERR. A table write is
+  // refused when its rail was pending in the first access cycle.
+  bool write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect, uint64_t cycle,
+             bool table_refused = false);
   bool config_read(uint32_t addr, uint32_t& data) const;
   bool is_config(uint32_t addr) const;
+  int table_rail(uint32_t addr) const;  // rail of a VF_TABLE shadow word, else -1
+  void adopt(int rail);
   bool apply();
   config decode(bool use_shadow) const;
   uint32_t check_config(const config& cfg, uint32_t& index) const;
@@ -683,6 +726,10 @@ class model_impl {
   std::vector<bool> prev_warn, prev_high, prev_crit, prev_fault, prev_bad, prev_blind, prev_stale,
       prev_infeasible, prev_violation;
   bool fuses_loaded = false;
+  std::vector<bool> table_pending_before;   // lm_regs pending flags at the start of the cycle
+  int table_write_rail = -1;                // rail of a table write in its first access cycle
+  bool table_write_refused = false;
+  bool table_write_undecided = false;
 
   void cycle(const port_in& in, const port_out& out);
   bool tick() const;

@@ -22,6 +22,7 @@ void regs_model::build_map() {
   add(LM_SNS_RANGE, range_mask, LM_SNS_RANGE_RESET(size_.sensor_w), false);
   add(LM_SNS_STUCK, 0xffff, LM_SNS_STUCK_RESET, false);
   add(LM_SNS_MARGIN, 0xffffffff, LM_SNS_MARGIN_RESET, false);
+  add(LM_SNS_L1, LM_SNS_L1_REF_MASK | LM_SNS_L1_WINDOW_MASK, LM_SNS_L1_RESET, false);
   for (int w = 0; w < words; w++) {
     const int bits = size_.cores - 32 * w;
     add(LM_SNS_OFF(w), bits >= 32 ? 0xffffffffu : mask(bits), 0, false);
@@ -106,10 +107,12 @@ config regs_model::decode(bool use_shadow) const {
   cfg.snsif.range_hi = field(word(LM_SNS_RANGE), 16, size_.sensor_w);
   cfg.snsif.stuck_window = field(word(LM_SNS_STUCK), 0, 16);
   const uint32_t margin = word(LM_SNS_MARGIN);
-  cfg.snsif.margin_set[0] = field(margin, 0, 8);
-  cfg.snsif.margin_set[1] = field(margin, 8, 8);
-  cfg.snsif.margin_rel[0] = field(margin, 16, 8);
-  cfg.snsif.margin_rel[1] = field(margin, 24, 8);
+  cfg.snsif.margin_set[0] = sext(field(margin, 0, 8), 8);
+  cfg.snsif.margin_set[1] = sext(field(margin, 8, 8), 8);
+  cfg.snsif.margin_rel[0] = sext(field(margin, 16, 8), 8);
+  cfg.snsif.margin_rel[1] = sext(field(margin, 24, 8), 8);
+  cfg.snsif.l1_ref = (word(LM_SNS_L1) & LM_SNS_L1_REF_MASK) >> LM_SNS_L1_REF_SHIFT;
+  cfg.snsif.l1_window = (word(LM_SNS_L1) & LM_SNS_L1_WINDOW_MASK) >> LM_SNS_L1_WINDOW_SHIFT;
   for (int c = 0; c < size_.cores; c++) cfg.snsif.sensor_off[c] = (word(LM_SNS_OFF(c / 32)) >> (c % 32)) & 1;
   for (int r = 0; r < size_.rails; r++) {
     cfg.snsif.k_gain[r] = field(word(LM_SNS_RAIL(r)), 0, 10);
@@ -221,13 +224,14 @@ uint32_t regs_model::check_config(const config& cfg, uint32_t& index) const {
   if (cfg.ctrl.interval_cycles < LM_INTERVAL_CYCLES_MIN) return LM_CHECK_INTERVAL;
   if (cfg.snsif.vote < 1) return LM_CHECK_SNS_VOTE;
   if (!(cfg.snsif.range_lo < cfg.snsif.range_hi)) return LM_CHECK_SNS_RANGE;
+  const bool l1_on_need = cfg.snsif.l1_ref == 0;
   for (int l = 0; l < 2; l++) {
     if (cfg.snsif.margin_rel[l] < cfg.snsif.margin_set[l]) {
       index = l;
       return LM_CHECK_SNS_MARGIN_REL;
     }
   }
-  if (cfg.snsif.margin_set[0] < cfg.snsif.margin_set[1]) return LM_CHECK_SNS_MARGIN_ORDER;
+  if (l1_on_need && cfg.snsif.margin_set[0] < cfg.snsif.margin_set[1]) return LM_CHECK_SNS_MARGIN_ORDER;
   if (cfg.droop.throttle_l1 < 1) return LM_CHECK_DROOP_L1;
   if (cfg.droop.throttle_l2 < cfg.droop.throttle_l1) return LM_CHECK_DROOP_ORDER;
   if (cfg.therm.warn_clr > cfg.therm.warn_set) return LM_CHECK_THERM_WARN_HYST;
@@ -282,6 +286,18 @@ uint32_t regs_model::check_config(const config& cfg, uint32_t& index) const {
   if ((bound - latency) * cfg.didt.refill < requesters * cost_max) return LM_CHECK_DIDT_RATE;
   if (cfg.agb.window == 0) return LM_CHECK_AGB_WINDOW;
   if (cfg.agb.low_target > cfg.agb.high_target) return LM_CHECK_AGB_TARGET;
+
+
+  // Level 2 never below need, level 1 on Vnet below the quiet code
+  if (cfg.snsif.margin_set[1] < 0) return LM_CHECK_SNS_L2_MARGIN;
+  if (cfg.snsif.margin_rel[1] < 0) {
+    index = 1;
+    return LM_CHECK_SNS_L2_MARGIN;
+  }
+  if (!l1_on_need && !(cfg.snsif.margin_set[0] < cfg.snsif.margin_rel[0] && cfg.snsif.margin_rel[0] < 0)) {
+    return LM_CHECK_SNS_L1_VNET;
+  }
+  if (cfg.snsif.l1_window > LM_SNS_L1_WINDOW_MAX) return LM_CHECK_SNS_L1_WINDOW;
   return LM_CHECK_NONE;
 }
 
@@ -321,6 +337,8 @@ void regs_model::reset(const model_size& size) {
   safe_overflow_clr = safe_overflow_clr_next = false;
   last_config_write = -1000;
   deferrals = 0;
+  table_dirty.assign(size.rails, false);
+  table_pending.assign(size.rails, false);
   apply_check = 0;
   apply_index = 0;
   apply_count = 0;
@@ -338,16 +356,20 @@ void regs_model::reset(const model_size& size) {
 
 bool regs_model::is_config(uint32_t addr) const { return map_.count(addr) != 0; }
 
-bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect, uint64_t cycle) {
+bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effect& effect, uint64_t cycle,
+                       bool table_refused) {
   effect = write_effect();
   if (addr & 3) return false;
   if (strobe != 0xf) return false;
   auto it = map_.find(addr);
   if (it != map_.end()) {
     if (it->second.lockable && lock) return false;
+    const int rail = table_rail(addr);
+    if (rail >= 0 && table_refused) return false;
     it->second.shadow = data & it->second.mask;
     shadow = decode(true);
     last_config_write = int64_t(cycle);
+    if (rail >= 0) table_dirty[rail] = true;
     return true;
   }
   const int words = (size_.cores + 31) / 32;
@@ -434,11 +456,36 @@ bool regs_model::apply() {
     irq_set |= 1u << LM_IRQ_APPLY_REJECT_SHIFT;
     return false;
   }
-  for (auto& entry : map_) entry.second.active = entry.second.shadow;
-  active = candidate;
+  // A dirty table becomes pending instead of active, and lm_vfseq adopts it
+  for (auto& entry : map_) {
+    if (table_rail(entry.first) < 0) entry.second.active = entry.second.shadow;
+  }
+  for (int r = 0; r < size_.rails; r++) {
+    if (!table_dirty[r]) continue;
+    table_dirty[r] = false;
+    table_pending[r] = true;
+  }
+  active = decode(false);
   apply_count = (apply_count + 1) & 0xffff;
   irq_set |= 1u << LM_IRQ_APPLY_DONE_SHIFT;
   return true;
+}
+
+int regs_model::table_rail(uint32_t addr) const {
+  if (addr < LM_VF_TABLE(0, 0) || addr >= LM_VF_TABLE(size_.rails, 0)) return -1;
+  return int((addr - LM_VF_TABLE(0, 0)) / (LM_VF_TABLE(1, 0) - LM_VF_TABLE(0, 0)));
+}
+
+// The adoption pulse copies the rail's shadow table into the active copy
+void regs_model::adopt(int rail) {
+  if (!table_pending[rail]) return;
+  table_pending[rail] = false;
+  for (int p = 0; p < 32; p++) {
+    cfg_reg& reg = map_.at(LM_VF_TABLE(rail, p));
+    reg.active = reg.shadow;
+    active.vfseq.vf_ratio[rail][p] = reg.active & 0xff;
+    active.vfseq.vf_vcode[rail][p] = (reg.active >> 8) & 0xff;
+  }
 }
 
 bool regs_model::config_read(uint32_t addr, uint32_t& data) const {

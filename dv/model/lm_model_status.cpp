@@ -22,7 +22,12 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
   data = 0;
   known = 0xffffffffu;
   if (addr & 3) return false;
-  if (regs.config_read(addr, data)) return true;
+  if (regs.config_read(addr, data)) {
+    // The active table of a rail reads either copy until the model places its adoption
+    const int rail = regs.table_rail(addr - LM_ACTIVE_OFFSET);
+    if (rail >= 0 && regs.table_pending[rail] && vfseq.adoption_undecided(rail)) known = 0;
+    return true;
+  }
 
   const int words = (size.cores + 31) / 32;
   int i = 0;

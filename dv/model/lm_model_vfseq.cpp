@@ -46,6 +46,8 @@ void vfseq_model::reset(const model_size& size) {
   stat.vcode_safe.assign(size.rails, 0);
   stat.vcode_target.assign(size.rails, 0);
   stat.need.assign(size.rails, 0);
+  adopted.assign(size.rails, false);
+  regs_pending_q.assign(size.rails, false);
   stat.vmodel.assign(size.rails, 0);
   stat.vmean.assign(size.rails, 0);
   stat.vr_busy.assign(size.rails, false);
@@ -537,6 +539,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
   stat.boot_done = booted;
   boot_done_known = !(boot_at_ >= 0 && int64_t(cycles_) - boot_at_ < kReadyWindow);
 
+  adopted.assign(size_.rails, false);
   adopt_tables(cfg, in);
 
   // Safe voltage and status seen from the ports
@@ -588,8 +591,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       }
       lo = vf_need(table_, r, offset_[r], m);
       hi = vf_need(table_, r, offset_[r], std::max(m, desired));
-      if (cfg.vfseq.vf_ratio != table_.vf_ratio || cfg.vfseq.vf_vcode != table_.vf_vcode ||
-          in.fuse_vf_offset[r] != offset_[r]) {
+      if (pending(r, in)) {
         lo = 0;
         hi = 255;
       }
@@ -609,9 +611,10 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       need_hi[r] = 0;
     }
     stat.need[r] = need_lo[r];
-    stat.table_pending[r] = loaded_ && (cfg.vfseq.vf_ratio[r] != table_.vf_ratio[r] ||
-                                        cfg.vfseq.vf_vcode[r] != table_.vf_vcode[r] ||
+    // The register file's flag reaches the status one cycle later
+    stat.table_pending[r] = loaded_ && ((regs_pending_q[r] && (*regs_pending_)[r]) ||
                                         in.fuse_vf_offset[r] != offset_[r]);
+    regs_pending_q[r] = (*regs_pending_)[r];
     if (loaded_) stat.vcode_target[r] = rail_vt(cfg, r, tick_target, force);
   }
 
@@ -728,11 +731,9 @@ void vfseq_model::publish_mean(const config& cfg) {
 void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
   const int per_rail = size_.cores_per_rail();
   for (int r = 0; r < size_.rails; r++) {
-    const bool pending = loaded_ && (cfg.vfseq.vf_ratio[r] != table_.vf_ratio[r] ||
-                                     cfg.vfseq.vf_vcode[r] != table_.vf_vcode[r] ||
-                                     in.fuse_vf_offset[r] != offset_[r]);
+    const vfseq_cfg& next = committed(r);
     const rail_port& rail = rail_[r];
-    if (!pending || rail.bringup != 3) {
+    if (!pending(r, in) || rail.bringup != 3) {
       adopt_from_[r] = -1;
       adopt_unsure_[r] = 0;
       continue;
@@ -743,8 +744,8 @@ void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
       m = std::max(m, exposure(c));
       if (core_[c].open && !core_[c].timed_out) idle = false;
     }
-    const uint32_t need_new = vf_need(cfg.vfseq, r, in.fuse_vf_offset[r], m);
-    const uint32_t need_lo = vf_need(cfg.vfseq, r, in.fuse_vf_offset[r], cfg.vfseq.vf_ratio[r][0]);
+    const uint32_t need_new = vf_need(next, r, in.fuse_vf_offset[r], m);
+    const uint32_t need_lo = vf_need(next, r, in.fuse_vf_offset[r], next.vf_ratio[r][0]);
     const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
     // The tick's targets are taken in the cycle after it, so T + 17 is 16
     // cycles after the take
@@ -763,24 +764,47 @@ void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
       adopt_from_[r] = int64_t(cycles_);
       adopt_unsure_[r] = 0;
       if (alt_table_.vf_ratio.empty()) alt_table_ = table_;
-      alt_table_.vf_ratio[r] = cfg.vfseq.vf_ratio[r];
-      alt_table_.vf_vcode[r] = cfg.vfseq.vf_vcode[r];
+      alt_table_.vf_ratio[r] = next.vf_ratio[r];
+      alt_table_.vf_vcode[r] = next.vf_vcode[r];
       alt_offset_[r] = in.fuse_vf_offset[r];
     }
     if (adopt_from_[r] < 0) continue;
-    if (cfg.vfseq.vf_ratio[r] != alt_table_.vf_ratio[r] || cfg.vfseq.vf_vcode[r] != alt_table_.vf_vcode[r]) {
+    if (next.vf_ratio[r] != alt_table_.vf_ratio[r] || next.vf_vcode[r] != alt_table_.vf_vcode[r] ||
+        in.fuse_vf_offset[r] != alt_offset_[r]) {
       adopt_from_[r] = -1;
       continue;
     }
     adopt_unsure_[r] = allowed ? (steady ? adopt_unsure_[r] + 1 : 1) : 0;
-    if (adopt_unsure_[r] >= kAdoptSettle) {
-      table_.vf_ratio[r] = cfg.vfseq.vf_ratio[r];
-      table_.vf_vcode[r] = cfg.vfseq.vf_vcode[r];
-      offset_[r] = in.fuse_vf_offset[r];
-      adopt_from_[r] = -1;
-      adopt_unsure_[r] = 0;
-    }
+    if (adopt_unsure_[r] >= kAdoptSettle) adopt(r, in);
   }
+}
+
+// The sequencer's new table: the shadow words of a rail that lm_regs holds
+// pending, else the active copy with the current fused offset
+const vfseq_cfg& vfseq_model::committed(int rail) const {
+  return regs_pending_ && (*regs_pending_)[rail] ? *shadow_table_ : *active_table_;
+}
+
+bool vfseq_model::pending(int rail, const port_in& in) const {
+  if (!loaded_) return false;
+  return (regs_pending_ && (*regs_pending_)[rail]) || in.fuse_vf_offset[rail] != offset_[rail];
+}
+
+void vfseq_model::set_tables(const vfseq_cfg& shadow, const vfseq_cfg& active, const std::vector<bool>& pending) {
+  shadow_table_ = &shadow;
+  active_table_ = &active;
+  regs_pending_ = &pending;
+}
+
+// Take the new table for certain; lm_regs copies it in the same cycle
+void vfseq_model::adopt(int rail, const port_in& in) {
+  const vfseq_cfg& next = committed(rail);
+  table_.vf_ratio[rail] = next.vf_ratio[rail];
+  table_.vf_vcode[rail] = next.vf_vcode[rail];
+  offset_[rail] = in.fuse_vf_offset[rail];
+  adopt_from_[rail] = -1;
+  adopt_unsure_[rail] = 0;
+  adopted[rail] = true;
 }
 
 void vfseq_model::take_targets(const config& cfg, const alloc_pub& alloc, uint64_t stamp) {

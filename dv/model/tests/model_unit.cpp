@@ -301,14 +301,14 @@ void test_fast() {
   lm::port_in in(size);
   const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
   const std::vector<bool> clear(4, false);
-  const std::vector<int> valid(1, 1);
+  const std::vector<int> valid(1, 1), free(1, 0);
   in.sns_code.assign(4, 210);
 
   // Every sensor takes 90 as its baseline at its first visit (code 210 at
   // V = 120), so Tset = {198, 194} and Trel = {200, 196}.
   int cycle = 0;
   auto step = [&]() {
-    fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear);
+    fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, free);
     cycle++;
   };
   for (int i = 0; i < 40; i++) step();
@@ -361,6 +361,131 @@ void test_fast() {
   expect("stretch cycles counted", 3, fast.droop.stretch_cycles[0]);
 }
 
+// LEVEL 1 ON VNET
+// The rail of test_fast with level 1 on Vnet, assert 3 codes and release 1
+// code below the quiet code, and W = 5. Baselines 90, KV = 120 x 256, so
+// Tset[0] = 207, Trel[0] = 209, and level 2 stays at Tset = 194, Trel = 196.
+void test_fast_vnet() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  size.sensor_w = 8;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_droop = true;
+  cfg.snsif.vote = 2;
+  cfg.snsif.base_shift = 4;
+  cfg.snsif.range_lo = 0;
+  cfg.snsif.range_hi = 255;
+  cfg.snsif.range_limit = 16;
+  cfg.snsif.freeze_max = 20;
+  cfg.snsif.margin_set[0] = -3;
+  cfg.snsif.margin_rel[0] = -1;
+  cfg.snsif.margin_set[1] = 4;
+  cfg.snsif.margin_rel[1] = 6;
+  cfg.snsif.l1_ref = 1;
+  cfg.snsif.l1_window = 5;
+  cfg.snsif.k_gain.assign(1, 0x100);
+  cfg.snsif.ir_gain.assign(1, 0);
+  cfg.droop.throttle_l1 = 2;
+  cfg.droop.throttle_l2 = 6;
+  cfg.droop.stretch_hold = 1;
+  cfg.droop.ramp_dwell = 2;
+
+  lm::fast_model fast;
+  fast.reset(size);
+  lm::port_in in(size);
+  const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
+  const std::vector<bool> clear(4, false);
+  const std::vector<int> valid(1, 1);
+  std::vector<int> hold(1, 0);
+  in.sns_code.assign(4, 210);
+  int timeouts = 0, full = 0;
+  auto step = [&]() {
+    fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, hold);
+    timeouts += fast.agb_timeout_q[0];
+    full += fast.throttle_q[0] == 2;
+  };
+  auto run = [&](int cycles) {
+    for (int i = 0; i < cycles; i++) step();
+  };
+  run(40);
+  expect("Vnet: baseline of sensor 0", 90 * 256, fast.snsif.baseline[0]);
+  expect("Vnet: quiet code raises nothing", 0, fast.throttle_q[0]);
+
+  // One sensor held 1 code inside its level-1 assert for 30 cycles: level 1
+  // throttles its core for the W cycles of the window and one dwell, then
+  // the mask releases it although the code stays low
+  full = 0;
+  in.sns_code[0] = 206;
+  run(4);
+  expect("Vnet: level 1 asserts 3 codes below the quiet code", 2, fast.throttle_q[0]);
+  run(26);
+  expect("Vnet: throttle at level 1 for W cycles and one dwell", 6, full);
+  expect("Vnet: masked flag raises no throttle", 0, fast.throttle_q[0]);
+  expect("Vnet: one level-1 event", 1, fast.droop.l1_events[0]);
+
+  // Back at the quiet code the run ends, and the next dip is a new window.
+  // A visit in the first dip took a quarter code of it into the baseline
+  // (base_shift 4), so Tset[0] is now 206 and the dip goes to 205.
+  in.sns_code[0] = 210;
+  run(3);
+  in.sns_code[0] = 205;
+  run(4);
+  expect("Vnet: a new dip after the release asserts again", 2, fast.throttle_q[0]);
+  run(26);
+  expect("Vnet: second level-1 event", 2, fast.droop.l1_events[0]);
+
+  // The same code with level 1 on need sits far above need + margin
+  in.sns_code[0] = 210;
+  run(3);
+  cfg.snsif.l1_ref = 0;
+  run(30);
+  in.sns_code[0] = 206;
+  run(10);
+  expect("need: the code of a Vnet assert raises nothing", 0, fast.throttle_q[0]);
+  cfg.snsif.l1_ref = 1;
+  in.sns_code[0] = 210;
+  run(30);
+
+  // A held rail masks level 1 on Vnet at once, and level 2 still acts
+  hold[0] = 1;
+  run(2);
+  full = 0;
+  in.sns_code[0] = 206;
+  run(10);
+  expect("Vnet: a held rail masks level 1", 0, full);
+  in.sns_code[0] = 190;
+  run(4);
+  expect("Vnet: level 2 on a held rail", 6, fast.throttle_q[0]);
+  in.sns_code[0] = 210;
+  run(20);
+  hold[0] = 0;
+  run(2);
+
+  // The whole rail in level-1 droop on Vnet: no need-level droop for the
+  // guardband and no freeze timeout, however long it lasts
+  timeouts = 0;
+  bool need_droop = false, rail_droop = false;
+  in.sns_code.assign(4, 206);
+  for (int i = 0; i < 60; i++) {
+    step();
+    need_droop = need_droop || fast.agb_need_droop_q[0];
+    rail_droop = rail_droop || fast.rail_droop_q[0];
+  }
+  expect("Vnet: rail level-1 droop seen", 1, rail_droop);
+  expect("Vnet: level 1 is not droop at a level on need", 0, need_droop);
+  expect("Vnet: no freeze timeout from level 1 on Vnet", 0, timeouts);
+  expect("Vnet: rail droop masked after W", 0, fast.rail_droop_q[0]);
+
+  // Level 2 held on the whole rail past freeze_max: one timeout pulse
+  in.sns_code.assign(4, 190);
+  for (int i = 0; i < 60; i++) {
+    step();
+    need_droop = need_droop || fast.agb_need_droop_q[0];
+  }
+  expect("level 2 is droop at a level on need", 1, need_droop);
+  expect("one freeze timeout from level 2", 1, timeouts);
+}
 
 // WAKE SCHEDULER
 // One rail of four cores (eight requesters), capacity 20, refill 4, costs 8
@@ -508,7 +633,7 @@ void test_agb() {
   auto interval = [&](int mitigations, bool stretch_all, bool blind) {
     for (int i = 0; i < 100; i++) {
       const bool pulse = i < mitigations;
-      agb.cycle(cfg, pulse ? yes : no, stretch_all || pulse ? yes : no, no, no, yes, blind ? yes : no, no);
+      agb.cycle(cfg, pulse ? yes : no, stretch_all || pulse ? yes : no, no, no, no, yes, blind ? yes : no, no);
     }
     agb.tick(cfg, in);
   };
@@ -573,7 +698,8 @@ void test_agb() {
   auto rings = [&]() {
     for (int i = 0; i < 100; i++) {
       const bool droop = i % 10 < 4;
-      agb.cycle(cfg, i % 10 == 0 ? yes : no, droop ? yes : no, droop ? yes : no, no, yes, no, no);
+      agb.cycle(cfg, i % 10 == 0 ? yes : no, droop ? yes : no, droop ? yes : no, droop ? yes : no, no, yes, no,
+                no);
     }
     agb.tick(cfg, in);
   };
@@ -583,16 +709,35 @@ void test_agb() {
   expect("one counted burst is below the low target", 6, agb.offset[0]);
   // Droop in every cycle of a window but one
   for (int k = 0; k < 2; k++) {
-    for (int i = 0; i < 100; i++) agb.cycle(cfg, no, no, (k == 0 && i == 0) ? no : yes, no, yes, no, no);
+    for (int i = 0; i < 100; i++) {
+      const std::vector<bool>& droop = (k == 0 && i == 0) ? no : yes;
+      agb.cycle(cfg, no, no, droop, droop, no, yes, no, no);
+    }
     agb.tick(cfg, in);
   }
   expect("a window held in droop but for one cycle steps up", 8, agb.offset[0]);
   for (int i = 0; i < 6; i++) interval(0, false, false);
   expect("quiet windows step down again", 2, agb.offset[0]);
   // A freeze timeout in the first interval of a window
-  for (int i = 0; i < 100; i++) agb.cycle(cfg, no, no, i < 50 ? yes : no, i == 40 ? yes : no, yes, no, no);
+  for (int i = 0; i < 100; i++) {
+    agb.cycle(cfg, no, no, i < 50 ? yes : no, i < 50 ? yes : no, i == 40 ? yes : no, yes, no, no);
+  }
   agb.tick(cfg, in);
   expect("a freeze timeout in droop steps up at the next tick", 4, agb.offset[0]);
+
+  // Droop at a level on Vnet alone is not residency, but it still keeps the
+  // rate count disarmed. Hold-down 0, so a quiet window may step down.
+  for (int k = 0; k < 2; k++) {
+    for (int i = 0; i < 100; i++) agb.cycle(cfg, no, no, yes, no, no, yes, no, no);
+    agb.tick(cfg, in);
+  }
+  expect("a window in Vnet droop alone does not step up", 2, agb.offset[0]);
+  // Stretch starts 10 cycles apart inside Vnet droop count once
+  for (int k = 0; k < 2; k++) {
+    for (int i = 0; i < 100; i++) agb.cycle(cfg, i % 10 == 0 ? yes : no, no, yes, no, no, yes, no, no);
+    agb.tick(cfg, in);
+  }
+  expect("starts inside Vnet droop count once a window", 1, agb.stat.count[0]);
 }
 
 // APPLY CHECKS OF THE NEW UNITS
@@ -646,6 +791,130 @@ void test_checks() {
   bad.agb.low_target = 17;
   bad.agb.high_target = 16;
   expect("low above high", LM_CHECK_AGB_TARGET, regs.check_config(bad, index));
+}
+
+
+// SIGNED MARGINS AND THE LEVEL-1 CHECKS
+// The examples of the Interface document (Apply checks)
+void test_margin_checks() {
+  lm::model_size size;
+  lm::regs_model regs;
+  regs.reset(size);
+  lm::write_effect effect;
+  uint32_t index = 0;
+  expect("SNS_L1 write", 1, regs.write(LM_SNS_L1, 0xffff0003u, 0xf, effect, 100));
+  uint32_t data = 0;
+  regs.config_read(LM_SNS_L1, data);
+  expect("SNS_L1 keeps ref and window only", 0xffff0001u, data);
+  regs.write(LM_SNS_MARGIN, 0x06FF04FDu, 0xf, effect, 101);
+  lm::config cfg = regs.decode(true);
+  expect("margin_set[0] is signed", -3, cfg.snsif.margin_set[0]);
+  expect("margin_rel[0] is signed", -1, cfg.snsif.margin_rel[0]);
+  expect("margin_set[1]", 4, cfg.snsif.margin_set[1]);
+  expect("l1_ref decoded", 1, cfg.snsif.l1_ref);
+  expect("l1_window decoded", 0xffff, cfg.snsif.l1_window);
+  expect("W above 255 rejected", LM_CHECK_SNS_L1_WINDOW, regs.check_config(cfg, index));
+  cfg.snsif.l1_window = 255;
+  expect("Vnet at -3 and -1 with W 255 legal", 0, regs.check_config(cfg, index));
+
+  lm::config bad = cfg;
+  bad.snsif.margin_rel[0] = 0;
+  expect("Vnet release at 0 rejected", LM_CHECK_SNS_L1_VNET, regs.check_config(bad, index));
+  bad.snsif.margin_rel[0] = -2;
+  bad.snsif.margin_set[0] = -2;
+  expect("Vnet assert equal to release rejected", LM_CHECK_SNS_L1_VNET, regs.check_config(bad, index));
+  bad.snsif.margin_set[0] = -1;
+  bad.snsif.margin_rel[0] = -3;
+  expect("Vnet assert above release fails the release order first", LM_CHECK_SNS_MARGIN_REL,
+         regs.check_config(bad, index));
+  expect("release order index of level 1", 0, index);
+  bad = cfg;
+  bad.snsif.margin_set[0] = -100;
+  bad.snsif.margin_rel[0] = -99;
+  expect("Vnet margins below level 2 need no order", 0, regs.check_config(bad, index));
+  bad.snsif.l1_ref = 0;
+  expect("the same margins on need fail the order", LM_CHECK_SNS_MARGIN_ORDER, regs.check_config(bad, index));
+
+  bad = cfg;
+  bad.snsif.margin_set[1] = -1;
+  bad.snsif.margin_rel[1] = -1;
+  expect("level-2 assert below need", LM_CHECK_SNS_L2_MARGIN, regs.check_config(bad, index));
+  expect("level-2 assert index", 0, index);
+  bad.snsif.margin_set[1] = -2;
+  bad.snsif.margin_rel[1] = -1;
+  expect("level-2 release below need", LM_CHECK_SNS_L2_MARGIN, regs.check_config(bad, index));
+  bad.snsif.margin_set[1] = 0;
+  bad.snsif.margin_rel[1] = -1;
+  expect("level-2 release order checked first", LM_CHECK_SNS_MARGIN_REL, regs.check_config(bad, index));
+  expect("level-2 release order index", 1, index);
+  bad.snsif.margin_rel[1] = 0;
+  expect("level 2 at need legal", 0, regs.check_config(bad, index));
+
+  // Level 1 on need keeps the earlier checks
+  bad = cfg;
+  bad.snsif.l1_ref = 0;
+  bad.snsif.margin_set[0] = 8;
+  bad.snsif.margin_rel[0] = 10;
+  expect("level 1 on need at 8 and 10 legal", 0, regs.check_config(bad, index));
+  bad.snsif.margin_set[0] = 3;
+  expect("level 1 on need below level 2", LM_CHECK_SNS_MARGIN_ORDER, regs.check_config(bad, index));
+}
+
+// V-F TABLE ADOPTION IN THE REGISTER FILE
+void test_table_adoption() {
+  lm::model_size size;
+  lm::regs_model regs;
+  regs.reset(size);
+  lm::write_effect effect;
+  uint32_t data = 0;
+  const uint32_t raised = (122u << 8) | 8u;
+  expect("reset: no rail pending", 0, regs.table_pending[1]);
+  expect("table write accepted", 1, regs.write(LM_VF_TABLE(1, 0), raised, 0xf, effect, 10));
+  expect("table write makes the rail dirty", 1, regs.table_dirty[1]);
+  expect("other rails stay clean", 0, regs.table_dirty[0]);
+  regs.config_read(LM_ACTIVE(LM_VF_TABLE(1, 0)), data);
+  expect("active copy untouched by the write", LM_VF_TABLE_RESET(0), data);
+
+  // A rejected apply leaves the flags
+  regs.write(LM_INTERVAL, 100, 0xf, effect, 11);
+  expect("illegal apply rejected", 0, regs.apply());
+  expect("rejected apply keeps the rail dirty", 1, regs.table_dirty[1]);
+  expect("rejected apply makes nothing pending", 0, regs.table_pending[1]);
+
+  // A passing apply makes the dirty rail pending and applies the rest
+  regs.write(LM_INTERVAL, 600, 0xf, effect, 12);
+  expect("legal apply taken", 1, regs.apply());
+  expect("dirty rail pending after the apply", 1, regs.table_pending[1]);
+  expect("dirty flag cleared", 0, regs.table_dirty[1]);
+  expect("interval applied", 600, regs.active.ctrl.interval_cycles);
+  regs.config_read(LM_ACTIVE(LM_VF_TABLE(1, 0)), data);
+  expect("active table is still the one in use", LM_VF_TABLE_RESET(0), data);
+  expect("active record keeps the table in use", 120, regs.active.vfseq.vf_vcode[1][0]);
+
+  // The shadow words of a pending rail are locked, the other rails are not
+  expect("write to a pending rail's table refused", 0,
+         regs.write(LM_VF_TABLE(1, 5), 0, 0xf, effect, 13, true));
+  regs.config_read(LM_VF_TABLE(1, 5), data);
+  expect("refused write changes nothing", LM_VF_TABLE_RESET(5), data);
+  expect("refused write is not a shadow write", 12, regs.last_config_write);
+  expect("write to another rail's table accepted", 1, regs.write(LM_VF_TABLE(2, 0), raised, 0xf, effect, 14));
+  expect("a second apply leaves the pending rail pending", 1, regs.apply());
+  expect("the other rail becomes pending", 1, regs.table_pending[2]);
+
+  // Adoption copies the rail's shadow words and ends the pending state
+  regs.adopt(1);
+  expect("adoption clears pending", 0, regs.table_pending[1]);
+  regs.config_read(LM_ACTIVE(LM_VF_TABLE(1, 0)), data);
+  expect("active read-back shows the adopted table", raised, data);
+  expect("active record takes the adopted table", 122, regs.active.vfseq.vf_vcode[1][0]);
+  expect("rail 2 still pending", 1, regs.table_pending[2]);
+  expect("write after the adoption accepted", 1, regs.write(LM_VF_TABLE(1, 5), 0x9999, 0xf, effect, 20));
+  regs.adopt(1);
+  regs.config_read(LM_ACTIVE(LM_VF_TABLE(1, 5)), data);
+  expect("an adopt of a rail that is not pending copies nothing", LM_VF_TABLE_RESET(5), data);
+  expect("the dirty rail stays dirty", 1, regs.table_dirty[1]);
+  expect("table_rail of an active address", -1, regs.table_rail(LM_ACTIVE(LM_VF_TABLE(1, 0))));
+  expect("table_rail of the last word", size.rails - 1, regs.table_rail(LM_VF_TABLE(size.rails - 1, 31)));
 }
 
 }  // namespace
@@ -851,9 +1120,12 @@ int main() {
   test_current_loop();
   test_therm();
   test_fast();
+  test_fast_vnet();
   test_didt();
   test_agb();
   test_checks();
+  test_margin_checks();
+  test_table_adoption();
   test_safe();
   if (failures == 0 && checks > 0) {
     std::printf("PASS model_unit: %d checks\n", checks);

@@ -101,6 +101,29 @@ droop (a wait for the droop end does not allow adoption), and takes the new
 table for certain from the 33rd cycle. ``table_pending`` is not predicted in
 between.
 
+The register file model keeps the dirty and pending flags of each rail as
+the Interface document gives them under V-F table adoption. An apply makes a
+dirty rail pending and leaves its active words alone, and the model copies
+the rail's shadow words into the active copy when the sequencer model takes
+the new table, at bring-up or at the adoption. From the first cycle in which
+adoption is allowed until then, the active read-back of that rail's table is
+not predicted. A write to one of its shadow words in that span shows which
+side of the adoption its first access cycle was on. A write that completes
+without PSLVERR places the adoption before it, and the model takes the new
+table in that cycle.
+
+The fast path model places level 1 on need or on Vnet as ``SNS_L1`` gives
+it. A level-1 threshold on Vnet comes from the visit's own ``KV`` and is
+exact, so the run of each sensor below its level-1 release and the mask of
+the transient window are decided whenever the sensor's state and baseline
+are. The rail hold is formed from the sequencer's fault flag, open request
+and requested code, the modelled voltage and the stale flag of the meter's
+published record. Around a regulator edge, where the model does not place
+the status to the cycle, the hold is undecided, and with it the freeze and
+the level-1 masks of that rail. The guardband model counts residency from
+droop at a level on need only and re-arms the rate count from droop at
+either level.
+
 The interrupt edges of the sensor ``bad`` and ``blind`` flags, like that of
 the di/dt violation flag, are taken from the flags as ``lm_regs`` sees them
 in the cycle, not from the model's value for the next cycle.
@@ -447,12 +470,15 @@ Tests
        late under a strict invariant on the table in use, and a reset with
        faults active followed by an access in the first cycle after it
    * - model comparison
-     - ``model_*`` (12 tests)
+     - ``model_*`` (14 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,
-       log order, collisions and undecided causes among them), the k+3
+       log order, collisions and undecided causes among them, the level-1
+       checks, the transient window and the table flags), the k+3
        pipeline latency, random
-       configurations, random fast-path stimulus, random register traffic,
-       late acknowledges
+       configurations, random fast-path stimulus with level 1 on need and on
+       Vnet (sags around the window, rails held by stale telemetry and a late
+       regulator), random register traffic, late acknowledges, V-F tables
+       committed while the sequencer runs
    * - target runs
      - ``target_latency``, ``target_capping``, ``target_limits``,
        ``target_windup``, ``target_metering``

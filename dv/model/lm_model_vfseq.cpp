@@ -206,6 +206,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
                         const std::vector<bool>& force, const std::vector<int32_t>& agb_offset,
                         uint32_t count, checker& check) {
   const int per_rail = size_.cores_per_rail();
+  adopted.assign(size_.rails, false);
   vr_timeout_ = cfg.vfseq.vr_timeout;
   clk_timeout_ = cfg.vfseq.clk_timeout;
 
@@ -239,11 +240,13 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
   }
 
   // Bring-up starts when the wait is over and the unit is enabled
+  // and each rail adopts its new table without conditions
   if (!loaded_ && !waiting && started_ && enabled) {
     loaded_ = true;
     table_ = cfg.vfseq;
     offset_ = in.fuse_vf_offset;
     for (int r = 0; r < size_.rails; r++) {
+      adopt(r, in);
       rail_[r].bringup = 1;
       vm_[r] = int64_t(cfg.vfseq.boot_vcode) << 16;
     }
@@ -539,7 +542,6 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
   stat.boot_done = booted;
   boot_done_known = !(boot_at_ >= 0 && int64_t(cycles_) - boot_at_ < kReadyWindow);
 
-  adopted.assign(size_.rails, false);
   adopt_tables(cfg, in);
 
   // Safe voltage and status seen from the ports
@@ -782,7 +784,8 @@ void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
 // The sequencer's new table: the shadow words of a rail that lm_regs holds
 // pending, else the active copy with the current fused offset
 const vfseq_cfg& vfseq_model::committed(int rail) const {
-  return regs_pending_ && (*regs_pending_)[rail] ? *shadow_table_ : *active_table_;
+  if (!active_table_) return table_;
+  return (*regs_pending_)[rail] ? *shadow_table_ : *active_table_;
 }
 
 bool vfseq_model::pending(int rail, const port_in& in) const {

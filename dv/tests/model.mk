@@ -30,7 +30,8 @@ $(foreach s,$(TOP_SIZES),$(eval $(call model_tb_rule,$(s))))
 model_run = $(BUILD)/model/$(1)/model_tb +verilator+rand+reset+2 +verilator+seed+$(3) \
   --seed $(3) --test $(2)
 
-MODEL_TOP_TESTS := model_pipeline model_randcfg model_fastrand model_regrand model_faults
+MODEL_TOP_TESTS := model_pipeline model_randcfg model_fastrand model_regrand model_faults model_fastvnet \
+  model_tables
 
 TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_randcfg_min \
   model_randcfg_max model_fastrand_min model_fastrand_max

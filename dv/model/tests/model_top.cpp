@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "lm_model_impl.h"
 #include "lm_regs.h"
 #include "model_bench.h"
 
@@ -331,6 +332,9 @@ int test_fastrand(model_bench& bench, const options& opt) {
   }
   drive_telemetry(bench, rng);
   bench.write(LM_DROOP_CTRL, (3u << 16) | (4u << 8) | (6u << 4) | 2u);
+  // Level 1 on need, assert 8 and release 10 codes above it
+  bench.write(LM_SNS_MARGIN, 0x060A0408u);
+  if (LM_SNS_L1_RESET & LM_SNS_L1_REF_MASK) bench.write(LM_SNS_L1, LM_SNS_L1_RESET & ~LM_SNS_L1_REF_MASK);
   bench.write(LM_CTRL, ctrl_bits(false, false, false, false, false, false, true));
   commit(bench);
   bench.h().check(wait_boot(bench), "bring-up finished");
@@ -401,6 +405,171 @@ int test_fastrand(model_bench& bench, const options& opt) {
     if (!bench.model_ok()) break;
   }
   return bench.finish("model_fastrand");
+}
+
+// Level 1 on Vnet: sags of every length around the transient window, the
+// window and the reference changed at ticks, and rails held by missing
+// telemetry and by a regulator request left open past its ramp
+int test_fastvnet(model_bench& bench, const options& opt) {
+  std::mt19937& rng = bench.rng();
+  bench.reset();
+  base_config(bench, rng, false);
+  bench.write(LM_SNS_CTRL, (2u << 16) | (3u << 8) | 2u);   // range_limit 2, base_shift 3, vote 2
+  bench.write(LM_SNS_TIME, (4u << 16) | 64u);              // warmup 4, freeze_max 64
+  const uint32_t top = (1u << kSize.sensor_w) - 1;
+  bench.write(LM_SNS_RANGE, ((top - 2) << 16) | 2u);
+  bench.write(LM_SNS_STUCK, 400);
+  // K = 0.25: level 1 at 3 codes and release 1 code below the quiet code,
+  // level 2 at need + 4 and release at need + 6
+  bench.write(LM_SNS_MARGIN, (6u << 24) | (0xfcu << 16) | (4u << 8) | 0xf4u);
+  bench.write(LM_SNS_L1, (32u << LM_SNS_L1_WINDOW_SHIFT) | 1u);
+  for (int r = 0; r < kSize.rails; r++) {
+    bench.write(LM_SNS_RAIL(r), (0x200u << 16) | 0x40u);  // IR drop of 1/8 code per A
+    bench.write(LM_VF_GUARD(r), 20);
+  }
+  drive_telemetry(bench, rng);
+  bench.write(LM_DROOP_CTRL, (3u << 16) | (4u << 8) | (6u << 4) | 2u);
+  bench.write(LM_VF_SLEW, (0x400u << 16) | 2u);             // 1/64 code per cycle
+  bench.write(LM_CTRL, ctrl_bits(false, false, true, false, false, false, true));
+  commit(bench);
+  bench.h().check(wait_boot(bench), "bring-up finished");
+
+  const int sensor_top = int(top);
+  std::vector<int> base(kSize.cores), sag_left(kSize.cores, 0), sag_depth(kSize.cores, 0);
+  for (int c = 0; c < kSize.cores; c++) base[c] = sensor_top / 2 + int(rng() % 8);
+  auto set_code = [&](int c, int value) {
+    bench.h().in().sns_lm_code[c] = uint32_t(std::clamp(value, 0, sensor_top));
+  };
+  for (int c = 0; c < kSize.cores; c++) set_code(c, base[c] + 20);
+  bench.write(LM_CTRL, ctrl_bits(true, false, true, false, false, false, true));
+  commit(bench);
+  for (int i = 0; i < 4; i++) bench.step_to_tick();
+  for (int w = 0; w < kWords; w++) bench.write(LM_SNS_BAD_CLR(w), 0xffffffffu);
+
+  const uint32_t intervals = opt.intervals ? opt.intervals : 48;
+  std::uniform_int_distribution<int> noise(-1, 1);
+  for (uint32_t i = 0; i < intervals; i++) {
+    // Window and reference changes, applied at the next tick
+    if (i == intervals / 4) {
+      bench.write(LM_SNS_L1, (8u << LM_SNS_L1_WINDOW_SHIFT) | 1u);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == intervals / 3) {
+      bench.write(LM_SNS_L1, (255u << LM_SNS_L1_WINDOW_SHIFT) | 1u);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == intervals / 2) {
+      bench.write(LM_SNS_MARGIN, (6u << 24) | (40u << 16) | (4u << 8) | 32u);
+      bench.write(LM_SNS_L1, 8u << LM_SNS_L1_WINDOW_SHIFT);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == intervals / 2 + 3) {
+      bench.write(LM_SNS_MARGIN, (6u << 24) | (0xfcu << 16) | (4u << 8) | 0xf4u);
+      bench.write(LM_SNS_L1, (32u << LM_SNS_L1_WINDOW_SHIFT) | 1u);
+      bench.write(LM_COMMIT, 1);
+    }
+
+    // Telemetry missing for five intervals makes every rail stale
+    bench.tel_enable = !(i >= intervals / 5 && i < intervals / 5 + 5);
+    if (i % 3 == 0) drive_telemetry(bench, rng);
+
+    // A guardband step on rail 1 acknowledged long after its ramp
+    if (i == 2 * intervals / 3 || i == 2 * intervals / 3 + 4) {
+      bench.vr_fixed[1] = 1500;
+      bench.write(LM_VF_GUARD(1), i == 2 * intervals / 3 ? 24 : 20);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == 2 * intervals / 3 + 8) bench.vr_fixed[1] = -1;
+
+    for (int n = 0; n < 520; n++) {
+      for (int c = 0; c < kSize.cores; c++) {
+        if (sag_left[c] > 0) {
+          sag_left[c]--;
+          set_code(c, base[c] + 20 - sag_depth[c] + noise(rng));
+        } else {
+          set_code(c, base[c] + 20 + noise(rng));
+        }
+      }
+      const uint32_t event = rng() % 64;
+      if (event == 0) {
+        // A single-cycle dip of one sensor
+        const int c = int(rng() % kSize.cores);
+        set_code(c, base[c] + 20 - int(rng() % 30));
+      } else if (event == 1 || event == 2) {
+        // A sag of one sensor or a whole rail, shorter or longer than W
+        const bool rail = event == 2;
+        const int first = int(rng() % kSize.cores);
+        const int r = first / kSize.cores_per_rail();
+        const int depth = 2 + int(rng() % 5);
+        const int length = rng() % 2 ? 2 + int(rng() % 40) : 40 + int(rng() % 300);
+        for (int c = rail ? r * kSize.cores_per_rail() : first;
+             c < (rail ? (r + 1) * kSize.cores_per_rail() : first + 1); c++) {
+          sag_left[c] = length;
+          sag_depth[c] = depth;
+        }
+      }
+      bench.step();
+    }
+    read_published(bench, i);
+    if (i % 8 == 7) {
+      for (int w = 0; w < kWords; w++) bench.write(LM_SNS_BAD_CLR(w), 0xffffffffu);
+    }
+    if (i % 4 == 3) {
+      std::printf("interval %u: level-1 events %u, level-2 events %u on rail 0\n", i,
+                  bench.ref().droop().l1_events[0], bench.ref().droop().l2_events[0]);
+    }
+    if (!bench.model_ok()) break;
+  }
+  return bench.finish("model_fastvnet");
+}
+
+// V-F tables committed while the sequencer runs: shadow writes to pending
+// rails, commits at random times, adoption and the active read-back
+int test_tables(model_bench& bench, const options& opt) {
+  std::mt19937& rng = bench.rng();
+  bench.reset();
+  base_config(bench, rng, false);
+  drive_telemetry(bench, rng);
+  drive_therm(bench, rng, 400);
+  drive_activity(bench, rng, 800);
+
+  // A table written before the sequencer runs is adopted at bring-up
+  for (int p = 0; p < 32; p++) bench.write(LM_VF_TABLE(0, p), ((121u + 3 * p) << 8) | (8u + 7 * p));
+  bench.write(LM_CTRL, ctrl_bits(false, true, true, false, true, true, true));
+  commit(bench);
+  bench.h().check(wait_boot(bench), "bring-up finished");
+  bench.h().check(bench.read(LM_ACTIVE(LM_VF_TABLE(0, 0))) == ((121u << 8) | 8u),
+                  "the table committed before bring-up is in use");
+
+  const uint32_t intervals = opt.intervals ? opt.intervals : 60;
+  int refused = 0, accepted = 0;
+  for (uint32_t i = 0; i < intervals; i++) {
+    if (i % 4 == 0) drive_activity(bench, rng, std::uniform_int_distribution<uint32_t>(16, 8000)(rng));
+    // Write a shifted table into one rail, some of the words while an
+    // earlier table of that rail may still be pending
+    const int r = int(rng() % kSize.rails);
+    const uint32_t lift = rng() % 8;
+    const uint32_t ratio_cut = rng() % 4 == 0 ? 10 : 0;
+    for (int p = 0; p < 32; p++) {
+      const uint32_t ratio = std::max<int>(8 + 7 * p - int(ratio_cut), 1);
+      const uint32_t code = 120 + 3 * p + lift;
+      if (bench.write(LM_VF_TABLE(r, p), (code << 8) | ratio)) accepted++;
+      else refused++;
+      if (rng() % 8 == 0) bench.step(rng() % 64);
+    }
+    if (rng() % 3) bench.write(LM_COMMIT, 1);
+    for (int q = 0; q < kSize.rails; q++) {
+      bench.read(LM_ACTIVE(LM_VF_TABLE(q, int(rng() % 32))));
+      bench.read(LM_RAIL_FLAGS(q));
+    }
+    read_published(bench, i);
+    bench.step_to_tick();
+    if (!bench.model_ok()) break;
+  }
+  std::printf("table writes: %d accepted, %d refused on a pending rail\n", accepted, refused);
+  bench.h().check(refused > 0, "some table writes met a pending rail");
+  bench.h().check(accepted > 0, "some table writes were taken");
+  return bench.finish("model_tables");
 }
 
 // Late acknowledges: a regulator and a clock generator answer after their
@@ -535,6 +704,8 @@ int main(int argc, char** argv) {
   if (opt.test == "fastrand") return test_fastrand(bench, opt);
   if (opt.test == "regrand") return test_regrand(bench, opt);
   if (opt.test == "faults") return test_faults(bench, opt);
+  if (opt.test == "fastvnet") return test_fastvnet(bench, opt);
+  if (opt.test == "tables") return test_tables(bench, opt);
   std::printf("FAIL unknown test '%s'\n", opt.test.c_str());
   return 1;
 }

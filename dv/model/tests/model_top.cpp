@@ -608,7 +608,7 @@ int test_regrand(model_bench& bench, const options& opt) {
   std::mt19937& rng = bench.rng();
   bench.reset();
   std::vector<uint32_t> addrs = {LM_INTERVAL, LM_SNS_CTRL, LM_SNS_TIME, LM_SNS_RANGE, LM_SNS_STUCK,
-                                 LM_SNS_MARGIN, LM_DROOP_CTRL, LM_THERM_CTRL, LM_THERM_WARN,
+                                 LM_SNS_MARGIN, LM_SNS_L1, LM_DROOP_CTRL, LM_THERM_CTRL, LM_THERM_WARN,
                                  LM_THERM_HIGH, LM_THERM_CRIT, LM_THERM_RANGE, LM_PM_CTRL,
                                  LM_LIM_SUST_LIMIT, LM_LIM_BURST_LIMIT, LM_LIM_SHIFT, LM_LIM_SUST_GAIN,
                                  LM_LIM_TRIM_KI, LM_LIM_TRIM_RANGE, LM_LIM_PKG, LM_VF_VRANGE, LM_VF_SLEW,
@@ -638,7 +638,8 @@ int test_regrand(model_bench& bench, const options& opt) {
   // makes the shadow set legal again, so some applies are taken.
   auto repair = [&]() {
     const uint32_t fixed[][2] = {{LM_INTERVAL, LM_INTERVAL_RESET},     {LM_SNS_CTRL, LM_SNS_CTRL_RESET},
-                                 {LM_SNS_MARGIN, LM_SNS_MARGIN_RESET}, {LM_DROOP_CTRL, LM_DROOP_CTRL_RESET},
+                                 {LM_SNS_MARGIN, LM_SNS_MARGIN_RESET}, {LM_SNS_L1, LM_SNS_L1_RESET},
+                                 {LM_DROOP_CTRL, LM_DROOP_CTRL_RESET},
                                  {LM_THERM_WARN, LM_THERM_WARN_RESET}, {LM_THERM_HIGH, LM_THERM_HIGH_RESET},
                                  {LM_THERM_CRIT, LM_THERM_CRIT_RESET}, {LM_THERM_RANGE, LM_THERM_RANGE_RESET},
                                  {LM_LIM_SHIFT, LM_LIM_SHIFT_RESET},   {LM_VF_VRANGE, LM_VF_VRANGE_RESET},

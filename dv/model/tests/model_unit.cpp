@@ -459,8 +459,18 @@ void test_fast_vnet() {
   expect("Vnet: level 2 on a held rail", 6, fast.throttle_q[0]);
   in.sns_code[0] = 210;
   run(20);
+
+  // A held rail is frozen: two visits of sensor 3 at code 200 leave its
+  // baseline, and the first visit after the hold moves it
+  const int32_t before = fast.snsif.baseline[3];
+  in.sns_code[3] = 200;
+  run(60);
+  expect("Vnet: a held rail keeps its baselines", before, fast.snsif.baseline[3]);
   hold[0] = 0;
-  run(2);
+  run(30);
+  expect("Vnet: tracking resumes after the hold", 1, fast.snsif.baseline[3] < before);
+  in.sns_code[3] = 210;
+  run(200);
 
   // The whole rail in level-1 droop on Vnet: no need-level droop for the
   // guardband and no freeze timeout, however long it lasts

@@ -289,11 +289,7 @@ uint32_t regs_model::check_config(const config& cfg, uint32_t& index) const {
 
 
   // Level 2 never below need, level 1 on Vnet below the quiet code
-  if (cfg.snsif.margin_set[1] < 0) return LM_CHECK_SNS_L2_MARGIN;
-  if (cfg.snsif.margin_rel[1] < 0) {
-    index = 1;
-    return LM_CHECK_SNS_L2_MARGIN;
-  }
+  if (cfg.snsif.margin_set[1] < 0 || cfg.snsif.margin_rel[1] < 0) return LM_CHECK_SNS_L2_MARGIN;
   if (!l1_on_need && !(cfg.snsif.margin_set[0] < cfg.snsif.margin_rel[0] && cfg.snsif.margin_rel[0] < 0)) {
     return LM_CHECK_SNS_L1_VNET;
   }

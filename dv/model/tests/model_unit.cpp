@@ -853,6 +853,7 @@ void test_margin_checks() {
   bad.snsif.margin_set[1] = -2;
   bad.snsif.margin_rel[1] = -1;
   expect("level-2 release below need", LM_CHECK_SNS_L2_MARGIN, regs.check_config(bad, index));
+  expect("level-2 margin check has no index", 0, index);
   bad.snsif.margin_set[1] = 0;
   bad.snsif.margin_rel[1] = -1;
   expect("level-2 release order checked first", LM_CHECK_SNS_MARGIN_REL, regs.check_config(bad, index));

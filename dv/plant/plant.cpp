@@ -120,6 +120,7 @@ void Plant::init(const std::vector<uint32_t>& vcode,
     RailState& rail = rails_[r];
     rail.code_acked = vcode[r];
     rail.code_target = vcode[r];
+    rail.code_requested = vcode[r];
     rail.v_reg = vcode[r] * kMvPerCode * 1e-3;
     rail.v_die = rail.v_reg;
     rail.v_min_cycle = rail.v_die;
@@ -259,18 +260,19 @@ void Plant::run_agents(const TopOutputs& out) {
     if (!rail.busy && req && fresh && !block_reset) {
       rail.busy = true;
       rail.arrived = false;
-      rail.code_target = out.lm_vr_code[r];
+      rail.code_requested = out.lm_vr_code[r];
+      if (rail.agent != VrAgent::kDead) rail.code_target = out.lm_vr_code[r];
       const double slew = params_.slew_mv_per_us[out.lm_vr_slew[r] & 7];
       rail.slew_v_per_ns = slew * 1e-6;
       rail.ack_wait = params_.vr_ack_delay +
                       (rail.agent == VrAgent::kLateAck ? rail.late_cycles : 0);
       ++rail.requests;
     } else if (rail.busy && req && !block_reset) {
-      if (out.lm_vr_code[r] != rail.code_target) ++protocol_errors_;
+      if (out.lm_vr_code[r] != rail.code_requested) ++protocol_errors_;
     }
 
     // A transfer cut off by a block reset still completes and acknowledges.
-    if (rail.busy && rail.arrived && rail.agent != VrAgent::kNeverAck) {
+    if (rail.busy && rail.arrived && rail.agent != VrAgent::kNeverAck && rail.agent != VrAgent::kDead) {
       if (rail.ack_wait > 0) {
         --rail.ack_wait;
       } else {
@@ -371,8 +373,8 @@ void Plant::run_physics(const TopOutputs& out) {
     CoreState& core = cores_[c];
     const unsigned r = rail_of_core(c);
     const double v = rails_[r].v_die;
-    const bool stretch = (have_outputs && out.lm_core_stretch[c] != 0) || bench_stretch_[c];
-    const unsigned throttle = have_outputs ? out.lm_core_throttle[c] : 0;
+    const bool stretch = (have_outputs && out.lm_core_stretch[c] != 0) || bench_core_[c].stretch;
+    const unsigned throttle = std::max(have_outputs ? out.lm_core_throttle[c] : 0u, bench_core_[c].throttle);
 
     // A stretched cycle runs at half the core frequency, and each throttle
     // level removes an eighth of the issue activity.
@@ -457,8 +459,8 @@ void Plant::run_physics(const TopOutputs& out) {
   if (have_outputs) {
     bool any = false;
     for (unsigned c = 0; c < kNumCores; ++c) {
-      if (out.lm_core_throttle[c] != 0) ++rail_throttle_cycles_[rail_of_core(c)];
-      if (out.lm_core_stretch[c] || bench_stretch_[c]) {
+      if (out.lm_core_throttle[c] != 0 || bench_core_[c].throttle != 0) ++rail_throttle_cycles_[rail_of_core(c)];
+      if (out.lm_core_stretch[c] || bench_core_[c].stretch) {
         ++stretch_cycles_;
         ++rail_stretch_cycles_[rail_of_core(c)];
         continue;
@@ -508,18 +510,50 @@ void Plant::run_sensors() {
     }
     sensor_code_[c] = static_cast<uint32_t>(clamp_int(value, 0, full));
 
-    // Bench stretch of the cycle in which the block registers this code
-    const uint32_t code_now = sensor_code_[c];
-    if (bench_set_[c] == 0) {
-      bench_stretch_[c] = false;
-      bench_left_[c] = 0;
-    } else if (!bench_stretch_[c]) {
-      bench_stretch_[c] = code_now < bench_set_[c];
-      bench_left_[c] = bench_stretch_[c] ? std::max(1u, bench_hold_[c]) - 1 : 0;
-    } else {
-      bench_stretch_[c] = code_now < bench_release_[c] || bench_left_[c] != 0;
-      bench_left_[c] = bench_left_[c] ? bench_left_[c] - 1 : 0;
-    }
+    run_bench(c, sensor_code_[c]);
+  }
+}
+
+// BENCH RESPONSE
+// Runs on the code of the cycle in which the block registers it, so the
+// response has no latency at all.
+void Plant::run_bench(unsigned core, uint32_t code) {
+  BenchCore& bench = bench_core_[core];
+  const BenchLevels& levels = bench_levels_[core];
+  const BenchResponse& response = bench_response_;
+  if (levels.set[0] == 0 && levels.set[1] == 0) {
+    bench = BenchCore{};
+    return;
+  }
+
+  const bool masked = response.level1_window && bench.run >= response.window;
+  bench.run = code < levels.release[0] ? std::min(bench.run + 1, 255u) : 0;
+  bool rise = false;
+  for (unsigned l = 0; l < 2; ++l) {
+    const bool off = levels.set[l] == 0 || (l == 0 && masked);
+    const bool level = !off && (code < levels.set[l] || (bench.level[l] && code < levels.release[l]));
+    rise |= level && !bench.level[l];
+    bench.level[l] = level;
+  }
+  const bool* active = bench.level;
+
+  if (!bench.stretch) {
+    bench.stretch = active[1];
+    bench.left = active[1] ? std::max(1u, response.stretch_hold) - 1 : 0;
+  } else {
+    bench.stretch = active[1] || bench.left != 0;
+    bench.left = bench.left ? bench.left - 1 : 0;
+  }
+
+  const unsigned target = std::max(active[0] ? response.throttle[0] : 0u, active[1] ? response.throttle[1] : 0u);
+  if (target >= bench.throttle || rise) {
+    bench.throttle = std::max(target, bench.throttle);
+    bench.dwell = 0;
+  } else if (bench.dwell + 1 >= response.ramp_dwell) {
+    --bench.throttle;
+    bench.dwell = 0;
+  } else {
+    ++bench.dwell;
   }
 }
 

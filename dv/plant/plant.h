@@ -127,7 +127,8 @@ enum class SensorFault {
   kForced,      // a test drives the code directly
 };
 
-enum class VrAgent { kNormal, kNeverAck, kLateAck };
+// A dead regulator takes a request and then neither moves nor acknowledges.
+enum class VrAgent { kNormal, kNeverAck, kLateAck, kDead };
 enum class ClkAgent { kNormal, kNeverAck };
 
 // PER-INTERVAL RECORD
@@ -216,18 +217,38 @@ class Plant {
   // Code the sensor would read at a given die voltage, without noise.
   double sensor_code_at(unsigned core, double vdie_mv) const;
 
-  // BENCH STRETCH
+  // BENCH RESPONSE
   // A bound on the droop response for the guardband runs, never part of the
-  // product. A core stretches from the cycle its sensor code is registered
-  // in the block when the code is below its set threshold, and holds while
-  // the code is below its release threshold and for at least the hold time,
-  // with no vote and no pipeline. A threshold of 0 turns a core's bench
-  // stretch off.
-  void set_bench_stretch(unsigned core, uint32_t set, uint32_t release, unsigned hold) {
-    bench_set_[core] = set;
-    bench_release_[core] = release;
-    bench_hold_[core] = hold;
+  // product. Each core applies both droop levels from the cycle its sensor
+  // code is registered in the block, with no vote and no pipeline. A level
+  // sets when the code is below its set threshold and holds while it is below
+  // its release threshold. Level 2 stretches for at least the hold time, and
+  // the throttle jumps to the larger level's setting and steps down one level
+  // per dwell once both clear. With the level-1 window on, level 1 is masked
+  // once the code has been below its release for the window's cycles, until
+  // it is back at or above it. A set threshold of 0 turns that level off.
+  struct BenchLevels {
+    uint32_t set[2] = {0, 0};
+    uint32_t release[2] = {0, 0};
+  };
+  struct BenchResponse {
+    unsigned stretch_hold = 1;
+    unsigned throttle[2] = {0, 0};
+    unsigned ramp_dwell = 0;
+    bool level1_window = false;
+    unsigned window = 0;
+  };
+  void set_bench_response(const BenchResponse& response) { bench_response_ = response; }
+  void set_bench_levels(unsigned core, const BenchLevels& levels) { bench_levels_[core] = levels; }
+  void set_bench_level1(unsigned core, uint32_t set, uint32_t release) {
+    bench_levels_[core].set[0] = set;
+    bench_levels_[core].release[0] = release;
   }
+  void clear_bench() {
+    std::fill(bench_levels_.begin(), bench_levels_.end(), BenchLevels{});
+  }
+  // Cycle of the workload loop the plant plays in this cycle
+  uint64_t workload_cycle() const { return cycle_ + workload_offset_; }
 
   // Timing failures
   uint64_t timing_failures() const { return timing_failures_; }
@@ -280,6 +301,7 @@ class Plant {
     double v_min_cycle = 0.9;
     uint32_t code_acked = 180;
     uint32_t code_target = 180;
+    uint32_t code_requested = 180;
     double slew_v_per_ns = 0;
     bool busy = false;
     bool arrived = false;
@@ -367,11 +389,18 @@ class Plant {
   uint64_t failure_cycles_ = 0;
   std::vector<uint64_t> rail_failures_ = std::vector<uint64_t>(kNumRails, 0);
   uint64_t protocol_errors_ = 0;
-  std::vector<uint32_t> bench_set_ = std::vector<uint32_t>(kNumCores, 0);
-  std::vector<uint32_t> bench_release_ = std::vector<uint32_t>(kNumCores, 0);
-  std::vector<unsigned> bench_hold_ = std::vector<unsigned>(kNumCores, 0);
-  std::vector<unsigned> bench_left_ = std::vector<unsigned>(kNumCores, 0);
-  std::vector<bool> bench_stretch_ = std::vector<bool>(kNumCores, false);
+  struct BenchCore {
+    bool level[2] = {false, false};
+    unsigned run = 0;  // consecutive cycles below the level-1 release
+    bool stretch = false;
+    unsigned left = 0;
+    unsigned throttle = 0;
+    unsigned dwell = 0;
+  };
+  void run_bench(unsigned core, uint32_t code);
+  BenchResponse bench_response_;
+  std::vector<BenchLevels> bench_levels_ = std::vector<BenchLevels>(kNumCores);
+  std::vector<BenchCore> bench_core_ = std::vector<BenchCore>(kNumCores);
   IntervalEnergy current_;
   std::vector<double> vmean_sum_;
   std::vector<double> vreg_sum_ = std::vector<double>(kNumRails, 0.0);

@@ -18,7 +18,14 @@ $(BUILD)/reports/guardband_%.txt: $(BUILD)/top/default/lm_top_tb
 	$(call top_run,default,guardband_$*,--full --report $@.part) > $(BUILD)/reports/guardband_$*.log 2>&1; \
 	  status=$$?; mv $@.part $@; echo "guardband $* MHz: exit $$status" >> $@; exit 0
 
-guardband: $(addprefix $(BUILD)/reports/guardband_,$(addsuffix .txt,$(GUARDBAND_MHZ)))
+# The cost of the droop response on the vector and compute workloads runs
+# beside them.
+$(BUILD)/reports/guardband_cost.txt: $(BUILD)/top/default/lm_top_tb
+	@mkdir -p $(BUILD)/reports
+	$(call top_run,default,guardband_cost,--full --report $@.part) > $(BUILD)/reports/guardband_cost.log 2>&1; \
+	  status=$$?; mv $@.part $@; echo "guardband cost: exit $$status" >> $@; exit 0
+
+guardband: $(addprefix $(BUILD)/reports/guardband_,$(addsuffix .txt,$(GUARDBAND_MHZ) cost))
 	@cat $^ > $(BUILD)/reports/guardband.txt
 	@cat $(BUILD)/reports/guardband.txt
 	@! grep -q "exit [1-9]" $(BUILD)/reports/guardband.txt

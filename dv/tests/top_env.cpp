@@ -206,8 +206,11 @@ void TopEnv::program(const TopConfig& c) {
   write(LM_SNS_TIME, (c.freeze_max & 0xFFFF) | ((c.warmup & 0xFFFF) << 16));
   write(LM_SNS_RANGE, c.range_lo | (c.range_hi << 16));
   write(LM_SNS_STUCK, c.stuck_window & 0xFFFF);
-  write(LM_SNS_MARGIN, c.margin_set[0] | (c.margin_set[1] << 8) | (c.margin_rel[0] << 16) |
-                           (c.margin_rel[1] << 24));
+  write(LM_SNS_MARGIN, (c.margin_set[0] & 0xFF) | ((c.margin_set[1] & 0xFF) << 8) |
+                           ((c.margin_rel[0] & 0xFF) << 16) | ((static_cast<uint32_t>(c.margin_rel[1]) & 0xFF) << 24));
+#ifdef LM_SNS_L1
+  write(LM_SNS_L1, (c.l1_ref & 1) | ((c.l1_window & 0xFFFF) << LM_SNS_L1_WINDOW_SHIFT));
+#endif
   for (unsigned w = 0; w < (kNumCores + 31) / 32; ++w) {
     uint32_t bits = 0;
     for (unsigned i = 0; i < 32 && 32 * w + i < kNumCores; ++i) {
@@ -404,6 +407,13 @@ bool TopEnv::wait_settled(uint64_t limit) {
     }
   }
   return ok;
+}
+
+void reset_level1(TopConfig& config) {
+  config.margin_set[0] = static_cast<int8_t>(LM_SNS_MARGIN_RESET & 0xFF);
+  config.margin_rel[0] = static_cast<int8_t>((LM_SNS_MARGIN_RESET >> 16) & 0xFF);
+  config.l1_ref = kLevel1RefReset;
+  config.l1_window = kLevel1WindowReset;
 }
 
 uint32_t TopEnv::assert_threshold(unsigned core, unsigned level) {

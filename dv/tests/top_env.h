@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "harness.h"
+#include "lm_regs.h"
 #include "lm_model.h"
 #include "model_hook.h"
 #include "plant.h"
@@ -29,6 +30,21 @@ struct TestArgs {
   bool model = false;  // compare with the reference model every cycle
 };
 
+// LEVEL-1 REFERENCE
+// The level-1 register is programmed only when the header has it, so the
+// tests build against a register map without it.
+#ifdef LM_SNS_L1
+constexpr bool kHaveLevel1Ref = true;
+constexpr uint32_t kLevel1WindowReset = (LM_SNS_L1_RESET >> 16) & 0xFFFF;
+constexpr uint32_t kLevel1RefReset = LM_SNS_L1_RESET & 1;
+#else
+constexpr bool kHaveLevel1Ref = false;
+constexpr uint32_t kLevel1WindowReset = 0;
+constexpr uint32_t kLevel1RefReset = 0;
+#endif
+constexpr uint32_t kLevel1RefNeed = 0;
+constexpr uint32_t kLevel1RefVnet = 1;
+
 // CONFIGURATION WRITTEN BY THE TESTS
 // Register fields as the tests program them, with values for a working block
 // in closed loop with the plant.
@@ -44,8 +60,12 @@ struct TopConfig {
   uint32_t range_lo = 0;
   uint32_t range_hi = 0;
   uint32_t stuck_window = 4096;
-  uint32_t margin_set[2] = {8, 4};
-  uint32_t margin_rel[2] = {10, 6};
+  // Signed voltage codes. The tests keep level 1 on need at 8 and 10 codes
+  // unless they take the reset level-1 setting with reset_level1().
+  int32_t margin_set[2] = {8, 4};
+  int32_t margin_rel[2] = {10, 6};
+  uint32_t l1_ref = 0;  // 0 need, 1 Vnet
+  uint32_t l1_window = kLevel1WindowReset;
   std::vector<uint32_t> sensor_off = std::vector<uint32_t>(kNumCores, 0);
   std::vector<uint32_t> k_gain = std::vector<uint32_t>(kNumRails, 256);
   std::vector<uint32_t> ir_gain = std::vector<uint32_t>(kNumRails, 0);
@@ -94,6 +114,9 @@ struct TopConfig {
   uint32_t vmean_spacing = 32, vmean_log2 = 4;
   uint32_t failsafe_ratio = 40, failsafe_vcode = 180, failsafe_throttle = 4;
 };
+
+// Level-1 reference, margins and window at their reset values
+void reset_level1(TopConfig& config);
 
 // CTRL bits
 enum : uint32_t {

@@ -17,13 +17,18 @@ constexpr double kTargetMv = 30.0;
 
 // Adaptive run firmware. Level 2 asserts 4 codes above need and releases at
 // 5, and lm_agb keeps its reset configuration.
-constexpr uint32_t kMarginSet = 4;
-constexpr uint32_t kMarginRelease = 5;
+constexpr int32_t kMarginSet = 4;
+constexpr int32_t kMarginRelease = 5;
 constexpr uint32_t kAgbWindow = 16;  // intervals, the reset window
-constexpr uint32_t kBenchRefresh = 16;  // intervals between bench threshold reads
 
-// Level-1 margins of an adaptive run: the reset ones, which the target is
-// measured with, or those of level 2, which is reported beside it.
+// Each resonant-droop loop starts with its burst of 128 cycles. The rail is
+// taken as quiet from 384 cycles after the burst, when the ringing is gone,
+// to the end of the loop.
+constexpr uint64_t kQuietStart = 128 + 384;
+
+// Level-1 setting of an adaptive run: the reset one, which the target is
+// measured with, or level 1 on need at the level-2 margins, which is
+// reported beside it.
 enum class Level1 { kReset, kAtLevel2 };
 
 struct RunLength {
@@ -40,28 +45,88 @@ struct Window {
   std::vector<double> lowest_mv = std::vector<double>(kNumRails, 0.0);  // die, lowest cycle
   std::vector<double> throttled = std::vector<double>(kNumRails, 0.0);  // share of core cycles
   std::vector<double> stretched = std::vector<double>(kNumRails, 0.0);  // share of core cycles
+  std::vector<uint64_t> quiet_cycles = std::vector<uint64_t>(kNumRails, 0);  // rail cycles between bursts
+  std::vector<uint64_t> quiet_active = std::vector<uint64_t>(kNumRails, 0);  // of those, with a core in a level
 };
 
-// BENCH STRETCH
-// The plant stretches each core at its own level-2 thresholds from the cycle
-// the block registers the code, as a droop response without latency would.
-// The thresholds are computed from the baselines and needs read through the
-// status registers, as the block's visits compute them.
-void arm_bench_stretch(TopEnv& env) {
+// BENCH RESPONSE
+// The plant applies both levels to each core from the cycle the block
+// registers its code, with the thresholds the block's visits compute. They
+// are computed from the baselines, needs, acknowledged codes and current
+// telemetry read through the status registers once per interval, since
+// level 1 on Vnet moves with every telemetry sample.
+uint32_t bench_threshold(int64_t baseline, int64_t scaled_reference) {
+  const int64_t sum = baseline + scaled_reference;
+  const int64_t value = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
+  return static_cast<uint32_t>(std::max<int64_t>(1, std::min<int64_t>(value, 1 << kSensorW)));
+}
+
+void arm_bench_response(TopEnv& env) {
+  Plant::BenchResponse response;
+  response.stretch_hold = env.cfg.stretch_hold;
+  response.throttle[0] = env.cfg.throttle_l1;
+  response.throttle[1] = env.cfg.throttle_l2;
+  response.ramp_dwell = env.cfg.ramp_dwell;
+  response.level1_window = env.cfg.l1_ref == kLevel1RefVnet;
+  response.window = env.cfg.l1_window;
+  env.plant->set_bench_response(response);
+
+  std::vector<int64_t> need(kNumRails), vnet(kNumRails);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    need[r] = env.read(LM_VF_RAIL_NEED(r)) & 0xFF;
+    const int64_t vmodel = 16 * static_cast<int64_t>(env.read(LM_VF_RAIL_VCODE(r)) & LM_VF_RAIL_VCODE_ACK_MASK);
+    const int64_t current = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
+    const int64_t ir = env.cfg.ir_gain[r] * current / 65536;
+    vnet[r] = std::max<int64_t>(0, vmodel - ir);
+  }
   for (unsigned c = 0; c < kNumCores; ++c) {
     const unsigned rail = rail_of_core(c);
     const int64_t baseline = static_cast<int32_t>(env.read(LM_SNS_BASELINE(c)));
-    const int64_t need = env.read(LM_VF_RAIL_NEED(rail)) & 0xFF;
     const int64_t k = env.cfg.k_gain[rail];
-    auto threshold = [&](uint32_t margin) {
-      const int64_t sum = baseline + k * (need + margin);
-      const int64_t value = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
-      return static_cast<uint32_t>(std::max<int64_t>(1, std::min<int64_t>(value, 1 << kSensorW)));
-    };
-    env.plant->set_bench_stretch(c, threshold(env.cfg.margin_set[1]), threshold(env.cfg.margin_rel[1]),
-                                 env.cfg.stretch_hold);
+    Plant::BenchLevels levels;
+    levels.set[1] = bench_threshold(baseline, k * (need[rail] + env.cfg.margin_set[1]));
+    levels.release[1] = bench_threshold(baseline, k * (need[rail] + env.cfg.margin_rel[1]));
+    if (env.cfg.l1_ref == kLevel1RefVnet) {
+      const int64_t kv = (k * vnet[rail] + 8) / 16;
+      levels.set[0] = bench_threshold(baseline, kv + k * env.cfg.margin_set[0]);
+      levels.release[0] = bench_threshold(baseline, kv + k * env.cfg.margin_rel[0]);
+    } else {
+      levels.set[0] = bench_threshold(baseline, k * (need[rail] + env.cfg.margin_set[0]));
+      levels.release[0] = bench_threshold(baseline, k * (need[rail] + env.cfg.margin_rel[0]));
+    }
+    env.plant->set_bench_levels(c, levels);
   }
 }
+
+// Rail cycles between bursts, and those in which a core of the rail is
+// stretched or throttled by the block
+class QuietWatch {
+ public:
+  QuietWatch(Harness& harness, const Plant& plant, uint64_t period) : harness_(harness), plant_(plant) {
+    id_ = harness_.add_callback(Stage::kChecker, [this, period](Harness& h) {
+      if (period == 0 || plant_.workload_cycle() % period < kQuietStart) return;
+      for (unsigned r = 0; r < kNumRails; ++r) {
+        bool active = false;
+        for (unsigned i = 0; i < kCoresPerRail; ++i) {
+          const unsigned c = r * kCoresPerRail + i;
+          active |= h.out().lm_core_stretch[c] != 0 || h.out().lm_core_throttle[c] != 0;
+        }
+        ++cycles_[r];
+        active_[r] += active;
+      }
+    });
+  }
+  ~QuietWatch() { harness_.remove_callback(id_); }
+  const std::vector<uint64_t>& cycles() const { return cycles_; }
+  const std::vector<uint64_t>& active() const { return active_; }
+
+ private:
+  Harness& harness_;
+  const Plant& plant_;
+  int id_ = -1;
+  std::vector<uint64_t> cycles_ = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<uint64_t> active_ = std::vector<uint64_t>(kNumRails, 0);
+};
 
 // Lowest die voltage of each rail since the last restart
 class LowestVoltage {
@@ -87,20 +152,22 @@ void next_interval(Harness& h) {
   h.step();
 }
 
-// Mean die voltage and timing failures per rail over whole intervals.
-Window measure(TopEnv& env, unsigned intervals, bool bench = false) {
+// Mean die voltage and timing failures per rail over whole intervals. The
+// quiet share is kept only when a workload loop is given.
+Window measure(TopEnv& env, unsigned intervals, bool bench = false, uint64_t loop = 0) {
   Window window;
   window.valid = true;
   LowestVoltage lowest(env.h, *env.plant);
   next_interval(env.h);
   lowest.restart();
+  QuietWatch quiet(env.h, *env.plant, loop);
   const std::size_t first = env.plant->intervals().size();
   const uint64_t first_cycle = env.h.cycle();
   const std::vector<uint64_t> before = env.plant->rail_failures();
   const std::vector<uint64_t> throttle_before = env.plant->rail_throttle_cycles();
   const std::vector<uint64_t> stretch_before = env.plant->rail_stretch_cycles();
   for (unsigned n = 0; n < intervals; ++n) {
-    if (bench && n % kBenchRefresh == 0) arm_bench_stretch(env);
+    if (bench) arm_bench_response(env);
     next_interval(env.h);
   }
   const auto& records = env.plant->intervals();
@@ -117,6 +184,8 @@ Window measure(TopEnv& env, unsigned intervals, bool bench = false) {
     }
     window.failures[r] = after[r] - before[r];
     window.lowest_mv[r] = lowest.lowest()[r];
+    window.quiet_cycles[r] = quiet.cycles()[r];
+    window.quiet_active[r] = quiet.active()[r];
   }
   return window;
 }
@@ -223,6 +292,9 @@ void program_droop(TopEnv& env, Level1 level1) {
   if (level1 == Level1::kAtLevel2) {
     env.cfg.margin_set[0] = kMarginSet;
     env.cfg.margin_rel[0] = kMarginRelease;
+    env.cfg.l1_ref = kLevel1RefNeed;
+  } else {
+    reset_level1(env.cfg);
   }
 }
 
@@ -232,17 +304,17 @@ struct Adaptive {
   uint64_t failures = 0;
 };
 
-Adaptive adaptive_guardband(TopEnv& env, const RunLength& length, bool bench) {
+Adaptive adaptive_guardband(TopEnv& env, const RunLength& length, bool bench, uint64_t loop = 0) {
   Harness& h = env.h;
   Adaptive result;
   h.check((env.read(LM_AGB_WINDOW) & LM_AGB_WINDOW_WINDOW_MASK) == kAgbWindow, "reset window of %u intervals",
           kAgbWindow);
   const uint64_t failures_before = env.plant->timing_failures();
-  for (unsigned n = 0; n < length.adapt; n += kBenchRefresh) {
-    if (bench) arm_bench_stretch(env);
-    h.step(std::min(kBenchRefresh, length.adapt - n) * env.cfg.interval_cycles);
+  for (unsigned n = 0; n < length.adapt; ++n) {
+    if (bench) arm_bench_response(env);
+    next_interval(h);
   }
-  result.window = measure(env, length.measure, bench);
+  result.window = measure(env, length.measure, bench, loop);
   result.failures = env.plant->timing_failures() - failures_before;
   const std::vector<uint32_t> l2 = env.droop_events(1);
   for (unsigned r = 0; r < kNumRails; ++r) {
@@ -253,7 +325,7 @@ Adaptive adaptive_guardband(TopEnv& env, const RunLength& length, bool bench) {
            r, result.offset[r], status >> LM_AGB_RAIL_COUNT_SHIFT, steps & 0xFFFF, steps >> 16,
            env.read(LM_RAIL_FLAGS(r)), l2[r]);
   }
-  h.note("%s run: %llu stretched core cycles", bench ? "bench stretch" : "adaptive",
+  h.note("%s run: %llu stretched core cycles", bench ? "bench response" : "adaptive",
          static_cast<unsigned long long>(env.plant->stretch_cycles()));
   return result;
 }
@@ -268,12 +340,12 @@ Adaptive adaptive_run(const TestArgs& args, double mhz, uint32_t ctrl, const Run
   Workload workload;
   Adaptive result;
   program_droop(env, level1);
-  if (start(env, mhz, ctrl, workload)) result = adaptive_guardband(env, length, bench);
+  if (start(env, mhz, ctrl, workload)) result = adaptive_guardband(env, length, bench, workload.period());
   pass &= report_h.check(env.h.failures() == 0, "%.0f MHz %s run: %llu failed checks", mhz,
-                         bench ? "bench stretch" : "adaptive",
+                         bench ? "bench response" : "adaptive",
                          static_cast<unsigned long long>(env.h.failures()));
   pass &= report_h.check(result.window.valid, "%.0f MHz %s run measured", mhz,
-                         bench ? "bench stretch" : "adaptive");
+                         bench ? "bench response" : "adaptive");
   return result;
 }
 
@@ -299,20 +371,23 @@ Window static_run(const TestArgs& args, double mhz, uint32_t ctrl, bool droop, c
 
 // TARGET
 // The full run also measures the two bounds of every resonance, the adaptive
-// run with the bench stretch and the static guardband with the droop
-// response on, and an adaptive run with the level-1 margins at the level-2
-// ones, which is reported and not judged.
+// run with the bench response and the static guardband with the droop
+// response on, and an adaptive run with level 1 on need at the level-2
+// margins, which is reported and not judged.
 int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
                   const RunLength& length, bool bounds, const RunLength& bound_length) {
   TopEnv report_env(args);
   Harness& h = report_env.h;
   report_env.report("Guardband on the resonant-droop workload at ratio 120, fixed against adaptive");
+  report_env.report(kHaveLevel1Ref ? "Adaptive runs keep the reset level-1 setting, level 1 on Vnet or need as reset"
+                                   : "Adaptive runs keep the reset level-1 margins, level 1 on need");
   report_env.report("Voltages are interval means of the die voltage, with the regulator output in parentheses");
   report_env.report("Lowest is the lowest die voltage of any cycle in the measurement, fixed / adaptive");
-  report_env.report("Throttled is the share of the adaptive run's core cycles with a throttle level above 0");
+  report_env.report("Throttled and stretched are shares of the adaptive run's core cycles");
+  report_env.report("Quiet is the share of rail cycles between bursts with a core stretched or throttled");
   report_env.report(
       "resonance MHz  rail  fixed codes  fixed mV        adaptive mV     saved mV       offset  adaptive failures"
-      "  lowest mV        throttled");
+      "  lowest mV        throttled  stretched  quiet");
 
   bool pass = true;
   struct Bound {
@@ -321,7 +396,8 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
     double adaptive, bench, static_saved;
     uint32_t static_codes;
     uint64_t bench_failures;
-    double adaptive_stretched, bench_stretched, static_stretched, static_throttled;
+    double adaptive_stretched, adaptive_throttled, bench_stretched, bench_throttled;
+    double static_stretched, static_throttled;
     double at_level2, at_level2_throttled;
     int at_level2_offset;
     uint64_t at_level2_failures;
@@ -337,17 +413,26 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
 
     for (unsigned r = 0; r < kNumRails; ++r) {
       const double saved = fixed.mean_mv[r] - adaptive.window.mean_mv[r];
-      char line[280];
+      const double quiet = adaptive.window.quiet_cycles[r]
+                               ? static_cast<double>(adaptive.window.quiet_active[r]) / adaptive.window.quiet_cycles[r]
+                               : 1.0;
+      char line[320];
       std::snprintf(line, sizeof(line),
                     "%13.0f  %4u  %11u  %6.1f (%6.1f) %6.1f (%6.1f) %5.1f (%5.1f)  %6d  %17llu  %5.1f / %5.1f"
-                    "  %8.1f%%",
+                    "  %8.1f%%  %8.1f%%  %4.1f%%",
                     mhz, r, guard[r], fixed.mean_mv[r], fixed.vreg_mv[r], adaptive.window.mean_mv[r],
                     adaptive.window.vreg_mv[r], saved, fixed.vreg_mv[r] - adaptive.window.vreg_mv[r],
                     adaptive.offset[r], static_cast<unsigned long long>(adaptive.failures),
-                    fixed.lowest_mv[r], adaptive.window.lowest_mv[r], 100.0 * adaptive.window.throttled[r]);
+                    fixed.lowest_mv[r], adaptive.window.lowest_mv[r], 100.0 * adaptive.window.throttled[r],
+                    100.0 * adaptive.window.stretched[r], 100.0 * quiet);
       report_env.report(line);
       pass &= h.check(saved >= kTargetMv, "%.0f MHz rail %u: adaptive %.1f mV below the fixed guardband",
                       mhz, r, saved);
+      pass &= h.check(adaptive.window.quiet_cycles[r] != 0 && adaptive.window.quiet_active[r] == 0,
+                      "%.0f MHz rail %u: quiet between bursts in %llu of %llu rail cycles", mhz, r,
+                      static_cast<unsigned long long>(adaptive.window.quiet_cycles[r] -
+                                                      adaptive.window.quiet_active[r]),
+                      static_cast<unsigned long long>(adaptive.window.quiet_cycles[r]));
     }
     pass &= h.check(adaptive.failures == 0, "%.0f MHz: no timing failure with the adaptive guardband (%llu)",
                     mhz, static_cast<unsigned long long>(adaptive.failures));
@@ -366,31 +451,42 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
       table.push_back(Bound{mhz, r, fixed.mean_mv[r] - adaptive.window.mean_mv[r],
                             fixed.mean_mv[r] - bench.window.mean_mv[r], fixed.mean_mv[r] - floor.mean_mv[r],
                             static_guard[r], bench.failures, adaptive.window.stretched[r],
-                            bench.window.stretched[r], floor.stretched[r], floor.throttled[r],
-                            fixed.mean_mv[r] - level2.window.mean_mv[r], level2.window.throttled[r],
-                            level2.offset[r], level2.failures});
+                            adaptive.window.throttled[r], bench.window.stretched[r], bench.window.throttled[r],
+                            floor.stretched[r], floor.throttled[r], fixed.mean_mv[r] - level2.window.mean_mv[r],
+                            level2.window.throttled[r], level2.offset[r], level2.failures});
     }
   }
 
   if (bounds) {
     report_env.report("");
     report_env.report("Bounds, die voltage saved against the fixed guardband in mV");
-    report_env.report("(a) adaptive run, (b) the same with the bench stretch at the sensor sample,");
+    report_env.report("(a) adaptive run, (b) the same with the bench response of both levels at the sensor sample,");
     report_env.report("(c) smallest static guardband without failures, droop response on and lm_agb off");
     report_env.report("Stretched and throttled are shares of the core cycles of each measurement");
     report_env.report(
-        "resonance MHz  rail  (a) saved  stretched  (b) saved  stretched  failures  (c) saved  codes  stretched"
-        "  throttled");
+        "resonance MHz  rail  (a) saved  stretched  throttled  (b) saved  stretched  throttled  failures"
+        "  (c) saved  codes  stretched  throttled");
     for (const Bound& b : table) {
-      char line[200];
-      std::snprintf(line, sizeof(line), "%13.0f  %4u  %9.1f  %8.1f%%  %9.1f  %8.1f%%  %8llu  %9.1f  %5u  %8.1f%%  %8.1f%%",
-                    b.mhz, b.rail, b.adaptive, 100.0 * b.adaptive_stretched, b.bench, 100.0 * b.bench_stretched,
+      char line[240];
+      std::snprintf(line, sizeof(line),
+                    "%13.0f  %4u  %9.1f  %8.1f%%  %8.1f%%  %9.1f  %8.1f%%  %8.1f%%  %8llu  %9.1f  %5u  %8.1f%%  %8.1f%%",
+                    b.mhz, b.rail, b.adaptive, 100.0 * b.adaptive_stretched, 100.0 * b.adaptive_throttled, b.bench,
+                    100.0 * b.bench_stretched, 100.0 * b.bench_throttled,
                     static_cast<unsigned long long>(b.bench_failures), b.static_saved, b.static_codes,
                     100.0 * b.static_stretched, 100.0 * b.static_throttled);
       report_env.report(line);
     }
+    for (const Bound& b : table) {
+      if (b.bench >= kTargetMv && b.bench_failures == 0 && b.adaptive < kTargetMv) {
+        char line[160];
+        std::snprintf(line, sizeof(line),
+                      "%.0f MHz rail %u: the bench response reaches the target (%.1f mV) and the product path "
+                      "does not (%.1f mV)", b.mhz, b.rail, b.bench, b.adaptive);
+        report_env.report(line);
+      }
+    }
     report_env.report("");
-    report_env.report("Adaptive run with both levels at 4 and 5 codes above need, reported only");
+    report_env.report("Adaptive run with level 1 on need and both levels at 4 and 5 codes above need, reported only");
     report_env.report("resonance MHz  rail  saved mV  offset  failures  throttled");
     for (const Bound& b : table) {
       char line[160];
@@ -402,6 +498,49 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
   }
   report_env.report(pass ? "guardband target met" : "guardband target missed");
   h.check(pass, "guardband target");
+  return report_env.finish();
+}
+
+// COST ON STEADY WORKLOADS
+// The vector and compute workloads at the reset configuration of the droop
+// response and lm_agb, at ratio 120 on the PDN at 100 MHz, with the fuses
+// of the adaptive runs. Reported, not judged.
+int guardband_cost(const TestArgs& args) {
+  TopEnv report_env(args);
+  Harness& h = report_env.h;
+  report_env.report("Cost of the droop response at the reset configuration, ratio 120, PDN at 100 MHz");
+  report_env.report("workload  rail  mean mV  offset  failures  throttled  stretched");
+  const RunLength length{20, 60, 100};
+  for (const char* name : {"vector", "compute"}) {
+    TopEnv env(args);
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      env.fuse_agb_max[r] = 0;
+      env.fuse_agb_min[r] = -static_cast<int32_t>(kGuardMax);
+      env.plant->set_resonance(r, 100.0);
+    }
+    env.cfg.margin_set[1] = static_cast<int8_t>((LM_SNS_MARGIN_RESET >> 8) & 0xFF);
+    env.cfg.margin_rel[1] = static_cast<int8_t>((LM_SNS_MARGIN_RESET >> 24) & 0xFF);
+    reset_level1(env.cfg);
+    Workload workload;
+    bool ok = h.check(env.load_workload(name, workload), "%s workload loaded", name);
+    env.cfg.request.assign(kNumCores, kRatio);
+    env.cfg.floor.assign(kNumCores, 40);
+    ok = ok && h.check(env.bring_up(kEnBlock | kEnTherm | kEnVfseq | kEnAlloc | kEnDroop | kEnAgb),
+                       "%s: bring-up", name);
+    if (!ok) continue;
+    env.plant->set_workload(&workload);
+    const Adaptive result = adaptive_guardband(env, length, false);
+    h.check(env.h.failures() == 0, "%s run: %llu failed checks", name,
+            static_cast<unsigned long long>(env.h.failures()));
+    h.check(result.window.valid, "%s run measured", name);
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      char line[160];
+      std::snprintf(line, sizeof(line), "%8s  %4u  %7.1f  %6d  %8llu  %8.1f%%  %8.1f%%", name, r,
+                    result.window.mean_mv[r], result.offset[r], static_cast<unsigned long long>(result.failures),
+                    100.0 * result.window.throttled[r], 100.0 * result.window.stretched[r]);
+      report_env.report(line);
+    }
+  }
   return report_env.finish();
 }
 
@@ -470,6 +609,7 @@ RegisterTest register_guardband_100("guardband_100", [](const TestArgs& a) { ret
 RegisterTest register_guardband_150("guardband_150", [](const TestArgs& a) { return guardband_full(a, 150); });
 RegisterTest register_guardband_ir_low("guardband_ir_low", guardband_ir_low);
 RegisterTest register_guardband_short("guardband_short", guardband_short);
+RegisterTest register_guardband_cost("guardband_cost", guardband_cost);
 RegisterTest register_bounds_50("guardband_bounds_50", [](const TestArgs& a) { return guardband_bounds(a, 50); });
 RegisterTest register_bounds_100("guardband_bounds_100", [](const TestArgs& a) { return guardband_bounds(a, 100); });
 RegisterTest register_bounds_150("guardband_bounds_150", [](const TestArgs& a) { return guardband_bounds(a, 150); });

@@ -1,0 +1,469 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <vector>
+
+#include "lm_regs.h"
+#include "top_env.h"
+#include "top_newunits.h"
+
+namespace lm {
+namespace {
+
+constexpr uint32_t kBaseCtrl = kEnBlock | kEnTherm | kEnVfseq | kEnAlloc | kEnDroop;
+constexpr double kMvPerCode = 5.0;
+
+// Extra rail current that sags a rail by the given codes through its
+// resistance
+double sag_current(const Plant& plant, unsigned rail, double codes) {
+  return codes * kMvPerCode / (plant.params().rails[rail].r_ohm * 1e3);
+}
+
+// A test of the level-1 reference fails at once on a register map without it.
+bool require_level1_ref(Harness& h) {
+  return h.check(kHaveLevel1Ref, "the register map has the level-1 reference register SNS_L1");
+}
+
+uint32_t refresh_pass() { return 6 * kNumCores + 11; }
+
+bool rail_throttled(Harness& h, unsigned rail) {
+  for (unsigned i = 0; i < kCoresPerRail; ++i) {
+    if (h.out().lm_core_throttle[rail * kCoresPerRail + i] != 0) return true;
+  }
+  return false;
+}
+
+bool rail_stretched(Harness& h, unsigned rail) {
+  for (unsigned i = 0; i < kCoresPerRail; ++i) {
+    if (h.out().lm_core_stretch[rail * kCoresPerRail + i] != 0) return true;
+  }
+  return false;
+}
+
+// Level-2 assert threshold of a sensor from its baseline and a given need,
+// as the Fast path document writes it
+int64_t level2_threshold(TopEnv& env, unsigned core, int64_t need) {
+  const int64_t baseline = static_cast<int32_t>(env.read(LM_SNS_BASELINE(core)));
+  const int64_t sum = baseline + static_cast<int64_t>(env.cfg.k_gain[rail_of_core(core)]) *
+                                     (need + env.cfg.margin_set[1]);
+  const int64_t value = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
+  return std::max<int64_t>(0, std::min<int64_t>(value, 1 << kSensorW));
+}
+
+std::vector<int64_t> level2_thresholds(TopEnv& env, const std::vector<int64_t>& need) {
+  std::vector<int64_t> thresholds(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) thresholds[c] = level2_threshold(env, c, need[rail_of_core(c)]);
+  return thresholds;
+}
+
+std::vector<int64_t> rail_needs(TopEnv& env) {
+  std::vector<int64_t> need(kNumRails);
+  for (unsigned r = 0; r < kNumRails; ++r) need[r] = env.read(LM_VF_RAIL_NEED(r)) & 0xFF;
+  return need;
+}
+
+// Steps until the rail's current telemetry status changes, so a step made
+// now holds for a whole telemetry period.
+bool wait_telemetry(TopEnv& env, unsigned rail) {
+  const uint32_t before = env.read(LM_PM_RAIL_TEL(rail)) & LM_PM_RAIL_TEL_CURR_MASK;
+  return env.h.step_until(
+      [&] { return (env.read(LM_PM_RAIL_TEL(rail)) & LM_PM_RAIL_TEL_CURR_MASK) != before; },
+      4 * env.cfg.interval_cycles);
+}
+
+// Mean sensor code of a core over some cycles
+double mean_code(TopEnv& env, unsigned core, unsigned cycles) {
+  double sum = 0;
+  for (unsigned n = 0; n < cycles; ++n) {
+    env.h.step();
+    sum += env.plant->sensor_code(core);
+  }
+  return sum / cycles;
+}
+
+// STATIC SAG INSIDE AN INTERVAL
+// Right after a telemetry sample, rail 0 takes an extra load that sags it
+// about 4.5 codes and holds it. Vnet learns the sag only from the next
+// sample. Level 1 on Vnet asserts at the onset, its flags are masked after W
+// cycles below release so the throttle ramps out with the sag still there,
+// and a deeper dip during the mask raises nothing. Once the next sample has
+// moved Vnet and a refresh pass has rewritten the thresholds, the mask is
+// gone and a new droop raises level 1 again.
+int level1_sag(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  if (!require_level1_ref(h)) return env.finish();
+  reset_level1(env.cfg);
+  env.cfg.request.assign(kNumCores, 100);
+  if (!env.bring_up(kBaseCtrl)) return env.finish();
+  h.check(env.wait_settled(400000), "settled at ratio 100");
+  h.step(8 * env.cfg.interval_cycles);
+
+  const unsigned rail = 0;
+  const uint32_t window = env.cfg.l1_window;
+  const double sag_amps = sag_current(*env.plant, rail, 4.5);
+  const uint64_t ramp_cycles = 40;
+  const uint32_t ramp_out = env.cfg.throttle_l1 * std::max(1u, env.cfg.ramp_dwell);
+  const uint64_t failures = env.plant->timing_failures();
+  const uint32_t stretch_before = env.read(LM_DROOP_STRETCH_CYCLES(rail));
+
+  h.check(!rail_throttled(h, rail), "rail %u quiet before the step", rail);
+  if (!h.check(wait_telemetry(env, rail), "telemetry sample on rail %u", rail)) return env.finish();
+  const uint32_t tel_before = env.read(LM_PM_RAIL_TEL(rail)) & LM_PM_RAIL_TEL_CURR_MASK;
+
+  // Onset
+  const uint64_t onset = h.cycle();
+  env.plant->set_rail_extra_current(rail, sag_amps, ramp_cycles * env.plant->params().cycle_ns);
+  const bool asserted = h.step_until([&] { return rail_throttled(h, rail); }, ramp_cycles + 64);
+  h.check(asserted, "level 1 asserts on rail %u within %llu cycles of the onset", rail,
+          static_cast<unsigned long long>(ramp_cycles + 64));
+  const uint64_t assert_cycle = h.cycle();
+  h.note("level 1 on rail %u %llu cycles after the onset", rail,
+         static_cast<unsigned long long>(assert_cycle - onset));
+
+  // Masked after W
+  const bool released = h.step_until([&] { return !rail_throttled(h, rail); }, window + ramp_out + 64);
+  h.check(released, "throttle of rail %u ends within W + %u + 64 cycles of the assert, with the sag held", rail,
+          ramp_out);
+  h.note("throttle of rail %u ended %llu cycles after the assert", rail,
+         static_cast<unsigned long long>(h.cycle() - assert_cycle));
+  h.check((env.read(LM_RAIL_FLAGS(rail)) & (1u << LM_RAIL_FLAGS_DROOP_RAIL_SHIFT)) == 0,
+          "no rail droop on rail %u while masked", rail);
+  const uint32_t tel_masked = env.read(LM_PM_RAIL_TEL(rail)) & LM_PM_RAIL_TEL_CURR_MASK;
+  h.check(tel_masked == tel_before, "the mask came before the next telemetry sample (0x%04x, 0x%04x)", tel_before,
+          tel_masked);
+
+  // A deeper dip on one sensor during the mask
+  const unsigned probe = rail * kCoresPerRail;
+  const int64_t level2 = level2_threshold(env, probe, env.read(LM_VF_RAIL_NEED(rail)) & 0xFF);
+  const double quiet = mean_code(env, probe, 8);
+  const uint32_t dip = static_cast<uint32_t>(std::max<int64_t>(level2 + 1, static_cast<int64_t>(quiet) - 2));
+  env.force_code(probe, dip);
+  bool raised = false;
+  for (unsigned n = 0; n < 16; ++n) {
+    h.step();
+    raised |= h.out().lm_core_throttle[probe] != 0;
+  }
+  env.release_code(probe);
+  h.check(!raised, "a dip to code %u on sensor %u during the mask raises no throttle", dip, probe);
+
+  // Next telemetry and a refresh pass
+  const bool landed = h.step_until(
+      [&] {
+        const uint32_t now = env.read(LM_PM_RAIL_TEL(rail)) & LM_PM_RAIL_TEL_CURR_MASK;
+        return now >= tel_before + static_cast<uint32_t>(0.7 * sag_amps * 32);
+      },
+      3 * env.cfg.interval_cycles);
+  h.check(landed, "telemetry of rail %u shows the extra load", rail);
+  h.step(refresh_pass() + 16);
+  h.check(!rail_throttled(h, rail), "rail %u quiet once Vnet includes the sag", rail);
+
+  // New droop on the same sensor
+  const double sagged = mean_code(env, probe, 16);
+  const int64_t level2_now = level2_threshold(env, probe, env.read(LM_VF_RAIL_NEED(rail)) & 0xFF);
+  const uint32_t droop = static_cast<uint32_t>(std::max<int64_t>(level2_now + 1, static_cast<int64_t>(sagged) - 5));
+  h.check(droop + 3 <= sagged, "new droop code %u at least 3 codes below the quiet code %.1f", droop, sagged);
+  env.force_code(probe, droop);
+  const bool again = h.step_until([&] { return h.out().lm_core_throttle[probe] != 0; }, 8);
+  env.release_code(probe);
+  h.check(again, "level 1 rises again on sensor %u on a new droop after the telemetry", probe);
+
+  env.plant->set_rail_extra_current(rail, 0.0, ramp_cycles * env.plant->params().cycle_ns);
+  h.step(2 * env.cfg.interval_cycles);
+  h.check(env.read(LM_DROOP_STRETCH_CYCLES(rail)) == stretch_before, "the sag never reached level 2 on rail %u",
+          rail);
+  h.check(env.plant->timing_failures() == failures, "no timing failure (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures() - failures));
+  return env.finish();
+}
+
+// LIGHT TO HEAVY WORKLOAD STEP
+// Every core goes from the idle to the vector workload in one cycle, at the
+// acknowledge of the regulator raise that precedes an increase from ratio
+// 100 to 110, so the increase phase opens on the sag. Level 1 is on Vnet and
+// tracking runs at the reset base_shift, whose time constant the Fast path
+// document requires to be long against the telemetry lag. The level-2
+// thresholds at the need before the step stay within one code through the
+// telemetry that follows. Each rail's first increase request comes within
+// the Sequencer document's bound, max(freeze_max, W) + 6N + 11 cycles from
+// the sag, plus 32 cycles for the increase phase to start after the droop
+// condition and 32 for the sag to fall below the level-1 release.
+int level1_workload_step(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  if (!require_level1_ref(h)) return env.finish();
+  reset_level1(env.cfg);
+  env.cfg.base_shift = (LM_SNS_CTRL_RESET & LM_SNS_CTRL_BASE_SHIFT_MASK) >> LM_SNS_CTRL_BASE_SHIFT_SHIFT;
+  env.cfg.request.assign(kNumCores, 100);
+  Workload idle, heavy;
+  if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", heavy), "workloads loaded")) {
+    return env.finish();
+  }
+  if (!env.bring_up(kBaseCtrl)) return env.finish();
+  env.plant->set_workload(&idle);
+  h.check(env.wait_settled(400000), "settled at ratio 100");
+  h.step(24 * env.cfg.interval_cycles);
+
+  const std::vector<int64_t> need = rail_needs(env);
+  const std::vector<int64_t> before = level2_thresholds(env, need);
+  const uint64_t failures = env.plant->timing_failures();
+
+  // Raise, and the step at its first acknowledge
+  std::vector<uint32_t> ratio(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) ratio[c] = env.checker->exposure(c);
+  env.set_requests(std::vector<uint32_t>(kNumCores, 110));
+  std::vector<uint64_t> ack(kNumRails, 0), increase(kNumRails, 0);
+  uint64_t step_cycle = 0;
+  const int watch = h.add_callback(Stage::kChecker, [&](Harness& hh) {
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      if (hh.in().vr_lm_ack[r] && ack[r] == 0) ack[r] = hh.cycle();
+      if (step_cycle == 0 && ack[r] != 0) {
+        step_cycle = hh.cycle();
+        env.plant->set_workload(&heavy);
+      }
+      for (unsigned i = 0; i < kCoresPerRail && increase[r] == 0; ++i) {
+        const unsigned c = r * kCoresPerRail + i;
+        if (hh.out().lm_clk_req[c] && hh.out().lm_clk_ratio[c] > ratio[c]) increase[r] = hh.cycle();
+      }
+    }
+  });
+  h.step_until(
+      [&] { return std::all_of(increase.begin(), increase.end(), [](uint64_t t) { return t != 0; }); },
+      20 * env.cfg.interval_cycles);
+  h.remove_callback(watch);
+
+  const uint64_t bound = std::max(env.cfg.freeze_max, env.cfg.l1_window) + refresh_pass() + 32 + 32;
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    const uint64_t from = std::max(step_cycle, ack[r]);
+    h.check(step_cycle != 0 && ack[r] != 0 && increase[r] != 0, "rail %u: raise acknowledged and increase seen", r);
+    if (increase[r] == 0 || step_cycle == 0) continue;
+    const uint64_t wait = increase[r] > from ? increase[r] - from : 0;
+    h.note("rail %u: increase %llu cycles after the step and its acknowledge", r,
+           static_cast<unsigned long long>(wait));
+    h.check(wait <= bound, "rail %u: increase wait %llu within %llu cycles", r,
+            static_cast<unsigned long long>(wait), static_cast<unsigned long long>(bound));
+  }
+  h.check(env.wait_settled(400000), "settled at ratio 110 on the heavy workload");
+
+  // Thresholds through the telemetry after the step
+  int64_t worst = 0;
+  unsigned worst_core = 0;
+  for (unsigned n = 0; n < 12; ++n) {
+    h.step(env.cfg.interval_cycles);
+    const std::vector<int64_t> after = level2_thresholds(env, need);
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      if (std::llabs(after[c] - before[c]) > std::llabs(worst)) {
+        worst = after[c] - before[c];
+        worst_core = c;
+      }
+    }
+  }
+  h.note("largest level-2 threshold change %lld codes on core %u", static_cast<long long>(worst), worst_core);
+  h.check(std::llabs(worst) <= 1, "level-2 thresholds within one code of their value before the step (%lld on core %u)",
+          static_cast<long long>(worst), worst_core);
+  h.check(env.plant->timing_failures() == failures, "no timing failure (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures() - failures));
+  return env.finish();
+}
+
+// LEVEL-1 APPLY CHECKS
+// Each illegal level-1 or level-2 setting is rejected whole: APPLY_STATUS
+// names the check and index, and a field written with it is not applied.
+// The legal edges are taken.
+int level1_apply_checks(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  if (!require_level1_ref(h)) return env.finish();
+#ifdef LM_SNS_L1
+  struct MarginCase {
+    int set[2];
+    int release[2];
+    uint32_t ref;
+    uint32_t window;
+    uint32_t check;
+    uint32_t index;
+  };
+  const auto margin_word = [](const MarginCase& m) {
+    return (static_cast<uint32_t>(m.set[0]) & 0xFF) | ((static_cast<uint32_t>(m.set[1]) & 0xFF) << 8) |
+           ((static_cast<uint32_t>(m.release[0]) & 0xFF) << 16) |
+           ((static_cast<uint32_t>(m.release[1]) & 0xFF) << 24);
+  };
+  env.start(env.cfg.boot_vcode, env.cfg.tables[0].ratio[0]);
+
+  // Reset values as the Interface document gives them
+  h.check(env.read(LM_SNS_MARGIN) == LM_SNS_MARGIN_RESET, "SNS_MARGIN reset 0x%08x", env.read(LM_SNS_MARGIN));
+  h.check(env.read(LM_SNS_L1) == LM_SNS_L1_RESET, "SNS_L1 reset 0x%08x", env.read(LM_SNS_L1));
+
+  const uint32_t ctrl_marker = 0x00000503;
+  const std::vector<MarginCase> cases = {
+      // Vnet, legal edge and reset
+      {{-3, 4}, {-1, 6}, 1, 32, LM_CHECK_NONE, 0},
+      {{-2, 0}, {-1, 0}, 1, 255, LM_CHECK_NONE, 0},
+      {{-128, 0}, {-127, 0}, 1, 0, LM_CHECK_NONE, 0},
+      {{-1, 4}, {-1, 6}, 1, 32, LM_CHECK_SNS_L1_VNET, 0},
+      {{-2, 4}, {-3, 6}, 1, 32, LM_CHECK_SNS_MARGIN_REL, 0},
+      {{-2, 4}, {-2, 6}, 1, 32, LM_CHECK_SNS_L1_VNET, 0},
+      {{-3, 4}, {0, 6}, 1, 32, LM_CHECK_SNS_L1_VNET, 0},
+      {{-3, 4}, {2, 6}, 1, 32, LM_CHECK_SNS_L1_VNET, 0},
+      {{0, 4}, {1, 6}, 1, 32, LM_CHECK_SNS_L1_VNET, 0},
+      {{-3, 4}, {-1, 6}, 1, 256, LM_CHECK_SNS_L1_WINDOW, 0},
+      {{-3, 4}, {-1, 6}, 1, 0xFFFF, LM_CHECK_SNS_L1_WINDOW, 0},
+      // Level 2 never below need, whatever level 1 is on
+      {{-3, -1}, {-1, 6}, 1, 32, LM_CHECK_SNS_L2_MARGIN, 0},
+      {{-3, 0}, {-1, -1}, 1, 32, LM_CHECK_SNS_MARGIN_REL, 1},
+      {{8, -1}, {10, 0}, 0, 32, LM_CHECK_SNS_L2_MARGIN, 0},
+      // Order of the levels, checked only on need, which also keeps level 1
+      // at or above need there
+      {{-3, 4}, {-1, 6}, 0, 32, LM_CHECK_SNS_MARGIN_ORDER, 0},
+      {{8, 4}, {10, 6}, 0, 32, LM_CHECK_NONE, 0},
+      {{4, 4}, {5, 5}, 0, 32, LM_CHECK_NONE, 0},
+      {{3, 4}, {10, 6}, 0, 32, LM_CHECK_SNS_MARGIN_ORDER, 0},
+      {{-3, 4}, {-1, 6}, 1, 32, LM_CHECK_NONE, 0},
+      {{-3, 6}, {-1, 8}, 1, 32, LM_CHECK_NONE, 0},
+  };
+
+  for (std::size_t i = 0; i < cases.size(); ++i) {
+    const MarginCase& m = cases[i];
+    const uint32_t l1_word = (m.ref & 1) | (m.window << LM_SNS_L1_WINDOW_SHIFT);
+    const uint32_t active_before = env.read(LM_ACTIVE(LM_SNS_MARGIN));
+    const uint32_t active_l1_before = env.read(LM_ACTIVE(LM_SNS_L1));
+    const uint32_t active_ctrl_before = env.read(LM_ACTIVE(LM_SNS_CTRL));
+    env.write(LM_SNS_MARGIN, margin_word(m));
+    env.write(LM_SNS_L1, l1_word);
+    env.write(LM_SNS_CTRL, ctrl_marker + static_cast<uint32_t>(i));
+    const uint32_t status = env.commit(m.check == LM_CHECK_NONE);
+    const uint32_t check = status & LM_APPLY_STATUS_CHECK_MASK;
+    const uint32_t index = (status & LM_APPLY_STATUS_INDEX_MASK) >> LM_APPLY_STATUS_INDEX_SHIFT;
+    const uint32_t active = env.read(LM_ACTIVE(LM_SNS_MARGIN));
+    const uint32_t active_l1 = env.read(LM_ACTIVE(LM_SNS_L1));
+    const uint32_t active_ctrl = env.read(LM_ACTIVE(LM_SNS_CTRL));
+    if (m.check == LM_CHECK_NONE) {
+      h.check(check == 0 && active == margin_word(m) && active_l1 == (l1_word & (LM_SNS_L1_REF_MASK | LM_SNS_L1_WINDOW_MASK)) &&
+                  active_ctrl == ctrl_marker + i,
+              "case %zu: margins %d/%d %d/%d on %s, W %u accepted (status 0x%08x, active 0x%08x 0x%08x)", i,
+              m.set[0], m.release[0], m.set[1], m.release[1], m.ref ? "Vnet" : "need", m.window, status, active,
+              active_l1);
+    } else {
+      h.check(check == m.check && index == m.index,
+              "case %zu: margins %d/%d %d/%d on %s, W %u rejected by check %u index %u (status 0x%08x)", i,
+              m.set[0], m.release[0], m.set[1], m.release[1], m.ref ? "Vnet" : "need", m.window, m.check, m.index,
+              status);
+      h.check(active == active_before && active_l1 == active_l1_before && active_ctrl == active_ctrl_before,
+              "case %zu: active copies unchanged after the rejection (0x%08x 0x%08x 0x%08x)", i, active, active_l1,
+              active_ctrl);
+    }
+  }
+
+  // LOCK does not cover the droop margins or SNS_L1
+  env.write(LM_LOCK, 1);
+  bool error = false;
+  error |= h.apb_write(LM_SNS_MARGIN, LM_SNS_MARGIN_RESET);
+  error |= h.apb_write(LM_SNS_L1, LM_SNS_L1_RESET);
+  h.check(!error, "SNS_MARGIN and SNS_L1 writable under LOCK");
+  h.check(env.read(LM_SNS_MARGIN) == LM_SNS_MARGIN_RESET && env.read(LM_SNS_L1) == LM_SNS_L1_RESET,
+          "shadow copies written under LOCK");
+#endif
+  return env.finish();
+}
+
+// REGULATOR AND TELEMETRY FAULTS ON A TRIMMED RAIL
+// Rail 0 runs with a guardband of 8 codes. In the first case its regulator
+// takes a raise and neither moves nor acknowledges, so Vmodel ramps to the
+// requested code while the rail stays where it was. In the second its
+// current telemetry stops, and a static extra load the IR term never sees
+// then sags it. In both, tracking holds, so the level-2 thresholds at the
+// need before the fault stay within one code, and every droop injected
+// afterwards is stretched with no timing failure.
+enum class RailFault { kDeadRegulator, kNoTelemetry };
+
+int level1_rail_fault(const TestArgs& args, RailFault fault) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  if (!require_level1_ref(h)) return env.finish();
+  reset_level1(env.cfg);
+  const unsigned rail = 0;
+  env.cfg.guardband[rail] = 8;
+  env.cfg.request.assign(kNumCores, 100);
+  Workload compute;
+  if (!h.check(env.load_workload("compute", compute), "compute workload loaded")) return env.finish();
+  if (!env.bring_up(kBaseCtrl)) return env.finish();
+  env.plant->set_workload(&compute);
+  h.check(env.wait_settled(400000), "settled at ratio 100");
+  h.step(8 * env.cfg.interval_cycles);
+
+  const std::vector<int64_t> need = rail_needs(env);
+  const std::vector<int64_t> before = level2_thresholds(env, need);
+  const uint64_t failures = env.plant->timing_failures();
+
+  bool tel_off = false;
+  double hold_amps = 0.0;
+  const int telemetry = h.add_callback(Stage::kStimulus, [&](Harness& hh) {
+    if (tel_off) hh.in().vr_lm_tel_valid[rail] = 0;
+  });
+
+  if (fault == RailFault::kDeadRegulator) {
+    env.plant->set_vr_agent(rail, VrAgent::kDead);
+    std::vector<uint32_t> request(kNumCores, 100);
+    for (unsigned i = 0; i < kCoresPerRail; ++i) request[rail * kCoresPerRail + i] = 130;
+    env.set_requests(request);
+    const bool opened = h.step_until([&] { return h.out().lm_vr_req[rail] != 0; }, 4 * env.cfg.interval_cycles);
+    h.check(opened, "raise requested on rail %u", rail);
+    h.note("raise to code %u from %u on rail %u", h.out().lm_vr_code[rail], env.plant->vr_acked_code(rail), rail);
+    h.step(4 * env.cfg.interval_cycles);
+  } else {
+    tel_off = true;
+    const bool stale = h.step_until(
+        [&] { return (env.read(LM_RAIL_FLAGS(rail)) & (1u << LM_RAIL_FLAGS_PM_TEL_STALE_SHIFT)) != 0; },
+        (env.cfg.tel_timeout + 4) * env.cfg.interval_cycles);
+    h.check(stale, "telemetry of rail %u stale", rail);
+    hold_amps = sag_current(*env.plant, rail, 2.0);
+    env.plant->set_rail_extra_current(rail, hold_amps, 400.0);
+    h.step(4 * env.cfg.interval_cycles);
+  }
+
+  // Droops from an extra load pulse, one every two intervals
+  const unsigned droops = 8;
+  const double pulse_amps = 120.0;
+  unsigned stretched = 0;
+  const uint32_t events_before = env.droop_events(1)[rail];
+  for (unsigned n = 0; n < droops; ++n) {
+    env.plant->set_rail_extra_current(rail, hold_amps + pulse_amps, 5.0);
+    bool seen = false;
+    for (unsigned k = 0; k < 48; ++k) {
+      h.step();
+      seen |= rail_stretched(h, rail);
+    }
+    env.plant->set_rail_extra_current(rail, hold_amps, 5.0);
+    for (unsigned k = 0; k < 16; ++k) {
+      h.step();
+      seen |= rail_stretched(h, rail);
+    }
+    stretched += seen;
+    h.step(2 * env.cfg.interval_cycles - 64);
+  }
+  const uint32_t events = env.droop_events(1)[rail] - events_before;
+  h.note("rail %u: %u of %u droops stretched, %u level-2 events", rail, stretched, droops, events);
+  h.check(stretched == droops, "every droop on rail %u stretched (%u of %u)", rail, stretched, droops);
+
+  const std::vector<int64_t> after = level2_thresholds(env, need);
+  for (unsigned i = 0; i < kCoresPerRail; ++i) {
+    const unsigned c = rail * kCoresPerRail + i;
+    h.check(std::llabs(after[c] - before[c]) <= 1, "core %u: level-2 threshold %lld, %lld before the fault", c,
+            static_cast<long long>(after[c]), static_cast<long long>(before[c]));
+  }
+  h.check(env.plant->timing_failures() == failures, "no timing failure (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures() - failures));
+  h.remove_callback(telemetry);
+  return env.finish();
+}
+
+RegisterTest register_sag("level1_sag", level1_sag);
+RegisterTest register_step("level1_workload_step", level1_workload_step);
+RegisterTest register_apply("level1_apply_checks", level1_apply_checks);
+RegisterTest register_dead_vr("level1_dead_regulator",
+                              [](const TestArgs& a) { return level1_rail_fault(a, RailFault::kDeadRegulator); });
+RegisterTest register_no_tel("level1_no_telemetry",
+                             [](const TestArgs& a) { return level1_rail_fault(a, RailFault::kNoTelemetry); });
+
+}  // namespace
+}  // namespace lm

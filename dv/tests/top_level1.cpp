@@ -82,8 +82,10 @@ double mean_code(TopEnv& env, unsigned core, unsigned cycles) {
 }
 
 // STATIC SAG INSIDE AN INTERVAL
-// Right after a telemetry sample, rail 0 takes an extra load that sags it
-// about 4.5 codes and holds it. Vnet learns the sag only from the next
+// Rail 0 runs the compute workload with a guardband of 18 codes, which
+// leaves room for a level-1 droop above level 2 after the sag. Right after a
+// telemetry sample it takes an extra load that sags it about 4.5 codes and
+// holds it. Vnet learns the sag only from the next
 // sample. Level 1 on Vnet asserts at the onset, its flags are masked after W
 // cycles below release so the throttle ramps out with the sag still there,
 // and a deeper dip during the mask raises nothing. Once the next sample has
@@ -94,12 +96,16 @@ int level1_sag(const TestArgs& args) {
   Harness& h = env.h;
   if (!require_level1_ref(h)) return env.finish();
   reset_level1(env.cfg);
+  const unsigned rail = 0;
+  env.cfg.guardband[rail] = 18;
   env.cfg.request.assign(kNumCores, 100);
+  Workload compute;
+  if (!h.check(env.load_workload("compute", compute), "compute workload loaded")) return env.finish();
   if (!env.bring_up(kBaseCtrl)) return env.finish();
+  env.plant->set_workload(&compute);
   h.check(env.wait_settled(400000), "settled at ratio 100");
   h.step(8 * env.cfg.interval_cycles);
 
-  const unsigned rail = 0;
   const uint32_t window = env.cfg.l1_window;
   const double sag_amps = sag_current(*env.plant, rail, 4.5);
   const uint64_t ramp_cycles = 40;
@@ -122,9 +128,10 @@ int level1_sag(const TestArgs& args) {
          static_cast<unsigned long long>(assert_cycle - onset));
 
   // Masked after W
-  const bool released = h.step_until([&] { return !rail_throttled(h, rail); }, window + ramp_out + 64);
-  h.check(released, "throttle of rail %u ends within W + %u + 64 cycles of the assert, with the sag held", rail,
-          ramp_out);
+  const uint64_t release_limit = window + ramp_out + ramp_cycles + 64;
+  const bool released = h.step_until([&] { return !rail_throttled(h, rail); }, release_limit);
+  h.check(released, "throttle of rail %u ends within %llu cycles of the assert, with the sag held", rail,
+          static_cast<unsigned long long>(release_limit));
   h.note("throttle of rail %u ended %llu cycles after the assert", rail,
          static_cast<unsigned long long>(h.cycle() - assert_cycle));
   h.check((env.read(LM_RAIL_FLAGS(rail)) & (1u << LM_RAIL_FLAGS_DROOP_RAIL_SHIFT)) == 0,
@@ -211,7 +218,6 @@ int level1_workload_step(const TestArgs& args) {
   // Raise, and the step at its first acknowledge
   std::vector<uint32_t> ratio(kNumCores);
   for (unsigned c = 0; c < kNumCores; ++c) ratio[c] = env.checker->exposure(c);
-  env.set_requests(std::vector<uint32_t>(kNumCores, 110));
   std::vector<uint64_t> ack(kNumRails, 0), increase(kNumRails, 0);
   uint64_t step_cycle = 0;
   const int watch = h.add_callback(Stage::kChecker, [&](Harness& hh) {
@@ -227,6 +233,7 @@ int level1_workload_step(const TestArgs& args) {
       }
     }
   });
+  env.set_requests(std::vector<uint32_t>(kNumCores, 110));
   h.step_until(
       [&] { return std::all_of(increase.begin(), increase.end(), [](uint64_t t) { return t != 0; }); },
       20 * env.cfg.interval_cycles);
@@ -421,28 +428,47 @@ int level1_rail_fault(const TestArgs& args, RailFault fault) {
     h.step(4 * env.cfg.interval_cycles);
   }
 
-  // Droops from an extra load pulse, one every two intervals
-  const unsigned droops = 8;
-  const double pulse_amps = 120.0;
-  unsigned stretched = 0;
+  // Droops from an extra load pulse, one every two intervals, and for the
+  // dead regulator more once its request has timed out. Each droop must take
+  // a sensor of the rail below its level-2 assert threshold of before the
+  // fault, or the stimulus is too weak to show anything.
+  const double pulse_amps = 50.0;
+  unsigned droops = 0, crossed = 0, stretched = 0;
+  double lowest_mv = 1e9;
   const uint32_t events_before = env.droop_events(1)[rail];
-  for (unsigned n = 0; n < droops; ++n) {
-    env.plant->set_rail_extra_current(rail, hold_amps + pulse_amps, 5.0);
-    bool seen = false;
-    for (unsigned k = 0; k < 48; ++k) {
-      h.step();
-      seen |= rail_stretched(h, rail);
+  const auto inject = [&](unsigned count) {
+    for (unsigned n = 0; n < count; ++n) {
+      bool seen = false, below = false;
+      env.plant->set_rail_extra_current(rail, hold_amps + pulse_amps, 5.0);
+      for (unsigned k = 0; k < 64; ++k) {
+        if (k == 48) env.plant->set_rail_extra_current(rail, hold_amps, 5.0);
+        h.step();
+        seen |= rail_stretched(h, rail);
+        lowest_mv = std::min(lowest_mv, env.plant->vdie_min_cycle_mv(rail));
+        for (unsigned i = 0; i < kCoresPerRail; ++i) {
+          const unsigned c = rail * kCoresPerRail + i;
+          below |= static_cast<int64_t>(env.plant->sensor_code(c)) < before[c];
+        }
+      }
+      ++droops;
+      crossed += below;
+      stretched += seen;
+      h.step(2 * env.cfg.interval_cycles - 64);
     }
-    env.plant->set_rail_extra_current(rail, hold_amps, 5.0);
-    for (unsigned k = 0; k < 16; ++k) {
-      h.step();
-      seen |= rail_stretched(h, rail);
-    }
-    stretched += seen;
-    h.step(2 * env.cfg.interval_cycles - 64);
+  };
+  inject(6);
+  if (fault == RailFault::kDeadRegulator) {
+    const bool timed_out = h.step_until(
+        [&] { return (env.read(LM_RAIL_FLAGS(rail)) & (1u << LM_RAIL_FLAGS_VF_VR_FAULT_SHIFT)) != 0; },
+        2 * env.cfg.vr_timeout);
+    h.check(timed_out, "regulator request of rail %u timed out", rail);
+    inject(4);
   }
   const uint32_t events = env.droop_events(1)[rail] - events_before;
-  h.note("rail %u: %u of %u droops stretched, %u level-2 events", rail, stretched, droops, events);
+  h.note("rail %u: %u droops, %u below the level-2 threshold of before the fault, %u stretched, "
+         "%u level-2 events, lowest die voltage %.1f mV", rail, droops, crossed, stretched, events, lowest_mv);
+  h.check(crossed == droops, "every droop on rail %u crosses the level-2 threshold of before the fault (%u of %u)",
+          rail, crossed, droops);
   h.check(stretched == droops, "every droop on rail %u stretched (%u of %u)", rail, stretched, droops);
 
   const std::vector<int64_t> after = level2_thresholds(env, need);

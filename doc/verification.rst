@@ -392,6 +392,25 @@ Tests
        100 MHz with the IR gain 20% low followed by three windows of the
        vector workload, in which every rail's offset rises with no timing
        failure
+   * - level 1 on Vnet
+     - ``top_level1_sag``, ``top_level1_workload_step``,
+       ``top_level1_apply_checks``, ``top_level1_dead_regulator``,
+       ``top_level1_no_telemetry``
+     - a static sag of about 4.5 codes held from just after a telemetry
+       sample (level 1 asserts at the onset, the throttle ends within W plus
+       its ramp with the sag still there, a deeper dip during the mask
+       raises nothing, and a new droop after the next telemetry raises level
+       1 again), a step of every core from the idle to the vector workload
+       at the acknowledge of the raise before an increase (the increase
+       within the Sequencer document's bound, the level-2 thresholds within
+       one code through the telemetry after it), 20 margin and window
+       settings against checks 4, 5 and 27 to 29 with the active copies
+       unchanged after each rejection, and a rail with a guardband of 8
+       codes whose regulator takes a raise and neither moves nor
+       acknowledges, or whose current telemetry stops before a 2-code sag,
+       each with droops of 50 A injected afterwards (every droop below the
+       level-2 threshold of before the fault and stretched, the thresholds
+       within one code, no timing failure)
    * - new registers and apply
      - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
        ``top_stagger``
@@ -783,33 +802,45 @@ Guardband and current steps
 
 ``make guardband`` runs the resonant-droop workload of each resonance (50,
 100 and 150 MHz) at ratio 120, with every rail's PDN at that resonance, each
-resonance as its own run (``make -j2 guardband`` runs two at once). For
+resonance as its own run (``make -j3 guardband`` runs three at once). For
 each, a fixed run with the droop response and ``lm_agb`` off bisects the
 static guardband of every rail at once, each rail on its own failures, for
 the smallest one whose 200 intervals record no timing failure, and measures
 that again. An adaptive run with the same workload and seed then enables the
 droop response and ``lm_agb`` at the reset guardband of 12 codes, fused
 maximum 0 and fused minimum -40. Its firmware sets level 2 to assert 4 codes
-above need and release at 5, keeps the reset level-1 margins (8 and 10) and
-the reset configuration of ``lm_agb`` (window 16, step 1, hold 4, targets 16
-and 32, quiet gap 16, residency 224). After 600 intervals it measures 200
-more. The target passes when every rail's mean die voltage is at least
-30 mV below the fixed run's with no timing failure in the adaptive run. The
-report ``build/reports/guardband.txt`` gives the die and regulator means,
-the lowest die voltage and the share of core cycles with a throttle level
-above 0 per rail and resonance.
+above need and release at 5. It keeps the reset level-1 setting of the
+register map (on Vnet, asserting 3 codes and releasing 1 code below the
+quiet code, with a window of 32 cycles) and the reset configuration of
+``lm_agb`` (window 16, step 1, hold 4, targets 16 and 32, quiet gap 16,
+residency 224). After 600 intervals it measures 200 more.
+
+The target passes when every rail's mean die voltage is at least 30 mV below
+the fixed run's with no timing failure in the adaptive run. The same run
+also requires that a trimmed rail between bursts is in neither level. Each
+loop of the workload starts with its burst of 128 cycles, and a rail counts
+as between bursts from 384 cycles after the burst plus the throttle's ramp
+out of level 2 (7 x 64 cycles) to the end of the loop. In that time no core
+of the rail may be stretched or throttled. The report
+``build/reports/guardband.txt`` gives the die and regulator means, the
+lowest die voltage, the shares of core cycles throttled and stretched and
+the share of quiet rail cycles in a level per rail and resonance.
 
 The same run then measures two bounds at the short lengths of
 ``top_guardband_short`` (20 intervals to settle, 60 to measure and 300 to
 adapt):
 
-- (b) the adaptive run with a bench stretch in the plant. Each core also
-  stretches from the cycle the block registers a sensor code below the
-  core's level-2 assert threshold, holds while the code is below the release
-  threshold and for at least the stretch hold, with no vote and no pipeline.
-  The thresholds are computed from the baselines and needs read through the
-  status registers every 16 intervals. This is the droop response without
-  latency, a bench experiment that the product RTL has no switch for.
+- (b) the adaptive run with a bench response in the plant. Each core also
+  applies both levels from the cycle the block registers its sensor code,
+  with no vote and no pipeline. Level 2 stretches for at least the stretch
+  hold, the throttle takes the larger level's setting at once and ramps
+  down as the block's does, and level 1 is masked after 32 cycles below its
+  release as the Fast path document masks it. The thresholds follow the
+  Fast path document's formulas from the baselines, needs, acknowledged
+  codes and current telemetry, read through the status registers once per
+  interval, since level 1 on Vnet moves with every telemetry sample. This
+  is the droop response without latency, with the same references and
+  margins, a bench experiment that the product RTL has no switch for.
 - (c) the smallest static guardband with the droop response on and
   ``lm_agb`` off, bisected for no timing failure as the fixed run is, with
   the adaptive run's thresholds. A rail in droop keeps its higher code until
@@ -819,8 +850,14 @@ adapt):
 
 Where (c) reaches the target and (a) does not, the control of ``lm_agb`` is
 what falls short, and where only (b) reaches it, the latency is. An adaptive
-run with both levels at 4 and 5 codes above need is reported beside them and
-not judged.
+run with level 1 on need and both levels at 4 and 5 codes above need is
+reported beside them and not judged.
+
+A fourth part of ``make guardband`` runs the vector and compute workloads
+at ratio 120 on the PDN at 100 MHz, with the reset droop margins, level-1
+setting and ``lm_agb`` configuration and the adaptive run's fuses, for 100
+intervals to adapt and 60 to measure. It reports the shares of core cycles
+throttled and stretched per rail and is not judged.
 
 ``make current_step`` sets the clock generators to switch at the request and
 steps every core from the idle workload to a scaled vector workload in one

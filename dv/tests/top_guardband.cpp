@@ -23,8 +23,9 @@ constexpr uint32_t kAgbWindow = 16;  // intervals, the reset window
 
 // Each resonant-droop loop starts with its burst of 128 cycles. The rail is
 // taken as quiet from 384 cycles after the burst, when the ringing is gone,
-// to the end of the loop.
-constexpr uint64_t kQuietStart = 128 + 384;
+// plus the throttle's ramp out of level 2, to the end of the loop.
+constexpr uint64_t kBurstCycles = 128;
+constexpr uint64_t kRingCycles = 384;
 
 // Level-1 setting of an adaptive run: the reset one, which the target is
 // measured with, or level 1 on need at the level-2 margins, which is
@@ -102,9 +103,10 @@ void arm_bench_response(TopEnv& env) {
 // stretched or throttled by the block
 class QuietWatch {
  public:
-  QuietWatch(Harness& harness, const Plant& plant, uint64_t period) : harness_(harness), plant_(plant) {
-    id_ = harness_.add_callback(Stage::kChecker, [this, period](Harness& h) {
-      if (period == 0 || plant_.workload_cycle() % period < kQuietStart) return;
+  QuietWatch(Harness& harness, const Plant& plant, uint64_t period, uint64_t start)
+      : harness_(harness), plant_(plant) {
+    id_ = harness_.add_callback(Stage::kChecker, [this, period, start](Harness& h) {
+      if (period == 0 || plant_.workload_cycle() % period < start) return;
       for (unsigned r = 0; r < kNumRails; ++r) {
         bool active = false;
         for (unsigned i = 0; i < kCoresPerRail; ++i) {
@@ -160,7 +162,8 @@ Window measure(TopEnv& env, unsigned intervals, bool bench = false, uint64_t loo
   LowestVoltage lowest(env.h, *env.plant);
   next_interval(env.h);
   lowest.restart();
-  QuietWatch quiet(env.h, *env.plant, loop);
+  const uint64_t ramp_out = static_cast<uint64_t>(env.cfg.throttle_l2) * std::max(1u, env.cfg.ramp_dwell);
+  QuietWatch quiet(env.h, *env.plant, loop, kBurstCycles + kRingCycles + ramp_out);
   const std::size_t first = env.plant->intervals().size();
   const uint64_t first_cycle = env.h.cycle();
   const std::vector<uint64_t> before = env.plant->rail_failures();

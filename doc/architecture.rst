@@ -255,8 +255,9 @@ testbench's own model.
 Unit boundaries
 ---------------
 
-Every signal in this table is registered in its source unit. Records are the
-packed structs of ``lm_pkg``.
+Every signal in this table is registered in its source unit, except
+``vfseq_regs_adopt``, which the rail decides from its own flops in the cycle
+of the adoption. Records are the packed structs of ``lm_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +280,9 @@ packed structs of ``lm_pkg``.
    * - ``regs_<unit>_cfg_q``
      - ``lm_<unit>_cfg_t``
      - active configuration of one unit
+   * - ``regs_vfseq_table_q``
+     - ``lm_vfseq_table_t``
+     - shadow V-F tables and the rails whose table is pending
    * - ``regs_units_safe_cfg_q``
      - ``lm_safe_cfg_t``
      - fail-safe ratio, code and throttle level
@@ -324,6 +328,9 @@ packed structs of ``lm_pkg``.
    * - ``alloc_units_pub_q``
      - ``lm_alloc_pub_t``
      - per-core targets, level, sum, infeasible flag
+   * - ``vfseq_regs_adopt``
+     - rails
+     - the rail adopts its pending table, one cycle
    * - ``vfseq_snsif_vmodel_q``
      - rails x 12
      - modelled voltage, every cycle

@@ -201,7 +201,10 @@ A transfer completes with ``apb_pslverr`` high, and changes nothing, when:
   and a bit-map word at or above ``NUM_CORES / 32`` rounded up;
 - a write goes to a read-only register, which includes every active copy;
 - a write has ``apb_pstrb`` other than ``4'b1111``;
-- a write goes to a register made read-only by ``LOCK``.
+- a write goes to a register made read-only by ``LOCK``;
+- a write goes to a shadow ``VF_TABLE`` word of a rail whose table is
+  pending in the first access cycle, or becomes pending at the end of it (V-F
+  table adoption).
 
 An errored read returns zero. A read of a write-only command register returns
 zero and is not an error. Bits of a register that are not part of a field read
@@ -527,7 +530,8 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
      - ``VF_TABLE(r, p)``
      - RWL
      - ratio 8 + 7p, code 120 + 3p
-     - ``vf_ratio[r][p]`` [7:0], ``vf_vcode[r][p]`` [15:8], p from 0 to 31
+     - ``vf_ratio[r][p]`` [7:0], ``vf_vcode[r][p]`` [15:8], p from 0 to 31,
+       the active copy is the table in use
    * - 0x0C00
      - ``DIDT_BUCKET``
      - RW
@@ -836,7 +840,8 @@ list below. It holds every shadow write that completed before the apply,
 since none completed in the last eight cycles.
 
 - If every check passes, every active register takes its shadow value at the
-  end of the tick cycle, ``APPLY_STATUS.CHECK`` and ``INDEX`` become 0,
+  end of the tick cycle, except the ``VF_TABLE`` words, which follow the
+  rules of V-F table adoption below. ``APPLY_STATUS.CHECK`` and ``INDEX`` become 0,
   ``APPLY_STATUS.COUNT`` steps by one (wrapping), ``IRQ_STATUS.APPLY_DONE`` is
   set and ``regs_units_applied_q`` is high in the next cycle.
 - If any check fails, no active register changes. ``CHECK`` names the first
@@ -952,6 +957,44 @@ refill of 3 and ``wait_bound`` = 56, the apply is rejected with
 The limits ``base_shift`` <= 15 and ``filt_shift`` <= 7 hold by the width of
 their fields and need no check. Every check uses the shadow values, so
 ``VF_VMEAN`` compares against the new ``interval_cycles``.
+
+V-F table adoption
+~~~~~~~~~~~~~~~~~~
+
+The sequencer may take a new V-F table only once the rail's voltage covers
+it (Sequencer document, Table changes), so an apply does not copy a table
+into the active copy. The active ``VF_TABLE`` words of a rail are the table
+in use, and a new table waits in the shadow words until the sequencer adopts
+it. Each rail has two flags for this, which firmware cannot read directly.
+
+- ``table_dirty[r]`` is set by every shadow write to a ``VF_TABLE`` word of
+  rail r, whatever the value written, and cleared when the rail becomes
+  pending.
+- At an apply whose checks pass, every rail with ``table_dirty`` set becomes
+  pending (``table_pending[r]`` of the register file) instead of taking its
+  shadow words, and its dirty flag clears. The other registers are applied as
+  usual. A deferred or rejected apply leaves both flags as they are. The
+  apply check still covers the whole shadow table, pending rails included.
+- While a rail is pending, its shadow words are the table the sequencer will
+  adopt. A write to any of them completes with ``apb_pslverr`` and changes
+  nothing, so the table adopted is exactly the one committed. Such a write is
+  not a shadow write and does not defer an apply. The decision is taken in
+  the first access cycle, and a rail that becomes pending at the end of that
+  cycle counts as pending.
+- When the sequencer adopts, it raises ``vfseq_regs_adopt[r]`` for one
+  cycle. If the rail is pending in that cycle, its 32 shadow words are copied
+  into the active copy at the end of the cycle and the pending flag falls. An
+  adopt of a rail that is not pending copies nothing, which is the case at an
+  adoption of a new fused offset alone and at a bring-up with no table
+  pending.
+
+From the cycle after the adoption the active read-back returns the new
+table, and ``table_pending`` in ``RAIL_FLAGS(r)``, which the sequencer
+drives, is low. ``table_pending`` in the status is also high while a fused
+offset waits for adoption, and it rises in the second cycle after the tick
+that makes a rail pending. A rail whose sequencer is disabled or cannot
+adopt (the lowest point of the new table needs more than ``vmax``) stays
+pending, and its table words cannot be written until it adopts.
 
 LOCK
 ~~~~
@@ -1119,7 +1162,8 @@ While ``rst_n`` of ``lm_regs`` is low, ``apb_pready``, ``apb_pslverr``,
 ``lm_irq``, the tick, the applied flag and every command pulse are low and no
 transfer is accepted. Reset returns every shadow and active register to the
 reset value in the map, clears ``LOCK``, the pending flag, ``APPLY_STATUS``,
-``IRQ_STATUS``, ``IRQ_ENABLE``, ``OVERRUN``, ``DONE_CYCLE``, the energy
+``IRQ_STATUS``, ``IRQ_ENABLE``, ``OVERRUN``, ``DONE_CYCLE``, the table
+dirty and pending flags of every rail, the energy
 accumulators and snapshots, the residency counters, ``CYCLE`` and ``STAMP``. A
 transfer cut off by reset has no effect. A transfer whose setup cycle is the
 first cycle after reset completes normally, and so does a transfer whose
@@ -1165,6 +1209,18 @@ which firmware and hardware meet on one register in one cycle.
      - ``worst_wait[r]`` becomes the wait of that grant, otherwise 0
    * - ``LOCK`` set while an apply is pending
      - the apply goes ahead with the shadow values
+   * - write to a shadow ``VF_TABLE`` word of rail r whose first access
+       cycle or completion cycle is the cycle of an adoption of rail r
+     - the rail is pending in the first access cycle, so the write completes
+       with ``apb_pslverr`` and changes nothing, and the adoption copies the
+       words as committed
+   * - write to a shadow ``VF_TABLE`` word of rail r whose first access
+       cycle is the tick cycle of an apply that makes rail r pending
+     - the write completes with ``apb_pslverr`` and changes nothing
+   * - shadow ``VF_TABLE`` write completing in the tick cycle of a pending
+       apply, or in any of the seven cycles before it
+     - the apply is deferred as for any shadow write, the rail stays dirty
+       and becomes pending at the next apply that passes
    * - ``core_clr``, ``rail_clr`` or ``pkg_clr`` high at ``lm_safe`` for a
        bit in the cycle in which that bit is raised
      - the raise wins, the bit stays set and the raise is logged

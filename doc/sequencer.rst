@@ -49,8 +49,13 @@ Ports
    * - ``regs_vfseq_cfg_q``
      - in
      - ``lm_vfseq_cfg_t``
-     - V-F tables, guardband, code range, boot code, slew, timeouts, mean,
-       increase spacing and step
+     - V-F tables in use, guardband, code range, boot code, slew, timeouts,
+       mean, increase spacing and step
+   * - ``regs_vfseq_table_q``
+     - in
+     - ``lm_vfseq_table_t``
+     - shadow V-F tables and the rails whose table is pending in the register
+       file
    * - ``regs_units_safe_cfg_q``
      - in
      - ``lm_safe_cfg_t``
@@ -124,24 +129,37 @@ Ports
      - out
      - ``lm_vfseq_evt_t``
      - one-cycle event pulses
+   * - ``vfseq_regs_adopt``
+     - out
+     - rails
+     - the rail adopts its new table in this cycle, not registered
 
 V-F table, need and fmax
 ------------------------
 
 Each rail has 32 points ``(vf_ratio[r][i], vf_vcode[r][i])``, point 0 lowest.
 The register checks make both columns non-decreasing from point 0 to point 31.
-We keep a copy of each rail's table in flops, the table in use, together with
-the fused offset ``off[r]`` taken at the same time, because a newly committed
-table may only be adopted under the rule of the section on table changes.
 
-The register file applies a new table to its active copy at the tick, with
-no say of the sequencer, and the cores may then still run at ratios that the
-new table puts above the acknowledged voltage. Adopting from the active copy
-alone would break the invariant for those cores until the rail has raised its
-voltage. The copy is therefore kept, at 520 flops per rail (32 points of two
-codes and the offset), and a parallel compare of it against the active copy
-gives ``table_pending``. Dropping the copy would need the register file to
-hold an applied table back until every rail can take it.
+The sequencer keeps no copy of a table. The register file holds two tables
+per rail. The active copy is the table in use and reaches the unit on
+``regs_vfseq_cfg_q``. The shadow copy is the one firmware writes, and it
+reaches the unit on ``regs_vfseq_table_q`` together with the register
+file's pending flag of each rail. An apply that takes a newly written table
+leaves the active copy as it is and makes the rail pending instead (Interface
+document, V-F table adoption). From then on the rail's shadow words are the
+new table, and firmware cannot write them until the rail has adopted them.
+
+The rail adopts under the rule of the section on table changes. In the cycle
+of the adoption it raises ``vfseq_regs_adopt[r]``, and the register file
+copies the rail's 32 shadow words into the active copy at the end of that
+cycle, so the new table is in use from the next cycle. The fused offset is the
+one part of the table state that the sequencer keeps. It captures
+``fuse_lm_vf_offset[r]`` as ``off[r]`` (8 bits a rail) at each adoption, and
+a fused offset that differs from ``off[r]`` is adopted under the same rule.
+
+The new table of a rail is its shadow table while the register file holds the
+rail pending, and the table in use otherwise, which is the case when only the
+fused offset differs. It is always taken with the current fused offset.
 
 The need code of point ``i`` is ``pneed[r][i] = sat8(vf_vcode[r][i] +
 off[r])``. For a ratio ``x``:
@@ -159,8 +177,8 @@ Lookups
 
 A rail needs its lookups only when a target, an acknowledge, a table or an
 offset changes, so each rail does them serially. It has two lookup engines,
-one on the table in use and one on the committed table with the current
-fuse offset. An engine finds a point by binary search, which relies on both
+one on the table in use and one on the new table with the current fused
+offset. An engine finds a point by binary search, which relies on both
 columns being non-decreasing, and takes 6 cycles for one lookup.
 
 .. list-table::
@@ -170,7 +188,7 @@ columns being non-decreasing, and takes 6 cycles for one lookup.
      - Results
    * - table in use
      - ``fmax(Vs)``, ``need(M)``, ``need(max T[c])``
-   * - committed table
+   * - new table
      - ``need_new(M)``, ``fmax_new(vmax)``
 
 A result is valid while its input and its table are the ones it was computed
@@ -178,14 +196,17 @@ with. A change of either makes it stale in the same cycle, and each engine
 serves its stale results in turn. A result is valid again at most 24 cycles
 after the last change of its input or its table. ``M`` and ``max T[c]`` reach
 the engine through a two-stage maximum, so ``need(M)`` is valid at most 26
-cycles after the last change of ``M``. The results on the committed table are
+cycles after the last change of ``M``. The results on the new table are
 stale from the cycle after every tick and valid again from ``T + 15`` when
-nothing else changes.
+nothing else changes. The new table changes only in the cycle after a tick,
+when a rail becomes pending, and at a change of the fused offset. The shadow
+words of a rail that is not pending may change at any time, but the new table
+is then the table in use.
 
 The sequencer takes no decision on a stale result. A step is not started, a
 phase does not go on, and the boot and fail-safe codes are not requested until
 every result in use has been valid for the last two cycles, which covers the
-registered targets and request code. The results on the committed table are
+registered targets and request code. The results on the new table are
 in use only while a table is pending. An increase request waits for
 ``need(M)`` to be valid as it waits for ``snsif_vfseq_need_q``, and an
 adoption waits for ``need_new(M)``. While ``need(M)`` is stale,
@@ -495,17 +516,20 @@ failure.
 Table changes
 -------------
 
-A table is pending on a rail while the committed table or ``fuse_lm_vf_offset``
-of the rail differs from the copy in use. While it is pending the rail caps
-its targets as given above and raises its voltage target to the new need of
-its current ratios. It adopts the new table and offset at a boundary, in one
-cycle, when ``need_new(M[r]) <= Vs[r]`` with ``need_new(M[r])`` valid, and not
-in the first 16 cycles after a tick, by which time the lookups on the
-committed table have been redone. Adoption is
+A table is pending on a rail while the register file holds the rail pending
+or ``fuse_lm_vf_offset`` of the rail differs from ``off[r]``. While it is
+pending the rail caps its targets as given above and raises its voltage
+target to the new need of its current ratios. It adopts the new table and
+offset at a boundary, in one cycle, when ``need_new(M[r]) <= Vs[r]`` with
+``need_new(M[r])`` valid, and not in the first 16 cycles after a tick, by
+which time the lookups on the new table have been redone. Adoption is
 therefore only delayed by the voltage raise or by the cores coming down.
 If even the lowest point of the new table needs more than ``vmax``, the table
-stays pending and the old one stays in use. ``table_pending`` in the status
-shows the state.
+stays pending and the old one stays in use. Firmware cannot write the shadow
+words of a pending rail, so such a table stays pending until an apply raises
+``vmax`` or the block is reset. ``table_pending`` in the status shows the
+state. An apply at tick ``T`` that makes a rail pending sets
+``table_pending`` from ``T + 2``.
 
 Adoption is allowed in a cycle in which the unit is enabled, the table is
 pending, the rail is between steps with no request of its own open, no
@@ -513,7 +537,10 @@ regulator fault and no wait under way, the cycle is ``T + 17`` or later for
 the last tick ``T``, and ``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
 ``M[r]``, ``Vs[r]`` and the core targets unchanged, from cycle ``t`` on, the
 rail adopts in cycle ``t + 32`` at the latest. The new table and offset are in
-use and ``table_pending`` is low from the cycle after the adoption.
+use, the active read-back returns the new table and ``table_pending`` is low
+from the cycle after the adoption. ``vfseq_regs_adopt[r]`` is high in the
+cycle of the adoption and in no other cycle except the table load of
+bring-up.
 
 Adaptive guardband offset
 -------------------------
@@ -650,9 +677,11 @@ transfer cut off by the reset may still complete. From cycle ``W`` on (counting
 the first cycle out of reset as 0) acknowledges are handled as usual. Every
 core ratio and rail voltage is unknown at this point.
 
-When the wait is over and the unit is enabled, each rail loads its table in
-use from the committed table and runs its bring-up. Until then the table in
-use is all zero, so ``vfseq_snsif_need_q`` is 0.
+When the wait is over and the unit is enabled, each rail adopts its new
+table without conditions (raising ``vfseq_regs_adopt[r]`` for one cycle),
+captures the fused offset and runs its bring-up. Until then the sequencer
+reads every point of the table in use and ``off[r]`` as zero, so
+``vfseq_snsif_need_q`` is 0.
 
 1. Every core of the rail requests ``lo[r]``. The rail waits until each has
    acknowledged or timed out.

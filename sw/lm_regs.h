@@ -446,7 +446,8 @@
 #define LM_VF_STAGGER_INCR_STEP_SHIFT 16u
 #define LM_VF_STAGGER_INCR_STEP_MASK 0x00FF0000u
 
-/* V-F table point p of rail r */
+/* V-F table point p of rail r. A write to a rail whose table is pending is
+   refused, and the active copy is the table in use. */
 #define LM_VF_TABLE(r, p) (0x0800u + 0x80u * (r) + 4u * (p))
 #define LM_VF_TABLE_ACCESS LM_ACC_RWL
 #define LM_VF_TABLE_RESET(p)                                                    \

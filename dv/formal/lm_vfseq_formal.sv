@@ -111,6 +111,14 @@ module lm_vfseq_formal
   logic                                         vfseq_droop_ready_q;
   lm_vfseq_stat_t                               vfseq_regs_stat_q;
   lm_vfseq_evt_t                                vfseq_units_evt_q;
+  lm_vfseq_table_t                              shadow_table;
+  logic           [NUM_RAILS-1:0]               vfseq_regs_adopt;
+
+  // The register file's shadow tables equal the constant active ones and no
+  // rail is ever pending, so no adoption changes a table.
+  assign shadow_table.vf_ratio = regs_vfseq_cfg_q.vf_ratio;
+  assign shadow_table.vf_vcode = regs_vfseq_cfg_q.vf_vcode;
+  assign shadow_table.pending  = '0;
 
   lm_vfseq u_vfseq (
       .clk                     (clk),
@@ -118,6 +126,7 @@ module lm_vfseq_formal
       .regs_units_tick_q       (regs_units_tick_q),
       .regs_units_ctrl_q       (regs_units_ctrl_q),
       .regs_vfseq_cfg_q        (regs_vfseq_cfg_q),
+      .regs_vfseq_table_q      (shadow_table),
       .regs_units_safe_cfg_q   (regs_units_safe_cfg_q),
       .alloc_vfseq_pub_q       (alloc_vfseq_pub_q),
       .agb_vfseq_offset_q      (agb_vfseq_offset_q),
@@ -141,7 +150,8 @@ module lm_vfseq_formal
       .vfseq_pmeter_vmean_q    (vfseq_pmeter_vmean_q),
       .vfseq_droop_ready_q     (vfseq_droop_ready_q),
       .vfseq_regs_stat_q       (vfseq_regs_stat_q),
-      .vfseq_units_evt_q       (vfseq_units_evt_q)
+      .vfseq_units_evt_q       (vfseq_units_evt_q),
+      .vfseq_regs_adopt        (vfseq_regs_adopt)
   );
 
   // REGULATOR AGENTS
@@ -301,8 +311,8 @@ module lm_vfseq_formal
       .fuse_vf_offset   (fuse_lm_vf_offset[0]),
       .run              (u_vfseq.run),
       .rail_state_q     (u_vfseq.gen_rail[0].u_rail.state_q),
-      .use_ratio_q      (u_vfseq.gen_rail[0].u_rail.use_ratio_q),
-      .use_vcode_q      (u_vfseq.gen_rail[0].u_rail.u_plan.use_vcode_q),
+      .use_ratio        (u_vfseq.gen_rail[0].u_rail.u_plan.use_ratio),
+      .use_vcode        (u_vfseq.gen_rail[0].u_rail.u_plan.use_vcode),
       .use_offset_q     (u_vfseq.gen_rail[0].u_rail.u_plan.use_offset_q),
       .use_loaded_q     (u_vfseq.gen_rail[0].u_rail.u_plan.use_loaded_q),
       .table_pending_q  (u_vfseq.gen_rail[0].u_rail.table_pending_q),

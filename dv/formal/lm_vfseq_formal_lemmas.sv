@@ -27,8 +27,8 @@ module lm_vfseq_formal_lemmas
     // Rail 0 of the design
     input logic                                   run,
     input logic [                3:0]             rail_state_q,
-    input logic [     VF_POINTS-1:0][RATIO_W-1:0] use_ratio_q,
-    input logic [     VF_POINTS-1:0][VCODE_W-1:0] use_vcode_q,
+    input logic [     VF_POINTS-1:0][RATIO_W-1:0] use_ratio,
+    input logic [     VF_POINTS-1:0][VCODE_W-1:0] use_vcode,
     input logic [      OFFSET_W-1:0]              use_offset_q,
     input logic                                   use_loaded_q,
     input logic                                   table_pending_q,
@@ -135,8 +135,8 @@ module lm_vfseq_formal_lemmas
   end
 
   // TABLE IN USE
-  // The configuration is constant, so the table in use is the committed
-  // one from its load at bring-up and never pending.
+  // The configuration is constant and no rail is pending in the register
+  // file, so the table in use is the active one from bring-up on.
   logic loaded;
   logic table_lemma;
   logic ratios_below_top;
@@ -155,7 +155,7 @@ module lm_vfseq_formal_lemmas
 
   always_comb begin
     table_lemma = !table_pending_q && (use_loaded_q == loaded)
-        && (!loaded || (use_ratio_q == cfg_vf_ratio && use_vcode_q == cfg_vf_vcode
+        && (!loaded || (use_ratio == cfg_vf_ratio && use_vcode == cfg_vf_vcode
                         && use_offset_q == fuse_vf_offset))
         && (run || rail_state_q == RAIL_OFF) && (loaded || (lm_vr_req == 1'b0 && lm_clk_req == '0))
         && (!loaded || ratios_below_top);

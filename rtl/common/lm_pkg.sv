@@ -279,6 +279,13 @@ package lm_pkg;
     logic [RATIO_W-1:0] incr_step;  // largest ratio step of one increase request
   } lm_vfseq_cfg_t;
 
+  // Shadow tables of the register file, the new table of a pending rail
+  typedef struct packed {
+    logic [NUM_RAILS-1:0][VF_POINTS-1:0][RATIO_W-1:0] vf_ratio;
+    logic [NUM_RAILS-1:0][VF_POINTS-1:0][VCODE_W-1:0] vf_vcode;
+    logic [NUM_RAILS-1:0] pending;
+  } lm_vfseq_table_t;
+
   typedef struct packed {
     logic [NUM_CORES-1:0][RATIO_W-1:0] ratio;  // ratio the core is known to run at
     logic [NUM_CORES-1:0] clk_busy;

@@ -55,6 +55,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/safe/lm_safe.sv" -match "*'vfseq_safe_ev
 // the shadow record has one driving block per word.
 lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write.sv" -match "*'*.shadow_q'*"
 
+// The active set has one gate for the configuration and one per rail for the
+// V-F table, which is copied at the rail's adoption, so the active record has
+// a driving block per gate.
+lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg.sv" -match "*'*.active_q'*"
+
 // The scalar read mux takes the set of one copy at a time and reads only its
 // scalar fields, since the arrays are read through their words.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg_read.sv" -match "Bits of signal are not used: 'cfg'*"

@@ -17,6 +17,8 @@ bind lm_regs lm_regs_chk u_regs_chk (
     .active_q            (cfg_units_active_q),
     .shadow_q            (u_cfg.shadow_q),
     .shadow_write        (u_cfg.shadow_write),
+    .table_pending_q     (u_cfg.table_pending_q),
+    .table_adopt         (u_cfg.table_adopt),
     .bad_clr_q           (regs_snsif_cmd_q.bad_clr),
     .fault_clr_q         (regs_therm_cmd_q.fault_clr),
     .didt_cmd_q          (regs_didt_cmd_q),

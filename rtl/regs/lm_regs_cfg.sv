@@ -4,22 +4,24 @@ module lm_regs_cfg
   import lm_pkg::*;
   import lm_regs_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          test_mode,
-    input  logic          gate_reload,
-    input  lm_regs_req_t  apb_regs_req_q,
-    input  logic          apb_regs_write_try,
-    input  logic          apb_regs_write_q,
-    input  logic          time_regs_tick_q,
-    output lm_regs_rsp_t  cfg_apb_rsp,
-    output lm_regs_cfg_t  cfg_units_active_q,
-    output logic          cfg_units_applied_q,
-    output logic          cfg_count_apply_done,
-    output logic          cfg_count_apply_reject,
-    output lm_snsif_cmd_t cfg_snsif_cmd_q,
-    output lm_therm_cmd_t cfg_therm_cmd_q,
-    output lm_didt_cmd_t  cfg_didt_cmd_q
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            test_mode,
+    input  logic                            gate_reload,
+    input  lm_regs_req_t                    apb_regs_req_q,
+    input  logic                            apb_regs_write_try,
+    input  logic                            apb_regs_write_q,
+    input  logic                            time_regs_tick_q,
+    input  logic            [NUM_RAILS-1:0] vfseq_regs_adopt,
+    output lm_regs_rsp_t                    cfg_apb_rsp,
+    output lm_regs_cfg_t                    cfg_units_active_q,
+    output lm_vfseq_table_t                 cfg_vfseq_table_q,
+    output logic                            cfg_units_applied_q,
+    output logic                            cfg_count_apply_done,
+    output logic                            cfg_count_apply_reject,
+    output lm_snsif_cmd_t                   cfg_snsif_cmd_q,
+    output lm_therm_cmd_t                   cfg_therm_cmd_q,
+    output lm_didt_cmd_t                    cfg_didt_cmd_q
 );
 
   localparam lm_regs_cfg_t CFG_RESET = cfg_reset_value();
@@ -53,6 +55,15 @@ module lm_regs_cfg
   logic                                      apply_ok;
   logic                                      apply_reject;
   logic                                      pending_q;
+  logic                  [    NUM_RAILS-1:0] table_write;
+  logic                  [    NUM_RAILS-1:0] table_dirty_q;
+  logic                  [    NUM_RAILS-1:0] table_pending_q;
+  logic                  [    NUM_RAILS-1:0] table_pending_set;
+  logic                  [    NUM_RAILS-1:0] table_adopt;
+  logic                  [    NUM_RAILS-1:0] table_hold;
+  logic                  [    NUM_RAILS-1:0] table_clk;
+  logic                                      table_addr_hit;
+  logic                  [              2:0] table_addr_rail;
   logic                                      lock_q;
   logic                                      applied_q;
   lm_check_result_t                          status_result_q;
@@ -155,11 +166,103 @@ module lm_regs_cfg
       .clk_gated(active_clk)
   );
 
+  // The V-F tables are left out here. They have their own gates below.
   always_ff @(posedge active_clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= CFG_RESET;
+      active_q.ctrl                <= CFG_RESET.ctrl;
+      active_q.snsif               <= CFG_RESET.snsif;
+      active_q.droop               <= CFG_RESET.droop;
+      active_q.therm               <= CFG_RESET.therm;
+      active_q.pmeter              <= CFG_RESET.pmeter;
+      active_q.limit               <= CFG_RESET.limit;
+      active_q.alloc               <= CFG_RESET.alloc;
+      active_q.vfseq.guardband     <= CFG_RESET.vfseq.guardband;
+      active_q.vfseq.vmin          <= CFG_RESET.vfseq.vmin;
+      active_q.vfseq.vmax          <= CFG_RESET.vfseq.vmax;
+      active_q.vfseq.boot_vcode    <= CFG_RESET.vfseq.boot_vcode;
+      active_q.vfseq.slew          <= CFG_RESET.vfseq.slew;
+      active_q.vfseq.slew_step     <= CFG_RESET.vfseq.slew_step;
+      active_q.vfseq.vr_timeout    <= CFG_RESET.vfseq.vr_timeout;
+      active_q.vfseq.clk_timeout   <= CFG_RESET.vfseq.clk_timeout;
+      active_q.vfseq.vmean_log2    <= CFG_RESET.vfseq.vmean_log2;
+      active_q.vfseq.vmean_spacing <= CFG_RESET.vfseq.vmean_spacing;
+      active_q.vfseq.incr_spacing  <= CFG_RESET.vfseq.incr_spacing;
+      active_q.vfseq.incr_step     <= CFG_RESET.vfseq.incr_step;
+      active_q.agb                 <= CFG_RESET.agb;
+      active_q.didt                <= CFG_RESET.didt;
+      active_q.safe                <= CFG_RESET.safe;
     end else begin
-      active_q <= shadow_q;
+      active_q.ctrl                <= shadow_q.ctrl;
+      active_q.snsif               <= shadow_q.snsif;
+      active_q.droop               <= shadow_q.droop;
+      active_q.therm               <= shadow_q.therm;
+      active_q.pmeter              <= shadow_q.pmeter;
+      active_q.limit               <= shadow_q.limit;
+      active_q.alloc               <= shadow_q.alloc;
+      active_q.vfseq.guardband     <= shadow_q.vfseq.guardband;
+      active_q.vfseq.vmin          <= shadow_q.vfseq.vmin;
+      active_q.vfseq.vmax          <= shadow_q.vfseq.vmax;
+      active_q.vfseq.boot_vcode    <= shadow_q.vfseq.boot_vcode;
+      active_q.vfseq.slew          <= shadow_q.vfseq.slew;
+      active_q.vfseq.slew_step     <= shadow_q.vfseq.slew_step;
+      active_q.vfseq.vr_timeout    <= shadow_q.vfseq.vr_timeout;
+      active_q.vfseq.clk_timeout   <= shadow_q.vfseq.clk_timeout;
+      active_q.vfseq.vmean_log2    <= shadow_q.vfseq.vmean_log2;
+      active_q.vfseq.vmean_spacing <= shadow_q.vfseq.vmean_spacing;
+      active_q.vfseq.incr_spacing  <= shadow_q.vfseq.incr_spacing;
+      active_q.vfseq.incr_step     <= shadow_q.vfseq.incr_step;
+      active_q.agb                 <= shadow_q.agb;
+      active_q.didt                <= shadow_q.didt;
+      active_q.safe                <= shadow_q.safe;
+    end
+  end
+
+  // V-F TABLE ADOPTION
+  // An apply makes a rail with a written table pending instead of copying
+  // it. The shadow words of a pending rail are then frozen, and the rail's
+  // sequencer moves them into the active copy when it adopts.
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_table_rail
+    assign table_write[r] = shadow_write && write_select_q.vf_table
+                         && (int'(write_index_q[7:5]) == r);
+    assign table_pending_set[r] = apply_ok && table_dirty_q[r];
+    assign table_adopt[r] = vfseq_regs_adopt[r] && table_pending_q[r];
+    assign table_hold[r] = table_pending_q[r] || table_pending_set[r];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_dirty_q[r] <= 1'b0;
+      end else if (table_write[r]) begin
+        table_dirty_q[r] <= 1'b1;
+      end else if (table_pending_set[r]) begin
+        table_dirty_q[r] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        table_pending_q[r] <= 1'b0;
+      end else if (table_pending_set[r]) begin
+        table_pending_q[r] <= 1'b1;
+      end else if (table_adopt[r]) begin
+        table_pending_q[r] <= 1'b0;
+      end
+    end
+
+    lm_clk_gate u_table_gate (
+        .clk      (clk),
+        .en       (table_adopt[r] || gate_reload),
+        .test_mode(test_mode),
+        .clk_gated(table_clk[r])
+    );
+
+    always_ff @(posedge table_clk[r] or negedge rst_n) begin
+      if (!rst_n) begin
+        active_q.vfseq.vf_ratio[r] <= CFG_RESET.vfseq.vf_ratio[r];
+        active_q.vfseq.vf_vcode[r] <= CFG_RESET.vfseq.vf_vcode[r];
+      end else begin
+        active_q.vfseq.vf_ratio[r] <= shadow_q.vfseq.vf_ratio[r];
+        active_q.vfseq.vf_vcode[r] <= shadow_q.vfseq.vf_vcode[r];
+      end
     end
   end
 
@@ -240,12 +343,22 @@ module lm_regs_cfg
       .cfg_read_data    (read_data)
   );
 
+  // A table write to a rail that is pending, or becomes pending at this
+  // tick, is refused like a locked one.
+  assign table_addr_hit  = addr[15:10] == ADDR_VF_TABLE[15:10];
+  assign table_addr_rail = addr[9:7];
+
   always_comb begin
     cfg_apb_rsp = '{hit: 1'b0, writable: 1'b0, rdata: '0};
     if (!addr[15] && read_hit) begin
       cfg_apb_rsp.hit      = 1'b1;
       cfg_apb_rsp.writable = !addr[14] && !(read_lockable && lock_q);
       cfg_apb_rsp.rdata    = read_data;
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        if (table_addr_hit && (32'(table_addr_rail) == r) && table_hold[r]) begin
+          cfg_apb_rsp.writable = 1'b0;
+        end
+      end
     end
     case (addr)
       ADDR_COMMIT: begin
@@ -279,12 +392,15 @@ module lm_regs_cfg
   end
 
   // OUTPUTS
-  assign cfg_units_active_q     = active_q;
-  assign cfg_units_applied_q    = applied_q;
-  assign cfg_count_apply_done   = apply_ok;
-  assign cfg_count_apply_reject = apply_reject;
-  assign cfg_snsif_cmd_q        = snsif_cmd_q;
-  assign cfg_therm_cmd_q        = therm_cmd_q;
-  assign cfg_didt_cmd_q         = didt_cmd_q;
+  assign cfg_units_active_q         = active_q;
+  assign cfg_vfseq_table_q.vf_ratio = shadow_q.vfseq.vf_ratio;
+  assign cfg_vfseq_table_q.vf_vcode = shadow_q.vfseq.vf_vcode;
+  assign cfg_vfseq_table_q.pending  = table_pending_q;
+  assign cfg_units_applied_q        = applied_q;
+  assign cfg_count_apply_done       = apply_ok;
+  assign cfg_count_apply_reject     = apply_reject;
+  assign cfg_snsif_cmd_q            = snsif_cmd_q;
+  assign cfg_therm_cmd_q            = therm_cmd_q;
+  assign cfg_didt_cmd_q             = didt_cmd_q;
 
 endmodule

@@ -20,6 +20,8 @@ module lm_regs_chk
     input lm_regs_cfg_t                  active_q,
     input lm_regs_cfg_t                  shadow_q,
     input logic                          shadow_write,
+    input logic         [ NUM_RAILS-1:0] table_pending_q,
+    input logic         [ NUM_RAILS-1:0] table_adopt,
     input logic         [ NUM_CORES-1:0] bad_clr_q,
     input logic         [ NUM_CORES-1:0] fault_clr_q,
     input lm_didt_cmd_t                  didt_cmd_q,
@@ -73,8 +75,17 @@ module lm_regs_chk
   a_applied_after_tick :
   assert property (disable iff (!rst_n) regs_units_applied_q |-> $past(regs_units_tick_q));
 
+  // The V-F tables of the active set change at an adoption instead.
+  lm_regs_cfg_t active_rest;
+
+  always_comb begin
+    active_rest                = active_q;
+    active_rest.vfseq.vf_ratio = '0;
+    active_rest.vfseq.vf_vcode = '0;
+  end
+
   a_active_changes_on_apply :
-  assert property (disable iff (!rst_n) $changed(active_q) |-> regs_units_applied_q);
+  assert property (disable iff (!rst_n) $changed(active_rest) |-> regs_units_applied_q);
 
   a_shadow_changes_on_write :
   assert property (disable iff (!rst_n) $changed(shadow_q) |-> $past(shadow_write));
@@ -84,6 +95,40 @@ module lm_regs_chk
 
   a_no_apply_when_deferred :
   assert property (disable iff (!rst_n) apply_defer |=> !regs_units_applied_q);
+
+  // V-F TABLE ADOPTION
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_table_rail
+    a_table_changes_on_adopt :
+    assert property (disable iff (!rst_n) $changed(
+        active_q.vfseq.vf_ratio[r]
+    ) || $changed(
+        active_q.vfseq.vf_vcode[r]
+    ) |-> $past(
+        table_adopt[r]
+    ));
+
+    a_table_adopted_is_committed :
+    assert property (disable iff (!rst_n) table_adopt[r] |=> active_q.vfseq.vf_ratio[r] == $past(
+        shadow_q.vfseq.vf_ratio[r]
+    ) && active_q.vfseq.vf_vcode[r] == $past(
+        shadow_q.vfseq.vf_vcode[r]
+    ) && !table_pending_q[r]);
+
+    a_table_pending_frozen :
+    assert property (disable iff (!rst_n) $past(
+        table_pending_q[r]
+    ) |-> $stable(
+        shadow_q.vfseq.vf_ratio[r]
+    ) && $stable(
+        shadow_q.vfseq.vf_vcode[r]
+    ));
+
+    a_table_pending_on_apply :
+    assert property (disable iff (!rst_n) $rose(table_pending_q[r]) |-> regs_units_applied_q);
+
+    c_table_adopt :
+    cover property (@(posedge clk) disable iff (!rst_n) table_adopt[r]);
+  end
 
   a_lock_holds :
   assert property (disable iff (!rst_n) lock_q |=> lock_q);

@@ -71,72 +71,74 @@ module lm_top
   );
 
   // UNIT BOUNDARY
-  logic                                           regs_units_tick_q;
-  logic                                           regs_units_applied_q;
-  logic           [  STAMP_W-1:0]                 regs_units_stamp_q;
-  lm_ctrl_cfg_t                                   regs_units_ctrl_q;
-  lm_snsif_cfg_t                                  regs_snsif_cfg_q;
-  lm_snsif_cmd_t                                  regs_snsif_cmd_q;
-  lm_droop_cfg_t                                  regs_droop_cfg_q;
-  lm_therm_cfg_t                                  regs_therm_cfg_q;
-  lm_therm_cmd_t                                  regs_therm_cmd_q;
-  lm_pmeter_cfg_t                                 regs_pmeter_cfg_q;
-  lm_limit_cfg_t                                  regs_limit_cfg_q;
-  lm_alloc_cfg_t                                  regs_alloc_cfg_q;
-  lm_vfseq_cfg_t                                  regs_vfseq_cfg_q;
-  lm_safe_cfg_t                                   regs_units_safe_cfg_q;
+  logic                                            regs_units_tick_q;
+  logic                                            regs_units_applied_q;
+  logic            [  STAMP_W-1:0]                 regs_units_stamp_q;
+  lm_ctrl_cfg_t                                    regs_units_ctrl_q;
+  lm_snsif_cfg_t                                   regs_snsif_cfg_q;
+  lm_snsif_cmd_t                                   regs_snsif_cmd_q;
+  lm_droop_cfg_t                                   regs_droop_cfg_q;
+  lm_therm_cfg_t                                   regs_therm_cfg_q;
+  lm_therm_cmd_t                                   regs_therm_cmd_q;
+  lm_pmeter_cfg_t                                  regs_pmeter_cfg_q;
+  lm_limit_cfg_t                                   regs_limit_cfg_q;
+  lm_alloc_cfg_t                                   regs_alloc_cfg_q;
+  lm_vfseq_cfg_t                                   regs_vfseq_cfg_q;
+  lm_vfseq_table_t                                 regs_vfseq_table_q;
+  lm_safe_cfg_t                                    regs_units_safe_cfg_q;
 
-  logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_set_s1;
-  logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_hold_s1;
-  logic           [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_set_s1;
-  logic           [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_hold_s1;
-  logic                                           snsif_droop_ready_q;
-  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] snsif_vfseq_need_q;
-  lm_snsif_stat_t                                 snsif_regs_stat_q;
-  logic           [NUM_RAILS-1:0]                 snsif_agb_timeout_q;
+  logic            [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_set_s1;
+  logic            [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_hold_s1;
+  logic            [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_set_s1;
+  logic            [NUM_RAILS-1:0][NUM_LEVELS-1:0] snsif_droop_rail_hold_s1;
+  logic                                            snsif_droop_ready_q;
+  logic            [NUM_RAILS-1:0][   VCODE_W-1:0] snsif_vfseq_need_q;
+  lm_snsif_stat_t                                  snsif_regs_stat_q;
+  logic            [NUM_RAILS-1:0]                 snsif_agb_timeout_q;
 
-  logic           [NUM_RAILS-1:0]                 droop_units_rail_droop_q;
-  logic           [NUM_RAILS-1:0]                 droop_agb_mitig_q;
-  logic           [NUM_RAILS-1:0]                 droop_agb_stretch_q;
-  lm_droop_stat_t                                 droop_regs_stat_q;
+  logic            [NUM_RAILS-1:0]                 droop_units_rail_droop_q;
+  logic            [NUM_RAILS-1:0]                 droop_agb_mitig_q;
+  logic            [NUM_RAILS-1:0]                 droop_agb_stretch_q;
+  lm_droop_stat_t                                  droop_regs_stat_q;
 
-  lm_therm_pub_t                                  therm_units_pub_q;
-  logic           [NUM_CORES-1:0][THROTTLE_W-1:0] therm_droop_level_q;
-  logic           [NUM_CORES-1:0]                 therm_vfseq_force_q;
-  logic                                           therm_regs_busy_q;
+  lm_therm_pub_t                                   therm_units_pub_q;
+  logic            [NUM_CORES-1:0][THROTTLE_W-1:0] therm_droop_level_q;
+  logic            [NUM_CORES-1:0]                 therm_vfseq_force_q;
+  logic                                            therm_regs_busy_q;
 
-  lm_pmeter_pub_t                                 pmeter_units_pub_q;
-  logic                                           pmeter_regs_busy_q;
+  lm_pmeter_pub_t                                  pmeter_units_pub_q;
+  logic                                            pmeter_regs_busy_q;
 
-  lm_limit_pub_t                                  limit_units_pub_q;
-  logic                                           limit_regs_busy_q;
+  lm_limit_pub_t                                   limit_units_pub_q;
+  logic                                            limit_regs_busy_q;
 
-  lm_alloc_pub_t                                  alloc_units_pub_q;
-  logic                                           alloc_regs_busy_q;
+  lm_alloc_pub_t                                   alloc_units_pub_q;
+  logic                                            alloc_regs_busy_q;
 
-  logic           [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_snsif_vmodel_q;
-  logic           [NUM_RAILS-1:0]                 vfseq_snsif_valid_q;
-  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_need_q;
-  logic           [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_pmeter_vmean_q;
-  logic                                           vfseq_droop_ready_q;
-  lm_vfseq_stat_t                                 vfseq_regs_stat_q;
-  lm_vfseq_evt_t                                  vfseq_units_evt_q;
+  logic            [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_snsif_vmodel_q;
+  logic            [NUM_RAILS-1:0]                 vfseq_snsif_valid_q;
+  logic            [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_need_q;
+  logic            [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_pmeter_vmean_q;
+  logic                                            vfseq_droop_ready_q;
+  lm_vfseq_stat_t                                  vfseq_regs_stat_q;
+  lm_vfseq_evt_t                                   vfseq_units_evt_q;
+  logic            [NUM_RAILS-1:0]                 vfseq_regs_adopt;
 
-  lm_didt_cfg_t                                   regs_didt_cfg_q;
-  lm_didt_cmd_t                                   regs_didt_cmd_q;
-  lm_agb_cfg_t                                    regs_agb_cfg_q;
-  lm_didt_stat_t                                  didt_regs_stat_q;
-  lm_agb_stat_t                                   agb_regs_stat_q;
-  logic                                           agb_regs_busy_q;
+  lm_didt_cfg_t                                    regs_didt_cfg_q;
+  lm_didt_cmd_t                                    regs_didt_cmd_q;
+  lm_agb_cfg_t                                     regs_agb_cfg_q;
+  lm_didt_stat_t                                   didt_regs_stat_q;
+  lm_agb_stat_t                                    agb_regs_stat_q;
+  logic                                            agb_regs_busy_q;
 
-  logic           [NUM_RAILS-1:0][  OFFSET_W-1:0] agb_vfseq_offset_q;
-  logic           [NUM_CORES-1:0][THROTTLE_W-1:0] safe_droop_level_q;
-  logic           [NUM_CORES-1:0]                 safe_vfseq_force_q;
-  logic           [NUM_RAILS-1:0]                 safe_agb_hold_q;
-  logic           [NUM_RAILS-1:0]                 didt_safe_violation_q;
-  logic           [NUM_RAILS-1:0]                 safe_vfseq_rail_q;
-  lm_safe_stat_t                                  safe_regs_stat_q;
-  lm_safe_cmd_t                                   regs_safe_cmd_q;
+  logic            [NUM_RAILS-1:0][  OFFSET_W-1:0] agb_vfseq_offset_q;
+  logic            [NUM_CORES-1:0][THROTTLE_W-1:0] safe_droop_level_q;
+  logic            [NUM_CORES-1:0]                 safe_vfseq_force_q;
+  logic            [NUM_RAILS-1:0]                 safe_agb_hold_q;
+  logic            [NUM_RAILS-1:0]                 didt_safe_violation_q;
+  logic            [NUM_RAILS-1:0]                 safe_vfseq_rail_q;
+  lm_safe_stat_t                                   safe_regs_stat_q;
+  lm_safe_cmd_t                                    regs_safe_cmd_q;
 
   // REGISTER FILE
   lm_regs u_regs (
@@ -167,6 +169,7 @@ module lm_top
       .regs_limit_cfg_q      (regs_limit_cfg_q),
       .regs_alloc_cfg_q      (regs_alloc_cfg_q),
       .regs_vfseq_cfg_q      (regs_vfseq_cfg_q),
+      .regs_vfseq_table_q    (regs_vfseq_table_q),
       .regs_units_safe_cfg_q (regs_units_safe_cfg_q),
       .regs_didt_cfg_q       (regs_didt_cfg_q),
       .regs_didt_cmd_q       (regs_didt_cmd_q),
@@ -185,6 +188,7 @@ module lm_top
       .alloc_regs_busy_q     (alloc_regs_busy_q),
       .vfseq_regs_stat_q     (vfseq_regs_stat_q),
       .vfseq_regs_evt_q      (vfseq_units_evt_q),
+      .vfseq_regs_adopt      (vfseq_regs_adopt),
       .didt_regs_stat_q      (didt_regs_stat_q),
       .agb_regs_stat_q       (agb_regs_stat_q),
       .agb_regs_busy_q       (agb_regs_busy_q),
@@ -376,6 +380,7 @@ module lm_top
       .regs_units_tick_q       (regs_units_tick_q),
       .regs_units_ctrl_q       (regs_units_ctrl_q),
       .regs_vfseq_cfg_q        (regs_vfseq_cfg_q),
+      .regs_vfseq_table_q      (regs_vfseq_table_q),
       .regs_units_safe_cfg_q   (regs_units_safe_cfg_q),
       .alloc_vfseq_pub_q       (alloc_units_pub_q),
       .agb_vfseq_offset_q      (agb_vfseq_offset_q),
@@ -399,7 +404,8 @@ module lm_top
       .vfseq_pmeter_vmean_q    (vfseq_pmeter_vmean_q),
       .vfseq_droop_ready_q     (vfseq_droop_ready_q),
       .vfseq_regs_stat_q       (vfseq_regs_stat_q),
-      .vfseq_units_evt_q       (vfseq_units_evt_q)
+      .vfseq_units_evt_q       (vfseq_units_evt_q),
+      .vfseq_regs_adopt        (vfseq_regs_adopt)
   );
 
 endmodule

@@ -5,8 +5,8 @@ module lm_vfseq_chk
 (
     input logic                                   clk,
     input logic                                   rst_n,
-    input logic [     VF_POINTS-1:0][RATIO_W-1:0] use_ratio_q,
-    input logic [     VF_POINTS-1:0][VCODE_W-1:0] use_vcode_q,
+    input logic [     VF_POINTS-1:0][RATIO_W-1:0] use_ratio,
+    input logic [     VF_POINTS-1:0][VCODE_W-1:0] use_vcode,
     input logic [      OFFSET_W-1:0]              use_offset_q,
     input logic                                   volt_known_q,
     input logic [       VCODE_W-1:0]              vcode_ack_q,
@@ -26,6 +26,12 @@ module lm_vfseq_chk
     input logic [       RATIO_W-1:0]              incr_step,
     input logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,
     input logic [     VF_POINTS-1:0][VCODE_W-1:0] cfg_vf_vcode,
+    input logic [     VF_POINTS-1:0][RATIO_W-1:0] shadow_vf_ratio,
+    input logic [     VF_POINTS-1:0][VCODE_W-1:0] shadow_vf_vcode,
+    input logic                                   shadow_pending,
+    input logic                                   use_loaded_q,
+    input logic                                   table_load,
+    input logic                                   table_pending_q,
     input logic [      OFFSET_W-1:0]              fuse_vf_offset,
     input logic [       VCODE_W-1:0]              vmax,
     input logic [       VCODE_W-1:0]              vcode_safe,
@@ -80,12 +86,41 @@ module lm_vfseq_chk
   endfunction
 
   function automatic logic [RATIO_W-1:0] fmax_of(input logic [VCODE_W-1:0] code);
-    return table_fmax(use_ratio_q, use_vcode_q, use_offset_q, code);
+    return table_fmax(use_ratio, use_vcode, use_offset_q, code);
   endfunction
 
   function automatic logic [VCODE_W-1:0] need_of(input logic [RATIO_W-1:0] ratio);
-    return table_need(use_ratio_q, use_vcode_q, use_offset_q, ratio);
+    return table_need(use_ratio, use_vcode, use_offset_q, ratio);
   endfunction
+
+  // TABLES
+  // The table in use is the register file's active copy once bring-up has
+  // loaded it, and the new table is the shadow copy of a pending rail.
+  logic [VF_POINTS-1:0][RATIO_W-1:0] new_ratio;
+  logic [VF_POINTS-1:0][VCODE_W-1:0] new_vcode;
+
+  assign new_ratio = shadow_pending ? shadow_vf_ratio : cfg_vf_ratio;
+  assign new_vcode = shadow_pending ? shadow_vf_vcode : cfg_vf_vcode;
+
+  a_table_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (use_ratio == (use_loaded_q ? cfg_vf_ratio : '0))
+    && (use_vcode == (use_loaded_q ? cfg_vf_vcode : '0)));
+
+  // The new table holds still while the rail is pending, so the words
+  // adopted are those the lookups ran on.
+  a_table_new_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      shadow_pending
+  ) && shadow_pending |-> $stable(
+      new_ratio
+  ) && $stable(
+      new_vcode
+  ));
+
+  a_table_adopt_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_load && use_loaded_q |-> table_pending_q);
 
   // SAFE VOLTAGE FROM THE PORTS
   logic [VCODE_W-1:0] safe_vcode;
@@ -255,12 +290,12 @@ module lm_vfseq_chk
   a_lookup_fmax_new :
   assert property (@(posedge clk) disable iff (!rst_n)
     fmax_new_valid |-> fmax_new_vmax_q == table_fmax(
-      cfg_vf_ratio, cfg_vf_vcode, fuse_vf_offset, vmax
+      new_ratio, new_vcode, fuse_vf_offset, vmax
   ));
 
   a_lookup_need_new :
   assert property (@(posedge clk) disable iff (!rst_n) need_new_valid |-> need_new_q == table_need(
-      cfg_vf_ratio, cfg_vf_vcode, fuse_vf_offset, reach_max_q
+      new_ratio, new_vcode, fuse_vf_offset, reach_max_q
   ));
 
   // COVER POINTS

@@ -1,4 +1,4 @@
-// V-F table in use of one rail, its lookups and the rail voltage target.
+// Lookups on the V-F tables of one rail and the rail voltage target.
 
 module lm_vfseq_plan
   import lm_pkg::*;
@@ -8,8 +8,11 @@ module lm_vfseq_plan
     input  logic                                   pipe_en,
     input  logic                                   tick,
     input  logic                                   table_load,
-    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,
+    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,     // table in use
     input  logic [     VF_POINTS-1:0][VCODE_W-1:0] cfg_vf_vcode,
+    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] shadow_vf_ratio,  // new table while pending
+    input  logic [     VF_POINTS-1:0][VCODE_W-1:0] shadow_vf_vcode,
+    input  logic                                   shadow_pending,
     input  logic [      OFFSET_W-1:0]              fuse_vf_offset,
     input  logic [       VCODE_W-1:0]              guardband,
     input  logic [      OFFSET_W-1:0]              agb_offset,
@@ -21,7 +24,8 @@ module lm_vfseq_plan
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] run_target,
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_reach,
     input  logic [       VCODE_W-1:0]              vcode_safe,
-    output logic [     VF_POINTS-1:0][RATIO_W-1:0] use_ratio_q,
+    output logic [       RATIO_W-1:0]              lowest_ratio,
+    output logic [       RATIO_W-1:0]              top_ratio,
     output logic                                   table_pending_q,
     output logic                                   tick_guard_done,
     output logic [       VCODE_W-1:0]              need_q,           // need of the reach
@@ -43,7 +47,7 @@ module lm_vfseq_plan
   localparam int unsigned READY_CYCLES = 2;
   localparam int unsigned READY_W = 2;
 
-  // Jobs of the engine on the table in use and of the one on the committed table
+  // Jobs of the engine on the table in use and of the one on the new table
   localparam int unsigned USE_FMAX_SAFE = 0;
   localparam int unsigned USE_NEED_REACH = 1;
   localparam int unsigned USE_NEED_TARGET = 2;
@@ -52,9 +56,12 @@ module lm_vfseq_plan
   localparam int unsigned NEW_NEED_REACH = 1;
   localparam int unsigned NEW_JOBS = 2;
 
-  logic        [   VF_POINTS-1:0][VCODE_W-1:0] use_vcode_q;
+  logic        [   VF_POINTS-1:0][RATIO_W-1:0] use_ratio;
+  logic        [   VF_POINTS-1:0][VCODE_W-1:0] use_vcode;
   logic        [    OFFSET_W-1:0]              use_offset_q;
   logic                                        use_loaded_q;
+  logic        [   VF_POINTS-1:0][RATIO_W-1:0] new_ratio;
+  logic        [   VF_POINTS-1:0][VCODE_W-1:0] new_vcode;
   logic                                        table_differs;
   logic        [TICK_GUARD_W-1:0]              since_tick_q;
   logic        [     RATIO_W-1:0]              reach_max_q;
@@ -97,14 +104,12 @@ module lm_vfseq_plan
   logic        [     READY_W-1:0]              ready_count_q;
 
   // TABLE IN USE
+  // The active copy of the register file is the table in use. Only the fused
+  // offset is captured here, at each adoption.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      use_ratio_q  <= '0;
-      use_vcode_q  <= '0;
       use_offset_q <= '0;
     end else if (table_load) begin
-      use_ratio_q  <= cfg_vf_ratio;
-      use_vcode_q  <= cfg_vf_vcode;
       use_offset_q <= fuse_vf_offset;
     end
   end
@@ -117,8 +122,30 @@ module lm_vfseq_plan
     end
   end
 
-  assign table_differs = (cfg_vf_ratio != use_ratio_q) || (cfg_vf_vcode != use_vcode_q)
-                      || (fuse_vf_offset != use_offset_q);
+  // Until bring-up adopts a table the rail reads the table in use as zero.
+  always_comb begin
+    use_ratio = '0;
+    use_vcode = '0;
+    if (use_loaded_q) begin
+      use_ratio = cfg_vf_ratio;
+      use_vcode = cfg_vf_vcode;
+    end
+  end
+  assign lowest_ratio = use_ratio[0];
+  assign top_ratio = use_ratio[VF_POINTS-1];
+
+  // NEW TABLE
+  // A fused offset that differs on a rail with no table pending is adopted
+  // with the table in use.
+  always_comb begin
+    new_ratio = cfg_vf_ratio;
+    new_vcode = cfg_vf_vcode;
+    if (shadow_pending) begin
+      new_ratio = shadow_vf_ratio;
+      new_vcode = shadow_vf_vcode;
+    end
+  end
+  assign table_differs = shadow_pending || (fuse_vf_offset != use_offset_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,8 +155,8 @@ module lm_vfseq_plan
     end
   end
 
-  // The committed table changes at the edge after a tick, and the adoption
-  // compare is a few stages deep, so adoption waits out a guard after it.
+  // A table becomes pending at the edge after a tick, and its lookups take a
+  // few passes of the engine, so adoption waits out a guard after it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_tick_q <= '0;
@@ -217,7 +244,7 @@ module lm_vfseq_plan
   // BASE FLOOR
   // The need of the lowest ratio is that of point 0, because the table is
   // non-decreasing and lo is the ratio of point 0.
-  assign lowest_sum = $signed({3'b000, use_vcode_q[0]}) + VSUM_W'($signed(use_offset_q));
+  assign lowest_sum = $signed({3'b000, use_vcode[0]}) + VSUM_W'($signed(use_offset_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,7 +335,7 @@ module lm_vfseq_plan
   end
 
   // The table in use changes in the cycle after a load. An adoption takes
-  // the need of the reach from the committed table, where it was valid, so
+  // the need of the reach from the new table, where it was valid, so
   // the need output keeps up with the adopted table.
   always_comb begin
     use_load                 = '0;
@@ -323,8 +350,8 @@ module lm_vfseq_plan
       .rst_n     (rst_n),
       .pipe_en   (pipe_en),
       .flush     (table_load_q),
-      .vf_ratio  (use_ratio_q),
-      .vf_vcode  (use_vcode_q),
+      .vf_ratio  (use_ratio),
+      .vf_vcode  (use_vcode),
       .vf_offset (use_offset_q),
       .job_key   (use_key),
       .load      (use_load),
@@ -334,8 +361,9 @@ module lm_vfseq_plan
       .valid     (use_valid)
   );
 
-  // The committed table changes at the edge after a tick, the fuse offset at
-  // any edge.
+  // The new table changes only at the edge after a tick, where a rail becomes
+  // pending, and the fused offset at any edge. An adoption leaves its words
+  // as they were, since the active copy takes the shadow words.
   assign new_flush = tick_seen_q || (fuse_vf_offset != fuse_offset_q);
 
   lm_vfseq_lookup #(
@@ -346,8 +374,8 @@ module lm_vfseq_plan
       .rst_n     (rst_n),
       .pipe_en   (pipe_en),
       .flush     (new_flush),
-      .vf_ratio  (cfg_vf_ratio),
-      .vf_vcode  (cfg_vf_vcode),
+      .vf_ratio  (new_ratio),
+      .vf_vcode  (new_vcode),
       .vf_offset (fuse_vf_offset),
       .job_key   (new_key),
       .load      ('0),

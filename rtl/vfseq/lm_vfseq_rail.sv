@@ -13,6 +13,9 @@ module lm_vfseq_rail
     input  logic [CORES_PER_RAIL-1:0]              core_force,
     input  logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,
     input  logic [     VF_POINTS-1:0][VCODE_W-1:0] cfg_vf_vcode,
+    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] shadow_vf_ratio,
+    input  logic [     VF_POINTS-1:0][VCODE_W-1:0] shadow_vf_vcode,
+    input  logic                                   shadow_pending,
     input  logic [      OFFSET_W-1:0]              fuse_vf_offset,
     input  logic [       VCODE_W-1:0]              guardband,
     input  logic [      OFFSET_W-1:0]              agb_offset,
@@ -51,6 +54,7 @@ module lm_vfseq_rail
     output logic                                   vr_busy,
     output logic                                   vr_fault_q,
     output logic                                   table_pending_q,
+    output logic                                   table_load,           // adopt the new table
     output logic                                   freq_ready_q,
     output logic                                   boot_done_q,
     output logic                                   evt_vr_timeout_q,
@@ -95,8 +99,6 @@ module lm_vfseq_rail
   issue_kind_e                                   issue_kind;
 
   // TABLE IN USE
-  logic        [     VF_POINTS-1:0][RATIO_W-1:0] use_ratio_q;
-  logic                                          table_load;
   logic                                          tick_guard_done;
   logic                                          pending_start_q;
   logic                                          pending_rose;
@@ -176,13 +178,11 @@ module lm_vfseq_rail
   logic                                          adopt;
   logic                                          leave_step;
 
-  assign pipe_en      = run;
+  assign pipe_en    = run;
 
   // TABLE AND TARGET DATAPATH
-  assign table_load   = (state_q == RAIL_BOOT_LOAD) || adopt;
-  assign lowest_ratio = use_ratio_q[0];
-  assign top_ratio    = use_ratio_q[VF_POINTS-1];
-  assign fs_ratio     = (failsafe_ratio > lowest_ratio) ? failsafe_ratio : lowest_ratio;
+  assign table_load = (state_q == RAIL_BOOT_LOAD) || adopt;
+  assign fs_ratio   = (failsafe_ratio > lowest_ratio) ? failsafe_ratio : lowest_ratio;
 
   lm_vfseq_plan u_plan (
       .clk            (clk),
@@ -192,6 +192,9 @@ module lm_vfseq_rail
       .table_load     (table_load),
       .cfg_vf_ratio   (cfg_vf_ratio),
       .cfg_vf_vcode   (cfg_vf_vcode),
+      .shadow_vf_ratio(shadow_vf_ratio),
+      .shadow_vf_vcode(shadow_vf_vcode),
+      .shadow_pending (shadow_pending),
       .fuse_vf_offset (fuse_vf_offset),
       .guardband      (guardband),
       .agb_offset     (agb_offset),
@@ -203,7 +206,8 @@ module lm_vfseq_rail
       .run_target     (run_target_q),
       .core_reach     (core_reach),
       .vcode_safe     (vcode_safe),
-      .use_ratio_q    (use_ratio_q),
+      .lowest_ratio   (lowest_ratio),
+      .top_ratio      (top_ratio),
       .table_pending_q(table_pending_q),
       .tick_guard_done(tick_guard_done),
       .need_q         (need_q),

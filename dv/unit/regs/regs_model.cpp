@@ -207,6 +207,7 @@ void RegsModel::reset() {
   for (auto& m : meta_) shadow_[m.first] = m.second.reset;
   active_ = shadow_;
   lock_ = pending_ = applied_ = false;
+  for (unsigned r = 0; r < LM_MAX_RAILS; r++) table_dirty_[r] = table_pending_[r] = false;
   apply_check_ = apply_index_ = apply_count_ = 0;
   cycle_ = stamp_ = 0;
   tick_prev_ = tick_prev2_ = false;
@@ -530,6 +531,10 @@ bool RegsModel::decode(uint32_t a, bool& writable, uint32_t& d, const Inputs& in
   if (it != meta_.end()) {
     d = shadow_.at(a);
     writable = !(it->second.lockable && lock_);
+    // The table of a rail that is pending, or becomes pending at this cycle's
+    // apply, is not writable.
+    int r = table_rail(a);
+    if (r >= 0 && (table_pending_[r] || (table_dirty_[r] && apply_ok_now()))) writable = false;
     return true;
   }
   if (a >= LM_ACTIVE_OFFSET && a < 2 * LM_ACTIVE_OFFSET) {
@@ -556,6 +561,20 @@ bool RegsModel::decode(uint32_t a, bool& writable, uint32_t& d, const Inputs& in
     }
   }
   return status_read(a, d, in);
+}
+
+int RegsModel::table_rail(uint32_t a) {
+  for (unsigned r = 0; r < NR; r++)
+    if (a >= LM_VF_TABLE(r, 0) && a <= LM_VF_TABLE(r, LM_VF_POINTS - 1) && (a & 3u) == 0)
+      return static_cast<int>(r);
+  return -1;
+}
+
+// An apply that passes in the current cycle, for a transfer in its first
+// access cycle, where no write completes.
+bool RegsModel::apply_ok_now() const {
+  unsigned index;
+  return tick() && pending_ && !deferring() && legality(shadow_, index) == LM_CHECK_NONE;
 }
 
 Access RegsModel::access(bool write, uint32_t addr, uint32_t data, unsigned strb,
@@ -595,6 +614,29 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
   bool apply_ok = apply_req && check == LM_CHECK_NONE;
   bool apply_rej = apply_req && check != LM_CHECK_NONE;
   std::map<uint32_t, uint32_t> active_next = apply_ok ? shadow_ : active_;
+
+  // V-F tables: an apply leaves the active table words and makes the dirty
+  // rails pending, and an adopt of a pending rail copies its shadow words.
+  bool dirty_next[LM_MAX_RAILS], table_pending_next[LM_MAX_RAILS];
+  for (unsigned r = 0; r < NR; r++) {
+    dirty_next[r] = table_dirty_[r];
+    table_pending_next[r] = table_pending_[r];
+    const bool adopt = ((in.adopt >> r) & 1u) && table_pending_[r];
+    for (unsigned p = 0; p < LM_VF_POINTS; p++) {
+      const uint32_t a = LM_VF_TABLE(r, p);
+      active_next[a] = adopt ? shadow_.at(a) : active_.at(a);
+    }
+    if (adopt) table_pending_next[r] = false;
+    if (apply_ok && table_dirty_[r]) {
+      table_pending_next[r] = true;
+      dirty_next[r] = false;
+    }
+    if (wr && table_rail(wa) == static_cast<int>(r) && meta_.count(wa)) dirty_next[r] = true;
+  }
+  for (unsigned r = 0; r < NR; r++) {
+    table_dirty_[r] = dirty_next[r];
+    table_pending_[r] = table_pending_next[r];
+  }
   if (apply_ok) {
     apply_check_ = 0;
     apply_index_ = 0;

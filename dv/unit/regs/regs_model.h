@@ -99,6 +99,7 @@ struct Inputs {
   std::vector<unsigned> throttle = std::vector<unsigned>(NC, 0);
   bool busy[LM_NUM_UNITS_TIMED] = {false, false, false, false};
   bool agb_busy = false;  // not counted by the register file
+  uint32_t adopt = 0;     // vfseq_regs_adopt, one bit per rail
 };
 
 // ONE ACCESS AS THE MODEL SEES IT IN THE FIRST ACCESS CYCLE
@@ -151,6 +152,8 @@ class RegsModel {
   uint32_t active(uint32_t a) const { return active_.at(a); }
   bool lock() const { return lock_; }
   bool pending() const { return pending_; }
+  bool table_pending(unsigned r) const { return table_pending_[r]; }
+  bool table_dirty(unsigned r) const { return table_dirty_[r]; }
   uint32_t irq_status() const { return irq_status_; }
   std::vector<uint32_t> mapped_addresses() const;
 
@@ -160,6 +163,8 @@ class RegsModel {
  private:
   bool decode(uint32_t addr, bool& writable, uint32_t& rdata, const Inputs& in) const;
   bool status_read(uint32_t addr, uint32_t& rdata, const Inputs& in) const;
+  bool apply_ok_now() const;
+  static int table_rail(uint32_t addr);
 
   std::map<uint32_t, CfgReg> meta_;
   std::map<uint32_t, uint32_t> shadow_, active_;
@@ -182,6 +187,7 @@ class RegsModel {
   uint32_t cmd_pkg_clr_ = 0;
   bool cmd_log_pop_ = false, cmd_overflow_clr_ = false;
   uint32_t shadow_write_age_ = 1;  // cycles since the last shadow write completed
+  bool table_dirty_[LM_MAX_RAILS] = {}, table_pending_[LM_MAX_RAILS] = {};
 };
 
 #endif

@@ -48,6 +48,14 @@ class Tb {
   // Per-cycle input hook, run after each clock edge for the next cycle
   std::function<void()> on_cycle;
 
+  // A quiet sequencer adopts a pending table after adopt_delay cycles, and a
+  // test may drive in.adopt itself instead.
+  bool auto_adopt = true;
+  unsigned adopt_delay = 0;
+  unsigned adopt_age[LM_MAX_RAILS] = {};
+  uint32_t adopt_extra = 0;  // pulses of rails that need not be pending
+  uint64_t adopt_pulses = 0;
+
   Tb(int argc, char** argv, uint32_t seed) : rng(seed) {
     ctx.reset(new VerilatedContext);
     ctx->commandArgs(argc, argv);
@@ -85,10 +93,38 @@ class Tb {
     top->limit_regs_busy_q = in.busy[LM_UNIT_LIMIT];
     top->alloc_regs_busy_q = in.busy[LM_UNIT_ALLOC];
     top->apb_pprot = rng() & 7u;
+    top->vfseq_regs_adopt = in.adopt;
+  }
+
+  // regs_vfseq_table_q is {vf_ratio, vf_vcode, pending}, pending in the low
+  // bits. The words are compared every 16th cycle to keep the run short.
+  bool table_port_ok() const {
+    bool ok = true;
+    for (unsigned r = 0; r < NR; r++) ok &= port_bits(top->regs_vfseq_table_q, r) == model.table_pending(r);
+    if (cycles % 16 != 0) return ok;
+    for (unsigned r = 0; r < NR; r++) {
+      for (unsigned p = 0; p < LM_VF_POINTS; p++) {
+        uint32_t word = model.shadow(LM_VF_TABLE(r, p));
+        unsigned at = r * LM_VF_POINTS + p;
+        ok &= port_field(top->regs_vfseq_table_q, NR + 8 * at, 8) == ((word >> 8) & 0xFFu);
+        ok &= port_field(top->regs_vfseq_table_q, NR + 8 * (NR * LM_VF_POINTS + at), 8) ==
+              (word & 0xFFu);
+      }
+    }
+    return ok;
   }
 
   // Compare the outputs of the current cycle with the model, then advance
   void step() {
+    if (auto_adopt) {
+      in.adopt = adopt_extra;
+      adopt_extra = 0;
+      for (unsigned r = 0; r < NR; r++) {
+        adopt_age[r] = model.table_pending(r) ? adopt_age[r] + 1 : 0;
+        if (adopt_age[r] > adopt_delay) in.adopt |= 1u << r;
+      }
+    }
+    if (!in_reset) adopt_pulses += __builtin_popcount(in.adopt);
     drive();
     top->clk = 0;
     top->eval();
@@ -112,6 +148,7 @@ class Tb {
       check(didt_ok, "di/dt command pulses");
       check(safe_cmd_ok(), "supervision command pulses");
       check(unit_cfg_ok(), "di/dt, guardband and stagger outputs follow the active copy");
+      check(table_port_ok(), "shadow tables and pending flags to the sequencer");
       model.cycle(in, wr_now, wr_addr, wr_data, rd_now, rd_addr);
     } else {
       check(!top->apb_pready && !top->apb_pslverr && !top->regs_units_tick_q && !top->lm_irq,
@@ -1231,6 +1268,145 @@ static void test_safe(Tb& tb) {
 }
 
 // The apply waits while a shadow write is inside the check window
+// V-F table adoption. A written table becomes pending only at an apply that
+// passes, the words of a pending rail refuse writes, an adopt copies exactly
+// the committed words, and the active read-back is the table in use.
+static void test_table(Tb& tb) {
+  tb.auto_adopt = false;
+  tb.in.adopt = 0;
+  const unsigned last = NR - 1;
+  const uint32_t interval_reset = tb.model.cfg_map().at(LM_INTERVAL).reset;
+  auto word = [](unsigned p, unsigned raise) {
+    return ((120u + 3u * p + raise) << 8) | (8u + 7u * p);
+  };
+  auto pending = [&tb](unsigned r) { return port_bits(tb.top->regs_vfseq_table_q, r) != 0; };
+  auto active_is = [&tb, &word](unsigned r, unsigned raise) {
+    bool same = true;
+    for (unsigned p = 0; p < LM_VF_POINTS; p++) same &= tb.read(LM_ACTIVE(LM_VF_TABLE(r, p))) == word(p, raise);
+    return same;
+  };
+  auto adopt_pulse = [&tb](uint32_t rails) {
+    tb.in.adopt = rails;
+    tb.idle(1);
+    tb.in.adopt = 0;
+    tb.idle(1);
+  };
+  // Write to a table word with an adopt of rail 0 in the first access cycle
+  // (at 0) or in the cycle the write completes (at 1).
+  auto write_with_adopt = [&tb](uint32_t a, uint32_t d, unsigned at) {
+    unsigned n = 0;
+    tb.on_cycle = [&tb, &n, at]() { tb.in.adopt = (n++ == at) ? 1u : 0u; };
+    bool ok = tb.write(a, d);
+    tb.on_cycle = nullptr;
+    tb.in.adopt = 0;
+    return ok;
+  };
+
+  // Written and not applied
+  for (unsigned p = 0; p < LM_VF_POINTS; p++)
+    tb.check(tb.write(LM_VF_TABLE(0, p), word(p, 5)), "table write accepted");
+  tb.wait_ticks(1);
+  tb.check(!pending(0), "a written table is not pending without an apply");
+
+  // A rejected apply leaves the rail dirty and not pending
+  tb.write(LM_INTERVAL, 383);
+  tb.commit();
+  tb.check((tb.read(LM_APPLY_STATUS) & 0xFFu) == LM_CHECK_INTERVAL, "apply rejected");
+  tb.check(!pending(0), "rejected apply leaves the rail not pending");
+  tb.check(active_is(0, 0), "active table unchanged by a rejected apply");
+
+  // An apply that passes makes the rail pending and applies the rest
+  tb.write(LM_INTERVAL, interval_reset);
+  tb.write(LM_DROOP_CTRL, 0x00100433u);
+  tb.commit();
+  tb.check(pending(0), "rail 0 pending after the apply");
+  for (unsigned r = 1; r < NR; r++) tb.check(!pending(r), "untouched rails not pending");
+  tb.check(tb.read(LM_ACTIVE(LM_DROOP_CTRL)) == 0x00100433u, "other registers applied");
+  tb.check(active_is(0, 0), "active table is still the one in use while pending");
+  for (unsigned p = 0; p < LM_VF_POINTS; p++)
+    tb.check(tb.read(LM_VF_TABLE(0, p)) == word(p, 5), "shadow holds the pending table");
+
+  // A write to a pending rail is refused and changes nothing
+  tb.check(!tb.write(LM_VF_TABLE(0, 7), word(7, 9)), "write to a pending rail refused");
+  tb.check(tb.read(LM_VF_TABLE(0, 7)) == word(7, 5), "refused write changed nothing");
+  if (NR > 1) {
+    tb.check(tb.write(LM_VF_TABLE(last, 7), word(7, 0)), "write to a rail not pending accepted");
+    tb.commit();
+    tb.check(pending(last), "a rewrite of the same value makes the rail pending");
+    tb.check(pending(0), "rail 0 still pending across a second apply");
+  }
+
+  // Adoption copies exactly the committed words
+  adopt_pulse(1u);
+  tb.check(!pending(0), "pending falls after the adoption");
+  tb.check(active_is(0, 5), "active read-back is the adopted table");
+  if (NR > 1) {
+    tb.check(pending(last), "another rail stays pending");
+    adopt_pulse(1u << last);
+    tb.check(!pending(last) && active_is(last, 0), "rail adopted its unchanged table");
+  }
+
+  // An adopt of a rail that is not pending copies nothing
+  for (unsigned p = 0; p < LM_VF_POINTS; p++) tb.write(LM_VF_TABLE(0, p), word(p, 11));
+  adopt_pulse(1u);
+  tb.check(active_is(0, 5), "adopt of a rail that is not pending copies nothing");
+
+  // Adoption in the first access cycle of a table write
+  tb.commit();
+  tb.check(pending(0), "rail 0 pending again");
+  tb.check(!write_with_adopt(LM_VF_TABLE(0, 3), word(3, 30), 0),
+           "write with the adoption in its first access cycle refused");
+  tb.idle(1);
+  tb.check(!pending(0), "adopted in the first access cycle");
+  tb.check(active_is(0, 11), "adoption took the committed words");
+  tb.check(tb.read(LM_VF_TABLE(0, 3)) == word(3, 11), "refused write left the shadow word");
+
+  // Adoption in the cycle the table write completes
+  for (unsigned p = 0; p < LM_VF_POINTS; p++) tb.write(LM_VF_TABLE(0, p), word(p, 13));
+  tb.commit();
+  tb.check(pending(0), "rail 0 pending for the completion case");
+  tb.check(!write_with_adopt(LM_VF_TABLE(0, 4), word(4, 30), 1),
+           "write with the adoption in its completion cycle refused");
+  tb.idle(1);
+  tb.check(!pending(0) && active_is(0, 13), "adoption in the completion cycle took the committed words");
+
+  // A table write whose first access cycle is the tick of the apply that
+  // makes its rail pending
+  tb.write(LM_VF_TABLE(0, 9), word(9, 15));
+  tb.write(LM_COMMIT, 1);
+  tb.align_to_tick(1);
+  tb.check(!tb.write(LM_VF_TABLE(0, 9), word(9, 40)), "write in the apply tick refused");
+  tb.check(pending(0), "rail pending after the apply");
+  tb.check(tb.read(LM_VF_TABLE(0, 9)) == word(9, 15), "shadow word is the committed one");
+  adopt_pulse(1u);
+  tb.check(tb.read(LM_ACTIVE(LM_VF_TABLE(0, 9))) == word(9, 15), "adopted the committed word");
+
+  // A table write completing in the tick cycle defers the apply, and the rail
+  // becomes pending at the next tick
+  tb.write(LM_COMMIT, 1);
+  tb.align_to_tick(2);
+  tb.check(tb.write(LM_VF_TABLE(0, 1), word(1, 15)), "write completing in the tick accepted");
+  tb.idle(2);
+  tb.check(!pending(0), "deferred apply leaves the rail not pending");
+  tb.wait_ticks(1);
+  tb.check(pending(0), "pending at the next tick");
+
+  // Reset clears the flags and returns both copies to the reset table
+  tb.reset_assert();
+  for (int i = 0; i < 4; i++) tb.step();
+  tb.reset_release();
+  tb.idle(2);
+  for (unsigned r = 0; r < NR; r++) tb.check(!pending(r), "no rail pending after reset");
+  tb.check(active_is(0, 0), "reset table active after reset");
+  tb.check(tb.write(LM_VF_TABLE(0, 2), word(2, 1)), "table writable after reset");
+  tb.check(tb.model.table_dirty(0), "model sees the rail dirty");
+  tb.commit();
+  tb.check(pending(0), "pending after the first apply after reset");
+  tb.auto_adopt = true;
+  tb.idle(4);
+  tb.check(!pending(0) && tb.read(LM_ACTIVE(LM_VF_TABLE(0, 2))) == word(2, 1), "adopted after reset");
+}
+
 static void test_defer(Tb& tb) {
   uint32_t value = 0x2000u;
   auto count = [&]() { return tb.read(LM_APPLY_STATUS) >> LM_APPLY_STATUS_COUNT_SHIFT; };
@@ -1349,6 +1525,8 @@ static void test_random(Tb& tb, unsigned transfers) {
     if (pick == 9) tb.in.evt.set("clk_timeout", tb.rng() % NC, 1);
     if (pick == 10) tb.in.evt.set("vr_unexpected_ack", tb.rng() % NR, 1);
     if (pick == 11) tb.in.busy[tb.rng() % 4] ^= true;
+    if (pick == 12) tb.adopt_delay = tb.rng() % 40;
+    if (pick == 13) tb.adopt_extra |= 1u << (tb.rng() % NR);
   };
   for (unsigned i = 0; i < transfers; i++) {
     unsigned kind = tb.rng() % 100;
@@ -1399,6 +1577,7 @@ int main(int argc, char** argv) {
   else if (test == "didt_agb") test_didt_agb(tb);
   else if (test == "defer") test_defer(tb);
   else if (test == "safe") test_safe(tb);
+  else if (test == "table") test_table(tb);
   else if (test == "random") test_random(tb, transfers);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());

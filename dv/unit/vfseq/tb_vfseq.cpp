@@ -83,6 +83,10 @@ struct Table {
 };
 
 int sat8(int x) { return std::min(255, std::max(0, x)); }
+bool same_words(const Table& a, const Table& b) {
+  return std::equal(a.ratio, a.ratio + kPoints, b.ratio) &&
+         std::equal(a.vcode, a.vcode + kPoints, b.vcode);
+}
 int point_need(const Table& t, int i) { return sat8(t.vcode[i] + t.offset); }
 
 int need_of(const Table& t, int ratio) {
@@ -183,6 +187,7 @@ class Bench {
       in_use_[r] = cfg_.table[r];
       pending_[r] = false;
     }
+    load_registers();
     for (int c = 0; c < kCores; c++) {
       target_[c] = 0;
       therm_force_[c] = false;
@@ -256,14 +261,60 @@ class Bench {
     if (!ok) error("cycle %ld: %s [%d]: %ld vs %ld", cycle_, what, index, a, b);
   }
 
+  // REGISTER FILE TABLES
+  // The active and shadow tables of lm_regs with its dirty and pending
+  // flags. An apply makes a dirty rail pending, a table write to a pending
+  // rail is refused, and an adopt pulse of a pending rail copies its shadow
+  // words into the active copy at the end of that cycle.
+  Table reg_active_[kRails];
+  Table reg_shadow_[kRails];
+  bool reg_pending_[kRails] = {};
+  bool reg_dirty_[kRails] = {};
+  bool stray_[kRails] = {};  // shadow words written but not meant for a commit
+  bool stray_writes_ = false;
+  long refused_writes_ = 0;
+  long adopt_copies_ = 0;
+  long stray_pending_ = 0;
+  int unpending_adopts_[kRails] = {};
+
+  // After a reset firmware has programmed both copies with the committed tables.
+  void load_registers() {
+    for (int r = 0; r < kRails; r++) {
+      reg_active_[r] = cfg_.table[r];
+      reg_shadow_[r] = cfg_.table[r];
+      reg_pending_[r] = false;
+      reg_dirty_[r] = false;
+      stray_[r] = false;
+      unpending_adopts_[r] = 0;
+    }
+  }
+
+  // Stray values in the shadow words of a rail that is not pending, which
+  // the sequencer must not look at.
+  void write_stray(int r) {
+    if (reg_pending_[r]) {
+      refused_writes_++;
+      return;
+    }
+    for (int i = 0; i < kPoints; i++) {
+      reg_shadow_[r].ratio[i] = static_cast<int>(rnd(0, 255));
+      reg_shadow_[r].vcode[i] = static_cast<int>(rnd(0, 255));
+    }
+    reg_dirty_[r] = true;
+    stray_[r] = true;
+  }
+
   // CONFIGURATION TO THE PORTS
   void drive_config() {
     auto* t = top_.get();
     for (int r = 0; r < kRails; r++) {
       for (int i = 0; i < kPoints; i++) {
-        put(t->vf_ratio, (r * kPoints + i) * 8, 8, cfg_.table[r].ratio[i]);
-        put(t->vf_vcode, (r * kPoints + i) * 8, 8, cfg_.table[r].vcode[i]);
+        put(t->vf_ratio, (r * kPoints + i) * 8, 8, reg_active_[r].ratio[i]);
+        put(t->vf_vcode, (r * kPoints + i) * 8, 8, reg_active_[r].vcode[i]);
+        put(t->shadow_ratio, (r * kPoints + i) * 8, 8, reg_shadow_[r].ratio[i]);
+        put(t->shadow_vcode, (r * kPoints + i) * 8, 8, reg_shadow_[r].vcode[i]);
       }
+      put(t->shadow_pending, r, 1, reg_pending_[r]);
       put(t->guardband, r * 8, 8, cfg_.guardband[r]);
       put(t->agb_offset, r * 8, 8, static_cast<uint32_t>(cfg_.agb[r]) & 0xff);
       put(t->fuse_offset, r * 8, 8, static_cast<uint32_t>(cfg_.table[r].offset) & 0xff);
@@ -359,21 +410,66 @@ class Bench {
     t->en_alloc = en_alloc_;
     t->rst_n = rst_n_;
     rst_applied_ = rst_n_;
+    if (!rst_n_) load_registers();
+    if (stray_writes_ && rst_n_ && chance(0.004)) write_stray(static_cast<int>(rnd(0, kRails - 1)));
     drive_config();
     if (tick) ticks_++;
 
     t->clk = 0;
     t->eval();
+    const uint32_t adopt_bits = t->adopt;
+    const uint32_t unit_pending_bits = t->stat_table_pending;
     t->clk = 1;
     t->eval();
 
-    // The applied configuration changes at the edge that ends the tick.
+    // Adoption copies the shadow words of a pending rail at the same edge.
+    for (int r = 0; r < kRails && rst_n_; r++) {
+      if (!((adopt_bits >> r) & 1u)) continue;
+      if (!((unit_pending_bits >> r) & 1u)) {
+        unpending_adopts_[r]++;
+        check(unpending_adopts_[r] <= 1, "adopt without a pending table after bring-up", r,
+              unpending_adopts_[r], 1);
+      }
+      if (reg_pending_[r]) {
+        reg_active_[r] = reg_shadow_[r];
+        reg_pending_[r] = false;
+        adopt_copies_++;
+      }
+    }
+
+    // The applied configuration changes at the edge that ends the tick. Stray
+    // words are written back before the commit, so their rail stays dirty
+    // and is adopted unchanged.
     if (tick && commit_pending_) {
       for (int r = 0; r < kRails; r++) {
+        if (stray_[r]) {
+          std::copy(cfg_.table[r].ratio, cfg_.table[r].ratio + kPoints, reg_shadow_[r].ratio);
+          std::copy(cfg_.table[r].vcode, cfg_.table[r].vcode + kPoints, reg_shadow_[r].vcode);
+          stray_[r] = false;
+        }
+        if (!same_words(commit_table_[r], cfg_.table[r])) {
+          if (reg_pending_[r]) {
+            refused_writes_++;
+            std::copy(cfg_.table[r].ratio, cfg_.table[r].ratio + kPoints, commit_table_[r].ratio);
+            std::copy(cfg_.table[r].vcode, cfg_.table[r].vcode + kPoints, commit_table_[r].vcode);
+          } else {
+            reg_shadow_[r] = commit_table_[r];
+            reg_dirty_[r] = true;
+          }
+        }
         if (!(cfg_.table[r] == commit_table_[r])) {
           cfg_.table[r] = commit_table_[r];
           pending_[r] = true;
           commit_cycle_[r] = cycle_ + 1;
+        }
+        if (reg_dirty_[r]) {
+          reg_pending_[r] = true;
+          reg_dirty_[r] = false;
+          if (!pending_[r]) {
+            stray_pending_++;
+            pending_[r] = true;
+            commit_cycle_[r] = cycle_ + 1;
+          }
         }
       }
       commit_pending_ = false;
@@ -737,6 +833,14 @@ class Bench {
         pending_[r] = false;
         adopt_cycle_[r] = cycle_;
         adoptions_++;
+        check(same_words(reg_active_[r], cfg_.table[r]), "active copy is the committed table", r,
+              reg_active_[r].vcode[kPoints - 1], cfg_.table[r].vcode[kPoints - 1]);
+        check(!reg_pending_[r], "register file pending flag low after adoption", r, 1, 0);
+      }
+      // A table pending in the register file is pending in the unit from the
+      // second cycle after the tick.
+      if (reg_pending_[r] && top_boot_done() && cycle_ > commit_cycle_[r]) {
+        check(get(t->stat_table_pending, r, 1), "pending table reported", r, 0, 1);
       }
     }
 
@@ -1005,6 +1109,7 @@ bool test_random(Bench& b) {
   for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1;
   for (int r = 0; r < kRails; r++) b.cfg_.agb_max[r] = static_cast<int>(b.rnd(0, 14)) - 4;
   random_pace(b, 24, 64);
+  b.stray_writes_ = true;
   bring_up(b);
   for (int it = 0; it < 40 && b.errors_ == 0; it++) {
     set_targets_random(b, 0, 160);
@@ -1953,6 +2058,7 @@ bool test_lookup_table(Bench& b) {
     b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 12));
   }
   random_pace(b, 24, 48);
+  b.stray_writes_ = true;
   bring_up(b);
   for (int it = 0; it < 24 && b.errors_ == 0; it++) {
     set_targets_random(b, 0, 150);
@@ -2005,6 +2111,7 @@ bool test_lookup_offset(Bench& b) {
     b.snsif_lag_[r] = static_cast<int>(b.rnd(1, 12));
   }
   random_pace(b, 16, 48);
+  b.stray_writes_ = true;
   bring_up(b);
   set_targets_random(b, 40, 140);
   to_tick(b);
@@ -2088,6 +2195,105 @@ bool test_late_agents(Bench& b) {
   return b.errors_ == 0;
 }
 
+// A second table committed while the first still waits for its voltage is
+// refused by the register file, so the rail adopts exactly the first. The
+// second is adopted once committed again.
+bool test_adopt_refuse(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  bring_up(b);
+  set_targets_random(b, 120, 140);
+  to_tick(b);
+  if (!b.settle(20000)) b.error("adopt_refuse: no settle");
+  // Regulator moves outlast two intervals, so the first table stays pending.
+  b.cfg_.vr_timeout = 6 * kInterval;
+  for (int r = 0; r < kRails; r++) b.vr_[r].lat_min = 3 * kInterval, b.vr_[r].lat_max = 3 * kInterval;
+  Table first[kRails];
+  Table second[kRails];
+  for (int r = 0; r < kRails; r++) {
+    first[r] = b.cfg_.table[r];
+    second[r] = b.cfg_.table[r];
+    for (int i = 0; i < kPoints; i++) {
+      first[r].vcode[i] = sat8(first[r].vcode[i] + 12);
+      second[r].vcode[i] = sat8(second[r].vcode[i] + 24);
+    }
+    b.commit_table_[r] = first[r];
+  }
+  b.commit_pending_ = true;
+  to_tick(b);
+  b.run(kInterval / 2);
+  for (int r = 0; r < kRails; r++) {
+    b.check(b.reg_pending_[r], "first table still pending", r, b.reg_pending_[r], 1);
+    b.commit_table_[r] = second[r];
+  }
+  const long refused_before = b.refused_writes_;
+  b.commit_pending_ = true;
+  to_tick(b);
+  b.check(b.refused_writes_ - refused_before == kRails, "writes to pending rails refused", 0,
+          b.refused_writes_ - refused_before, kRails);
+  for (int r = 0; r < kRails; r++) b.vr_[r].lat_min = 5, b.vr_[r].lat_max = 100;
+  if (!b.settle(30000)) b.error("adopt_refuse: no settle with the first table");
+  for (int r = 0; r < kRails; r++) {
+    b.check(!b.pending_[r], "first table adopted", r, b.pending_[r], 0);
+    b.check(same_words(b.in_use_[r], first[r]), "first table in use", r,
+            b.in_use_[r].vcode[0], first[r].vcode[0]);
+  }
+  b.check_settled("adopt_refuse settled on the first table");
+  for (int r = 0; r < kRails; r++) b.commit_table_[r] = second[r];
+  b.commit_pending_ = true;
+  to_tick(b);
+  if (!b.settle(30000)) b.error("adopt_refuse: no settle with the second table");
+  for (int r = 0; r < kRails; r++) {
+    b.check(same_words(b.in_use_[r], second[r]), "second table in use", r,
+            b.in_use_[r].vcode[0], second[r].vcode[0]);
+  }
+  b.check_settled("adopt_refuse settled on the second table");
+  if (b.adopt_copies_ < 2 * kRails) b.error("adopt_refuse: too few copies into the active table");
+  return b.errors_ == 0;
+}
+
+// Stray shadow words on every rail while only the fused offsets change. The
+// offsets are adopted with the tables in use, and the stray words, written
+// back before the next commit, are adopted unchanged as a table of their own.
+bool test_adopt_stray(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 3;
+  random_pace(b, 16, 48);
+  bring_up(b);
+  set_targets_random(b, 60, 150);
+  to_tick(b);
+  Table used[kRails];
+  for (int k = 0; k < 6 && b.errors_ == 0; k++) {
+    for (int r = 0; r < kRails; r++) {
+      b.write_stray(r);
+      used[r] = b.reg_active_[r];
+    }
+    for (int r = 0; r < kRails; r++) {
+      b.cfg_.table[r].offset = (b.cfg_.table[r].offset >= 2) ? b.cfg_.table[r].offset - 4
+                                                             : b.cfg_.table[r].offset + 3;
+      b.pending_[r] = true;
+      b.commit_cycle_[r] = b.cycle_;
+    }
+    set_targets_random(b, 20, 160);
+    b.run(static_cast<long>(b.rnd(50, 300)));
+    to_tick(b);
+    if (!b.settle(30000)) b.error("adopt_stray: no settle after an offset change");
+    for (int r = 0; r < kRails; r++) {
+      b.check(!b.pending_[r], "offset adopted", r, b.pending_[r], 0);
+      b.check(same_words(b.reg_active_[r], used[r]), "table in use kept", r,
+              b.reg_active_[r].vcode[0], used[r].vcode[0]);
+    }
+    b.check_settled("adopt_stray settled with the new offsets");
+    // A commit of another rail's table takes the written-back words along.
+    Table t = b.cfg_.table[0];
+    for (int i = 0; i < kPoints; i++) t.vcode[i] = sat8(t.vcode[i] + 1);
+    b.commit_table(0, t);
+    to_tick(b);
+    if (!b.settle(30000)) b.error("adopt_stray: no settle after a commit");
+    b.check_settled("adopt_stray settled after a commit");
+  }
+  if (b.stray_pending_ < 5 * (kRails - 1)) b.error("adopt_stray: too few rails made pending unchanged");
+  return b.errors_ == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2129,6 +2335,8 @@ int main(int argc, char** argv) {
   else if (test == "lookup_offset") ok = test_lookup_offset(b);
   else if (test == "lookup_target") ok = test_lookup_target(b);
   else if (test == "late_agents") ok = test_late_agents(b);
+  else if (test == "adopt_refuse") ok = test_adopt_refuse(b);
+  else if (test == "adopt_stray") ok = test_adopt_stray(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;
@@ -2136,9 +2344,9 @@ int main(int argc, char** argv) {
   ok = ok && b.errors_ == 0 && b.checks_ > 0;
   std::printf("coverage: %ld clock increases, %ld voltage decreases, %ld clock timeouts, "
               "%ld regulator timeouts, %ld unexpected acknowledges, %ld table adoptions, "
-              "%ld stale clock acknowledges\n",
+              "%ld stale clock acknowledges, %ld active table copies, %ld refused table writes\n",
               b.clk_increases_, b.vr_decreases_, b.clk_timeouts_, b.vr_timeouts_, b.unexpected_,
-              b.adoptions_, b.stale_acks_);
+              b.adoptions_, b.stale_acks_, b.adopt_copies_, b.refused_writes_);
   std::printf("%s vfseq %s: %ld checks, %ld errors, %ld cycles, %d cores, %d rails\n",
               ok ? "PASS" : "FAIL", test.c_str(), b.checks_, b.errors_, b.cycle_, kCores, kRails);
   return ok ? 0 : 1;

@@ -11,6 +11,9 @@ module tb_vfseq_top
   input  logic                                          en_alloc,
   input  logic [NUM_RAILS-1:0][VF_POINTS-1:0][RATIO_W-1:0] vf_ratio,
   input  logic [NUM_RAILS-1:0][VF_POINTS-1:0][VCODE_W-1:0] vf_vcode,
+  input  logic [NUM_RAILS-1:0][VF_POINTS-1:0][RATIO_W-1:0] shadow_ratio,
+  input  logic [NUM_RAILS-1:0][VF_POINTS-1:0][VCODE_W-1:0] shadow_vcode,
+  input  logic [NUM_RAILS-1:0]                          shadow_pending,
   input  logic [NUM_RAILS-1:0][VCODE_W-1:0]             guardband,
   input  logic [VCODE_W-1:0]                            vmin,
   input  logic [VCODE_W-1:0]                            vmax,
@@ -55,7 +58,8 @@ module tb_vfseq_top
   output logic [NUM_RAILS-1:0]                          evt_vr_timeout,
   output logic [NUM_CORES-1:0]                          evt_clk_timeout,
   output logic [NUM_RAILS-1:0]                          evt_vr_unexpected,
-  output logic [NUM_CORES-1:0]                          evt_clk_unexpected
+  output logic [NUM_CORES-1:0]                          evt_clk_unexpected,
+  output logic [NUM_RAILS-1:0]                          adopt
 );
 
   lm_ctrl_cfg_t   ctrl;
@@ -64,6 +68,7 @@ module tb_vfseq_top
   lm_alloc_pub_t  alloc_pub;
   lm_vfseq_stat_t stat;
   lm_vfseq_evt_t  evt;
+  lm_vfseq_table_t shadow;
 
   always_comb begin
     ctrl          = '0;
@@ -94,6 +99,11 @@ module tb_vfseq_top
 
     alloc_pub        = '0;
     alloc_pub.target = target;
+
+    shadow          = '0;
+    shadow.vf_ratio = shadow_ratio;
+    shadow.vf_vcode = shadow_vcode;
+    shadow.pending  = shadow_pending;
   end
 
   lm_vfseq u_dut (
@@ -102,6 +112,7 @@ module tb_vfseq_top
     .regs_units_tick_q       (tick),
     .regs_units_ctrl_q       (ctrl),
     .regs_vfseq_cfg_q        (cfg),
+    .regs_vfseq_table_q      (shadow),
     .regs_units_safe_cfg_q   (safe_cfg),
     .alloc_vfseq_pub_q       (alloc_pub),
     .agb_vfseq_offset_q      (agb_offset),
@@ -125,7 +136,8 @@ module tb_vfseq_top
     .vfseq_pmeter_vmean_q    (vmean),
     .vfseq_droop_ready_q     (droop_ready),
     .vfseq_regs_stat_q       (stat),
-    .vfseq_units_evt_q       (evt)
+    .vfseq_units_evt_q       (evt),
+    .vfseq_regs_adopt        (adopt)
   );
 
   assign stat_ratio         = stat.ratio;

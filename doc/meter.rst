@@ -561,6 +561,26 @@ first cycle and the upper row in the second. Each multiplier still has
 registered operands and a stage of its own. Stages 3 and 9 pass the core
 on after their second cycle.
 
+Inside the unit gate, the flops that are written together have gates of
+their own, so they carry no hold multiplexer (ASAP7 has no flop with an
+enable):
+
+- the data flops of each post stage and of the count, product,
+  accumulator and hold stages of ``lm_pmeter_mac``, opened by the valid
+  flag that loads them (stages 2, 3, 8 and 9 have one gate for each cycle
+  of the core, and one for the flops written in both);
+- the core powers, a shift register that the stream moves by one core,
+  together with the rail and package sums;
+- the published record of ``lm_pmeter``, opened at a tick that finds the
+  unit idle.
+
+The cores reach the last stage in order from core 0, so a full pass leaves
+core ``c`` at index ``c`` of the shift register. A pass cut short by a tick
+leaves it out of order, but such a pass is never published, and the next full
+pass shifts every core in again. The tags and valid flags stay on the unit
+clock. Every gate is also open while the unit gate is held open for reset,
+so the gated flops take a reset that has no falling edge in the same way.
+
 Checks
 ------
 

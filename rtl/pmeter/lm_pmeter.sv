@@ -107,6 +107,8 @@ module lm_pmeter
   ) u_mac (
       .clk              (clk_gated),
       .rst_n            (rst_n),
+      .test_mode        (test_mode),
+      .gate_reset       (gate_reset_q),
       .flush            (regs_units_tick_q),
       .read_start       (read_start),
       .coef             (regs_pmeter_cfg_q.coef),
@@ -181,6 +183,8 @@ module lm_pmeter
   ) u_post (
       .clk                 (clk_gated),
       .rst_n               (rst_n),
+      .test_mode           (test_mode),
+      .gate_reset          (gate_reset_q),
       .flush               (regs_units_tick_q),
       .stream_valid        (stream_valid),
       .stream_first        (stream_first),
@@ -246,11 +250,25 @@ module lm_pmeter
   );
 
   // PUBLISH
-  // A tick that finds the pass still running leaves the whole record as it was.
-  always_ff @(posedge clk_gated or negedge rst_n) begin
+  // A tick that finds the pass still running leaves the whole record as it
+  // was. The record has a gate of its own, so its flops need no hold
+  // multiplexer.
+  logic publish;
+  logic pub_clk;
+
+  assign publish = regs_units_tick_q && !pmeter_regs_busy_q;
+
+  lm_clk_gate u_pub_gate (
+      .clk      (clk_gated),
+      .en       (publish || gate_reset_q),
+      .test_mode(test_mode),
+      .clk_gated(pub_clk)
+  );
+
+  always_ff @(posedge pub_clk or negedge rst_n) begin
     if (!rst_n) begin
       pmeter_units_pub_q <= '0;
-    end else if (regs_units_tick_q && !pmeter_regs_busy_q) begin
+    end else begin
       if (pass_ran_q) begin
         pmeter_units_pub_q.core_power <= core_power_q;
         pmeter_units_pub_q.rail_power <= rail_power_q;

@@ -7,6 +7,8 @@ module lm_pmeter_mac
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic                               test_mode,
+    input  logic                               gate_reset,
     input  logic                               flush,
     input  logic                               read_start,
     input  logic [ NUM_EVENTS-1:0][COEF_W-1:0] coef,
@@ -116,6 +118,29 @@ module lm_pmeter_mac
     end
   end
 
+  // CLOCK GATES
+  // The count, product, accumulator and hold flops are each written as a
+  // group, so they sit behind gates opened by the valid flag of their stage
+  // and need no hold multiplexer. Each gate is also open while the unit gate
+  // is held open for reset.
+  localparam int unsigned GATE_COUNT = 0;
+  localparam int unsigned GATE_PROD = 1;
+  localparam int unsigned GATE_ACC = 2;
+  localparam int unsigned GATE_HOLD = 3;
+  localparam int unsigned NUM_GATES = 4;
+
+  logic [NUM_GATES-1:0] stage_en;
+  logic [NUM_GATES-1:0] stage_clk;
+
+  for (genvar g = 0; g < NUM_GATES; g++) begin : g_gate
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (stage_en[g] || gate_reset),
+        .test_mode(test_mode),
+        .clk_gated(stage_clk[g])
+    );
+  end
+
   // COUNT SELECT
   logic [NUM_MACS-1:0][ACT_W-1:0] count_sel;
   logic [NUM_MACS-1:0][ACT_W-1:0] count_q;
@@ -132,11 +157,13 @@ module lm_pmeter_mac
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign stage_en[GATE_COUNT] = index_tag_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_COUNT] or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
       coef_q  <= '0;
-    end else if (index_tag_q.valid) begin
+    end else begin
       count_q <= count_sel;
       coef_q  <= coef[index_tag_q.event_idx];
     end
@@ -145,10 +172,12 @@ module lm_pmeter_mac
   // MULTIPLY
   logic [NUM_MACS-1:0][PROD_W-1:0] prod_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign stage_en[GATE_PROD] = count_tag_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_PROD] or negedge rst_n) begin
     if (!rst_n) begin
       prod_q <= '0;
-    end else if (count_tag_q.valid) begin
+    end else begin
       for (int unsigned m = 0; m < NUM_MACS; m++) begin
         prod_q[m] <= PROD_W'(coef_q) * PROD_W'(count_q[m]);
       end
@@ -158,10 +187,12 @@ module lm_pmeter_mac
   // ACCUMULATE
   logic [NUM_MACS-1:0][ACC_W-1:0] acc_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign stage_en[GATE_ACC] = prod_tag_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_ACC] or negedge rst_n) begin
     if (!rst_n) begin
       acc_q <= '0;
-    end else if (prod_tag_q.valid) begin
+    end else begin
       for (int unsigned m = 0; m < NUM_MACS; m++) begin
         if (prod_tag_q.first) begin
           acc_q[m] <= ACC_W'(prod_q[m]);
@@ -191,10 +222,12 @@ module lm_pmeter_mac
 
   assign serial_load = acc_valid_q && acc_last_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign stage_en[GATE_HOLD] = serial_load;
+
+  always_ff @(posedge stage_clk[GATE_HOLD] or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= '0;
-    end else if (serial_load) begin
+    end else begin
       hold_q <= acc_q;
     end
   end

@@ -7,6 +7,8 @@ module lm_pmeter_post
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
+    input  logic                                             test_mode,
+    input  logic                                             gate_reset,
     input  logic                                             flush,
     input  logic                                             stream_valid,
     input  logic                                             stream_first,
@@ -51,13 +53,47 @@ module lm_pmeter_post
     logic                  first;
     logic                  last;
     logic                  rail_first;
-    logic [CORE_IDX_W-1:0] core;
     logic [RAIL_IDX_W-1:0] rail;
   } tag_t;
 
   function automatic leak_idx_t next_point(leak_idx_t point);
     return (point == leak_idx_t'(LEAK_POINTS - 1)) ? point : point + 1'b1;
   endfunction
+
+  // CLOCK GATES
+  // The data flops of each stage sit behind a gate opened by the valid flag
+  // that loads them, so they need no hold multiplexer. The tags stay on the
+  // unit clock. Every gate is also open through reset and the cycle after it,
+  // so that the gated flops take a reset that has no falling edge.
+  localparam int unsigned GATE_S1 = 0;
+  localparam int unsigned GATE_S2_FIRST = 1;
+  localparam int unsigned GATE_S2_BOTH = 2;
+  localparam int unsigned GATE_S3_FIRST = 3;
+  localparam int unsigned GATE_S3_SECOND = 4;
+  localparam int unsigned GATE_S4 = 5;
+  localparam int unsigned GATE_S5 = 6;
+  localparam int unsigned GATE_S6 = 7;
+  localparam int unsigned GATE_S7 = 8;
+  localparam int unsigned GATE_S8_FIRST = 9;
+  localparam int unsigned GATE_S8_BOTH = 10;
+  localparam int unsigned GATE_S9_FIRST = 11;
+  localparam int unsigned GATE_S9_SECOND = 12;
+  localparam int unsigned GATE_S10 = 13;
+  localparam int unsigned GATE_S11 = 14;
+  localparam int unsigned GATE_OUT = 15;
+  localparam int unsigned NUM_GATES = 16;
+
+  logic [NUM_GATES-1:0] stage_en;
+  logic [NUM_GATES-1:0] stage_clk;
+
+  for (genvar g = 0; g < NUM_GATES; g++) begin : g_gate
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (stage_en[g] || gate_reset),
+        .test_mode(test_mode),
+        .clk_gated(stage_clk[g])
+    );
+  end
 
   // STAGE 1 OPERANDS
   // A core arrives every second cycle at most, so each stage holds its
@@ -74,10 +110,6 @@ module lm_pmeter_post
     if (!rst_n) begin
       tag1_q    <= '0;
       second1_q <= 1'b0;
-      energy1_q <= '0;
-      volt1_q   <= '0;
-      temp1_q   <= '0;
-      gain1_q   <= '0;
     end else begin
       tag1_q.valid <= stream_valid && !flush;
       second1_q    <= tag1_q.valid && !flush;
@@ -85,13 +117,24 @@ module lm_pmeter_post
         tag1_q.first      <= stream_first;
         tag1_q.last       <= stream_last;
         tag1_q.rail_first <= stream_rail_first;
-        tag1_q.core       <= stream_core;
         tag1_q.rail       <= stream_rail;
-        energy1_q         <= stream_energy;
-        volt1_q           <= vfseq_pmeter_vmean_q[stream_rail];
-        temp1_q           <= therm_pmeter_temp_q[stream_core];
-        gain1_q           <= gain_applied_q[stream_rail];
       end
+    end
+  end
+
+  assign stage_en[GATE_S1] = stream_valid;
+
+  always_ff @(posedge stage_clk[GATE_S1] or negedge rst_n) begin
+    if (!rst_n) begin
+      energy1_q <= '0;
+      volt1_q   <= '0;
+      temp1_q   <= '0;
+      gain1_q   <= '0;
+    end else begin
+      energy1_q <= stream_energy;
+      volt1_q   <= vfseq_pmeter_vmean_q[stream_rail];
+      temp1_q   <= therm_pmeter_temp_q[stream_core];
+      gain1_q   <= gain_applied_q[stream_rail];
     end
   end
 
@@ -128,32 +171,43 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag2_q         <= '0;
-      second2_q      <= 1'b0;
-      energy_half2_q <= '0;
-      vsq2_q         <= '0;
-      leak_base2_q   <= '0;
-      vdiff2_q       <= '0;
-      vfrac2_q       <= '0;
-      tfrac2_q       <= '0;
-      gain2_q        <= '0;
+      tag2_q    <= '0;
+      second2_q <= 1'b0;
     end else begin
       if (tag1_q.valid) begin
-        tag2_q         <= tag1_q;
-        energy_half2_q <= energy1_q[ACC_W-1-:HALF_W];
-        vsq2_q         <= vscale_q[tag1_q.rail];
-        vfrac2_q       <= volt1_q[VFRAC_W-1:0];
-        tfrac2_q       <= temp1_q[TFRAC_W-1:0];
-        gain2_q        <= gain1_q;
-      end else if (second1_q) begin
-        energy_half2_q <= energy1_q[HALF_W-1:0];
-      end
-      if (tag1_q.valid || second1_q) begin
-        leak_base2_q <= leak_base;
-        vdiff2_q     <= $signed({1'b0, leak_next}) - $signed({1'b0, leak_base});
+        tag2_q <= tag1_q;
       end
       tag2_q.valid <= tag1_q.valid && !flush;
       second2_q    <= tag2_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S2_FIRST] = tag1_q.valid;
+  assign stage_en[GATE_S2_BOTH]  = tag1_q.valid || second1_q;
+
+  always_ff @(posedge stage_clk[GATE_S2_FIRST] or negedge rst_n) begin
+    if (!rst_n) begin
+      vsq2_q   <= '0;
+      vfrac2_q <= '0;
+      tfrac2_q <= '0;
+      gain2_q  <= '0;
+    end else begin
+      vsq2_q   <= vscale_q[tag1_q.rail];
+      vfrac2_q <= volt1_q[VFRAC_W-1:0];
+      tfrac2_q <= temp1_q[TFRAC_W-1:0];
+      gain2_q  <= gain1_q;
+    end
+  end
+
+  always_ff @(posedge stage_clk[GATE_S2_BOTH] or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_half2_q <= '0;
+      leak_base2_q   <= '0;
+      vdiff2_q       <= '0;
+    end else begin
+      energy_half2_q <= tag1_q.valid ? energy1_q[ACC_W-1-:HALF_W] : energy1_q[HALF_W-1:0];
+      leak_base2_q   <= leak_base;
+      vdiff2_q       <= $signed({1'b0, leak_next}) - $signed({1'b0, leak_base});
     end
   end
 
@@ -177,30 +231,43 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag3_q      <= '0;
+      tag3_q <= '0;
+    end else begin
+      if (second2_q) begin
+        tag3_q <= tag2_q;
+      end
+      tag3_q.valid <= second2_q && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S3_FIRST]  = tag2_q.valid;
+  assign stage_en[GATE_S3_SECOND] = second2_q;
+
+  always_ff @(posedge stage_clk[GATE_S3_FIRST] or negedge rst_n) begin
+    if (!rst_n) begin
       dyn_hi3_q   <= '0;
-      dyn_lo3_q   <= '0;
       vstep_lo3_q <= '0;
-      vstep_hi3_q <= '0;
       leak_ll3_q  <= '0;
+    end else begin
+      dyn_hi3_q   <= dyn_product;
+      vstep_lo3_q <= vstep_product;
+      leak_ll3_q  <= leak_base2_q;
+    end
+  end
+
+  always_ff @(posedge stage_clk[GATE_S3_SECOND] or negedge rst_n) begin
+    if (!rst_n) begin
+      dyn_lo3_q   <= '0;
+      vstep_hi3_q <= '0;
       leak_hl3_q  <= '0;
       tfrac3_q    <= '0;
       gain3_q     <= '0;
     end else begin
-      if (tag2_q.valid) begin
-        dyn_hi3_q   <= dyn_product;
-        vstep_lo3_q <= vstep_product;
-        leak_ll3_q  <= leak_base2_q;
-      end
-      if (second2_q) begin
-        tag3_q      <= tag2_q;
-        dyn_lo3_q   <= dyn_product;
-        vstep_hi3_q <= vstep_product;
-        leak_hl3_q  <= leak_base2_q;
-        tfrac3_q    <= tfrac2_q;
-        gain3_q     <= gain2_q;
-      end
-      tag3_q.valid <= second2_q && !flush;
+      dyn_lo3_q   <= dyn_product;
+      vstep_hi3_q <= vstep_product;
+      leak_hl3_q  <= leak_base2_q;
+      tfrac3_q    <= tfrac2_q;
+      gain3_q     <= gain2_q;
     end
   end
 
@@ -224,22 +291,30 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag4_q     <= '0;
+      tag4_q <= '0;
+    end else begin
+      if (tag3_q.valid) begin
+        tag4_q <= tag3_q;
+      end
+      tag4_q.valid <= tag3_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S4] = tag3_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S4] or negedge rst_n) begin
+    if (!rst_n) begin
       dyn4_q     <= '0;
       leak_lo4_q <= '0;
       leak_hi4_q <= '0;
       tfrac4_q   <= '0;
       gain4_q    <= '0;
     end else begin
-      if (tag3_q.valid) begin
-        tag4_q     <= tag3_q;
-        dyn4_q     <= (DYN_W'(dyn_hi3_q) << HALF_W) + DYN_W'(dyn_lo3_q);
-        leak_lo4_q <= leak_lo_sum;
-        leak_hi4_q <= leak_hi_sum;
-        tfrac4_q   <= tfrac3_q;
-        gain4_q    <= gain3_q;
-      end
-      tag4_q.valid <= tag3_q.valid && !flush;
+      dyn4_q     <= (DYN_W'(dyn_hi3_q) << HALF_W) + DYN_W'(dyn_lo3_q);
+      leak_lo4_q <= leak_lo_sum;
+      leak_hi4_q <= leak_hi_sum;
+      tfrac4_q   <= tfrac3_q;
+      gain4_q    <= gain3_q;
     end
   end
 
@@ -257,22 +332,30 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag5_q     <= '0;
+      tag5_q <= '0;
+    end else begin
+      if (tag4_q.valid) begin
+        tag5_q <= tag4_q;
+      end
+      tag5_q.valid <= tag4_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S5] = tag4_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S5] or negedge rst_n) begin
+    if (!rst_n) begin
       dyn5_q     <= '0;
       tdiff5_q   <= '0;
       leak_lo5_q <= '0;
       tfrac5_q   <= '0;
       gain5_q    <= '0;
     end else begin
-      if (tag4_q.valid) begin
-        tag5_q     <= tag4_q;
-        dyn5_q     <= (dyn_shifted[DYN_W-1:POWER_W] != '0) ? POWER_MAX : dyn_shifted[POWER_W-1:0];
-        tdiff5_q   <= $signed({1'b0, leak_hi4_q}) - $signed({1'b0, leak_lo4_q});
-        leak_lo5_q <= leak_lo4_q;
-        tfrac5_q   <= tfrac4_q;
-        gain5_q    <= gain4_q;
-      end
-      tag5_q.valid <= tag4_q.valid && !flush;
+      dyn5_q     <= (dyn_shifted[DYN_W-1:POWER_W] != '0) ? POWER_MAX : dyn_shifted[POWER_W-1:0];
+      tdiff5_q   <= $signed({1'b0, leak_hi4_q}) - $signed({1'b0, leak_lo4_q});
+      leak_lo5_q <= leak_lo4_q;
+      tfrac5_q   <= tfrac4_q;
+      gain5_q    <= gain4_q;
     end
   end
 
@@ -285,20 +368,28 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag6_q     <= '0;
+      tag6_q <= '0;
+    end else begin
+      if (tag5_q.valid) begin
+        tag6_q <= tag5_q;
+      end
+      tag6_q.valid <= tag5_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S6] = tag5_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S6] or negedge rst_n) begin
+    if (!rst_n) begin
       dyn6_q     <= '0;
       tstep6_q   <= '0;
       leak_lo6_q <= '0;
       gain6_q    <= '0;
     end else begin
-      if (tag5_q.valid) begin
-        tag6_q     <= tag5_q;
-        dyn6_q     <= dyn5_q;
-        tstep6_q   <= TSTEP_W'(tdiff5_q) * TSTEP_W'($signed({1'b0, tfrac5_q}));
-        leak_lo6_q <= leak_lo5_q;
-        gain6_q    <= gain5_q;
-      end
-      tag6_q.valid <= tag5_q.valid && !flush;
+      dyn6_q     <= dyn5_q;
+      tstep6_q   <= TSTEP_W'(tdiff5_q) * TSTEP_W'($signed({1'b0, tfrac5_q}));
+      leak_lo6_q <= leak_lo5_q;
+      gain6_q    <= gain5_q;
     end
   end
 
@@ -316,18 +407,26 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag7_q  <= '0;
+      tag7_q <= '0;
+    end else begin
+      if (tag6_q.valid) begin
+        tag7_q <= tag6_q;
+      end
+      tag7_q.valid <= tag6_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S7] = tag6_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S7] or negedge rst_n) begin
+    if (!rst_n) begin
       dyn7_q  <= '0;
       leak7_q <= '0;
       gain7_q <= '0;
     end else begin
-      if (tag6_q.valid) begin
-        tag7_q  <= tag6_q;
-        dyn7_q  <= dyn6_q;
-        leak7_q <= leak_sum;
-        gain7_q <= gain6_q;
-      end
-      tag7_q.valid <= tag6_q.valid && !flush;
+      dyn7_q  <= dyn6_q;
+      leak7_q <= leak_sum;
+      gain7_q <= gain6_q;
     end
   end
 
@@ -347,22 +446,35 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag8_q           <= '0;
-      second8_q        <= 1'b0;
-      estimate_half8_q <= '0;
-      estimate_low8_q  <= '0;
-      gain8_q          <= '0;
+      tag8_q    <= '0;
+      second8_q <= 1'b0;
     end else begin
       if (tag7_q.valid) begin
-        tag8_q           <= tag7_q;
-        estimate_half8_q <= estimate[POWER_W-1-:GSPLIT_W];
-        estimate_low8_q  <= estimate[GSPLIT_W-1:0];
-        gain8_q          <= gain7_q;
-      end else if (tag8_q.valid) begin
-        estimate_half8_q <= estimate_low8_q;
+        tag8_q <= tag7_q;
       end
       tag8_q.valid <= tag7_q.valid && !flush;
       second8_q    <= tag8_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S8_FIRST] = tag7_q.valid;
+  assign stage_en[GATE_S8_BOTH]  = tag7_q.valid || tag8_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S8_FIRST] or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_low8_q <= '0;
+      gain8_q         <= '0;
+    end else begin
+      estimate_low8_q <= estimate[GSPLIT_W-1:0];
+      gain8_q         <= gain7_q;
+    end
+  end
+
+  always_ff @(posedge stage_clk[GATE_S8_BOTH] or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_half8_q <= '0;
+    end else begin
+      estimate_half8_q <= tag7_q.valid ? estimate[POWER_W-1-:GSPLIT_W] : estimate_low8_q;
     end
   end
 
@@ -377,18 +489,31 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag9_q     <= '0;
-      gain_hi9_q <= '0;
-      gain_lo9_q <= '0;
+      tag9_q <= '0;
     end else begin
-      if (tag8_q.valid) begin
-        gain_hi9_q <= gain_product;
-      end
       if (second8_q) begin
-        tag9_q     <= tag8_q;
-        gain_lo9_q <= gain_product;
+        tag9_q <= tag8_q;
       end
       tag9_q.valid <= second8_q && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S9_FIRST]  = tag8_q.valid;
+  assign stage_en[GATE_S9_SECOND] = second8_q;
+
+  always_ff @(posedge stage_clk[GATE_S9_FIRST] or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_hi9_q <= '0;
+    end else begin
+      gain_hi9_q <= gain_product;
+    end
+  end
+
+  always_ff @(posedge stage_clk[GATE_S9_SECOND] or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_lo9_q <= '0;
+    end else begin
+      gain_lo9_q <= gain_product;
     end
   end
 
@@ -398,14 +523,22 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag10_q    <= '0;
-      gained10_q <= '0;
+      tag10_q <= '0;
     end else begin
       if (tag9_q.valid) begin
-        tag10_q    <= tag9_q;
-        gained10_q <= (GPROD_W'(gain_hi9_q) << GSPLIT_W) + GPROD_W'(gain_lo9_q);
+        tag10_q <= tag9_q;
       end
       tag10_q.valid <= tag9_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S10] = tag9_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S10] or negedge rst_n) begin
+    if (!rst_n) begin
+      gained10_q <= '0;
+    end else begin
+      gained10_q <= (GPROD_W'(gain_hi9_q) << GSPLIT_W) + GPROD_W'(gain_lo9_q);
     end
   end
 
@@ -419,15 +552,23 @@ module lm_pmeter_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag11_q   <= '0;
-      power11_q <= '0;
+      tag11_q <= '0;
     end else begin
       if (tag10_q.valid) begin
         tag11_q <= tag10_q;
-        power11_q <= (gained_shifted[GPROD_W-1:POWER_W] != '0) ? POWER_MAX
-            : gained_shifted[POWER_W-1:0];
       end
       tag11_q.valid <= tag10_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S11] = tag10_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S11] or negedge rst_n) begin
+    if (!rst_n) begin
+      power11_q <= '0;
+    end else begin
+      power11_q <= (gained_shifted[GPROD_W-1:POWER_W] != '0) ? POWER_MAX
+          : gained_shifted[POWER_W-1:0];
     end
   end
 
@@ -436,15 +577,23 @@ module lm_pmeter_post
   logic [ESUM_W-1:0] pkg_sum;
 
   assign rail_sum = ESUM_W'(rail_power_q[tag11_q.rail]) + ESUM_W'(power11_q);
-  assign pkg_sum  = ESUM_W'(pkg_power_q) + ESUM_W'(power11_q);
+  assign pkg_sum = ESUM_W'(pkg_power_q) + ESUM_W'(power11_q);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // The cores arrive in order, so the core powers are a shift register that
+  // every core moves by one. A full pass leaves core c at index c, and a pass
+  // cut short is never published.
+  assign stage_en[GATE_OUT] = tag11_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_OUT] or negedge rst_n) begin
     if (!rst_n) begin
       core_power_q <= '0;
       rail_power_q <= '0;
       pkg_power_q  <= '0;
-    end else if (tag11_q.valid) begin
-      core_power_q[tag11_q.core] <= power11_q;
+    end else begin
+      for (int unsigned c = 0; c + 1 < NUM_CORES; c++) begin
+        core_power_q[c] <= core_power_q[c+1];
+      end
+      core_power_q[NUM_CORES-1] <= power11_q;
       if (tag11_q.rail_first) begin
         rail_power_q[tag11_q.rail] <= power11_q;
       end else begin

@@ -501,6 +501,16 @@ rounding, filter add, trip compare and write-back) that takes one core per
 cycle. The input flops, critical flags, fault flags and their outputs are on
 the ungated clock.
 
+The sample bank, the per-core state and the published record sit behind
+gates of their own below the unit gate, so their flops carry no hold
+multiplexer. Each core has two. One opens at the core's write-back for its
+temperature and previous code. The other opens at the write-back and at an
+empty pass for its initialized flag, trip flags and stuck count, and an empty
+pass writes zeros through it. The two cases never fall in one cycle, because
+the tick before an empty pass has emptied the pipeline. The gates are open
+while the unit gate is held open for reset, and in that cycle the flags are
+written with zeros, so no core leaves reset initialized.
+
 The meter is split into five modules.
 
 .. list-table::

@@ -182,12 +182,23 @@ module lm_therm
   end
 
   // SAMPLE BANK
+  // The bank, the per-core state and the record are written in groups behind
+  // gates of their own, so their flops need no hold multiplexer. Each gate is
+  // also open while the unit gate is held open for reset.
   logic [NUM_CORES-1:0][THERM_W-1:0] sample_q;
+  logic                              sample_clk;
 
-  always_ff @(posedge clk_gated or negedge rst_n) begin
+  lm_clk_gate u_sample_gate (
+      .clk      (clk_gated),
+      .en       (regs_units_tick_q || gate_reset_q),
+      .test_mode(test_mode),
+      .clk_gated(sample_clk)
+  );
+
+  always_ff @(posedge sample_clk or negedge rst_n) begin
     if (!rst_n) begin
       sample_q <= '0;
-    end else if (regs_units_tick_q) begin
+    end else begin
       sample_q <= therm_lm_code;
     end
   end
@@ -308,8 +319,18 @@ module lm_therm
   end
 
   // STAGE 4 TRIPS AND WRITE-BACK
-  logic warn_d;
-  logic high_d;
+  // Every core has two gates. Temperature and previous code open only for
+  // the core's write-back, and the flags and stuck count also for an empty
+  // pass, which clears them. The two never fall in the same cycle, because
+  // the tick before an empty pass has emptied the pipeline. The flags also
+  // clear in the cycle after reset, when every gate is held open, so that
+  // no core comes out of reset initialized.
+  logic                 warn_d;
+  logic                 high_d;
+  logic                 flag_clear;
+  logic [NUM_CORES-1:0] core_write;
+  logic [NUM_CORES-1:0] core_value_clk;
+  logic [NUM_CORES-1:0] core_flag_clk;
 
   always_comb begin
     warn_d = write_q.temp >= {regs_therm_cfg_q.warn_set, TEMP_FRAC'(0)}
@@ -320,35 +341,84 @@ module lm_therm
     fault_set[write_q.core] = write_q.valid && write_q.fault;
   end
 
-  always_ff @(posedge clk_gated or negedge rst_n) begin
-    if (!rst_n) begin
-      temp_q  <= '0;
-      init_q  <= '0;
-      prev_q  <= '0;
-      stuck_q <= '0;
-      warn_q  <= '0;
-      high_q  <= '0;
-    end else if (empty_pass) begin
-      init_q  <= '0;
-      stuck_q <= '0;
-      warn_q  <= '0;
-      high_q  <= '0;
-    end else if (write_q.valid) begin
-      temp_q[write_q.core]  <= write_q.temp;
-      init_q[write_q.core]  <= 1'b1;
-      prev_q[write_q.core]  <= write_q.code;
-      stuck_q[write_q.core] <= write_q.stuck;
-      warn_q[write_q.core]  <= warn_d;
-      high_q[write_q.core]  <= high_d;
+  assign flag_clear = empty_pass || gate_reset_q;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    assign core_write[c] = write_q.valid && write_q.core == core_idx_t'(c);
+
+    lm_clk_gate u_value_gate (
+        .clk      (clk_gated),
+        .en       (core_write[c] || gate_reset_q),
+        .test_mode(test_mode),
+        .clk_gated(core_value_clk[c])
+    );
+
+    lm_clk_gate u_flag_gate (
+        .clk      (clk_gated),
+        .en       (core_write[c] || empty_pass || gate_reset_q),
+        .test_mode(test_mode),
+        .clk_gated(core_flag_clk[c])
+    );
+
+    logic [ TEMP_W-1:0] temp_core_q;
+    logic [THERM_W-1:0] prev_core_q;
+    logic               init_core_q;
+    logic [CYCLE_W-1:0] stuck_core_q;
+    logic               warn_core_q;
+    logic               high_core_q;
+
+    always_ff @(posedge core_value_clk[c] or negedge rst_n) begin
+      if (!rst_n) begin
+        temp_core_q <= '0;
+        prev_core_q <= '0;
+      end else begin
+        temp_core_q <= write_q.temp;
+        prev_core_q <= write_q.code;
+      end
     end
+
+    always_ff @(posedge core_flag_clk[c] or negedge rst_n) begin
+      if (!rst_n) begin
+        init_core_q  <= 1'b0;
+        stuck_core_q <= '0;
+        warn_core_q  <= 1'b0;
+        high_core_q  <= 1'b0;
+      end else if (flag_clear) begin
+        init_core_q  <= 1'b0;
+        stuck_core_q <= '0;
+        warn_core_q  <= 1'b0;
+        high_core_q  <= 1'b0;
+      end else begin
+        init_core_q  <= 1'b1;
+        stuck_core_q <= write_q.stuck;
+        warn_core_q  <= warn_d;
+        high_core_q  <= high_d;
+      end
+    end
+
+    assign temp_q[c]  = temp_core_q;
+    assign prev_q[c]  = prev_core_q;
+    assign init_q[c]  = init_core_q;
+    assign stuck_q[c] = stuck_core_q;
+    assign warn_q[c]  = warn_core_q;
+    assign high_q[c]  = high_core_q;
   end
 
   // PUBLISH
   // A tick that finds the pass still running leaves the whole record as it was.
-  always_ff @(posedge clk_gated or negedge rst_n) begin
+  logic pub_clk;
+
+  lm_clk_gate u_pub_gate (
+      .clk      (clk_gated),
+      .en       ((regs_units_tick_q && !therm_regs_busy_q) || gate_reset_q),
+      .test_mode(test_mode),
+      .clk_gated(pub_clk)
+  );
+
+  always_ff @(posedge pub_clk or negedge rst_n) begin
     if (!rst_n) begin
       therm_units_pub_q <= '0;
-    end else if (regs_units_tick_q && !therm_regs_busy_q) begin
+    end else begin
       if (pass_ran_q) begin
         therm_units_pub_q.temp <= temp_q;
         therm_units_pub_q.warn <= warn_q;

@@ -575,10 +575,13 @@ Inside the unit gate, the flops that are written together have gates of
 their own, so they carry no hold multiplexer (ASAP7 has no flop with an
 enable):
 
-- the data flops of each post stage and of the count, product,
-  accumulator and hold stages of ``lm_pmeter_mac``, opened by the valid
-  flag that loads them (stages 2, 3, 8 and 9 have one gate for each cycle
-  of the core, and one for the flops written in both);
+- the data flops of each post stage, of the count, product, accumulator
+  and hold stages of ``lm_pmeter_mac`` and of each calibration stage,
+  opened by the valid flag that loads them (post stages 2, 3, 8 and 9 have
+  one gate for each cycle of the core, and one for the flops written in
+  both);
+- the difference sum of each rail, opened by the rail's write and by a pass
+  with calibration off, which writes zeros;
 - the core powers, a shift register that the stream moves by one core,
   together with the rail and package sums;
 - the published record of ``lm_pmeter``, opened at a tick that finds the

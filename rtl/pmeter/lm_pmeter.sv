@@ -229,6 +229,8 @@ module lm_pmeter
   lm_pmeter_cal u_cal (
       .clk           (clk_gated),
       .rst_n         (rst_n),
+      .test_mode     (test_mode),
+      .gate_reset    (gate_reset_q),
       .flush         (regs_units_tick_q),
       .taint         (cal_taint),
       .start_q       (start_q),

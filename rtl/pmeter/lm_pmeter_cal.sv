@@ -5,6 +5,8 @@ module lm_pmeter_cal
 (
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              test_mode,
+    input  logic                              gate_reset,
     input  logic                              flush,
     input  logic                              taint,
     input  logic                              start_q,
@@ -57,6 +59,31 @@ module lm_pmeter_cal
     return gain;
   endfunction
 
+  // CLOCK GATES
+  // The data flops of each stage sit behind a gate opened by the valid flag
+  // that loads them, so they need no hold multiplexer. The tags stay on the
+  // unit clock. Every gate is also open while the unit gate is held open for
+  // reset.
+  localparam int unsigned GATE_S1 = 0;
+  localparam int unsigned GATE_S2 = 1;
+  localparam int unsigned GATE_S3 = 2;
+  localparam int unsigned GATE_S4 = 3;
+  localparam int unsigned GATE_S5 = 4;
+  localparam int unsigned GATE_S6 = 5;
+  localparam int unsigned NUM_GATES = 6;
+
+  logic [NUM_GATES-1:0] stage_en;
+  logic [NUM_GATES-1:0] stage_clk;
+
+  for (genvar g = 0; g < NUM_GATES; g++) begin : g_gate
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (stage_en[g] || gate_reset),
+        .test_mode(test_mode),
+        .clk_gated(stage_clk[g])
+    );
+  end
+
   // RAIL WALK
   logic                     walk_active_q;
   rail_idx_t                walk_rail_q;
@@ -99,16 +126,24 @@ module lm_pmeter_cal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag1_q   <= '0;
-      power1_q <= '0;
+      tag1_q <= '0;
     end else begin
       tag1_q.valid <= walk_valid && !flush;
       if (walk_valid) begin
         tag1_q.last  <= walk_last;
         tag1_q.rail  <= walk_rail;
         tag1_q.taint <= taint_q[walk_rail] || stale_sample_q[walk_rail];
-        power1_q     <= rail_power_q[walk_rail];
       end
+    end
+  end
+
+  assign stage_en[GATE_S1] = walk_valid;
+
+  always_ff @(posedge stage_clk[GATE_S1] or negedge rst_n) begin
+    if (!rst_n) begin
+      power1_q <= '0;
+    end else begin
+      power1_q <= rail_power_q[walk_rail];
     end
   end
 
@@ -119,16 +154,24 @@ module lm_pmeter_cal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag2_q       <= '0;
+      tag2_q <= '0;
+    end else begin
+      if (tag1_q.valid) begin
+        tag2_q <= tag1_q;
+      end
+      tag2_q.valid <= tag1_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S2] = tag1_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S2] or negedge rst_n) begin
+    if (!rst_n) begin
       tel_power2_q <= '0;
       power2_q     <= '0;
     end else begin
-      if (tag1_q.valid) begin
-        tag2_q       <= tag1_q;
-        tel_power2_q <= TEL_POWER_W'(mul_product >> TEL_SHIFT);
-        power2_q     <= power1_q;
-      end
-      tag2_q.valid <= tag1_q.valid && !flush;
+      tel_power2_q <= TEL_POWER_W'(mul_product >> TEL_SHIFT);
+      power2_q     <= power1_q;
     end
   end
 
@@ -138,14 +181,22 @@ module lm_pmeter_cal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag3_q   <= '0;
-      error3_q <= '0;
+      tag3_q <= '0;
     end else begin
       if (tag2_q.valid) begin
-        tag3_q   <= tag2_q;
-        error3_q <= $signed(ERR_W'(tel_power2_q)) - $signed(ERR_W'(power2_q));
+        tag3_q <= tag2_q;
       end
       tag3_q.valid <= tag2_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S3] = tag2_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S3] or negedge rst_n) begin
+    if (!rst_n) begin
+      error3_q <= '0;
+    end else begin
+      error3_q <= $signed(ERR_W'(tel_power2_q)) - $signed(ERR_W'(power2_q));
     end
   end
 
@@ -162,18 +213,26 @@ module lm_pmeter_cal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag4_q        <= '0;
+      tag4_q <= '0;
+    end else begin
+      if (tag3_q.valid) begin
+        tag4_q <= tag3_q;
+      end
+      tag4_q.valid <= tag3_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S4] = tag3_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S4] or negedge rst_n) begin
+    if (!rst_n) begin
       diff_low4_q   <= '0;
       diff_high4_q  <= '0;
       error_high4_q <= '0;
     end else begin
-      if (tag3_q.valid) begin
-        tag4_q        <= tag3_q;
-        diff_low4_q   <= diff_low_sum;
-        diff_high4_q  <= diff_q[tag3_q.rail][DIFF_W-1-:DIFF_HALF_W];
-        error_high4_q <= DIFF_HALF_W'($unsigned(error3_q >>> DIFF_HALF_W));
-      end
-      tag4_q.valid <= tag3_q.valid && !flush;
+      diff_low4_q   <= diff_low_sum;
+      diff_high4_q  <= diff_q[tag3_q.rail][DIFF_W-1-:DIFF_HALF_W];
+      error_high4_q <= DIFF_HALF_W'($unsigned(error3_q >>> DIFF_HALF_W));
     end
   end
 
@@ -189,14 +248,22 @@ module lm_pmeter_cal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag5_q  <= '0;
-      diff5_q <= '0;
+      tag5_q <= '0;
     end else begin
       if (tag4_q.valid) begin
-        tag5_q  <= tag4_q;
-        diff5_q <= $signed(diff_new);
+        tag5_q <= tag4_q;
       end
       tag5_q.valid <= tag4_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S5] = tag4_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S5] or negedge rst_n) begin
+    if (!rst_n) begin
+      diff5_q <= '0;
+    end else begin
+      diff5_q <= $signed(diff_new);
     end
   end
 
@@ -212,20 +279,26 @@ module lm_pmeter_cal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag6_q  <= '0;
-      step6_q <= '0;
+      tag6_q <= '0;
     end else begin
       if (tag5_q.valid) begin
         tag6_q <= tag5_q;
-        if (step_full > $signed(DIFF_W'(GAIN_MAX))) begin
-          step6_q <= $signed(STEP_W'(GAIN_MAX));
-        end else if (step_full < -$signed(DIFF_W'(GAIN_MAX))) begin
-          step6_q <= -$signed(STEP_W'(GAIN_MAX));
-        end else begin
-          step6_q <= STEP_W'(step_full);
-        end
       end
       tag6_q.valid <= tag5_q.valid && !flush;
+    end
+  end
+
+  assign stage_en[GATE_S6] = tag5_q.valid;
+
+  always_ff @(posedge stage_clk[GATE_S6] or negedge rst_n) begin
+    if (!rst_n) begin
+      step6_q <= '0;
+    end else if (step_full > $signed(DIFF_W'(GAIN_MAX))) begin
+      step6_q <= $signed(STEP_W'(GAIN_MAX));
+    end else if (step_full < -$signed(DIFF_W'(GAIN_MAX))) begin
+      step6_q <= -$signed(STEP_W'(GAIN_MAX));
+    end else begin
+      step6_q <= STEP_W'(step_full);
     end
   end
 
@@ -256,13 +329,51 @@ module lm_pmeter_cal
     end
   end
 
+  // Each rail's difference sum sits behind a gate of its own, opened by the
+  // rail's write and by a pass with calibration off, which clears every sum.
+  // The two never fall in one cycle, because the tick before the pass has
+  // emptied the pipeline. The sums also take zeros in the cycle after reset.
+  logic                 diff_clear;
+  logic [   DIFF_W-1:0] diff_d;
+  logic [NUM_RAILS-1:0] diff_write;
+
+  assign diff_clear = start_q || window_end_q || gate_reset;
+  assign diff_d     = diff_clear ? '0 : $unsigned(diff5_q);
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      diff_write[r] = (tag5_q.valid && tag5_q.rail == rail_idx_t'(r)) || (start_q && !cal_on);
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_diff
+    logic              diff_clk;
+    logic [DIFF_W-1:0] diff_rail_q;
+
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (diff_write[r] || gate_reset),
+        .test_mode(test_mode),
+        .clk_gated(diff_clk)
+    );
+
+    always_ff @(posedge diff_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        diff_rail_q <= '0;
+      end else begin
+        diff_rail_q <= diff_d;
+      end
+    end
+
+    assign diff_q[r] = diff_rail_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
         gain_q[r] <= GAIN_ONE;
       end
       gain_applied_q <= '0;
-      diff_q         <= '0;
       taint_q        <= '0;
       window_q       <= '0;
     end else begin
@@ -274,13 +385,11 @@ module lm_pmeter_cal
           end
         end
         if (!cal_on) begin
-          diff_q   <= '0;
           taint_q  <= '0;
           window_q <= '0;
         end
       end else begin
         if (tag5_q.valid) begin
-          diff_q[tag5_q.rail]  <= window_end_q ? '0 : $unsigned(diff5_q);
           taint_q[tag5_q.rail] <= window_end_q ? 1'b0 : tag5_q.taint;
         end
         if (tag6_q.valid && window_end_q && !tag6_q.taint) begin

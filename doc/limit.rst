@@ -585,6 +585,15 @@ after the decision on the last one. A pass spends one cycle on the enables,
 sweeps once for ``sum_lo`` and once for ``sum_hi``, 16 times for the bisection
 in the last case of the table, and once more to write the targets.
 
+Inside the unit gate of ``lm_alloc``, the flops that are written together
+have gates of their own instead of hold multiplexers: each of the four
+pipeline stages, each group of eight targets (opened by the final sweep of
+that group) and the published record. The operand select picks a group's
+caps and floors before the floor is limited by the cap, so each lane has
+one compare. The target gates are also open while the unit gate is held
+open for reset, and the targets then take zeros, because the pipeline flops
+have no reset.
+
 Overrun
 ~~~~~~~
 

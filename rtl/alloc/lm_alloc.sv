@@ -330,7 +330,11 @@ module lm_alloc
   assign alloc_regs_busy_q = busy_q;
 
   // OPERAND SELECT
-  // Lanes past the last core carry zero bounds, so they add nothing.
+  // Lanes past the last core carry zero bounds, so they add nothing. The
+  // floor is limited by the cap after the group select, so each lane has one
+  // compare.
+  logic [LANES-1:0][RATIO_W-1:0] floor_sel;
+
   always_comb begin
     operand_d       = '0;
     operand_d.level = issue_level;
@@ -339,19 +343,20 @@ module lm_alloc
     operand_d.group = group_q;
     operand_d.first = (group_q == '0);
     operand_d.last  = last_group;
+    floor_sel       = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
       if (group_q == group_t'(g)) begin
         for (int unsigned i = 0; i < LANES; i++) begin
           if (g * LANES + i < NUM_CORES) begin
             operand_d.weight[i] = regs_alloc_cfg_q.weight[g*LANES+i];
             operand_d.hi[i]     = limit_alloc_pub_q.cap[g*LANES+i];
-            operand_d.lo[i]     = regs_alloc_cfg_q.floor[g*LANES+i];
-            if (limit_alloc_pub_q.cap[g*LANES+i] < operand_d.lo[i]) begin
-              operand_d.lo[i] = limit_alloc_pub_q.cap[g*LANES+i];
-            end
+            floor_sel[i]        = regs_alloc_cfg_q.floor[g*LANES+i];
           end
         end
       end
+    end
+    for (int unsigned i = 0; i < LANES; i++) begin
+      operand_d.lo[i] = (operand_d.hi[i] < floor_sel[i]) ? operand_d.hi[i] : floor_sel[i];
     end
   end
 
@@ -369,10 +374,36 @@ module lm_alloc
     end
   end
 
-  always_ff @(posedge clk_gated) begin
-    if (issue_valid) begin
-      operand_q <= operand_d;
-    end
+  // STAGE GATES
+  // The operand, product, pair and group-sum flops are written as one group
+  // each, so they sit behind gates opened by the flag that loads them and
+  // need no hold multiplexer. They have no reset, since every sweep loads
+  // them before their valid flag rises.
+  localparam int unsigned GATE_OPERAND = 0;
+  localparam int unsigned GATE_PRODUCT = 1;
+  localparam int unsigned GATE_PAIR = 2;
+  localparam int unsigned GATE_GROUP = 3;
+  localparam int unsigned NUM_STAGE_GATES = 4;
+
+  logic [NUM_STAGE_GATES-1:0] stage_en;
+  logic [NUM_STAGE_GATES-1:0] stage_clk;
+
+  assign stage_en[GATE_OPERAND] = issue_valid;
+  assign stage_en[GATE_PRODUCT] = operand_valid_q;
+  assign stage_en[GATE_PAIR]    = product_valid_q;
+  assign stage_en[GATE_GROUP]   = pair_valid_q;
+
+  for (genvar g = 0; g < NUM_STAGE_GATES; g++) begin : g_stage_gate
+    lm_clk_gate u_gate (
+        .clk      (clk_gated),
+        .en       (stage_en[g]),
+        .test_mode(test_mode),
+        .clk_gated(stage_clk[g])
+    );
+  end
+
+  always_ff @(posedge stage_clk[GATE_OPERAND]) begin
+    operand_q <= operand_d;
   end
 
   // WEIGHTED SHARES
@@ -389,10 +420,8 @@ module lm_alloc
     end
   end
 
-  always_ff @(posedge clk_gated) begin
-    if (operand_valid_q) begin
-      product_q <= product_d;
-    end
+  always_ff @(posedge stage_clk[GATE_PRODUCT]) begin
+    product_q <= product_d;
   end
 
   // CLAMP AND PAIRS
@@ -420,20 +449,52 @@ module lm_alloc
     pair_d.last  = product_q.last;
   end
 
-  always_ff @(posedge clk_gated) begin
-    if (product_valid_q) begin
-      pair_q <= pair_d;
-    end
+  always_ff @(posedge stage_clk[GATE_PAIR]) begin
+    pair_q <= pair_d;
   end
 
   // TARGETS
-  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_target
-    always_ff @(posedge clk_gated or negedge rst_n) begin
-      if (!rst_n) begin
-        target_q[c] <= '0;
-      end else if (product_valid_q && (product_q.sweep == SWEEP_FINAL)
-                   && (product_q.group == group_t'(c / LANES))) begin
-        target_q[c] <= value[c%LANES];
+  // Each group of targets is written together behind a gate of its own. The
+  // gates are also open while the unit gate is held open for reset, and the
+  // targets then take zeros, because the product flops have no reset.
+  localparam int unsigned TARGET_LANES = (NUM_CORES < LANES) ? NUM_CORES : LANES;
+
+  logic [TARGET_LANES-1:0][RATIO_W-1:0] target_d;
+  logic [      GROUPS-1:0]              target_write;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TARGET_LANES; i++) begin
+      target_d[i] = gate_reset_q ? '0 : value[i];
+    end
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      target_write[g] = product_valid_q && (product_q.sweep == SWEEP_FINAL)
+          && (product_q.group == group_t'(g));
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : gen_target_group
+    logic target_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (clk_gated),
+        .en       (target_write[g] || gate_reset_q),
+        .test_mode(test_mode),
+        .clk_gated(target_clk)
+    );
+
+    for (genvar i = 0; i < LANES; i++) begin : gen_target
+      if (g * LANES + i < NUM_CORES) begin : gen_core
+        logic [RATIO_W-1:0] target_core_q;
+
+        always_ff @(posedge target_clk or negedge rst_n) begin
+          if (!rst_n) begin
+            target_core_q <= '0;
+          end else begin
+            target_core_q <= target_d[i];
+          end
+        end
+
+        assign target_q[g*LANES+i] = target_core_q;
       end
     end
   end
@@ -447,10 +508,8 @@ module lm_alloc
     group_stage_d.last = pair_q.last;
   end
 
-  always_ff @(posedge clk_gated) begin
-    if (pair_valid_q) begin
-      group_stage_q <= group_stage_d;
-    end
+  always_ff @(posedge stage_clk[GATE_GROUP]) begin
+    group_stage_q <= group_stage_d;
   end
 
   // ACCUMULATOR
@@ -490,11 +549,22 @@ module lm_alloc
   end
 
   // PUBLISHED RECORD
-  // A tick that finds the pass still running leaves the whole record as it was.
-  always_ff @(posedge clk_gated or negedge rst_n) begin
+  // A tick that finds the pass still running leaves the whole record as it
+  // was. The record has a gate of its own, so its flops need no hold
+  // multiplexer.
+  logic pub_clk;
+
+  lm_clk_gate u_pub_gate (
+      .clk      (clk_gated),
+      .en       ((regs_units_tick_q && !busy_q) || gate_reset_q),
+      .test_mode(test_mode),
+      .clk_gated(pub_clk)
+  );
+
+  always_ff @(posedge pub_clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_units_pub_q <= '0;
-    end else if (regs_units_tick_q && !busy_q) begin
+    end else begin
       alloc_units_pub_q <= '{
           target: target_q,
           level: final_level_q,

@@ -243,6 +243,14 @@ cycle. A clear in a cycle in which the flag is low has no effect, so it never
 hides a violation that sets in that cycle. ``didt_safe_violation_q[r]`` is
 high in the first cycle the flag reads 1.
 
+The counters of the waiting requests of a rail all restart at an enable, and
+otherwise each restarts at its entry, so the oldest eligible request always
+holds the largest count. The hardware therefore compares only the count of
+the oldest request, which it selects for ``worst_wait`` anyway, with ``B``.
+A request in its entry cycle has a count of zero, which is above the bound
+only when ``B`` is zero. The flag is the same as with one compare per
+requester.
+
 A wait counter does not restart at an apply. An apply that lowers ``B``, or
 that slows the bucket while requests wait, can therefore set the flag for a
 request that entered under the earlier configuration.

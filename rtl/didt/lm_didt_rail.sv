@@ -102,7 +102,8 @@ module lm_didt_rail
   // A counter runs only while its request waits with the scheduler enabled,
   // so time spent disabled restarts it.
   logic [NUM_REQ-1:0][WAIT_W-1:0] wait_q;
-  logic [NUM_REQ-1:0]             over_bound;
+  logic [ WAIT_W-1:0]             oldest_wait;
+  logic                           over_bound;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,19 +121,21 @@ module lm_didt_rail
     end
   end
 
-  // The counter holds the cycles already waited, so the current cycle is one more.
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_REQ; i++) begin
-      over_bound[i] = waiting[i] && (wait_q[i] >= cfg.wait_bound);
-    end
-  end
-
   // VIOLATION
+  // Waiting counters restart together at an enable and otherwise at entry,
+  // so the oldest eligible request holds the largest count of the rail. Its
+  // count, selected for the status below, is the only one compared with the
+  // bound. A request in its entry cycle counts zero, which passes only a
+  // zero bound. The counter holds the cycles already waited, so the current
+  // cycle is one more.
   logic violation_d;
+
+  assign over_bound = ((eligible != '0) && (oldest_wait >= cfg.wait_bound))
+      || ((waiting != '0) && (cfg.wait_bound == '0));
 
   // A clear drops a set flag even while the cause stays, so the flag and its
   // pulse come back a cycle later. A clear never hides a flag that sets.
-  assign violation_d = violation_q ? !violation_clr : (didt_en && (over_bound != '0));
+  assign violation_d = violation_q ? !violation_clr : (didt_en && over_bound);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +150,6 @@ module lm_didt_rail
   // STATUS
   // The wait of the oldest request is selected before the grant is known, so
   // the status counts a grant at the same edge as its output rises.
-  logic [WAIT_W-1:0] oldest_wait;
   logic [WAIT_W-1:0] granted_wait;
   logic              granted;
 

@@ -501,6 +501,16 @@ rounding, filter add, trip compare and write-back) that takes one core per
 cycle. The input flops, critical flags, fault flags and their outputs are on
 the ungated clock.
 
+The sample bank, the per-core state and the published record sit behind
+gates of their own below the unit gate, so their flops carry no hold
+multiplexer. Each core has two. One opens at the core's write-back for its
+temperature and previous code. The other opens at the write-back and at an
+empty pass for its initialized flag, trip flags and stuck count, and an empty
+pass writes zeros through it. The two cases never fall in one cycle, because
+the tick before an empty pass has emptied the pipeline. The gates are open
+while the unit gate is held open for reset, and in that cycle the flags are
+written with zeros, so no core leaves reset initialized.
+
 The meter is split into five modules.
 
 .. list-table::
@@ -560,6 +570,29 @@ and stage 2 reads the lower temperature row of the leakage table in the
 first cycle and the upper row in the second. Each multiplier still has
 registered operands and a stage of its own. Stages 3 and 9 pass the core
 on after their second cycle.
+
+Inside the unit gate, the flops that are written together have gates of
+their own, so they carry no hold multiplexer (ASAP7 has no flop with an
+enable):
+
+- the data flops of each post stage, of the count, product, accumulator
+  and hold stages of ``lm_pmeter_mac`` and of each calibration stage,
+  opened by the valid flag that loads them (post stages 2, 3, 8 and 9 have
+  one gate for each cycle of the core, and one for the flops written in
+  both);
+- the difference sum of each rail, opened by the rail's write and by a pass
+  with calibration off, which writes zeros;
+- the core powers, a shift register that the stream moves by one core,
+  together with the rail and package sums;
+- the published record of ``lm_pmeter``, opened at a tick that finds the
+  unit idle.
+
+The cores reach the last stage in order from core 0, so a full pass leaves
+core ``c`` at index ``c`` of the shift register. A pass cut short by a tick
+leaves it out of order, but such a pass is never published, and the next full
+pass shifts every core in again. The tags and valid flags stay on the unit
+clock. Every gate is also open while the unit gate is held open for reset,
+so the gated flops take a reset that has no falling edge in the same way.
 
 Checks
 ------

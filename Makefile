@@ -223,30 +223,45 @@ synth: $(SYNTH_NETLIST)
 # The stock flow lays out one reduced size point through routing, then
 # OpenSTA times the routed netlist with its extracted parasitics at each
 # corner and syn/pnr_report.py sums up. The size is a make variable, and the
-# RTL, constraints and flow settings are those of make synth.
+# RTL, constraints and flow settings are those of make synth. PNR_UNIT names
+# one unit of lm_top to lay out on its own, and without it the whole block
+# is laid out.
 PNR_SIZE ?= 8x2
+PNR_UNIT ?=
 PNR_DEFS_8x2 := -D LM_NUM_CORES=8 -D LM_NUM_RAILS=2 -D LM_SENSOR_W=8 -D LM_NUM_EVENTS=16 -D LM_ACT_W=16
 PNR_DEFS := $(PNR_DEFS_$(PNR_SIZE))
-PNR_DIR := $(BUILD)/pnr_$(PNR_SIZE)
+PNR_TOP := $(if $(PNR_UNIT),$(PNR_UNIT),lm_top)
+PNR_SIZE_DIR := $(BUILD)/pnr_$(PNR_SIZE)
+PNR_DIR := $(PNR_SIZE_DIR)/$(PNR_TOP)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
-  LM_SIZE_DEFINES="$(PNR_DEFS)"
-PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/lm_top/base
+  LM_SIZE_DEFINES="$(PNR_DEFS)" LM_UNIT=$(PNR_UNIT)
+PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base
 PNR_FINAL := $(PNR_RESULTS)/6_final.odb
-PNR_CORES ?= 3
+PNR_CORES ?= 2
 PNR_CORNERS := WC BC
 
-.PHONY: pnr
+# Units in the order they are laid out, the largest at 8 x 2 first, and the
+# units whose RTL holds a clock gate
+PNR_UNITS := lm_regs lm_pmeter lm_vfseq lm_limit lm_alloc lm_snsif lm_therm lm_didt lm_safe \
+  lm_droop lm_agb
+PNR_GATED := $(foreach u,$(PNR_UNITS),$(if $(shell grep -l lm_clk_gate rtl/$(u:lm_%=%)/*.sv),$(u)))
+PNR_REPORT_FLAGS = --top $(PNR_TOP) $(if $(PNR_UNIT),--unit) \
+  $(if $(filter $(PNR_TOP),lm_top $(PNR_GATED)),--gated)
+
+.PHONY: pnr pnr-units pnr-summary
 
 $(PNR_FINAL): $(SYNTH_INPUTS)
 	@test -n "$(PNR_DEFS)" || { echo "pnr: no size point $(PNR_SIZE)"; exit 1; }
+	@test -z "$(PNR_UNIT)" -o -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" \
+	  || { echo "pnr: $(PNR_UNIT) is not a unit of lm_top"; exit 1; }
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
 	  || { echo "pnr: FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
-	@rm -rf $(PNR_DIR)/flow
+	@rm -rf $(PNR_DIR)/flow $(PNR_DIR)/sta_* $(PNR_DIR)/report.txt
 	@mkdir -p $(PNR_DIR)
 	@start=$$(date +%s); \
 	TMPDIR=/tmp NUM_CORES=$(PNR_CORES) $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
-	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the flow failed"; exit 1; }; \
+	  || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the flow failed on $(PNR_TOP)"; exit 1; }; \
 	echo "flow $$(( $$(date +%s) - start )) s" > $(PNR_DIR)/flow_time.txt
 
 # $(call pnr_sta,NETLIST,SPEF,OUT_DIR,PROPAGATED) times a netlist at every corner.
@@ -256,7 +271,7 @@ define pnr_sta
 	  test -n "$$libs" || { echo "pnr: no $$corner liberty files"; exit 1; }; \
 	  rm -rf $(3)/sta_$$corner; \
 	  STA_LIBS="$$libs" STA_NETLIST=$(1) STA_SPEF=$(2) STA_SDC=syn/constraints.sdc \
-	    STA_OUT=$(3)/sta_$$corner STA_PROPAGATED=$(4) TMPDIR=/tmp \
+	    STA_TOP=$(PNR_TOP) STA_OUT=$(3)/sta_$$corner STA_PROPAGATED=$(4) TMPDIR=/tmp \
 	    sta -no_init -no_splash -exit syn/pnr_sta.tcl > $(3)/sta_$$corner.log 2>&1 \
 	    || { tail -n 20 $(3)/sta_$$corner.log; echo "pnr: OpenSTA failed at $$corner"; exit 1; }; \
 	done
@@ -264,7 +279,28 @@ endef
 
 pnr: $(PNR_FINAL)
 	$(call pnr_sta,$(PNR_RESULTS)/6_final.v,$(PNR_RESULTS)/6_final.spef,$(PNR_DIR),1)
-	@python3 syn/pnr_report.py $(PNR_DIR) final $(PNR_CORNERS)
+	@python3 syn/pnr_report.py $(PNR_REPORT_FLAGS) $(PNR_DIR) final $(PNR_CORNERS) \
+	  | tee $(PNR_DIR)/report.txt; test $${PIPESTATUS[0]} -eq 0
+
+# UNIT BY UNIT
+# Two units at a time, the largest first. A unit that fails leaves its log
+# in the size folder and the others go on; the summary then fails on it.
+PNR_UNIT_JOBS ?= 2
+
+pnr-units:
+	@mkdir -p $(PNR_SIZE_DIR)
+	@$(MAKE) --no-print-directory -k -j$(PNR_UNIT_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)); \
+	$(MAKE) --no-print-directory pnr-summary
+
+pnr-unit-%:
+	@echo "pnr: $* started $$(date -u +%H:%M:%S)"
+	@$(MAKE) --no-print-directory pnr PNR_UNIT=$* > $(PNR_SIZE_DIR)/$*.log 2>&1 \
+	  && echo "pnr: $* done $$(date -u +%H:%M:%S)" \
+	  || { echo "pnr: $* failed $$(date -u +%H:%M:%S), see $(PNR_SIZE_DIR)/$*.log"; exit 1; }
+
+pnr-summary:
+	@python3 syn/pnr_report.py --summary --gated-units "$(PNR_GATED)" --corners "$(PNR_CORNERS)" \
+	  $(PNR_SIZE_DIR) $(PNR_UNITS)
 
 # STAGE TIMING
 # A stage before routing (PNR_STAGE: 3_place, 4_cts or 5_1_grt of a flow run
@@ -290,6 +326,6 @@ $(PNR_STAGE_DIR)/netlist.v: $(PNR_RESULTS)/$(PNR_STAGE).odb syn/pnr_export.tcl
 
 pnr-stage: $(PNR_STAGE_DIR)/netlist.v
 	$(call pnr_sta,$<,$(PNR_STAGE_DIR)/parasitics.spef,$(PNR_STAGE_DIR),$(PNR_STAGE_PROPAGATED))
-	@python3 syn/pnr_report.py $(PNR_DIR) $(PNR_STAGE) $(PNR_CORNERS)
+	@python3 syn/pnr_report.py $(PNR_REPORT_FLAGS) $(PNR_DIR) $(PNR_STAGE) $(PNR_CORNERS)
 
 -include dv/gate/gate.mk

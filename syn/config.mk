@@ -1,8 +1,10 @@
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
-export DESIGN_NAME = lm_top
-export DESIGN_NICKNAME = lm_top
+# The whole block, or one of its units when the caller names it in LM_UNIT
+LM_UNIT ?=
+export DESIGN_NAME = $(if $(LM_UNIT),$(LM_UNIT),lm_top)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = asap7
 
 # SOURCES
@@ -28,9 +30,12 @@ export ADDER_MAP_FILE =
 # instance, and everything below a unit is flattened into it.
 TOP_UNITS := $(shell sed -n 's/^  \(lm_[a-z]*\) \(u_[a-z]*\) .*/\1$$lm_top.\2/p' \
   $(REPO_DIR)/rtl/top/lm_top.sv)
+# A unit on its own is flattened.
+ifeq ($(LM_UNIT),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_KEEP_MODULES = $(TOP_UNITS)
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+endif
 
 # CORNERS
 export CORNER = WC
@@ -45,3 +50,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# A unit on its own has every bus to its neighbours as ports, 5,534 bits for
+# lm_regs at 8 x 2, more than the die edge holds at the flow's spacing of two
+# tracks. The pins of a unit are placed on every track.
+ifneq ($(LM_UNIT),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 
+import argparse
 import collections
 import json
 import pathlib
@@ -54,7 +55,7 @@ def unit_of(name):
     return "lm_top glue"
 
 
-def read_summary(path):
+def read_summary(path, top, gated):
     summary = {}
     for line in read_text(path).splitlines():
         match = re.fullmatch(r"(\w+) (\S+)", line.strip())
@@ -75,9 +76,19 @@ def read_summary(path):
             fail(f"{path}: {key} '{summary[key]}' is not a number")
     if figures["register_pins"] == 0 or figures["async_pins"] == 0:
         fail(f"{path}: no register or no asynchronous pins were found")
-    if figures["gate_cells"] == 0 or figures["sync_cells"] == 0:
-        fail(f"{path}: no clock-gate cells or no reset synchronizer cells were found")
-    for key in ("recovery_wns", "removal_wns", "gate_setup_wns", "gate_hold_wns"):
+    if top == "lm_top" and figures["sync_cells"] == 0:
+        fail(f"{path}: no reset synchronizer cells were found")
+
+    # A unit without a clock gate in its RTL has no enable check, and one
+    # with a clock gate must show the gate cells and their timed enables.
+    checks = ["recovery_wns", "removal_wns"]
+    if gated:
+        if figures["gate_cells"] == 0:
+            fail(f"{path}: no clock-gate cells were found in {top}")
+        checks += ["gate_setup_wns", "gate_hold_wns"]
+    elif figures["gate_cells"] != 0:
+        fail(f"{path}: {top} has clock-gate cells its RTL does not place")
+    for key in checks:
         if figures[key] is None:
             fail(f"{path}: {key} has no timed path")
     return figures
@@ -117,15 +128,11 @@ def read_drc(path):
     return len(re.findall(r"^\s*violation type:", path.read_text(), re.MULTILINE))
 
 
-def main():
-    if len(sys.argv) < 4:
-        fail("usage: pnr_report.py PNR_DIR STAGE CORNER...")
-    pnr_dir = pathlib.Path(sys.argv[1])
-    stage = sys.argv[2]
-    corners = sys.argv[3:]
-    flow = pnr_dir / "flow"
-    logs = flow / "logs/asap7/lm_top/base"
-    reports = flow / "reports/asap7/lm_top/base"
+def unit_figures(pnr_dir, top, stage, corners, gated):
+    """Every figure of one layout, checked, with its failing endpoints."""
+    logs = pnr_dir / f"flow/logs/asap7/{top}/base"
+    reports = pnr_dir / f"flow/reports/asap7/{top}/base"
+    figures = {"top": top, "stage": stage, "corners": {}}
 
     # LAYOUT
     # Only the routed result has DRC figures. A stage before it is timed with
@@ -139,57 +146,159 @@ def main():
         drc_errors = int(route["detailedroute__route__drc_errors"])
         drc_listed = read_drc(reports / "5_route_drc.rpt")
         if drc_listed != drc_errors:
-            fail(f"the DRC report lists {drc_listed} violations, the route metrics {drc_errors}")
-        print(f"DRC violations after routing: {drc_errors}")
-        print(f"cells {int(final['finish__design__instance__count'])}, "
-              f"cell area {final['finish__design__instance__area']:.1f} um2, "
-              f"core area {final['finish__design__core__area']:.1f} um2, "
-              f"utilization {100 * final['finish__design__instance__utilization']:.1f}%")
+            fail(f"{top}: the DRC report lists {drc_listed} violations, the route metrics {drc_errors}")
+        figures.update(drc=drc_errors, cells=int(final["finish__design__instance__count"]),
+                       cell_area=final["finish__design__instance__area"],
+                       core_area=final["finish__design__core__area"],
+                       utilization=100 * final["finish__design__instance__utilization"])
         if (pnr_dir / "flow_time.txt").is_file():
-            print(read_text(pnr_dir / "flow_time.txt").strip())
+            figures["flow_time"] = read_text(pnr_dir / "flow_time.txt").strip()
     else:
         sta_root = pnr_dir / f"stage_{stage}"
-        print(f"stage {stage}, not routed, parasitics estimated from the placement or global route")
 
     # TIMING AND POWER
-    print()
-    columns = ("setup WNS", "setup TNS", "hold WNS", "hold TNS", "recovery", "removal",
-               "ICG setup", "ICG hold")
-    print(f"{'corner':<7}" + "".join(f"{name:>13}" for name in columns) + f"{'power W':>12}")
-    failing = {}
     for corner in corners:
         sta = sta_root / f"sta_{corner}"
-        summary = read_summary(sta / "summary.rpt")
-        power = read_power(sta / "power.rpt")
-        failing[corner] = read_endpoints(sta / "endpoints.tsv")
-        keys = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "recovery_wns", "removal_wns",
-                "gate_setup_wns", "gate_hold_wns")
-        print(f"{corner:<7}" + "".join(f"{summary[key]:13.1f}" for key in keys) + f"{power:12.3e}")
+        summary = read_summary(sta / "summary.rpt", top, gated)
+        summary["power"] = read_power(sta / "power.rpt")
+        summary["failing"] = read_endpoints(sta / "endpoints.tsv")
         negative = min(summary["setup_wns"], summary["hold_wns"]) < 0
-        if negative and not failing[corner]:
-            fail(f"{corner}: negative slack but no failing endpoint listed")
-    print("(slacks in ps, worst over the checks named, ICG the clock-gate enable pins)")
+        if negative and not summary["failing"]:
+            fail(f"{top} {corner}: negative slack but no failing endpoint listed")
+        figures["corners"][corner] = summary
+    return figures
+
+
+TIMING_KEYS = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "recovery_wns", "removal_wns",
+               "gate_setup_wns", "gate_hold_wns")
+TIMING_NAMES = ("setup WNS", "setup TNS", "hold WNS", "hold TNS", "recovery", "removal",
+                "ICG setup", "ICG hold")
+
+
+def slack_text(value):
+    return f"{'-':>11}" if value is None else f"{value:11.1f}"
+
+
+def print_unit(figures, unit):
+    top = figures["top"]
+    if figures["stage"] == "final":
+        print(f"{top}: DRC violations after routing: {figures['drc']}")
+        print(f"{top}: cells {figures['cells']}, cell area {figures['cell_area']:.1f} um2, "
+              f"core area {figures['core_area']:.1f} um2, "
+              f"utilization {figures['utilization']:.1f}%")
+        if "flow_time" in figures:
+            print(f"{top}: {figures['flow_time']}")
+    else:
+        print(f"{top}: stage {figures['stage']}, not routed, "
+              "parasitics estimated from the placement or global route")
+    print()
+    print(f"{'corner':<7}" + "".join(f"{name:>11}" for name in TIMING_NAMES) + f"{'power W':>12}")
+    for corner, summary in figures["corners"].items():
+        print(f"{corner:<7}" + "".join(slack_text(summary[key]) for key in TIMING_KEYS)
+              + f"{summary['power']:12.3e}")
+    print("(slacks in ps, worst over the checks named, ICG the clock-gate enable pins, "
+          "- where the unit has no clock gate)")
 
     # FAILING ENDPOINTS
-    for corner in corners:
-        rows = failing[corner]
+    for corner, summary in figures["corners"].items():
+        rows = summary["failing"]
         if not rows:
             continue
-        pairs = collections.defaultdict(lambda: [0, 0.0, 0.0])
-        for check, slack, start, end in rows:
-            entry = pairs[(check, unit_of(start), unit_of(end))]
-            entry[0] += 1
-            entry[1] = min(entry[1], slack)
-            entry[2] += slack
         print()
-        print(f"{corner}: failing endpoints by check, start and end unit")
-        print(f"{'check':<6} {'start unit':<12} {'end unit':<12} {'ends':>6} {'worst':>10} {'total':>13}")
-        for (check, start, end), (count, worst, total) in sorted(pairs.items(),
-                                                                 key=lambda kv: kv[1][1]):
-            print(f"{check:<6} {start:<12} {end:<12} {count:6d} {worst:10.1f} {total:13.1f}")
-        print(f"{corner}: worst {min(WORST_PATHS, len(rows))} endpoints")
+        if not unit:
+            pairs = collections.defaultdict(lambda: [0, 0.0, 0.0])
+            for check, slack, start, end in rows:
+                entry = pairs[(check, unit_of(start), unit_of(end))]
+                entry[0] += 1
+                entry[1] = min(entry[1], slack)
+                entry[2] += slack
+            print(f"{corner}: failing endpoints by check, start and end unit")
+            print(f"{'check':<6} {'start unit':<12} {'end unit':<12} {'ends':>6} {'worst':>10} "
+                  f"{'total':>13}")
+            for (check, start, end), (count, worst, total) in sorted(pairs.items(),
+                                                                     key=lambda kv: kv[1][1]):
+                print(f"{check:<6} {start:<12} {end:<12} {count:6d} {worst:10.1f} {total:13.1f}")
+        counts = collections.Counter(check for check, _, _, _ in rows)
+        print(f"{top} {corner}: {counts['setup']} setup and {counts['hold']} hold endpoints "
+              f"failing, worst {min(WORST_PATHS, len(rows))}")
         for check, slack, start, end in sorted(rows, key=lambda row: row[1])[:WORST_PATHS]:
             print(f"{check:<6} {slack:9.1f}  {start} -> {end}")
+
+
+def summary(size_dir, units, gated_units, corners):
+    """One line per unit and corner over every unit laid out at a size point."""
+    print(f"{'unit':<10} {'corner':<6}" + "".join(f"{name:>11}" for name in TIMING_NAMES)
+          + f"{'power W':>11}{'DRC':>6}{'cells':>8}{'core um2':>10}{'util %':>8}")
+    missing = []
+    totals = {"cells": 0, "core_area": 0.0, "drc": 0}
+    worst = {key: None for key in TIMING_KEYS}
+    power = collections.Counter()
+    for unit in units:
+        unit_dir = size_dir / unit
+        if not (unit_dir / f"flow/logs/asap7/{unit}/base/6_report.json").is_file():
+            missing.append(unit)
+            print(f"{unit:<10} not routed")
+            continue
+        figures = unit_figures(unit_dir, unit, "final", corners, unit in gated_units)
+        totals["cells"] += figures["cells"]
+        totals["core_area"] += figures["core_area"]
+        totals["drc"] += figures["drc"]
+        for corner, corner_figures in figures["corners"].items():
+            print(f"{unit:<10} {corner:<6}" +
+                  "".join(slack_text(corner_figures[key]) for key in TIMING_KEYS) +
+                  f"{corner_figures['power']:11.3e}{figures['drc']:6d}{figures['cells']:8d}"
+                  f"{figures['core_area']:10.1f}{figures['utilization']:8.1f}")
+            power[corner] += corner_figures["power"]
+            for key in TIMING_KEYS:
+                value = corner_figures[key]
+                if value is None:
+                    continue
+                if key.endswith("_tns"):
+                    worst[key] = (worst[key] or 0.0) + value
+                elif worst[key] is None or value < worst[key]:
+                    worst[key] = value
+    print()
+    routed = len(units) - len(missing)
+    print(f"units routed: {routed} of {len(units)}, cells {totals['cells']}, "
+          f"core area {totals['core_area']:.1f} um2, DRC violations {totals['drc']}")
+    print("worst over the units and corners (TNS summed): " +
+          ", ".join(f"{name} {slack_text(worst[key]).strip()}"
+                    for name, key in zip(TIMING_NAMES, TIMING_KEYS)))
+    print("power summed over the units: " +
+          ", ".join(f"{corner} {power[corner]:.3e} W" for corner in corners))
+    if missing:
+        fail(f"no routed result for {' '.join(missing)}")
+    negative = [name for name, key in zip(TIMING_NAMES, TIMING_KEYS)
+                if worst[key] is not None and worst[key] < 0]
+    if totals["drc"] or negative:
+        print("pnr summary: targets missed: " +
+              ", ".join(([f"{totals['drc']} DRC violations"] if totals["drc"] else []) +
+                        [f"negative {name}" for name in negative]))
+    else:
+        print("pnr summary: every unit routed with no DRC violation and no negative slack")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--top", default="lm_top")
+    parser.add_argument("--unit", action="store_true", help="the layout is one unit of lm_top")
+    parser.add_argument("--gated", action="store_true", help="the RTL holds a clock gate")
+    parser.add_argument("--summary", action="store_true",
+                        help="PNR_DIR is a size folder and the units follow it")
+    parser.add_argument("--gated-units", default="")
+    parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("pnr_dir")
+    parser.add_argument("rest", nargs="+")
+    args = parser.parse_args()
+    if args.summary:
+        summary(pathlib.Path(args.pnr_dir), args.rest, args.gated_units.split(),
+                args.corners.split())
+        return
+    if len(args.rest) < 2:
+        fail("usage: pnr_report.py [--top NAME] [--unit] [--gated] PNR_DIR STAGE CORNER...")
+    stage, corners = args.rest[0], args.rest[1:]
+    print_unit(unit_figures(pathlib.Path(args.pnr_dir), args.top, stage, corners, args.gated),
+               args.unit)
 
 
 if __name__ == "__main__":

@@ -10,8 +10,12 @@ file mkdir $out
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
+set top lm_top
+if {[info exists ::env(STA_TOP)] && $::env(STA_TOP) ne ""} {
+  set top $::env(STA_TOP)
+}
 read_verilog $::env(STA_NETLIST)
-link_design lm_top
+link_design $top
 read_sdc $::env(STA_SDC)
 read_spef $::env(STA_SPEF)
 

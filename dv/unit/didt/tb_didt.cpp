@@ -759,6 +759,34 @@ void random_run(Bench& b, int cycles) {
   b.run(4);
 }
 
+// A capacity below the cost holds a request past the top of its wait
+// counter, which must stop at 1023 and report that value for the grant.
+void directed_wait_saturation(Bench& b) {
+  Config cfg;
+  cfg.capacity = 20;
+  cfg.refill = 1;
+  cfg.cost[0] = 50;
+  cfg.cost[1] = 50;
+  cfg.bound = 10;
+  b.start(cfg, true);
+  b.in.req[0] = true;
+  b.run(int(kWaitMax) + 100);
+  b.expect(!b.gnt(0), "no grant while the cost is above the capacity");
+  b.expect(b.violation(0), "violation flagged for the held request");
+  Config open = cfg;
+  open.capacity = 60;
+  b.in.cfg = open;
+  b.run(60);
+  b.expect(b.gnt(0), "granted once the capacity covers the cost");
+  b.expect(b.model.last_wait[0] == int64_t(kWaitMax), "wait reported at the counter top");
+  b.run(2);
+  b.expect(b.worst(0) == kWaitMax, "worst wait held at the counter top");
+  b.clear_requests();
+  b.in.violation_clr[0] = true;
+  b.in.worst_clr[0] = true;
+  b.run(4);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -783,6 +811,7 @@ int main(int argc, char** argv) {
       {"violation", directed_violation},
       {"all_request", directed_all_request},
       {"review", directed_review},     {"reset", directed_reset},
+      {"wait_top", directed_wait_saturation},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;

@@ -21,13 +21,18 @@ TESTS += $(addprefix didt_,$(DIDT_SIZES))
 # of the 64 x 1 point, so that point is verilated without DFG (47 s).
 DIDT_VL_OPT_wide1 := -fno-dfg
 
+# The coverage build of the 64 x 1 point is compiled at -O0. At -O1 g++ had
+# not finished the one file of its model after 37 minutes of CPU, because the
+# coverage counters of the age matrix make one very large function.
+DIDT_C_OPT_wide1 := $(if $(LM_COVERAGE_RUN),-O0,-O1)
+
 $(BUILD)/unit/didt/%/Vtb_didt_top: $(DIDT_RTL) $(DIDT_TB)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --exe --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_didt_top --Mdir $(@D) $(DIDT_VL_OPT_$*) \
 	  $(SIZE_DEFS_$*) $(DIDT_RTL) $(abspath dv/unit/didt/tb_didt.cpp) \
 	  > $(@D)/build.log 2>&1
-	$(call vl_make,$(@D),Vtb_didt_top,-O1,$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
+	$(call vl_make,$(@D),Vtb_didt_top,$(or $(DIDT_C_OPT_$*),-O1),$(SIZE_DEFS_$*)) >> $(@D)/build.log 2>&1
 
 $(BUILD)/results/didt_%.res: $(BUILD)/unit/didt/%/Vtb_didt_top
 	$(call run_test,didt_$*,$< +verilator+rand+reset+2 +verilator+seed+$(DIDT_SEED_$*) \

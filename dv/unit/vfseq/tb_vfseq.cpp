@@ -2088,6 +2088,90 @@ bool test_late_agents(Bench& b) {
   return b.errors_ == 0;
 }
 
+// REGULATOR FAULTS AND ENABLE
+
+// A regulator that stops acknowledging in a voltage decrease, with the unit
+// disabled now and then while the rail is held.
+bool test_vr_down_timeout(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  b.cfg_.vr_timeout = 300;
+  bring_up(b);
+  set_targets_random(b, 110, 130);
+  to_tick(b);
+  if (!b.settle(20000)) b.error("vr_down: no settle before the decrease");
+  set_targets_random(b, 20, 30);
+  to_tick(b);
+  long guard = 0;
+  while (guard++ < 6000 && !(b.vr_[0].busy && b.vr_[0].next < b.vr_[0].vack)) b.step();
+  if (guard >= 6000) b.error("vr_down: no voltage decrease on rail 0");
+  b.vr_[0].never_until = 100000000L;
+  const long timeouts = b.vr_timeouts_;
+  guard = 0;
+  while (b.vr_timeouts_ == timeouts && guard++ < 5000) b.step();
+  if (b.vr_timeouts_ == timeouts) b.error("vr_down: regulator timeout not seen");
+  for (int i = 0; i < 600; i++) {
+    b.en_ = (i / 7) % 2 == 0;
+    b.step();
+  }
+  b.en_ = true;
+  b.run(400);
+  const int fs = std::max(b.cfg_.fs_ratio, b.lowest(0));
+  for (int k = 0; k < kPerRail; k++) {
+    b.check(b.clk_[k].cur <= fs, "cores at or below fail-safe", k, b.clk_[k].cur, fs);
+  }
+  b.vr_[0].never_until = b.cycle_ + 200;
+  if (!b.settle(30000)) b.error("vr_down: no settle after the late acknowledge");
+  b.check_settled("vr_down settled ratio");
+  return b.errors_ == 0;
+}
+
+// The enable drops in every early step of bring-up.
+bool test_enable_bringup(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  b.reset(5);
+  for (int i = 0; i < 4 * b.cfg_.vr_timeout; i++) {
+    b.en_ = b.chance(0.5);
+    b.step();
+  }
+  b.en_ = true;
+  b.run(b.cfg_.vr_timeout + 50);
+  if (!b.settle(6000)) b.error("enable_bringup: no settle");
+  b.check(b.top_boot_done(), "boot done", 0, 0, 1);
+  set_targets_random(b, 40, 120);
+  to_tick(b);
+  if (!b.settle(20000)) b.error("enable_bringup: no settle at the targets");
+  b.check_settled("enable_bringup settled ratio");
+  return b.errors_ == 0;
+}
+
+// A late regulator acknowledge of an increase leaves a fail-safe decrease,
+// which waits for the end of a droop.
+bool test_failsafe_droop(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  b.cfg_.vr_timeout = 300;
+  bring_up(b);
+  set_targets_random(b, 60, 100);
+  to_tick(b);
+  if (!b.settle(20000)) b.error("failsafe_droop: no settle before the increase");
+  b.vr_[0].never_until = 100000000L;
+  set_targets_random(b, 110, 130);
+  to_tick(b);
+  long guard = 0;
+  while (b.vr_timeouts_ == 0 && guard++ < 5000) b.step();
+  if (b.vr_timeouts_ == 0) b.error("failsafe_droop: regulator timeout not seen");
+  b.run(400);
+  b.droop_[0] = true;
+  b.vr_[0].never_until = b.cycle_ + 50;
+  b.run(200);
+  const long decreases = b.vr_decreases_;
+  b.run(1500);
+  if (b.vr_decreases_ != decreases) b.error("failsafe_droop: voltage decrease during droop");
+  b.droop_[0] = false;
+  if (!b.settle(30000)) b.error("failsafe_droop: no settle");
+  b.check_settled("failsafe_droop settled ratio");
+  return b.errors_ == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2129,6 +2213,9 @@ int main(int argc, char** argv) {
   else if (test == "lookup_offset") ok = test_lookup_offset(b);
   else if (test == "lookup_target") ok = test_lookup_target(b);
   else if (test == "late_agents") ok = test_late_agents(b);
+  else if (test == "vr_down_timeout") ok = test_vr_down_timeout(b);
+  else if (test == "enable_bringup") ok = test_enable_bringup(b);
+  else if (test == "failsafe_droop") ok = test_failsafe_droop(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

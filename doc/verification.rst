@@ -960,6 +960,44 @@ the pulse took about 11 codes (54 mV), so only the droop during the regulator
 raise crossed. With ``incr_step`` at 0 the first request of a climb is the
 whole climb, which is what the test had used before.
 
+Synthesis and layout
+--------------------
+
+Synthesis uses the settings in ``syn/config.mk`` and the constraints in
+``syn/constraints.sdc``. The clock is 1,876 ps. Every port is given 30% of
+the period outside the block for both input and output, with minimum delays
+of 5% on inputs and 0 on outputs. ``rst_n`` and ``test_mode`` are false
+paths, because the first only enters the reset synchronizer and the second
+is held low in mission mode. The fuse ports are false paths as well, because
+their values are loaded before reset is released and stay until the next
+power-up. Before placement the reset tree is not
+buffered, so ``syn/sta.tcl`` also drops the recovery and removal checks and
+the paths through the synchronized reset, and times data pins only. The
+figures carry no wire load and no clock skew.
+
+``make pnr`` takes the same RTL, constraints and flow settings through
+floorplan, placement, clock-tree synthesis, routing and the final report.
+Only the size defines change, through ``LM_SIZE_DEFINES`` in
+``syn/config.mk``. We lay out 8 cores on 2 rails with 8-bit sensors and 16
+events of 16 bits (``PNR_SIZE=8x2``), because the default size synthesizes to
+330,695 cells, far past what routes in the 24 GB of the machine we lay out on. After placement the reset tree is buffered, so
+``syn/pnr_sta.tcl`` keeps the recovery and removal checks and the paths
+through the synchronized reset. It reports the setup and hold checks of the
+clock-gate enable pins on their own. After routing the parasitics are
+extracted once by OpenRCX, and both corners use them. Before the clock tree
+the clock is ideal, and from the clock tree on its latencies are propagated.
+
+``make resetx`` simulates the synthesized netlist with the ASAP7 cell models
+of the flow installation in Icarus. Every flop keeps its initial X, and
+after the reset sequence every output port and every register address of
+``sw/lm_regs.h`` at the laid-out size is read and checked for X, with the
+active copies of the configuration (``dv/gate/register_list.py``).
+Verilator had not finished reading the primitive tables of those models at
+this size after 20 minutes, so for ``make gatesim`` yosys reads the cell functions from the
+liberty files, flattens the routed netlist into them and writes plain
+Verilog. The clock gate's liberty function is a statetable that yosys does
+not read, so its function is written in ``dv/gate/lm_gate_icg.v``.
+
 Formal proofs
 -------------
 

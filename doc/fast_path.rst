@@ -789,7 +789,8 @@ Bound checker modules hold these properties as concurrent assertions:
 - a masked level-1 flag raises nothing: with level 1 on Vnet no sensor flag
   is set at edge 1 from a cycle in which the sensor was masked;
 - level 2 is always on need: the level-2 thresholds a visit writes equal the
-  need formula, whatever ``l1_ref`` is;
+  need formula from the written baseline and ``U``, whatever ``l1_ref`` is,
+  checked for the visits during which K and the margins did not change;
 - level 1 on Vnet freezes tracking for at most W cycles: no rail is frozen by
   ``frozen_vnet`` in a cycle after W consecutive cycles of it, and the
   timeout pulse comes only from droop at a level on need;

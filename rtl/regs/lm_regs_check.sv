@@ -124,20 +124,20 @@ module lm_regs_check
   assign compare_d.fail.sns_range = cfg.snsif.range_lo >= cfg.snsif.range_hi;
 
   // Margins are signed voltage codes
-  always_comb begin
-    for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-      compare_d.fail.margin_rel[l] = $signed(cfg.snsif.margin_rel[l])
-          < $signed(cfg.snsif.margin_set[l]);
-    end
-  end
+  logic signed [VCODE_W-1:0] set_l1;
+  logic signed [VCODE_W-1:0] set_l2;
+  logic signed [VCODE_W-1:0] rel_l1;
+  logic signed [VCODE_W-1:0] rel_l2;
 
-  assign compare_d.fail.margin_order = !cfg.snsif.l1_ref
-      && ($signed(cfg.snsif.margin_set[0]) < $signed(cfg.snsif.margin_set[1]));
-  assign compare_d.fail.l2_margin = cfg.snsif.margin_set[1][VCODE_W-1]
-      || cfg.snsif.margin_rel[1][VCODE_W-1];
-  assign compare_d.fail.l1_vnet = cfg.snsif.l1_ref
-      && (!cfg.snsif.margin_rel[0][VCODE_W-1]
-      || ($signed(cfg.snsif.margin_set[0]) >= $signed(cfg.snsif.margin_rel[0])));
+  assign set_l1 = cfg.snsif.margin_set[0];
+  assign set_l2 = cfg.snsif.margin_set[1];
+  assign rel_l1 = cfg.snsif.margin_rel[0];
+  assign rel_l2 = cfg.snsif.margin_rel[1];
+
+  assign compare_d.fail.margin_rel = {rel_l2 < set_l2, rel_l1 < set_l1};
+  assign compare_d.fail.margin_order = !cfg.snsif.l1_ref && (set_l1 < set_l2);
+  assign compare_d.fail.l2_margin = (set_l2 < 0) || (rel_l2 < 0);
+  assign compare_d.fail.l1_vnet = cfg.snsif.l1_ref && ((rel_l1 >= 0) || (set_l1 >= rel_l1));
   assign compare_d.fail.l1_window = cfg.snsif.l1_window > CYCLE_W'(L1_WINDOW_MAX);
   assign compare_d.fail.droop_l1 = cfg.droop.throttle_l1 == '0;
   assign compare_d.fail.droop_order = cfg.droop.throttle_l2 < cfg.droop.throttle_l1;

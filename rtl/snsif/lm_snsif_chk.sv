@@ -126,14 +126,14 @@ module lm_snsif_chk
   localparam int unsigned RUN_MAX = 255;
   localparam int unsigned CFG_SETTLED = 13;
 
-  logic [NUM_CORES-1:0]              masked_q;
-  logic                              ref_q;
-  logic [  CYCLE_W-1:0]              window_q;
-  logic [NUM_CORES-1:0][        8:0] flag_run;
-  logic [NUM_CORES-1:0][        8:0] flag_run_q;
-  logic [NUM_CORES-1:0]              written_q;
-  logic [          3:0]              cfg_age_q;
-  logic [NUM_RAILS-1:0][KGAIN_W-1:0] k_gain_q;
+  logic [ NUM_CORES-1:0]              masked_q;
+  logic                               ref_q;
+  logic [   CYCLE_W-1:0]              window_q;
+  logic [ NUM_CORES-1:0][        8:0] flag_run;
+  logic [ NUM_CORES-1:0][        8:0] flag_run_q;
+  logic [ NUM_CORES-1:0]              written_q;
+  logic [           3:0]              cfg_age_q;
+  logic [ NUM_RAILS-1:0][KGAIN_W-1:0] k_gain_q;
   logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_set_q;
   logic [NUM_LEVELS-1:0][VCODE_W-1:0] margin_rel_q;
 
@@ -142,7 +142,7 @@ module lm_snsif_chk
       input logic [VCODE_W-1:0] need, input logic [VCODE_W-1:0] margin);
     logic signed [31:0] sum;
     logic signed [31:0] whole;
-    sum = 32'($signed(base)) + $signed({22'd0, gain}) * (32'(need) + 32'($signed(margin)));
+    sum   = 32'($signed(base)) + $signed({22'd0, gain}) * (32'(need) + 32'($signed(margin)));
     whole = sum >>> 8;
     if (whole < 0) begin
       return '0;
@@ -188,11 +188,11 @@ module lm_snsif_chk
 
   // The stores sit on gated clocks, so the written values are copied here
   // one cycle after the write and compared from those copies.
-  logic [NUM_CORES-1:0]                   written_q2;
-  logic [NUM_CORES-1:0][     THR_W-1:0]   thr2_set_q;
-  logic [NUM_CORES-1:0][     THR_W-1:0]   thr2_rel_q;
-  logic [NUM_CORES-1:0][  SENSOR_W+8:0]   base_write_q;
-  logic [NUM_CORES-1:0][   VCODE_W-1:0]   need_write_q;
+  logic [NUM_CORES-1:0]               written_q2;
+  logic [NUM_CORES-1:0][   THR_W-1:0] thr2_set_q;
+  logic [NUM_CORES-1:0][   THR_W-1:0] thr2_rel_q;
+  logic [NUM_CORES-1:0][SENSOR_W+8:0] base_write_q;
+  logic [NUM_CORES-1:0][ VCODE_W-1:0] need_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

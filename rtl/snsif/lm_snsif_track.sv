@@ -223,14 +223,14 @@ module lm_snsif_track
   // Six products per visit, one per cycle: IR drop, K x Vnet and the four
   // threshold offsets K x (reference + margin). The level-1 offsets on Vnet
   // take K x margin here and KV is added when they are stored.
-  logic [       MUL_W-1:0] mul_a;
-  logic [     MUL_B_W-1:0] mul_b;
-  logic [       MUL_W-1:0] mul_a_q;
-  logic [     MUL_B_W-1:0] mul_b_q;
-  logic [      PROD_W-1:0] mul_p_q;
-  logic [    VMODEL_W-1:0] vnet_q;
-  logic [     MUL_B_W-1:0] need_base;
-  logic [     MUL_B_W-1:0] l1_base;
+  logic [   MUL_W-1:0] mul_a;
+  logic [ MUL_B_W-1:0] mul_b;
+  logic [   MUL_W-1:0] mul_a_q;
+  logic [ MUL_B_W-1:0] mul_b_q;
+  logic [  PROD_W-1:0] mul_p_q;
+  logic [VMODEL_W-1:0] vnet_q;
+  logic [ MUL_B_W-1:0] need_base;
+  logic [ MUL_B_W-1:0] l1_base;
 
   function automatic logic [MUL_B_W-1:0] margin_ext(input logic [VCODE_W-1:0] margin);
     return {{(MUL_B_W - VCODE_W) {margin[VCODE_W-1]}}, margin};

@@ -866,7 +866,7 @@ static void test_didt_agb(Tb& tb) {
       {{{LM_SNS_MARGIN, 0x00FF00FDu}}, LM_CHECK_NONE, 0},
       {{{LM_SNS_L1, 0x00FF0001u}}, LM_CHECK_NONE, 0},
       {{{LM_SNS_L1, 0x01000001u}}, LM_CHECK_SNS_L1_WINDOW, 0},
-      {{{LM_SNS_L1, 0xFFFF0000u}}, LM_CHECK_SNS_L1_WINDOW, 0},
+      {{{LM_SNS_L1, 0xFFFF0001u}}, LM_CHECK_SNS_L1_WINDOW, 0},
       {{{LM_SNS_L1, 0x00000001u}}, LM_CHECK_NONE, 0},
       {{{LM_SNS_L1, 0x01000001u}, {LM_AGB_TARGET, 0x00100011u}}, LM_CHECK_AGB_TARGET, 0},
   };

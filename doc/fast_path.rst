@@ -469,6 +469,18 @@ releases 1 code below it, with W = 32 cycles. We chose them as follows.
 These values were set from the workload figures above. We have not yet run
 a sweep of them on the guardband bench.
 
+Cost
+~~~~
+
+The transient window adds one 8-bit run count per sensor, and the freeze
+rules add an 8-bit Vnet count, two level bits and a hold bit per rail. The
+signed margins widen the shared multiplier to 16 x 17 bits signed, and the
+two level-1 offsets on Vnet take one 20-bit add each when they are stored.
+A generic-gate synthesis of ``lm_snsif`` alone at the default size (yosys
+``synth`` and ``abc`` to simple gates, no liberty) gives 25,603 cells and
+4,503 flops, against 22,510 cells and 4,191 flops before the change. We
+have not run ``make synth`` on the change.
+
 Flags and votes
 ~~~~~~~~~~~~~~~
 

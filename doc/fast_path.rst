@@ -398,7 +398,11 @@ requested code:
    held[r](t+1)  = vfseq_snsif_fault_q[r](t) | late[r](t) | tel_stale[r](t)
 
 ``held`` is zero after reset. While it is set the rail is frozen and every
-level-1 flag of the rail on Vnet is masked (Transient window).
+level-1 flag of the rail on Vnet is masked (Transient window). This holds for
+either reference. A sensor in ``ACQUIRE`` also needs an unfrozen rail, so
+at bring-up a rail whose regulator acknowledges after Vmodel has reached the
+boot code takes its first baselines only after the acknowledge, and the
+reset protection of ``lm_droop`` lasts correspondingly longer.
 
 Freeze
 ~~~~~~

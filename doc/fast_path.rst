@@ -398,7 +398,11 @@ requested code:
    held[r](t+1)  = vfseq_snsif_fault_q[r](t) | late[r](t) | tel_stale[r](t)
 
 ``held`` is zero after reset. While it is set the rail is frozen and every
-level-1 flag of the rail on Vnet is masked (Transient window).
+level-1 flag of the rail on Vnet is masked (Transient window). This holds for
+either reference. A sensor in ``ACQUIRE`` also needs an unfrozen rail, so
+at bring-up a rail whose regulator acknowledges after Vmodel has reached the
+boot code takes its first baselines only after the acknowledge, and the
+reset protection of ``lm_droop`` lasts correspondingly longer.
 
 Freeze
 ~~~~~~
@@ -468,6 +472,18 @@ releases 1 code below it, with W = 32 cycles. We chose them as follows.
 
 These values were set from the workload figures above. We have not yet run
 a sweep of them on the guardband bench.
+
+Cost
+~~~~
+
+The transient window adds one 8-bit run count per sensor, and the freeze
+rules add an 8-bit Vnet count, two level bits and a hold bit per rail. The
+signed margins widen the shared multiplier to 16 x 17 bits signed, and the
+two level-1 offsets on Vnet take one 20-bit add each when they are stored.
+A generic-gate synthesis of ``lm_snsif`` alone at the default size (yosys
+``synth`` and ``abc`` to simple gates, no liberty) gives 25,603 cells and
+4,503 flops, against 22,510 cells and 4,191 flops before the change. We
+have not run ``make synth`` on the change.
 
 Flags and votes
 ~~~~~~~~~~~~~~~
@@ -789,7 +805,8 @@ Bound checker modules hold these properties as concurrent assertions:
 - a masked level-1 flag raises nothing: with level 1 on Vnet no sensor flag
   is set at edge 1 from a cycle in which the sensor was masked;
 - level 2 is always on need: the level-2 thresholds a visit writes equal the
-  need formula, whatever ``l1_ref`` is;
+  need formula from the written baseline and ``U``, whatever ``l1_ref`` is,
+  checked for the visits during which K and the margins did not change;
 - level 1 on Vnet freezes tracking for at most W cycles: no rail is frozen by
   ``frozen_vnet`` in a cycle after W consecutive cycles of it, and the
   timeout pulse comes only from droop at a level on need;

@@ -226,7 +226,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   for (int r = 0; r < size.rails; r++) {
     const bool late = vfseq.stat.vr_busy[r] && vmodel[r] == vfseq.stat.vcode_req[r] << 4;
     const bool cause = vfseq.stat.vr_fault[r] || late || pmeter.pub.tel_stale[r];
-    const bool known = (vfseq.rail_status_known(r) || !vfseq.valid[r]) && pub_known;
+    const bool known = vfseq.hold_known(r) && pub_known;
     hold_cause[r] = known ? (cause ? 1 : 0) : 2;
   }
 

@@ -321,6 +321,32 @@ void TopEnv::report(const std::string& line) {
   }
 }
 
+bool TopEnv::model_agrees(Harness& where, const char* what) {
+  if (!reference) return true;
+  const std::string label = what ? std::string("model, ") + what : std::string("model");
+  std::printf("%s: %llu checks, %llu mismatches\n", label.c_str(),
+              static_cast<unsigned long long>(reference->checks()),
+              static_cast<unsigned long long>(reference->mismatch_count()));
+  std::printf("%s: core-cycles unchecked, %llu admission, %llu droop, %llu protection, "
+              "%llu fail-safe throttle\n", label.c_str(),
+              static_cast<unsigned long long>(reference->fast_skipped(skip_kind::admission)),
+              static_cast<unsigned long long>(reference->fast_skipped(skip_kind::droop)),
+              static_cast<unsigned long long>(reference->fast_skipped(skip_kind::protection)),
+              static_cast<unsigned long long>(reference->fast_skipped(skip_kind::failsafe)));
+  std::printf("%s: %llu core-cycles checked against more than one droop state\n", label.c_str(),
+              static_cast<unsigned long long>(reference->fast_ambiguous()));
+  // A test prints its own mismatches, a run inside one does not
+  size_t shown = 0;
+  for (const mismatch& m : reference->mismatches()) {
+    if (!what || shown++ == 8) break;
+    std::printf("%s: mismatch at interval %llu cycle %llu %s: expected 0x%llx seen 0x%llx\n", label.c_str(),
+                static_cast<unsigned long long>(m.interval), static_cast<unsigned long long>(m.cycle),
+                m.name.c_str(), static_cast<unsigned long long>(m.expected),
+                static_cast<unsigned long long>(m.seen));
+  }
+  return where.check(reference->ok(), "%s agrees: %s", label.c_str(), reference->first_mismatch_text().c_str());
+}
+
 int TopEnv::finish() {
   h.check(checker->handshake_violations() == 0, "handshake rules held (%llu violations)",
           static_cast<unsigned long long>(checker->handshake_violations()));
@@ -328,20 +354,7 @@ int TopEnv::finish() {
           static_cast<unsigned long long>(checker->invariant_violations()));
   h.check(plant->protocol_errors() == 0, "agents saw no protocol error (%llu)",
           static_cast<unsigned long long>(plant->protocol_errors()));
-  if (reference) {
-    std::printf("model: %llu checks, %llu mismatches\n",
-                static_cast<unsigned long long>(reference->checks()),
-                static_cast<unsigned long long>(reference->mismatch_count()));
-    std::printf("model: core-cycles unchecked, %llu admission, %llu droop, %llu protection, "
-                "%llu fail-safe throttle\n",
-                static_cast<unsigned long long>(reference->fast_skipped(skip_kind::admission)),
-                static_cast<unsigned long long>(reference->fast_skipped(skip_kind::droop)),
-                static_cast<unsigned long long>(reference->fast_skipped(skip_kind::protection)),
-                static_cast<unsigned long long>(reference->fast_skipped(skip_kind::failsafe)));
-    std::printf("model: %llu core-cycles checked against more than one droop state\n",
-                static_cast<unsigned long long>(reference->fast_ambiguous()));
-    h.check(reference->ok(), "reference model agrees: %s", reference->first_mismatch_text().c_str());
-  }
+  model_agrees(h, nullptr);
   std::printf("plant: %llu timing failures in %llu cycles, %llu stretched core cycles\n",
               static_cast<unsigned long long>(plant->timing_failures()),
               static_cast<unsigned long long>(plant->failure_cycles()),

@@ -195,6 +195,9 @@ class TopEnv {
 
   // Final verdict including the checker's totals.
   int finish();
+  // With --model, print the model's figures and check on `where` that it
+  // agreed. A run inside a larger test names itself in `what`.
+  bool model_agrees(Harness& where, const char* what);
 
   // Sensor code the block would see at the given die voltage on a core.
   uint32_t code_at_mv(unsigned core, double mv) const;

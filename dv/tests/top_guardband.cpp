@@ -274,6 +274,7 @@ Adaptive adaptive_run(const TestArgs& args, double mhz, uint32_t ctrl, const Run
                          static_cast<unsigned long long>(env.h.failures()));
   pass &= report_h.check(result.window.valid, "%.0f MHz %s run measured", mhz,
                          bench ? "bench stretch" : "adaptive");
+  pass &= env.model_agrees(report_h, bench ? "bench stretch run" : "adaptive run");
   return result;
 }
 
@@ -294,6 +295,7 @@ Window static_run(const TestArgs& args, double mhz, uint32_t ctrl, bool droop, c
                          droop ? "static bound" : "fixed", static_cast<unsigned long long>(env.h.failures()));
   pass &= report_h.check(result.valid, "%.0f MHz %s run found a guardband without failures", mhz,
                          droop ? "static bound" : "fixed");
+  pass &= env.model_agrees(report_h, droop ? "static bound run" : "fixed run");
   return result;
 }
 

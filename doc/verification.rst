@@ -118,9 +118,13 @@ exact, so the run of each sensor below its level-1 release and the mask of
 the transient window are decided whenever the sensor's state and baseline
 are. The rail hold is formed from the sequencer's fault flag, open request
 and requested code, the modelled voltage and the stale flag of the meter's
-published record. Around a regulator edge, where the model does not place
-the status to the cycle, the hold is undecided, and with it the freeze and
-the level-1 masks of that rail. The guardband model counts residency from
+published record. For four cycles after a regulator request or acknowledge,
+where the model does not place the status to the cycle, and while the fault
+flag is undecided, the hold is undecided, and with it the freeze and the
+level-1 masks of that rail. Taking the hold as undecided for the whole of an
+open request instead left a slowly ramping rail's sensors in warm-up in the
+model, so the model took the rail as blind and the guardband as held, and
+``top_agb_quiet_down`` failed on the frozen flag. The guardband model counts residency from
 droop at a level on need only and re-arms the rate count from droop at
 either level.
 

@@ -128,10 +128,10 @@ model, so the model took the rail as blind and the guardband as held, and
 droop at a level on need only and re-arms the rate count from droop at
 either level.
 
-A test that runs several environments, as the guardband target does with its
-fixed, adaptive and bound runs, gives each its own model when it is started
-with ``--model``. Each run prints its model's figures and its first
-mismatches, and a mismatch in any run fails the test.
+The guardband target runs several environments in one test, its fixed,
+adaptive and bound runs. Started with ``--model``, each run has its own
+model, prints its figures and first mismatches, and a mismatch in any run
+fails the test.
 
 The interrupt edges of the sensor ``bad`` and ``blind`` flags, like that of
 the di/dt violation flag, are taken from the flags as ``lm_regs`` sees them

@@ -220,7 +220,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
     if (safe_hold[r]) agb_hold[r] = true;
   }
 
-  // Rail hold of the intake: a regulator fault, a request open past its
+  // Rail hold of the intake from a regulator fault, a request open past its
   // ramp or missing telemetry, 2 while the model cannot decide it
   std::vector<int> hold_cause(size.rails, 0);
   for (int r = 0; r < size.rails; r++) {

@@ -54,7 +54,7 @@ void agb_model::cycle(const config& cfg, const std::vector<bool>& mitig, const s
     if (cfg.agb.quiet_gap == 0 || (quiet && rail.quiet + 1 >= cfg.agb.quiet_gap)) rail.armed = true;
     rail.quiet = quiet ? std::min<uint32_t>(rail.quiet + 1, 255) : 0;
 
-    // Residency balance of droop at a levels on need, and freeze timeout
+    // Residency balance of droop at levels on need, and freeze timeout
     const bool need_quiet = !need_droop[r] && !stretch[r];
     rail.balance += need_quiet ? -int64_t(cfg.agb.residency) : int64_t(256 - cfg.agb.residency);
     if (timeout[r]) rail.sag = true;

@@ -367,8 +367,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     }
   }
 
-  // Transient window: a level-1 flag on Vnet is masked once its run below
-  // the release reaches W, and on a held rail
+  // A level-1 flag on Vnet is masked once its run below the release
+  // reaches W, and on a held rail
   const bool l1_vnet = cfg.snsif.l1_ref != 0;
   for (int s = 0; s < n; s++) {
     sensor_state& sensor = sensor_[s];
@@ -499,10 +499,10 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   }
   window_ = window_on ? (window_end ? 0 : window_ + 1) : 0;
 
-  // Freeze per rail, as it stands this cycle: droop at a level on need for
-  // up to freeze_max, level 1 on Vnet for up to W, and a held rail. While a
-  // level is undecided, so is its freeze, and its count is known only as a
-  // range.
+  // Freeze per rail, as it stands this cycle. Droop at a level on need
+  // freezes for up to freeze_max, level 1 on Vnet for up to W, and a held
+  // rail for as long as it is held. While a level is undecided, so is its
+  // freeze, and its count is known only as a range.
   std::vector<bool> frozen(size_.rails), frozen_unknown(size_.rails);
   std::vector<bool> need_droop(size_.rails), need_unknown(size_.rails);
   std::vector<bool> need_frozen(size_.rails), need_frozen_maybe(size_.rails);

@@ -127,8 +127,8 @@ bool vfseq_model::rail_status_known(int rail) const {
 }
 // The pending flag is undecided while the model cannot place the adoption
 // The fault flag, the open request and its code as the intake's rail hold
-// sees them: undecided only next to a request or acknowledge edge and while
-// the fault flag is
+// sees them, undecided next to a request or acknowledge edge and while the
+// fault flag is undecided
 bool vfseq_model::hold_known(int rail) const {
   return !loaded_ || (cycles_ - rail_[rail].open_edge > kStatusWindow && fault_known(rail));
 }
@@ -246,8 +246,8 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     }
   }
 
-  // Bring-up starts when the wait is over and the unit is enabled
-  // and each rail adopts its new table without conditions
+  // Bring-up starts when the wait is over and the unit is enabled, and each
+  // rail adopts its new table without conditions
   if (!loaded_ && !waiting && started_ && enabled) {
     loaded_ = true;
     table_ = cfg.vfseq;
@@ -808,7 +808,7 @@ void vfseq_model::set_tables(const vfseq_cfg& shadow, const vfseq_cfg& active, c
   regs_pending_ = &pending;
 }
 
-// Take the new table for certain; lm_regs copies it in the same cycle
+// Take the new table for certain. lm_regs copies it in the same cycle.
 void vfseq_model::adopt(int rail, const port_in& in) {
   const vfseq_cfg& next = committed(rail);
   table_.vf_ratio[rail] = next.vf_ratio[rail];

@@ -220,13 +220,13 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
     if (safe_hold[r]) agb_hold[r] = true;
   }
 
-  // Rail hold of the intake: a regulator fault, a request open past its
+  // Rail hold of the intake from a regulator fault, a request open past its
   // ramp or missing telemetry, 2 while the model cannot decide it
   std::vector<int> hold_cause(size.rails, 0);
   for (int r = 0; r < size.rails; r++) {
     const bool late = vfseq.stat.vr_busy[r] && vmodel[r] == vfseq.stat.vcode_req[r] << 4;
     const bool cause = vfseq.stat.vr_fault[r] || late || pmeter.pub.tel_stale[r];
-    const bool known = (vfseq.rail_status_known(r) || !vfseq.valid[r]) && pub_known;
+    const bool known = vfseq.hold_known(r) && pub_known;
     hold_cause[r] = known ? (cause ? 1 : 0) : 2;
   }
 

@@ -2,7 +2,7 @@
 # and the rail holds, each at the default size.
 
 LEVEL1_TESTS := top_level1_sag top_level1_workload_step top_level1_apply_checks top_level1_dead_regulator \
-  top_level1_no_telemetry
+  top_level1_dead_regulator_reset_shift top_level1_no_telemetry
 
 TESTS += $(LEVEL1_TESTS)
 

@@ -26,6 +26,13 @@ bool require_level1_ref(Harness& h) {
 
 uint32_t refresh_pass() { return 6 * kNumCores + 11; }
 
+// The Fast path document requires the tracking time constant to be long
+// against the telemetry lag, which the reset base_shift meets and the
+// tests' usual 4 does not.
+uint32_t reset_base_shift() {
+  return (LM_SNS_CTRL_RESET & LM_SNS_CTRL_BASE_SHIFT_MASK) >> LM_SNS_CTRL_BASE_SHIFT_SHIFT;
+}
+
 bool rail_throttled(Harness& h, unsigned rail) {
   for (unsigned i = 0; i < kCoresPerRail; ++i) {
     if (h.out().lm_core_throttle[rail * kCoresPerRail + i] != 0) return true;
@@ -82,20 +89,23 @@ double mean_code(TopEnv& env, unsigned core, unsigned cycles) {
 }
 
 // STATIC SAG INSIDE AN INTERVAL
-// Rail 0 runs the compute workload with a guardband of 18 codes, which
-// leaves room for a level-1 droop above level 2 after the sag. Right after a
-// telemetry sample it takes an extra load that sags it about 4.5 codes and
-// holds it. Vnet learns the sag only from the next
+// Rail 0 runs the compute workload at the reset base_shift with a guardband
+// of 18 codes, which leaves room for a level-1 droop above level 2 after the sag. Right after a
+// telemetry sample it takes an extra load that sags it about 6.5 codes and
+// holds it, deep enough that the ripple of the workload never brings a
+// sensor back to its level-1 release. Vnet learns the sag only from the next
 // sample. Level 1 on Vnet asserts at the onset, its flags are masked after W
 // cycles below release so the throttle ramps out with the sag still there,
 // and a deeper dip during the mask raises nothing. Once the next sample has
-// moved Vnet and a refresh pass has rewritten the thresholds, the mask is
-// gone and a new droop raises level 1 again.
+// moved Vnet (the first may hold only part of the sag in its window) and a
+// refresh pass has rewritten the thresholds, the mask is gone and a new
+// droop raises level 1 again.
 int level1_sag(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
   if (!require_level1_ref(h)) return env.finish();
   reset_level1(env.cfg);
+  env.cfg.base_shift = reset_base_shift();
   const unsigned rail = 0;
   env.cfg.guardband[rail] = 18;
   env.cfg.request.assign(kNumCores, 100);
@@ -107,7 +117,7 @@ int level1_sag(const TestArgs& args) {
   h.step(8 * env.cfg.interval_cycles);
 
   const uint32_t window = env.cfg.l1_window;
-  const double sag_amps = sag_current(*env.plant, rail, 4.5);
+  const double sag_amps = sag_current(*env.plant, rail, 6.5);
   const uint64_t ramp_cycles = 40;
   const uint32_t ramp_out = env.cfg.throttle_l1 * std::max(1u, env.cfg.ramp_dwell);
   const uint64_t failures = env.plant->timing_failures();
@@ -117,9 +127,29 @@ int level1_sag(const TestArgs& args) {
   if (!h.check(wait_telemetry(env, rail), "telemetry sample on rail %u", rail)) return env.finish();
   const uint32_t tel_before = env.read(LM_PM_RAIL_TEL(rail)) & LM_PM_RAIL_TEL_CURR_MASK;
 
+  // Quiet codes before the sag
+  std::vector<double> quiet_code(kCoresPerRail, 0.0);
+  for (unsigned n = 0; n < 64; ++n) {
+    h.step();
+    for (unsigned i = 0; i < kCoresPerRail; ++i) quiet_code[i] += env.plant->sensor_code(rail * kCoresPerRail + i) / 64.0;
+  }
+
   // Onset
   const uint64_t onset = h.cycle();
   env.plant->set_rail_extra_current(rail, sag_amps, ramp_cycles * env.plant->params().cycle_ns);
+
+  // The level-1 release lies one code below the quiet code, within a code of
+  // rounding, so a sensor that comes within two codes of its quiet code may
+  // have left its run.
+  bool sag_on = false;
+  std::vector<uint64_t> near_release(kCoresPerRail, 0);
+  const int sag_watch = h.add_callback(Stage::kChecker, [&](Harness& hh) {
+    if (!sag_on || hh.cycle() < onset + ramp_cycles) return;
+    for (unsigned i = 0; i < kCoresPerRail; ++i) {
+      near_release[i] += env.plant->sensor_code(rail * kCoresPerRail + i) > quiet_code[i] - 2.0;
+    }
+  });
+  sag_on = true;
   const bool asserted = h.step_until([&] { return rail_throttled(h, rail); }, ramp_cycles + 64);
   h.check(asserted, "level 1 asserts on rail %u within %llu cycles of the onset", rail,
           static_cast<unsigned long long>(ramp_cycles + 64));
@@ -155,6 +185,13 @@ int level1_sag(const TestArgs& args) {
   h.check(!raised, "a dip to code %u on sensor %u during the mask raises no throttle", dip, probe);
 
   // Next telemetry and a refresh pass
+  sag_on = false;
+  for (unsigned i = 0; i < kCoresPerRail; ++i) {
+    h.check(near_release[i] == 0, "sensor %u held more than two codes below its quiet code %.1f through the sag "
+            "(%llu cycles not)", rail * kCoresPerRail + i, quiet_code[i],
+            static_cast<unsigned long long>(near_release[i]));
+  }
+  h.remove_callback(sag_watch);
   const bool landed = h.step_until(
       [&] {
         const uint32_t now = env.read(LM_PM_RAIL_TEL(rail)) & LM_PM_RAIL_TEL_CURR_MASK;
@@ -162,6 +199,7 @@ int level1_sag(const TestArgs& args) {
       },
       3 * env.cfg.interval_cycles);
   h.check(landed, "telemetry of rail %u shows the extra load", rail);
+  h.check(wait_telemetry(env, rail), "a second telemetry sample on rail %u, whose window holds the whole sag", rail);
   h.step(refresh_pass() + 16);
   h.check(!rail_throttled(h, rail), "rail %u quiet once Vnet includes the sag", rail);
 
@@ -200,7 +238,7 @@ int level1_workload_step(const TestArgs& args) {
   Harness& h = env.h;
   if (!require_level1_ref(h)) return env.finish();
   reset_level1(env.cfg);
-  env.cfg.base_shift = (LM_SNS_CTRL_RESET & LM_SNS_CTRL_BASE_SHIFT_MASK) >> LM_SNS_CTRL_BASE_SHIFT_SHIFT;
+  env.cfg.base_shift = reset_base_shift();
   env.cfg.request.assign(kNumCores, 100);
   Workload idle, heavy;
   if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", heavy), "workloads loaded")) {
@@ -374,20 +412,22 @@ int level1_apply_checks(const TestArgs& args) {
 }
 
 // REGULATOR AND TELEMETRY FAULTS ON A TRIMMED RAIL
-// Rail 0 runs with a guardband of 8 codes. In the first case its regulator
-// takes a raise and neither moves nor acknowledges, so Vmodel ramps to the
-// requested code while the rail stays where it was. In the second its
-// current telemetry stops, and a static extra load the IR term never sees
-// then sags it. In both, tracking holds, so the level-2 thresholds at the
-// need before the fault stay within one code, and every droop injected
-// afterwards is stretched with no timing failure.
+// Rail 0 runs with a guardband of 8 codes, at the tests' base_shift of 4
+// and, for the dead regulator, also at the reset one. In the first case its
+// regulator takes a raise and neither moves nor acknowledges, so Vmodel
+// ramps to the requested code while the rail stays where it was. In the
+// second its current telemetry stops, and a static extra load the IR term
+// never sees then sags it. In both, tracking holds, so the level-2
+// thresholds at the need before the fault stay within one code, and every
+// droop injected afterwards is stretched with no timing failure.
 enum class RailFault { kDeadRegulator, kNoTelemetry };
 
-int level1_rail_fault(const TestArgs& args, RailFault fault) {
+int level1_rail_fault(const TestArgs& args, RailFault fault, bool reset_shift) {
   TopEnv env(args);
   Harness& h = env.h;
   if (!require_level1_ref(h)) return env.finish();
   reset_level1(env.cfg);
+  if (reset_shift) env.cfg.base_shift = reset_base_shift();
   const unsigned rail = 0;
   env.cfg.guardband[rail] = 8;
   env.cfg.request.assign(kNumCores, 100);
@@ -487,9 +527,12 @@ RegisterTest register_sag("level1_sag", level1_sag);
 RegisterTest register_step("level1_workload_step", level1_workload_step);
 RegisterTest register_apply("level1_apply_checks", level1_apply_checks);
 RegisterTest register_dead_vr("level1_dead_regulator",
-                              [](const TestArgs& a) { return level1_rail_fault(a, RailFault::kDeadRegulator); });
+                              [](const TestArgs& a) { return level1_rail_fault(a, RailFault::kDeadRegulator, false); });
+RegisterTest register_dead_vr_reset("level1_dead_regulator_reset_shift", [](const TestArgs& a) {
+  return level1_rail_fault(a, RailFault::kDeadRegulator, true);
+});
 RegisterTest register_no_tel("level1_no_telemetry",
-                             [](const TestArgs& a) { return level1_rail_fault(a, RailFault::kNoTelemetry); });
+                             [](const TestArgs& a) { return level1_rail_fault(a, RailFault::kNoTelemetry, false); });
 
 }  // namespace
 }  // namespace lm

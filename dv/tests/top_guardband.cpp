@@ -48,6 +48,7 @@ struct Window {
   std::vector<double> stretched = std::vector<double>(kNumRails, 0.0);  // share of core cycles
   std::vector<uint64_t> quiet_cycles = std::vector<uint64_t>(kNumRails, 0);  // rail cycles between bursts
   std::vector<uint64_t> quiet_active = std::vector<uint64_t>(kNumRails, 0);  // of those, with a core in a level
+  std::vector<uint64_t> quiet_stretched = std::vector<uint64_t>(kNumRails, 0);  // of those, with a core stretched
 };
 
 // BENCH RESPONSE
@@ -108,19 +109,22 @@ class QuietWatch {
     id_ = harness_.add_callback(Stage::kChecker, [this, period, start](Harness& h) {
       if (period == 0 || plant_.workload_cycle() % period < start) return;
       for (unsigned r = 0; r < kNumRails; ++r) {
-        bool active = false;
+        bool throttled = false, stretched = false;
         for (unsigned i = 0; i < kCoresPerRail; ++i) {
           const unsigned c = r * kCoresPerRail + i;
-          active |= h.out().lm_core_stretch[c] != 0 || h.out().lm_core_throttle[c] != 0;
+          stretched |= h.out().lm_core_stretch[c] != 0;
+          throttled |= h.out().lm_core_throttle[c] != 0;
         }
         ++cycles_[r];
-        active_[r] += active;
+        active_[r] += throttled || stretched;
+        stretched_[r] += stretched;
       }
     });
   }
   ~QuietWatch() { harness_.remove_callback(id_); }
   const std::vector<uint64_t>& cycles() const { return cycles_; }
   const std::vector<uint64_t>& active() const { return active_; }
+  const std::vector<uint64_t>& stretched() const { return stretched_; }
 
  private:
   Harness& harness_;
@@ -128,6 +132,7 @@ class QuietWatch {
   int id_ = -1;
   std::vector<uint64_t> cycles_ = std::vector<uint64_t>(kNumRails, 0);
   std::vector<uint64_t> active_ = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<uint64_t> stretched_ = std::vector<uint64_t>(kNumRails, 0);
 };
 
 // Lowest die voltage of each rail since the last restart
@@ -189,6 +194,7 @@ Window measure(TopEnv& env, unsigned intervals, bool bench = false, uint64_t loo
     window.lowest_mv[r] = lowest.lowest()[r];
     window.quiet_cycles[r] = quiet.cycles()[r];
     window.quiet_active[r] = quiet.active()[r];
+    window.quiet_stretched[r] = quiet.stretched()[r];
   }
   return window;
 }
@@ -387,10 +393,11 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
   report_env.report("Voltages are interval means of the die voltage, with the regulator output in parentheses");
   report_env.report("Lowest is the lowest die voltage of any cycle in the measurement, fixed / adaptive");
   report_env.report("Throttled and stretched are shares of the adaptive run's core cycles");
-  report_env.report("Quiet is the share of rail cycles between bursts with a core stretched or throttled");
+  report_env.report("Quiet is the share of rail cycles between bursts with a core stretched or throttled,");
+  report_env.report("and with a core stretched");
   report_env.report(
       "resonance MHz  rail  fixed codes  fixed mV        adaptive mV     saved mV       offset  adaptive failures"
-      "  lowest mV        throttled  stretched  quiet");
+      "  lowest mV        throttled  stretched  quiet, stretched");
 
   bool pass = true;
   struct Bound {
@@ -416,18 +423,18 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
 
     for (unsigned r = 0; r < kNumRails; ++r) {
       const double saved = fixed.mean_mv[r] - adaptive.window.mean_mv[r];
-      const double quiet = adaptive.window.quiet_cycles[r]
-                               ? static_cast<double>(adaptive.window.quiet_active[r]) / adaptive.window.quiet_cycles[r]
-                               : 1.0;
+      const double quiet_cycles = std::max<double>(1.0, adaptive.window.quiet_cycles[r]);
+      const double quiet = adaptive.window.quiet_active[r] / quiet_cycles;
+      const double quiet_stretch = adaptive.window.quiet_stretched[r] / quiet_cycles;
       char line[320];
       std::snprintf(line, sizeof(line),
                     "%13.0f  %4u  %11u  %6.1f (%6.1f) %6.1f (%6.1f) %5.1f (%5.1f)  %6d  %17llu  %5.1f / %5.1f"
-                    "  %8.1f%%  %8.1f%%  %4.1f%%",
+                    "  %8.1f%%  %8.1f%%  %5.1f%% / %4.1f%%",
                     mhz, r, guard[r], fixed.mean_mv[r], fixed.vreg_mv[r], adaptive.window.mean_mv[r],
                     adaptive.window.vreg_mv[r], saved, fixed.vreg_mv[r] - adaptive.window.vreg_mv[r],
                     adaptive.offset[r], static_cast<unsigned long long>(adaptive.failures),
                     fixed.lowest_mv[r], adaptive.window.lowest_mv[r], 100.0 * adaptive.window.throttled[r],
-                    100.0 * adaptive.window.stretched[r], 100.0 * quiet);
+                    100.0 * adaptive.window.stretched[r], 100.0 * quiet, 100.0 * quiet_stretch);
       report_env.report(line);
       pass &= h.check(saved >= kTargetMv, "%.0f MHz rail %u: adaptive %.1f mV below the fixed guardband",
                       mhz, r, saved);

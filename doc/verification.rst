@@ -874,11 +874,12 @@ throttle does not shrink it.
      - Measured
      - Target
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz, reset
-       level-1 margins
+       level-1 setting (on Vnet)
      - at least 30 mV, no timing failure
-     - 4.2 to 4.5 mV, 9.1 to 14.7 mV and 18.9 to 19.2 mV, missed at every
-       resonance, with no timing failure and 26.5% to 34.6% of core cycles
-       throttled
+     - 24.2 to 24.3 mV, 29.1 to 34.1 mV and 38.8 to 39.0 mV, missed at 50
+       MHz and on two rails at 100 MHz, with 3 timing failures at 150 MHz,
+       28.5% to 34.0% of core cycles throttled and 16.1% to 25.6% of the
+       quiet rail cycles with a core stretched or throttled
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
@@ -898,7 +899,8 @@ event counts, which rings a higher resonance more because its band is
 wider.
 
 The bounds of each resonance, as die voltage saved against the fixed run
-(``make guardband``, range over the four rails):
+(``make guardband`` on the block with level 1 on Vnet, range over the four
+rails). Every adaptive run ended at offset -5 on every rail.
 
 .. list-table::
    :header-rows: 1
@@ -906,65 +908,89 @@ The bounds of each resonance, as die voltage saved against the fixed run
    * - Resonance
      - Fixed guardband
      - (a) adaptive
-     - (b) bench stretch
+     - (b) bench response
      - (c) static, droop response on
-     - Level 1 at level 2 (reported)
+     - Level 1 on need at level 2 (reported)
    * - 50 MHz
      - 12 codes
-     - 4.2 to 4.5 mV, offset -1
-     - 4.0 to 4.6 mV
-     - 28.7 to 29.3 mV at 0 codes
-     - 24.1 to 24.3 mV, offset -5
+     - 24.2 to 24.3 mV
+     - 23.6 mV
+     - 42.9 to 43.0 mV at 0 codes
+     - 24.1 to 24.3 mV
    * - 100 MHz
      - 13 or 14 codes
-     - 9.1 to 14.7 mV, offset -1 or -2
-     - 9.0 to 14.5 mV
-     - 34.4 to 39.4 mV at 0 codes
-     - 29.1 to 34.1 mV, offset -5
+     - 29.1 to 34.1 mV
+     - 28.5 to 33.5 mV
+     - 47.8 to 52.8 mV at 0 codes
+     - 29.1 to 34.1 mV
    * - 150 MHz
      - 15 codes
-     - 18.9 to 19.2 mV, offset -1 or -2
-     - 18.7 to 19.1 mV
-     - 43.9 to 44.6 mV at 0 codes
-     - 38.8 to 39.0 mV, offset -5
+     - 38.8 to 39.0 mV, 3 timing failures
+     - 38.3 to 38.4 mV
+     - 57.6 to 57.7 mV at 0 codes
+     - 38.8 to 39.0 mV
 
-No run recorded a timing failure. What the bounds show:
+The shares of core cycles, over the same measurements:
 
-- (b) equals (a) within a millivolt at every resonance, with the offset
-  where the adaptive run put it. Latency is not what limits the figure, so
-  neither a one-cycle stretch nor a fall-rate trigger was built.
-- (c) reaches 30 mV at 100 and 150 MHz only by holding the rail in droop. At
-  0 codes every core is throttled in every cycle and 15% to 62% of the core
-  cycles are stretched, and a rail in droop keeps its higher code, so the
-  die sits where the thresholds stop the decrease. At 50 MHz even that floor
-  is 29 mV, so no droop response with these thresholds takes back 30 mV at
-  50 MHz.
-- With the reset level-1 margins the fixed run's quiet die already sits at
-  the level-1 release (need plus 10 codes, less the IR drop, at 50 MHz). A
-  saving of 30 mV puts the quiet die 4 to 6 codes inside the level-1 band,
-  where the rail holds level 1. The residency rule then steps the offset back
-  up, which is what it is for, since a held droop also holds every frequency
-  increase. The offset ends at -1 or -2 after 9 to 11 steps up and 11 to 13
-  down, and the cores are throttled in 26.5% to 34.6% of the cycles. The
-  same run with ``residency`` at 255 ended at the same offsets (one-off short
-  run at 100 MHz, 9.0 to 9.8 mV).
-- With level 1 at the level-2 margins the rail can trim to the level-2
-  release, and the figures are those of the earlier ``lm_agb`` (24.1 to 24.3,
-  29.1 to 34.1 and 38.8 to 39.0 mV). The first droop of a burst falls about
-  30 mV within the three cycles from the sensor sample to the stretch, so
-  the quiet die must stay above the level-2 release with that much margin
-  below it. A one-off short run at 100 MHz with level 2 at 3 and 4 codes
-  saved 34.2 mV at offset -6 and recorded a timing failure, and its bench
-  stretch bound saved 33.8 to 34.5 mV with none.
+.. list-table::
+   :header-rows: 1
 
-The figure is therefore limited by the droop thresholds and by the first
-droop, which falls before any response. Reducing the first droop itself
-would take a smaller current step at the start of a burst (vector issue
-ramped in over a resonance period, for example by the wake scheduler, or a
-throttle raised on the wake request before the burst), or a lower PDN
-impedance (more on-die decoupling). None of these is in the block or the
-plant. Two attempts were made, the reset configuration above and level 1
-at the level-2 margins, and the work stopped there.
+   * - Run
+     - Throttled
+     - Stretched
+   * - (a) adaptive, resonant-droop, 50 / 100 / 150 MHz
+     - 28.5% to 34.0%
+     - 1.0% to 2.4%
+   * - (a) between bursts, share of quiet rail cycles
+     - 16.1% to 25.6% with any response
+     - 0.7% to 1.8%
+   * - (b) bench response
+     - 24.6% to 25.7%
+     - 0.8% to 1.0%
+   * - (c) static, droop response on, at 0 codes
+     - 100%
+     - 100%
+   * - vector workload, reset configuration, 100 MHz PDN
+     - 16.0% to 25.4%, offset -2
+     - 0.3% to 0.6%
+   * - compute workload, reset configuration, 100 MHz PDN
+     - 12.2% to 34.5%, offset -4 or -5
+     - 0.3% to 3.3%
+
+What the runs show:
+
+- Level 1 on Vnet no longer holds a trimmed rail, and the adaptive run now
+  trims exactly as far as the run with level 1 at the level-2 margins (-5
+  codes, the same figures to 0.1 mV). The offset stops where the quiet die,
+  12 - 5 = 7 codes above need less the IR drop, reaches the level-2 release
+  5 codes above need. A saving of 30 mV at 50 MHz needs 6 codes, which puts
+  the quiet die inside the level-2 band.
+- (b) is 0.5 to 0.7 mV below (a) at every resonance and reaches 30 mV
+  nowhere that (a) does not. The level-2 placement limits the figure, not the
+  latency of the response.
+- (c) at 0 codes throttles and stretches every core in every cycle, so the
+  rail sits in droop and keeps its code. It bounds nothing a working
+  configuration could reach.
+- A trimmed rail between bursts is not quiet. In 16.1% to 25.6% of the
+  quiet rail cycles a core is stretched or throttled, and in 0.7% to 1.8%
+  one is stretched, which only level 2 does. The stretches show level 2
+  asserting between bursts at offset -5, and the throttle ramp after each
+  (7 x 64 cycles) accounts for much of the rest. The ports do not tell a
+  level-1 throttle from the ramp.
+- At 150 MHz the adaptive run recorded 3 timing failures on core 18 (rail
+  2), at cycles 130,052, 130,053 and 221,728 of the run, while the offset
+  was still stepping down. The run with level 1 on need at the level-2
+  margins recorded none at the same offset. A burst at 150 MHz rings with
+  its own IR sag of the burst current, so a sensor may stay below the
+  level-1 release (1 code below its quiet code) through several troughs
+  and be masked after 32 cycles in the middle of the burst. We have not
+  traced the failing cycles further.
+
+The same runs on the block before level 1 took a reference (level 1 at 8
+and 10 codes above need, the earlier reset) gave 4.1 to 4.4, 9.1 to 15.2 and
+18.9 to 19.3 mV, with 25.3% to 34.8% of core cycles throttled, and (b)
+within 1.6 mV of (a). With that setting the vector workload throttled every core in
+every cycle at the reset configuration.
 
 A climb of every core from ratio 40 to 140 under the compute workload with
 switching clock generators records no timing failure, at bring-up and after
@@ -1657,7 +1683,25 @@ The new top-level tests above run at the default size only (32 cores on 4
 rails), and against the integrated block every one of them passes.
 ``top_guardband_short`` and ``target_windup`` are listed in
 ``dv/known_failing.txt`` with their reasons, and the README's known issues
-give the figures. With clock generators that switch at the request,
+give the figures.
+
+The level-1 tests ran against the block with level 1 on Vnet and the
+reference model of the same change, on seed 1 at the default size and
+without ``--model``. ``top_level1_sag``, ``top_level1_workload_step``,
+``top_level1_apply_checks`` and ``top_level1_no_telemetry`` pass. In the sag
+test level 1 rose 19 cycles after the onset and the throttle ended 161
+cycles after that with the sag held. In the workload step the first
+increase of each rail came 125 to 234 cycles after the step and its
+acknowledge, within the bound of 523, and the largest level-2 threshold
+change was 1 code. Both dead-regulator tests fail and are listed in
+``dv/known_failing.txt``. The rail hold starts only once Vmodel has reached
+the request, and while it ramps 18 codes the baselines take in 5 to 6 codes
+at ``base_shift`` 4 and 2 codes at the reset ``base_shift`` of 6. Of 10
+droops that cross the level-2 thresholds of before the fault, 0 and 7 are
+stretched, with no timing failure. The same tests on the block before the
+change fail as the review expected (thresholds 17 to 18 codes low in the
+dead-regulator test, 2 codes low with telemetry missing, increases waiting
+895 to 2,108 cycles after the step). With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 

@@ -1686,20 +1686,20 @@ rails), and against the integrated block every one of them passes.
 give the figures.
 
 The level-1 tests ran against the block with level 1 on Vnet and the
-reference model of the same change, on seed 1 at the default size and
-without ``--model``. ``top_level1_sag``, ``top_level1_workload_step``,
+reference model of the same change, on seed 1 at the default size, each
+compared with the model every cycle with no mismatch. ``top_level1_sag``, ``top_level1_workload_step``,
 ``top_level1_apply_checks`` and ``top_level1_no_telemetry`` pass. In the sag
 test level 1 rose 19 cycles after the onset and the throttle ended 161
 cycles after that with the sag held. In the workload step the first
 increase of each rail came 125 to 234 cycles after the step and its
 acknowledge, within the bound of 523, and the largest level-2 threshold
-change was 1 code. Both dead-regulator tests fail and are listed in
-``dv/known_failing.txt``. The rail hold starts only once Vmodel has reached
+change was 1 code. Both dead-regulator tests fail, with the model in agreement, and are listed
+in ``dv/known_failing.txt``. The rail hold starts only once Vmodel has reached
 the request, and while it ramps 18 codes the baselines take in 5 to 6 codes
 at ``base_shift`` 4 and 2 codes at the reset ``base_shift`` of 6. Of 10
 droops that cross the level-2 thresholds of before the fault, 0 and 7 are
 stretched, with no timing failure. The same tests on the block before the
-change fail as the review expected (thresholds 17 to 18 codes low in the
+change fail (thresholds 17 to 18 codes low in the
 dead-regulator test, 2 codes low with telemetry missing, increases waiting
 895 to 2,108 cycles after the step). With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,

@@ -769,7 +769,11 @@ Checker
 - while ``incr_step`` of the previous cycle is nonzero, no increase request
   is above the core's known ratio plus ``incr_step``,
 - every lookup result that the rail holds valid equals the lookup over the
-  whole table for the input of that cycle.
+  whole table for the input of that cycle,
+- the new table of a rail does not change while the register file holds the
+  rail pending,
+- after bring-up, ``vfseq_regs_adopt[r]`` rises only while ``table_pending[r]``
+  is high.
 
 Unit testbench
 --------------
@@ -785,6 +789,20 @@ cycle, every event pulse, the bring-up order and the settled state computed
 from this specification. The table in use is taken to change when
 ``table_pending`` falls, and at that cycle the ratios must already fit the new
 table. The bound checker runs in every test.
+
+The testbench also stands in for the register file's part of the table
+adoption. It drives the active and shadow tables and the pending flags, makes
+a rail with written words pending at a commit, refuses a commit to a rail that
+is pending, and copies the shadow words into the active copy on an adopt
+pulse of a pending rail. When ``table_pending`` falls, the active copy must
+be the table committed. A rail that the register file holds pending must
+report ``table_pending`` from the second cycle after the tick, and an adopt
+pulse of a rail that does not report it is allowed once per reset, at
+bring-up. ``vfseq_random``, ``vfseq_lookup_table`` and
+``vfseq_lookup_offset`` also write stray values into the shadow words of
+rails that are not pending now and then, which the sequencer must not look
+at, and write the committed words back before the next commit, so the rail
+becomes pending with its table unchanged.
 
 Every increase is also checked against the pacing rules. It must lie within
 ``incr_step`` of the core's ratio and at least ``incr_spacing`` cycles after
@@ -886,6 +904,15 @@ and then.
    * - ``vfseq_lookup_target``
      - forces toggled every 1 to 12 cycles, so targets change while lookups
        of the earlier targets run
+   * - ``vfseq_adopt_refuse``
+     - a raised table committed to every rail while the regulators answer
+       after three intervals, then a second table committed while the first
+       is pending. The second commit is refused, the rails must adopt exactly
+       the first, and the second is adopted once committed again
+   * - ``vfseq_adopt_stray``
+     - stray shadow words on every rail while only the fused offsets change,
+       which must be adopted with the tables in use, then a commit that makes
+       the rails with written-back words pending with their tables unchanged
    * - ``vfseq_late_agents``
      - a regulator and a clock generator that answer every request after its
        timeout while targets move, where both must keep timing out, then

@@ -300,14 +300,22 @@ Tests
    * - register file
      - ``regs_access_*``, ``regs_apply_*``, ``regs_reset_default``,
        ``regs_irq_*``, ``regs_counters_*``, ``regs_random_*``,
-       ``regs_didt_agb_*``, ``regs_defer_*``
+       ``regs_didt_agb_*``, ``regs_defer_*``, ``regs_table_*``
      - reset values and access rules through ``sw/lm_regs.h``, every
        PSLVERR case, shadow write and COMMIT in the tick cycle, every legality
        check rejected whole, reset in mid-transfer and an access in the first
        cycle after it, interrupts and collisions, counters, the di/dt,
        guardband and stagger registers with their checks, status words,
-       ``DIDT_CLR`` and LOCK, and the apply deferred by a shadow write in
-       each of the last eight cycles before a tick
+       ``DIDT_CLR`` and LOCK, the apply deferred by a shadow write in
+       each of the last eight cycles before a tick, and the V-F table
+       adoption: a written table pending only after an apply that passes,
+       PSLVERR on a write to a pending rail (also with the adoption in the
+       write's first access or completion cycle and with the apply in its
+       first access cycle), the active copy taking exactly the committed
+       words at an adopt pulse and nothing at a pulse of a rail that is not
+       pending, and reset clearing the flags. The testbench adopts a
+       pending table after a delay, random in ``regs_random_*``, and sends
+       stray adopt pulses
    * - sensor intake
      - ``snsif_default``, ``snsif_min``, ``snsif_wide1``, ``snsif_max``
      - baselines, thresholds, need propagation, range and stuck faults,

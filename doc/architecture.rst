@@ -499,14 +499,14 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
      - Area (um2)
      - Budget (cells)
    * - ``lm_regs``
-     - 53,597
-     - 14,353
-     - 9,017
+     - 55,675
+     - 14,361
+     - 9,165
      - 60,000
    * - ``lm_vfseq``
-     - 63,778
-     - 5,973
-     - 8,076
+     - 58,872
+     - 3,925
+     - 6,952
      - 30,000
    * - ``lm_limit``
      - 37,144
@@ -554,29 +554,30 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
      - 810
      -
    * - total
-     - 269,825
-     - 42,044
-     - 38,112
+     - 266,997
+     - 40,004
+     - 37,136
      - 200,000
 
 The largest blocks of logic in each unit, with what they do and why they run
 as often as they do. The sizes come from synthesizing each block alone, so
 they are approximate.
 
-- ``lm_vfseq``: the table in use with its 520-bit compare against the
-  register copy, the two lookup engines, the two max trees and the floors
-  (about 7,300 cells a rail). The copy exists because ``lm_regs`` applies a
-  table at the tick and the sequencer may adopt it only when safe, and the
-  compare runs every cycle to raise ``table_pending``. Next come the
-  per-rail sequencing (target clamps, decrease and increase sets, step and
-  request ratios, about 15,000 cells), which runs every cycle because a phase
-  issues to every eligible core at once and a force lowers a target at
-  once, and the clock handshakes (about 300 cells a core) and the increase
-  queue (about 2,300 a rail), because every core can have its own transfer
-  open.
+- ``lm_vfseq``: the per-rail sequencing (target clamps, decrease and
+  increase sets, step and request ratios, about 15,000 cells), which runs
+  every cycle because a phase issues to every eligible core at once and a
+  force lowers a target at once. Then the two lookup engines, the two max
+  trees and the floors of each rail, and the 512-bit select of the new table
+  between the shadow and the active copy, which a rail needs when only its
+  fused offset is pending. The clock handshakes (about 300 cells a core) and
+  the increase queue (about 2,300 a rail) follow, because every core can
+  have its own transfer open. The sequencer keeps no table copy, so 2,048
+  flops and the 520-bit compare of each rail are gone (about 4,900 cells).
 - ``lm_regs``: the residency and energy counters (about 10,500 cells), since
   a residency counter steps in every throttled cycle and stays readable, and
-  the energy adders run once per tick. The configuration read (about 9,300),
+  the energy adders run once per tick. The shadow tables go to the sequencer
+  as a port of their own, and the flow puts a buffer on each of its 2,048
+  bits, which is most of the 2,078 cells that the table adoption added. The configuration read (about 9,300),
   which forms any word of either copy in one wait state. The apply check
   (about 5,600), mostly 248 compares of the V-F table entries, clocked only
   after shadow writes but run in parallel to keep its eight-cycle latency.

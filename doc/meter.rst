@@ -503,7 +503,9 @@ the ungated clock.
 
 The sample bank, the per-core state and the published record sit behind
 gates of their own below the unit gate, so their flops carry no hold
-multiplexer. Each core has two. One opens at the core's write-back for its
+multiplexer. The sample bank is loaded at the tick and moves down by one
+core at every issue, so the issued core is always read from its first entry.
+Each core's state has two gates. One opens at the core's write-back for its
 temperature and previous code. The other opens at the write-back and at an
 empty pass for its initialized flag, trip flags and stuck count, and an empty
 pass writes zeros through it. The two cases never fall in one cycle, because

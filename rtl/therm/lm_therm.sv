@@ -184,13 +184,15 @@ module lm_therm
   // SAMPLE BANK
   // The bank, the per-core state and the record are written in groups behind
   // gates of their own, so their flops need no hold multiplexer. Each gate is
-  // also open while the unit gate is held open for reset.
+  // also open while the unit gate is held open for reset. The bank is loaded
+  // at the tick and moves down by one core at every issue, so the core issued
+  // is always at index 0 and the bank needs no read select.
   logic [NUM_CORES-1:0][THERM_W-1:0] sample_q;
   logic                              sample_clk;
 
   lm_clk_gate u_sample_gate (
       .clk      (clk_gated),
-      .en       (regs_units_tick_q || gate_reset_q),
+      .en       (regs_units_tick_q || issue_valid || gate_reset_q),
       .test_mode(test_mode),
       .clk_gated(sample_clk)
   );
@@ -198,8 +200,13 @@ module lm_therm
   always_ff @(posedge sample_clk or negedge rst_n) begin
     if (!rst_n) begin
       sample_q <= '0;
-    end else begin
+    end else if (regs_units_tick_q) begin
       sample_q <= therm_lm_code;
+    end else begin
+      for (int unsigned c = 0; c + 1 < NUM_CORES; c++) begin
+        sample_q[c] <= sample_q[c+1];
+      end
+      sample_q[NUM_CORES-1] <= '0;
     end
   end
 
@@ -226,7 +233,7 @@ module lm_therm
       if (issue_valid) begin
         read_q.last  <= issue_last;
         read_q.core  <= issue_core;
-        read_q.code  <= sample_q[issue_core];
+        read_q.code  <= sample_q[0];
         read_q.temp  <= temp_q[issue_core];
         read_q.init  <= init_q[issue_core];
         read_q.prev  <= prev_q[issue_core];

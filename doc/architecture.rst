@@ -481,7 +481,10 @@ one is set. It is refreshed from ``make synth`` whenever a change moves a
 unit's size by more than 5%. ASAP7 has no flop with an enable, so every
 enabled flop carries a multiplexer and an inverter. We count those as a
 fixed cost of the flops, and the large stores of ``lm_regs`` and
-``lm_snsif`` sit behind clock gates instead.
+``lm_snsif`` sit behind clock gates instead. In ``lm_therm``, ``lm_pmeter``
+and ``lm_alloc`` the pipeline stages, the per-core state, the per-rail sums
+and the published records are also gated by the group of flops written
+together.
 
 .. list-table::
    :header-rows: 1
@@ -507,9 +510,9 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
      - 4,850
      -
    * - ``lm_pmeter``
-     - 33,355
-     - 4,154
-     - 4,466
+     - 28,030
+     - 4,099
+     - 3,908
      -
    * - ``lm_snsif``
      - 19,099
@@ -517,19 +520,19 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
      - 3,043
      -
    * - ``lm_therm``
-     - 14,507
+     - 10,355
      - 2,971
-     - 2,181
+     - 1,775
      -
    * - ``lm_didt``
-     - 12,424
+     - 10,840
      - 1,520
-     - 1,676
+     - 1,514
      -
    * - ``lm_alloc``
-     - 12,391
+     - 10,142
      - 1,186
-     - 1,589
+     - 1,373
      -
    * - ``lm_droop``
      - 11,340
@@ -547,10 +550,16 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
      - 810
      -
    * - total
-     - 269,825
-     - 42,044
-     - 38,112
+     - 257,648
+     - 41,989
+     - 36,926
      - 200,000
+
+The rows of ``lm_therm``, ``lm_pmeter``, ``lm_didt`` and ``lm_alloc`` and
+the total are from the latest ``make synth`` run. The other rows are from
+the run before it, and the latest run gave those units, whose RTL had not
+changed, between 0% and 1.8% more cells (``lm_snsif`` 19,431, ``lm_vfseq``
+64,462, ``lm_regs`` 53,714).
 
 The largest blocks of logic in each unit, with what they do and why they run
 as often as they do. The sizes come from synthesizing each block alone, so
@@ -579,24 +588,32 @@ they are approximate.
   datapath (about 10,000), one update per cycle through eight stages. The
   prelude of each pass (two averaging windows, the trim multiplier and the
   burst setpoint), once per pass.
-- ``lm_pmeter``: the post-stage multipliers (about 5,400), one per product
-  for every core every interval. The two activity MACs (about 3,900), every
-  cycle of the read walk, because 512 products must fit in 256 cycles. The
-  core-power array and the published record (1,788 flops), which must hold
-  while the next pass runs.
+- ``lm_pmeter``: the post stages (about 12,700 cells alone), with their
+  multipliers (about 5,400), one per product for every core every interval,
+  and the leakage table read. The MAC module (about 3,600), every cycle of
+  the read walk, because 512 products must fit in 256 cycles. Calibration
+  (about 3,100). The core-power shift register and the published record
+  (1,788 flops), which must hold while the next pass runs and sit behind
+  gates of their own.
 - ``lm_snsif``: the crossing and range compares (192 comparators), every
   cycle, because the flags must be ready one edge after the input flop. The
   per-sensor stores (2,464 flops), written once per visit and read by the
   compares in every cycle. The range counters and the need minimum tree.
-- ``lm_therm``: the per-core state (1,376 flops) with its 53-bit read and
-  write, once per core per pass. The input, sample and published flops
-  (1,248), every cycle or at the tick. The critical compares (64), every
-  cycle for the two-cycle emergency throttle.
+- ``lm_therm``: the per-core state (1,376 flops) with its 43-bit read
+  select, written once per core per pass through two gates per core. The
+  input, sample and published flops (1,248), every cycle or at the tick. The
+  critical compares (64), every cycle for the two-cycle emergency throttle.
 - ``lm_droop``: the ramp dwell counters (16 bits a core), the stretch hold
   timers (8 bits a core) and the per-core level, ramp and output logic, all
   every cycle, since they are the fast path.
 - ``lm_alloc``: the eight-lane share datapath (eight 8 x 16 multipliers,
-  clamps and pair adders), every cycle of a sweep. The per-core target
-  registers and the per-lane operand selects follow.
-- ``lm_didt``, ``lm_safe`` and ``lm_agb`` have not been broken down by block.
+  clamps and pair adders), every cycle of a sweep. The per-lane operand
+  selects and the per-core target registers follow. The stages, the target
+  groups and the record sit behind gates of their own.
+- ``lm_didt``: one slice per rail (about 3,000 cells alone), made of the
+  token bucket (about 900), the age matrix with the oldest select (about
+  550), and the wait counters, grant and worst-wait status with the request
+  and grant flops (about 1,500). Everything runs every cycle, because a wake
+  may be granted in any cycle.
+- ``lm_safe`` and ``lm_agb`` have not been broken down by block.
   ``lm_agb`` grew by about 1,500 cells with its residency counter per rail.

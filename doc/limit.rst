@@ -211,20 +211,27 @@ The update of one loop, with ``m_prev`` the measurement the loop used in its
 previous pass, is:
 
 #. ``d = s - m`` and ``dm = sat24(m - m_prev)``.
-#. ``e = 0`` if ``-a < d < b`` and the loop is not chasing, otherwise
-   ``e = sat24(min(d, r))``.
+#. ``e = 0`` if ``-a < d < b`` and the loop is not chasing. Otherwise
+   ``e = sat24(d)`` if ``d < b``, and ``e = sat24(min(q, r))`` with the rise
+   error ``q`` if ``d >= b``.
 #. ``u1 = u + sat34(ki x e) - sat34(kp x dm)``, exact, as a signed value.
 #. ``u2 = clamp(u1, (A - M) x 2^16, (A + M) x 2^16)``, the tracking clamp.
 #. ``u3 = clamp(u2, 0, R x 2^16)``, the saturation.
 #. ``u = u3`` and ``m_prev = m``. A current loop also sets its chase flag
-   ``h`` when ``e < 0`` and clears it otherwise. The loop output is
+   ``h`` when ``e < 0`` and clears it otherwise, and sets its approach flag
+   ``g`` when it is approaching and clears it otherwise. The loop output is
    ``u3 >> 16``.
 
 The rise bound is ``r = floor(s / 8)`` for the current, burst and sustained
 loops. The thermal loops have no rise bound (``r = d``). The dead band of a
 current loop reaches ``b = floor(s / 64)`` below the setpoint and
 ``a = floor(s / 128)`` above it, and the other loops have none
-(``a = b = 0``). A current loop is chasing when ``h`` is set and
+(``a = b = 0``). A current loop is approaching when ``d >= b`` and either
+``g`` is set or ``d > r``. The rise error of an approaching loop is
+``q = floor((d - b) / 2)``, half its distance to the lower edge of its band,
+and that of every other loop is ``q = d``. ``d - b`` is never negative where
+``q`` is used, so the halving is a right shift of a non-negative 27-bit
+value. A current loop is chasing when ``h`` is set and
 ``d < -c``, with the settle margin ``c = floor(s / 256)``. The other loops
 never chase, and with no dead band they need not. ``r``,
 ``a``, ``b`` and ``c`` are 0 when ``s`` is not positive, where ``d`` cannot
@@ -263,7 +270,7 @@ overshoot to bound.
 Current loop
 ~~~~~~~~~~~~
 
-The current loop differs from the others in three ways, all because of how
+The current loop differs from the others in four ways, all because of how
 rail current moves on a loaded rail:
 
 - It acts on the lowest of this pass's ``rail_curr[r]`` and the samples of
@@ -290,6 +297,23 @@ rail current moves on a loaded rail:
   raises the voltage and not yet the frequency, so a ceiling driven on
   through the band can run ahead of the running ratio, and the frequency
   then catches up in one step when the rail leaves droop.
+- A loop that finds its error beyond the rise bound, as after a release
+  from a ceiling of 0, approaches its band. It aims at the lower edge of
+  the band instead of the setpoint and integrates half the distance to it,
+  until it is inside the band. It climbs at the rise bound until it is
+  about a quarter of the setpoint below the limit, then slows in proportion
+  to the distance left and enters the band from below. A published ceiling
+  reaches the measured current four passes later, and the lowest of three
+  samples shows a rising current up to two passes after that. When the
+  loop integrated its whole error up to the setpoint, the ceiling ran 10 to
+  15 codes past the point that holds the limit during those six passes. It
+  then had to come down one voltage point at a time at errors of 1 to 2%,
+  each point with its own jump, while the warming package drove the current
+  up, and the release took up to 324 us to settle. Once inside the band the
+  loop acts at its full gain again. At half gain a loop resting on the
+  lower band edge followed a current that drifted down (a cooling package)
+  too slowly, and left the 2% band before it had raised the voltage by one
+  point. A rise of current is cut at the full gain in either case.
 
 EWMAs
 ~~~~~
@@ -407,7 +431,7 @@ sets every state to its reset value and ends.
    * - ``u`` of the current and thermal loops
      - 255 x 2^16
    * - ``trim``, both ``S``, every ``m_prev``, each rail's two previous
-       samples and chase flag
+       samples, chase flag and approach flag
      - 0
    * - primed flag, sustained-unclamped flag
      - 0
@@ -422,7 +446,7 @@ tracking clamp pulls to one margin above the applied value at once.
 
 When ``tel_stale[r]`` is set in ``pmeter_limit_pub_q`` the current loop of rail r
 is not run. Its state is set to ``failsafe_ratio x 2^16``, its ``m_prev`` to
-``rail_curr[r]`` and its chase flag is cleared, so the rail ceiling is the
+``rail_curr[r]`` and its chase and approach flags are cleared, so the rail ceiling is the
 fail-safe ratio and the loop resumes from it without a proportional kick once
 telemetry returns. The previous samples move on with ``m_prev`` in every
 enabled pass, stale or not. A stale rail
@@ -567,7 +591,10 @@ high and low halves of the 24-bit operand, and the two pairs of multipliers
 sit alone in their stages with registered operands. An update is written back
 eight cycles after it is issued. The saturation stage also applies the
 dead band, the chase and the rise bound, which the stage before it forms from
-the setpoint, and the chase flag travels with the update to its write-back. The EWMAs, the trim, the burst setpoint and
+the setpoint, and the chase and approach flags travel with the update to its
+write-back. The stage before it also forms the rise error of an approaching
+loop as one sum of three terms (``s - m - b``), so no two adders sit in
+series. The EWMAs, the trim, the burst setpoint and
 the rail maxima of the targets are formed by a short prelude while the thermal
 updates run. The EWMA state update is split over two stages and the new
 windows are ready in cycle 5. The burst setpoint takes three more stages
@@ -605,7 +632,7 @@ written as follows:
      - 8
    * - ``u`` and ``m_prev`` of the thermal loop of core c
      - c + 9
-   * - ``u``, ``m_prev``, chase flag and both previous samples of the
+   * - ``u``, ``m_prev``, chase and approach flags and both previous samples of the
        current loop of rail r
      - ``NUM_CORES`` + r + 9
    * - ``u`` and ``m_prev`` of the burst loop
@@ -688,8 +715,11 @@ hold these properties:
 - every loop state written lies within its saturation range and, for the PI
   loops, within its tracking window or at the range limit,
 - an update integrates an error inside the dead band only while chasing, an
-  error it integrates has the sign of ``d``, and the chase flag it writes
-  back is set exactly when that error is negative,
+  error it integrates is negative exactly when ``d`` is and positive only
+  when ``d`` is, and the chase flag it writes back is set exactly when that
+  error is negative,
+- only a current loop with ``d >= b`` approaches, and it integrates an error
+  between 0 and half of ``d - b``,
 - ``-trim_range <= trim <= trim_range``,
 - each published target lies in ``[lo[c], hi[c]]`` of its pass,
 - the published ``sum`` is the sum of the targets, and at most the budget

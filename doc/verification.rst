@@ -582,7 +582,11 @@ releases it.
 On release the output must move in the first pass, which shows that no
 stored integral is being unwound, and the step must settle as above. The
 package loops must also keep the burst window under 1.05 times the burst
-limit.
+limit. The short run (``target_windup``) holds each loop for 100 intervals
+and releases the package and thermal loops for 100, but releases the current
+loop for 256, so that it is held to the 200 us settling with a late
+excursion in view. Each gain pair of the current loop has rows of its own in
+the reports of ``make limits`` and ``make windup``.
 
 Metering
 ~~~~~~~~
@@ -712,8 +716,8 @@ documented gains the window then peaked at 1.635 of the burst limit and the
 step to heavy work did not settle in 600 us. The figures above are from the
 new rule with the documented gains, which the reference model follows.
 
-Three changes to the limit loops close the current steps and the burst
-release (Limit Loops and Budget Allocator, Rise bound and Current loop):
+Four changes to the limit loops close the current steps and the releases
+(Limit Loops and Budget Allocator, Rise bound and Current loop):
 
 - The package and current loops raise their output by at most ``ki`` times
   1/8 of the setpoint per pass. Before, the burst loop released from below
@@ -733,6 +737,9 @@ release (Limit Loops and Budget Allocator, Rise bound and Current loop):
   crept across a point and back. Without the chase a current that drifted up
   at a fixed ceiling (leakage warming, guardband steps) was held at the band
   edge until the jump of the next voltage change took the mean out.
+- A current loop whose error passes the rise bound approaches its band. It
+  integrates half its distance to the lower band edge until it is inside
+  the band, and then acts at its full gain again.
 
 With these rules ``make limits`` meets every current step at the documented
 gains and at the four corners of 0.75 and 1.25 times each gain, the slowest

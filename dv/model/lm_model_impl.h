@@ -171,6 +171,7 @@ class limit_model {
     int64_t u;
     int64_t m_prev;
     bool chase;  // last integrated error negative, current loops only
+    bool approach;  // approaching the band from far below, current loops only
   };
   void clear_states();
   int64_t burst_setpoint(const limit_cfg& lim) const;

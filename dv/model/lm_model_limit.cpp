@@ -22,12 +22,12 @@ void limit_model::reset(const model_size& size, const config& cfg) {
 }
 
 void limit_model::clear_states() {
-  sust_ = loop{int64_t(65535) << 16, 0, false};
-  burst_ = loop{int64_t(65535) << 16, 0, false};
-  curr_.assign(size_.rails, loop{int64_t(255) << 16, 0, false});
+  sust_ = loop{int64_t(65535) << 16, 0, false, false};
+  burst_ = loop{int64_t(65535) << 16, 0, false, false};
+  curr_.assign(size_.rails, loop{int64_t(255) << 16, 0, false, false});
   curr_last_.assign(size_.rails, 0);
   curr_older_.assign(size_.rails, 0);
-  therm_.assign(size_.cores, loop{int64_t(255) << 16, 0, false});
+  therm_.assign(size_.cores, loop{int64_t(255) << 16, 0, false, false});
   trim_ = 0;
   sust_ewma_ = burst_ewma_ = 0;
   primed_ = false;
@@ -41,15 +41,26 @@ bool limit_model::update(loop& state, int64_t measure, int64_t setpoint, uint32_
   // Rise bound of 1/8 of the setpoint except on the thermal loops. The
   // current loop's dead band, 1/64 of the setpoint below it and 1/128 above,
   // does not hold a loop that left it above the setpoint, until its error is
-  // within 1/256.
+  // within 1/256. A current loop whose error passed the rise bound approaches
+  // its band, integrating half its distance to the lower band edge, until it
+  // is inside the band.
   const int64_t error = setpoint - measure;
   const int64_t rise = bounded && setpoint > 0 ? setpoint >> 3 : error;
   const int64_t band = deadband && setpoint > 0 ? setpoint >> 6 : 0;
   const int64_t band_above = deadband && setpoint > 0 ? setpoint >> 7 : 0;
   const int64_t settle = deadband && setpoint > 0 ? setpoint >> 8 : 0;
+  const int64_t rise_error = deadband ? (error - band) >> 1 : error;
   const bool chasing = state.chase && error < -settle;
+  const bool approaching = deadband && error >= band && (state.approach || error > rise);
   const bool inside = error < band && error > -band_above;
-  const int64_t e = (inside && !chasing) ? 0 : sat24(std::min(error, rise));
+  int64_t e = 0;
+  if (!inside || chasing) {
+    if (error < band) {
+      e = sat24(error);
+    } else {
+      e = sat24(std::min(approaching ? rise_error : error, rise));
+    }
+  }
   const int64_t dm = first ? 0 : sat24(measure - state.m_prev);
   const int64_t u1 = state.u + sat34(int64_t(ki) * e) - sat34(int64_t(kp) * dm);
   const int64_t u2 = clamp64(u1, (applied - margin) * 65536, (applied + margin) * 65536);
@@ -57,6 +68,7 @@ bool limit_model::update(loop& state, int64_t measure, int64_t setpoint, uint32_
   state.u = u3;
   state.m_prev = measure;
   state.chase = deadband && e < 0;
+  state.approach = approaching;
   return u3 == u1;
 }
 
@@ -109,6 +121,7 @@ void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& 
       curr_[r].u = int64_t(cfg.safe.failsafe_ratio) << 16;
       curr_[r].m_prev = sample;
       curr_[r].chase = false;
+      curr_[r].approach = false;
       continue;
     }
     int64_t highest = 0;

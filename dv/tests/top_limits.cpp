@@ -158,7 +158,7 @@ struct LoopRun {
   void report(const char* name, const char* unit, double limit, const Settling& s,
               const char* extra = "") {
     char line[220];
-    std::snprintf(line, sizeof(line), "%-34s %9.2f %-2s  %9.0f  %9.2f  %8.2f  %s", name, limit, unit,
+    std::snprintf(line, sizeof(line), "%-38s %9.2f %-2s  %9.0f  %9.2f  %8.2f  %s", name, limit, unit,
                   s.settle_us, s.mean, s.peak_mean8, extra);
     env.report(line);
   }
@@ -175,7 +175,7 @@ struct LoopRun {
   }
 };
 
-const char* kHeader = "phase                              limit          settle us       mean  peak 8 mean";
+const char* kHeader = "phase                                  limit          settle us       mean  peak 8 mean";
 
 // CURRENT AND THERMAL BINDING
 int limits(const TestArgs& args) {
@@ -206,9 +206,9 @@ int limits(const TestArgs& args) {
     double fraction;
   };
   const CurrentPhase current_phases[] = {
-      {"current limit 0.8 x demand", 0.8},
-      {"current limit down 10%", 0.72},
-      {"current limit up 10%", 0.8},
+      {"current 0.8 x demand", 0.8},
+      {"current down 10%", 0.72},
+      {"current up 10%", 0.8},
   };
   // Each corner starts from the lifted limit, as the documented pair does.
   bool lifted = true;
@@ -223,6 +223,9 @@ int limits(const TestArgs& args) {
     char gain_text[40];
     std::snprintf(gain_text, sizeof(gain_text), "kp %u, ki %u", gains.kp, gains.ki);
     for (const CurrentPhase& phase : current_phases) {
+      // Each gain pair gets rows of its own.
+      char row[60];
+      std::snprintf(row, sizeof(row), "%s, kp %u ki %u", phase.name, gains.kp, gains.ki);
       const uint32_t code = static_cast<uint32_t>(std::lround(phase.fraction * demand_amps * kTelPerAmp));
       const double limit_amps = code / kTelPerAmp;
       env.write(LM_LIM_CURR_LIMIT(0), code);
@@ -238,7 +241,7 @@ int limits(const TestArgs& args) {
       }
       const Settling s = settle(amps, limit_amps, 0.02 * limit_amps, 0.02 * limit_amps);
       const double error = 100.0 * (s.mean - limit_amps) / limit_amps;
-      run.report(phase.name, "A", limit_amps, s, gain_text);
+      run.report(row, "A", limit_amps, s);
       run.pass &= h.check(s.settled && s.settle_us <= 200.0, "%s, %s: settled in %.0f us", phase.name,
                           gain_text, s.settle_us);
       run.pass &= h.check(std::fabs(error) <= 2.0, "%s, %s: mean rail current within 2%% (%.2f%%)",
@@ -372,6 +375,9 @@ int windup(const TestArgs& args) {
   const unsigned quick = args.full ? 1 : 4;
   const unsigned hold = 400 / quick;
   const unsigned release = 400 / quick;
+  // The short run still releases the current loop for longer than the 200 us
+  // it is held to, so a late excursion inside that time fails it too.
+  const unsigned release_current = args.full ? 400 : 256;
   const double limit = 250000.0;
   const double below_floors = 40000.0;
   const uint32_t margin = std::min<uint32_t>(cfg.aw_margin * kNumCores, 0xFFFF);
@@ -379,7 +385,7 @@ int windup(const TestArgs& args) {
   char text[200];
 
   env.report("Saturation and release of every limit loop");
-  env.report("phase                              limit          settle us       mean  peak 8 mean");
+  env.report(kHeader);
 
   double window = 0;
   auto interval_power = [&]() {
@@ -416,7 +422,7 @@ int windup(const TestArgs& args) {
       }
     }
     const uint32_t status = env.read(LM_IRQ_STATUS);
-    std::snprintf(text, sizeof(text), "%-34s %9.0f nJ  infeasible %s, budget %s, trim %s", name,
+    std::snprintf(text, sizeof(text), "%-38s %9.0f nJ  infeasible %s, budget %s, trim %s", name,
                   below_floors, flagged ? "held" : "lost", waiting ? "one margin below" : "off",
                   trim_held ? "held" : "moved");
     env.report(text);
@@ -501,8 +507,10 @@ int windup(const TestArgs& args) {
       ceilings.push_back(env.read(LM_LIM_RAIL_CEIL(0)) & 0xFF);
     }
     const bool current_held = held_at_zero("current at 1 A", ceilings);
-    std::snprintf(text, sizeof(text), "%-34s %9.2f A   rail ceiling %s, %s", "current at 1 A", 1.0,
-                  current_held ? "held at 0" : "not held", gain_text);
+    char held_row[60];
+    std::snprintf(held_row, sizeof(held_row), "current at 1 A, kp %u ki %u", gains.kp, gains.ki);
+    std::snprintf(text, sizeof(text), "%-38s %9.2f A   rail ceiling %s", held_row, 1.0,
+                  current_held ? "held at 0" : "not held");
     env.report(text);
 
     const uint32_t code = static_cast<uint32_t>(std::lround(0.8 * demand_amps * kTelPerAmp));
@@ -511,16 +519,17 @@ int windup(const TestArgs& args) {
     env.commit();
     std::vector<double> amps;
     uint32_t first_ceiling = 0;
-    for (unsigned n = 0; n < release; ++n) {
+    for (unsigned n = 0; n < release_current; ++n) {
       next_interval(h);
       amps.push_back(probe.rail_amps(0));
       if (n == 0) first_ceiling = env.read(LM_LIM_RAIL_CEIL(0)) & 0xFF;
     }
     const Settling s = settle(amps, limit_amps, 0.02 * limit_amps, 0.02 * limit_amps);
     const double error = 100.0 * (s.mean - limit_amps) / limit_amps;
-    std::snprintf(text, sizeof(text), "first peak 8 %.3f of the limit, %s", peak_mean8(amps) / limit_amps,
-                  gain_text);
-    run.report("current released", "A", limit_amps, s, text);
+    std::snprintf(text, sizeof(text), "first peak 8 %.3f of the limit", peak_mean8(amps) / limit_amps);
+    char row[60];
+    std::snprintf(row, sizeof(row), "current released, kp %u ki %u", gains.kp, gains.ki);
+    run.report(row, "A", limit_amps, s, text);
     run.pass &= h.check(first_ceiling > 0, "current released, %s: ceiling rises in the first pass",
                         gain_text);
     run.pass &= h.check(s.settled && s.settle_us <= 200.0, "current released, %s: settled in %.0f us",
@@ -552,7 +561,7 @@ int windup(const TestArgs& args) {
   }
   bool thermal_held = true;
   for (unsigned c = 0; c < kNumCores; c += 4) thermal_held &= held_at_zero("thermal below ambient", therm_ceilings[c]);
-  std::snprintf(text, sizeof(text), "%-34s %9.2f C   thermal ceilings %s", "thermal below ambient",
+  std::snprintf(text, sizeof(text), "%-38s %9.2f C   thermal ceilings %s", "thermal below ambient",
                 35.0, thermal_held ? "held at 0" : "not held");
   env.report(text);
   cfg.temp_limit.assign(kNumCores, temp_code(release_c));

@@ -128,6 +128,7 @@ module lm_limit
   logic [NUM_RAILS-1:0][TEL_W-1:0] rail_older_q;  // and of the pass before it
   logic [NUM_RAILS-1:0][TEL_W-1:0] rail_meas;
   logic [NUM_RAILS-1:0] rail_chase_q;  // last integrated error negative
+  logic [NUM_RAILS-1:0] rail_approach_q;  // approaching the band from far below
   logic [POWER_W-1:0] burst_prev_q;
   logic [POWER_W-1:0] sust_prev_q;
 
@@ -149,6 +150,7 @@ module lm_limit
   logic issue_deadband;
   logic issue_rise_bound;
   logic issue_chase;
+  logic issue_approach;
 
   // Write-back
   logic wb_valid;
@@ -157,6 +159,7 @@ module lm_limit
   state_t wb_state;
   logic wb_unclamped;
   logic wb_chase;
+  logic wb_approach;
 
   lm_limit_pub_t pub_d;
 
@@ -474,6 +477,7 @@ module lm_limit
     issue_deadband   = 1'b0;
     issue_rise_bound = 1'b1;
     issue_chase      = 1'b0;
+    issue_approach   = 1'b0;
     unique case (issue_kind)
       KIND_THERM: begin
         issue_meas = MEAS_W'(therm_limit_pub_q.temp[issue_core]);
@@ -495,6 +499,7 @@ module lm_limit
         issue_applied  = BUDGET_W'(rail_max_q[issue_rail]);
         issue_deadband = 1'b1;
         issue_chase    = rail_chase_q[issue_rail];
+        issue_approach = rail_approach_q[issue_rail];
       end
       KIND_BURST: begin
         issue_meas     = pmeter_limit_pub_q.pkg_power;
@@ -549,11 +554,13 @@ module lm_limit
       .issue_deadband  (issue_deadband),
       .issue_rise_bound(issue_rise_bound),
       .issue_chase     (issue_chase),
+      .issue_approach  (issue_approach),
       .wb_valid        (wb_valid),
       .wb_index        (wb_index),
       .wb_state        (wb_state),
       .wb_unclamped    (wb_unclamped),
-      .wb_chase        (wb_chase)
+      .wb_chase        (wb_chase),
+      .wb_approach     (wb_approach)
   );
 
   // WRITE-BACK
@@ -591,20 +598,24 @@ module lm_limit
         rail_last_q[r]  <= '0;
         rail_older_q[r] <= '0;
         rail_chase_q[r] <= 1'b0;
+        rail_approach_q[r] <= 1'b0;
       end else if (clear) begin
         rail_state_q[r] <= CEIL_STATE_INIT;
         rail_prev_q[r]  <= '0;
         rail_last_q[r]  <= '0;
         rail_older_q[r] <= '0;
         rail_chase_q[r] <= 1'b0;
+        rail_approach_q[r] <= 1'b0;
       end else begin
         if (wb_write && (wb_index == index_t'(NUM_CORES + r))) begin
           if (pmeter_limit_pub_q.tel_stale[r]) begin
             rail_state_q[r] <= STATE_W'({regs_units_safe_cfg_q.failsafe_ratio, FRAC_W'(0)});
             rail_chase_q[r] <= 1'b0;
+            rail_approach_q[r] <= 1'b0;
           end else begin
             rail_state_q[r] <= wb_state;
             rail_chase_q[r] <= wb_chase;
+            rail_approach_q[r] <= wb_approach;
           end
           rail_prev_q[r] <= pmeter_limit_pub_q.tel_stale[r] ? pmeter_limit_pub_q.rail_curr[r]
               : rail_meas[r];

@@ -25,11 +25,13 @@ module lm_limit_pi
     input  logic                          issue_deadband,
     input  logic                          issue_rise_bound,
     input  logic                          issue_chase,
+    input  logic                          issue_approach,
     output logic                          wb_valid,
     output logic        [    INDEX_W-1:0] wb_index,
     output logic        [    STATE_W-1:0] wb_state,
     output logic                          wb_unclamped,
-    output logic                          wb_chase
+    output logic                          wb_chase,
+    output logic                          wb_approach
 );
 
   localparam int unsigned ERR_W = 24;
@@ -71,17 +73,21 @@ module lm_limit_pi
     logic                     deadband;
     logic                     rise_bound;
     logic                     chase;
+    logic                     approach;
   } operand_stage_t;
 
   // Raw error, measurement step and tracking window
   typedef struct packed {
     index_t                        index;
     logic signed [ERR_RAW_W-1:0]   error;
+    logic signed [ERR_RAW_W-1:0]   rise_error;
     logic signed [ERR_RAW_W-1:0]   rise_max;
     logic signed [ERR_RAW_W-1:0]   band_high;
     logic signed [ERR_RAW_W-1:0]   band_low;
     logic signed [ERR_RAW_W-1:0]   settle_low;
+    logic                          deadband;
     logic                          chase;
+    logic                          approach;
     logic signed [DMEAS_RAW_W-1:0] dmeas;
     logic [GAIN_CTRL_W-1:0]        kp;
     logic [GAIN_CTRL_W-1:0]        ki;
@@ -95,6 +101,7 @@ module lm_limit_pi
   typedef struct packed {
     index_t                    index;
     logic                      chase;
+    logic                      approach;
     logic signed [ERR_W-1:0]   error;
     logic signed [ERR_W-1:0]   dmeas;
     logic [GAIN_CTRL_W-1:0]    kp;
@@ -109,6 +116,7 @@ module lm_limit_pi
   typedef struct packed {
     index_t                    index;
     logic                      chase;
+    logic                      approach;
     logic signed [PART_W-1:0]  integral_low;
     logic signed [PART_W-1:0]  integral_high;
     logic signed [ERR_W-1:0]   dmeas;
@@ -123,6 +131,7 @@ module lm_limit_pi
   typedef struct packed {
     index_t                    index;
     logic                      chase;
+    logic                      approach;
     logic signed [TERM_W-1:0]  integral;
     logic signed [PART_W-1:0]  proportional_low;
     logic signed [PART_W-1:0]  proportional_high;
@@ -136,6 +145,7 @@ module lm_limit_pi
   typedef struct packed {
     index_t                    index;
     logic                      chase;
+    logic                      approach;
     sum_t                      partial;
     logic signed [TERM_W-1:0]  proportional;
     logic signed [BOUND_W-1:0] low;
@@ -147,6 +157,7 @@ module lm_limit_pi
   typedef struct packed {
     index_t                    index;
     logic                      chase;
+    logic                      approach;
     sum_t                      value;
     logic signed [BOUND_W-1:0] low;
     logic signed [BOUND_W-1:0] high;
@@ -157,6 +168,7 @@ module lm_limit_pi
   typedef struct packed {
     index_t              index;
     logic                chase;
+    logic                approach;
     sum_t                value;
     logic                below;
     logic                above;
@@ -190,6 +202,7 @@ module lm_limit_pi
   logic                 [STATE_W-1:0] state_new;
   logic                               in_band;
   logic                               chasing;
+  logic                               approaching;
 
   logic signed          [ LANE_W-1:0] ki_operand;
   logic signed          [ LANE_W-1:0] kp_operand;
@@ -241,6 +254,7 @@ module lm_limit_pi
       operand_q.deadband   <= issue_deadband;
       operand_q.rise_bound <= issue_rise_bound;
       operand_q.chase      <= issue_chase;
+      operand_q.approach   <= issue_approach;
     end
   end
 
@@ -252,6 +266,7 @@ module lm_limit_pi
     error_d.band_high = '0;
     error_d.band_low = '0;
     error_d.settle_low = '0;
+    error_d.rise_error = error_d.error;
     if (operand_q.setpoint > 0) begin
       if (operand_q.rise_bound) begin
         error_d.rise_max = ERR_RAW_W'(operand_q.setpoint >>> RISE_SHIFT);
@@ -262,7 +277,15 @@ module lm_limit_pi
         error_d.settle_low = -ERR_RAW_W'(operand_q.setpoint >>> SETTLE_SHIFT);
       end
     end
+    // Written as one sum of three terms, so it maps to a carry-save stage and
+    // one adder instead of two adders in series.
+    if (operand_q.deadband) begin
+      error_d.rise_error = (ERR_RAW_W'(operand_q.setpoint) - $signed(ERR_RAW_W'(operand_q.meas))
+          - error_d.band_high) >>> 1;
+    end
+    error_d.deadband = operand_q.deadband;
     error_d.chase = operand_q.chase;
+    error_d.approach = operand_q.approach;
     error_d.dmeas = $signed(DMEAS_RAW_W'(operand_q.meas)) - $signed(DMEAS_RAW_W'(operand_q.prev));
     error_d.kp = operand_q.kp;
     error_d.ki = operand_q.ki;
@@ -281,19 +304,28 @@ module lm_limit_pi
   // DEAD BAND, RISE BOUND AND SATURATION
   // A current loop that left its dead band above the setpoint keeps lowering
   // its output inside the band until its error is within the settle margin.
+  // A loop released from far below its band approaches it, integrating half
+  // its distance to the lower band edge until it is inside the band.
   assign in_band = (error_q.error < error_q.band_high) && (error_q.error > error_q.band_low);
   assign chasing = error_q.chase && (error_q.error < error_q.settle_low);
+  assign approaching = error_q.deadband && (error_q.error >= error_q.band_high)
+      && (error_q.approach || (error_q.error > error_q.rise_max));
 
   always_comb begin
     sat_d.index = error_q.index;
     if (in_band && !chasing) begin
       sat_d.error = '0;
-    end else if (error_q.error > error_q.rise_max) begin
-      sat_d.error = sat_error(error_q.rise_max);
-    end else begin
+    end else if (error_q.error < error_q.band_high) begin
       sat_d.error = sat_error(error_q.error);
+    end else if (approaching && (error_q.rise_error <= error_q.rise_max)) begin
+      sat_d.error = sat_error(error_q.rise_error);
+    end else if (!approaching && (error_q.error <= error_q.rise_max)) begin
+      sat_d.error = sat_error(error_q.error);
+    end else begin
+      sat_d.error = sat_error(error_q.rise_max);
     end
     sat_d.chase = sat_d.error < 0;
+    sat_d.approach = approaching;
     sat_d.dmeas = sat_error(ERR_RAW_W'(error_q.dmeas));
     sat_d.kp    = error_q.kp;
     sat_d.ki    = error_q.ki;
@@ -319,6 +351,7 @@ module lm_limit_pi
   always_comb begin
     integral_part_d.index         = sat_q.index;
     integral_part_d.chase         = sat_q.chase;
+    integral_part_d.approach         = sat_q.approach;
     integral_part_d.integral_low  = ki_operand * error_low;
     integral_part_d.integral_high = ki_operand * error_high;
     integral_part_d.dmeas         = sat_q.dmeas;
@@ -343,6 +376,7 @@ module lm_limit_pi
   always_comb begin
     integral_d.index = integral_part_q.index;
     integral_d.chase = integral_part_q.chase;
+    integral_d.approach = integral_part_q.approach;
     integral_d.integral = sat_term((PROD_W'(integral_part_q.integral_high) <<< SPLIT_W) +
                                    PROD_W'(integral_part_q.integral_low));
     integral_d.proportional_low = kp_operand * dmeas_low;
@@ -363,6 +397,7 @@ module lm_limit_pi
   always_comb begin
     proportional_d.index = integral_q.index;
     proportional_d.chase = integral_q.chase;
+    proportional_d.approach = integral_q.approach;
     proportional_d.partial = $signed(SUM_W'(integral_q.state)) + SUM_W'(integral_q.integral);
     proportional_d.proportional = sat_term((PROD_W'(integral_q.proportional_high) <<< SPLIT_W) +
                                            PROD_W'(integral_q.proportional_low));
@@ -381,6 +416,7 @@ module lm_limit_pi
   always_comb begin
     raw_d.index = proportional_q.index;
     raw_d.chase = proportional_q.chase;
+    raw_d.approach = proportional_q.approach;
     raw_d.value = proportional_q.partial - SUM_W'(proportional_q.proportional);
     raw_d.low   = proportional_q.low;
     raw_d.high  = proportional_q.high;
@@ -401,6 +437,7 @@ module lm_limit_pi
   always_comb begin
     track_d.index        = raw_q.index;
     track_d.chase        = raw_q.chase;
+    track_d.approach        = raw_q.approach;
     track_d.value        = raw_q.value;
     track_d.below        = raw_q.value < track_low;
     track_d.above        = raw_q.value > track_high;
@@ -442,5 +479,6 @@ module lm_limit_pi
   assign wb_index = track_q.index;
   assign wb_state = state_new;
   assign wb_chase = track_q.chase;
+  assign wb_approach = track_q.approach;
 
 endmodule

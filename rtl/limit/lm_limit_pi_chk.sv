@@ -15,9 +15,11 @@ module lm_limit_pi_chk #(
     input logic signed [ERR_RAW_W-1:0] sat_band_high,
     input logic signed [ERR_RAW_W-1:0] sat_band_low,
     input logic signed [ERR_RAW_W-1:0] sat_settle_low,
+    input logic                        sat_deadband,
     input logic                        sat_chase_in,
     input logic signed [    ERR_W-1:0] sat_error,
     input logic                        sat_chase_out,
+    input logic                        sat_approach_out,
     input logic                        track_valid,
     input logic signed [    SUM_W-1:0] track_value,
     input logic signed [    SUM_W-1:0] track_low,
@@ -43,7 +45,19 @@ module lm_limit_pi_chk #(
   a_error_sign :
   assert property (@(posedge clk) disable iff (!rst_n)
     sat_valid && !(in_band && !chasing) |->
-        (sat_error > 0) == (sat_raw_error > 0) && (sat_error < 0) == (sat_raw_error < 0));
+        (sat_error < 0) == (sat_raw_error < 0) && (sat_error <= 0 || sat_raw_error > 0));
+
+  // An approaching loop is a current loop below its band, and it integrates
+  // between 0 and half its distance to the lower band edge.
+  a_approach_below_band :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sat_valid && sat_approach_out |-> sat_deadband && (sat_raw_error >= sat_band_high));
+
+  a_approach_half_distance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sat_valid && sat_approach_out |->
+        sat_error >= 0 && (ERR_RAW_W + 1)'(sat_error) * 2
+        <= (ERR_RAW_W + 1)'(sat_raw_error - sat_band_high));
 
   a_chase_direction :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -61,6 +75,10 @@ module lm_limit_pi_chk #(
   // COVER POINTS
   c_chase_inside :
   cover property (@(posedge clk) disable iff (!rst_n) sat_valid && in_band && chasing);
+
+  c_approach_halved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sat_valid && sat_approach_out && (sat_raw_error > sat_band_high + 1) && (sat_error > 0));
 
   c_chase_ends :
   cover property (@(posedge clk) disable iff (!rst_n)

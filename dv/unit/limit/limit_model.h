@@ -67,6 +67,7 @@ class LimitModel {
     rail_last_.assign(rails_, 0);
     rail_older_.assign(rails_, 0);
     rail_chase_.assign(rails_, false);
+    rail_approach_.assign(rails_, false);
     burst_prev_ = sust_prev_ = 0;
     sust_s_ = burst_s_ = 0;
     trim_ = 0;
@@ -131,19 +132,22 @@ class LimitModel {
       const int64_t measure = primed_ ? std::min({sample, rail_last_[r], rail_older_[r]}) : sample;
       int64_t u = int64_t(cfg.failsafe_ratio) << 16, prev = sample;
       bool chase = false;
+      bool approach = false;
       if (!in.tel_stale[r]) {
         u = rail_u_[r];
         prev = rail_prev_[r];
         chase = rail_chase_[r];
+        approach = rail_approach_[r];
         uint32_t high = 0;
         for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
         update(u, prev, measure, cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki, high, cfg.aw_margin,
-               255, true, true, &chase);
+               255, true, true, &chase, &approach);
       }
       if (kept(cores_ + 1 + r)) {
         rail_u_[r] = u;
         rail_prev_[r] = prev;
         rail_chase_[r] = chase;
+        rail_approach_[r] = approach;
         rail_older_[r] = primed_ ? rail_last_[r] : sample;
         rail_last_[r] = sample;
       }
@@ -201,18 +205,27 @@ class LimitModel {
   // A current loop passes its chase flag, set when its last integrated error
   // was negative. The flag keeps it lowering its output inside its dead band
   // (1/64 of the setpoint below it, 1/128 above) until the error is within
-  // 1/256.
+  // 1/256. Its approach flag, set once its error passed the rise bound, makes
+  // it integrate half its distance to the lower band edge until it is inside
+  // the band.
   bool update(int64_t& u, int64_t& prev, int64_t m, int64_t s, uint32_t kp, uint32_t ki, int64_t applied,
-              int64_t margin, int64_t range, bool deadband, bool bounded, bool* chase = nullptr) const {
+              int64_t margin, int64_t range, bool deadband, bool bounded, bool* chase = nullptr,
+              bool* approach = nullptr) const {
     const int64_t m_prev = primed_ ? prev : m;
     const int64_t d = s - m;
     const int64_t rise = bounded && s > 0 ? floor_shift(s, 3) : d;
     const int64_t band = deadband && s > 0 ? floor_shift(s, 6) : 0;
     const int64_t band_above = deadband && s > 0 ? floor_shift(s, 7) : 0;
     const int64_t near = deadband && s > 0 ? floor_shift(s, 8) : 0;
+    const int64_t q = deadband ? floor_shift(d - band, 1) : d;
     const bool chasing = chase && *chase && d < -near;
-    const int64_t e = (d < band && d > -band_above && !chasing) ? 0 : sat24(std::min(d, rise));
+    const bool approaching = approach && d >= band && (*approach || d > rise);
+    int64_t e = 0;
+    if (!(d < band && d > -band_above) || chasing) {
+      e = d < band ? sat24(d) : sat24(std::min(approaching ? q : d, rise));
+    }
     if (chase) *chase = e < 0;
+    if (approach) *approach = approaching;
     const int64_t dm = sat24(m - m_prev);
     const int64_t u1 = u + sat_term(int64_t(ki) * e) - sat_term(int64_t(kp) * dm);
     int64_t u2 = std::clamp<int64_t>(u1, (applied - margin) * 65536, (applied + margin) * 65536);
@@ -224,7 +237,7 @@ class LimitModel {
 
   int cores_, rails_;
   std::vector<int64_t> therm_u_, rail_u_, therm_prev_, rail_prev_, rail_last_, rail_older_;
-  std::vector<bool> rail_chase_;
+  std::vector<bool> rail_chase_, rail_approach_;
   int64_t burst_u_ = 0, sust_u_ = 0, burst_prev_ = 0, sust_prev_ = 0;
   int64_t sust_s_ = 0, burst_s_ = 0, trim_ = 0;
   bool primed_ = false, unclamped_ = false;

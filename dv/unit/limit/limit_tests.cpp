@@ -517,12 +517,16 @@ bool test_stale(Bench& b) {
 // Rail samples are driven directly and the targets held, so only the rules of
 // the current loop move the ceiling. With kp at 0 and ki at 4096 a pass moves
 // the ceiling by e / 16 codes, and the tracking window spans the whole range.
+// A loop that saw an error past the rise bound integrates half its distance to
+// the lower band edge until it is inside the band, so one below the edge it
+// holds, and it rises there again once the approach has ended.
 bool test_current(Bench& b) {
   tuned_cfg(b);
   constexpr uint32_t kSetpoint = 6400;
   constexpr uint32_t kBelow = kSetpoint / 64;  // dead band below the limit
   constexpr uint32_t kAbove = kSetpoint / 128;  // and above it
   constexpr uint32_t kSettle = kSetpoint / 256;
+  constexpr uint32_t kRise = kSetpoint / 8;  // rise bound
   b.cfg.curr_limit.assign(b.rails(), kSetpoint);
   b.cfg.curr_kp = 0;
   b.cfg.curr_ki = 4096;
@@ -560,6 +564,13 @@ bool test_current(Bench& b) {
       {"back at the setpoint", kSetpoint, 3, kHolds},
       {"jump held for three samples, first two", kSetpoint + 10 * kBelow, 2, kHolds},
       {"jump held for three samples, third", kSetpoint + 10 * kBelow, 1, kFalls},
+      {"jump held on", kSetpoint + 10 * kBelow, 1, kFalls},
+      {"past the rise bound, approach starts", kSetpoint - kRise - 1, 1, kRises},
+      {"one below the band edge, older samples lower", kSetpoint - kBelow - 1, 2, kRises},
+      {"one below the band edge while approaching", kSetpoint - kBelow - 1, 2, kHolds},
+      {"on the lower band edge while approaching", kSetpoint - kBelow, 2, kHolds},
+      {"inside the band, approach ends", kSetpoint - kBelow / 2, 3, kHolds},
+      {"one below the band edge, no approach", kSetpoint - kBelow - 1, 1, kRises},
   };
   std::vector<uint32_t> ceiling(b.rails());
   b.in.rail_curr.assign(b.rails(), kSetpoint);

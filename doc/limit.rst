@@ -436,6 +436,10 @@ sets every state to its reset value and ends.
    * - primed flag, sustained-unclamped flag
      - 0
 
+The ``m_prev`` of a thermal loop is neither reset nor cleared in the
+hardware, because a pass that finds the primed flag clear does not read it.
+The published record is the same either way.
+
 The first enabled pass after reset or after a disabled pass finds the primed
 flag clear. It loads both EWMAs with ``P << 20`` instead of filtering, uses
 ``dm = 0`` in every loop and ``rail_curr[r]`` alone as the current
@@ -594,15 +598,28 @@ dead band, the chase and the rise bound, which the stage before it forms from
 the setpoint, and the chase and approach flags travel with the update to its
 write-back. The stage before it also forms the rise error of an approaching
 loop as one sum of three terms (``s - m - b``), so no two adders sit in
-series. The EWMAs, the trim, the burst setpoint and
-the rail maxima of the targets are formed by a short prelude while the thermal
-updates run. The EWMA state update is split over two stages and the new
+series. Every update carries its loop kind, and each stage selects the gain,
+margin or range it needs from the configuration, which holds still through
+the pass. The EWMAs, the trim and the burst setpoint are formed by a short
+prelude while the thermal updates run. The maximum target of each rail is a
+running maximum over its cores as their thermal updates issue, one target a
+cycle, and it is complete before the rail's own update issues. The EWMA state update is split over two stages and the new
 windows are ready in cycle 5. The burst setpoint takes three more stages
 (headroom, shift, then add and clamp), so the burst update issues in cycle
 ``max(N - 1, 8)``. The shifted headroom is saturated to a signed 26-bit value
 before the add, which leaves the clamped setpoint unchanged. The sustained
 update waits for the trim, which is ready after cycle 9, so it issues in cycle
 ``max(N, 10)``.
+
+The stage registers of the PI datapath, of the EWMA steps and of the trim
+and burst setpoint are loaded in every cycle of the pass without an enable.
+Each is read only in the cycle after it is formed, the PI stages only while
+their valid bit is set, and their inputs hold still through the pass. The
+state of each thermal loop and each current loop sits behind a clock gate of
+its own, opened for the loop's write-back, for a disabled pass and in the
+first cycle after reset. All cores therefore share one data input and no
+flop of the state needs an enable multiplexer. A ceiling never exceeds 255,
+so the state of a thermal or current loop is held in 24 bits.
 
 ``lm_alloc`` evaluates eight cores per cycle with eight 8 x 16 multipliers.
 A clamp stage also adds the lanes in pairs, the next stage adds the pairs, and

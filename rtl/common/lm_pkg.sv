@@ -213,6 +213,13 @@ package lm_pkg;
   } lm_pmeter_pub_t;
 
   // LIMIT LOOPS
+  typedef enum logic [1:0] {
+    LIMIT_THERM,
+    LIMIT_RAIL,
+    LIMIT_BURST,
+    LIMIT_SUST
+  } lm_limit_loop_e;
+
   typedef struct packed {
     logic [POWER_W-1:0] sust_limit;
     logic [POWER_W-1:0] burst_limit;

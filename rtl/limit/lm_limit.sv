@@ -35,6 +35,7 @@ module lm_limit
 
   localparam int unsigned FRAC_W = 16;
   localparam int unsigned STATE_W = BUDGET_W + FRAC_W;
+  localparam int unsigned CEIL_STATE_W = RATIO_W + FRAC_W;  // a ceiling never exceeds 255
   localparam int unsigned EWMA_FRAC_W = 20;
   localparam int unsigned MEAS_W = POWER_W;
   localparam int unsigned SETP_W = POWER_W + 2;
@@ -52,13 +53,10 @@ module lm_limit
   localparam int unsigned BOOST_W = POWER_W + 2;
   localparam int unsigned BURST_SUM_W = POWER_W + 3;
 
-  localparam int unsigned CHUNK = 8;  // targets per max-tree chunk
-  localparam int unsigned CHUNKS_PER_RAIL = (CORES_PER_RAIL + CHUNK - 1) / CHUNK;
-  localparam int unsigned CHUNK_LEVELS = $clog2(CHUNK);
+  localparam int unsigned IN_RAIL_W = (CORES_PER_RAIL > 1) ? $clog2(CORES_PER_RAIL) : 1;
 
   localparam logic [STATE_W-1:0] PKG_STATE_INIT = {{BUDGET_W{1'b1}}, FRAC_W'(0)};
-  localparam logic [STATE_W-1:0] CEIL_STATE_INIT = STATE_W'({{RATIO_W{1'b1}}, FRAC_W'(0)});
-  localparam logic [BUDGET_W-1:0] CEIL_RANGE = BUDGET_W'({RATIO_W{1'b1}});
+  localparam logic [CEIL_STATE_W-1:0] CEIL_STATE_INIT = {{RATIO_W{1'b1}}, FRAC_W'(0)};
 
   localparam logic signed [ERR_W-1:0] ERR_MAX = {1'b0, {(ERR_W - 1) {1'b1}}};
   localparam logic signed [ERR_W-1:0] ERR_MIN = $signed({1'b1, {(ERR_W - 1) {1'b0}}});
@@ -68,18 +66,16 @@ module lm_limit
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [STEP_W-1:0] step_t;
   typedef logic [STATE_W-1:0] state_t;
-
-  typedef enum logic [1:0] {
-    KIND_THERM,
-    KIND_RAIL,
-    KIND_BURST,
-    KIND_SUST
-  } kind_e;
+  typedef logic [CEIL_STATE_W-1:0] ceil_state_t;
+  typedef logic [IN_RAIL_W-1:0] in_rail_t;
+  typedef logic [RAIL_IDX_W-1:0] rail_t;
 
   logic enable;
   logic clk_gated;
   logic gate_en;
   logic gate_reset_q;
+  logic [NUM_CORES-1:0] therm_clk;
+  logic [NUM_RAILS-1:0] rail_clk;
 
   // Pass control
   logic busy_q;
@@ -93,9 +89,13 @@ module lm_limit
   logic [POWER_W-1:0] burst_ewma;
   logic [BUDGET_W-1:0] margin_pkg_q;
   logic [MARGIN_PROD_W-1:0] margin_product;
-  logic [NUM_RAILS-1:0][CHUNKS_PER_RAIL-1:0][RATIO_W-1:0] chunk_max_d;
-  logic [NUM_RAILS-1:0][CHUNKS_PER_RAIL-1:0][RATIO_W-1:0] chunk_max_q;
-  logic [NUM_RAILS-1:0][RATIO_W-1:0] rail_max_d;
+  logic therm_issue;
+  logic last_in_rail;
+  in_rail_t in_rail_q;  // position of the issuing core in its rail
+  rail_t fill_rail_q;  // rail whose maximum is being formed
+  logic [RATIO_W-1:0] issue_target;
+  logic [RATIO_W-1:0] running_max;
+  logic [RATIO_W-1:0] running_max_q;
   logic [NUM_RAILS-1:0][RATIO_W-1:0] rail_max_q;
 
   // Trim
@@ -118,8 +118,9 @@ module lm_limit
   logic signed [SETP_W-1:0] burst_setpoint_q;
 
   // Loop states
-  state_t [NUM_CORES-1:0] therm_state_q;
-  state_t [NUM_RAILS-1:0] rail_state_q;
+  ceil_state_t [NUM_CORES-1:0] therm_state_q;
+  ceil_state_t [NUM_RAILS-1:0] rail_state_q;
+  ceil_state_t ceil_state_next;
   state_t burst_state_q;
   state_t sust_state_q;
   logic [NUM_CORES-1:0][TEMP_W-1:0] therm_prev_q;
@@ -135,20 +136,14 @@ module lm_limit
   // Issue
   logic issue_valid;
   index_t issue_index;
-  kind_e issue_kind;
+  lm_limit_loop_e issue_loop;
   logic [CORE_IDX_W-1:0] issue_core;
   logic [RAIL_IDX_W-1:0] issue_rail;
   logic [MEAS_W-1:0] issue_meas;
   logic [MEAS_W-1:0] issue_prev;
   logic signed [SETP_W-1:0] issue_setpoint;
-  logic [GAIN_CTRL_W-1:0] issue_kp;
-  logic [GAIN_CTRL_W-1:0] issue_ki;
   state_t issue_state;
   logic [BUDGET_W-1:0] issue_applied;
-  logic [BUDGET_W-1:0] issue_margin;
-  logic [BUDGET_W-1:0] issue_range;
-  logic issue_deadband;
-  logic issue_rise_bound;
   logic issue_chase;
   logic issue_approach;
 
@@ -224,9 +219,6 @@ module lm_limit
       .rst_n    (rst_n),
       .clear    (clear),
       .load     (!primed_q),
-      .diff_en  (busy_q && (step_q == step_t'(1)) && enable),
-      .step_en  (busy_q && (step_q == step_t'(2))),
-      .low_en   (busy_q && (step_q == step_t'(3))),
       .update_en(busy_q && (step_q == step_t'(4))),
       .shift    (regs_limit_cfg_q.sust_shift),
       .power    (pmeter_limit_pub_q.pkg_power),
@@ -241,9 +233,6 @@ module lm_limit
       .rst_n    (rst_n),
       .clear    (clear),
       .load     (!primed_q),
-      .diff_en  (busy_q && (step_q == step_t'(1)) && enable),
-      .step_en  (busy_q && (step_q == step_t'(2))),
-      .low_en   (busy_q && (step_q == step_t'(3))),
       .update_en(busy_q && (step_q == step_t'(4))),
       .shift    ({1'b0, regs_limit_cfg_q.burst_shift}),
       .power    (pmeter_limit_pub_q.pkg_power),
@@ -266,57 +255,54 @@ module lm_limit
   end
 
   // RAIL MAXIMA
-  // Each chunk is reduced by a balanced tree of three compare levels, because
-  // a running maximum over eight targets does not fit in one cycle.
-  function automatic logic [RATIO_W-1:0] max_of_chunk(input logic [CHUNK-1:0][RATIO_W-1:0] value);
-    logic [CHUNK-1:0][RATIO_W-1:0] high;
-    high = value;
-    for (int unsigned level = 0; level < CHUNK_LEVELS; level++) begin
-      for (int unsigned i = 0; i < (CHUNK >> (level + 1)); i++) begin
-        high[i] = (high[2*i+1] > high[2*i]) ? high[2*i+1] : high[2*i];
-      end
-    end
-    return high[0];
-  endfunction
+  // The thermal updates issue the cores in order, one a cycle, and each reads
+  // its target, so a running maximum over the cores of a rail is complete
+  // when the last of them issues, before the rail's own update.
+  assign therm_issue  = issue_valid && (issue_loop == LIMIT_THERM);
+  assign issue_target = alloc_limit_pub_q.target[issue_core];
+  assign last_in_rail = in_rail_q == in_rail_t'(CORES_PER_RAIL - 1);
 
   always_comb begin
-    chunk_max_d = '0;
-    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      for (int unsigned k = 0; k < CHUNKS_PER_RAIL; k++) begin
-        logic [CHUNK-1:0][RATIO_W-1:0] chunk;
-        chunk = '0;
-        for (int unsigned i = 0; i < CHUNK; i++) begin
-          if (k * CHUNK + i < CORES_PER_RAIL) begin
-            chunk[i] = alloc_limit_pub_q.target[r*CORES_PER_RAIL+k*CHUNK+i];
-          end
-        end
-        chunk_max_d[r][k] = max_of_chunk(chunk);
-      end
+    running_max = running_max_q;
+    if ((in_rail_q == '0) || (issue_target > running_max_q)) begin
+      running_max = issue_target;
     end
   end
 
-  always_comb begin
-    rail_max_d = '0;
-    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      for (int unsigned k = 0; k < CHUNKS_PER_RAIL; k++) begin
-        if (chunk_max_q[r][k] > rail_max_d[r]) begin
-          rail_max_d[r] = chunk_max_q[r][k];
-        end
+  always_ff @(posedge clk_gated or negedge rst_n) begin
+    if (!rst_n) begin
+      in_rail_q   <= '0;
+      fill_rail_q <= '0;
+    end else if (regs_units_tick_q) begin
+      in_rail_q   <= '0;
+      fill_rail_q <= '0;
+    end else if (therm_issue) begin
+      if (last_in_rail) begin
+        in_rail_q   <= '0;
+        fill_rail_q <= fill_rail_q + rail_t'(1);
+      end else begin
+        in_rail_q <= in_rail_q + in_rail_t'(1);
       end
     end
   end
 
   always_ff @(posedge clk_gated) begin
-    if (busy_q && (step_q == step_t'(1))) begin
-      chunk_max_q <= chunk_max_d;
+    if (therm_issue) begin
+      running_max_q <= running_max;
     end
   end
 
-  always_ff @(posedge clk_gated) begin
-    if (busy_q && (step_q == step_t'(2))) begin
-      rail_max_q <= rail_max_d;
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail_max
+    always_ff @(posedge clk_gated) begin
+      if (therm_issue && last_in_rail && (fill_rail_q == rail_t'(r))) begin
+        rail_max_q[r] <= running_max;
+      end
     end
   end
+
+  // The trim error, product and sum, and the burst headroom and boost are
+  // each read only in the step after the one that forms them, from inputs
+  // that hold still through the pass, so they need no enable.
 
   // TRIM
   assign trim_error_raw = $signed({1'b0, regs_limit_cfg_q.sust_limit}) - $signed({1'b0, sust_ewma});
@@ -332,31 +318,25 @@ module lm_limit
   end
 
   always_ff @(posedge clk_gated) begin
-    if (busy_q && (step_q == step_t'(5))) begin
-      if (trim_error_raw > (POWER_W + 1)'(ERR_MAX)) begin
-        trim_error_q <= ERR_MAX;
-      end else if (trim_error_raw < (POWER_W + 1)'(ERR_MIN)) begin
-        trim_error_q <= ERR_MIN;
-      end else begin
-        trim_error_q <= $signed(trim_error_raw[ERR_W-1:0]);
-      end
+    if (trim_error_raw > (POWER_W + 1)'(ERR_MAX)) begin
+      trim_error_q <= ERR_MAX;
+    end else if (trim_error_raw < (POWER_W + 1)'(ERR_MIN)) begin
+      trim_error_q <= ERR_MIN;
+    end else begin
+      trim_error_q <= $signed(trim_error_raw[ERR_W-1:0]);
     end
   end
 
   always_ff @(posedge clk_gated) begin
-    if (busy_q && (step_q == step_t'(6))) begin
-      trim_product_q <= $signed({trim_error_q[ERR_W-1], trim_error_q}) *
-          $signed({1'b0, regs_limit_cfg_q.trim_ki});
-    end
+    trim_product_q <= $signed({trim_error_q[ERR_W-1], trim_error_q}) *
+        $signed({1'b0, regs_limit_cfg_q.trim_ki});
   end
 
   always_ff @(posedge clk_gated) begin
-    if (busy_q && (step_q == step_t'(7))) begin
-      if (sust_unclamped_q) begin
-        trim_sum_q <= TRIM_SUM_W'(trim_q) + TRIM_SUM_W'(trim_product_q >>> FRAC_W);
-      end else begin
-        trim_sum_q <= TRIM_SUM_W'(trim_q);
-      end
+    if (sust_unclamped_q) begin
+      trim_sum_q <= TRIM_SUM_W'(trim_q) + TRIM_SUM_W'(trim_product_q >>> FRAC_W);
+    end else begin
+      trim_sum_q <= TRIM_SUM_W'(trim_q);
     end
   end
 
@@ -381,10 +361,7 @@ module lm_limit
       regs_limit_cfg_q.burst_shift - WINDOW_LEAD_SHIFT : '0;
 
   always_ff @(posedge clk_gated) begin
-    if (busy_q && (step_q == step_t'(5))) begin
-      burst_headroom_q <= $signed({1'b0, regs_limit_cfg_q.burst_limit}) -
-          $signed({1'b0, burst_ewma});
-    end
+    burst_headroom_q <= $signed({1'b0, regs_limit_cfg_q.burst_limit}) - $signed({1'b0, burst_ewma});
   end
 
   assign headroom_scaled = SCALED_W'(burst_headroom_q) <<< headroom_shift;
@@ -392,14 +369,12 @@ module lm_limit
   // A boost outside 26 bits drives the sum past the power range either way,
   // so saturating it here leaves the clamped setpoint exact.
   always_ff @(posedge clk_gated) begin
-    if (busy_q && (step_q == step_t'(6))) begin
-      if (headroom_scaled > SCALED_W'(BOOST_MAX)) begin
-        burst_boost_q <= BOOST_MAX;
-      end else if (headroom_scaled < SCALED_W'(BOOST_MIN)) begin
-        burst_boost_q <= BOOST_MIN;
-      end else begin
-        burst_boost_q <= BOOST_W'(headroom_scaled);
-      end
+    if (headroom_scaled > SCALED_W'(BOOST_MAX)) begin
+      burst_boost_q <= BOOST_MAX;
+    end else if (headroom_scaled < SCALED_W'(BOOST_MIN)) begin
+      burst_boost_q <= BOOST_MIN;
+    end else begin
+      burst_boost_q <= BOOST_W'(headroom_scaled);
     end
   end
 
@@ -434,13 +409,13 @@ module lm_limit
 
   always_comb begin
     if (issue_index < index_t'(NUM_CORES)) begin
-      issue_kind = KIND_THERM;
+      issue_loop = LIMIT_THERM;
     end else if (issue_index < index_t'(BURST_INDEX)) begin
-      issue_kind = KIND_RAIL;
+      issue_loop = LIMIT_RAIL;
     end else if (issue_index == index_t'(BURST_INDEX)) begin
-      issue_kind = KIND_BURST;
+      issue_loop = LIMIT_BURST;
     end else begin
-      issue_kind = KIND_SUST;
+      issue_loop = LIMIT_SUST;
     end
   end
 
@@ -465,63 +440,43 @@ module lm_limit
 
   // OPERAND SELECT
   always_comb begin
-    issue_meas       = '0;
-    issue_prev       = '0;
-    issue_setpoint   = '0;
-    issue_kp         = '0;
-    issue_ki         = '0;
-    issue_state      = '0;
-    issue_applied    = '0;
-    issue_margin     = regs_limit_cfg_q.aw_margin;
-    issue_range      = CEIL_RANGE;
-    issue_deadband   = 1'b0;
-    issue_rise_bound = 1'b1;
-    issue_chase      = 1'b0;
-    issue_approach   = 1'b0;
-    unique case (issue_kind)
-      KIND_THERM: begin
+    issue_meas     = '0;
+    issue_prev     = '0;
+    issue_setpoint = '0;
+    issue_state    = '0;
+    issue_applied  = '0;
+    issue_chase    = 1'b0;
+    issue_approach = 1'b0;
+    unique case (issue_loop)
+      LIMIT_THERM: begin
         issue_meas = MEAS_W'(therm_limit_pub_q.temp[issue_core]);
         issue_prev = MEAS_W'(therm_prev_q[issue_core]);
         issue_setpoint = $signed(SETP_W'({regs_limit_cfg_q.temp_limit[issue_core], TEMP_FRAC'(0)}));
-        issue_kp = regs_limit_cfg_q.therm_kp;
-        issue_ki = regs_limit_cfg_q.therm_ki;
-        issue_state = therm_state_q[issue_core];
-        issue_applied = BUDGET_W'(alloc_limit_pub_q.target[issue_core]);
-        issue_rise_bound = 1'b0;
+        issue_state = STATE_W'(therm_state_q[issue_core]);
+        issue_applied = BUDGET_W'(issue_target);
       end
-      KIND_RAIL: begin
+      LIMIT_RAIL: begin
         issue_meas     = MEAS_W'(rail_meas[issue_rail]);
         issue_prev     = MEAS_W'(rail_prev_q[issue_rail]);
         issue_setpoint = $signed(SETP_W'(regs_limit_cfg_q.curr_limit[issue_rail]));
-        issue_kp       = regs_limit_cfg_q.curr_kp;
-        issue_ki       = regs_limit_cfg_q.curr_ki;
-        issue_state    = rail_state_q[issue_rail];
+        issue_state    = STATE_W'(rail_state_q[issue_rail]);
         issue_applied  = BUDGET_W'(rail_max_q[issue_rail]);
-        issue_deadband = 1'b1;
         issue_chase    = rail_chase_q[issue_rail];
         issue_approach = rail_approach_q[issue_rail];
       end
-      KIND_BURST: begin
+      LIMIT_BURST: begin
         issue_meas     = pmeter_limit_pub_q.pkg_power;
         issue_prev     = burst_prev_q;
         issue_setpoint = burst_setpoint_q;
-        issue_kp       = regs_limit_cfg_q.burst_kp;
-        issue_ki       = regs_limit_cfg_q.burst_ki;
         issue_state    = burst_state_q;
         issue_applied  = alloc_limit_pub_q.sum;
-        issue_margin   = margin_pkg_q;
-        issue_range    = regs_limit_cfg_q.pkg_max;
       end
-      KIND_SUST: begin
+      LIMIT_SUST: begin
         issue_meas     = pmeter_limit_pub_q.pkg_power;
         issue_prev     = sust_prev_q;
         issue_setpoint = sust_setpoint_q;
-        issue_kp       = regs_limit_cfg_q.sust_kp;
-        issue_ki       = regs_limit_cfg_q.sust_ki;
         issue_state    = sust_state_q;
         issue_applied  = alloc_limit_pub_q.sum;
-        issue_margin   = margin_pkg_q;
-        issue_range    = regs_limit_cfg_q.pkg_max;
       end
     endcase
     // The first pass after enable has no previous sample, so it takes no step.
@@ -538,29 +493,35 @@ module lm_limit
       .FRAC_W (FRAC_W),
       .STATE_W(STATE_W)
   ) u_pi (
-      .clk             (clk_gated),
-      .rst_n           (rst_n),
-      .issue_valid     (issue_valid),
-      .issue_index     (issue_index),
-      .issue_meas      (issue_meas),
-      .issue_prev      (issue_prev),
-      .issue_setpoint  (issue_setpoint),
-      .issue_kp        (issue_kp),
-      .issue_ki        (issue_ki),
-      .issue_state     (issue_state),
-      .issue_applied   (issue_applied),
-      .issue_margin    (issue_margin),
-      .issue_range     (issue_range),
-      .issue_deadband  (issue_deadband),
-      .issue_rise_bound(issue_rise_bound),
-      .issue_chase     (issue_chase),
-      .issue_approach  (issue_approach),
-      .wb_valid        (wb_valid),
-      .wb_index        (wb_index),
-      .wb_state        (wb_state),
-      .wb_unclamped    (wb_unclamped),
-      .wb_chase        (wb_chase),
-      .wb_approach     (wb_approach)
+      .clk           (clk_gated),
+      .rst_n         (rst_n),
+      .therm_kp      (regs_limit_cfg_q.therm_kp),
+      .therm_ki      (regs_limit_cfg_q.therm_ki),
+      .curr_kp       (regs_limit_cfg_q.curr_kp),
+      .curr_ki       (regs_limit_cfg_q.curr_ki),
+      .burst_kp      (regs_limit_cfg_q.burst_kp),
+      .burst_ki      (regs_limit_cfg_q.burst_ki),
+      .sust_kp       (regs_limit_cfg_q.sust_kp),
+      .sust_ki       (regs_limit_cfg_q.sust_ki),
+      .ceiling_margin(regs_limit_cfg_q.aw_margin),
+      .package_margin(margin_pkg_q),
+      .package_range (regs_limit_cfg_q.pkg_max),
+      .issue_valid   (issue_valid),
+      .issue_index   (issue_index),
+      .issue_loop    (issue_loop),
+      .issue_meas    (issue_meas),
+      .issue_prev    (issue_prev),
+      .issue_setpoint(issue_setpoint),
+      .issue_state   (issue_state),
+      .issue_applied (issue_applied),
+      .issue_chase   (issue_chase),
+      .issue_approach(issue_approach),
+      .wb_valid      (wb_valid),
+      .wb_index      (wb_index),
+      .wb_state      (wb_state),
+      .wb_unclamped  (wb_unclamped),
+      .wb_chase      (wb_chase),
+      .wb_approach   (wb_approach)
   );
 
   // WRITE-BACK
@@ -570,60 +531,98 @@ module lm_limit
   assign wb_write = wb_valid && (step_q > step_t'(PI_DEPTH));
 
   // THERMAL LOOP STATES
+  // Each core's state sits behind its own clock gate, opened for its write,
+  // a clear or reset, so all cores share one data input and no flop needs an
+  // enable. The gate is still open in the first cycle after reset, so the
+  // reset value is loaded once more then. m_prev is not cleared, because a
+  // pass that finds the primed flag clear does not read it.
+  assign ceil_state_next = (clear || gate_reset_q) ? CEIL_STATE_INIT : wb_state[CEIL_STATE_W-1:0];
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_therm
-    always_ff @(posedge clk_gated or negedge rst_n) begin
+    ceil_state_t state_q;
+    logic [TEMP_W-1:0] prev_q;
+
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (gate_reset_q || clear || (wb_write && (wb_index == index_t'(c)))),
+        .test_mode(test_mode),
+        .clk_gated(therm_clk[c])
+    );
+
+    always_ff @(posedge therm_clk[c] or negedge rst_n) begin
       if (!rst_n) begin
-        therm_state_q[c] <= CEIL_STATE_INIT;
-        therm_prev_q[c]  <= '0;
-      end else if (clear) begin
-        therm_state_q[c] <= CEIL_STATE_INIT;
-        therm_prev_q[c]  <= '0;
+        state_q <= CEIL_STATE_INIT;
       end else begin
-        if (wb_write && (wb_index == index_t'(c))) begin
-          therm_state_q[c] <= wb_state;
-          therm_prev_q[c]  <= therm_limit_pub_q.temp[c];
-        end
+        state_q <= ceil_state_next;
       end
     end
+
+    always_ff @(posedge therm_clk[c]) begin
+      prev_q <= therm_limit_pub_q.temp[c];
+    end
+
+    assign therm_state_q[c] = state_q;
+    assign therm_prev_q[c]  = prev_q;
   end
 
   // CURRENT LOOP STATES
   // A stale rail takes the fail-safe ceiling in place of its update. The
   // first pass loads both previous samples, so the next takes no stale zero.
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
-    always_ff @(posedge clk_gated or negedge rst_n) begin
+    ceil_state_t state_q;
+    logic [TEL_W-1:0] prev_q;
+    logic [TEL_W-1:0] last_q;
+    logic [TEL_W-1:0] older_q;
+    logic chase_q;
+    logic approach_q;
+    logic write;
+
+    assign write = wb_write && (wb_index == index_t'(NUM_CORES + r));
+
+    lm_clk_gate u_gate (
+        .clk      (clk),
+        .en       (gate_reset_q || clear || write),
+        .test_mode(test_mode),
+        .clk_gated(rail_clk[r])
+    );
+
+    always_ff @(posedge rail_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
-        rail_state_q[r] <= CEIL_STATE_INIT;
-        rail_prev_q[r]  <= '0;
-        rail_last_q[r]  <= '0;
-        rail_older_q[r] <= '0;
-        rail_chase_q[r] <= 1'b0;
-        rail_approach_q[r] <= 1'b0;
-      end else if (clear) begin
-        rail_state_q[r] <= CEIL_STATE_INIT;
-        rail_prev_q[r]  <= '0;
-        rail_last_q[r]  <= '0;
-        rail_older_q[r] <= '0;
-        rail_chase_q[r] <= 1'b0;
-        rail_approach_q[r] <= 1'b0;
+        state_q    <= CEIL_STATE_INIT;
+        prev_q     <= '0;
+        last_q     <= '0;
+        older_q    <= '0;
+        chase_q    <= 1'b0;
+        approach_q <= 1'b0;
+      end else if (clear || gate_reset_q) begin
+        state_q    <= CEIL_STATE_INIT;
+        prev_q     <= '0;
+        last_q     <= '0;
+        older_q    <= '0;
+        chase_q    <= 1'b0;
+        approach_q <= 1'b0;
       end else begin
-        if (wb_write && (wb_index == index_t'(NUM_CORES + r))) begin
-          if (pmeter_limit_pub_q.tel_stale[r]) begin
-            rail_state_q[r] <= STATE_W'({regs_units_safe_cfg_q.failsafe_ratio, FRAC_W'(0)});
-            rail_chase_q[r] <= 1'b0;
-            rail_approach_q[r] <= 1'b0;
-          end else begin
-            rail_state_q[r] <= wb_state;
-            rail_chase_q[r] <= wb_chase;
-            rail_approach_q[r] <= wb_approach;
-          end
-          rail_prev_q[r] <= pmeter_limit_pub_q.tel_stale[r] ? pmeter_limit_pub_q.rail_curr[r]
-              : rail_meas[r];
-          rail_last_q[r] <= pmeter_limit_pub_q.rail_curr[r];
-          rail_older_q[r] <= primed_q ? rail_last_q[r] : pmeter_limit_pub_q.rail_curr[r];
+        if (pmeter_limit_pub_q.tel_stale[r]) begin
+          state_q    <= {regs_units_safe_cfg_q.failsafe_ratio, FRAC_W'(0)};
+          chase_q    <= 1'b0;
+          approach_q <= 1'b0;
+        end else begin
+          state_q    <= wb_state[CEIL_STATE_W-1:0];
+          chase_q    <= wb_chase;
+          approach_q <= wb_approach;
         end
+        prev_q  <= pmeter_limit_pub_q.tel_stale[r] ? pmeter_limit_pub_q.rail_curr[r] : rail_meas[r];
+        last_q  <= pmeter_limit_pub_q.rail_curr[r];
+        older_q <= primed_q ? last_q : pmeter_limit_pub_q.rail_curr[r];
       end
     end
+
+    assign rail_state_q[r]    = state_q;
+    assign rail_prev_q[r]     = prev_q;
+    assign rail_last_q[r]     = last_q;
+    assign rail_older_q[r]    = older_q;
+    assign rail_chase_q[r]    = chase_q;
+    assign rail_approach_q[r] = approach_q;
   end
 
   // PACKAGE LOOP STATES

@@ -22,11 +22,11 @@ module lm_limit_chk
     input logic signed   [    POWER_W:0]                trim_q,
     input logic          [BUDGET_W+15:0]                sust_state_q,
     input logic          [BUDGET_W+15:0]                burst_state_q,
-    input logic          [NUM_RAILS-1:0][BUDGET_W+15:0] rail_state_q,
-    input logic          [NUM_CORES-1:0][BUDGET_W+15:0] therm_state_q
+    input logic          [NUM_RAILS-1:0][ RATIO_W+15:0] rail_state_q,
+    input logic          [NUM_CORES-1:0][ RATIO_W+15:0] therm_state_q
 );
 
-  localparam logic [BUDGET_W+15:0] CEIL_STATE_MAX = {8'd0, 8'hff, 16'd0};
+  localparam logic [RATIO_W+15:0] CEIL_STATE_MAX = {8'hff, 16'd0};
 
   logic [BUDGET_W+15:0] pkg_state_max;
   logic signed [POWER_W+1:0] trim_limit;

@@ -10,9 +10,6 @@ module lm_limit_ewma
     input  logic               rst_n,
     input  logic               clear,
     input  logic               load,
-    input  logic               diff_en,
-    input  logic               step_en,
-    input  logic               low_en,
     input  logic               update_en,
     input  logic [SHIFT_W-1:0] shift,
     input  logic [POWER_W-1:0] power,
@@ -42,32 +39,23 @@ module lm_limit_ewma
   assign diff_frac = -state_q[FRAC_W-1:0];
   assign diff_int = $signed({1'b0, power} - {1'b0, average} - {{POWER_W{1'b0}}, borrow});
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      diff_q <= '0;
-    end else if (diff_en) begin
-      diff_q <= $signed({diff_int, diff_frac});
-    end
+  // The difference, step and low half are loaded in every cycle of the pass.
+  // Each is read only in the step after the one that forms it, and the state
+  // and sample hold still until the update, so they need no enable.
+  always_ff @(posedge clk) begin
+    diff_q <= $signed({diff_int, diff_frac});
   end
 
   // SCALED STEP
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_q <= '0;
-    end else if (step_en) begin
-      step_q <= STATE_W'($unsigned(diff_q >>> shift));
-    end
+  always_ff @(posedge clk) begin
+    step_q <= STATE_W'($unsigned(diff_q >>> shift));
   end
 
   // STATE UPDATE, LOW HALF
   assign low_d = (LOW_W + 1)'(state_q[LOW_W-1:0]) + (LOW_W + 1)'(step_q[LOW_W-1:0]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      low_q <= '0;
-    end else if (low_en) begin
-      low_q <= low_d;
-    end
+  always_ff @(posedge clk) begin
+    low_q <= low_d;
   end
 
   // STATE UPDATE, HIGH HALF

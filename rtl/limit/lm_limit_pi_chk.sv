@@ -13,8 +13,8 @@ module lm_limit_pi_chk #(
     input logic                        sat_valid,
     input logic signed [ERR_RAW_W-1:0] sat_raw_error,
     input logic signed [ERR_RAW_W-1:0] sat_band_high,
-    input logic signed [ERR_RAW_W-1:0] sat_band_low,
-    input logic signed [ERR_RAW_W-1:0] sat_settle_low,
+    input logic signed [ERR_RAW_W-1:0] sat_band_above,
+    input logic signed [ERR_RAW_W-1:0] sat_settle,
     input logic                        sat_deadband,
     input logic                        sat_chase_in,
     input logic signed [    ERR_W-1:0] sat_error,
@@ -34,8 +34,8 @@ module lm_limit_pi_chk #(
   logic in_band;
   logic chasing;
 
-  assign in_band = (sat_raw_error < sat_band_high) && (sat_raw_error > sat_band_low);
-  assign chasing = sat_chase_in && (sat_raw_error < sat_settle_low);
+  assign in_band = (sat_raw_error < sat_band_high) && (sat_raw_error > -sat_band_above);
+  assign chasing = sat_chase_in && (sat_raw_error < -sat_settle);
 
   // DEAD BAND AND CHASE
   a_band_holds :

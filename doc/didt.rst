@@ -322,6 +322,9 @@ test runs the directed cases and then random traffic on a fixed seed.
 - The review case (capacity 12, cost 10, refill 3, ``B - L = 54``, 16
   requesters).
 - A reset in mid-traffic with requests in the first cycle after it.
+- A capacity below the cost, which holds a request for over 1,100 cycles,
+  so its wait counter stops at 1,023. The grant that follows reports a wait
+  of 1,023 and the worst wait holds that value.
 - Random traffic with requests held and withdrawn, enables toggled, legal
   configurations applied, clears and resets.
 

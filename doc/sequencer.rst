@@ -861,5 +861,16 @@ and then.
      - a regulator and a clock generator that answer every request after its
        timeout while targets move, where both must keep timing out, then
        settle once they answer in time
+   * - ``vfseq_vr_down_timeout``
+     - a regulator that stops answering during a voltage decrease of rail 0,
+       the unit disabled and enabled every 7 cycles while the rail is held,
+       then a late acknowledge, after which the rails settle on their targets
+   * - ``vfseq_enable_bringup``
+     - the enable dropped at random in half of the cycles of bring-up, then
+       a climb to random targets
+   * - ``vfseq_failsafe_droop``
+     - a regulator timeout in an increase, then a droop on rail 0 when the
+       late acknowledge comes, where the fail-safe voltage decrease waits for
+       the end of the droop
 
 Every test runs on a fixed seed from random initial state and passes.

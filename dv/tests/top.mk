@@ -24,8 +24,10 @@ TOP_TESTS := top_plant_check top_regs_smoke top_reset_traffic top_reset_protect 
   top_vote top_sensor_faults top_commanded_step top_droop_freq_change top_shadow_tick \
   top_vr_noack top_clk_noack top_reset_low_rails top_irq_edges top_threshold_edges
 
-TESTS += $(TOP_TESTS) top_sweep_min top_sweep_max top_threshold_edges_min top_increase_droop_min \
-  top_increase_droop_wide1
+# The sweep at 64 x 8 and the droop after an increase at 64 x 1 run in make
+# sweep, which builds those sizes anyway, so make test does not build lm_top
+# at 64 x 1 and keeps one short sweep, at 4 x 1.
+TESTS += $(TOP_TESTS) top_sweep_min top_threshold_edges_min top_increase_droop_min
 
 # The CI tests also compare every cycle with the reference model.
 $(addprefix $(BUILD)/results/,$(addsuffix .res,$(TOP_TESTS))): $(BUILD)/results/%.res: $(BUILD)/top/default/lm_top_tb
@@ -85,4 +87,8 @@ sweep: $(addprefix $(BUILD)/top/,$(addsuffix /lm_top_tb,$(SWEEP_SIZES)))
 	    --report $(BUILD)/reports/sweep_$$s.txt > $(BUILD)/reports/sweep_$$s.log 2>&1; then \
 	    echo "PASS sweep size $$s" | tee -a $(BUILD)/reports/sweep.txt; \
 	  else echo "FAIL sweep size $$s (log $(BUILD)/reports/sweep_$$s.log)" | tee -a $(BUILD)/reports/sweep.txt; fail=1; fi; \
-	done; exit $$fail
+	done; \
+	if $(call top_run,wide1,increase_droop,--model) > $(BUILD)/reports/increase_droop_wide1.log 2>&1; then \
+	  echo "PASS increase_droop size wide1" | tee -a $(BUILD)/reports/sweep.txt; \
+	else echo "FAIL increase_droop size wide1 (log $(BUILD)/reports/increase_droop_wide1.log)" \
+	  | tee -a $(BUILD)/reports/sweep.txt; fail=1; fi; exit $$fail

@@ -129,10 +129,10 @@ module lm_regs_check
   logic signed [VCODE_W-1:0] rel_l1;
   logic signed [VCODE_W-1:0] rel_l2;
 
-  assign set_l1 = cfg.snsif.margin_set[0];
-  assign set_l2 = cfg.snsif.margin_set[1];
-  assign rel_l1 = cfg.snsif.margin_rel[0];
-  assign rel_l2 = cfg.snsif.margin_rel[1];
+  assign set_l1 = $signed(cfg.snsif.margin_set[0]);
+  assign set_l2 = $signed(cfg.snsif.margin_set[1]);
+  assign rel_l1 = $signed(cfg.snsif.margin_rel[0]);
+  assign rel_l2 = $signed(cfg.snsif.margin_rel[1]);
 
   assign compare_d.fail.margin_rel = {rel_l2 < set_l2, rel_l1 < set_l1};
   assign compare_d.fail.margin_order = !cfg.snsif.l1_ref && (set_l1 < set_l2);

@@ -13,8 +13,18 @@ GATE_LIBS = $$($(PNR_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 # A unit counts as routed when its flow run has written the final netlist.
 # The other units stay RTL under the harness and the synthesized netlist of
 # the block under Icarus, which does not read the RTL.
-gate_routed = $(PNR_SIZE_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
-GATE_ROUTED_UNITS := $(strip $(foreach u,$(PNR_UNITS),$(if $(wildcard $(call gate_routed,$(u))),$(u))))
+# GATE_UNITS narrows the routed units taken to those it names, and
+# GATE_NETLIST_<unit> replaces a unit's final netlist by that of an earlier
+# stage (netlist.v of make pnr-stage).
+gate_routed = $(or $(GATE_NETLIST_$(1)),$(PNR_SIZE_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v)
+GATE_UNITS ?=
+GATE_ROUTED_UNITS := $(strip $(foreach u,$(or $(GATE_UNITS),$(PNR_UNITS)),\
+  $(if $(wildcard $(call gate_routed,$(u))),$(u))))
+ifneq ($(GATE_UNITS),)
+ifneq ($(GATE_ROUTED_UNITS),$(strip $(GATE_UNITS)))
+$(error GATE_UNITS names a unit with no routed netlist: $(filter-out $(GATE_ROUTED_UNITS),$(GATE_UNITS)))
+endif
+endif
 GATE_RTL_UNITS := $(filter-out $(GATE_ROUTED_UNITS),$(PNR_UNITS))
 GATE_ROUTED_FILES := $(foreach u,$(GATE_ROUTED_UNITS),$(call gate_routed,$(u)))
 gate_space := $(subst ,, )
@@ -23,8 +33,8 @@ GATE_UNIT_LIST := $(GATE_DIR)/units_$(subst $(gate_space),_,$(or $(strip $(GATE_
 $(GATE_UNIT_LIST):
 	@mkdir -p $(@D)
 	@rm -f $(GATE_DIR)/units_*.txt
-	@echo "routed netlists: $(or $(GATE_ROUTED_UNITS),none)" > $@
-	@echo "not routed: $(or $(GATE_RTL_UNITS),none)" >> $@
+	@echo "units as routed netlists: $(or $(GATE_ROUTED_UNITS),none)" > $@
+	@echo "units as RTL: $(or $(GATE_RTL_UNITS),none)" >> $@
 
 # FUNCTIONAL NETLISTS
 # Verilator had not finished reading the primitive tables of the cell models
@@ -33,16 +43,19 @@ $(GATE_UNIT_LIST):
 # unit into them and writes plain Verilog. The clock gate is given as a
 # statetable, which yosys does not read, so its function comes from
 # dv/gate/lm_gate_icg.v. The physical-only cells come from the empty modules
-# of the flow.
+# of the flow. The netlist is replaced only when its text changes, so a
+# rerun of the final stages that leaves the cells as they were does not
+# rebuild the model.
 define gate_unit_rule
 $(GATE_DIR)/$(1)_gate.v: $(call gate_routed,$(1)) dv/gate/lm_gate_icg.v
 	@mkdir -p $$(@D)
-	@libs="$(GATE_LIBS)"; test -n "$$$$libs" || { echo "gate: no liberty files"; exit 1; }; \
+	@libs="$$(GATE_LIBS)"; test -n "$$$$libs" || { echo "gate: no liberty files"; exit 1; }; \
 	read_libs=""; for lib in $$$$libs; do read_libs="$$$$read_libs read_liberty -ignore_miss_func $$$$lib;"; done; \
 	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten_$(1).log -p "$$$$read_libs \
 	  read_verilog dv/gate/lm_gate_icg.v; proc; read_verilog $(GATE_STDCELL)/empty.v; \
 	  read_verilog $$<; hierarchy -check -top $(1); flatten; opt_clean -purge; \
-	  write_verilog -noattr $$@"
+	  write_verilog -noattr $$@.new"
+	@cmp -s $$@.new $$@ && rm $$@.new || mv $$@.new $$@
 endef
 $(foreach u,$(PNR_UNITS),$(eval $(call gate_unit_rule,$(u))))
 
@@ -125,7 +138,7 @@ $(GATE_DIR)/resetx.vvp: $(GATE_DIR)/lm_top_resetx.v dv/gate/lm_gate_resetx_tb.sv
 	  || { grep -v "sorry: ifnone" $(GATE_DIR)/resetx_build.log | tail -20; exit 1; }
 
 resetx: $(GATE_DIR)/resetx.vvp $(GATE_DIR)/registers.hex
-	@sed 's/^/resetx: /; s/not routed:/synthesized, not routed:/' $(GATE_UNIT_LIST)
+	@sed 's/^/resetx: /; s/units as RTL:/units as synthesized netlists:/' $(GATE_UNIT_LIST)
 	@vvp -n $< +regs=$(GATE_DIR)/registers.hex > $(GATE_DIR)/resetx.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/resetx.log; exit 1; }
 	@grep "^resetx:" $(GATE_DIR)/resetx.log | grep -v " reads by " | tail -n 22

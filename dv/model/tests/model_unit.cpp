@@ -495,6 +495,21 @@ void test_fast_vnet() {
   }
   expect("level 2 is droop at a level on need", 1, need_droop);
   expect("one freeze timeout from level 2", 1, timeouts);
+
+  // Level 1 on Vnet freezes tracking for at most W cycles: with W = 100 a
+  // rail-wide sag keeps the baselines through the visits of its first 90
+  // cycles, and the visits after the mask track it
+  in.sns_code.assign(4, 210);
+  run(2400);
+  cfg.snsif.l1_window = 100;
+  const int32_t quiet = fast.snsif.baseline[1];
+  in.sns_code.assign(4, 204);
+  run(90);
+  expect("Vnet: baselines frozen inside W", quiet, fast.snsif.baseline[1]);
+  expect("Vnet: rail in level-1 droop inside W", 1, fast.rail_droop_q[0]);
+  run(110);
+  expect("Vnet: rail droop masked after W", 0, fast.rail_droop_q[0]);
+  expect("Vnet: tracking resumes after W", 1, fast.snsif.baseline[1] < quiet);
 }
 
 // WAKE SCHEDULER

@@ -1701,7 +1701,16 @@ droops that cross the level-2 thresholds of before the fault, 0 and 7 are
 stretched, with no timing failure. The same tests on the block before the
 change fail (thresholds 17 to 18 codes low in the
 dead-regulator test, 2 codes low with telemetry missing, increases waiting
-895 to 2,108 cycles after the step). With clock generators that switch at the request,
+895 to 2,108 cycles after the step).
+
+Against the same block and model, on seed 1, ``top_latency_short``,
+``target_latency``, ``top_threshold_edges``, ``top_droop_freq_change``,
+``top_increase_droop_wide1``, ``target_capping``, ``top_stagger``,
+``top_stagger_switch``, ``top_climb_vector`` and ``top_guardband_ir_low``
+pass. Their firmware keeps level 1 on need at 8 and 10 codes, which it now
+writes to ``SNS_L1`` as well, since the reset level 1 on Vnet rejects those
+margins. ``make guardband`` ran three times on the block with level 1 on Vnet
+as it changed, with the same figures each time. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 

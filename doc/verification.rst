@@ -395,19 +395,23 @@ Tests
    * - level 1 on Vnet
      - ``top_level1_sag``, ``top_level1_workload_step``,
        ``top_level1_apply_checks``, ``top_level1_dead_regulator``,
+       ``top_level1_dead_regulator_reset_shift``,
        ``top_level1_no_telemetry``
-     - a static sag of about 4.5 codes held from just after a telemetry
-       sample (level 1 asserts at the onset, the throttle ends within W plus
-       its ramp with the sag still there, a deeper dip during the mask
-       raises nothing, and a new droop after the next telemetry raises level
-       1 again), a step of every core from the idle to the vector workload
+     - a static sag of about 6.5 codes held from just after a telemetry
+       sample, with every sensor checked to stay below its level-1 release
+       (level 1 asserts at the onset, the throttle ends within W plus its
+       ramp with the sag still there, a deeper dip during the mask raises
+       nothing, and a new droop after the telemetry has taken in the whole
+       sag raises level 1 again), a step of every core from the idle to the vector workload
        at the acknowledge of the raise before an increase (the increase
        within the Sequencer document's bound, the level-2 thresholds within
        one code through the telemetry after it), 20 margin and window
        settings against checks 4, 5 and 27 to 29 with the active copies
        unchanged after each rejection, and a rail with a guardband of 8
-       codes whose regulator takes a raise and neither moves nor
-       acknowledges, or whose current telemetry stops before a 2-code sag,
+       codes whose regulator takes a raise of 18 codes and neither moves
+       nor acknowledges (at ``base_shift`` 4 and at the reset 6, droops
+       before and after the request times out), or whose current telemetry
+       stops before a 2-code sag,
        each with droops of 50 A injected afterwards (every droop below the
        level-2 threshold of before the fault and stretched, the thresholds
        within one code, no timing failure)

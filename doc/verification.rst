@@ -1708,7 +1708,8 @@ dead-regulator test, 2 codes low with telemetry missing, increases waiting
 895 to 2,108 cycles after the step).
 
 Against the same block and model, on seed 1, ``top_latency_short``,
-``target_latency``, ``top_threshold_edges``, ``top_droop_freq_change``,
+``target_latency``, ``top_threshold_edges``, ``top_threshold_edges_min``,
+``top_droop_freq_change``, ``top_increase_droop_min``,
 ``top_increase_droop_wide1``, ``target_capping``, ``top_stagger``,
 ``top_stagger_switch``, ``top_climb_vector`` and ``top_guardband_ir_low``
 pass. Their firmware keeps level 1 on need at 8 and 10 codes, which it now

@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second review of the plan
-followed, with six more cases. Every fault below held for the plan as written
-and was fixed in the plan or the design before the RTL.
+followed, with six more cases. Every fault in the three review tables held
+for the plan as written and was fixed in the plan or the design before the
+RTL.
 
 First review
 ------------
@@ -240,3 +241,39 @@ The rows below are the faults shown, each fixed in the revision.
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
        over budget); ``make pnr`` at the laid-out size
+
+Faults found in simulation
+--------------------------
+
+The rows below were shown by top-level tests after the RTL. Each was fixed in
+the plan and in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TL-1
+     - A raise whose regulator neither moves nor acknowledges ramps Vmodel
+       18 codes above a rail that stays put. The rail was held only once
+       Vmodel had reached the request, so tracking learned the growing error
+       during the ramp. At ``base_shift`` 4 the level-2 thresholds fell 5 to
+       6 codes and none of 10 droops below the earlier thresholds was
+       stretched. At the reset ``base_shift`` of 6 they fell 2 codes and 7 of
+       10 were stretched.
+     - high
+     - Tracking is frozen from the request to its acknowledge, the whole
+       ramp included, since Vmodel is then the commanded voltage and not the
+       rail's. Level 1 on Vnet is still masked only on a regulator fault,
+       stale telemetry or a request past its expected ramp, so it keeps
+       detecting transients during a normal ramp.
+     - ``top_level1_dead_regulator`` and
+       ``top_level1_dead_regulator_reset_shift`` (level-2 thresholds
+       unchanged, every droop stretched, no timing failure); ``snsif_*`` (a
+       ramp the regulator never follows leaves the baselines unchanged and a
+       droop below the earlier level-2 assert sets level 2, level 1 on Vnet
+       is raised during a normal ramp)

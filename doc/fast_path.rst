@@ -849,10 +849,13 @@ off, bad or not yet valid. For level 1 on Vnet it adds the mask after
 exactly W cycles below the release, the unmask on release and a new assert
 on the next droop, the freeze limits of both kinds and the timeout pulse of
 need-level droop only, the hold of a rail by a regulator fault, a request
-past its ramp and stale telemetry, a ramp whose regulator never follows
-(baselines unchanged from the request on, level 1 on Vnet masked only once
-Vmodel has reached the request), a normal request acknowledged on time
-(level 1 on Vnet raised during the ramp), and the level-1 thresholds of both
+past its ramp and stale telemetry, and a ramp of 18 codes whose regulator
+never follows. There the baselines stay unchanged from the first visit
+after the request through the ramp, the late request and the fault, level 1
+on Vnet is masked once Vmodel has reached the request, a droop one code
+below the earlier level-2 assert sets level 2, and tracking resumes when the
+fault clears. A normal request acknowledged on time raises level 1 on Vnet
+during its ramp. The testbench also covers the level-1 thresholds of both
 references with negative margins. A random part then changes the configuration, enables,
 need, current, Vmodel, faults and clears, with resets in between.
 

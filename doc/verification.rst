@@ -116,12 +116,13 @@ The fast path model places level 1 on need or on Vnet as ``SNS_L1`` gives
 it. A level-1 threshold on Vnet comes from the visit's own ``KV`` and is
 exact, so the run of each sensor below its level-1 release and the mask of
 the transient window are decided whenever the sensor's state and baseline
-are. The rail hold is formed from the sequencer's fault flag, open request
-and requested code, the modelled voltage and the stale flag of the meter's
-published record. For four cycles after a regulator request or acknowledge,
-where the model does not place the status to the cycle, and while the fault
-flag is undecided, the hold is undecided, and with it the freeze and the
-level-1 masks of that rail. Taking the hold as undecided for the whole of an
+are. The two rail holds are formed from the sequencer's fault flag, open
+request and requested code, the modelled voltage and the stale flag of the
+meter's published record: ``track_held`` from any open request, ``held``
+from one open past its expected ramp. For four cycles after a regulator
+request or acknowledge, where the model does not place the status to the
+cycle, and while the fault flag is undecided, both holds are undecided, and
+with them the freeze and the level-1 masks of that rail. Taking the hold as undecided for the whole of an
 open request instead left a slowly ramping rail's sensors in warm-up in the
 model, so the model took the rail as blind and the guardband as held, and
 ``top_agb_quiet_down`` failed on the frozen flag. The guardband model counts residency from

@@ -455,7 +455,11 @@ Tests
        stops before a 2-code sag,
        each with droops of 50 A injected afterwards (every droop below the
        level-2 threshold of before the fault and stretched, the thresholds
-       within one code, no timing failure)
+       within one code, no timing failure). After the regulator timeout the
+       forced cores lower the need, so level 2 is expected at the baselines
+       of before the fault plus K times the new need and its margin, within
+       one code, and the later droops are sized to cross it and must be
+       stretched
    * - new registers and apply
      - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
        ``top_stagger``
@@ -1786,12 +1790,14 @@ test level 1 rose 19 cycles after the onset and the throttle ended 161
 cycles after that with the sag held. In the workload step the first
 increase of each rail came 125 to 234 cycles after the step and its
 acknowledge, within the bound of 523, and the largest level-2 threshold
-change was 1 code. Both dead-regulator tests fail, with the model in agreement, and are listed
-in ``dv/known_failing.txt``. The rail hold starts only once Vmodel has reached
-the request, and while it ramps 18 codes the baselines take in 5 to 6 codes
-at ``base_shift`` 4 and 2 codes at the reset ``base_shift`` of 6. Of 10
-droops that cross the level-2 thresholds of before the fault, 0 and 7 are
-stretched, with no timing failure. The same tests on the block before the
+change was 1 code. Both dead-regulator tests pass with the tracking hold
+over the whole request. After six droops of 50 A, all stretched, the need is
+still 171 and every level-2 threshold is within one code of its value before
+the fault. After the regulator timeout the forced cores lower the need to
+140, and level 2 follows it on the baselines of before the fault within one
+code. The four later droops, of 399 A at ``base_shift`` 4 and 387 A at the
+reset 6 so that they cross that threshold, are all stretched, with no timing
+failure and no model mismatch. The same tests on the block before the
 change fail (thresholds 17 to 18 codes low in the
 dead-regulator test, 2 codes low with telemetry missing, increases waiting
 895 to 2,108 cycles after the step).

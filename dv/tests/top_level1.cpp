@@ -47,14 +47,21 @@ bool rail_stretched(Harness& h, unsigned rail) {
   return false;
 }
 
-// Level-2 assert threshold of a sensor from its baseline and a given need,
-// as the Fast path document writes it
-int64_t level2_threshold(TopEnv& env, unsigned core, int64_t need) {
-  const int64_t baseline = static_cast<int32_t>(env.read(LM_SNS_BASELINE(core)));
+// Level-2 assert threshold of a sensor from a baseline and a need, as the
+// Fast path document writes it
+int64_t level2_from_baseline(TopEnv& env, unsigned core, int64_t baseline, int64_t need) {
   const int64_t sum = baseline + static_cast<int64_t>(env.cfg.k_gain[rail_of_core(core)]) *
                                      (need + env.cfg.margin_set[1]);
   const int64_t value = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
   return std::max<int64_t>(0, std::min<int64_t>(value, 1 << kSensorW));
+}
+
+int64_t read_baseline(TopEnv& env, unsigned core) {
+  return static_cast<int32_t>(env.read(LM_SNS_BASELINE(core)));
+}
+
+int64_t level2_threshold(TopEnv& env, unsigned core, int64_t need) {
+  return level2_from_baseline(env, core, read_baseline(env, core), need);
 }
 
 std::vector<int64_t> level2_thresholds(TopEnv& env, const std::vector<int64_t>& need) {
@@ -419,7 +426,9 @@ int level1_apply_checks(const TestArgs& args) {
 // second its current telemetry stops, and a static extra load the IR term
 // never sees then sags it. In both, tracking holds, so the level-2
 // thresholds at the need before the fault stay within one code, and every
-// droop injected afterwards is stretched with no timing failure.
+// droop injected afterwards is stretched with no timing failure. Once the
+// regulator has timed out the forced cores lower the need, level 2 follows
+// it on the unchanged baselines, and the later droops are sized to cross it.
 enum class RailFault { kDeadRegulator, kNoTelemetry };
 
 int level1_rail_fault(const TestArgs& args, RailFault fault, bool reset_shift) {
@@ -440,6 +449,8 @@ int level1_rail_fault(const TestArgs& args, RailFault fault, bool reset_shift) {
 
   const std::vector<int64_t> need = rail_needs(env);
   const std::vector<int64_t> before = level2_thresholds(env, need);
+  std::vector<int64_t> baseline(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) baseline[c] = read_baseline(env, c);
   const uint64_t failures = env.plant->timing_failures();
 
   bool tel_off = false;
@@ -470,14 +481,26 @@ int level1_rail_fault(const TestArgs& args, RailFault fault, bool reset_shift) {
 
   // Droops from an extra load pulse, one every two intervals, and for the
   // dead regulator more once its request has timed out. Each droop must take
-  // a sensor of the rail below its level-2 assert threshold of before the
-  // fault, or the stimulus is too weak to show anything.
-  const double pulse_amps = 50.0;
+  // a sensor of the rail below its expected level-2 assert threshold, or the
+  // stimulus is too weak to show anything.
+  std::vector<int64_t> expected = before;
+  double pulse_amps = 50.0;
+  double codes_per_amp = 1e9;
   unsigned droops = 0, crossed = 0, stretched = 0;
   double lowest_mv = 1e9;
   const uint32_t events_before = env.droop_events(1)[rail];
+  const auto quiet_codes = [&] {
+    std::vector<double> quiet(kCoresPerRail, 0.0);
+    for (unsigned k = 0; k < 16; ++k) {
+      h.step();
+      for (unsigned i = 0; i < kCoresPerRail; ++i) quiet[i] += env.plant->sensor_code(rail * kCoresPerRail + i) / 16.0;
+    }
+    return quiet;
+  };
   const auto inject = [&](unsigned count) {
     for (unsigned n = 0; n < count; ++n) {
+      const std::vector<double> quiet = quiet_codes();
+      std::vector<double> lowest(kCoresPerRail, 1e9);
       bool seen = false, below = false;
       env.plant->set_rail_extra_current(rail, hold_amps + pulse_amps, 5.0);
       for (unsigned k = 0; k < 64; ++k) {
@@ -487,36 +510,84 @@ int level1_rail_fault(const TestArgs& args, RailFault fault, bool reset_shift) {
         lowest_mv = std::min(lowest_mv, env.plant->vdie_min_cycle_mv(rail));
         for (unsigned i = 0; i < kCoresPerRail; ++i) {
           const unsigned c = rail * kCoresPerRail + i;
-          below |= static_cast<int64_t>(env.plant->sensor_code(c)) < before[c];
+          const uint32_t code = env.plant->sensor_code(c);
+          lowest[i] = std::min<double>(lowest[i], code);
+          below |= static_cast<int64_t>(code) < expected[c];
         }
       }
+      double depth = 0.0;
+      for (unsigned i = 0; i < kCoresPerRail; ++i) depth = std::max(depth, quiet[i] - lowest[i]);
+      codes_per_amp = std::min(codes_per_amp, depth / pulse_amps);
       ++droops;
       crossed += below;
       stretched += seen;
-      h.step(2 * env.cfg.interval_cycles - 64);
+      h.step(2 * env.cfg.interval_cycles - 64 - 16);
     }
   };
+  const auto check_thresholds = [&](const std::vector<int64_t>& at_need, const char* when) {
+    const std::vector<int64_t> now = level2_thresholds(env, at_need);
+    for (unsigned i = 0; i < kCoresPerRail; ++i) {
+      const unsigned c = rail * kCoresPerRail + i;
+      h.check(std::llabs(now[c] - expected[c]) <= 1, "core %u %s: level-2 threshold %lld, expected %lld", c, when,
+              static_cast<long long>(now[c]), static_cast<long long>(expected[c]));
+    }
+  };
+
   inject(6);
+  h.check(rail_needs(env)[rail] == need[rail], "need of rail %u unchanged at %lld through the fault", rail,
+          static_cast<long long>(need[rail]));
+  check_thresholds(need, "at the need of before the fault");
+
   if (fault == RailFault::kDeadRegulator) {
     const bool timed_out = h.step_until(
         [&] { return (env.read(LM_RAIL_FLAGS(rail)) & (1u << LM_RAIL_FLAGS_VF_VR_FAULT_SHIFT)) != 0; },
         2 * env.cfg.vr_timeout);
     h.check(timed_out, "regulator request of rail %u timed out", rail);
+
+    // The timeout forces the rail's cores to the fail-safe ratio (Sequencer
+    // document, Regulator timeout), which lowers the rail's need. Level 2
+    // sits at the need plus its margin above the baseline (Fast path, Shared
+    // datapath), so it moves down with the need while the baselines must
+    // keep their values of before the fault.
+    const bool lowered = h.step_until([&] { return rail_needs(env)[rail] != need[rail]; },
+                                      4 * env.cfg.interval_cycles);
+    h.check(lowered, "need of rail %u changed after the timeout", rail);
+    int64_t settled = rail_needs(env)[rail];
+    for (unsigned n = 0; n < 16; ++n) {
+      h.step(2 * refresh_pass());
+      const int64_t now = rail_needs(env)[rail];
+      if (now == settled) break;
+      settled = now;
+    }
+    const std::vector<int64_t> forced = rail_needs(env);
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      expected[c] = level2_from_baseline(env, c, baseline[c], forced[rail_of_core(c)]);
+    }
+    check_thresholds(forced, "at the forced need");
+
+    // Later droops are aimed 6 codes below the expected threshold at the
+    // forced need, from the smallest depth per ampere seen so far.
+    const std::vector<double> quiet = quiet_codes();
+    double headroom = 1e9;
+    for (unsigned i = 0; i < kCoresPerRail; ++i) {
+      headroom = std::min(headroom, quiet[i] - static_cast<double>(expected[rail * kCoresPerRail + i]));
+    }
+    if (h.check(codes_per_amp > 0.0 && codes_per_amp < 1e9, "droops on rail %u measurable", rail)) {
+      pulse_amps = std::max(pulse_amps, (headroom + 6.0) / codes_per_amp);
+    }
+    h.note("rail %u: need %lld from %lld, level 2 of core %u at %lld from %lld, %.1f codes of headroom, "
+           "pulses of %.0f A", rail, static_cast<long long>(forced[rail]), static_cast<long long>(need[rail]),
+           rail * kCoresPerRail, static_cast<long long>(expected[rail * kCoresPerRail]),
+           static_cast<long long>(before[rail * kCoresPerRail]), headroom, pulse_amps);
     inject(4);
+    check_thresholds(forced, "after the droops at the forced need");
   }
   const uint32_t events = env.droop_events(1)[rail] - events_before;
-  h.note("rail %u: %u droops, %u below the level-2 threshold of before the fault, %u stretched, "
+  h.note("rail %u: %u droops, %u below the expected level-2 threshold, %u stretched, "
          "%u level-2 events, lowest die voltage %.1f mV", rail, droops, crossed, stretched, events, lowest_mv);
-  h.check(crossed == droops, "every droop on rail %u crosses the level-2 threshold of before the fault (%u of %u)",
-          rail, crossed, droops);
+  h.check(crossed == droops, "every droop on rail %u crosses the expected level-2 threshold (%u of %u)", rail,
+          crossed, droops);
   h.check(stretched == droops, "every droop on rail %u stretched (%u of %u)", rail, stretched, droops);
-
-  const std::vector<int64_t> after = level2_thresholds(env, need);
-  for (unsigned i = 0; i < kCoresPerRail; ++i) {
-    const unsigned c = rail * kCoresPerRail + i;
-    h.check(std::llabs(after[c] - before[c]) <= 1, "core %u: level-2 threshold %lld, %lld before the fault", c,
-            static_cast<long long>(after[c]), static_cast<long long>(before[c]));
-  }
   h.check(env.plant->timing_failures() == failures, "no timing failure (%llu)",
           static_cast<unsigned long long>(env.plant->timing_failures() - failures));
   h.remove_callback(telemetry);

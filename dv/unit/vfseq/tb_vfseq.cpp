@@ -2195,7 +2195,6 @@ bool test_late_agents(Bench& b) {
   return b.errors_ == 0;
 }
 
-<<<<<<< HEAD
 // A second table committed while the first still waits for its voltage is
 // refused by the register file, so the rail adopts exactly the first. The
 // second is adopted once committed again.
@@ -2292,7 +2291,9 @@ bool test_adopt_stray(Bench& b) {
     b.check_settled("adopt_stray settled after a commit");
   }
   if (b.stray_pending_ < 5 * (kRails - 1)) b.error("adopt_stray: too few rails made pending unchanged");
-=======
+  return b.errors_ == 0;
+}
+
 // REGULATOR FAULTS AND ENABLE
 
 // A regulator that stops acknowledging in a voltage decrease, with the unit
@@ -2374,7 +2375,6 @@ bool test_failsafe_droop(Bench& b) {
   b.droop_[0] = false;
   if (!b.settle(30000)) b.error("failsafe_droop: no settle");
   b.check_settled("failsafe_droop settled ratio");
->>>>>>> closure
   return b.errors_ == 0;
 }
 
@@ -2419,14 +2419,11 @@ int main(int argc, char** argv) {
   else if (test == "lookup_offset") ok = test_lookup_offset(b);
   else if (test == "lookup_target") ok = test_lookup_target(b);
   else if (test == "late_agents") ok = test_late_agents(b);
-<<<<<<< HEAD
   else if (test == "adopt_refuse") ok = test_adopt_refuse(b);
   else if (test == "adopt_stray") ok = test_adopt_stray(b);
-=======
   else if (test == "vr_down_timeout") ok = test_vr_down_timeout(b);
   else if (test == "enable_bringup") ok = test_enable_bringup(b);
   else if (test == "failsafe_droop") ok = test_failsafe_droop(b);
->>>>>>> closure
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

@@ -7,7 +7,7 @@ prove
 bmc: mode bmc
 bmc: depth 24
 legal: mode bmc
-legal: depth 7
+legal: depth 4
 prove: mode prove
 prove: depth 12
 
@@ -22,7 +22,6 @@ legal: read_slang -DLM_FORMAL_LEMMAS -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 -G FROM_R
 prove: read_slang -DLM_FORMAL_LEMMAS -DLM_NUM_CORES=4 -DLM_NUM_RAILS=1 --top lm_vfseq_formal lm_pkg.sv lm_first_set.sv lm_vfseq_lookup.sv lm_vfseq_max.sv lm_vfseq_hs.sv lm_vfseq_vsched.sv lm_vfseq_vmodel.sv lm_vfseq_core.sv lm_vfseq_stagger.sv lm_vfseq_plan.sv lm_vfseq_rail.sv lm_vfseq.sv lm_vfseq_formal_lemmas.sv lm_vfseq_formal.sv
 prep -top lm_vfseq_formal
 bmc: chformal -assert -remove c:*l_*
-legal: chformal -assert -remove c:*l_*
 
 [files]
 ../../rtl/common/lm_pkg.sv

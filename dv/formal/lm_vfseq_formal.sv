@@ -258,24 +258,21 @@ module lm_vfseq_formal
 
   // LEMMAS
   // The lemma file holds every reference to the internals of the design, so
-  // it is the one file to redo when the internals change. The run from reset
-  // needs none of them and leaves them out, because they still name the
-  // internals of the sequencer before its lookup engines.
+  // it and the port list below are the ones to redo when the internals
+  // change. The run from reset needs none of them and leaves them out.
 `ifdef LM_FORMAL_LEMMAS
   localparam int unsigned CPR = CORES_PER_RAIL;
 
   logic [CPR-1:0][1:0] clk_hs_state_q;
   logic [CPR-1:0]      clk_hs_ack_q;
-  logic [CPR-1:0]      clk_hs_req_seen_q;
   logic [CPR-1:0]      clk_recover_q;
   logic [CPR-1:0]      clk_fault_q;
 
   for (genvar c = 0; c < CPR; c++) begin : gen_lemma_core
-    assign clk_hs_state_q[c]    = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.u_hs.state_q;
-    assign clk_hs_ack_q[c]      = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.u_hs.ack_q;
-    assign clk_hs_req_seen_q[c] = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.u_hs.req_seen_q;
-    assign clk_recover_q[c]     = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.recover_q;
-    assign clk_fault_q[c]       = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.core_fault_q;
+    assign clk_hs_state_q[c] = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.u_hs.state_q;
+    assign clk_hs_ack_q[c]   = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.u_hs.ack_q;
+    assign clk_recover_q[c]  = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.recover_q;
+    assign clk_fault_q[c]    = u_vfseq.gen_rail[0].u_rail.gen_core[c].u_core.core_fault_q;
   end
 
   lm_vfseq_formal_lemmas #(
@@ -301,32 +298,36 @@ module lm_vfseq_formal
       .fuse_vf_offset   (fuse_lm_vf_offset[0]),
       .run              (u_vfseq.run),
       .rail_state_q     (u_vfseq.gen_rail[0].u_rail.state_q),
-      .use_ratio_q      (u_vfseq.gen_rail[0].u_rail.use_ratio_q),
-      .use_vcode_q      (u_vfseq.gen_rail[0].u_rail.u_plan.use_vcode_q),
-      .use_offset_q     (u_vfseq.gen_rail[0].u_rail.u_plan.use_offset_q),
-      .use_loaded_q     (u_vfseq.gen_rail[0].u_rail.u_plan.use_loaded_q),
-      .table_pending_q  (u_vfseq.gen_rail[0].u_rail.table_pending_q),
       .vr_hs_state_q    (u_vfseq.gen_rail[0].u_rail.u_vr_hs.state_q),
       .vr_hs_ack_q      (u_vfseq.gen_rail[0].u_rail.u_vr_hs.ack_q),
-      .vr_hs_req_seen_q (u_vfseq.gen_rail[0].u_rail.u_vr_hs.req_seen_q),
       .rail_volt_known_q(u_vfseq.gen_rail[0].u_rail.volt_known_q),
       .rail_vcode_ack_q (u_vfseq.gen_rail[0].u_rail.vcode_ack_q),
       .rail_vr_fault_q  (u_vfseq.gen_rail[0].u_rail.vr_fault_q),
       .settle_q         (u_vfseq.gen_rail[0].u_rail.settle_q),
       .vcode_safe       (u_vfseq.gen_rail[0].u_rail.vcode_safe),
-      .fmax_covered_q   (u_vfseq.gen_rail[0].u_rail.u_plan.u_fmax_safe.covered_q),
-      .fmax_safe_q      (u_vfseq.gen_rail[0].u_rail.fmax_safe_q),
+      .clk_hs_state_q   (clk_hs_state_q),
+      .clk_hs_ack_q     (clk_hs_ack_q),
+      .clk_recover_q    (clk_recover_q),
+      .clk_fault_q      (clk_fault_q),
+      .rail_core_known_q(u_vfseq.gen_rail[0].u_rail.core_known_q),
+      .rail_core_ratio_q(u_vfseq.gen_rail[0].u_rail.core_ratio_q),
+      .use_ratio_q      (u_vfseq.gen_rail[0].u_rail.u_plan.use_ratio_q),
+      .use_vcode_q      (u_vfseq.gen_rail[0].u_rail.u_plan.use_vcode_q),
+      .use_offset_q     (u_vfseq.gen_rail[0].u_rail.u_plan.use_offset_q),
+      .use_loaded_q     (u_vfseq.gen_rail[0].u_rail.u_plan.use_loaded_q),
+      .table_pending_q  (u_vfseq.gen_rail[0].u_rail.table_pending_q),
       .desired_valid_q  (u_vfseq.gen_rail[0].u_rail.desired_valid_q),
       .desired_q        (u_vfseq.gen_rail[0].u_rail.desired_q),
       .target_q         (u_vfseq.gen_rail[0].u_rail.target_q),
       .run_target_q     (u_vfseq.gen_rail[0].u_rail.run_target_q),
-      .clk_hs_state_q   (clk_hs_state_q),
-      .clk_hs_ack_q     (clk_hs_ack_q),
-      .clk_hs_req_seen_q(clk_hs_req_seen_q),
-      .clk_recover_q    (clk_recover_q),
-      .clk_fault_q      (clk_fault_q),
-      .rail_core_known_q(u_vfseq.gen_rail[0].u_rail.core_known_q),
-      .rail_core_ratio_q(u_vfseq.gen_rail[0].u_rail.core_ratio_q)
+      .use_engine_busy  (u_vfseq.gen_rail[0].u_rail.u_plan.u_use_lookup.state_q),
+      .use_done_q       (u_vfseq.gen_rail[0].u_rail.u_plan.u_use_lookup.done_q),
+      .use_key_q        (u_vfseq.gen_rail[0].u_rail.u_plan.u_use_lookup.job_key_q),
+      .use_result_q     (u_vfseq.gen_rail[0].u_rail.u_plan.u_use_lookup.result_q),
+      .new_engine_busy  (u_vfseq.gen_rail[0].u_rail.u_plan.u_new_lookup.state_q),
+      .new_done_q       (u_vfseq.gen_rail[0].u_rail.u_plan.u_new_lookup.done_q),
+      .new_key_q        (u_vfseq.gen_rail[0].u_rail.u_plan.u_new_lookup.job_key_q),
+      .new_result_q     (u_vfseq.gen_rail[0].u_rail.u_plan.u_new_lookup.result_q)
   );
 
 `endif

@@ -138,7 +138,7 @@ Second review
      - high
      - The sequencer raises the need first and issues the increase only once
        the sensor intake reports that every threshold of the rail uses it.
-     - ``vfseq_need``, ``snsif_*`` (need reported after the refresh), ``top_droop_freq_change``, ``top_increase_droop_min`` and ``top_increase_droop_wide1`` (a code one below the new level-2 threshold, forced in the cycle the first increase rises, stretches every core of the rail)
+     - ``vfseq_need``, ``snsif_*`` (need reported after the refresh), ``top_droop_freq_change``, ``top_increase_droop_min`` and the same run at 64 x 1 in ``make sweep`` (a code one below the new level-2 threshold, forced in the cycle the first increase rises, stretches every core of the rail)
    * - SR-4
      - A floor above a thermal or current ceiling made the infeasible rule
        and the caps-fit rule both apply, and the floor could override the
@@ -201,8 +201,8 @@ The rows below are the faults shown, each fixed in the revision.
      - high
      - A frequency increase is issued only after ``lm_snsif`` has refreshed
        every threshold of the rail for the new need.
-     - ``top_increase_droop_min`` and ``top_increase_droop_wide1`` (need
-       raised by 10 codes at 4 x 1 and 64 x 1, every sensor one below the new
+     - ``top_increase_droop_min`` and its run at 64 x 1 in ``make sweep``
+       (need raised by 10 codes at 4 x 1 and 64 x 1, every sensor one below the new
        level-2 threshold in the cycle the first increase request rises, every
        core stretched two cycles later, then a plant droop at a second
        increase with no timing failure)

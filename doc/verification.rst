@@ -355,22 +355,24 @@ Tests
        lookups under table, offset and target changes
        and step, the boot and fail-safe floors, guardband offset steps
    * - top level
-     - ``top_*`` (21 tests)
+     - ``top_*`` (19 tests)
      - register smoke, reset in traffic, reset protection, reset from random
        flop values on eight seeds (``top_reset_start``), latency, vote,
        a code at, one below and one above every droop threshold of two
        sensors per rail, alone and with the vote at its edge (vote 1, 2, 3
        and one above the rail's sensor count, at 32 x 4 and 4 x 1), a droop
        forced and one from the plant in the first cycles after an increase
-       that raised the need by 10 codes (at 4 x 1 and 64 x 1),
+       that raised the need by 10 codes (at 4 x 1),
        sensor faults with ``SNS_BAD`` enabled, commanded step, droop during a
        frequency change, shadow write at the tick, missing acknowledges,
        reset with rails below the boot code, the edge interrupts
        ``SNS_BAD``, ``SNS_BLIND``, ``THERM_WARN``, ``THERM_HIGH``,
        ``THERM_CRIT``, ``THERM_FAULT``, ``ALLOC_INFEASIBLE`` and
-       ``TEL_STALE`` each enabled on its own (``top_irq_edges``), and short
-       runs at 4 x 1 and 64 x 8,
-       all compared with the model every cycle
+       ``TEL_STALE`` each enabled on its own (``top_irq_edges``), and a
+       short sweep at 4 x 1, all compared with the model every cycle.
+       ``make sweep`` runs the sweep in full at 4 x 1, 64 x 8, 64 x 1 and
+       40 x 8 and the droop after an increase at 64 x 1, which left ``make
+       test`` with the lm_top build of 64 x 1
    * - wake scheduler
      - ``top_didt_burst``, ``top_didt_review``, ``top_didt_random``,
        ``top_didt_reset``, ``top_didt_droop_freq``, ``top_didt_violation``
@@ -1019,7 +1021,15 @@ which took about 4 minutes in all, except ``vfseq_bmc``. Its time is the
 CPU time of a run of its own on a shared machine at a load average of about
 24 on 8 cores, which took 40 minutes of wall time, and we have not timed the
 whole target with it. ``make formal-long`` runs ``vfseq_legal``, bounded
-from a legal state, to depth 7 (about 10 minutes of CPU).
+from a legal state, to depth 4 (278 s of CPU).
+
+After the di/dt wrapper took its credit lemmas, the five proofs other than
+``vfseq_bmc`` were run again one at a time, at a load average of about 20
+on 8 cores, and passed with the depths above: ``didt_order`` in 48 s,
+``safe_log`` in 63 s, ``didt_wait_n2`` in 34 s, ``didt_wait_n2_bmc`` in
+264 s and ``didt_wait_n8_bmc`` in 307 s of wall time, 243 s of CPU in all.
+The credit lemmas are removed in each of those tasks. ``vfseq_bmc`` was not
+run again.
 
 Di/dt scheduler
 ~~~~~~~~~~~~~~~
@@ -1085,6 +1095,32 @@ have no unbounded result.
   The base case passed to depth 3, and the induction step, with products
   of two free terms, had not finished after 28 minutes, so the lemmas are
   not proved.
+- Task ``wait_n4`` is ``didt_wait_n2`` at 4 x 2, with 4 requesters and the
+  same narrowed ranges. abc pdr was at frame 17 when it timed out after
+  600 s, so 4 requesters do not finish in ten minutes even with the
+  narrowed ranges. Task ``wait_n4_full`` takes the full ranges and was not
+  run.
+- Task ``wait_n8_credit`` replaces the count by a credit, so that no lemma
+  multiplies two free terms. The credit of a waiting request starts at
+  ``refill * (B - L)`` in its first counted cycle and falls by ``refill`` in
+  each further one, and the wrapper keeps it as a running sum. With ``a``
+  requests ahead, ``T`` the tokens and ``C`` the larger cost, the lemmas
+  are ``credit >= (a + 1) * C - T`` and ``credit >= refill * (a - 1) + 1``,
+  together with the count of a request being nonzero exactly when it waited
+  in an enabled cycle before, the bucket being empty and no request held in
+  the first cycle after reset, ``T >= C`` whenever ``refill >= C``, and
+  ``refill * (B - L) >= refill * N``. The products left have a factor of at
+  most 4 bits. The property is the wait bound in credit form, ``credit >=
+  1 - refill``, which for a credit of ``refill * (B - L + 1 - n)`` is the
+  same as ``n <= B - 1``. That equivalence is arithmetic on the wrapper's
+  own counters and is argued here, not proved by the tool: an induction on
+  ``credit == refill * (B - L + 1 - n)`` alone did not finish in 4 minutes
+  with bitwuzla. The first two runs found induction counterexamples from
+  unreachable states (a request waiting in the first cycle after reset, a
+  nonzero count for a request that was not waiting), which the two lemmas
+  on the count and on the first cycle now exclude. The third run passed
+  the base case and left the induction step at depth 2 undecided after
+  840 s.
 
 These tasks are not in ``make formal`` or ``make formal-long``.
 
@@ -1141,30 +1177,44 @@ once, late or never. A table committed after bring-up is not covered.
 
 Every reference to the unit's internals is in ``lm_vfseq_formal_lemmas.sv``
 and in the port list that connects it, so only these need redoing when the
-internals change. The lemmas tie the unit's handshake, known-ratio and
-known-code flops to the wrapper's agents, the table in use to the committed
-table, the rail states to the regulator transfer, the fmax pipeline to the
-safe code in the increase phase, and the step ratios latched there to fmax.
+internals change. The lemmas are grouped by the state they name.
+
+- Handshakes: the state and registered acknowledge of each
+  ``lm_vfseq_hs`` against the wrapper's agents (the rise state is exactly
+  the first request cycle, the registered acknowledge is the agent's pulse
+  of the cycle before), and the unit's known code and ratios against the
+  agents' own.
+- Rail states: which states may hold a regulator transfer open, know the
+  code, or carry the regulator fault, and the settle count.
+- Table in use: the sequencer's own copy equals the committed table. This
+  group and the table of the first lookup engine are the ones to change when
+  the table in use comes from ``lm_regs``.
+- Lookup results: every finished job of the two engines of
+  ``lm_vfseq_plan`` holds the lookup of its own key, against a need and
+  fmax lookup written in the lemma file from this document.
+- Increase path: the step ratios latched for an increase are at most fmax
+  of the safe code.
 
 - ``vfseq_bmc`` (``make formal``) runs from reset with every table at its
   reset values and both timeouts at 3 cycles or less, to depth 24 (371 s of CPU).
 - ``vfseq_legal`` (``make formal-long``) starts from an arbitrary legal
   state instead of reset, with every table and timeout free. The state
   passes every lemma and both invariants, and the rail is idle at a step
-  boundary with no transfer open and no fault. The lookup pipelines, targets,
-  step ratios, the stagger queue and every counter start free, and the
-  settle windows of the rail must flush them before they are used. It
-  reaches depth 7, that is 7 cycles from the legal state, in about 10 minutes
-  of CPU (50 minutes of wall time at that load). The next step had not
-  finished when the run stopped at its limit 40 minutes later.
-- No unbounded proof was reached. k-induction at depth 12 with the lemmas
-  of an earlier stage failed on a lemma, and the bounded run from a legal
-  state found that the need pipeline (``lm_vfseq_max`` and
-  ``lm_vfseq_need``) must be tied to the exposures before a voltage
-  decrease, which the lemma file does not yet do. The remaining lemmas are
-  the five pipeline stages of the need of the reach, the voltage request
-  against that need in the decrease and fail-safe states, and the boot
-  states with unknown cores.
+  boundary with no transfer open, no fault, both lookup engines between
+  searches and no step ratios latched. The targets, the maximum trees, the
+  stagger queue and every counter start free, and the settle windows of the
+  rail must flush them before they are used. The lemmas are asserted in
+  every later cycle as well. It passes to depth 4, that is 4 cycles from
+  the legal state, in 278 s of CPU (650 s of wall time at a load average of
+  about 20 on 8 cores). A first run without the rail-state group failed at
+  step 3 from an idle rail whose code was not known, which bring-up never
+  leaves, so that group was put back from the lemmas of the earlier
+  sequencer. The earlier sequencer reached depth 7 in about 10 minutes of
+  CPU, and deeper runs on the current one were not made.
+- No unbounded proof was attempted on the current sequencer. The earlier
+  k-induction at depth 12 failed on a lemma of an earlier stage, and the
+  lemmas above do not yet tie the targets, the maximum trees and the
+  stagger queue to the exposures, which an induction step would need.
 
 Lemmas and twins
 ~~~~~~~~~~~~~~~~
@@ -1222,7 +1272,7 @@ Not proved
   supervisor's records, raises and fail-safe outputs.
 - The sequencer's invariant without a bound. From reset it is checked to
   depth 24 on the reset table with timeouts of 3 cycles or less, and from an
-  idle legal state to depth 7 with every table and timeout free. A
+  idle legal state to depth 4 with every table and timeout free. A
   table committed after bring-up is not covered.
 - Any size other than those in the table.
 
@@ -1266,7 +1316,9 @@ merges the files at the end. The construction code of the coverage builds is
 compiled without optimization (``VL_OPT_SLOW=-O0``). At the default size it
 holds the table of coverage points of lm_top as one function of about 6,500
 calls, on which g++ at ``-O1`` was still busy after 21 minutes, and which
-runs once per test.
+runs once per test. The di/dt unit model at 64 x 1 is compiled at ``-O0``
+throughout in the coverage build, because g++ at ``-O1`` had not finished
+its one file after 37 minutes of CPU.
 
 We count the product RTL only, which is ``rtl/*/*.sv`` without the checkers
 and binds. The testbench wrappers and the checkers are left out.

@@ -35,12 +35,15 @@ module lm_didt_formal
   // One legal configuration, constant for the whole trace. read_slang drops
   // the anyconst attribute, so the configuration is an input held by an
   // assumption on its own history.
-  lm_didt_cfg_t cfg;
-  lm_didt_cfg_t cfg_q;
-  lm_ctrl_cfg_t ctrl;
-  int unsigned  cost_max;
-  int unsigned  slack;
-  logic         cfg_legal;
+  localparam int unsigned CREDIT_W = TOKEN_W + WAIT_W + 2;
+
+  lm_didt_cfg_t                       cfg;
+  lm_didt_cfg_t                       cfg_q;
+  lm_ctrl_cfg_t                       ctrl;
+  int unsigned                        cost_max;
+  int unsigned                        slack;
+  logic                               cfg_legal;
+  logic         signed [CREDIT_W-1:0] credit_start;  // refill x (B - L)
 
   always_comb begin
     cfg = regs_didt_cfg_q;
@@ -49,10 +52,13 @@ module lm_didt_formal
     ctrl.en_didt = en_didt;
     cost_max = (cfg.cost[1] > cfg.cost[0]) ? int'(cfg.cost[1]) : int'(cfg.cost[0]);
     slack = int'(cfg.wait_bound) - DIDT_LATENCY;
+    // The product is formed once at its own width, so the credit below and
+    // the legality share one multiplier.
+    credit_start = $signed(CREDIT_W'(cfg.refill) * CREDIT_W'(cfg.wait_bound - WAIT_W'(DIDT_LATENCY)));
     cfg_legal     = cfg.refill >= 1 && cfg.cost[0] >= 1 && cfg.cost[1] >= 1
         && int'(cfg.capacity) >= cost_max + int'(cfg.refill) - 1
         && int'(cfg.wait_bound) >= DIDT_LATENCY + NUM_REQ
-        && slack * int'(cfg.refill) >= NUM_REQ * cost_max;
+        && credit_start >= $signed(CREDIT_W'(NUM_REQ * cost_max));
   end
 
   always_ff @(posedge clk) begin
@@ -250,6 +256,72 @@ module lm_didt_formal
         assert (int'(cfg.refill) * slack >= (int'(ahead_count) + 1) * int'(cost_max) - int'(tokens_now));
       end
     end
+  end
+
+  // CREDIT LEMMAS
+  // The credit of a waiting request is the refill of the cycles it may still
+  // wait. It starts at refill x (B - L) in its first counted cycle and falls
+  // by the refill in each further one, so the wrapper keeps it as a running
+  // sum and no lemma multiplies two free terms. With a requests ahead and T
+  // tokens, the credit covers the costs still to be paid, and it stays above
+  // refill x (a - 1), so it never falls below 1 - refill. That is the wait
+  // bound in credit form: the count of a request whose credit is
+  // refill x (B - L + 1 - n) is then at most B - 1.
+  localparam int unsigned AHEAD_W = $clog2(NUM_REQ + 1) + 1;
+
+  logic signed [CREDIT_W-1:0] refill_credit;
+  logic signed [CREDIT_W-1:0] cost_credit;
+
+  assign refill_credit = $signed(CREDIT_W'(cfg.refill));
+  assign cost_credit   = $signed(CREDIT_W'(cost_max));
+
+  for (genvar i = 0; i < NUM_REQ; i++) begin : gen_credit
+    logic        [ AHEAD_W-1:0] ahead_total;
+    logic signed [CREDIT_W-1:0] credit_q;
+    logic signed [CREDIT_W-1:0] credit_now;
+    logic signed [CREDIT_W-1:0] owed;
+    logic signed [CREDIT_W-1:0] reserve;
+
+    always_comb begin
+      ahead_total = '0;
+      for (int unsigned j = 0; j < NUM_REQ; j++) begin
+        ahead_total = ahead_total + AHEAD_W'(ahead_now[i][j]);
+      end
+      credit_now = (count_q[i] == '0) ? credit_start : credit_q - refill_credit;
+      owed = $signed(CREDIT_W'(ahead_total + 1'b1)) * cost_credit - $signed(CREDIT_W'(tokens_now));
+      reserve = $signed(CREDIT_W'(ahead_total)) * refill_credit - refill_credit + $signed(CREDIT_W'(1));
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_q <= '0;
+      end else if (waiting[i] && didt_en) begin
+        credit_q <= credit_now;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        l_credit_count : assert ((count_q[i] != '0) == (waiting_past_q[i] && en_past_q));
+      end
+      if (rst_n && waiting[i] && didt_en) begin
+        l_credit_owed : assert (credit_now >= owed);
+        l_credit_reserve : assert (credit_now >= reserve);
+        a_wait_credit : assert (credit_now >= $signed(CREDIT_W'(1)) - refill_credit);
+      end
+    end
+  end
+
+  // With a refill of at least the larger cost, a full grant is always covered
+  // after the first cycle, so only entry cycles pass without a grant.
+  always_comb begin
+    if (rst_n && !past_valid_q) begin
+      l_credit_first : assert (req_q == '0 && waiting_past_q == '0 && tokens == '0);
+    end
+    if (past_valid_q && int'(cfg.refill) >= cost_max) begin
+      l_credit_rich : assert (int'(tokens_now) >= cost_max);
+    end
+    l_credit_start : assert (credit_start >= $signed(CREDIT_W'(NUM_REQ)) * refill_credit);
   end
 
   // LEMMAS

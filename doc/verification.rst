@@ -1342,18 +1342,16 @@ counted. ``model_unit`` has no RTL and writes none.
 Results
 ~~~~~~~
 
-The figures below are from one ``make coverage`` run with ``COV_JOBS=4``,
-on a shared machine at a load average of about 24 on 8 cores. Of the 169
-tests, 167 passed and ``top_guardband_short`` failed as listed.
-``didt_wide1`` had not finished its coverage build, the one file of the
-64 x 1 unit model at ``-O1``, when we stopped the run after 54 minutes of
-wall time (37 minutes of CPU) on it, so ``make coverage`` fails on this run
-for its missing result. That build is now the longest step of the target. The run reused
-the builds and the compiler cache of two earlier runs that we stopped, and
-took about 70 minutes of wall time for the 168 tests, with the long target
-runs getting about a sixth of a core each. That is not the time of a clean
-run, and we have not timed one on 8 free cores. All 48 cover points were
-hit.
+The figures below are from the first ``make coverage`` run to reach the
+end, with ``COV_JOBS=2``, on a shared machine at a load average of about 20
+on 8 cores. It started from an empty build folder and took 6,148 s of wall
+time and 5,236 s of CPU (5,017 s user). The 34 sequencer unit tests ran in a
+second make on the same build folder beside it, one at a time, because three
+of them were added after the run had read its test list. Their CPU time is
+not in that figure, and the first make ran two of them again at its end. Of the 184 tests of ``make test``, 183 passed
+and ``top_guardband_short`` failed as listed, and the report passed with
+98.9% of lines and 99.3% of branches. All 51 cover points of the checkers
+were hit.
 
 .. list-table::
    :header-rows: 1
@@ -1365,9 +1363,9 @@ hit.
      - Branch coverage
      - Waived points
    * - ``agb``
-     - 75 of 75
+     - 85 of 85
      - 100.0%
-     - 44 of 44
+     - 58 of 58
      - 100.0%
      - 0
    * - ``alloc``
@@ -1379,8 +1377,8 @@ hit.
    * - ``didt``
      - 52 of 52
      - 100.0%
-     - 42 of 44
-     - 95.5%
+     - 44 of 44
+     - 100.0%
      - 0
    * - ``droop``
      - 48 of 48
@@ -1395,21 +1393,21 @@ hit.
      - 100.0%
      - 0
    * - ``limit``
-     - 304 of 308
-     - 98.7%
-     - 114 of 116
+     - 318 of 322
+     - 98.8%
+     - 118 of 120
      - 98.3%
      - 0
    * - ``pmeter``
-     - 126 of 128
-     - 98.4%
-     - 182 of 184
+     - 174 of 176
      - 98.9%
+     - 226 of 228
+     - 99.1%
      - 0
    * - ``regs``
-     - 387 of 387
+     - 461 of 461
      - 100.0%
-     - 318 of 318
+     - 248 of 248
      - 100.0%
      - 0
    * - ``safe``
@@ -1421,8 +1419,8 @@ hit.
    * - ``snsif``
      - 247 of 250
      - 98.8%
-     - 75 of 78
-     - 96.2%
+     - 83 of 86
+     - 96.5%
      - 0
    * - ``therm``
      - 57 of 59
@@ -1431,51 +1429,53 @@ hit.
      - 100.0%
      - 0
    * - ``vfseq``
-     - 390 of 403
-     - 96.8%
-     - 233 of 238
-     - 97.9%
+     - 400 of 413
+     - 96.9%
+     - 258 of 260
+     - 99.2%
      - 0
    * - total
-     - 1,910 of 1,934
-     - 98.8%
-     - 1,212 of 1,226
+     - 2,066 of 2,090
      - 98.9%
+     - 1,239 of 1,248
+     - 99.3%
      - 0
 
 The lines and branch arms not hit, by unit, and what would hit them:
 
-- ``didt``: the saturation of a wait counter at 1023 (``lm_didt_rail``
-  lines 113 and 162), a request held for 1,023 enabled cycles without a
-  grant, which a legal configuration does not allow. The unit testbench could
-  drive a capacity below the cost.
-- ``limit``: the clamps of the error and the term in ``lm_limit_pi``
-  (lines 187 to 198), an error or product past the clamp, which needs a
-  setpoint and measurement far apart with the largest gains.
-- ``pmeter``: the clamps of the calibration gain (``lm_pmeter_cal`` lines 48
-  to 50), a telemetry ratio outside the gain range, and the saturation of the
+- ``limit``: the clamps of the error and of the term in ``lm_limit_pi``
+  (lines 202 to 204 and 211 to 213), an error or a product past its clamp,
+  which needs a setpoint and a measurement far apart with the largest gains.
+- ``pmeter``: the clamps of the calibration gain (``lm_pmeter_cal`` lines 52
+  to 54), a telemetry ratio outside the gain range, and the saturation of the
   missed-telemetry count at all ones (``lm_pmeter_tel`` line 53), telemetry
   withheld for 2^w intervals.
-- ``snsif``: the saturation of the range count (``lm_snsif`` line 108) and
-  of the residual (``lm_snsif_track`` lines 299 and 300), a warm-up count
-  already at 0 (line 343), the ``default`` of a case whose other items cover
-  every state (line 246, unreachable), and the padding arm of the vote's
-  adder tree (``lm_snsif`` line 47), taken only when the cores of a rail are
-  not a power of two, as at the ``odd`` size point, which ``make test`` does
-  not build.
+- ``snsif``: the saturation of the range count (``lm_snsif`` line 112) and
+  of the residual (``lm_snsif_track`` lines 313 and 314), a warm-up count
+  already at 0 (line 357), the empty ``default`` of a case whose other items
+  cover every state (line 260, unreachable), and the padding arm of the
+  vote's adder tree (``lm_snsif`` line 49), taken only when the cores of a
+  rail are not a power of two, as at the ``odd`` size point, which ``make
+  test`` does not build.
 - ``therm``: the saturation of the stuck count (``lm_therm`` lines 247 and
-  248), a code held for the whole count range.
-- ``vfseq``: a regulator timeout during a voltage decrease
-  (``lm_vfseq_rail`` lines 529 and 530), the unit disabled during bring-up
-  or a regulator fault (the else arms at 511, 607 and 615), a fail-safe
-  decrease held by droop (623), a pending table whose lowest point needs
-  more than ``vmax`` (230 and 231), the saturation of the lowest point's need
-  (``lm_vfseq_plan`` lines 228 to 231), a handshake timer at 65,535
-  (``lm_vfseq_hs`` line 112), and the ``default`` items of fully decoded
-  state machines (``lm_vfseq`` line 109, ``lm_vfseq_rail`` lines 343 to 345
-  and 638, unreachable). The first four are reachable in the unit
-  testbench with a late regulator agent, a disable, a droop or a table, and
-  are the cheapest to add. We have not added them.
+  248), a code held for 65,535 intervals.
+- ``vfseq``: a regulator timeout on the boot code (``lm_vfseq_rail`` lines
+  554 and 555), the unit disabled in the cycle of the bring-up issue (the
+  else arm at 536) and in the fail-safe preparation (646), a pending table
+  whose fmax at ``vmax`` is 0 (243 and 244), the saturation of the lowest
+  point's need (``lm_vfseq_plan`` lines 226 to 229), and the ``default``
+  items of fully decoded cases (``lm_vfseq_hs`` line 83, ``lm_vfseq_rail``
+  lines 366 to 368 and 671, unreachable). The first three are reachable in
+  the unit testbench with a silent regulator at bring-up or a disable timed
+  to the state.
+
+The new unit cases hit what they were written for: the wait counter at its
+top in ``lm_didt_rail``, and in ``lm_vfseq_rail`` the regulator timeout in a
+voltage decrease, a disable while the rail is held for a regulator fault and
+a fail-safe decrease held by droop. ``vfseq_enable_bringup`` drops the
+enable at random and did not land on the one bring-up issue cycle. The
+saturations in ``lm_limit_pi``, ``lm_pmeter``, ``lm_snsif`` and ``lm_therm``
+have no test yet.
 
 There is no exclusion. The scan bypass of the reset synchronizer
 (``lm_rst_sync``, ``test_mode ? rst_n : sync_q[1]``) was excluded before,

@@ -1028,8 +1028,9 @@ After the di/dt wrapper took its credit lemmas, the five proofs other than
 on 8 cores, and passed with the depths above: ``didt_order`` in 48 s,
 ``safe_log`` in 63 s, ``didt_wait_n2`` in 34 s, ``didt_wait_n2_bmc`` in
 264 s and ``didt_wait_n8_bmc`` in 307 s of wall time, 243 s of CPU in all.
-The credit lemmas are removed in each of those tasks. ``vfseq_bmc`` was not
-run again.
+The credit lemmas are removed in each of those tasks. ``vfseq_bmc`` on the
+new lemma file passed to depth 24 in 40 s of CPU (93 s of wall time) on its
+own.
 
 Di/dt scheduler
 ~~~~~~~~~~~~~~~

@@ -872,5 +872,9 @@ and then.
      - a regulator timeout in an increase, then a droop on rail 0 when the
        late acknowledge comes, where the fail-safe voltage decrease waits for
        the end of the droop
+   * - ``vfseq_vr_boot_timeout``
+     - a regulator silent on the boot code of rail 0, the enable dropped in
+       the cycle after bring-up starts and toggled every 5 cycles after the
+       late acknowledge, then a climb to random targets
 
 Every test runs on a fixed seed from random initial state and passes.

@@ -2172,6 +2172,38 @@ bool test_failsafe_droop(Bench& b) {
   return b.errors_ == 0;
 }
 
+// A regulator silent on the boot code of rail 0, with the enable dropped in
+// the cycle of the bring-up issue and toggled while the fail-safe is prepared.
+bool test_vr_boot_timeout(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  b.cfg_.vr_timeout = 300;
+  b.vr_[0].never_until = 100000000L;
+  b.reset(5);
+  b.en_ = false;
+  b.run(std::max(b.cfg_.vr_timeout, b.cfg_.clk_timeout) + 10);
+  b.en_ = true;
+  b.step();
+  b.en_ = false;
+  b.run(5);
+  b.en_ = true;
+  long guard = 0;
+  while (b.vr_timeouts_ == 0 && guard++ < 8000) b.step();
+  if (b.vr_timeouts_ == 0) b.error("vr_boot: regulator timeout not seen");
+  b.run(200);
+  b.vr_[0].never_until = b.cycle_ + 100;
+  for (int i = 0; i < 600; i++) {
+    b.en_ = (i / 5) % 2 == 0;
+    b.step();
+  }
+  b.en_ = true;
+  if (!b.settle(30000)) b.error("vr_boot: no settle after the late acknowledge");
+  set_targets_random(b, 40, 120);
+  to_tick(b);
+  if (!b.settle(20000)) b.error("vr_boot: no settle at the targets");
+  b.check_settled("vr_boot settled ratio");
+  return b.errors_ == 0;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2216,6 +2248,7 @@ int main(int argc, char** argv) {
   else if (test == "vr_down_timeout") ok = test_vr_down_timeout(b);
   else if (test == "enable_bringup") ok = test_enable_bringup(b);
   else if (test == "failsafe_droop") ok = test_failsafe_droop(b);
+  else if (test == "vr_boot_timeout") ok = test_vr_boot_timeout(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

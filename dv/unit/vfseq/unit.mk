@@ -3,8 +3,8 @@
 VFSEQ_SCENARIOS := random droop table vr_never vr_late clk_dead reset reset_wait need enable saturate tick_target raise wait_targets \
   stagger_spacing stagger_step stagger_droop stagger_target stagger_bringup floors agb_raise agb_raise_held agb_lower safe_rail \
   lookup_table lookup_offset lookup_target late_agents
-# Regulator faults in a decrease and under droop, and the enable dropped in bring-up
-VFSEQ_SCENARIOS += vr_down_timeout enable_bringup failsafe_droop
+# Regulator faults in a decrease, under droop and at bring-up, and the enable dropped in bring-up
+VFSEQ_SCENARIOS += vr_down_timeout enable_bringup failsafe_droop vr_boot_timeout
 # The runs are short, so the C++ is built without optimization.
 VFSEQ_COPT ?= -O0
 VFSEQ_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_first_set.sv rtl/vfseq/lm_vfseq_hs.sv \

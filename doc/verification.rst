@@ -1466,9 +1466,10 @@ The lines and branch arms not hit, by unit, and what would hit them:
   whose fmax at ``vmax`` is 0 (243 and 244), the saturation of the lowest
   point's need (``lm_vfseq_plan`` lines 226 to 229), and the ``default``
   items of fully decoded cases (``lm_vfseq_hs`` line 83, ``lm_vfseq_rail``
-  lines 366 to 368 and 671, unreachable). The first three are reachable in
-  the unit testbench with a silent regulator at bring-up or a disable timed
-  to the state.
+  lines 366 to 368 and 671, unreachable). ``vfseq_vr_boot_timeout``, added
+  after this run, drives the first three (a silent regulator at bring-up, a
+  one-cycle enable before the bring-up issue, the enable toggled after the
+  late acknowledge) and passes, but its coverage has not been measured.
 
 The new unit cases hit what they were written for: the wait counter at its
 top in ``lm_didt_rail``, and in ``lm_vfseq_rail`` the regulator timeout in a

@@ -41,7 +41,6 @@ module lm_didt_formal
   lm_didt_cfg_t                       cfg_q;
   lm_ctrl_cfg_t                       ctrl;
   int unsigned                        cost_max;
-  int unsigned                        slack;
   logic                               cfg_legal;
   logic         signed [CREDIT_W-1:0] credit_start;  // refill x (B - L)
 
@@ -51,7 +50,6 @@ module lm_didt_formal
     ctrl.en_block = en_block;
     ctrl.en_didt = en_didt;
     cost_max = (cfg.cost[1] > cfg.cost[0]) ? int'(cfg.cost[1]) : int'(cfg.cost[0]);
-    slack = int'(cfg.wait_bound) - DIDT_LATENCY;
     // The product is formed once at its own width, so the credit below and
     // the legality share one multiplier.
     credit_start = $signed(CREDIT_W'(cfg.refill) * CREDIT_W'(cfg.wait_bound - WAIT_W'(DIDT_LATENCY)));
@@ -312,8 +310,9 @@ module lm_didt_formal
     end
   end
 
-  // With a refill of at least the larger cost, a full grant is always covered
-  // after the first cycle, so only entry cycles pass without a grant.
+  // No request waits in the first cycle after reset. With a refill of at
+  // least the larger cost, every grant is covered from the next cycle on, so
+  // only entry cycles pass without a grant.
   always_comb begin
     if (rst_n && !past_valid_q) begin
       l_credit_first : assert (req_q == '0 && waiting_past_q == '0 && tokens == '0);

@@ -461,6 +461,65 @@ Tests
      - the short versions of the target runs below, each failing when a
        figure is missed
 
+CPU time of make test
+~~~~~~~~~~~~~~~~~~~~~
+
+A clean-clone CI run on 8 cores used 5,430 s of CPU for lint, elaboration,
+``make test``, the mutants and ``make formal``. We timed its largest parts one
+at a time with ``/usr/bin/time``, each lm_top build from an empty build folder
+and compiler cache, on a shared machine at a load average of about 20 on 8
+cores. CPU is user plus system time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU
+     - Wall time
+   * - lm_top build at 32 x 4
+     - 239 s
+     - 407 s
+   * - lm_top build at 64 x 8
+     - 232 s
+     - 320 s
+   * - lm_top build at 64 x 1
+     - 393 s
+     - 612 s
+   * - ``target_metering``
+     - 193 s
+     - 256 s
+   * - ``target_capping``
+     - 90 s
+     - 115 s
+   * - ``target_windup``
+     - 77 s
+     - 97 s
+   * - ``target_limits``
+     - 52 s
+     - 54 s
+   * - ``top_increase_droop_wide1``
+     - 42 s
+     - 61 s
+   * - ``top_sweep_max``
+     - 40 s
+     - 59 s
+   * - ``top_guardband_short`` (fails as listed)
+     - 32 s
+     - 44 s
+   * - ``top_droop_freq_change``
+     - 8 s
+     - 17 s
+
+``top_sweep_max`` and ``top_increase_droop_wide1`` now run in ``make
+sweep``, which runs the sweep in full at 64 x 8 and builds 64 x 1 anyway, so
+``make test`` no longer builds lm_top at 64 x 1. Each target keeps its short
+run in ``make test``. That removes 475 s of the figures above, or somewhat
+less, because in CI the compiler cache shares the Verilator run-time library
+between the builds. The sum of 4,955 s gives at least 41 minutes on 2
+cores. We have not run CI on a 2-core machine or a clean clone after the
+change, and ``model_randcfg_max``, ``model_fastrand_max`` and
+``top_climb_vector`` were not timed.
+
 Targets
 -------
 

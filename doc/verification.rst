@@ -494,6 +494,9 @@ cores. CPU is user plus system time.
    * - ``target_windup``
      - 77 s
      - 97 s
+   * - ``top_climb_vector``
+     - 53 s
+     - 53 s
    * - ``target_limits``
      - 52 s
      - 54 s
@@ -517,8 +520,8 @@ run in ``make test``. That removes 475 s of the figures above, or somewhat
 less, because in CI the compiler cache shares the Verilator run-time library
 between the builds. The sum of 4,955 s gives at least 41 minutes on 2
 cores. We have not run CI on a 2-core machine or a clean clone after the
-change, and ``model_randcfg_max``, ``model_fastrand_max`` and
-``top_climb_vector`` were not timed.
+change, and ``model_randcfg_max`` and ``model_fastrand_max`` were not
+timed.
 
 Targets
 -------

@@ -396,22 +396,24 @@ Tests
        lookups under table, offset and target changes
        and step, the boot and fail-safe floors, guardband offset steps
    * - top level
-     - ``top_*`` (21 tests)
+     - ``top_*`` (19 tests)
      - register smoke, reset in traffic, reset protection, reset from random
        flop values on eight seeds (``top_reset_start``), latency, vote,
        a code at, one below and one above every droop threshold of two
        sensors per rail, alone and with the vote at its edge (vote 1, 2, 3
        and one above the rail's sensor count, at 32 x 4 and 4 x 1), a droop
        forced and one from the plant in the first cycles after an increase
-       that raised the need by 10 codes (at 4 x 1 and 64 x 1),
+       that raised the need by 10 codes (at 4 x 1),
        sensor faults with ``SNS_BAD`` enabled, commanded step, droop during a
        frequency change, shadow write at the tick, missing acknowledges,
        reset with rails below the boot code, the edge interrupts
        ``SNS_BAD``, ``SNS_BLIND``, ``THERM_WARN``, ``THERM_HIGH``,
        ``THERM_CRIT``, ``THERM_FAULT``, ``ALLOC_INFEASIBLE`` and
-       ``TEL_STALE`` each enabled on its own (``top_irq_edges``), and short
-       runs at 4 x 1 and 64 x 8,
-       all compared with the model every cycle
+       ``TEL_STALE`` each enabled on its own (``top_irq_edges``), and a
+       short sweep at 4 x 1, all compared with the model every cycle.
+       ``make sweep`` runs the sweep in full at 4 x 1, 64 x 8, 64 x 1 and
+       40 x 8 and the droop after an increase at 64 x 1, which left ``make
+       test`` with the lm_top build of 64 x 1
    * - wake scheduler
      - ``top_didt_burst``, ``top_didt_review``, ``top_didt_random``,
        ``top_didt_reset``, ``top_didt_droop_freq``, ``top_didt_violation``
@@ -529,6 +531,68 @@ Tests
        ``target_windup``, ``target_metering``
      - the short versions of the target runs below, each failing when a
        figure is missed
+
+CPU time of make test
+~~~~~~~~~~~~~~~~~~~~~
+
+A clean-clone CI run on 8 cores used 5,430 s of CPU for lint, elaboration,
+``make test``, the mutants and ``make formal``. We timed its largest parts one
+at a time with ``/usr/bin/time``, each lm_top build from an empty build folder
+and compiler cache, on a shared machine at a load average of about 20 on 8
+cores. CPU is user plus system time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU
+     - Wall time
+   * - lm_top build at 32 x 4
+     - 239 s
+     - 407 s
+   * - lm_top build at 64 x 8
+     - 232 s
+     - 320 s
+   * - lm_top build at 64 x 1
+     - 393 s
+     - 612 s
+   * - ``target_metering``
+     - 193 s
+     - 256 s
+   * - ``target_capping``
+     - 90 s
+     - 115 s
+   * - ``target_windup``
+     - 77 s
+     - 97 s
+   * - ``top_climb_vector``
+     - 53 s
+     - 53 s
+   * - ``target_limits``
+     - 52 s
+     - 54 s
+   * - ``top_increase_droop_wide1``
+     - 42 s
+     - 61 s
+   * - ``top_sweep_max``
+     - 40 s
+     - 59 s
+   * - ``top_guardband_short`` (fails as listed)
+     - 32 s
+     - 44 s
+   * - ``top_droop_freq_change``
+     - 8 s
+     - 17 s
+
+``top_sweep_max`` and ``top_increase_droop_wide1`` now run in ``make
+sweep``, which runs the sweep in full at 64 x 8 and builds 64 x 1 anyway, so
+``make test`` no longer builds lm_top at 64 x 1. Each target keeps its short
+run in ``make test``. That removes 475 s of the figures above, or somewhat
+less, because in CI the compiler cache shares the Verilator run-time library
+between the builds. The sum of 4,955 s gives at least 41 minutes on 2
+cores. We have not run CI on a 2-core machine or a clean clone after the
+change, and ``model_randcfg_max`` and ``model_fastrand_max`` were not
+timed.
 
 Targets
 -------
@@ -1179,7 +1243,16 @@ which took about 4 minutes in all, except ``vfseq_bmc``. Its time is the
 CPU time of a run of its own on a shared machine at a load average of about
 24 on 8 cores, which took 40 minutes of wall time, and we have not timed the
 whole target with it. ``make formal-long`` runs ``vfseq_legal``, bounded
-from a legal state, to depth 7 (about 10 minutes of CPU).
+from a legal state, to depth 4 (278 s of CPU).
+
+After the di/dt wrapper took its credit lemmas, the five proofs other than
+``vfseq_bmc`` were run again one at a time, at a load average of about 20
+on 8 cores, and passed with the depths above: ``didt_order`` in 48 s,
+``safe_log`` in 63 s, ``didt_wait_n2`` in 34 s, ``didt_wait_n2_bmc`` in
+264 s and ``didt_wait_n8_bmc`` in 307 s of wall time, 243 s of CPU in all.
+The credit lemmas are removed in each of those tasks. ``vfseq_bmc`` on the
+new lemma file passed to depth 24 in 40 s of CPU (93 s of wall time) on its
+own.
 
 Di/dt scheduler
 ~~~~~~~~~~~~~~~
@@ -1245,6 +1318,32 @@ have no unbounded result.
   The base case passed to depth 3, and the induction step, with products
   of two free terms, had not finished after 28 minutes, so the lemmas are
   not proved.
+- Task ``wait_n4`` is ``didt_wait_n2`` at 4 x 2, with 4 requesters and the
+  same narrowed ranges. abc pdr was at frame 17 when it timed out after
+  600 s, so 4 requesters do not finish in ten minutes even with the
+  narrowed ranges. Task ``wait_n4_full`` takes the full ranges and was not
+  run.
+- Task ``wait_n8_credit`` replaces the count by a credit, so that no lemma
+  multiplies two free terms. The credit of a waiting request starts at
+  ``refill * (B - L)`` in its first counted cycle and falls by ``refill`` in
+  each further one, and the wrapper keeps it as a running sum. With ``a``
+  requests ahead, ``T`` the tokens and ``C`` the larger cost, the lemmas
+  are ``credit >= (a + 1) * C - T`` and ``credit >= refill * (a - 1) + 1``,
+  together with the count of a request being nonzero exactly when it waited
+  in an enabled cycle before, the bucket being empty and no request held in
+  the first cycle after reset, ``T >= C`` whenever ``refill >= C``, and
+  ``refill * (B - L) >= refill * N``. The products left have a factor of at
+  most 4 bits. The property is the wait bound in credit form, ``credit >=
+  1 - refill``, which for a credit of ``refill * (B - L + 1 - n)`` is the
+  same as ``n <= B - 1``. That equivalence is arithmetic on the wrapper's
+  own counters and is argued here, not proved by the tool: an induction on
+  ``credit == refill * (B - L + 1 - n)`` alone did not finish in 4 minutes
+  with bitwuzla. The first two runs found induction counterexamples from
+  unreachable states (a request waiting in the first cycle after reset, a
+  nonzero count for a request that was not waiting), which the two lemmas
+  on the count and on the first cycle now exclude. The third run passed
+  the base case and left the induction step at depth 2 undecided after
+  840 s.
 
 These tasks are not in ``make formal`` or ``make formal-long``.
 
@@ -1301,30 +1400,44 @@ once, late or never. A table committed after bring-up is not covered.
 
 Every reference to the unit's internals is in ``lm_vfseq_formal_lemmas.sv``
 and in the port list that connects it, so only these need redoing when the
-internals change. The lemmas tie the unit's handshake, known-ratio and
-known-code flops to the wrapper's agents, the table in use to the committed
-table, the rail states to the regulator transfer, the fmax pipeline to the
-safe code in the increase phase, and the step ratios latched there to fmax.
+internals change. The lemmas are grouped by the state they name.
+
+- Handshakes: the state and registered acknowledge of each
+  ``lm_vfseq_hs`` against the wrapper's agents (the rise state is exactly
+  the first request cycle, the registered acknowledge is the agent's pulse
+  of the cycle before), and the unit's known code and ratios against the
+  agents' own.
+- Rail states: which states may hold a regulator transfer open, know the
+  code, or carry the regulator fault, and the settle count.
+- Table in use: the sequencer's own copy equals the committed table. This
+  group and the table of the first lookup engine are the ones to change when
+  the table in use comes from ``lm_regs``.
+- Lookup results: every finished job of the two engines of
+  ``lm_vfseq_plan`` holds the lookup of its own key, against a need and
+  fmax lookup written in the lemma file from this document.
+- Increase path: the step ratios latched for an increase are at most fmax
+  of the safe code.
 
 - ``vfseq_bmc`` (``make formal``) runs from reset with every table at its
   reset values and both timeouts at 3 cycles or less, to depth 24 (371 s of CPU).
 - ``vfseq_legal`` (``make formal-long``) starts from an arbitrary legal
   state instead of reset, with every table and timeout free. The state
   passes every lemma and both invariants, and the rail is idle at a step
-  boundary with no transfer open and no fault. The lookup pipelines, targets,
-  step ratios, the stagger queue and every counter start free, and the
-  settle windows of the rail must flush them before they are used. It
-  reaches depth 7, that is 7 cycles from the legal state, in about 10 minutes
-  of CPU (50 minutes of wall time at that load). The next step had not
-  finished when the run stopped at its limit 40 minutes later.
-- No unbounded proof was reached. k-induction at depth 12 with the lemmas
-  of an earlier stage failed on a lemma, and the bounded run from a legal
-  state found that the need pipeline (``lm_vfseq_max`` and
-  ``lm_vfseq_need``) must be tied to the exposures before a voltage
-  decrease, which the lemma file does not yet do. The remaining lemmas are
-  the five pipeline stages of the need of the reach, the voltage request
-  against that need in the decrease and fail-safe states, and the boot
-  states with unknown cores.
+  boundary with no transfer open, no fault, both lookup engines between
+  searches and no step ratios latched. The targets, the maximum trees, the
+  stagger queue and every counter start free, and the settle windows of the
+  rail must flush them before they are used. The lemmas are asserted in
+  every later cycle as well. It passes to depth 4, that is 4 cycles from
+  the legal state, in 278 s of CPU (650 s of wall time at a load average of
+  about 20 on 8 cores). A first run without the rail-state group failed at
+  step 3 from an idle rail whose code was not known, which bring-up never
+  leaves, so that group was put back from the lemmas of the earlier
+  sequencer. The earlier sequencer reached depth 7 in about 10 minutes of
+  CPU, and deeper runs on the current one were not made.
+- No unbounded proof was attempted on the current sequencer. The earlier
+  k-induction at depth 12 failed on a lemma of an earlier stage, and the
+  lemmas above do not yet tie the targets, the maximum trees and the
+  stagger queue to the exposures, which an induction step would need.
 
 Lemmas and twins
 ~~~~~~~~~~~~~~~~
@@ -1382,7 +1495,7 @@ Not proved
   supervisor's records, raises and fail-safe outputs.
 - The sequencer's invariant without a bound. From reset it is checked to
   depth 24 on the reset table with timeouts of 3 cycles or less, and from an
-  idle legal state to depth 7 with every table and timeout free. A
+  idle legal state to depth 4 with every table and timeout free. A
   table committed after bring-up is not covered.
 - Any size other than those in the table.
 
@@ -1426,7 +1539,9 @@ merges the files at the end. The construction code of the coverage builds is
 compiled without optimization (``VL_OPT_SLOW=-O0``). At the default size it
 holds the table of coverage points of lm_top as one function of about 6,500
 calls, on which g++ at ``-O1`` was still busy after 21 minutes, and which
-runs once per test.
+runs once per test. The di/dt unit model at 64 x 1 is compiled at ``-O0``
+throughout in the coverage build, because g++ at ``-O1`` had not finished
+its one file after 37 minutes of CPU.
 
 We count the product RTL only, which is ``rtl/*/*.sv`` without the checkers
 and binds. The testbench wrappers and the checkers are left out.
@@ -1450,18 +1565,16 @@ counted. ``model_unit`` has no RTL and writes none.
 Results
 ~~~~~~~
 
-The figures below are from one ``make coverage`` run with ``COV_JOBS=4``,
-on a shared machine at a load average of about 24 on 8 cores. Of the 169
-tests, 167 passed and ``top_guardband_short`` failed as listed.
-``didt_wide1`` had not finished its coverage build, the one file of the
-64 x 1 unit model at ``-O1``, when we stopped the run after 54 minutes of
-wall time (37 minutes of CPU) on it, so ``make coverage`` fails on this run
-for its missing result. That build is now the longest step of the target. The run reused
-the builds and the compiler cache of two earlier runs that we stopped, and
-took about 70 minutes of wall time for the 168 tests, with the long target
-runs getting about a sixth of a core each. That is not the time of a clean
-run, and we have not timed one on 8 free cores. All 48 cover points were
-hit.
+The figures below are from the first ``make coverage`` run to reach the
+end, with ``COV_JOBS=2``, on a shared machine at a load average of about 20
+on 8 cores. It started from an empty build folder and took 6,148 s of wall
+time and 5,236 s of CPU (5,017 s user). The 34 sequencer unit tests ran in a
+second make on the same build folder beside it, one at a time, because three
+of them were added after the run had read its test list. Their CPU time is
+not in that figure, and the first make ran two of them again at its end. Of the 184 tests of ``make test``, 183 passed
+and ``top_guardband_short`` failed as listed, and the report passed with
+98.9% of lines and 99.3% of branches. All 51 cover points of the checkers
+were hit.
 
 .. list-table::
    :header-rows: 1
@@ -1473,9 +1586,9 @@ hit.
      - Branch coverage
      - Waived points
    * - ``agb``
-     - 75 of 75
+     - 85 of 85
      - 100.0%
-     - 44 of 44
+     - 58 of 58
      - 100.0%
      - 0
    * - ``alloc``
@@ -1487,8 +1600,8 @@ hit.
    * - ``didt``
      - 52 of 52
      - 100.0%
-     - 42 of 44
-     - 95.5%
+     - 44 of 44
+     - 100.0%
      - 0
    * - ``droop``
      - 48 of 48
@@ -1503,21 +1616,21 @@ hit.
      - 100.0%
      - 0
    * - ``limit``
-     - 304 of 308
-     - 98.7%
-     - 114 of 116
+     - 318 of 322
+     - 98.8%
+     - 118 of 120
      - 98.3%
      - 0
    * - ``pmeter``
-     - 126 of 128
-     - 98.4%
-     - 182 of 184
+     - 174 of 176
      - 98.9%
+     - 226 of 228
+     - 99.1%
      - 0
    * - ``regs``
-     - 387 of 387
+     - 461 of 461
      - 100.0%
-     - 318 of 318
+     - 248 of 248
      - 100.0%
      - 0
    * - ``safe``
@@ -1529,8 +1642,8 @@ hit.
    * - ``snsif``
      - 247 of 250
      - 98.8%
-     - 75 of 78
-     - 96.2%
+     - 83 of 86
+     - 96.5%
      - 0
    * - ``therm``
      - 57 of 59
@@ -1539,51 +1652,54 @@ hit.
      - 100.0%
      - 0
    * - ``vfseq``
-     - 390 of 403
-     - 96.8%
-     - 233 of 238
-     - 97.9%
+     - 400 of 413
+     - 96.9%
+     - 258 of 260
+     - 99.2%
      - 0
    * - total
-     - 1,910 of 1,934
-     - 98.8%
-     - 1,212 of 1,226
+     - 2,066 of 2,090
      - 98.9%
+     - 1,239 of 1,248
+     - 99.3%
      - 0
 
 The lines and branch arms not hit, by unit, and what would hit them:
 
-- ``didt``: the saturation of a wait counter at 1023 (``lm_didt_rail``
-  lines 113 and 162), a request held for 1,023 enabled cycles without a
-  grant, which a legal configuration does not allow. The unit testbench could
-  drive a capacity below the cost.
-- ``limit``: the clamps of the error and the term in ``lm_limit_pi``
-  (lines 187 to 198), an error or product past the clamp, which needs a
-  setpoint and measurement far apart with the largest gains.
-- ``pmeter``: the clamps of the calibration gain (``lm_pmeter_cal`` lines 48
-  to 50), a telemetry ratio outside the gain range, and the saturation of the
+- ``limit``: the clamps of the error and of the term in ``lm_limit_pi``
+  (lines 202 to 204 and 211 to 213), an error or a product past its clamp,
+  which needs a setpoint and a measurement far apart with the largest gains.
+- ``pmeter``: the clamps of the calibration gain (``lm_pmeter_cal`` lines 52
+  to 54), a telemetry ratio outside the gain range, and the saturation of the
   missed-telemetry count at all ones (``lm_pmeter_tel`` line 53), telemetry
   withheld for 2^w intervals.
-- ``snsif``: the saturation of the range count (``lm_snsif`` line 108) and
-  of the residual (``lm_snsif_track`` lines 299 and 300), a warm-up count
-  already at 0 (line 343), the ``default`` of a case whose other items cover
-  every state (line 246, unreachable), and the padding arm of the vote's
-  adder tree (``lm_snsif`` line 47), taken only when the cores of a rail are
-  not a power of two, as at the ``odd`` size point, which ``make test`` does
-  not build.
+- ``snsif``: the saturation of the range count (``lm_snsif`` line 112) and
+  of the residual (``lm_snsif_track`` lines 313 and 314), a warm-up count
+  already at 0 (line 357), the empty ``default`` of a case whose other items
+  cover every state (line 260, unreachable), and the padding arm of the
+  vote's adder tree (``lm_snsif`` line 49), taken only when the cores of a
+  rail are not a power of two, as at the ``odd`` size point, which ``make
+  test`` does not build.
 - ``therm``: the saturation of the stuck count (``lm_therm`` lines 247 and
-  248), a code held for the whole count range.
-- ``vfseq``: a regulator timeout during a voltage decrease
-  (``lm_vfseq_rail`` lines 529 and 530), the unit disabled during bring-up
-  or a regulator fault (the else arms at 511, 607 and 615), a fail-safe
-  decrease held by droop (623), a pending table whose lowest point needs
-  more than ``vmax`` (230 and 231), the saturation of the lowest point's need
-  (``lm_vfseq_plan`` lines 228 to 231), a handshake timer at 65,535
-  (``lm_vfseq_hs`` line 112), and the ``default`` items of fully decoded
-  state machines (``lm_vfseq`` line 109, ``lm_vfseq_rail`` lines 343 to 345
-  and 638, unreachable). The first four are reachable in the unit
-  testbench with a late regulator agent, a disable, a droop or a table, and
-  are the cheapest to add. We have not added them.
+  248), a code held for 65,535 intervals.
+- ``vfseq``: a regulator timeout on the boot code (``lm_vfseq_rail`` lines
+  554 and 555), the unit disabled in the cycle of the bring-up issue (the
+  else arm at 536) and in the fail-safe preparation (646), a pending table
+  whose fmax at ``vmax`` is 0 (243 and 244), the saturation of the lowest
+  point's need (``lm_vfseq_plan`` lines 226 to 229), and the ``default``
+  items of fully decoded cases (``lm_vfseq_hs`` line 83, ``lm_vfseq_rail``
+  lines 366 to 368 and 671, unreachable). ``vfseq_vr_boot_timeout``, added
+  after this run, drives the first three (a silent regulator at bring-up, a
+  one-cycle enable before the bring-up issue, the enable toggled after the
+  late acknowledge) and passes, but its coverage has not been measured.
+
+The new unit cases hit what they were written for: the wait counter at its
+top in ``lm_didt_rail``, and in ``lm_vfseq_rail`` the regulator timeout in a
+voltage decrease, a disable while the rail is held for a regulator fault and
+a fail-safe decrease held by droop. ``vfseq_enable_bringup`` drops the
+enable at random and did not land on the one bring-up issue cycle. The
+saturations in ``lm_limit_pi``, ``lm_pmeter``, ``lm_snsif`` and ``lm_therm``
+have no test yet.
 
 There is no exclusion. The scan bypass of the reset synchronizer
 (``lm_rst_sync``, ``test_mode ? rst_n : sync_q[1]``) was excluded before,

@@ -227,13 +227,14 @@ loops. The thermal loops have no rise bound (``r = d``). The dead band of a
 current loop reaches ``b = floor(s / 64)`` below the setpoint and
 ``a = floor(s / 128)`` above it, and the other loops have none
 (``a = b = 0``). A current loop is approaching when ``d >= b`` and either
-``g`` is set or ``d > r``. The rise error of an approaching loop is
+``g`` is set or ``d > t``, with the approach threshold ``t = floor(s / 4)``.
+The rise error of an approaching loop is
 ``q = floor((d - b) / 2)``, half its distance to the lower edge of its band,
 and that of every other loop is ``q = d``. ``d - b`` is never negative where
 ``q`` is used, so the halving is a right shift of a non-negative 27-bit
 value. A current loop is chasing when ``h`` is set and
 ``d < -c``, with the settle margin ``c = floor(s / 256)``. The other loops
-never chase, and with no dead band they need not. ``r``,
+never chase, and with no dead band they need not. ``r``, ``t``,
 ``a``, ``b`` and ``c`` are 0 when ``s`` is not positive, where ``d`` cannot
 be positive either. ``A - M`` can be negative and ``A + M`` can exceed
 ``R``. The tracking clamp comes first, so when ``A - M`` is above ``R`` the
@@ -297,10 +298,11 @@ rail current moves on a loaded rail:
   raises the voltage and not yet the frequency, so a ceiling driven on
   through the band can run ahead of the running ratio, and the frequency
   then catches up in one step when the rail leaves droop.
-- A loop that finds its error beyond the rise bound, as after a release
-  from a ceiling of 0, approaches its band. It aims at the lower edge of
-  the band instead of the setpoint and integrates half the distance to it,
-  until it is inside the band. It climbs at the rise bound until it is
+- A loop that finds itself more than a quarter of its setpoint below it,
+  as after a release from a ceiling of 0, approaches its band. It aims at
+  the lower edge of the band instead of the setpoint and integrates half
+  the distance to it, until it is inside the band. It climbs at the rise
+  bound until it is
   about a quarter of the setpoint below the limit, then slows in proportion
   to the distance left and enters the band from below. A published ceiling
   reaches the measured current four passes later, and the lowest of three
@@ -313,7 +315,11 @@ rail current moves on a loaded rail:
   loop acts at its full gain again. At half gain a loop resting on the
   lower band edge followed a current that drifted down (a cooling package)
   too slowly, and left the 2% band before it had raised the voltage by one
-  point. A rise of current is cut at the full gain in either case.
+  point. A rise of current is cut at the full gain in either case. The
+  threshold lies above the 10% limit steps of ``make limits``. With the
+  approach started at the rise bound instead, the step up of 10% at the
+  lower setpoint sometimes started it too, and at kp 96 and ki 288 the
+  current then drifted through the band and settled only after 363 us.
 
 EWMAs
 ~~~~~
@@ -735,8 +741,9 @@ hold these properties:
   error it integrates is negative exactly when ``d`` is and positive only
   when ``d`` is, and the chase flag it writes back is set exactly when that
   error is negative,
-- only a current loop with ``d >= b`` approaches, and it integrates an error
-  between 0 and half of ``d - b``,
+- only a current loop with ``d >= b`` approaches, every current loop with
+  ``d > t`` approaches, and an approaching loop integrates an error between 0
+  and half of ``d - b``,
 - ``-trim_range <= trim <= trim_range``,
 - each published target lies in ``[lo[c], hi[c]]`` of its pass,
 - the published ``sum`` is the sum of the targets, and at most the budget

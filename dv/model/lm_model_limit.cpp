@@ -41,17 +41,18 @@ bool limit_model::update(loop& state, int64_t measure, int64_t setpoint, uint32_
   // Rise bound of 1/8 of the setpoint except on the thermal loops. The
   // current loop's dead band, 1/64 of the setpoint below it and 1/128 above,
   // does not hold a loop that left it above the setpoint, until its error is
-  // within 1/256. A current loop whose error passed the rise bound approaches
-  // its band, integrating half its distance to the lower band edge, until it
-  // is inside the band.
+  // within 1/256. A current loop more than 1/4 of its setpoint below it
+  // approaches its band, integrating half its distance to the lower band edge,
+  // until it is inside the band.
   const int64_t error = setpoint - measure;
   const int64_t rise = bounded && setpoint > 0 ? setpoint >> 3 : error;
   const int64_t band = deadband && setpoint > 0 ? setpoint >> 6 : 0;
   const int64_t band_above = deadband && setpoint > 0 ? setpoint >> 7 : 0;
   const int64_t settle = deadband && setpoint > 0 ? setpoint >> 8 : 0;
+  const int64_t far = deadband && setpoint > 0 ? setpoint >> 2 : error;
   const int64_t rise_error = deadband ? (error - band) >> 1 : error;
   const bool chasing = state.chase && error < -settle;
-  const bool approaching = deadband && error >= band && (state.approach || error > rise);
+  const bool approaching = deadband && error >= band && (state.approach || error > far);
   const bool inside = error < band && error > -band_above;
   int64_t e = 0;
   if (!inside || chasing) {

@@ -40,6 +40,7 @@ bind lm_limit_pi lm_limit_pi_chk #(
     .sat_band_above  (band_above),
     .sat_settle      (settle),
     .sat_deadband    (deadband),
+    .sat_far         (far),
     .sat_chase_in    (error_q.chase),
     .sat_error       (sat_d.error),
     .sat_chase_out   (sat_d.chase),

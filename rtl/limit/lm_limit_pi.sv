@@ -55,6 +55,7 @@ module lm_limit_pi
   localparam int unsigned BAND_SHIFT = 6;  // dead band below the setpoint, 1/64
   localparam int unsigned BAND_ABOVE_SHIFT = 7;  // and above it, 1/128
   localparam int unsigned SETTLE_SHIFT = 8;  // a chase ends within 1/256 of the setpoint
+  localparam int unsigned FAR_SHIFT = 2;  // an approach starts 1/4 below the setpoint
 
   localparam logic [BUDGET_W-1:0] CEIL_RANGE = BUDGET_W'({RATIO_W{1'b1}});
 
@@ -196,6 +197,7 @@ module lm_limit_pi
   logic signed          [ERR_RAW_W-1:0] band_high;
   logic signed          [ERR_RAW_W-1:0] band_above;
   logic signed          [ERR_RAW_W-1:0] settle;
+  logic signed          [ERR_RAW_W-1:0] far;
   logic                                 deadband;
   logic                                 bounded;
   logic                                 in_band;
@@ -295,8 +297,9 @@ module lm_limit_pi
   // DEAD BAND, RISE BOUND AND SATURATION
   // A current loop that left its dead band above the setpoint keeps lowering
   // its output inside the band until its error is within the settle margin.
-  // A loop released from far below its band approaches it, integrating half
-  // its distance to the lower band edge until it is inside the band.
+  // A current loop more than a quarter of its setpoint below it approaches
+  // its band, integrating half its distance to the lower band edge until it
+  // is inside the band.
   assign deadband = error_q.loop == LIMIT_RAIL;
   assign bounded  = error_q.loop != LIMIT_THERM;
   always_comb begin
@@ -304,6 +307,7 @@ module lm_limit_pi
     band_high  = '0;
     band_above = '0;
     settle     = '0;
+    far        = ERR_RAW_MAX;
     if (bounded) begin
       rise_max = $signed(ERR_RAW_W'(error_q.scale >> RISE_SHIFT));
     end
@@ -311,13 +315,14 @@ module lm_limit_pi
       band_high  = $signed(ERR_RAW_W'(error_q.scale >> BAND_SHIFT));
       band_above = $signed(ERR_RAW_W'(error_q.scale >> BAND_ABOVE_SHIFT));
       settle     = $signed(ERR_RAW_W'(error_q.scale >> SETTLE_SHIFT));
+      far        = $signed(ERR_RAW_W'(error_q.scale >> FAR_SHIFT));
     end
   end
 
   assign in_band = (error_q.error < band_high) && (error_q.error + band_above > 0);
   assign chasing = error_q.chase && (error_q.error + settle < 0);
   assign approaching = deadband && (error_q.error >= band_high)
-      && (error_q.approach || (error_q.error > rise_max));
+      && (error_q.approach || (error_q.error > far));
 
   always_comb begin
     sat_d.index = error_q.index;

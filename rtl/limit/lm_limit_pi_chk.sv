@@ -16,6 +16,7 @@ module lm_limit_pi_chk #(
     input logic signed [ERR_RAW_W-1:0] sat_band_above,
     input logic signed [ERR_RAW_W-1:0] sat_settle,
     input logic                        sat_deadband,
+    input logic signed [ERR_RAW_W-1:0] sat_far,
     input logic                        sat_chase_in,
     input logic signed [    ERR_W-1:0] sat_error,
     input logic                        sat_chase_out,
@@ -47,11 +48,16 @@ module lm_limit_pi_chk #(
     sat_valid && !(in_band && !chasing) |->
         (sat_error < 0) == (sat_raw_error < 0) && (sat_error <= 0 || sat_raw_error > 0));
 
+  // A current loop more than a quarter of its setpoint below it approaches.
   // An approaching loop is a current loop below its band, and it integrates
   // between 0 and half its distance to the lower band edge.
   a_approach_below_band :
   assert property (@(posedge clk) disable iff (!rst_n)
     sat_valid && sat_approach_out |-> sat_deadband && (sat_raw_error >= sat_band_high));
+
+  a_approach_far :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sat_valid && sat_deadband && (sat_raw_error > sat_far) |-> sat_approach_out);
 
   a_approach_half_distance :
   assert property (@(posedge clk) disable iff (!rst_n)

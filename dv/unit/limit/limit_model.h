@@ -205,7 +205,7 @@ class LimitModel {
   // A current loop passes its chase flag, set when its last integrated error
   // was negative. The flag keeps it lowering its output inside its dead band
   // (1/64 of the setpoint below it, 1/128 above) until the error is within
-  // 1/256. Its approach flag, set once its error passed the rise bound, makes
+  // 1/256. Its approach flag, set once its error passed 1/4 of the setpoint, makes
   // it integrate half its distance to the lower band edge until it is inside
   // the band.
   bool update(int64_t& u, int64_t& prev, int64_t m, int64_t s, uint32_t kp, uint32_t ki, int64_t applied,
@@ -219,7 +219,8 @@ class LimitModel {
     const int64_t near = deadband && s > 0 ? floor_shift(s, 8) : 0;
     const int64_t q = deadband ? floor_shift(d - band, 1) : d;
     const bool chasing = chase && *chase && d < -near;
-    const bool approaching = approach && d >= band && (*approach || d > rise);
+    const int64_t far = deadband && s > 0 ? floor_shift(s, 2) : d;
+    const bool approaching = approach && d >= band && (*approach || d > far);
     int64_t e = 0;
     if (!(d < band && d > -band_above) || chasing) {
       e = d < band ? sat24(d) : sat24(std::min(approaching ? q : d, rise));

@@ -517,7 +517,7 @@ bool test_stale(Bench& b) {
 // Rail samples are driven directly and the targets held, so only the rules of
 // the current loop move the ceiling. With kp at 0 and ki at 4096 a pass moves
 // the ceiling by e / 16 codes, and the tracking window spans the whole range.
-// A loop that saw an error past the rise bound integrates half its distance to
+// A loop that saw an error past 1/4 of the limit integrates half its distance to
 // the lower band edge until it is inside the band, so one below the edge it
 // holds, and it rises there again once the approach has ended.
 bool test_current(Bench& b) {
@@ -527,6 +527,7 @@ bool test_current(Bench& b) {
   constexpr uint32_t kAbove = kSetpoint / 128;  // and above it
   constexpr uint32_t kSettle = kSetpoint / 256;
   constexpr uint32_t kRise = kSetpoint / 8;  // rise bound
+  constexpr uint32_t kFar = kSetpoint / 4;  // approach threshold
   b.cfg.curr_limit.assign(b.rails(), kSetpoint);
   b.cfg.curr_kp = 0;
   b.cfg.curr_ki = 4096;
@@ -564,13 +565,14 @@ bool test_current(Bench& b) {
       {"back at the setpoint", kSetpoint, 3, kHolds},
       {"jump held for three samples, first two", kSetpoint + 10 * kBelow, 2, kHolds},
       {"jump held for three samples, third", kSetpoint + 10 * kBelow, 1, kFalls},
-      {"jump held on", kSetpoint + 10 * kBelow, 1, kFalls},
-      {"past the rise bound, approach starts", kSetpoint - kRise - 1, 1, kRises},
+      {"jump held on", kSetpoint + 10 * kBelow, 2, kFalls},
+      {"past a quarter of the limit, approach starts", kSetpoint - kFar - 1, 1, kRises},
       {"one below the band edge, older samples lower", kSetpoint - kBelow - 1, 2, kRises},
       {"one below the band edge while approaching", kSetpoint - kBelow - 1, 2, kHolds},
       {"on the lower band edge while approaching", kSetpoint - kBelow, 2, kHolds},
       {"inside the band, approach ends", kSetpoint - kBelow / 2, 3, kHolds},
       {"one below the band edge, no approach", kSetpoint - kBelow - 1, 1, kRises},
+      {"past the rise bound, below a quarter, no approach", kSetpoint - kRise - 1, 1, kRises},
   };
   std::vector<uint32_t> ceiling(b.rails());
   b.in.rail_curr.assign(b.rails(), kSetpoint);

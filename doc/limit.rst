@@ -519,12 +519,13 @@ about 64 codes per interval and let the burst window overshoot. Other packages s
 A rail of eight cores on heavy work moves about 0.86 A, or 27 telemetry
 steps, per ceiling code on average, with the same four intervals of delay,
 but in steps of one V-F point. The gains set how fast the current loop moves
-between points, while the dead band and the chase decide where it rests. In
-``make limits`` every current step settled within 73 us at kp 128 and ki 384
-and at the four corners of 0.75 and 1.25 times each gain. The release from a
-ceiling of 0 in ``make windup`` still misses 200 us at the documented gains
-and at three of the corners. Other rails scale both gains with the inverse of
-their steps per code.
+between points, while the dead band, the chase and the approach decide where
+it rests. In ``make limits`` every current step settled within 159 us at kp
+128 and ki 384 and at the four corners of 0.75 and 1.25 times each gain. The
+release from a ceiling of 0 in ``make windup`` settles within 200 us only at
+kp 96 and ki 288. It misses at the documented gains and at the other three
+corners (Verification, Limit loops). Other rails scale both gains with the
+inverse of their steps per code.
 
 .. list-table::
    :header-rows: 1

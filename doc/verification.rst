@@ -643,20 +643,20 @@ did not settle within its phase.
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us
-     - 45, 16, 37 us
+     - 57, 35, 110 us
      - ``make limits``
    * - rail current, mean after settling
      - within 2%
-     - 0.03%, -0.58%, -0.29%
+     - -1.21%, -0.59%, -1.04%
      - ``make limits``
    * - rail current at the gain corners, settling at 0.8 of demand, down, up
      - within 200 us
-     - kp 96, ki 288: 38, 46, 73 us; kp 96, ki 480: 53, 39, 35 us;
-       kp 160, ki 288: 27, 18, 66 us; kp 160, ki 480: 45, 30, 32 us
+     - kp 96, ki 288: 159, 46, 66 us; kp 96, ki 480: 63, 75, 36 us;
+       kp 160, ki 288: 28, 18, 15 us; kp 160, ki 480: 46, 22, 16 us
      - ``make limits``
    * - rail current at the gain corners, mean after settling, worst
      - within 2%
-     - -1.37% (kp 96, ki 288, step down)
+     - -1.22% (kp 160, ki 480, 0.8 of demand)
      - ``make limits``
    * - hot-core temperature, settling at 75 C, 70 C, 75 C
      - within 200 us
@@ -680,16 +680,16 @@ did not settle within its phase.
      - ``make windup``
    * - settling after release (sustained, burst, current, thermal)
      - within 200 us
-     - 57 us, 56 us, 324 us (missed), 42 us
+     - 58 us, 58 us, 369 us (missed), 42 us
      - ``make windup``
    * - current release at the gain corners (kp 96 with ki 288 and 480, then
        kp 160 with ki 288 and 480)
      - within 200 us
-     - 202 us (missed), 278 us (missed), 161 us, 207 us (missed)
+     - 172 us, 259 us (missed), 336 us (missed), 265 us (missed)
      - ``make windup``
    * - mean current after release, documented gains and corners
      - within 2%
-     - -0.98%, 0.13%, -0.18%, 0.12%, 0.34%
+     - -0.70%, 0.31%, -0.02%, -0.13%, -0.16%
      - ``make windup``
    * - burst window peak after release (sustained, burst)
      - under 1.05 of the burst limit
@@ -697,8 +697,8 @@ did not settle within its phase.
      - ``make windup``
    * - highest 8-interval mean after release (sustained, burst, current)
      - none stated
-     - 1.054, 1.055 and 1.048 times the limit, and 1.035, 1.038, 1.030 and
-       1.088 for the current loop at the corners
+     - 1.054, 1.059 and 1.030 times the limit, and 1.033, 1.035, 1.023 and
+       1.032 for the current loop at the corners
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
@@ -737,32 +737,43 @@ Four changes to the limit loops close the current steps and the releases
   crept across a point and back. Without the chase a current that drifted up
   at a fixed ceiling (leakage warming, guardband steps) was held at the band
   edge until the jump of the next voltage change took the mean out.
-- A current loop whose error passes the rise bound approaches its band. It
-  integrates half its distance to the lower band edge until it is inside
-  the band, and then acts at its full gain again.
+- A current loop more than a quarter of its limit below it approaches its
+  band. It integrates half its distance to the lower band edge until it is
+  inside the band, and then acts at its full gain again.
 
-With these rules ``make limits`` meets every current step at the documented
-gains and at the four corners of 0.75 and 1.25 times each gain, the slowest
-in 73 us. With the earlier rules (lower of two samples, a dead band of 1/64
+Before the approach, on the tree before the area and guardband changes,
+``make limits`` met every current step at the four corners, the slowest in
+73 us. With the earlier rules (lower of two samples, a dead band of 1/64
 on both sides and no chase) the documented pair met every step, but kp 128
 and ki 256 took 210 us after the 10% step down, and kp 64 and ki 512 or
 kp 192 and ki 384 took 311 and 321 us after the 10% step up.
 
-The current release of ``make windup`` still misses, at 324 us with the
-documented gains and at 202, 278 and 207 us at three of the four corners,
-against 230 us with the earlier rules. It starts from a ceiling of 0 with the
-package at its warmest. The mean after settling lies within 1% of the limit,
-but single 8-interval means leave the band long after the step first
-settled. With the documented gains, core 0 of rail 0 stays at ratio 131
-while the ceiling moves between 147 and 163, so the rail is held in droop and
-the ceiling sets only its voltage. The rail current drifts up by about 2% in
-80 intervals as the package warms, and the loop steps down one voltage point
-four times. The interval of each voltage change carries 10 to 12% more
-current and the next one up to 9% more, which alone moves an 8-interval mean
-by 1.3 to 2.4%, and the last step came 318 us after the release
-(``make windup``).
-No rule of the loop avoids this while the drift lasts, since every step to
-follow it brings its own jump.
+With these rules ``make limits`` meets every current step at the documented
+gains and at the four corners, the slowest in 159 us (kp 96, ki 288, 0.8 of
+demand). The current release of ``make windup`` still misses at the
+documented gains (369 us) and at three corners (259, 336 and 265 us), and
+meets 200 us only at kp 96 and ki 288 (172 us). The approach removed the
+overshoot of the ceiling that came before. The ceiling now stops close to
+the point that holds the limit, and the first 8-interval peak is 1.023 to
+1.035 of the limit instead of 1.030 to 1.088. What remains is the drift.
+The hold at 1 A follows the package phases, so the package cools for 400
+intervals and then warms again after the release. With the documented gains
+the rail current at a fixed ceiling rose from 3.5% below the limit to 0.8%
+above it in 110 intervals. Core 0 of rail 0 stays at ratio 132 while the
+ceiling sits at 143 to 146, so the rail is held in droop and the ceiling
+sets only its voltage. Each time the drift carries the current out of the
+band above, the chase steps the voltage down one point, and the interval of
+that change carries about 12% more current, which moves an 8-interval mean
+by about 1.5%. From the top of the band that mean leaves the 2% band, and
+the last such step came after 360 us. A step that leaves the 8-interval
+mean inside 2% would have to start with the current at most about 0.4% above
+the limit and end at least 2% below it, so the band would have to be narrower
+than one V-F point, and the loop would then move between two points. We did
+not find a rule of this loop that avoids both while the drift lasts. The
+ceiling, voltage and ratio history above comes from a run of the windup test
+without the model and with a per-interval trace added to the test for the
+run and not kept. It ran the approach started at the rise bound, which gave
+the same 369 us in ``make windup``.
 
 The idle error of earlier runs was calibration that had not converged. On an
 idle rail of about 3.5 W a window removes about 5% of the gain error, and

@@ -798,8 +798,9 @@ first-order thermal model per core.
    * - ``limit_current``
      - driven rail samples: the dead band holds the ceiling from inside, a
        loop that left it above the setpoint chases through it to the settle
-       margin, one below it stops at the band, and a jump of two samples is
-       not integrated
+       margin, one below it stops at the band, a jump of two samples is not
+       integrated, and a loop more than a quarter of its limit below it
+       approaches the band edge and holds one below it until it is inside
    * - ``limit_thermal``
      - hot cores settle within 1 C above and 3 C below their limit
    * - ``alloc_directed``

@@ -476,11 +476,11 @@ The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
 time without it and 100 to 118 s with it on a loaded machine. With the model
 the full runs took 9 s (``make latency``), 371 s (``make capping``) and
 258 s (``make metering``, with the voltage-law bring-up) of CPU time. With the gain corners of the current
-loop, ``make limits`` took 453 s and ``make windup`` 374 s, and both agreed
-with the model in every cycle. With the model changes below, ``make windup``
-made 157.3 million model checks with none failing and left 50.1 million of its 62.2 million
-core-cycles unchecked. The other full runs agreed with the model before
-those changes and were not run again after them.
+loop and the current-loop approach, ``make limits`` took 461 s and ``make
+windup`` 381 s of CPU time (20 and 17 minutes on the shared machine), and
+both agreed with the model in every cycle, with 367.1 million and 273.1
+million model checks. The other full runs agreed with the model before the
+model changes below and were not run again after them.
 
 The windup run used to report a voltage decrease of rail 3 in the cycle
 after a droop cycle at interval 2847, where the model took two sensors as
@@ -672,7 +672,7 @@ did not settle within its phase.
      - ``make limits``
    * - emergency throttle while critical
      - every critical cycle
-     - 9 crossings, 81,016 cycles, none missed
+     - 9 crossings, 79,961 cycles, none missed
      - ``make limits``
    * - state held in saturation (sustained, burst, current, thermal)
      - bounded by the tracking clamp and range

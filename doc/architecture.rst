@@ -502,9 +502,9 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
      - 8,076
      - 30,000
    * - ``lm_limit``
-     - 37,144
-     - 4,446
-     - 4,850
+     - 29,145
+     - 3,799
+     - 3,913
      -
    * - ``lm_pmeter``
      - 33,355
@@ -547,10 +547,16 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
      - 810
      -
    * - total
-     - 269,825
-     - 42,044
-     - 38,112
+     - 263,226
+     - 41,397
+     - 37,332
      - 200,000
+
+The ``lm_limit`` row and the total come from a later ``make synth`` run, made
+after the area changes of ``lm_limit``. In that run the other units were
+within 3.2% of their rows (``lm_alloc`` 12,788, ``lm_vfseq`` 64,495 and
+``lm_regs`` 54,003 cells), so their rows were kept, and the slow-corner WNS
+was +166.3 ps with no failing endpoint.
 
 The largest blocks of logic in each unit, with what they do and why they run
 as often as they do. The sizes come from synthesizing each block alone, so
@@ -573,12 +579,24 @@ they are approximate.
   which forms any word of either copy in one wait state. The apply check
   (about 5,600), mostly 248 compares of the V-F table entries, clocked only
   after shadow writes but run in parallel to keep its eight-cycle latency.
-- ``lm_limit``: the per-core thermal loops (about 17,000 cells at 32 cores),
-  their state, read multiplexers into the shared PI and the cap selection,
-  written once per core per pass and loaded at each tick. The shared PI
-  datapath (about 10,000), one update per cycle through eight stages. The
-  prelude of each pass (two averaging windows, the trim multiplier and the
-  burst setpoint), once per pass.
+- ``lm_limit``: the per-core thermal loops, their state, read multiplexers
+  into the shared PI and the cap selection, written once per core per pass
+  and loaded at each tick. The shared PI datapath, one update per cycle
+  through eight stages, is 6,695 cells alone (9,359 before the area
+  changes). The prelude of each pass (two averaging windows, the trim
+  multiplier and the burst setpoint), once per pass. The unit went from
+  37,144 to 29,145 cells and from 4,446 to 3,799 flops in ``make synth``.
+  Each loop state now sits behind a clock gate of its own, so the state
+  flops share one data input and need no enable multiplexer, and a ceiling
+  is held in 24 bits instead of 32. The stage registers of the PI, the
+  averaging windows and the trim load in every cycle of the pass without an
+  enable, and an update carries its loop kind instead of its gains, margin
+  and range. The rail maxima of the targets are a running maximum as the
+  thermal updates issue, in place of a compare tree per rail. Synthesized
+  alone with yosys and the slow-corner ASAP7 cells, the unit went from
+  29,642 to 22,204 cells. The cap selection (three compares per core, every
+  tick) and the read multiplexers into the PI (70 bits per core) are the
+  largest parts left.
 - ``lm_pmeter``: the post-stage multipliers (about 5,400), one per product
   for every core every interval. The two activity MACs (about 3,900), every
   cycle of the read walk, because 512 products must fit in 256 cycles. The

@@ -1636,9 +1636,9 @@ Not run yet
 
 The new top-level tests above run at the default size only (32 cores on 4
 rails), and against the integrated block every one of them passes.
-``top_guardband_short`` and ``target_windup`` are listed in
-``dv/known_failing.txt`` with their reasons, and the README's known issues
-give the figures. With clock generators that switch at the request,
+``top_guardband_short`` is listed in ``dv/known_failing.txt`` with its
+reason, and the README's known issues give the figures. ``target_windup``
+passes, with the current loop released for 256 intervals. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
 

@@ -227,13 +227,14 @@ loops. The thermal loops have no rise bound (``r = d``). The dead band of a
 current loop reaches ``b = floor(s / 64)`` below the setpoint and
 ``a = floor(s / 128)`` above it, and the other loops have none
 (``a = b = 0``). A current loop is approaching when ``d >= b`` and either
-``g`` is set or ``d > r``. The rise error of an approaching loop is
+``g`` is set or ``d > t``, with the approach threshold ``t = floor(s / 4)``.
+The rise error of an approaching loop is
 ``q = floor((d - b) / 2)``, half its distance to the lower edge of its band,
 and that of every other loop is ``q = d``. ``d - b`` is never negative where
 ``q`` is used, so the halving is a right shift of a non-negative 27-bit
 value. A current loop is chasing when ``h`` is set and
 ``d < -c``, with the settle margin ``c = floor(s / 256)``. The other loops
-never chase, and with no dead band they need not. ``r``,
+never chase, and with no dead band they need not. ``r``, ``t``,
 ``a``, ``b`` and ``c`` are 0 when ``s`` is not positive, where ``d`` cannot
 be positive either. ``A - M`` can be negative and ``A + M`` can exceed
 ``R``. The tracking clamp comes first, so when ``A - M`` is above ``R`` the
@@ -297,10 +298,11 @@ rail current moves on a loaded rail:
   raises the voltage and not yet the frequency, so a ceiling driven on
   through the band can run ahead of the running ratio, and the frequency
   then catches up in one step when the rail leaves droop.
-- A loop that finds its error beyond the rise bound, as after a release
-  from a ceiling of 0, approaches its band. It aims at the lower edge of
-  the band instead of the setpoint and integrates half the distance to it,
-  until it is inside the band. It climbs at the rise bound until it is
+- A loop that finds itself more than a quarter of its setpoint below it,
+  as after a release from a ceiling of 0, approaches its band. It aims at
+  the lower edge of the band instead of the setpoint and integrates half
+  the distance to it, until it is inside the band. It climbs at the rise
+  bound until it is
   about a quarter of the setpoint below the limit, then slows in proportion
   to the distance left and enters the band from below. A published ceiling
   reaches the measured current four passes later, and the lowest of three
@@ -313,7 +315,11 @@ rail current moves on a loaded rail:
   loop acts at its full gain again. At half gain a loop resting on the
   lower band edge followed a current that drifted down (a cooling package)
   too slowly, and left the 2% band before it had raised the voltage by one
-  point. A rise of current is cut at the full gain in either case.
+  point. A rise of current is cut at the full gain in either case. The
+  threshold lies above the 10% limit steps of ``make limits``. With the
+  approach started at the rise bound instead, the step up of 10% at the
+  lower setpoint sometimes started it too, and at kp 96 and ki 288 the
+  current then drifted through the band and settled only after 363 us.
 
 EWMAs
 ~~~~~
@@ -513,12 +519,13 @@ about 64 codes per interval and let the burst window overshoot. Other packages s
 A rail of eight cores on heavy work moves about 0.86 A, or 27 telemetry
 steps, per ceiling code on average, with the same four intervals of delay,
 but in steps of one V-F point. The gains set how fast the current loop moves
-between points, while the dead band and the chase decide where it rests. In
-``make limits`` every current step settled within 73 us at kp 128 and ki 384
-and at the four corners of 0.75 and 1.25 times each gain. The release from a
-ceiling of 0 in ``make windup`` still misses 200 us at the documented gains
-and at three of the corners. Other rails scale both gains with the inverse of
-their steps per code.
+between points, while the dead band, the chase and the approach decide where
+it rests. In ``make limits`` every current step settled within 159 us at kp
+128 and ki 384 and at the four corners of 0.75 and 1.25 times each gain. The
+release from a ceiling of 0 in ``make windup`` settles within 200 us only at
+kp 96 and ki 288. It misses at the documented gains and at the other three
+corners (Verification, Limit loops). Other rails scale both gains with the
+inverse of their steps per code.
 
 .. list-table::
    :header-rows: 1
@@ -744,8 +751,9 @@ hold these properties:
   error it integrates is negative exactly when ``d`` is and positive only
   when ``d`` is, and the chase flag it writes back is set exactly when that
   error is negative,
-- only a current loop with ``d >= b`` approaches, and it integrates an error
-  between 0 and half of ``d - b``,
+- only a current loop with ``d >= b`` approaches, every current loop with
+  ``d > t`` approaches, and an approaching loop integrates an error between 0
+  and half of ``d - b``,
 - ``-trim_range <= trim <= trim_range``,
 - each published target lies in ``[lo[c], hi[c]]`` of its pass,
 - the published ``sum`` is the sum of the targets, and at most the budget
@@ -799,8 +807,9 @@ first-order thermal model per core.
    * - ``limit_current``
      - driven rail samples: the dead band holds the ceiling from inside, a
        loop that left it above the setpoint chases through it to the settle
-       margin, one below it stops at the band, and a jump of two samples is
-       not integrated
+       margin, one below it stops at the band, a jump of two samples is not
+       integrated, and a loop more than a quarter of its limit below it
+       approaches the band edge and holds one below it until it is inside
    * - ``limit_thermal``
      - hot cores settle within 1 C above and 3 C below their limit
    * - ``alloc_directed``

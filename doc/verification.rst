@@ -446,9 +446,10 @@ Tests
        sag raises level 1 again), a step of every core from the idle to the vector workload
        at the acknowledge of the raise before an increase (the increase
        within the Sequencer document's bound, the level-2 thresholds within
-       one code through the telemetry after it), 20 margin and window
-       settings against checks 4, 5 and 27 to 29 with the active copies
-       unchanged after each rejection, and a rail with a guardband of 8
+       one code once two telemetry samples hold the step, and within one
+       code of the shift of each sensor's measured residual after that), 20
+       margin and window settings against checks 4, 5 and 27 to 29 with the
+       active copies unchanged after each rejection, and a rail with a guardband of 8
        codes whose regulator takes a raise of 18 codes and neither moves
        nor acknowledges (at ``base_shift`` 4 and at the reset 6, droops
        before and after the request times out), or whose current telemetry
@@ -1795,6 +1796,26 @@ stretched, with no timing failure. The same tests on the block before the
 change fail (thresholds 17 to 18 codes low in the
 dead-regulator test, 2 codes low with telemetry missing, increases waiting
 895 to 2,108 cycles after the step).
+
+With tracking held on every open request (Fast path document, Rail hold),
+``top_level1_workload_step`` failed on seed 1 with the level-2 threshold of
+core 0 2 codes below its value before the step, read at the same need 12
+intervals after the step. The hold is not the cause, since rail 0 opens no
+request from the acknowledge at which the step is made to the last read. On
+the vector workload every sensor's residual against Vnet falls by 1.2 to 1.5
+codes and stays there with the telemetry landed, because Vnet holds neither
+a core's drop across its local resistance nor the ripple below the rail's
+mean, and the baseline tracks that drop as the Fast path document writes it.
+The tracking time-constant rule covers only the rail's IR drop until the
+next telemetry. The test now checks the thresholds within one code once two
+telemetry samples and a refresh pass have followed the step, and afterwards
+within one code of the range between their value before the step and the
+shift of the measured residual. It passes, with at most 1 code at the first
+check and core 0 at 161 to 163 against 163 before with its residual 1.37
+codes lower. ``top_level1_sag``, ``top_threshold_edges``, ``model_fastvnet``
+and ``snsif_default`` pass on the same tree. ``top_level1_dead_regulator``
+fails with 7 of 10 droops stretched, the open case of the Design review
+document, and stays listed.
 
 Against the same block and model, on seed 1, ``top_latency_short``,
 ``target_latency``, ``top_threshold_edges``, ``top_threshold_edges_min``,

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <vector>
@@ -86,6 +87,49 @@ double mean_code(TopEnv& env, unsigned core, unsigned cycles) {
     sum += env.plant->sensor_code(core);
   }
   return sum / cycles;
+}
+
+// Waits until the current telemetry of every rail has changed twice, so the
+// second sample's window holds a step made before the wait.
+bool wait_telemetry_all(TopEnv& env) {
+  std::vector<uint32_t> last(kNumRails);
+  std::vector<unsigned> changes(kNumRails, 0);
+  for (unsigned r = 0; r < kNumRails; ++r) last[r] = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
+  return env.h.step_until(
+      [&] {
+        bool done = true;
+        for (unsigned r = 0; r < kNumRails; ++r) {
+          const uint32_t now = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
+          if (now != last[r]) {
+            last[r] = now;
+            ++changes[r];
+          }
+          done &= changes[r] >= 2;
+        }
+        return done;
+      },
+      8 * env.cfg.interval_cycles);
+}
+
+// Mean residual of every sensor over some cycles, code * 2^8 - KV as the
+// Fast path document writes it, with Vnet from the acknowledged code and the
+// current telemetry
+std::vector<double> quiet_residuals(TopEnv& env, unsigned cycles) {
+  std::vector<double> code(kNumCores, 0.0);
+  for (unsigned n = 0; n < cycles; ++n) {
+    env.h.step();
+    for (unsigned c = 0; c < kNumCores; ++c) code[c] += env.plant->sensor_code(c);
+  }
+  std::vector<int64_t> kv(kNumRails);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    const int64_t vmodel = 16 * static_cast<int64_t>(env.read(LM_VF_RAIL_VCODE(r)) & LM_VF_RAIL_VCODE_ACK_MASK);
+    const int64_t current = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
+    const int64_t vnet = std::max<int64_t>(0, vmodel - env.cfg.ir_gain[r] * current / 65536);
+    kv[r] = (static_cast<int64_t>(env.cfg.k_gain[r]) * vnet + 8) / 16;
+  }
+  std::vector<double> residual(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) residual[c] = code[c] * 256.0 / cycles - kv[rail_of_core(c)];
+  return residual;
 }
 
 // STATIC SAG INSIDE AN INTERVAL
@@ -228,11 +272,19 @@ int level1_sag(const TestArgs& args) {
 // 100 to 110, so the increase phase opens on the sag. Level 1 is on Vnet and
 // tracking runs at the reset base_shift, whose time constant the Fast path
 // document requires to be long against the telemetry lag. The level-2
-// thresholds at the need before the step stay within one code through the
-// telemetry that follows. Each rail's first increase request comes within
-// the Sequencer document's bound, max(freeze_max, W) + 6N + 11 cycles from
-// the sag, plus 32 cycles for the increase phase to start after the droop
-// condition and 32 for the sag to fall below the level-1 release.
+// thresholds at the need before the step are within one code of their value
+// before it once two telemetry samples and a refresh pass have followed it.
+// Each rail's first increase request comes within the Sequencer document's
+// bound, max(freeze_max, W) + 6N + 11 cycles from the sag, plus 32 cycles for
+// the increase phase to start after the droop condition and 32 for the sag
+// to fall below the level-1 release.
+// Vnet holds the rail's IR drop but not a core's drop across its own local
+// resistance, nor the ripple below the rail's mean that a sensor reading the
+// lowest voltage of a cycle sees (Verification document, Plant). The heavy
+// load lowers a sensor's quiet code against Vnet by that much for as long as
+// it runs, and the baseline tracks it (Fast path document, Shared datapath).
+// From then on the thresholds stay within one code of the range between
+// their value before the step and the shift of the measured residual.
 int level1_workload_step(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
@@ -249,6 +301,7 @@ int level1_workload_step(const TestArgs& args) {
   h.check(env.wait_settled(400000), "settled at ratio 100");
   h.step(24 * env.cfg.interval_cycles);
 
+  const std::vector<double> residual_before = quiet_residuals(env, 256);
   const std::vector<int64_t> need = rail_needs(env);
   const std::vector<int64_t> before = level2_thresholds(env, need);
   const uint64_t failures = env.plant->timing_failures();
@@ -288,24 +341,48 @@ int level1_workload_step(const TestArgs& args) {
     h.check(wait <= bound, "rail %u: increase wait %llu within %llu cycles", r,
             static_cast<unsigned long long>(wait), static_cast<unsigned long long>(bound));
   }
-  h.check(env.wait_settled(400000), "settled at ratio 110 on the heavy workload");
 
-  // Thresholds through the telemetry after the step
+  // Thresholds once the telemetry holds the step
+  h.check(wait_telemetry_all(env), "two telemetry samples on every rail after the step");
+  h.step(refresh_pass());
+  const std::vector<int64_t> landed = level2_thresholds(env, need);
   int64_t worst = 0;
   unsigned worst_core = 0;
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    if (std::llabs(landed[c] - before[c]) > std::llabs(worst)) {
+      worst = landed[c] - before[c];
+      worst_core = c;
+    }
+  }
+  h.note("largest level-2 threshold change %lld codes on core %u once the telemetry holds the step",
+         static_cast<long long>(worst), worst_core);
+  h.check(std::llabs(worst) <= 1, "level-2 thresholds within one code of their value before the step (%lld on core %u)",
+          static_cast<long long>(worst), worst_core);
+  h.check(env.wait_settled(400000), "settled at ratio 110 on the heavy workload");
+
+  // Thresholds against the residual on the heavy load
+  std::vector<int64_t> lowest(before), highest(before);
   for (unsigned n = 0; n < 12; ++n) {
     h.step(env.cfg.interval_cycles);
     const std::vector<int64_t> after = level2_thresholds(env, need);
     for (unsigned c = 0; c < kNumCores; ++c) {
-      if (std::llabs(after[c] - before[c]) > std::llabs(worst)) {
-        worst = after[c] - before[c];
-        worst_core = c;
-      }
+      lowest[c] = std::min(lowest[c], after[c]);
+      highest[c] = std::max(highest[c], after[c]);
     }
   }
-  h.note("largest level-2 threshold change %lld codes on core %u", static_cast<long long>(worst), worst_core);
-  h.check(std::llabs(worst) <= 1, "level-2 thresholds within one code of their value before the step (%lld on core %u)",
-          static_cast<long long>(worst), worst_core);
+  const std::vector<double> residual_after = quiet_residuals(env, 256);
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    const double shift = (residual_after[c] - residual_before[c]) / 256.0;
+    const int64_t low = before[c] + static_cast<int64_t>(std::floor(std::min(0.0, shift))) - 1;
+    const int64_t high = before[c] + static_cast<int64_t>(std::ceil(std::max(0.0, shift))) + 1;
+    h.note("core %u: residual shift %.2f codes, level-2 threshold %lld to %lld against %lld before", c, shift,
+           static_cast<long long>(lowest[c]), static_cast<long long>(highest[c]), static_cast<long long>(before[c]));
+    h.check(lowest[c] >= low && highest[c] <= high,
+            "core %u: level-2 threshold within one code between its value before the step and the residual shift "
+            "(%lld to %lld, allowed %lld to %lld)",
+            c, static_cast<long long>(lowest[c]), static_cast<long long>(highest[c]), static_cast<long long>(low),
+            static_cast<long long>(high));
+  }
   h.check(env.plant->timing_failures() == failures, "no timing failure (%llu)",
           static_cast<unsigned long long>(env.plant->timing_failures() - failures));
   return env.finish();

@@ -1807,15 +1807,18 @@ codes and stays there with the telemetry landed, because Vnet holds neither
 a core's drop across its local resistance nor the ripple below the rail's
 mean, and the baseline tracks that drop as the Fast path document writes it.
 The tracking time-constant rule covers only the rail's IR drop until the
-next telemetry. The test now checks the thresholds within one code once two
-telemetry samples and a refresh pass have followed the step, and afterwards
-within one code of the range between their value before the step and the
-shift of the measured residual. It passes, with at most 1 code at the first
-check and core 0 at 161 to 163 against 163 before with its residual 1.37
-codes lower. ``top_level1_sag``, ``top_threshold_edges``, ``model_fastvnet``
-and ``snsif_default`` pass on the same tree. ``top_level1_dead_regulator``
-fails with 7 of 10 droops stretched, the open case of the Design review
-document, and stays listed.
+next telemetry. On the tree before the split the baseline of core 0 fell by
+253/256 of a code over the same reads against 294/256 after it, from a
+baseline 25/256 of a code lower before the step, so its threshold went from
+162 to 161 there and from 163 to 161 here. The test now checks the
+thresholds within one code once two telemetry samples and a refresh pass
+have followed the step, and afterwards within one code of the range between
+their value before the step and the shift of the measured residual. It
+passes, with at most 1 code at the first check and core 0 at 161 to 163
+against 163 before with its residual 1.37 codes lower. ``top_level1_sag``,
+``top_threshold_edges``, ``model_fastvnet`` and ``snsif_default`` pass on
+the same tree. ``top_level1_dead_regulator`` fails with 7 of 10 droops
+stretched, the open case of the Design review document, and stays listed.
 
 Against the same block and model, on seed 1, ``top_latency_short``,
 ``target_latency``, ``top_threshold_edges``, ``top_threshold_edges_min``,

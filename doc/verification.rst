@@ -1041,6 +1041,56 @@ What the runs show:
   and be masked after 32 cycles in the middle of the burst. We have not
   traced the failing cycles further.
 
+We swept the level-1 setting of the adaptive run with the bench options of
+``make guardband`` (``GUARDBAND_ARGS`` in ``dv/tests/guardband.mk``).
+``+l1_window=W`` and ``+l1_margins=SET/RELEASE`` replace the reset setting,
+``+gb_fixed`` measures the fixed run at the codes its search found (15 at 150
+MHz, 14, 13, 13 and 14 at 100 MHz, 12 at 50 MHz) without repeating the
+search, and ``+gb_bounds=0`` skips the bounds. The savings measured this way
+are within 0.1 mV of the searched runs. On the current block, which also
+freezes tracking while a regulator request is open (Fast path, Rail hold),
+the reset setting records no timing failure at any resonance, where the
+runs above had 3 at 150 MHz. No setting of the sweep records a timing
+failure and none meets the target, since each misses 30 mV at 50 MHz and on
+rails 1 and 2 at 100 MHz and each fails the quiet check on every rail. The
+window changes nothing. W = 32, 64, 128 and 255 gave the same figures to the
+last digit for each pair of margins at each resonance. Each cell gives the
+die voltage saved, the share of core cycles throttled and the share of
+quiet rail cycles with a core stretched or throttled, over the four rails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level-1 margins, W 32 to 255
+     - 50 MHz
+     - 100 MHz
+     - 150 MHz
+   * - -3/-1 (reset)
+     - 24.2 to 24.6 mV, 30.5% to 33.0%, 17.6% to 27.1%
+     - 29.1 to 34.1 mV, 28.9% to 32.0%, 16.6% to 20.4%
+     - 38.9 to 39.0 mV, 31.3% to 32.3%, 18.0% to 23.4%
+   * - -2/-1
+     - 24.1 to 24.3 mV, 28.6% to 33.8%, 18.3% to 20.9%
+     - 29.1 to 34.3 mV, 28.9% to 31.4%, 17.0% to 24.3%
+     - 38.9 to 39.0 mV, 31.4% to 33.8%, 21.1% to 26.5%
+   * - -4/-2
+     - 24.2 to 24.3 mV, 28.9% to 32.7%, 17.0% to 19.1%
+     - 29.1 to 34.1 mV, 29.2% to 31.6%, 18.4% to 22.5%
+     - 38.9 to 39.0 mV, 29.5% to 33.3%, 18.4% to 21.5%
+
+With ``+gb_trace`` the adaptive run follows each sensor's run below its
+level-1 release, with the thresholds read once per interval as the bench
+response reads them, and prints the rail's history before a timing failure.
+At the reset setting a run reached 32 cycles only on rail 0, twice at 150
+and at 100 MHz and once at 50 MHz, never in a burst or in the 384 cycles of
+ringing after it. The longest runs of the other rails were 10 to 27 cycles.
+The mask after W does not act in these runs, which is why W changes
+nothing, and with no failure left there was no masked flag to trace.
+``top_level1_sag`` passes with W = 32, 64, 128 and 255 (the throttle ends
+164, 196, 260 and 387 cycles after the assert) and with margins -4/-2. With
+-2/-1 it fails its check that rail 0 is quiet before the sag, since level
+1 already throttles it.
+
 The same runs on the block before level 1 took a reference (level 1 at 8
 and 10 codes above need, the earlier reset) gave 4.1 to 4.4, 9.1 to 15.2 and
 18.9 to 19.3 mV, with 25.3% to 34.8% of core cycles throttled, and (b)

@@ -13,9 +13,16 @@ $(BUILD)/results/top_guardband_ir_low.res: $(BUILD)/top/default/lm_top_tb
 # run missed.
 GUARDBAND_MHZ := 50 100 150
 
+# Bench options of the resonance runs, empty for the judged run.
+# +l1_window=W and +l1_margins=SET/RELEASE replace the reset level-1 setting,
+# +gb_fixed=C0,C1,C2,C3 measures the fixed run at those codes without the
+# search, +gb_bounds=0 skips the bounds and +gb_trace prints the rail's
+# history before each timing failure of the adaptive run.
+GUARDBAND_ARGS ?=
+
 $(BUILD)/reports/guardband_%.txt: $(BUILD)/top/default/lm_top_tb
 	@mkdir -p $(BUILD)/reports
-	$(call top_run,default,guardband_$*,--full --report $@.part) > $(BUILD)/reports/guardband_$*.log 2>&1; \
+	$(call top_run,default,guardband_$*,--full --report $@.part $(GUARDBAND_ARGS)) > $(BUILD)/reports/guardband_$*.log 2>&1; \
 	  status=$$?; mv $@.part $@; echo "guardband $* MHz: exit $$status" >> $@; exit 0
 
 # The cost of the droop response on the vector and compute workloads runs

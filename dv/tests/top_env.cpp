@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 
 #include "lm_regs.h"
@@ -427,6 +428,31 @@ void reset_level1(TopConfig& config) {
   config.margin_rel[0] = static_cast<int8_t>((LM_SNS_MARGIN_RESET >> 16) & 0xFF);
   config.l1_ref = kLevel1RefReset;
   config.l1_window = kLevel1WindowReset;
+}
+
+const char* plusarg(const TestArgs& args, const char* name) {
+  const std::string flag = std::string("+") + name;
+  const std::string prefix = flag + "=";
+  for (int i = 1; i < args.argc; ++i) {
+    if (args.argv[i] == flag) return "";
+    if (std::string(args.argv[i]).compare(0, prefix.size(), prefix) == 0) return args.argv[i] + prefix.size();
+  }
+  return nullptr;
+}
+
+bool level1_plusargs(const TestArgs& args, TopConfig& config) {
+  bool given = false;
+  if (const char* window = plusarg(args, "l1_window")) {
+    config.l1_window = static_cast<uint32_t>(std::strtoul(window, nullptr, 0));
+    given = true;
+  }
+  if (const char* margins = plusarg(args, "l1_margins")) {
+    char* rest = nullptr;
+    config.margin_set[0] = static_cast<int32_t>(std::strtol(margins, &rest, 0));
+    if (rest && *rest == '/') config.margin_rel[0] = static_cast<int32_t>(std::strtol(rest + 1, nullptr, 0));
+    given = true;
+  }
+  return given;
 }
 
 uint32_t TopEnv::assert_threshold(unsigned core, unsigned level) {

@@ -118,6 +118,12 @@ struct TopConfig {
 // Level-1 reference, margins and window at their reset values
 void reset_level1(TopConfig& config);
 
+// Value of +name=value on the command line, "" for a bare +name, or nullptr
+const char* plusarg(const TestArgs& args, const char* name);
+// Level-1 setting over the one in the configuration, from +l1_window=W and
+// +l1_margins=SET/RELEASE. Returns true when either was given.
+bool level1_plusargs(const TestArgs& args, TopConfig& config);
+
 // CTRL bits
 enum : uint32_t {
   kEnBlock = 1u << 0,

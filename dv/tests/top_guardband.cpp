@@ -1,6 +1,9 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -63,16 +66,8 @@ uint32_t bench_threshold(int64_t baseline, int64_t scaled_reference) {
   return static_cast<uint32_t>(std::max<int64_t>(1, std::min<int64_t>(value, 1 << kSensorW)));
 }
 
-void arm_bench_response(TopEnv& env) {
-  Plant::BenchResponse response;
-  response.stretch_hold = env.cfg.stretch_hold;
-  response.throttle[0] = env.cfg.throttle_l1;
-  response.throttle[1] = env.cfg.throttle_l2;
-  response.ramp_dwell = env.cfg.ramp_dwell;
-  response.level1_window = env.cfg.l1_ref == kLevel1RefVnet;
-  response.window = env.cfg.l1_window;
-  env.plant->set_bench_response(response);
-
+std::vector<Plant::BenchLevels> read_thresholds(TopEnv& env) {
+  std::vector<Plant::BenchLevels> thresholds(kNumCores);
   std::vector<int64_t> need(kNumRails), vnet(kNumRails);
   for (unsigned r = 0; r < kNumRails; ++r) {
     need[r] = env.read(LM_VF_RAIL_NEED(r)) & 0xFF;
@@ -96,9 +91,130 @@ void arm_bench_response(TopEnv& env) {
       levels.set[0] = bench_threshold(baseline, k * (need[rail] + env.cfg.margin_set[0]));
       levels.release[0] = bench_threshold(baseline, k * (need[rail] + env.cfg.margin_rel[0]));
     }
-    env.plant->set_bench_levels(c, levels);
+    thresholds[c] = levels;
   }
+  return thresholds;
 }
+
+void arm_bench_response(TopEnv& env) {
+  Plant::BenchResponse response;
+  response.stretch_hold = env.cfg.stretch_hold;
+  response.throttle[0] = env.cfg.throttle_l1;
+  response.throttle[1] = env.cfg.throttle_l2;
+  response.ramp_dwell = env.cfg.ramp_dwell;
+  response.level1_window = env.cfg.l1_ref == kLevel1RefVnet;
+  response.window = env.cfg.l1_window;
+  env.plant->set_bench_response(response);
+  const std::vector<Plant::BenchLevels> thresholds = read_thresholds(env);
+  for (unsigned c = 0; c < kNumCores; ++c) env.plant->set_bench_levels(c, thresholds[c]);
+}
+
+// FAILURE TRACE
+// With +gb_trace the adaptive run follows each sensor's run below its
+// level-1 release, with the thresholds read once per interval as the bench
+// response reads them, and prints the rail's history before each timing
+// failure. A mask starts when a run reaches W.
+class FailureTrace {
+ public:
+  struct Sample {
+    uint64_t cycle, phase;
+    double vdie;
+    uint32_t code[kCoresPerRail], rel[kCoresPerRail], set[kCoresPerRail], run[kCoresPerRail];
+    uint32_t throttle[kCoresPerRail], stretch[kCoresPerRail];
+  };
+  FailureTrace(TopEnv& env, uint64_t period) : env_(env), period_(period) {
+    thresholds_ = read_thresholds(env_);
+    failures_ = env_.plant->rail_failures();
+    id_ = env_.h.add_callback(Stage::kChecker, [this](Harness& h) { sample(h); });
+  }
+  ~FailureTrace() { env_.h.remove_callback(id_); }
+  void refresh() { thresholds_ = read_thresholds(env_); }
+  void summary() {
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      env_.h.note("trace rail %u: %llu level-1 masks, %llu starting in a burst, %llu in its ringing, longest run %u, "
+                  "%llu core cycles below release, %llu below set, %llu failures",
+                  r, static_cast<unsigned long long>(masks_[r]), static_cast<unsigned long long>(burst_masks_[r]),
+                  static_cast<unsigned long long>(ring_masks_[r]), longest_[r],
+                  static_cast<unsigned long long>(below_rel_[r]), static_cast<unsigned long long>(below_set_[r]),
+                  static_cast<unsigned long long>(env_.plant->rail_failures()[r]));
+    }
+  }
+
+ private:
+  static constexpr unsigned kDepth = 320;
+  void sample(Harness& h) {
+    const uint32_t window = env_.cfg.l1_window;
+    const uint64_t phase = period_ ? env_.plant->workload_cycle() % period_ : 0;
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      Sample s{};
+      s.cycle = h.cycle();
+      s.phase = phase;
+      s.vdie = env_.plant->vdie_min_cycle_mv(r);
+      for (unsigned i = 0; i < kCoresPerRail; ++i) {
+        const unsigned c = r * kCoresPerRail + i;
+        const uint32_t code = env_.plant->sensor_code(c);
+        uint32_t& run = run_[c];
+        run = code < thresholds_[c].release[0] ? std::min(run + 1, 255u) : 0;
+        longest_[r] = std::max(longest_[r], run);
+        below_rel_[r] += run != 0;
+        below_set_[r] += code < thresholds_[c].set[0];
+        if (run == window && window != 0) {
+          ++masks_[r];
+          burst_masks_[r] += phase < kBurstCycles;
+          ring_masks_[r] += phase >= kBurstCycles && phase < kBurstCycles + kRingCycles;
+        }
+        s.code[i] = code;
+        s.rel[i] = thresholds_[c].release[0];
+        s.set[i] = thresholds_[c].set[0];
+        s.run[i] = run;
+        s.throttle[i] = h.out().lm_core_throttle[c];
+        s.stretch[i] = h.out().lm_core_stretch[c] != 0;
+      }
+      history_[r].push_back(s);
+      if (history_[r].size() > kDepth) history_[r].erase(history_[r].begin());
+    }
+    const std::vector<uint64_t> failures = env_.plant->rail_failures();
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      if (failures[r] != failures_[r] && printed_[r] < 6) {
+        ++printed_[r];
+        dump(r, failures[r] - failures_[r]);
+      }
+    }
+    failures_ = failures;
+  }
+  void dump(unsigned r, uint64_t count) {
+    const Sample& now = history_[r].back();
+    std::printf("trace: %llu timing failures on rail %u at cycle %llu, loop cycle %llu, W %u\n",
+                static_cast<unsigned long long>(count), r, static_cast<unsigned long long>(now.cycle),
+                static_cast<unsigned long long>(now.phase), env_.cfg.l1_window);
+    std::printf("trace: cycle loop vdie, per core code/set/release run throttle stretch\n");
+    for (std::size_t k = 0; k < history_[r].size(); ++k) {
+      const Sample& s = history_[r][k];
+      if ((history_[r].size() - 1 - k) % 4 != 0 && history_[r].size() - 1 - k > 8) continue;
+      std::printf("trace: %llu %4llu %6.1f", static_cast<unsigned long long>(s.cycle),
+                  static_cast<unsigned long long>(s.phase), s.vdie);
+      for (unsigned i = 0; i < kCoresPerRail; ++i) {
+        std::printf(" | %3u/%3u/%3u %3u %u%s", s.code[i], s.set[i], s.rel[i], s.run[i], s.throttle[i],
+                    s.stretch[i] ? "S" : " ");
+      }
+      std::printf("\n");
+    }
+  }
+  TopEnv& env_;
+  uint64_t period_;
+  int id_ = -1;
+  std::vector<Plant::BenchLevels> thresholds_;
+  std::vector<uint32_t> run_ = std::vector<uint32_t>(kNumCores, 0);
+  std::vector<uint64_t> failures_;
+  std::vector<uint64_t> masks_ = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<uint64_t> burst_masks_ = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<uint64_t> ring_masks_ = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<uint64_t> below_rel_ = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<uint64_t> below_set_ = std::vector<uint64_t>(kNumRails, 0);
+  std::vector<uint32_t> longest_ = std::vector<uint32_t>(kNumRails, 0);
+  std::vector<unsigned> printed_ = std::vector<unsigned>(kNumRails, 0);
+  std::vector<std::vector<Sample>> history_ = std::vector<std::vector<Sample>>(kNumRails);
+};
 
 // Rail cycles between bursts, and those in which a core of the rail is
 // stretched or throttled by the block
@@ -161,7 +277,8 @@ void next_interval(Harness& h) {
 
 // Mean die voltage and timing failures per rail over whole intervals. The
 // quiet share is kept only when a workload loop is given.
-Window measure(TopEnv& env, unsigned intervals, bool bench = false, uint64_t loop = 0) {
+Window measure(TopEnv& env, unsigned intervals, bool bench = false, uint64_t loop = 0,
+               FailureTrace* trace = nullptr) {
   Window window;
   window.valid = true;
   LowestVoltage lowest(env.h, *env.plant);
@@ -176,6 +293,7 @@ Window measure(TopEnv& env, unsigned intervals, bool bench = false, uint64_t loo
   const std::vector<uint64_t> stretch_before = env.plant->rail_stretch_cycles();
   for (unsigned n = 0; n < intervals; ++n) {
     if (bench) arm_bench_response(env);
+    if (trace) trace->refresh();
     next_interval(env.h);
   }
   const auto& records = env.plant->intervals();
@@ -291,6 +409,29 @@ Window fixed_guardband(TopEnv& env, const RunLength& length, std::vector<uint32_
   return failed;
 }
 
+// With +gb_fixed=C0,C1,... the fixed run skips the search and measures the
+// given codes once.
+bool fixed_codes(const TestArgs& args, std::vector<uint32_t>& guard) {
+  const char* list = plusarg(args, "gb_fixed");
+  if (!list) return false;
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    char* rest = nullptr;
+    guard[r] = static_cast<uint32_t>(std::strtoul(list, &rest, 0));
+    if (rest && *rest == ',') list = rest + 1;
+  }
+  return true;
+}
+
+Window fixed_at(TopEnv& env, const RunLength& length, const std::vector<uint32_t>& guard) {
+  set_guardbands(env, guard, false);
+  env.h.step(length.settle * env.cfg.interval_cycles);
+  const Window window = measure(env, length.measure);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    env.h.check(window.failures[r] == 0, "rail %u meets timing at the given guardband %u", r, guard[r]);
+  }
+  return window;
+}
+
 // ADAPTIVE GUARDBAND
 // The static guardband stays at its reset value, with the fused maximum at 0
 // so that the offset starts there and a fused minimum that lets it trim the
@@ -304,6 +445,7 @@ void program_droop(TopEnv& env, Level1 level1) {
     env.cfg.l1_ref = kLevel1RefNeed;
   } else {
     reset_level1(env.cfg);
+    level1_plusargs(env.args, env.cfg);
   }
 }
 
@@ -313,17 +455,22 @@ struct Adaptive {
   uint64_t failures = 0;
 };
 
-Adaptive adaptive_guardband(TopEnv& env, const RunLength& length, bool bench, uint64_t loop = 0) {
+Adaptive adaptive_guardband(TopEnv& env, const RunLength& length, bool bench, uint64_t loop = 0,
+                            bool trace = false) {
   Harness& h = env.h;
   Adaptive result;
+  std::unique_ptr<FailureTrace> tracer;
+  if (trace) tracer.reset(new FailureTrace(env, loop));
   h.check((env.read(LM_AGB_WINDOW) & LM_AGB_WINDOW_WINDOW_MASK) == kAgbWindow, "reset window of %u intervals",
           kAgbWindow);
   const uint64_t failures_before = env.plant->timing_failures();
   for (unsigned n = 0; n < length.adapt; ++n) {
     if (bench) arm_bench_response(env);
+    if (tracer) tracer->refresh();
     next_interval(h);
   }
-  result.window = measure(env, length.measure, bench, loop);
+  result.window = measure(env, length.measure, bench, loop, tracer.get());
+  if (tracer) tracer->summary();
   result.failures = env.plant->timing_failures() - failures_before;
   const std::vector<uint32_t> l2 = env.droop_events(1);
   for (unsigned r = 0; r < kNumRails; ++r) {
@@ -349,7 +496,8 @@ Adaptive adaptive_run(const TestArgs& args, double mhz, uint32_t ctrl, const Run
   Workload workload;
   Adaptive result;
   program_droop(env, level1);
-  if (start(env, mhz, ctrl, workload)) result = adaptive_guardband(env, length, bench, workload.period());
+  const bool trace = !bench && level1 == Level1::kReset && plusarg(args, "gb_trace");
+  if (start(env, mhz, ctrl, workload)) result = adaptive_guardband(env, length, bench, workload.period(), trace);
   pass &= report_h.check(env.h.failures() == 0, "%.0f MHz %s run: %llu failed checks", mhz,
                          bench ? "bench response" : "adaptive",
                          static_cast<unsigned long long>(env.h.failures()));
@@ -371,7 +519,10 @@ Window static_run(const TestArgs& args, double mhz, uint32_t ctrl, bool droop, c
   Window result;
   if (droop) program_droop(env, Level1::kReset);
   env.checker->set_timing_check(false);
-  if (start(env, mhz, ctrl, workload)) result = fixed_guardband(env, length, guard, droop);
+  if (start(env, mhz, ctrl, workload)) {
+    result = !droop && fixed_codes(args, guard) ? fixed_at(env, length, guard)
+                                                : fixed_guardband(env, length, guard, droop);
+  }
   pass &= report_h.check(env.h.failures() == 0, "%.0f MHz %s run: %llu failed checks", mhz,
                          droop ? "static bound" : "fixed", static_cast<unsigned long long>(env.h.failures()));
   pass &= report_h.check(result.valid, "%.0f MHz %s run found a guardband without failures", mhz,
@@ -389,9 +540,22 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances,
                   const RunLength& length, bool bounds, const RunLength& bound_length) {
   TopEnv report_env(args);
   Harness& h = report_env.h;
+  const char* bounds_arg = plusarg(args, "gb_bounds");
+  bounds = bounds && !(bounds_arg && std::strcmp(bounds_arg, "0") == 0);
   report_env.report("Guardband on the resonant-droop workload at ratio 120, fixed against adaptive");
-  report_env.report(kHaveLevel1Ref ? "Adaptive runs keep the reset level-1 setting, level 1 on Vnet or need as reset"
-                                   : "Adaptive runs keep the reset level-1 margins, level 1 on need");
+  TopConfig level1;
+  reset_level1(level1);
+  if (level1_plusargs(args, level1)) {
+    char line[160];
+    std::snprintf(line, sizeof(line), "Adaptive runs take level 1 from the command line, margins %d/%d, W %u",
+                  level1.margin_set[0], level1.margin_rel[0], level1.l1_window);
+    report_env.report(line);
+  } else {
+    report_env.report(kHaveLevel1Ref ? "Adaptive runs keep the reset level-1 setting, level 1 on Vnet or need as reset"
+                                     : "Adaptive runs keep the reset level-1 margins, level 1 on need");
+  }
+  std::vector<uint32_t> given(kNumRails, 0);
+  if (fixed_codes(args, given)) report_env.report("The fixed run measures the guardbands given on the command line");
   report_env.report("Voltages are interval means of the die voltage, with the regulator output in parentheses");
   report_env.report("Lowest is the lowest die voltage of any cycle in the measurement, fixed / adaptive");
   report_env.report("Throttled and stretched are shares of the adaptive run's core cycles");

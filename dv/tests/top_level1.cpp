@@ -105,6 +105,10 @@ int level1_sag(const TestArgs& args) {
   Harness& h = env.h;
   if (!require_level1_ref(h)) return env.finish();
   reset_level1(env.cfg);
+  if (level1_plusargs(args, env.cfg)) {
+    h.note("level 1 from the command line, margins %d/%d, W %u", env.cfg.margin_set[0], env.cfg.margin_rel[0],
+           env.cfg.l1_window);
+  }
   env.cfg.base_shift = reset_base_shift();
   const unsigned rail = 0;
   env.cfg.guardband[rail] = 18;

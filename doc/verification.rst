@@ -1605,6 +1605,215 @@ when any instance hits it.
 
 Every point was hit in the run of the results above.
 
+Layout
+------
+
+We lay out ``lm_top`` at 8 cores on 2 rails (``PNR_SIZE=8x2``) with the
+stock OpenROAD flow on ASAP7, one unit at a time. ``make pnr PNR_UNIT=<unit>``
+runs one unit through floorplan, placement, clock-tree synthesis, routing and
+the final report, then times the routed netlist with its extracted
+parasitics at the WC and BC corners. ``make pnr-units`` runs every unit, two
+at a time and the largest first, and ``make pnr-summary`` prints one line
+per unit and corner. Without ``PNR_UNIT``, ``make pnr`` lays out the whole
+block, which is kept for a size that fits.
+
+The whole block at 8 x 2 does not fit the layout machine. Synthesis gives
+138,866 cells before placement, and an earlier run of the whole block
+reached 171,676 cells with tie cells and hold buffers, took 2 hours to
+get through clock-tree synthesis on 3 cores and did not finish routing.
+Routing takes about 18 GB for 60,000 cells on ASAP7 and manages about
+30,000 cells an hour, against 24 GB shared by the machine. The largest unit
+at 8 x 2 has 30,011 cells.
+
+.. list-table:: Units at 8 x 2 after synthesis (hierarchical, as in ``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Port bits
+   * - ``lm_regs``
+     - 30,011
+     - 5,177
+     - 5,534
+   * - ``lm_pmeter``
+     - 25,292
+     - 3,252
+     - 2,038
+   * - ``lm_vfseq``
+     - 24,696
+     - 3,155
+     - 1,797
+   * - ``lm_limit``
+     - 22,983
+     - 3,084
+     - 1,385
+   * - ``lm_alloc``
+     - 9,098
+     - 1,178
+     - 522
+   * - ``lm_snsif``
+     - 7,935
+     - 1,192
+     - 856
+   * - ``lm_therm``
+     - 4,398
+     - 662
+     - 398
+   * - ``lm_didt``
+     - 4,002
+     - 517
+     - 211
+   * - ``lm_safe``
+     - 3,852
+     - 619
+     - 488
+   * - ``lm_droop``
+     - 3,306
+     - 457
+     - 381
+   * - ``lm_agb``
+     - 3,287
+     - 413
+     - 293
+   * - ``lm_top`` glue (reset synchronizer)
+     - 6
+     - 1
+     -
+
+Constraints
+~~~~~~~~~~~
+
+A unit takes the flow settings of ``syn/config.mk`` and the constraints of
+``syn/constraints.sdc``, with three differences that both files state where
+they apply:
+
+- Every port of a unit faces another unit or the glue of ``lm_top``, and it
+  gets the same clock and the same budgets as a port of ``lm_top``: 30% of
+  the period outside on either side, 5% as the minimum input delay and 0 as
+  the minimum output delay. This is the split the units were designed to,
+  with a flop at every unit output. The budget is pessimistic for an input
+  that a flop of ``lm_regs`` drives directly, since in the block that path
+  has the whole period less the clock-to-output.
+- A unit's ``rst_n`` is the output of the reset synchronizer, so it is
+  timed as an input with the same budget, and its recovery and removal
+  checks cover the unit's whole reset tree. In ``lm_top`` the port is a
+  false path and the checks start at the synchronizer.
+- A unit's pins are placed on every track, because ``lm_regs`` has more
+  port bits than the die edge holds at the flow's spacing of two tracks.
+
+Both input delays carry an allowance of 100 ps for the clock-tree latency of
+the outside launch flop. The earlier run of the whole block missed WC setup
+by 17.6 ps on ``apb_psel`` into ``u_apb.strb_full_q`` of ``lm_regs``,
+through 27 hold buffers that the flow had put on the port. The minimum input
+delay was taken from the ideal clock edge while the capture flop's clock
+came through the tree, so the BC hold check on every input demanded the
+whole insertion delay in buffers. The neighbouring flop sits on the same
+chip clock tree, so its edge reaches our port about one insertion delay
+late. The allowance is 100 ps on both input delays. Our own trees reach
+their flops in about 73 ps at BC and 120 ps at WC in ``lm_vfseq``, and in
+167 to 195 ps at BC and 314 to 363 ps at WC in ``lm_regs`` (after clock-tree
+synthesis, with parasitics estimated from the placement). In ``lm_vfseq`` the
+allowance is thus 27 ps more than the unit's own BC insertion delay, which
+holds only while the chip tree to the neighbouring flop is at least as long
+as the unit's own. The 1876 ps clock is unchanged.
+
+In ``lm_regs`` after clock-tree synthesis the path from ``apb_psel`` carries
+10 hold buffers instead of 27, and the unit's worst WC setup slack is
++264.2 ps, so that path no longer misses. The remaining buffers make up
+the difference between the allowance and the unit's BC insertion delay.
+
+Results
+~~~~~~~
+
+After clock-tree synthesis, timed by ``make pnr-stage PNR_STAGE=4_cts`` with
+parasitics estimated from the placement (slacks in ps, ICG the enable pins
+of the clock gates, power with default switching activity):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Setup WNS
+     - Setup TNS
+     - Hold WNS
+     - Recovery
+     - Removal
+     - ICG setup
+     - ICG hold
+     - Power (mW)
+   * - ``lm_regs``
+     - WC
+     - 264.2
+     - 0
+     - 20.9
+     - 663.6
+     - 123.5
+     - 866.2
+     - 95.1
+     - 7.87
+   * - ``lm_regs``
+     - BC
+     - 788.1
+     - 0
+     - 7.0
+     - 982.9
+     - 141.7
+     - 1181.5
+     - 101.7
+     - 12.94
+   * - ``lm_vfseq``
+     - WC
+     - -112.1
+     - -1450.5
+     - 79.5
+     - 812.3
+     - 99.7
+     - none
+     - none
+     - 7.17
+   * - ``lm_vfseq``
+     - BC
+     - 587.0
+     - 0
+     - 37.2
+     - 1021.5
+     - 145.3
+     - none
+     - none
+     - 11.98
+
+The 15 failing WC setup endpoints of ``lm_vfseq`` all start at the input
+``regs_vfseq_cfg_q`` (bits 120 to 127) and end at ``vreq_q`` of a rail's
+``u_plan``, through about 1.4 ns of logic. With the unit's input budget the
+path has 1876 - 663 ps. In the block the same bits come from flops of
+``lm_regs``, so the path there has the whole period less the
+clock-to-output, and the miss belongs to the unit budget. The flow's own
+repair after clock-tree synthesis and after global routing left these 15
+endpoints failing.
+
+RESULT_TABLE
+
+Gate level
+~~~~~~~~~~
+
+``make gatesim`` runs ``gate_smoke`` under the C++ harness on an ``lm_top``
+assembled from the RTL of ``lm_top`` and the routed netlist of every unit
+that has one, each flattened by yosys into the cell functions of the
+liberty files. A unit with no routed netlist stays RTL, and the target
+prints both lists. ``gate_smoke_rtl`` runs the same test on the RTL at 8 x 2
+for comparison.
+
+``make resetx`` runs Icarus from X with the ASAP7 cell models on the
+synthesized block at 8 x 2 (hierarchical, as ``make synth`` writes it), in
+which the routed netlist of every routed unit takes the place of that
+unit's synthesized module. The glue of ``lm_top`` (the reset synchronizer)
+is synthesized and not laid out. Every output and every register read must
+be free of X after reset.
+
+RESULT_GATE
+
 Test plan for work not yet done
 -------------------------------
 

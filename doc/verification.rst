@@ -1710,7 +1710,7 @@ delay was taken from the ideal clock edge while the capture flop's clock
 came through the tree, so the BC hold check on every input demanded the
 whole insertion delay in buffers. The neighbouring flop sits on the same
 chip clock tree, so its edge reaches our port about one insertion delay
-late. The allowance is 100 ps on both input delays. Our own trees reach
+late. Our own trees reach
 their flops in about 73 ps at BC and 120 ps at WC in ``lm_vfseq``, and in
 167 to 195 ps at BC and 314 to 363 ps at WC in ``lm_regs`` (after clock-tree
 synthesis, with parasitics estimated from the placement). In ``lm_vfseq`` the
@@ -1726,14 +1726,16 @@ the difference between the allowance and the unit's BC insertion delay.
 Results
 ~~~~~~~
 
-After clock-tree synthesis, timed by ``make pnr-stage PNR_STAGE=4_cts`` with
-parasitics estimated from the placement (slacks in ps, ICG the enable pins
-of the clock gates, power with default switching activity):
+The stages that ``lm_regs`` and ``lm_vfseq`` reached were timed by ``make
+pnr-stage`` with parasitics estimated from the placement (after clock-tree
+synthesis, ``4_cts``) or from the global route (``5_1_grt``). Slacks are in
+ps, ICG stands for the enable pins of the clock gates, and power is taken
+with default switching activity.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Unit, stage
      - Corner
      - Setup WNS
      - Setup TNS
@@ -1743,7 +1745,7 @@ of the clock gates, power with default switching activity):
      - ICG setup
      - ICG hold
      - Power (mW)
-   * - ``lm_regs``
+   * - ``lm_regs``, 4_cts
      - WC
      - 264.2
      - 0
@@ -1753,7 +1755,7 @@ of the clock gates, power with default switching activity):
      - 866.2
      - 95.1
      - 7.87
-   * - ``lm_regs``
+   * - ``lm_regs``, 4_cts
      - BC
      - 788.1
      - 0
@@ -1763,7 +1765,7 @@ of the clock gates, power with default switching activity):
      - 1181.5
      - 101.7
      - 12.94
-   * - ``lm_vfseq``
+   * - ``lm_vfseq``, 4_cts
      - WC
      - -112.1
      - -1450.5
@@ -1773,7 +1775,7 @@ of the clock gates, power with default switching activity):
      - none
      - none
      - 7.17
-   * - ``lm_vfseq``
+   * - ``lm_vfseq``, 4_cts
      - BC
      - 587.0
      - 0
@@ -1783,17 +1785,98 @@ of the clock gates, power with default switching activity):
      - none
      - none
      - 11.98
+   * - ``lm_vfseq``, 5_1_grt
+     - WC
+     - -64.4
+     - -621.4
+     - 24.2
+     - 848.7
+     - 30.6
+     - none
+     - none
+     - 7.44
+   * - ``lm_vfseq``, 5_1_grt
+     - BC
+     - 626.5
+     - 0
+     - 38.7
+     - 1036.2
+     - 95.4
+     - none
+     - none
+     - 12.41
 
 The 15 failing WC setup endpoints of ``lm_vfseq`` all start at the input
-``regs_vfseq_cfg_q`` (bits 120 to 127) and end at ``vreq_q`` of a rail's
+``regs_vfseq_cfg_q`` (bit 120 for rail 0, bit 127 for rail 1) and end at ``vreq_q`` of the rail's
 ``u_plan``, through about 1.4 ns of logic. With the unit's input budget the
 path has 1876 - 663 ps. In the block the same bits come from flops of
 ``lm_regs``, so the path there has the whole period less the
 clock-to-output, and the miss belongs to the unit budget. The flow's own
 repair after clock-tree synthesis and after global routing left these 15
-endpoints failing.
+endpoints failing, at -64.4 ps after the global route.
 
-RESULT_TABLE
+``lm_agb`` is the one unit routed by the deadline. It was run after
+``lm_regs`` was stopped, so that a unit would finish, and its detailed route
+was ended at iteration 3. In a first run the router had gone from 802
+violations after iteration 0 to 1 after iteration 3 and stayed at that one
+through iteration 17. Routed, timed with the extracted parasitics (``make pnr
+PNR_UNIT=lm_agb``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup WNS
+     - Setup TNS
+     - Hold WNS
+     - Hold TNS
+     - Recovery
+     - Removal
+     - ICG setup
+     - ICG hold
+     - Power (mW)
+   * - WC
+     - 219.1
+     - 0
+     - 18.3
+     - 0
+     - 1048.9
+     - 18.3
+     - 1148.3
+     - 214.2
+     - 0.549
+   * - BC
+     - 740.8
+     - 0
+     - 37.5
+     - 0
+     - 1128.3
+     - 98.8
+     - 1187.3
+     - 145.3
+     - 0.919
+
+The unit has 4,016 cells after routing (450.2 um2 of cells in a core of
+901.4 um2, 49.9% utilization). Every net is routed, and one router DRC
+violation is left: M5 metal spacing between the pins of ``clk`` and
+``fuse_lm_agb_max[11]`` at the die edge. It comes from placing the pins on
+every track, which ``lm_agb`` with 293 port bits does not need. The setting
+should apply to ``lm_regs`` alone, or ``lm_regs`` should get a larger die
+at the spacing of two tracks, before the next run.
+
+What was not reached by the deadline:
+
+- ``lm_regs`` was stopped in global routing, after 35 minutes of pin access
+  and with congestion left for the extra iterations (its pins on every
+  track). Its figures above are those after clock-tree synthesis.
+- ``lm_vfseq`` was in its first iterations of detailed routing, at about
+  8 GB, after its first routing run was lost to a stop of the wrong process
+  group. Its figures above are those after global routing.
+- ``lm_pmeter``, ``lm_limit``, ``lm_alloc``, ``lm_snsif``, ``lm_therm``,
+  ``lm_didt``, ``lm_safe`` and ``lm_droop`` were not started, so
+  ``make pnr-summary`` fails on them.
+
+Routing used about 1.3 GB for ``lm_agb`` and 8 GB for ``lm_vfseq``.
 
 Gate level
 ~~~~~~~~~~
@@ -1812,7 +1895,21 @@ unit's synthesized module. The glue of ``lm_top`` (the reset synchronizer)
 is synthesized and not laid out. Every output and every register read must
 be free of X after reset.
 
-RESULT_GATE
+Results of the gate-level runs:
+
+- ``make resetx`` passed on the synthesized block at 8 x 2 with no routed
+  unit in it (it was run before ``lm_agb`` was routed): no output at X after
+  reset, and 559 register reads with no X and no missing ``apb_pready``
+  (23 of them answered with ``apb_pslverr``). The version with the routed
+  ``lm_agb`` in place was not run by the deadline, because Icarus took
+  over an hour for the run on the loaded machine.
+- ``gate_smoke_rtl`` passed on the RTL at 8 x 2 (210,608 checks, and
+  3,409,131 model checks with no mismatch).
+- ``gate_smoke`` passed, with the same counts, on an ``lm_top`` built with
+  the netlist of ``lm_vfseq`` after global routing (``GATE_NETLIST_lm_vfseq``
+  pointing at the netlist of ``make pnr-stage PNR_STAGE=5_1_grt``) and every
+  other unit as RTL. That netlist is not routed.
+- GATESIM_AGB
 
 Test plan for work not yet done
 -------------------------------
@@ -1845,6 +1942,7 @@ out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
 cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 ``top_safe_raise_again`` fails on the throttle of the cleared core.
 
-Layout has not been run. Formal proofs cover only the units and sizes under
+Layout has been run unit by unit at 8 x 2, and one unit (``lm_agb``) is
+routed (see Layout). Formal proofs cover only the units and sizes under
 Formal proofs, and ``make coverage`` has not yet run to the end (see
 Coverage). Synthesis and pre-placement timing have been run (``make synth``).

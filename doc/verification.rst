@@ -1909,7 +1909,10 @@ Results of the gate-level runs:
   the netlist of ``lm_vfseq`` after global routing (``GATE_NETLIST_lm_vfseq``
   pointing at the netlist of ``make pnr-stage PNR_STAGE=5_1_grt``) and every
   other unit as RTL. That netlist is not routed.
-- GATESIM_AGB
+- ``make gatesim`` passed with the routed ``lm_agb`` and every other unit
+  as RTL: ``gate_smoke`` and ``gate_smoke_rtl`` each made 210,608 checks and
+  3,409,131 model checks with no mismatch. One routed unit of eleven is a
+  thin check of the routed netlists.
 
 Test plan for work not yet done
 -------------------------------

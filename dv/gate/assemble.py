@@ -25,8 +25,14 @@ def split_modules(text, path):
 
 
 def port_list(module_text):
+    """Name, direction and range of every port, in name order."""
     match = re.match(r"module\s+\S+\s*\((.*?)\);", module_text, re.DOTALL)
-    return [port.strip() for port in match.group(1).split(",")]
+    names = sorted(port.strip() for port in match.group(1).split(","))
+    declared = {}
+    for direction, width, name in re.findall(
+            r"^\s*(input|output|inout)\s+(\[[^\]]*\]\s*)?(\\?\S+?)\s*;", module_text, re.MULTILINE):
+        declared[name] = (direction, width.replace(" ", ""))
+    return [(name, declared.get(name)) for name in names]
 
 
 def main():
@@ -45,8 +51,9 @@ def main():
 
     # ROUTED UNITS
     # The synthesized block names each unit module after its instance. The
-    # routed module takes that name and must keep the same ports in the
-    # same order.
+    # routed module takes that name and must keep the same ports, with the
+    # same directions and ranges. The instances connect by name, so the
+    # order of the ports may differ.
     for entry in args.unit:
         try:
             module, instance, path = entry.split("=", 2)
@@ -62,7 +69,10 @@ def main():
         extra = sorted(set(routed) - {module})
         if extra:
             fail(f"{path}: modules other than {module}: {' '.join(extra)}")
-        if port_list(routed[module]) != port_list(synth[name]):
+        routed_ports = port_list(routed[module])
+        if any(declared is None for _, declared in routed_ports):
+            fail(f"{path}: a port of {module} has no declaration")
+        if routed_ports != port_list(synth[name]):
             fail(f"{path}: the ports of {module} differ from those of {name}")
         synth[name] = re.sub(r"^module\s+\S+", lambda _: f"module \\{name} ",
                              routed[module], count=1)

@@ -57,7 +57,7 @@ vl_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk -f $(CURDIR)/dv/harnes
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | coverage | formal | synth | pnr | gatesim | resetx | clean"
+	@echo "make lint | elab | test | coverage | formal | synth | pnr | pnr-units | pnr-summary | gatesim | resetx | clean"
 
 # LINT
 # Each size point is its own target, so make -j runs them side by side.

@@ -1897,12 +1897,12 @@ be free of X after reset.
 
 Results of the gate-level runs:
 
-- ``make resetx`` passed on the synthesized block at 8 x 2 with no routed
-  unit in it (it was run before ``lm_agb`` was routed): no output at X after
-  reset, and 559 register reads with no X and no missing ``apb_pready``
-  (23 of them answered with ``apb_pslverr``). The version with the routed
-  ``lm_agb`` in place was not run by the deadline, because Icarus took
-  over an hour for the run on the loaded machine.
+- ``make resetx`` passed with the routed ``lm_agb`` in place of its
+  synthesized module and the other ten units synthesized: no output at X
+  after reset, and 559 register reads with no X and no missing
+  ``apb_pready`` (23 of them answered with ``apb_pslverr``). It passed with
+  the same figures on the synthesized block alone, before ``lm_agb`` was
+  routed.
 - ``gate_smoke_rtl`` passed on the RTL at 8 x 2 (210,608 checks, and
   3,409,131 model checks with no mismatch).
 - ``gate_smoke`` passed, with the same counts, on an ``lm_top`` built with

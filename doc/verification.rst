@@ -1943,6 +1943,315 @@ when any instance hits it.
 
 Every point was hit in the run of the results above.
 
+Layout
+------
+
+We lay out ``lm_top`` at 8 cores on 2 rails (``PNR_SIZE=8x2``) with the
+stock OpenROAD flow on ASAP7, one unit at a time. ``make pnr PNR_UNIT=<unit>``
+runs one unit through floorplan, placement, clock-tree synthesis, routing and
+the final report, then times the routed netlist with its extracted
+parasitics at the WC and BC corners. ``make pnr-units`` runs every unit, two
+at a time and the largest first, and ``make pnr-summary`` prints one line
+per unit and corner. Without ``PNR_UNIT``, ``make pnr`` lays out the whole
+block, which is kept for a size that fits.
+
+The whole block at 8 x 2 does not fit the layout machine. Synthesis gives
+138,866 cells before placement, and an earlier run of the whole block
+reached 171,676 cells with tie cells and hold buffers, took 2 hours to
+get through clock-tree synthesis on 3 cores and did not finish routing.
+Routing takes about 18 GB for 60,000 cells on ASAP7 and manages about
+30,000 cells an hour, against 24 GB shared by the machine. The largest unit
+at 8 x 2 has 30,011 cells.
+
+.. list-table:: Units at 8 x 2 after synthesis (hierarchical, as in ``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Port bits
+   * - ``lm_regs``
+     - 30,011
+     - 5,177
+     - 5,534
+   * - ``lm_pmeter``
+     - 25,292
+     - 3,252
+     - 2,038
+   * - ``lm_vfseq``
+     - 24,696
+     - 3,155
+     - 1,797
+   * - ``lm_limit``
+     - 22,983
+     - 3,084
+     - 1,385
+   * - ``lm_alloc``
+     - 9,098
+     - 1,178
+     - 522
+   * - ``lm_snsif``
+     - 7,935
+     - 1,192
+     - 856
+   * - ``lm_therm``
+     - 4,398
+     - 662
+     - 398
+   * - ``lm_didt``
+     - 4,002
+     - 517
+     - 211
+   * - ``lm_safe``
+     - 3,852
+     - 619
+     - 488
+   * - ``lm_droop``
+     - 3,306
+     - 457
+     - 381
+   * - ``lm_agb``
+     - 3,287
+     - 413
+     - 293
+   * - ``lm_top`` glue (reset synchronizer)
+     - 6
+     - 1
+     -
+
+Constraints
+~~~~~~~~~~~
+
+A unit takes the flow settings of ``syn/config.mk`` and the constraints of
+``syn/constraints.sdc``, with three differences that both files state where
+they apply:
+
+- Every port of a unit faces another unit or the glue of ``lm_top``, and it
+  gets the same clock and the same budgets as a port of ``lm_top``: 30% of
+  the period outside on either side, 5% as the minimum input delay and 0 as
+  the minimum output delay. This is the split the units were designed to,
+  with a flop at every unit output. The budget is pessimistic for an input
+  that a flop of ``lm_regs`` drives directly, since in the block that path
+  has the whole period less the clock-to-output.
+- A unit's ``rst_n`` is the output of the reset synchronizer, so it is
+  timed as an input with the same budget, and its recovery and removal
+  checks cover the unit's whole reset tree. In ``lm_top`` the port is a
+  false path and the checks start at the synchronizer.
+- A unit's pins are placed on every track, because ``lm_regs`` has more
+  port bits than the die edge holds at the flow's spacing of two tracks.
+
+Both input delays carry an allowance of 100 ps for the clock-tree latency of
+the outside launch flop. The earlier run of the whole block missed WC setup
+by 17.6 ps on ``apb_psel`` into ``u_apb.strb_full_q`` of ``lm_regs``,
+through 27 hold buffers that the flow had put on the port. The minimum input
+delay was taken from the ideal clock edge while the capture flop's clock
+came through the tree, so the BC hold check on every input demanded the
+whole insertion delay in buffers. The neighbouring flop sits on the same
+chip clock tree, so its edge reaches our port about one insertion delay
+late. Our own trees reach
+their flops in about 73 ps at BC and 120 ps at WC in ``lm_vfseq``, and in
+167 to 195 ps at BC and 314 to 363 ps at WC in ``lm_regs`` (after clock-tree
+synthesis, with parasitics estimated from the placement). In ``lm_vfseq`` the
+allowance is thus 27 ps more than the unit's own BC insertion delay, which
+holds only while the chip tree to the neighbouring flop is at least as long
+as the unit's own. The 1876 ps clock is unchanged.
+
+In ``lm_regs`` after clock-tree synthesis the path from ``apb_psel`` carries
+10 hold buffers instead of 27, and the unit's worst WC setup slack is
++264.2 ps, so that path no longer misses. The remaining buffers make up
+the difference between the allowance and the unit's BC insertion delay.
+
+Results
+~~~~~~~
+
+The stages that ``lm_regs`` and ``lm_vfseq`` reached were timed by ``make
+pnr-stage`` with parasitics estimated from the placement (after clock-tree
+synthesis, ``4_cts``) or from the global route (``5_1_grt``). Slacks are in
+ps, ICG stands for the enable pins of the clock gates, and power is taken
+with default switching activity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, stage
+     - Corner
+     - Setup WNS
+     - Setup TNS
+     - Hold WNS
+     - Recovery
+     - Removal
+     - ICG setup
+     - ICG hold
+     - Power (mW)
+   * - ``lm_regs``, 4_cts
+     - WC
+     - 264.2
+     - 0
+     - 20.9
+     - 663.6
+     - 123.5
+     - 866.2
+     - 95.1
+     - 7.87
+   * - ``lm_regs``, 4_cts
+     - BC
+     - 788.1
+     - 0
+     - 7.0
+     - 982.9
+     - 141.7
+     - 1181.5
+     - 101.7
+     - 12.94
+   * - ``lm_vfseq``, 4_cts
+     - WC
+     - -112.1
+     - -1450.5
+     - 79.5
+     - 812.3
+     - 99.7
+     - none
+     - none
+     - 7.17
+   * - ``lm_vfseq``, 4_cts
+     - BC
+     - 587.0
+     - 0
+     - 37.2
+     - 1021.5
+     - 145.3
+     - none
+     - none
+     - 11.98
+   * - ``lm_vfseq``, 5_1_grt
+     - WC
+     - -64.4
+     - -621.4
+     - 24.2
+     - 848.7
+     - 30.6
+     - none
+     - none
+     - 7.44
+   * - ``lm_vfseq``, 5_1_grt
+     - BC
+     - 626.5
+     - 0
+     - 38.7
+     - 1036.2
+     - 95.4
+     - none
+     - none
+     - 12.41
+
+The 15 failing WC setup endpoints of ``lm_vfseq`` all start at the input
+``regs_vfseq_cfg_q`` (bit 120 for rail 0, bit 127 for rail 1) and end at ``vreq_q`` of the rail's
+``u_plan``, through about 1.4 ns of logic. With the unit's input budget the
+path has 1876 - 663 ps. In the block the same bits come from flops of
+``lm_regs``, so the path there has the whole period less the
+clock-to-output, and the miss belongs to the unit budget. The flow's own
+repair after clock-tree synthesis and after global routing left these 15
+endpoints failing, at -64.4 ps after the global route.
+
+``lm_agb`` is the one unit routed by the deadline. It was run after
+``lm_regs`` was stopped, so that a unit would finish, and its detailed route
+was ended at iteration 3. In a first run the router had gone from 802
+violations after iteration 0 to 1 after iteration 3 and stayed at that one
+through iteration 17. Routed, timed with the extracted parasitics (``make pnr
+PNR_UNIT=lm_agb``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup WNS
+     - Setup TNS
+     - Hold WNS
+     - Hold TNS
+     - Recovery
+     - Removal
+     - ICG setup
+     - ICG hold
+     - Power (mW)
+   * - WC
+     - 219.1
+     - 0
+     - 18.3
+     - 0
+     - 1048.9
+     - 18.3
+     - 1148.3
+     - 214.2
+     - 0.549
+   * - BC
+     - 740.8
+     - 0
+     - 37.5
+     - 0
+     - 1128.3
+     - 98.8
+     - 1187.3
+     - 145.3
+     - 0.919
+
+The unit has 4,016 cells after routing (450.2 um2 of cells in a core of
+901.4 um2, 49.9% utilization). Every net is routed, and one router DRC
+violation is left: M5 metal spacing between the pins of ``clk`` and
+``fuse_lm_agb_max[11]`` at the die edge. It comes from placing the pins on
+every track, which ``lm_agb`` with 293 port bits does not need. The setting
+should apply to ``lm_regs`` alone, or ``lm_regs`` should get a larger die
+at the spacing of two tracks, before the next run.
+
+What was not reached by the deadline:
+
+- ``lm_regs`` was stopped in global routing, after 35 minutes of pin access
+  and with congestion left for the extra iterations (its pins on every
+  track). Its figures above are those after clock-tree synthesis.
+- ``lm_vfseq`` was in its first iterations of detailed routing, at about
+  8 GB, after its first routing run was lost to a stop of the wrong process
+  group. Its figures above are those after global routing.
+- ``lm_pmeter``, ``lm_limit``, ``lm_alloc``, ``lm_snsif``, ``lm_therm``,
+  ``lm_didt``, ``lm_safe`` and ``lm_droop`` were not started, so
+  ``make pnr-summary`` fails on them.
+
+Routing used about 1.3 GB for ``lm_agb`` and 8 GB for ``lm_vfseq``.
+
+Gate level
+~~~~~~~~~~
+
+``make gatesim`` runs ``gate_smoke`` under the C++ harness on an ``lm_top``
+assembled from the RTL of ``lm_top`` and the routed netlist of every unit
+that has one, each flattened by yosys into the cell functions of the
+liberty files. A unit with no routed netlist stays RTL, and the target
+prints both lists. ``gate_smoke_rtl`` runs the same test on the RTL at 8 x 2
+for comparison.
+
+``make resetx`` runs Icarus from X with the ASAP7 cell models on the
+synthesized block at 8 x 2 (hierarchical, as ``make synth`` writes it), in
+which the routed netlist of every routed unit takes the place of that
+unit's synthesized module. The glue of ``lm_top`` (the reset synchronizer)
+is synthesized and not laid out. Every output and every register read must
+be free of X after reset.
+
+Results of the gate-level runs:
+
+- ``make resetx`` passed with the routed ``lm_agb`` in place of its
+  synthesized module and the other ten units synthesized: no output at X
+  after reset, and 559 register reads with no X and no missing
+  ``apb_pready`` (23 of them answered with ``apb_pslverr``). It passed with
+  the same figures on the synthesized block alone, before ``lm_agb`` was
+  routed.
+- ``gate_smoke_rtl`` passed on the RTL at 8 x 2 (210,608 checks, and
+  3,409,131 model checks with no mismatch).
+- ``gate_smoke`` passed, with the same counts, on an ``lm_top`` built with
+  the netlist of ``lm_vfseq`` after global routing (``GATE_NETLIST_lm_vfseq``
+  pointing at the netlist of ``make pnr-stage PNR_STAGE=5_1_grt``) and every
+  other unit as RTL. That netlist is not routed.
+- ``make gatesim`` passed with the routed ``lm_agb`` and every other unit
+  as RTL: ``gate_smoke`` and ``gate_smoke_rtl`` each made 210,608 checks and
+  3,409,131 model checks with no mismatch. One routed unit of eleven is a
+  thin check of the routed netlists.
+
 Test plan for work not yet done
 -------------------------------
 
@@ -2027,6 +2336,7 @@ out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
 cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 ``top_safe_raise_again`` fails on the throttle of the cleared core.
 
-Layout has not been run. Formal proofs cover only the units and sizes under
+Layout has been run unit by unit at 8 x 2, and one unit (``lm_agb``) is
+routed (see Layout). Formal proofs cover only the units and sizes under
 Formal proofs, and ``make coverage`` has not yet run to the end (see
 Coverage). Synthesis and pre-placement timing have been run (``make synth``).

@@ -502,19 +502,19 @@ together.
      - Area (um2)
      - Budget (cells)
    * - ``lm_regs``
-     - 55,675
-     - 14,361
-     - 9,165
+     - 55,321
+     - 14,405
+     - 9,172
      - 60,000
    * - ``lm_vfseq``
-     - 58,872
+     - 59,521
      - 3,925
-     - 6,952
+     - 7,030
      - 30,000
    * - ``lm_limit``
-     - 29,145
-     - 3,799
-     - 3,913
+     - 29,033
+     - 3,800
+     - 3,900
      -
    * - ``lm_pmeter``
      - 28,030
@@ -522,12 +522,12 @@ together.
      - 3,908
      -
    * - ``lm_snsif``
-     - 19,099
-     - 4,207
-     - 3,043
+     - 21,540
+     - 4,523
+     - 3,387
      -
    * - ``lm_therm``
-     - 10,355
+     - 10,346
      - 2,971
      - 1,775
      -
@@ -542,31 +542,33 @@ together.
      - 1,373
      -
    * - ``lm_droop``
-     - 11,340
+     - 11,333
      - 1,509
-     - 1,529
+     - 1,510
      -
    * - ``lm_safe``
-     - 5,717
+     - 5,610
      - 1,145
-     - 874
+     - 875
      -
    * - ``lm_agb``
-     - 6,467
+     - 6,430
      - 578
-     - 810
+     - 806
      -
    * - total
-     - 263,226
-     - 41,397
-     - 37,332
+     - 248,152
+     - 39,663
+     - 35,250
      - 200,000
 
-The ``lm_limit`` row and the total come from a later ``make synth`` run, made
-after the area changes of ``lm_limit``. In that run the other units were
-within 3.2% of their rows (``lm_alloc`` 12,788, ``lm_vfseq`` 64,495 and
-``lm_regs`` 54,003 cells), so their rows were kept, and the slow-corner WNS
-was +166.3 ps with no failing endpoint.
+Every row comes from one ``make synth`` run of the shipped RTL, with a
+slow-corner WNS of +152.0 ps and no failing endpoint. The six cells and two
+flops of the reset synchronizer in ``lm_top`` are in the total only. The
+block has 2,263 fewer flops than before the guardband, meter and area
+changes. ``lm_snsif`` gained 316 flops with the level-1 window and the rail
+hold, and ``lm_limit`` still carries the third telemetry sample and the
+chase and approach flags of the current loop.
 
 The largest blocks of logic in each unit, with what they do and why they run
 as often as they do. The sizes come from synthesizing each block alone, so

@@ -1011,10 +1011,11 @@ throttle does not shrink it.
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz, reset
        level-1 setting (on Vnet)
      - at least 30 mV, no timing failure
-     - 24.2 to 24.3 mV, 29.1 to 34.1 mV and 38.8 to 39.0 mV, missed at 50
-       MHz and on two rails at 100 MHz, with 3 timing failures at 150 MHz,
-       28.5% to 34.0% of core cycles throttled and 16.1% to 25.6% of the
-       quiet rail cycles with a core stretched or throttled
+     - 24.1 to 24.6 mV, 29.1 to 34.1 mV and 38.9 to 39.0 mV, missed at 50
+       MHz and on two rails at 100 MHz, no timing failure, 28.9% to 33.0%
+       of core cycles throttled and 16.6% to 27.1% of the quiet rail cycles
+       with a core stretched or throttled (full runs of the sweep below, on
+       the shipped block)
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
@@ -1060,7 +1061,7 @@ rails). Every adaptive run ended at offset -5 on every rail.
      - 29.1 to 34.1 mV
    * - 150 MHz
      - 15 codes
-     - 38.8 to 39.0 mV, 3 timing failures
+     - 38.8 to 39.0 mV, 3 timing failures (none on the shipped block)
      - 38.3 to 38.4 mV
      - 57.6 to 57.7 mV at 0 codes
      - 38.8 to 39.0 mV
@@ -1112,7 +1113,8 @@ What the runs show:
   asserting between bursts at offset -5, and the throttle ramp after each
   (7 x 64 cycles) accounts for much of the rest. The ports do not tell a
   level-1 throttle from the ramp.
-- At 150 MHz the adaptive run recorded 3 timing failures on core 18 (rail
+- Before the rail hold covered every open regulator request, the adaptive
+  run at 150 MHz recorded 3 timing failures on core 18 (rail
   2), at cycles 130,052, 130,053 and 221,728 of the run, while the offset
   was still stepping down. The run with level 1 on need at the level-2
   margins recorded none at the same offset. A burst at 150 MHz rings with

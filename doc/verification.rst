@@ -2311,8 +2311,10 @@ their value before the step and the shift of the measured residual. It
 passes, with at most 1 code at the first check and core 0 at 161 to 163
 against 163 before with its residual 1.37 codes lower. ``top_level1_sag``,
 ``top_threshold_edges``, ``model_fastvnet`` and ``snsif_default`` pass on
-the same tree. ``top_level1_dead_regulator`` fails with 7 of 10 droops
-stretched, the open case of the Design review document, and stays listed.
+the same tree. On that tree ``top_level1_dead_regulator`` still expected
+level 2 at its threshold of before the fault after the regulator timeout,
+and failed with 7 of 10 droops stretched. With the expectation described
+above it passes.
 
 Against the same block and model, on seed 1, ``top_latency_short``,
 ``target_latency``, ``top_threshold_edges``, ``top_threshold_edges_min``,
@@ -2340,5 +2342,7 @@ cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 
 Layout has been run unit by unit at 8 x 2, and one unit (``lm_agb``) is
 routed (see Layout). Formal proofs cover only the units and sizes under
-Formal proofs, and ``make coverage`` has not yet run to the end (see
-Coverage). Synthesis and pre-placement timing have been run (``make synth``).
+Formal proofs. ``make coverage`` ran to the end on the RTL before the
+guardband, table adoption, area and current-loop changes of this release,
+not on the shipped RTL (see Coverage). Synthesis and pre-placement timing
+have been run on the shipped RTL (``make synth``).

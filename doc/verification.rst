@@ -2346,3 +2346,47 @@ Formal proofs. ``make coverage`` ran to the end on the RTL before the
 guardband, table adoption, area and current-loop changes of this release,
 not on the shipped RTL (see Coverage). Synthesis and pre-placement timing
 have been run on the shipped RTL (``make synth``).
+
+Known issues in detail
+----------------------
+
+This section holds the detail of the known issues of the README that no
+other section gives.
+
+- One early run of ``gate_smoke`` at 8 x 2 (vector workload at ratio 164
+  with single-core level-2 droops forced) read ``SNS_BASELINE(0)`` as
+  0xfffff067 where the reference model expected 0xffffeff9. Which side was
+  wrong was not decided. The model has since kept a baseline as a range
+  while the rail's freeze is undecided, which was the cause of an earlier
+  open mismatch of ``make windup``, and the committed test makes its droops
+  before the heavy load.
+- The unit testbenches' own models were written by the engineers of the
+  units. The top-level reference model was written from the documents alone,
+  except for the current-loop approach of ``lm_limit`` in this release,
+  whose document, model and RTL were changed by one engineer in that order.
+- slang's unused-port and unused-but-set-variable warnings are waived for
+  the whole design, because slang cannot waive them per signal. Verilator
+  waives the same signals by name.
+- Mutant rows 33 (``lm_didt_bucket``) and 45 (``lm_alloc``, the default of
+  the issue flag) survive and are waived as equivalent by reasoning, which
+  uses both waivers allowed. eqy matches the nets and flops these faults
+  change and could not show either at the module outputs. Row 45 feeds
+  unused items into the allocator pipeline in its wait states, so it costs
+  power but changes no output.
+- eqy was not run on the clock-gated restructures of ``lm_therm``,
+  ``lm_pmeter`` and ``lm_alloc``, because the equivalence setup treats the
+  clock gate as a black box and cannot match gated flops to enabled ones.
+  They are covered by the unit, top-level and reference-model tests only.
+  The operand select of ``lm_alloc`` was proved alone (298 partitions, sat
+  depth 10, at 4 x 1).
+- A V-F table that its rail cannot adopt keeps that rail's table words
+  refused to writes until an apply raises ``vmax`` so that the table fits,
+  the unit is enabled, or the block is reset (Sequencer document, Table
+  changes). The table adoption also costs ``lm_regs`` about 2,000 cells of
+  buffers on the 2,048-bit shadow-table port.
+- A sensor's baseline tracks the drop across its core's own supply
+  resistance and the ripple below the rail's mean, which Vnet does not hold.
+  Under the vector workload it falls 1.2 to 1.5 codes below its light-load
+  value and stays there once the telemetry has landed, so level 2 asserts
+  up to that much later under sustained heavy load
+  (``top_level1_workload_step``, Not run yet).

@@ -2387,6 +2387,7 @@ other section gives.
 - A sensor's baseline tracks the drop across its core's own supply
   resistance and the ripple below the rail's mean, which Vnet does not hold.
   Under the vector workload it falls 1.2 to 1.5 codes below its light-load
-  value and stays there once the telemetry has landed, so level 2 asserts
-  up to that much later under sustained heavy load
-  (``top_level1_workload_step``, Not run yet).
+  value and stays there once the telemetry has landed. Level 2 then asserts
+  only when the core's own voltage is that much further below need plus its
+  margin, so the level-2 margin shrinks by the local drop under sustained
+  heavy load (``top_level1_workload_step``, Not run yet).

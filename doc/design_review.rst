@@ -242,6 +242,78 @@ The rows below are the faults shown, each fixed in the revision.
      - ``make synth`` (prints the budget and the per-unit table and fails
        over budget); ``make pnr`` at the laid-out size
 
+Review of the droop-onset revision
+----------------------------------
+
+The revision that puts level 1 on the rail's own modelled voltage went to one
+reviewer with the requirements and the whole plan. The rows below are the
+faults shown, each fixed in the revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-6
+     - With level 1 on Vnet, a burst shorter than an interval adds a static
+       IR sag that Vnet, updated from telemetry once per interval, does not
+       show. Level 1 then holds through the burst and through every increase
+       until the next telemetry, throttling the rail and blocking its
+       increases.
+     - high
+     - A level-1 flag on Vnet asserted for W consecutive cycles is masked
+       until its code returns above the release threshold. Masked, it raises
+       no throttle, no rail droop and no freeze.
+     - ``top_level1_sag`` (level 1 asserts at the onset, the throttle ends
+       within W and its ramp with the sag held, a deeper dip while masked
+       raises nothing, a new droop after the next telemetry raises level 1
+       again); ``snsif_*`` (mask after exactly W, unmask on release);
+       the throttled shares in ``make guardband``
+   * - RV-7
+     - A step from light to heavy load sags the rail 3 codes until telemetry
+       lands. Level 1 holds past the freeze limit, tracking absorbs the sag,
+       and level 2 asserts up to 2 codes late for a tracking time constant.
+       The freeze-timeout step-up also fires on a level that says nothing
+       about the guardband.
+     - critical
+     - Only droop at a level on need freezes tracking for the long limit and
+       takes the timeout step-up. Level 1 on Vnet freezes for at most W. The
+       tracking time constant must be long against the telemetry lag (Fast
+       path document).
+     - ``top_level1_workload_step`` (level-2 thresholds within one code once
+       telemetry has landed, the increase-wait bound of the Sequencer
+       document, no timing failure); ``snsif_*`` (Vnet freeze at most W);
+       ``agb_*`` (residency and timeout on need levels only)
+   * - RV-8
+     - Level 1 moved to Vnet with a positive margin never releases, so the
+       rail can only lower its frequency. Level 2 on Vnet would leave no
+       threshold tied to need.
+     - high
+     - Level 2 is always on need. An apply with level 1 on Vnet is rejected
+       unless its assert margin is below its release margin and both are
+       negative, and level-2 margins must not be negative.
+     - ``top_level1_apply_checks`` (20 settings against checks 4, 5 and 27
+       to 29, each illegal one rejected whole, the legal edges accepted);
+       ``regs_*``
+   * - RV-9
+     - A regulator request that is never acknowledged leaves Vmodel at the
+       requested code while the rail stays put, and tracking absorbs the
+       error into the level-2 thresholds. Missing telemetry does the same
+       through a stale IR term.
+     - high
+     - Tracking is frozen, and level 1 on Vnet masked, on a rail with a
+       regulator fault, a request open past its expected ramp or its current
+       telemetry missing. Row TL-1 below extends the freeze to the whole
+       request.
+     - ``top_level1_dead_regulator``, ``top_level1_dead_regulator_reset_shift``
+       and ``top_level1_no_telemetry`` (droops injected afterwards, every
+       one stretched, thresholds unchanged, no timing failure); ``snsif_*``
+       (the three hold causes)
+
 Faults found in simulation
 --------------------------
 

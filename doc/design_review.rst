@@ -307,8 +307,7 @@ faults shown, each fixed in the revision.
      - high
      - Tracking is frozen, and level 1 on Vnet masked, on a rail with a
        regulator fault, a request open past its expected ramp or its current
-       telemetry missing. Row TL-1 below extends the freeze to the whole
-       request.
+       telemetry missing. Row TL-1 below shows a case this leaves open.
      - ``top_level1_dead_regulator``, ``top_level1_dead_regulator_reset_shift``
        and ``top_level1_no_telemetry`` (droops injected afterwards, every
        one stretched, thresholds unchanged, no timing failure); ``snsif_*``
@@ -317,8 +316,8 @@ faults shown, each fixed in the revision.
 Faults found in simulation
 --------------------------
 
-The rows below were shown by top-level tests after the RTL. Each was fixed in
-the plan and in the design.
+The row below was shown by top-level tests after the RTL. Its fix was built
+and then taken out, so the fault is open.
 
 .. list-table::
    :header-rows: 1
@@ -331,27 +330,23 @@ the plan and in the design.
      - Covered by
    * - TL-1
      - A raise whose regulator neither moves nor acknowledges ramps Vmodel
-       18 codes above a rail that stays put. The rail was held only once
-       Vmodel had reached the request, so tracking learned the growing error
-       during the ramp. At ``base_shift`` 4 the level-2 thresholds fell 5 to
-       6 codes and none of 10 droops below the earlier thresholds was
-       stretched. At the reset ``base_shift`` of 6 they fell 2 codes and 7 of
-       10 were stretched.
+       18 codes above a rail that stays put. The rail is held only once
+       Vmodel has reached the request, so tracking learns the growing error
+       during the ramp. At ``base_shift`` 4 the level-2 thresholds fall 5 to
+       6 codes and none of 10 droops below the earlier thresholds is
+       stretched. At the reset ``base_shift`` of 6 they fall 2 codes and 7 of
+       10 are stretched.
      - high
-     - Tracking is frozen from the request to its acknowledge, the whole
-       ramp included, since Vmodel is then the commanded voltage and not the
-       rail's. Level 1 on Vnet is still masked only on a regulator fault,
-       stale telemetry or a request past its expected ramp, so it keeps
-       detecting transients during a normal ramp.
+     - None shipped. Freezing tracking from every request to its
+       acknowledge passed both dead-regulator tests (every threshold within
+       one code, 10 of 10 droops stretched), but ``target_capping`` then
+       recorded 24 timing failures on the eight cores of rail 1 in cycles
+       24,486 to 24,488, which the tree without it does not. The cause was
+       not found in time, so the freeze was taken out again.
      - ``top_level1_dead_regulator`` and
-       ``top_level1_dead_regulator_reset_shift`` (level-2 thresholds
-       unchanged, every droop stretched, no timing failure); ``snsif_*`` (a
-       ramp the regulator never follows leaves the baselines unchanged and a
-       droop below the earlier level-2 assert sets level 2, level 1 on Vnet
-       is raised during a normal ramp). After the regulator timeout the
-       forced cores lower the rail's need from 171 to 140, and level 2 moves
-       down with it by K times the need change (Fast path, Shared datapath),
-       so the tests expect the baselines of before the fault at the new
-       need and size the four later droops to cross that threshold. Both
-       tests pass, with every threshold within one code, 10 of 10 droops
-       stretched, no timing failure and no model mismatch.
+       ``top_level1_dead_regulator_reset_shift``, both listed as failing.
+       After the regulator timeout the forced cores lower the rail's need
+       from 171 to 140, and level 2 moves down with it by K times the need
+       change (Fast path, Shared datapath), so the tests expect the
+       baselines of before the fault at the new need and size the four later
+       droops to cross that threshold.

@@ -116,13 +116,12 @@ The fast path model places level 1 on need or on Vnet as ``SNS_L1`` gives
 it. A level-1 threshold on Vnet comes from the visit's own ``KV`` and is
 exact, so the run of each sensor below its level-1 release and the mask of
 the transient window are decided whenever the sensor's state and baseline
-are. The two rail holds are formed from the sequencer's fault flag, open
-request and requested code, the modelled voltage and the stale flag of the
-meter's published record: ``track_held`` from any open request, ``held``
-from one open past its expected ramp. For four cycles after a regulator
-request or acknowledge, where the model does not place the status to the
-cycle, and while the fault flag is undecided, both holds are undecided, and
-with them the freeze and the level-1 masks of that rail. Taking the hold as undecided for the whole of an
+are. The rail hold is formed from the sequencer's fault flag, open request
+and requested code, the modelled voltage and the stale flag of the meter's
+published record. For four cycles after a regulator request or acknowledge,
+where the model does not place the status to the cycle, and while the fault
+flag is undecided, the hold is undecided, and with it the freeze and the
+level-1 masks of that rail. Taking the hold as undecided for the whole of an
 open request instead left a slowly ramping rail's sensors in warm-up in the
 model, so the model took the rail as blind and the guardband as held, and
 ``top_agb_quiet_down`` failed on the frozen flag. The guardband model counts residency from
@@ -1011,11 +1010,10 @@ throttle does not shrink it.
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz, reset
        level-1 setting (on Vnet)
      - at least 30 mV, no timing failure
-     - 24.1 to 24.6 mV, 29.1 to 34.1 mV and 38.9 to 39.0 mV, missed at 50
-       MHz and on two rails at 100 MHz, no timing failure, 28.9% to 33.0%
-       of core cycles throttled and 16.6% to 27.1% of the quiet rail cycles
-       with a core stretched or throttled (full runs of the sweep below, on
-       the shipped block)
+     - 24.2 to 24.3 mV, 29.1 to 34.1 mV and 38.8 to 39.0 mV, missed at 50
+       MHz and on two rails at 100 MHz, with 3 timing failures at 150 MHz,
+       28.5% to 34.0% of core cycles throttled and 16.1% to 25.6% of the
+       quiet rail cycles with a core stretched or throttled
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
@@ -1061,7 +1059,7 @@ rails). Every adaptive run ended at offset -5 on every rail.
      - 29.1 to 34.1 mV
    * - 150 MHz
      - 15 codes
-     - 38.8 to 39.0 mV, 3 timing failures (none on the shipped block)
+     - 38.8 to 39.0 mV, 3 timing failures
      - 38.3 to 38.4 mV
      - 57.6 to 57.7 mV at 0 codes
      - 38.8 to 39.0 mV
@@ -1113,8 +1111,7 @@ What the runs show:
   asserting between bursts at offset -5, and the throttle ramp after each
   (7 x 64 cycles) accounts for much of the rest. The ports do not tell a
   level-1 throttle from the ramp.
-- Before the rail hold covered every open regulator request, the adaptive
-  run at 150 MHz recorded 3 timing failures on core 18 (rail
+- At 150 MHz the adaptive run recorded 3 timing failures on core 18 (rail
   2), at cycles 130,052, 130,053 and 221,728 of the run, while the offset
   was still stepping down. The run with level 1 on need at the level-2
   margins recorded none at the same offset. A burst at 150 MHz rings with
@@ -1129,10 +1126,12 @@ We swept the level-1 setting of the adaptive run with the bench options of
 ``+gb_fixed`` measures the fixed run at the codes its search found (15 at 150
 MHz, 14, 13, 13 and 14 at 100 MHz, 12 at 50 MHz) without repeating the
 search, and ``+gb_bounds=0`` skips the bounds. The savings measured this way
-are within 0.1 mV of the searched runs. On the current block, which also
-freezes tracking while a regulator request is open (Fast path, Rail hold),
-the reset setting records no timing failure at any resonance, where the
-runs above had 3 at 150 MHz. No setting of the sweep records a timing
+are within 0.1 mV of the searched runs. The sweep ran on a block that also
+froze tracking for the whole of every regulator request (Design review,
+TL-1). That change was taken out of the shipped block after it failed
+``target_capping``, so the sweep's figures are not those of the shipped
+block. On that block the reset setting recorded no timing failure at any
+resonance, where the runs above had 3 at 150 MHz. No setting of the sweep records a timing
 failure and none meets the target, since each misses 30 mV at 50 MHz and on
 rails 1 and 2 at 100 MHz and each fails the quiet check on every rail. The
 window changes nothing. W = 32, 64, 128 and 255 gave the same figures to the
@@ -2279,19 +2278,22 @@ test level 1 rose 19 cycles after the onset and the throttle ended 161
 cycles after that with the sag held. In the workload step the first
 increase of each rail came 125 to 234 cycles after the step and its
 acknowledge, within the bound of 523, and the largest level-2 threshold
-change was 1 code. Both dead-regulator tests pass with the tracking hold
-over the whole request. After six droops of 50 A, all stretched, the need is
-still 171 and every level-2 threshold is within one code of its value before
-the fault. After the regulator timeout the forced cores lower the need to
-140, and level 2 follows it on the baselines of before the fault within one
-code. The four later droops, of 399 A at ``base_shift`` 4 and 387 A at the
-reset 6 so that they cross that threshold, are all stretched, with no timing
-failure and no model mismatch. The same tests on the block before the
-change fail (thresholds 17 to 18 codes low in the
+change was 1 code. Both dead-regulator tests fail on the shipped block
+(Design review, TL-1). On a block that froze tracking for the whole of every
+regulator request they passed: after six droops of 50 A, all stretched, the
+need was still 171 and every level-2 threshold within one code of its value
+before the fault, and after the regulator timeout the forced cores lowered
+the need to 140 and level 2 followed it on the baselines of before the fault
+within one code. The four later droops, of 399 A at ``base_shift`` 4 and
+387 A at the reset 6 so that they cross that threshold, were all stretched,
+with no timing failure and no model mismatch. That block failed
+``target_capping`` with 24 timing failures on rail 1 in cycles 24,486 to
+24,488, so the freeze was taken out. The same tests on the block before the
+level-1 change fail (thresholds 17 to 18 codes low in the
 dead-regulator test, 2 codes low with telemetry missing, increases waiting
 895 to 2,108 cycles after the step).
 
-With tracking held on every open request (Fast path document, Rail hold),
+On the block with tracking held on every open request,
 ``top_level1_workload_step`` failed on seed 1 with the level-2 threshold of
 core 0 2 codes below its value before the step, read at the same need 12
 intervals after the step. The hold is not the cause, since rail 0 opens no
@@ -2314,7 +2316,7 @@ against 163 before with its residual 1.37 codes lower. ``top_level1_sag``,
 the same tree. On that tree ``top_level1_dead_regulator`` still expected
 level 2 at its threshold of before the fault after the regulator timeout,
 and failed with 7 of 10 droops stretched. With the expectation described
-above it passes.
+above it passed there.
 
 Against the same block and model, on seed 1, ``top_latency_short``,
 ``target_latency``, ``top_threshold_edges``, ``top_threshold_edges_min``,

@@ -186,29 +186,19 @@ module lm_snsif
   end
 
   // RAIL HOLD
-  // Vmodel or the IR term is not the rail's voltage on a regulator fault, an
-  // open request or stale telemetry, so tracking waits for the acknowledge.
-  // During a ramp Vmodel is only the commanded voltage. Level 1 on Vnet is
-  // masked only once the request is open past its ramp, so that it still sees
-  // transients during a normal ramp.
-  logic [NUM_RAILS-1:0] track_held_q;
+  // Vmodel or the IR term is not the rail's voltage on a regulator fault, a
+  // request still open once Vmodel has ramped to it, or stale telemetry.
   logic [NUM_RAILS-1:0] held_q;
-  logic [NUM_RAILS-1:0] request_late;
-
-  always_comb begin
-    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      request_late[r] = vfseq_snsif_busy_q[r]
-          && (vfseq_snsif_vmodel_q[r] == {vfseq_snsif_req_q[r], {(VMODEL_W - VCODE_W) {1'b0}}});
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_held_q <= '0;
-      held_q       <= '0;
+      held_q <= '0;
     end else begin
-      track_held_q <= vfseq_snsif_fault_q | pmeter_snsif_pub_q.tel_stale | vfseq_snsif_busy_q;
-      held_q       <= vfseq_snsif_fault_q | pmeter_snsif_pub_q.tel_stale | request_late;
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        held_q[r] <= vfseq_snsif_fault_q[r] || pmeter_snsif_pub_q.tel_stale[r]
+            || (vfseq_snsif_busy_q[r]
+            && vfseq_snsif_vmodel_q[r] == {vfseq_snsif_req_q[r], {(VMODEL_W - VCODE_W) {1'b0}}});
+      end
     end
   end
 
@@ -282,7 +272,7 @@ module lm_snsif
       .rail_curr      (rail_curr),
       .need_droop     (need_droop),
       .vnet_droop     (vnet_droop),
-      .rail_held      (track_held_q),
+      .rail_held      (held_q),
       .code_s0        (code_s0),
       .sensor_in_range(in_range),
       .sensor_state   (state_bits),

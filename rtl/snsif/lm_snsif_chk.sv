@@ -39,15 +39,7 @@ module lm_snsif_chk
     input logic [ NUM_CORES-1:0]                            masked,
     input logic [ NUM_RAILS-1:0]                            need_droop,
     input logic [ NUM_RAILS-1:0]                            frozen_vnet,
-    input logic [ NUM_RAILS-1:0]                            timeout_q,
-    input logic [ NUM_RAILS-1:0]                            vr_fault,
-    input logic [ NUM_RAILS-1:0]                            vr_busy,
-    input logic [ NUM_RAILS-1:0]                            tel_stale,
-    input logic [ NUM_RAILS-1:0]                            track_held_q,
-    input logic [ NUM_RAILS-1:0]                            held_q,
-    input logic                                             slot_end,
-    input logic [CORE_IDX_W-1:0]                            next_sensor,
-    input logic [RAIL_IDX_W-1:0]                            next_rail
+    input logic [ NUM_RAILS-1:0]                            timeout_q
 );
 
   // Every history term is an explicit checker flop and every property a
@@ -350,57 +342,7 @@ module lm_snsif_chk
     blind_past_q   <= blind_q;
   end
 
-  // TRACKING HOLD
-  // A visit takes its sensor operands at a slot end and writes at the next
-  // one, so one capture record covers the visit in flight. The written
-  // baseline shows in the cycle after the write.
-  logic [ NUM_RAILS-1:0] track_cause_q;
-  logic                  capture_held_q;
-  logic [CORE_IDX_W-1:0] capture_sensor_q;
-  logic [  SENSOR_W+8:0] capture_base_q;
-  logic                  check_held_q;
-  logic [CORE_IDX_W-1:0] check_sensor_q;
-  logic [  SENSOR_W+8:0] check_base_q;
-
-  always_ff @(posedge clk) begin
-    track_cause_q <= vr_fault | vr_busy | tel_stale;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capture_held_q <= 1'b0;
-      check_held_q   <= 1'b0;
-    end else begin
-      if (intake_en && slot_end) begin
-        capture_held_q <= track_held_q[next_rail];
-      end else if (!intake_en) begin
-        capture_held_q <= 1'b0;
-      end
-      check_held_q <= visit_write && capture_held_q && visit_sensor == capture_sensor_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (intake_en && slot_end) begin
-      capture_sensor_q <= next_sensor;
-      capture_base_q   <= baseline_q[next_sensor];
-    end
-    check_sensor_q <= capture_sensor_q;
-    check_base_q   <= capture_base_q;
-  end
-
-  a_tracking_held_visit_keeps_baseline :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_held_q |-> baseline_q[check_sensor_q] == check_base_q);
-
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
-    a_mask_hold_within_track_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) held_q[r] |-> track_held_q[r]);
-
-    a_track_hold_rule :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        past_valid_q[0] |-> track_held_q[r] == track_cause_q[r]);
-
     for (genvar l = 0; l < NUM_LEVELS; l++) begin : gen_level
       logic [CORES_PER_RAIL-1:0] set_rail;
       logic [CORES_PER_RAIL-1:0] hold_rail;

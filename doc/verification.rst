@@ -590,9 +590,14 @@ sweep``, which runs the sweep in full at 64 x 8 and builds 64 x 1 anyway, so
 run in ``make test``. That removes 475 s of the figures above, or somewhat
 less, because in CI the compiler cache shares the Verilator run-time library
 between the builds. The sum of 4,955 s gives at least 41 minutes on 2
-cores. We have not run CI on a 2-core machine or a clean clone after the
-change, and ``model_randcfg_max`` and ``model_fastrand_max`` were not
-timed.
+cores. ``model_randcfg_max`` and ``model_fastrand_max`` were not timed.
+
+A clean-clone ``.ci/run`` of the shipped tree, with an empty ``HOME`` on all
+8 cores of an otherwise quiet machine, then took 969 s under
+``/usr/bin/time``: 387 s for lint, elaboration and 198 tests, then 88
+mutants and 6 proofs. It used 3,841 s of CPU (3,533 s user, 308 s system),
+so 2 cores need at least 32 minutes. CI has not been timed on a 2-core
+machine.
 
 Targets
 -------

@@ -2367,10 +2367,11 @@ other section gives.
   while the rail's freeze is undecided, which was the cause of an earlier
   open mismatch of ``make windup``, and the committed test makes its droops
   before the heavy load.
-- The unit testbenches' own models were written by the engineers of the
-  units. The top-level reference model was written from the documents alone,
-  except for the current-loop approach of ``lm_limit`` in this release,
-  whose document, model and RTL were changed by one engineer in that order.
+- The unit testbenches' own models were written with their units, not
+  independently of them. The top-level reference model was written from the
+  documents alone, except for the current-loop approach of ``lm_limit`` in
+  this release, whose document, model and RTL were changed together, in that
+  order.
 - slang's unused-port and unused-but-set-variable warnings are waived for
   the whole design, because slang cannot waive them per signal. Verilator
   waives the same signals by name.

@@ -502,14 +502,14 @@ together.
      - Area (um2)
      - Budget (cells)
    * - ``lm_regs``
-     - 55,321
+     - 55,737
      - 14,405
-     - 9,172
+     - 9,190
      - 60,000
    * - ``lm_vfseq``
-     - 59,521
+     - 59,334
      - 3,925
-     - 7,030
+     - 7,024
      - 30,000
    * - ``lm_limit``
      - 29,033
@@ -522,14 +522,14 @@ together.
      - 3,908
      -
    * - ``lm_snsif``
-     - 21,540
-     - 4,523
-     - 3,387
+     - 21,455
+     - 4,519
+     - 3,373
      -
    * - ``lm_therm``
-     - 10,346
+     - 10,312
      - 2,971
-     - 1,775
+     - 1,773
      -
    * - ``lm_didt``
      - 10,840
@@ -557,18 +557,18 @@ together.
      - 806
      -
    * - total
-     - 248,152
-     - 39,663
-     - 35,250
+     - 248,262
+     - 39,659
+     - 35,246
      - 200,000
 
 Every row comes from one ``make synth`` run of the shipped RTL, with a
-slow-corner WNS of +152.0 ps and no failing endpoint. The six cells and two
+slow-corner WNS of +157.2 ps and no failing endpoint. The six cells and two
 flops of the reset synchronizer in ``lm_top`` are in the total only. The
-block has 2,263 fewer flops than before the guardband, meter and area
-changes. ``lm_snsif`` gained 316 flops with the level-1 window and the rail
-hold, and ``lm_limit`` still carries the third telemetry sample and the
-chase and approach flags of the current loop.
+block has 2,267 fewer flops than before the guardband, meter and area
+changes. ``lm_snsif`` gained 312 flops with the level-1 window, and
+``lm_limit`` still carries the third telemetry sample and the chase and
+approach flags of the current loop.
 
 The largest blocks of logic in each unit, with what they do and why they run
 as often as they do. The sizes come from synthesizing each block alone, so

@@ -52,8 +52,9 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # A unit on its own has every bus to its neighbours as ports, 5,534 bits for
-# lm_regs at 8 x 2, more than the die edge holds at the flow's spacing of two
-# tracks. The pins of a unit are placed on every track.
-ifneq ($(LM_UNIT),)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# lm_regs at 8 x 2, more than the die edge at 45% utilization holds at the
+# flow's spacing of two tracks (0.096 um on M4 and M5). lm_regs alone gets a
+# larger die instead, whose perimeter holds about 6,400 pins at that spacing.
+ifeq ($(LM_UNIT),lm_regs)
+export CORE_UTILIZATION = 22
 endif

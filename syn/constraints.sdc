@@ -24,12 +24,6 @@ set io_clock_latency 100
 set input_max [expr {$input_max + $io_clock_latency}]
 set input_min [expr {$input_min + $io_clock_latency}]
 
-# When a unit of lm_top is laid out on its own, its ports face the other
-# units and the glue of lm_top instead of the outside. They get the same
-# budgets as the ports of lm_top, which is the split the units were designed
-# to (a flop at every unit output, 70% of the period for the first stage of
-# an input). Its reset is then the synchronizer output, which is launched by
-# a flop on clk and is timed like any other input.
 set design_name [current_design]
 
 set data_inputs [all_inputs -no_clocks]
@@ -37,6 +31,47 @@ set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
+
+# UNIT PORT BUDGETS
+# A unit laid out on its own keeps the budgets above on the ports that are
+# ports of lm_top. Its other ports face a neighbouring unit, and each such
+# net is split by what drives and receives it, so that the two sides add up
+# to no more than the period. A registered unit output (suffix _q or a stage
+# suffix) has only its clock-to-output and the wire to the pin, 20% of the
+# period. The receiving unit then has the other 80%, less the clock-latency
+# allowance. The one unregistered unit-to-unit output (the sequencer's
+# table-adoption strobe) is split evenly. Its reset input is the
+# synchronizer flop's output and is budgeted like any registered input.
+set flop_share [expr {0.20 * $clk_period}]
+set comb_share [expr {0.50 * $clk_period}]
+if {$design_name ne "lm_top"} {
+  set top_port {^(clk|test_mode|apb_.*|sns_lm_.*|core_lm_.*|clk_lm_.*|therm_lm_.*|vr_lm_.*|fuse_lm_.*|lm_.*)$}
+  set flop_port {(^rst_n|_q|_s[0-9])$}
+  foreach port [all_inputs -no_clocks] {
+    set name [get_full_name $port]
+    regsub {\[.*$} $name {} base
+    if {[regexp $top_port $base]} {
+      continue
+    }
+    if {[regexp $flop_port $base]} {
+      set_input_delay -clock clk -max [expr {$flop_share + $io_clock_latency}] $port
+    } else {
+      set_input_delay -clock clk -max [expr {$comb_share + $io_clock_latency}] $port
+    }
+  }
+  foreach port [all_outputs] {
+    set name [get_full_name $port]
+    regsub {\[.*$} $name {} base
+    if {[regexp $top_port $base]} {
+      continue
+    }
+    if {[regexp $flop_port $base]} {
+      set_output_delay -clock clk -max [expr {$clk_period - $flop_share}] $port
+    } else {
+      set_output_delay -clock clk -max [expr {$clk_period - $comb_share}] $port
+    }
+  }
+}
 
 # RESET AND TEST
 # rst_n asserts asynchronously and is released through the two-flop reset

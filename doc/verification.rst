@@ -2029,22 +2029,31 @@ Constraints
 ~~~~~~~~~~~
 
 A unit takes the flow settings of ``syn/config.mk`` and the constraints of
-``syn/constraints.sdc``, with three differences that both files state where
+``syn/constraints.sdc``, with four differences that both files state where
 they apply:
 
-- Every port of a unit faces another unit or the glue of ``lm_top``, and it
-  gets the same clock and the same budgets as a port of ``lm_top``: 30% of
-  the period outside on either side, 5% as the minimum input delay and 0 as
-  the minimum output delay. This is the split the units were designed to,
-  with a flop at every unit output. The budget is pessimistic for an input
-  that a flop of ``lm_regs`` drives directly, since in the block that path
-  has the whole period less the clock-to-output.
+- A port of a unit that is also a port of ``lm_top`` keeps the budgets of
+  ``lm_top``: 30% of the period outside on either side, 5% as the minimum
+  input delay and 0 as the minimum output delay.
+- A port that faces another unit is budgeted by what drives and receives it,
+  so that the two sides of every unit-to-unit net add up to no more than the
+  period. Every such output is a flop (suffix ``_q`` or a stage suffix), so
+  the driving unit gets 20% of the period for its clock-to-output and the
+  wire to the pin (output delay 80%), and the receiving unit gets the other
+  80% less the clock-latency allowance (input delay 20% plus 100 ps). The one
+  unregistered unit-to-unit net, the sequencer's table-adoption strobe
+  ``vfseq_regs_adopt``, is split evenly. The earlier split of 30% outside on
+  both sides counted the same wire twice and left the receiving logic 40%.
+  ``make synth`` of the whole block at the default size stays the check of
+  the real paths.
 - A unit's ``rst_n`` is the output of the reset synchronizer, so it is
-  timed as an input with the same budget, and its recovery and removal
-  checks cover the unit's whole reset tree. In ``lm_top`` the port is a
-  false path and the checks start at the synchronizer.
-- A unit's pins are placed on every track, because ``lm_regs`` has more
-  port bits than the die edge holds at the flow's spacing of two tracks.
+  timed as a registered input, and its recovery and removal checks cover
+  the unit's whole reset tree. In ``lm_top`` the port is a false path and
+  the checks start at the synchronizer.
+- ``lm_regs`` has 5,534 port bits at 8 x 2, more than the die edge holds at
+  45% utilization and the flow's pin spacing of two tracks. It is laid out
+  at 22% utilization instead, whose perimeter holds about 6,400 pins at
+  that spacing. Every other unit keeps the flow's pin spacing and 45%.
 
 Both input delays carry an allowance of 100 ps for the clock-tree latency of
 the outside launch flop. The earlier run of the whole block missed WC setup

@@ -2050,9 +2050,9 @@ they apply:
   timed as a registered input, and its recovery and removal checks cover
   the unit's whole reset tree. In ``lm_top`` the port is a false path and
   the checks start at the synchronizer.
-- ``lm_regs`` has 5,534 port bits at 8 x 2, more than the die edge holds at
+- ``lm_regs`` has 6,579 port bits at 8 x 2, more than the die edge holds at
   45% utilization and the flow's pin spacing of two tracks. It is laid out
-  at 22% utilization instead, whose perimeter holds about 6,400 pins at
+  at 16% utilization instead, whose perimeter holds about 7,700 pins at
   that spacing. Every other unit keeps the flow's pin spacing and 45%.
 
 Both input delays carry an allowance of 100 ps for the clock-tree latency of

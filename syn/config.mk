@@ -51,10 +51,10 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# A unit on its own has every bus to its neighbours as ports, 5,534 bits for
+# A unit on its own has every bus to its neighbours as ports, 6,579 bits for
 # lm_regs at 8 x 2, more than the die edge at 45% utilization holds at the
 # flow's spacing of two tracks (0.096 um on M4 and M5). lm_regs alone gets a
-# larger die instead, whose perimeter holds about 6,400 pins at that spacing.
+# larger die instead, whose perimeter holds about 7,700 pins at that spacing.
 ifeq ($(LM_UNIT),lm_regs)
-export CORE_UTILIZATION = 22
+export CORE_UTILIZATION = 16
 endif

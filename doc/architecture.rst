@@ -282,7 +282,7 @@ of the adoption. Records are the packed structs of ``lm_pkg``.
      - active configuration of one unit
    * - ``regs_vfseq_table_q``
      - ``lm_vfseq_table_t``
-     - shadow V-F tables and the rails whose table is pending
+     - active and shadow V-F tables and the rails whose table is pending
    * - ``regs_units_safe_cfg_q``
      - ``lm_safe_cfg_t``
      - fail-safe ratio, code and throttle level

@@ -49,13 +49,13 @@ Ports
    * - ``regs_vfseq_cfg_q``
      - in
      - ``lm_vfseq_cfg_t``
-     - V-F tables in use, guardband, code range, boot code, slew, timeouts,
-       mean, increase spacing and step
+     - guardband, code range, boot code, slew, timeouts, mean, increase
+       spacing and step
    * - ``regs_vfseq_table_q``
      - in
      - ``lm_vfseq_table_t``
-     - shadow V-F tables and the rails whose table is pending in the register
-       file
+     - V-F tables in use, shadow V-F tables and the rails whose table is
+       pending in the register file
    * - ``regs_units_safe_cfg_q``
      - in
      - ``lm_safe_cfg_t``
@@ -141,10 +141,9 @@ Each rail has 32 points ``(vf_ratio[r][i], vf_vcode[r][i])``, point 0 lowest.
 The register checks make both columns non-decreasing from point 0 to point 31.
 
 The sequencer keeps no copy of a table. The register file holds two tables
-per rail. The active copy is the table in use and reaches the unit on
-``regs_vfseq_cfg_q``. The shadow copy is the one firmware writes, and it
-reaches the unit on ``regs_vfseq_table_q`` together with the register
-file's pending flag of each rail. An apply that takes a newly written table
+per rail, and both reach the unit on ``regs_vfseq_table_q`` together with
+the register file's pending flag of each rail. The active copy is the table
+in use. The shadow copy is the one firmware writes. An apply that takes a newly written table
 leaves the active copy as it is and makes the rail pending instead (Interface
 document, V-F table adoption). From then on the rail's shadow words are the
 new table, and firmware cannot write them until the rail has adopted them.

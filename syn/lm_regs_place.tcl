@@ -40,7 +40,7 @@ proc report_all {stage} {
   puts "STAGE $stage"
   report_group "check pipeline" "*u_check.*"
   report_group "shadow set" "*u_cfg.shadow_q*"
-  report_group "active set" "*u_cfg.active_q*"
+  report_group "active set" "*u_cfg.active_*"
   report_group "read data" "*u_apb.prdata_q*"
   report_group "counters" "*u_count.*"
   report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end

@@ -11,6 +11,7 @@ module lm_vfseq_formal
     input logic                                        regs_units_tick_q,
     input lm_ctrl_cfg_t                                regs_units_ctrl_q,
     input lm_vfseq_cfg_t                               regs_vfseq_cfg_q,
+    input lm_vf_table_t                                regs_vf_table_q,
     input lm_safe_cfg_t                                regs_units_safe_cfg_q,
     input lm_alloc_pub_t                               alloc_vfseq_pub_q,
     input logic          [NUM_RAILS-1:0][OFFSET_W-1:0] agb_vfseq_offset_q,
@@ -46,6 +47,7 @@ module lm_vfseq_formal
   // offsets are otherwise free. Targets, forces, the adaptive offset, ticks,
   // droop, need and the acknowledge timing are free in every cycle.
   lm_vfseq_cfg_t                               cfg_q;
+  lm_vf_table_t                                table_q;
   lm_safe_cfg_t                                safe_cfg_q;
   lm_ctrl_cfg_t                                ctrl_q;
   logic          [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_offset_q;
@@ -54,6 +56,7 @@ module lm_vfseq_formal
 
   always_ff @(posedge clk) begin
     cfg_q         <= regs_vfseq_cfg_q;
+    table_q       <= regs_vf_table_q;
     safe_cfg_q    <= regs_units_safe_cfg_q;
     ctrl_q        <= regs_units_ctrl_q;
     fuse_offset_q <= fuse_lm_vf_offset;
@@ -64,8 +67,8 @@ module lm_vfseq_formal
     table_legal = 1'b1;
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       for (int unsigned p = 1; p < VF_POINTS; p++) begin
-        table_legal = table_legal && regs_vfseq_cfg_q.vf_ratio[r][p] >= regs_vfseq_cfg_q.vf_ratio[r][p-1]
-            && regs_vfseq_cfg_q.vf_vcode[r][p] >= regs_vfseq_cfg_q.vf_vcode[r][p-1];
+        table_legal = table_legal && regs_vf_table_q.vf_ratio[r][p] >= regs_vf_table_q.vf_ratio[r][p-1]
+            && regs_vf_table_q.vf_vcode[r][p] >= regs_vf_table_q.vf_vcode[r][p-1];
       end
     end
   end
@@ -79,8 +82,8 @@ module lm_vfseq_formal
     if (RESET_TABLE) begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
         for (int unsigned p = 0; p < VF_POINTS; p++) begin
-          assume (regs_vfseq_cfg_q.vf_ratio[r][p] == RATIO_W'(8 + 7 * p)
-              && regs_vfseq_cfg_q.vf_vcode[r][p] == VCODE_W'(120 + 3 * p));
+          assume (regs_vf_table_q.vf_ratio[r][p] == RATIO_W'(8 + 7 * p)
+              && regs_vf_table_q.vf_vcode[r][p] == VCODE_W'(120 + 3 * p));
         end
       end
     end
@@ -92,7 +95,8 @@ module lm_vfseq_formal
         * (32'd1 << regs_vfseq_cfg_q.vmean_log2) <= 32'(regs_units_ctrl_q.interval_cycles));
     assume (regs_units_ctrl_q.interval_cycles >= CYCLE_W'(INTERVAL_CYCLES_MIN));
     if (started_q) begin
-      assume (regs_vfseq_cfg_q == cfg_q && regs_units_safe_cfg_q == safe_cfg_q
+      assume (regs_vfseq_cfg_q == cfg_q && regs_vf_table_q == table_q
+          && regs_units_safe_cfg_q == safe_cfg_q
           && regs_units_ctrl_q == ctrl_q && fuse_lm_vf_offset == fuse_offset_q
           && fuse_lm_agb_max == fuse_max_q);
     end
@@ -111,14 +115,14 @@ module lm_vfseq_formal
   logic                                         vfseq_droop_ready_q;
   lm_vfseq_stat_t                               vfseq_regs_stat_q;
   lm_vfseq_evt_t                                vfseq_units_evt_q;
-  lm_vfseq_table_t                              shadow_table;
+  lm_vfseq_table_t                              vf_tables;
   logic           [NUM_RAILS-1:0]               vfseq_regs_adopt;
 
   // The register file's shadow tables equal the constant active ones and no
   // rail is ever pending, so no adoption changes a table.
-  assign shadow_table.vf_ratio = regs_vfseq_cfg_q.vf_ratio;
-  assign shadow_table.vf_vcode = regs_vfseq_cfg_q.vf_vcode;
-  assign shadow_table.pending  = '0;
+  assign vf_tables.active  = regs_vf_table_q;
+  assign vf_tables.shadow  = regs_vf_table_q;
+  assign vf_tables.pending = '0;
 
   lm_vfseq u_vfseq (
       .clk                     (clk),
@@ -126,7 +130,7 @@ module lm_vfseq_formal
       .regs_units_tick_q       (regs_units_tick_q),
       .regs_units_ctrl_q       (regs_units_ctrl_q),
       .regs_vfseq_cfg_q        (regs_vfseq_cfg_q),
-      .regs_vfseq_table_q      (shadow_table),
+      .regs_vfseq_table_q      (vf_tables),
       .regs_units_safe_cfg_q   (regs_units_safe_cfg_q),
       .alloc_vfseq_pub_q       (alloc_vfseq_pub_q),
       .agb_vfseq_offset_q      (agb_vfseq_offset_q),
@@ -235,10 +239,10 @@ module lm_vfseq_formal
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       safe_fmax[r] = '0;
       for (int unsigned p = 0; p < VF_POINTS; p++) begin
-        sum  = $signed({2'b00, regs_vfseq_cfg_q.vf_vcode[r][p]}) + SUM_W'($signed(fuse_lm_vf_offset[r]));
+        sum  = $signed({2'b00, regs_vf_table_q.vf_vcode[r][p]}) + SUM_W'($signed(fuse_lm_vf_offset[r]));
         need = (sum < 0) ? '0 : ((sum > 255) ? '1 : sum[VCODE_W-1:0]);
         if (need <= safe_vcode[r]) begin
-          safe_fmax[r] = regs_vfseq_cfg_q.vf_ratio[r][p];
+          safe_fmax[r] = regs_vf_table_q.vf_ratio[r][p];
         end
       end
     end
@@ -303,8 +307,8 @@ module lm_vfseq_formal
       .lm_vr_code       (lm_vr_code[0]),
       .lm_clk_req       (lm_clk_req[CPR-1:0]),
       .lm_clk_ratio     (lm_clk_ratio[CPR-1:0]),
-      .cfg_vf_ratio     (regs_vfseq_cfg_q.vf_ratio[0]),
-      .cfg_vf_vcode     (regs_vfseq_cfg_q.vf_vcode[0]),
+      .cfg_vf_ratio     (regs_vf_table_q.vf_ratio[0]),
+      .cfg_vf_vcode     (regs_vf_table_q.vf_vcode[0]),
       .fuse_vf_offset   (fuse_lm_vf_offset[0]),
       .run              (u_vfseq.run),
       .rail_state_q     (u_vfseq.gen_rail[0].u_rail.state_q),

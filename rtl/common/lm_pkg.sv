@@ -272,8 +272,6 @@ package lm_pkg;
 
   // V-F SEQUENCER
   typedef struct packed {
-    logic [NUM_RAILS-1:0][VF_POINTS-1:0][RATIO_W-1:0] vf_ratio;
-    logic [NUM_RAILS-1:0][VF_POINTS-1:0][VCODE_W-1:0] vf_vcode;
     logic [NUM_RAILS-1:0][VCODE_W-1:0] guardband;
     logic [VCODE_W-1:0] vmin;
     logic [VCODE_W-1:0] vmax;
@@ -288,10 +286,17 @@ package lm_pkg;
     logic [RATIO_W-1:0] incr_step;  // largest ratio step of one increase request
   } lm_vfseq_cfg_t;
 
-  // Shadow tables of the register file, the new table of a pending rail
+  // V-F tables of every rail
   typedef struct packed {
     logic [NUM_RAILS-1:0][VF_POINTS-1:0][RATIO_W-1:0] vf_ratio;
     logic [NUM_RAILS-1:0][VF_POINTS-1:0][VCODE_W-1:0] vf_vcode;
+  } lm_vf_table_t;
+
+  // Tables of the register file. A pending rail moves to its shadow table
+  // when it adopts.
+  typedef struct packed {
+    lm_vf_table_t active;  // table in use
+    lm_vf_table_t shadow;  // new table of a pending rail
     logic [NUM_RAILS-1:0] pending;
   } lm_vfseq_table_t;
 

@@ -54,11 +54,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/safe/lm_safe.sv" -match "*'vfseq_safe_ev
 // Each register word of the shadow set is written on its own gated clock, so
 // the shadow record has one driving block per word.
 lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write.sv" -match "*'*.shadow_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write.sv" -match "*'*.shadow_table_q'*"
 
-// The active set has one gate for the configuration and one per rail for the
-// V-F table, which is copied at the rail's adoption, so the active record has
-// a driving block per gate.
-lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg.sv" -match "*'*.active_q'*"
+// The active V-F table has one gate per rail, since a rail copies its table
+// at its own adoption, so the active table has a driving block per rail.
+lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg.sv" -match "*'*.active_table_q'*"
+
+// Table writes and the refusal of a pending table act on a whole rail, so the
+// point field of the table index is not read there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg.sv" -match "Bits of signal are not used: '*table*index'*"
 
 // The scalar read mux takes the set of one copy at a time and reads only its
 // scalar fields, since the arrays are read through their words.

@@ -16,6 +16,8 @@ bind lm_regs lm_regs_chk u_regs_chk (
     .regs_units_applied_q(regs_units_applied_q),
     .active_q            (cfg_units_active_q),
     .shadow_q            (u_cfg.shadow_q),
+    .active_table_q      (u_cfg.active_table_q),
+    .shadow_table_q      (u_cfg.shadow_table_q),
     .shadow_write        (u_cfg.shadow_write),
     .table_pending_q     (u_cfg.table_pending_q),
     .table_adopt         (u_cfg.table_adopt),

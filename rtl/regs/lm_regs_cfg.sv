@@ -25,12 +25,15 @@ module lm_regs_cfg
 );
 
   localparam lm_regs_cfg_t CFG_RESET = cfg_reset_value();
+  localparam lm_vf_table_t TABLE_RESET = table_reset_value();
   localparam int unsigned COUNT_APPLY_W = 16;
 
   lm_addr_t                                  addr;
   lm_data_t                                  wdata;
   lm_regs_cfg_t                              shadow_q;
   lm_regs_cfg_t                              active_q;
+  lm_vf_table_t                              shadow_table_q;
+  lm_vf_table_t                              active_table_q;
   logic                                      active_en;
   logic                                      active_clk;
   logic                                      read_hit;
@@ -45,6 +48,7 @@ module lm_regs_cfg
   lm_regs_write_select_t                     write_select_d;
   lm_regs_write_select_t                     write_select_q;
   logic                  [WRITE_INDEX_W-1:0] write_index_q;
+  lm_regs_table_index_t                      write_table_index;
   logic                                      shadow_write;
   logic                  [ CHECK_STAGES-1:0] shadow_recent_q;
   logic                                      apply_defer;
@@ -63,7 +67,7 @@ module lm_regs_cfg
   logic                  [    NUM_RAILS-1:0] table_hold;
   logic                  [    NUM_RAILS-1:0] table_clk;
   logic                                      table_addr_hit;
-  logic                  [              2:0] table_addr_rail;
+  lm_regs_table_index_t                      table_addr_index;
   logic                                      lock_q;
   logic                                      applied_q;
   lm_check_result_t                          status_result_q;
@@ -107,8 +111,9 @@ module lm_regs_cfg
     end
   end
 
-  assign shadow_write = apb_regs_write_q && shadow_select_q;
-  assign commit_write = apb_regs_write_q && commit_select_q;
+  assign write_table_index = write_index_q;
+  assign shadow_write      = apb_regs_write_q && shadow_select_q;
+  assign commit_write      = apb_regs_write_q && commit_select_q;
 
   // SHADOW REGISTERS
   lm_regs_cfg_write u_write (
@@ -120,7 +125,8 @@ module lm_regs_cfg
       .cfg_write_select  (write_select_q),
       .cfg_write_index   (write_index_q),
       .cfg_write_data    (wdata),
-      .cfg_write_shadow_q(shadow_q)
+      .cfg_write_shadow_q(shadow_q),
+      .cfg_write_table_q (shadow_table_q)
   );
 
   // SHADOW WRITE HISTORY
@@ -144,6 +150,7 @@ module lm_regs_cfg
       .test_mode         (test_mode),
       .cfg_check_advance (shadow_recent_q),
       .cfg_check_view    (shadow_q),
+      .cfg_check_table   (shadow_table_q),
       .check_cfg_ok_q    (check_ok_q),
       .check_cfg_result_q(check_result_q)
   );
@@ -166,54 +173,11 @@ module lm_regs_cfg
       .clk_gated(active_clk)
   );
 
-  // The V-F tables are left out here. They have their own gates below.
   always_ff @(posedge active_clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q.ctrl                <= CFG_RESET.ctrl;
-      active_q.snsif               <= CFG_RESET.snsif;
-      active_q.droop               <= CFG_RESET.droop;
-      active_q.therm               <= CFG_RESET.therm;
-      active_q.pmeter              <= CFG_RESET.pmeter;
-      active_q.limit               <= CFG_RESET.limit;
-      active_q.alloc               <= CFG_RESET.alloc;
-      active_q.vfseq.guardband     <= CFG_RESET.vfseq.guardband;
-      active_q.vfseq.vmin          <= CFG_RESET.vfseq.vmin;
-      active_q.vfseq.vmax          <= CFG_RESET.vfseq.vmax;
-      active_q.vfseq.boot_vcode    <= CFG_RESET.vfseq.boot_vcode;
-      active_q.vfseq.slew          <= CFG_RESET.vfseq.slew;
-      active_q.vfseq.slew_step     <= CFG_RESET.vfseq.slew_step;
-      active_q.vfseq.vr_timeout    <= CFG_RESET.vfseq.vr_timeout;
-      active_q.vfseq.clk_timeout   <= CFG_RESET.vfseq.clk_timeout;
-      active_q.vfseq.vmean_log2    <= CFG_RESET.vfseq.vmean_log2;
-      active_q.vfseq.vmean_spacing <= CFG_RESET.vfseq.vmean_spacing;
-      active_q.vfseq.incr_spacing  <= CFG_RESET.vfseq.incr_spacing;
-      active_q.vfseq.incr_step     <= CFG_RESET.vfseq.incr_step;
-      active_q.agb                 <= CFG_RESET.agb;
-      active_q.didt                <= CFG_RESET.didt;
-      active_q.safe                <= CFG_RESET.safe;
+      active_q <= CFG_RESET;
     end else begin
-      active_q.ctrl                <= shadow_q.ctrl;
-      active_q.snsif               <= shadow_q.snsif;
-      active_q.droop               <= shadow_q.droop;
-      active_q.therm               <= shadow_q.therm;
-      active_q.pmeter              <= shadow_q.pmeter;
-      active_q.limit               <= shadow_q.limit;
-      active_q.alloc               <= shadow_q.alloc;
-      active_q.vfseq.guardband     <= shadow_q.vfseq.guardband;
-      active_q.vfseq.vmin          <= shadow_q.vfseq.vmin;
-      active_q.vfseq.vmax          <= shadow_q.vfseq.vmax;
-      active_q.vfseq.boot_vcode    <= shadow_q.vfseq.boot_vcode;
-      active_q.vfseq.slew          <= shadow_q.vfseq.slew;
-      active_q.vfseq.slew_step     <= shadow_q.vfseq.slew_step;
-      active_q.vfseq.vr_timeout    <= shadow_q.vfseq.vr_timeout;
-      active_q.vfseq.clk_timeout   <= shadow_q.vfseq.clk_timeout;
-      active_q.vfseq.vmean_log2    <= shadow_q.vfseq.vmean_log2;
-      active_q.vfseq.vmean_spacing <= shadow_q.vfseq.vmean_spacing;
-      active_q.vfseq.incr_spacing  <= shadow_q.vfseq.incr_spacing;
-      active_q.vfseq.incr_step     <= shadow_q.vfseq.incr_step;
-      active_q.agb                 <= shadow_q.agb;
-      active_q.didt                <= shadow_q.didt;
-      active_q.safe                <= shadow_q.safe;
+      active_q <= shadow_q;
     end
   end
 
@@ -223,7 +187,7 @@ module lm_regs_cfg
   // sequencer moves them into the active copy when it adopts.
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_table_rail
     assign table_write[r] = shadow_write && write_select_q.vf_table
-                         && (int'(write_index_q[7:5]) == r);
+                         && (int'(write_table_index.rail) == r);
     assign table_pending_set[r] = apply_ok && table_dirty_q[r];
     assign table_adopt[r] = vfseq_regs_adopt[r] && table_pending_q[r];
     assign table_hold[r] = table_pending_q[r] || table_pending_set[r];
@@ -257,11 +221,11 @@ module lm_regs_cfg
 
     always_ff @(posedge table_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
-        active_q.vfseq.vf_ratio[r] <= CFG_RESET.vfseq.vf_ratio[r];
-        active_q.vfseq.vf_vcode[r] <= CFG_RESET.vfseq.vf_vcode[r];
+        active_table_q.vf_ratio[r] <= TABLE_RESET.vf_ratio[r];
+        active_table_q.vf_vcode[r] <= TABLE_RESET.vf_vcode[r];
       end else begin
-        active_q.vfseq.vf_ratio[r] <= shadow_q.vfseq.vf_ratio[r];
-        active_q.vfseq.vf_vcode[r] <= shadow_q.vfseq.vf_vcode[r];
+        active_table_q.vf_ratio[r] <= shadow_table_q.vf_ratio[r];
+        active_table_q.vf_vcode[r] <= shadow_table_q.vf_vcode[r];
       end
     end
   end
@@ -335,18 +299,20 @@ module lm_regs_cfg
   // READ AND DECODE
   // Bit 14 of the address selects the active copy, which is read only.
   lm_regs_cfg_read u_read (
-      .cfg_read_addr    (addr),
-      .cfg_read_shadow  (shadow_q),
-      .cfg_read_active  (active_q),
-      .cfg_read_hit     (read_hit),
-      .cfg_read_lockable(read_lockable),
-      .cfg_read_data    (read_data)
+      .cfg_read_addr        (addr),
+      .cfg_read_shadow      (shadow_q),
+      .cfg_read_active      (active_q),
+      .cfg_read_shadow_table(shadow_table_q),
+      .cfg_read_active_table(active_table_q),
+      .cfg_read_hit         (read_hit),
+      .cfg_read_lockable    (read_lockable),
+      .cfg_read_data        (read_data)
   );
 
   // A table write to a rail that is pending, or becomes pending at this
   // tick, is refused like a locked one.
-  assign table_addr_hit  = addr[15:10] == ADDR_VF_TABLE[15:10];
-  assign table_addr_rail = addr[9:7];
+  assign table_addr_hit   = addr[15:10] == ADDR_VF_TABLE[15:10];
+  assign table_addr_index = addr[WRITE_INDEX_W+1:2];
 
   always_comb begin
     cfg_apb_rsp = '{hit: 1'b0, writable: 1'b0, rdata: '0};
@@ -355,7 +321,7 @@ module lm_regs_cfg
       cfg_apb_rsp.writable = !addr[14] && !(read_lockable && lock_q);
       cfg_apb_rsp.rdata    = read_data;
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        if (table_addr_hit && (32'(table_addr_rail) == r) && table_hold[r]) begin
+        if (table_addr_hit && (32'(table_addr_index.rail) == r) && table_hold[r]) begin
           cfg_apb_rsp.writable = 1'b0;
         end
       end
@@ -392,15 +358,15 @@ module lm_regs_cfg
   end
 
   // OUTPUTS
-  assign cfg_units_active_q         = active_q;
-  assign cfg_vfseq_table_q.vf_ratio = shadow_q.vfseq.vf_ratio;
-  assign cfg_vfseq_table_q.vf_vcode = shadow_q.vfseq.vf_vcode;
-  assign cfg_vfseq_table_q.pending  = table_pending_q;
-  assign cfg_units_applied_q        = applied_q;
-  assign cfg_count_apply_done       = apply_ok;
-  assign cfg_count_apply_reject     = apply_reject;
-  assign cfg_snsif_cmd_q            = snsif_cmd_q;
-  assign cfg_therm_cmd_q            = therm_cmd_q;
-  assign cfg_didt_cmd_q             = didt_cmd_q;
+  assign cfg_units_active_q        = active_q;
+  assign cfg_vfseq_table_q.active  = active_table_q;
+  assign cfg_vfseq_table_q.shadow  = shadow_table_q;
+  assign cfg_vfseq_table_q.pending = table_pending_q;
+  assign cfg_units_applied_q       = applied_q;
+  assign cfg_count_apply_done      = apply_ok;
+  assign cfg_count_apply_reject    = apply_reject;
+  assign cfg_snsif_cmd_q           = snsif_cmd_q;
+  assign cfg_therm_cmd_q           = therm_cmd_q;
+  assign cfg_didt_cmd_q            = didt_cmd_q;
 
 endmodule

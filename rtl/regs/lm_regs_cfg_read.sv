@@ -7,6 +7,8 @@ module lm_regs_cfg_read
     input  lm_addr_t     cfg_read_addr,
     input  lm_regs_cfg_t cfg_read_shadow,
     input  lm_regs_cfg_t cfg_read_active,
+    input  lm_vf_table_t cfg_read_shadow_table,
+    input  lm_vf_table_t cfg_read_active_table,
     output logic         cfg_read_hit,
     output logic         cfg_read_lockable,
     output lm_data_t     cfg_read_data
@@ -14,56 +16,58 @@ module lm_regs_cfg_read
 
   localparam int unsigned PAD_SENSOR = 16 - SENSOR_W;
 
-  lm_addr_t            addr;
-  lm_regs_cfg_t        view            [2];
-  lm_regs_cfg_t        cfg;
-  lm_data_t            word;
-  logic         [ 1:0] view_sel;
-  logic                aligned;
-  logic                in_sns_off;
-  logic                in_sns_rail;
-  logic                in_pm_gain;
-  logic                in_pm_vlaw;
-  logic                in_pm_coef;
-  logic                in_pm_leak;
-  logic                in_lim_curr;
-  logic                in_lim_core;
-  logic                in_alloc_core;
-  logic                in_vf_guard;
-  logic                in_vf_table;
-  logic         [ 2:0] rail_index;
-  logic         [ 2:0] table_rail;
-  logic         [ 4:0] table_point;
-  logic         [ 3:0] event_index;
-  logic         [ 5:0] entry_index;
-  logic                word_index;
-  lm_data_t            sns_off_word    [2] [ 2];
-  lm_data_t            sns_rail_word   [2] [ 8];
-  lm_data_t            pm_gain_word    [2] [ 8];
-  lm_data_t            pm_vlaw_word    [2] [ 8];
-  lm_data_t            lim_curr_word   [2] [ 8];
-  lm_data_t            vf_guard_word   [2] [ 8];
-  lm_data_t            pm_coef_word    [2] [16];
-  lm_data_t            pm_leak_word    [2] [64];
-  lm_data_t            lim_core_word   [2] [64];
-  lm_data_t            alloc_core_word [2] [64];
-  lm_data_t            vf_table_word   [2] [ 8] [32];
-  logic                sns_off_valid;
-  logic                rail_valid;
-  logic                event_valid;
-  logic                core_valid;
-  logic         [ 1:0] word_sel;
-  logic         [ 7:0] rail_sel;
-  logic         [15:0] event_sel;
-  logic         [63:0] entry_sel;
-  logic         [ 7:0] table_rail_sel;
-  logic         [31:0] table_point_sel;
-  lm_data_t            array_data      [2];
+  lm_addr_t                    addr;
+  lm_regs_cfg_t                view            [2];
+  lm_vf_table_t                view_table      [2];
+  lm_regs_cfg_t                cfg;
+  lm_data_t                    word;
+  logic                 [ 1:0] view_sel;
+  logic                        aligned;
+  logic                        in_sns_off;
+  logic                        in_sns_rail;
+  logic                        in_pm_gain;
+  logic                        in_pm_vlaw;
+  logic                        in_pm_coef;
+  logic                        in_pm_leak;
+  logic                        in_lim_curr;
+  logic                        in_lim_core;
+  logic                        in_alloc_core;
+  logic                        in_vf_guard;
+  logic                        in_vf_table;
+  logic                 [ 2:0] rail_index;
+  lm_regs_table_index_t        table_index;
+  logic                 [ 3:0] event_index;
+  logic                 [ 5:0] entry_index;
+  logic                        word_index;
+  lm_data_t                    sns_off_word    [2] [ 2];
+  lm_data_t                    sns_rail_word   [2] [ 8];
+  lm_data_t                    pm_gain_word    [2] [ 8];
+  lm_data_t                    pm_vlaw_word    [2] [ 8];
+  lm_data_t                    lim_curr_word   [2] [ 8];
+  lm_data_t                    vf_guard_word   [2] [ 8];
+  lm_data_t                    pm_coef_word    [2] [16];
+  lm_data_t                    pm_leak_word    [2] [64];
+  lm_data_t                    lim_core_word   [2] [64];
+  lm_data_t                    alloc_core_word [2] [64];
+  lm_data_t                    vf_table_word   [2] [ 8] [32];
+  logic                        sns_off_valid;
+  logic                        rail_valid;
+  logic                        event_valid;
+  logic                        core_valid;
+  logic                 [ 1:0] word_sel;
+  logic                 [ 7:0] rail_sel;
+  logic                 [15:0] event_sel;
+  logic                 [63:0] entry_sel;
+  logic                 [ 7:0] table_rail_sel;
+  logic                 [31:0] table_point_sel;
+  lm_data_t                    array_data      [2];
 
   // Bit 14 of the address selects the active copy.
   assign addr          = cfg_read_addr & ~ACTIVE_OFFSET;
   assign view[0]       = cfg_read_shadow;
   assign view[1]       = cfg_read_active;
+  assign view_table[0] = cfg_read_shadow_table;
+  assign view_table[1] = cfg_read_active_table;
   assign view_sel      = {cfg_read_addr[14], !cfg_read_addr[14]};
 
   // ARRAY REGIONS
@@ -85,8 +89,7 @@ module lm_regs_cfg_read
   assign rail_index    = addr[4:2];
   assign event_index   = addr[5:2];
   assign entry_index   = addr[7:2];
-  assign table_rail    = addr[9:7];
-  assign table_point   = addr[6:2];
+  assign table_index   = addr[WRITE_INDEX_W+1:2];
 
   // ARRAY WORDS
   // Arrays are laid out for the largest build, and slots past the size
@@ -120,7 +123,7 @@ module lm_regs_cfg_read
         assign vf_guard_word[v][r] = {24'd0, view[v].vfseq.guardband[r]};
         for (genvar p = 0; p < VF_POINTS; p++) begin : g_point
           assign vf_table_word[v][r][p] = {
-            16'd0, view[v].vfseq.vf_vcode[r][p], view[v].vfseq.vf_ratio[r][p]
+            16'd0, view_table[v].vf_vcode[r][p], view_table[v].vf_ratio[r][p]
           };
         end
       end else begin : g_unused
@@ -165,8 +168,8 @@ module lm_regs_cfg_read
   assign rail_sel        = 8'(1'b1) << rail_index;
   assign event_sel       = 16'(1'b1) << event_index;
   assign entry_sel       = 64'(1'b1) << entry_index;
-  assign table_rail_sel  = 8'(1'b1) << table_rail;
-  assign table_point_sel = 32'(1'b1) << table_point;
+  assign table_rail_sel  = 8'(1'b1) << table_index.rail;
+  assign table_point_sel = 32'(1'b1) << table_index.point;
 
   always_comb begin
     for (int unsigned v = 0; v < 2; v++) begin
@@ -340,7 +343,7 @@ module lm_regs_cfg_read
           if (in_alloc_core && core_valid) begin
             cfg_read_hit = 1'b1;
           end
-          if (in_vf_table && 32'(table_rail) < NUM_RAILS) begin
+          if (in_vf_table && 32'(table_index.rail) < NUM_RAILS) begin
             cfg_read_hit      = 1'b1;
             cfg_read_lockable = 1'b1;
           end

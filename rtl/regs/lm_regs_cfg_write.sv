@@ -12,10 +12,12 @@ module lm_regs_cfg_write
     input  lm_regs_write_select_t                     cfg_write_select,
     input  logic                  [WRITE_INDEX_W-1:0] cfg_write_index,
     input  lm_data_t                                  cfg_write_data,
-    output lm_regs_cfg_t                              cfg_write_shadow_q
+    output lm_regs_cfg_t                              cfg_write_shadow_q,
+    output lm_vf_table_t                              cfg_write_table_q
 );
 
   localparam lm_regs_cfg_t RESET = cfg_reset_value();
+  localparam lm_vf_table_t TABLE_RESET = table_reset_value();
 
   lm_regs_write_select_t       word_en;
   lm_regs_write_select_t       word_clk;
@@ -23,9 +25,12 @@ module lm_regs_cfg_write
   lm_data_t                    data_one;
   lm_regs_cfg_t                load;
   lm_regs_cfg_t                shadow_q;
+  lm_vf_table_t                table_zero;
+  lm_vf_table_t                table_one;
+  lm_vf_table_t                load_table;
+  lm_vf_table_t                shadow_table_q;
   logic                  [2:0] rail_index;
-  logic                  [2:0] table_rail;
-  logic                  [4:0] table_point;
+  lm_regs_table_index_t        table_index;
   logic                  [3:0] event_index;
   logic                  [5:0] entry_index;
   logic                        word_index;
@@ -39,6 +44,9 @@ module lm_regs_cfg_write
   assign data_zero   = cfg_write_reload ? '0 : cfg_write_data;
   assign data_one    = cfg_write_reload ? '1 : cfg_write_data;
   assign load        = (cfg_word_layout(data_zero) & ~RESET) | (cfg_word_layout(data_one) & RESET);
+  assign table_zero  = table_word_layout(data_zero[TABLE_WORD_W-1:0]);
+  assign table_one   = table_word_layout(data_one[TABLE_WORD_W-1:0]);
+  assign load_table  = (table_zero & ~TABLE_RESET) | (table_one & TABLE_RESET);
 
   // ELEMENT INDEX
   // The index holds address bits 9 to 2 of the write.
@@ -46,8 +54,7 @@ module lm_regs_cfg_write
   assign rail_index  = cfg_write_index[2:0];
   assign event_index = cfg_write_index[3:0];
   assign entry_index = cfg_write_index[5:0];
-  assign table_rail  = cfg_write_index[7:5];
-  assign table_point = cfg_write_index[4:0];
+  assign table_index = cfg_write_index;
 
   // CLOCK GATES
   // One gate per register or register array. An array gate opens for a write
@@ -533,22 +540,26 @@ module lm_regs_cfg_write
     end
 
     for (genvar p = 0; p < VF_POINTS; p++) begin : g_point
+      logic point_en;
       logic point_clk;
+
+      assign point_en = cfg_write_reload
+          || (int'(table_index.rail) == r && int'(table_index.point) == p);
 
       lm_clk_gate u_point_gate (
           .clk      (word_clk.vf_table),
-          .en       (cfg_write_reload || (int'(table_rail) == r && int'(table_point) == p)),
+          .en       (point_en),
           .test_mode(test_mode),
           .clk_gated(point_clk)
       );
 
       always_ff @(posedge point_clk or negedge rst_n) begin
         if (!rst_n) begin
-          shadow_q.vfseq.vf_ratio[r][p] <= RESET.vfseq.vf_ratio[r][p];
-          shadow_q.vfseq.vf_vcode[r][p] <= RESET.vfseq.vf_vcode[r][p];
+          shadow_table_q.vf_ratio[r][p] <= TABLE_RESET.vf_ratio[r][p];
+          shadow_table_q.vf_vcode[r][p] <= TABLE_RESET.vf_vcode[r][p];
         end else begin
-          shadow_q.vfseq.vf_ratio[r][p] <= load.vfseq.vf_ratio[r][p];
-          shadow_q.vfseq.vf_vcode[r][p] <= load.vfseq.vf_vcode[r][p];
+          shadow_table_q.vf_ratio[r][p] <= load_table.vf_ratio[r][p];
+          shadow_table_q.vf_vcode[r][p] <= load_table.vf_vcode[r][p];
         end
       end
     end
@@ -676,5 +687,6 @@ module lm_regs_cfg_write
   end
 
   assign cfg_write_shadow_q = shadow_q;
+  assign cfg_write_table_q  = shadow_table_q;
 
 endmodule

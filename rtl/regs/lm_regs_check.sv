@@ -9,6 +9,7 @@ module lm_regs_check
     input  logic                                test_mode,
     input  logic             [CHECK_STAGES-1:0] cfg_check_advance,
     input  lm_regs_cfg_t                        cfg_check_view,
+    input  lm_vf_table_t                        cfg_check_table,
     output logic                                check_cfg_ok_q,
     output lm_check_result_t                    check_cfg_result_q
 );
@@ -90,6 +91,7 @@ module lm_regs_check
   } lm_check_select_t;
 
   lm_regs_cfg_t                         cfg;
+  lm_vf_table_t                         vf_table;
   lm_check_compare_t                    compare_d;
   lm_check_compare_t                    compare_q;
   lm_check_reduce_t                     reduce_d;
@@ -103,7 +105,8 @@ module lm_regs_check
   logic              [  DELAY_STAGES:0] ok_q;
   logic              [GATED_STAGES-1:0] stage_clk;
 
-  assign cfg = cfg_check_view;
+  assign cfg      = cfg_check_view;
+  assign vf_table = cfg_check_table;
 
   // STAGE CLOCK GATES
   // A stage is clocked only while a shadow write passes it. The shadow set
@@ -176,8 +179,8 @@ module lm_regs_check
       compare_d.table_point[r*VF_POINTS] = 1'b0;
       for (int unsigned p = 1; p < VF_POINTS; p++) begin
         compare_d.table_point[r*VF_POINTS+p] =
-            (cfg.vfseq.vf_ratio[r][p] < cfg.vfseq.vf_ratio[r][p-1])
-            || (cfg.vfseq.vf_vcode[r][p] < cfg.vfseq.vf_vcode[r][p-1]);
+            (vf_table.vf_ratio[r][p] < vf_table.vf_ratio[r][p-1])
+            || (vf_table.vf_vcode[r][p] < vf_table.vf_vcode[r][p-1]);
       end
     end
   end

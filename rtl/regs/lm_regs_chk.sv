@@ -19,6 +19,8 @@ module lm_regs_chk
     input logic                          regs_units_applied_q,
     input lm_regs_cfg_t                  active_q,
     input lm_regs_cfg_t                  shadow_q,
+    input lm_vf_table_t                  active_table_q,
+    input lm_vf_table_t                  shadow_table_q,
     input logic                          shadow_write,
     input logic         [ NUM_RAILS-1:0] table_pending_q,
     input logic         [ NUM_RAILS-1:0] table_adopt,
@@ -75,20 +77,17 @@ module lm_regs_chk
   a_applied_after_tick :
   assert property (disable iff (!rst_n) regs_units_applied_q |-> $past(regs_units_tick_q));
 
-  // The V-F tables of the active set change at an adoption instead.
-  lm_regs_cfg_t active_rest;
-
-  always_comb begin
-    active_rest                = active_q;
-    active_rest.vfseq.vf_ratio = '0;
-    active_rest.vfseq.vf_vcode = '0;
-  end
-
   a_active_changes_on_apply :
-  assert property (disable iff (!rst_n) $changed(active_rest) |-> regs_units_applied_q);
+  assert property (disable iff (!rst_n) $changed(active_q) |-> regs_units_applied_q);
 
   a_shadow_changes_on_write :
-  assert property (disable iff (!rst_n) $changed(shadow_q) |-> $past(shadow_write));
+  assert property (disable iff (!rst_n) $changed(
+      shadow_q
+  ) || $changed(
+      shadow_table_q
+  ) |-> $past(
+      shadow_write
+  ));
 
   a_pending_cleared_at_tick :
   assert property (disable iff (!rst_n) regs_units_tick_q && !apply_defer |=> !pending_q);
@@ -100,27 +99,27 @@ module lm_regs_chk
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_table_rail
     a_table_changes_on_adopt :
     assert property (disable iff (!rst_n) $changed(
-        active_q.vfseq.vf_ratio[r]
+        active_table_q.vf_ratio[r]
     ) || $changed(
-        active_q.vfseq.vf_vcode[r]
+        active_table_q.vf_vcode[r]
     ) |-> $past(
         table_adopt[r]
     ));
 
     a_table_adopted_is_committed :
-    assert property (disable iff (!rst_n) table_adopt[r] |=> active_q.vfseq.vf_ratio[r] == $past(
-        shadow_q.vfseq.vf_ratio[r]
-    ) && active_q.vfseq.vf_vcode[r] == $past(
-        shadow_q.vfseq.vf_vcode[r]
+    assert property (disable iff (!rst_n) table_adopt[r] |=> active_table_q.vf_ratio[r] == $past(
+        shadow_table_q.vf_ratio[r]
+    ) && active_table_q.vf_vcode[r] == $past(
+        shadow_table_q.vf_vcode[r]
     ) && !table_pending_q[r]);
 
     a_table_pending_frozen :
     assert property (disable iff (!rst_n) $past(
         table_pending_q[r]
     ) |-> $stable(
-        shadow_q.vfseq.vf_ratio[r]
+        shadow_table_q.vf_ratio[r]
     ) && $stable(
-        shadow_q.vfseq.vf_vcode[r]
+        shadow_table_q.vf_vcode[r]
     ));
 
     a_table_pending_on_apply :

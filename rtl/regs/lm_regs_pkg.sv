@@ -224,6 +224,15 @@ package lm_regs_pkg;
   } lm_regs_req_t;
 
   localparam int unsigned WRITE_INDEX_W = 8;  // address bits 9 to 2 of a write
+  localparam int unsigned TABLE_RAIL_W = $clog2(NUM_RAILS_MAX);
+  localparam int unsigned TABLE_POINT_W = $clog2(VF_POINTS);
+  localparam int unsigned TABLE_WORD_W = RATIO_W + VCODE_W;  // written bits of a V-F table word
+
+  // Write index of a V-F table word
+  typedef struct packed {
+    logic [TABLE_RAIL_W-1:0]  rail;
+    logic [TABLE_POINT_W-1:0] point;
+  } lm_regs_table_index_t;
 
   // Configuration write decoded in the first access cycle, one select per
   // register or register array, locked registers left out
@@ -403,10 +412,6 @@ package lm_regs_pkg;
     end
 
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      for (int unsigned p = 0; p < VF_POINTS; p++) begin
-        cfg.vfseq.vf_ratio[r][p] = RATIO_W'(8 + 7 * p);
-        cfg.vfseq.vf_vcode[r][p] = VCODE_W'(120 + 3 * p);
-      end
       cfg.vfseq.guardband[r] = VCODE_W'(12);
     end
     cfg.vfseq.vmin = VCODE_W'(100);
@@ -439,6 +444,17 @@ package lm_regs_pkg;
     cfg.safe.failsafe_vcode = VCODE_W'(180);
     cfg.safe.failsafe_throttle = THROTTLE_W'(4);
     return cfg;
+  endfunction
+
+  function automatic lm_vf_table_t table_reset_value();
+    lm_vf_table_t vf_table;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      for (int unsigned p = 0; p < VF_POINTS; p++) begin
+        vf_table.vf_ratio[r][p] = RATIO_W'(8 + 7 * p);
+        vf_table.vf_vcode[r][p] = VCODE_W'(120 + 3 * p);
+      end
+    end
+    return vf_table;
   endfunction
 
   // WRITE LAYOUT
@@ -542,10 +558,6 @@ package lm_regs_pkg;
 
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       cfg.vfseq.guardband[r] = data[7:0];
-      for (int unsigned p = 0; p < VF_POINTS; p++) begin
-        cfg.vfseq.vf_ratio[r][p] = data[7:0];
-        cfg.vfseq.vf_vcode[r][p] = data[15:8];
-      end
     end
     cfg.vfseq.vmin = data[7:0];
     cfg.vfseq.vmax = data[15:8];
@@ -577,6 +589,17 @@ package lm_regs_pkg;
     cfg.safe.failsafe_vcode = data[15:8];
     cfg.safe.failsafe_throttle = data[18:16];
     return cfg;
+  endfunction
+
+  function automatic lm_vf_table_t table_word_layout(logic [TABLE_WORD_W-1:0] data);
+    lm_vf_table_t vf_table;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      for (int unsigned p = 0; p < VF_POINTS; p++) begin
+        vf_table.vf_ratio[r][p] = data[7:0];
+        vf_table.vf_vcode[r][p] = data[15:8];
+      end
+    end
+    return vf_table;
   endfunction
 
 endpackage

@@ -96,19 +96,24 @@ class Tb {
     top->vfseq_regs_adopt = in.adopt;
   }
 
-  // regs_vfseq_table_q is {vf_ratio, vf_vcode, pending}, pending in the low
-  // bits. The words are compared every 16th cycle to keep the run short.
+  // regs_vfseq_table_q is {active, shadow, pending}, pending in the low
+  // bits, and each table is {vf_ratio, vf_vcode}. The words are compared
+  // every 16th cycle to keep the run short.
   bool table_port_ok() const {
     bool ok = true;
     for (unsigned r = 0; r < NR; r++) ok &= port_bits(top->regs_vfseq_table_q, r) == model.table_pending(r);
     if (cycles % 16 != 0) return ok;
+    const unsigned table_bits = 16 * NR * LM_VF_POINTS;
     for (unsigned r = 0; r < NR; r++) {
       for (unsigned p = 0; p < LM_VF_POINTS; p++) {
-        uint32_t word = model.shadow(LM_VF_TABLE(r, p));
         unsigned at = r * LM_VF_POINTS + p;
-        ok &= port_field(top->regs_vfseq_table_q, NR + 8 * at, 8) == ((word >> 8) & 0xFFu);
-        ok &= port_field(top->regs_vfseq_table_q, NR + 8 * (NR * LM_VF_POINTS + at), 8) ==
-              (word & 0xFFu);
+        for (unsigned copy = 0; copy < 2; copy++) {
+          uint32_t word = copy ? model.active(LM_VF_TABLE(r, p)) : model.shadow(LM_VF_TABLE(r, p));
+          unsigned base = NR + copy * table_bits;
+          ok &= port_field(top->regs_vfseq_table_q, base + 8 * at, 8) == ((word >> 8) & 0xFFu);
+          ok &= port_field(top->regs_vfseq_table_q, base + 8 * (NR * LM_VF_POINTS + at), 8) ==
+                (word & 0xFFu);
+        }
       }
     }
     return ok;

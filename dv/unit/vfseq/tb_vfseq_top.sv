@@ -68,7 +68,7 @@ module tb_vfseq_top
   lm_alloc_pub_t  alloc_pub;
   lm_vfseq_stat_t stat;
   lm_vfseq_evt_t  evt;
-  lm_vfseq_table_t shadow;
+  lm_vfseq_table_t tables;
 
   always_comb begin
     ctrl          = '0;
@@ -78,8 +78,6 @@ module tb_vfseq_top
     ctrl.interval_cycles = CYCLE_W'(INTERVAL_CYCLES_RESET);
 
     cfg               = '0;
-    cfg.vf_ratio      = vf_ratio;
-    cfg.vf_vcode      = vf_vcode;
     cfg.guardband     = guardband;
     cfg.vmin          = vmin;
     cfg.vmax          = vmax;
@@ -100,10 +98,12 @@ module tb_vfseq_top
     alloc_pub        = '0;
     alloc_pub.target = target;
 
-    shadow          = '0;
-    shadow.vf_ratio = shadow_ratio;
-    shadow.vf_vcode = shadow_vcode;
-    shadow.pending  = shadow_pending;
+    tables                 = '0;
+    tables.active.vf_ratio = vf_ratio;
+    tables.active.vf_vcode = vf_vcode;
+    tables.shadow.vf_ratio = shadow_ratio;
+    tables.shadow.vf_vcode = shadow_vcode;
+    tables.pending         = shadow_pending;
   end
 
   lm_vfseq u_dut (
@@ -112,7 +112,7 @@ module tb_vfseq_top
     .regs_units_tick_q       (tick),
     .regs_units_ctrl_q       (ctrl),
     .regs_vfseq_cfg_q        (cfg),
-    .regs_vfseq_table_q      (shadow),
+    .regs_vfseq_table_q      (tables),
     .regs_units_safe_cfg_q   (safe_cfg),
     .alloc_vfseq_pub_q       (alloc_pub),
     .agb_vfseq_offset_q      (agb_offset),

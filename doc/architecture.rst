@@ -491,7 +491,8 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
 ``lm_snsif`` sit behind clock gates instead. In ``lm_therm``, ``lm_pmeter``
 and ``lm_alloc`` the pipeline stages, the per-core state, the per-rail sums
 and the published records are also gated by the group of flops written
-together.
+together. A set of such gates on one clock, each with its own enable and all
+held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
 
 .. list-table::
    :header-rows: 1

@@ -1,6 +1,7 @@
 rtl/common/lm_pkg.sv
 rtl/regs/lm_regs_pkg.sv
 rtl/lib/lm_clk_gate.sv
+rtl/lib/lm_clk_gate_bank.sv
 rtl/lib/lm_rst_sync.sv
 rtl/lib/lm_first_set.sv
 rtl/regs/lm_regs_apb.sv

@@ -378,7 +378,7 @@ module lm_alloc
   // The operand, product, pair and group-sum flops are written as one group
   // each, so they sit behind gates opened by the flag that loads them and
   // need no hold multiplexer. They have no reset, since every sweep loads
-  // them before their valid flag rises.
+  // them before their valid flag rises, so their gates take no gate reset.
   localparam int unsigned GATE_OPERAND = 0;
   localparam int unsigned GATE_PRODUCT = 1;
   localparam int unsigned GATE_PAIR = 2;
@@ -393,14 +393,15 @@ module lm_alloc
   assign stage_en[GATE_PAIR]    = product_valid_q;
   assign stage_en[GATE_GROUP]   = pair_valid_q;
 
-  for (genvar g = 0; g < NUM_STAGE_GATES; g++) begin : g_stage_gate
-    lm_clk_gate u_gate (
-        .clk      (clk_gated),
-        .en       (stage_en[g]),
-        .test_mode(test_mode),
-        .clk_gated(stage_clk[g])
-    );
-  end
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_STAGE_GATES)
+  ) u_stage_gates (
+      .clk       (clk_gated),
+      .test_mode (test_mode),
+      .gate_reset(1'b0),
+      .en        (stage_en),
+      .clk_gated (stage_clk)
+  );
 
   always_ff @(posedge stage_clk[GATE_OPERAND]) begin
     operand_q <= operand_d;
@@ -461,6 +462,7 @@ module lm_alloc
 
   logic [TARGET_LANES-1:0][RATIO_W-1:0] target_d;
   logic [      GROUPS-1:0]              target_write;
+  logic [      GROUPS-1:0]              target_clk;
 
   always_comb begin
     for (int unsigned i = 0; i < TARGET_LANES; i++) begin
@@ -472,21 +474,22 @@ module lm_alloc
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(GROUPS)
+  ) u_target_gates (
+      .clk       (clk_gated),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset_q),
+      .en        (target_write),
+      .clk_gated (target_clk)
+  );
+
   for (genvar g = 0; g < GROUPS; g++) begin : gen_target_group
-    logic target_clk;
-
-    lm_clk_gate u_gate (
-        .clk      (clk_gated),
-        .en       (target_write[g] || gate_reset_q),
-        .test_mode(test_mode),
-        .clk_gated(target_clk)
-    );
-
     for (genvar i = 0; i < LANES; i++) begin : gen_target
       if (g * LANES + i < NUM_CORES) begin : gen_core
         logic [RATIO_W-1:0] target_core_q;
 
-        always_ff @(posedge target_clk or negedge rst_n) begin
+        always_ff @(posedge target_clk[g] or negedge rst_n) begin
           if (!rst_n) begin
             target_core_q <= '0;
           end else begin

@@ -74,7 +74,9 @@ module lm_limit
   logic clk_gated;
   logic gate_en;
   logic gate_reset_q;
+  logic [NUM_CORES-1:0] therm_write;
   logic [NUM_CORES-1:0] therm_clk;
+  logic [NUM_RAILS-1:0] rail_write;
   logic [NUM_RAILS-1:0] rail_clk;
 
   // Pass control
@@ -538,16 +540,25 @@ module lm_limit
   // pass that finds the primed flag clear does not read it.
   assign ceil_state_next = (clear || gate_reset_q) ? CEIL_STATE_INIT : wb_state[CEIL_STATE_W-1:0];
 
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      therm_write[c] = clear || (wb_write && (wb_index == index_t'(c)));
+    end
+  end
+
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_CORES)
+  ) u_therm_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset_q),
+      .en        (therm_write),
+      .clk_gated (therm_clk)
+  );
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_therm
     ceil_state_t state_q;
     logic [TEMP_W-1:0] prev_q;
-
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (gate_reset_q || clear || (wb_write && (wb_index == index_t'(c)))),
-        .test_mode(test_mode),
-        .clk_gated(therm_clk[c])
-    );
 
     always_ff @(posedge therm_clk[c] or negedge rst_n) begin
       if (!rst_n) begin
@@ -568,6 +579,22 @@ module lm_limit
   // CURRENT LOOP STATES
   // A stale rail takes the fail-safe ceiling in place of its update. The
   // first pass loads both previous samples, so the next takes no stale zero.
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      rail_write[r] = clear || (wb_write && (wb_index == index_t'(NUM_CORES + r)));
+    end
+  end
+
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_rail_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset_q),
+      .en        (rail_write),
+      .clk_gated (rail_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
     ceil_state_t state_q;
     logic [TEL_W-1:0] prev_q;
@@ -575,16 +602,6 @@ module lm_limit
     logic [TEL_W-1:0] older_q;
     logic chase_q;
     logic approach_q;
-    logic write;
-
-    assign write = wb_write && (wb_index == index_t'(NUM_CORES + r));
-
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (gate_reset_q || clear || write),
-        .test_mode(test_mode),
-        .clk_gated(rail_clk[r])
-    );
 
     always_ff @(posedge rail_clk[r] or negedge rst_n) begin
       if (!rst_n) begin

@@ -75,14 +75,15 @@ module lm_pmeter_cal
   logic [NUM_GATES-1:0] stage_en;
   logic [NUM_GATES-1:0] stage_clk;
 
-  for (genvar g = 0; g < NUM_GATES; g++) begin : g_gate
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (stage_en[g] || gate_reset),
-        .test_mode(test_mode),
-        .clk_gated(stage_clk[g])
-    );
-  end
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_GATES)
+  ) u_stage_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset),
+      .en        (stage_en),
+      .clk_gated (stage_clk)
+  );
 
   // RAIL WALK
   logic                     walk_active_q;
@@ -336,6 +337,7 @@ module lm_pmeter_cal
   logic                 diff_clear;
   logic [   DIFF_W-1:0] diff_d;
   logic [NUM_RAILS-1:0] diff_write;
+  logic [NUM_RAILS-1:0] diff_clk;
 
   assign diff_clear = start_q || window_end_q || gate_reset;
   assign diff_d     = diff_clear ? '0 : $unsigned(diff5_q);
@@ -346,18 +348,20 @@ module lm_pmeter_cal
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_diff_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset),
+      .en        (diff_write),
+      .clk_gated (diff_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_diff
-    logic              diff_clk;
     logic [DIFF_W-1:0] diff_rail_q;
 
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (diff_write[r] || gate_reset),
-        .test_mode(test_mode),
-        .clk_gated(diff_clk)
-    );
-
-    always_ff @(posedge diff_clk or negedge rst_n) begin
+    always_ff @(posedge diff_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
         diff_rail_q <= '0;
       end else begin

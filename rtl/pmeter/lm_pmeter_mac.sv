@@ -132,14 +132,15 @@ module lm_pmeter_mac
   logic [NUM_GATES-1:0] stage_en;
   logic [NUM_GATES-1:0] stage_clk;
 
-  for (genvar g = 0; g < NUM_GATES; g++) begin : g_gate
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (stage_en[g] || gate_reset),
-        .test_mode(test_mode),
-        .clk_gated(stage_clk[g])
-    );
-  end
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_GATES)
+  ) u_stage_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset),
+      .en        (stage_en),
+      .clk_gated (stage_clk)
+  );
 
   // COUNT SELECT
   logic [NUM_MACS-1:0][ACT_W-1:0] count_sel;

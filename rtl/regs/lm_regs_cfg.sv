@@ -185,6 +185,16 @@ module lm_regs_cfg
   // An apply makes a rail with a written table pending instead of copying
   // it. The shadow words of a pending rail are then frozen, and the rail's
   // sequencer moves them into the active copy when it adopts.
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_table_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reload),
+      .en        (table_adopt),
+      .clk_gated (table_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_table_rail
     assign table_write[r] = shadow_write && write_select_q.vf_table
                          && (int'(write_table_index.rail) == r);
@@ -211,13 +221,6 @@ module lm_regs_cfg
         table_pending_q[r] <= 1'b0;
       end
     end
-
-    lm_clk_gate u_table_gate (
-        .clk      (clk),
-        .en       (table_adopt[r] || gate_reload),
-        .test_mode(test_mode),
-        .clk_gated(table_clk[r])
-    );
 
     always_ff @(posedge table_clk[r] or negedge rst_n) begin
       if (!rst_n) begin

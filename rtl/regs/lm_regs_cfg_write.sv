@@ -60,16 +60,17 @@ module lm_regs_cfg_write
   // One gate per register or register array. An array gate opens for a write
   // anywhere in the array, and a second gate per element below it opens for
   // the element addressed.
-  assign word_en     = cfg_write_reload ? '1 : (cfg_write_en ? cfg_write_select : '0);
+  assign word_en     = cfg_write_en ? cfg_write_select : '0;
 
-  for (genvar s = 0; s < $bits(lm_regs_write_select_t); s++) begin : g_gate
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (word_en[s]),
-        .test_mode(test_mode),
-        .clk_gated(word_clk[s])
-    );
-  end
+  lm_clk_gate_bank #(
+      .NUM_GATES($bits(lm_regs_write_select_t))
+  ) u_word_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (word_en),
+      .clk_gated (word_clk)
+  );
 
   // GLOBAL CONTROL
   always_ff @(posedge word_clk.ctrl or negedge rst_n) begin

@@ -111,15 +111,18 @@ module lm_regs_check
   // STAGE CLOCK GATES
   // A stage is clocked only while a shadow write passes it. The shadow set
   // does not change while the check runs to an apply, so the later stages
-  // read shadow fields directly and no stage carries a copy of one.
-  for (genvar k = 0; k < GATED_STAGES; k++) begin : g_stage_gate
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (cfg_check_advance[k]),
-        .test_mode(test_mode),
-        .clk_gated(stage_clk[k])
-    );
-  end
+  // read shadow fields directly and no stage carries a copy of one. The
+  // write history is all ones from reset, so it opens the gates for reset
+  // without a gate reset of its own.
+  lm_clk_gate_bank #(
+      .NUM_GATES(GATED_STAGES)
+  ) u_stage_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(1'b0),
+      .en        (cfg_check_advance[GATED_STAGES-1:0]),
+      .clk_gated (stage_clk)
+  );
 
   // STAGE 1, FIELD COMPARES
   assign compare_d.fail.interval = cfg.ctrl.interval_cycles < CYCLE_W'(INTERVAL_CYCLES_MIN);

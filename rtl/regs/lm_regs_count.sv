@@ -57,6 +57,7 @@ module lm_regs_count
   logic     [        NUM_ACC-1:0]              carry_q;
   logic     [        NUM_ACC-1:0][ HALF_W-1:0] snap_hi_q;
   logic     [        NUM_ACC-1:0]              snap_en;
+  logic     [        NUM_ACC-1:0]              snap_clk;
   logic     [        NUM_ACC-1:0]              lo_sel;
   logic     [        NUM_ACC-1:0]              hi_sel;
   logic                                        add_clk;
@@ -64,6 +65,10 @@ module lm_regs_count
 
   lm_data_t                                    resid_q           [64];
   logic                                        resid_hit;
+  logic     [      NUM_CORES-1:0]              resid_throttled;
+  logic     [      NUM_CORES-1:0]              resid_clear;
+  logic     [      NUM_CORES-1:0]              resid_en;
+  logic     [      NUM_CORES-1:0]              resid_clk;
 
   logic     [NUM_TIMED_UNITS-1:0]              busy_prev_q;
   logic     [NUM_TIMED_UNITS-1:0]              busy_fall;
@@ -172,18 +177,20 @@ module lm_regs_count
   // error decision of the whole map.
   assign snap_en = apb_regs_read_try ? lo_sel : '0;
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_ACC)
+  ) u_snap_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reload),
+      .en        (snap_en),
+      .clk_gated (snap_clk)
+  );
+
   for (genvar a = 0; a < NUM_ACC; a++) begin : g_snap
-    logic              snap_clk;
     logic [HALF_W-1:0] hi_q;
 
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (snap_en[a] || gate_reload),
-        .test_mode(test_mode),
-        .clk_gated(snap_clk)
-    );
-
-    always_ff @(posedge snap_clk or negedge rst_n) begin
+    always_ff @(posedge snap_clk[a] or negedge rst_n) begin
       if (!rst_n) begin
         hi_q <= '0;
       end else begin
@@ -201,28 +208,33 @@ module lm_regs_count
   // unthrottled core.
   assign resid_hit = aligned && addr[15:8] == ADDR_RESID[15:8] && 32'(core_index) < NUM_CORES;
 
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      resid_throttled[c] = droop_regs_throttle_s3[c] != '0;
+      resid_clear[c]     = write_here && resid_hit && 32'(core_index) == c;
+      resid_en[c]        = resid_throttled[c] || resid_clear[c];
+    end
+  end
+
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_CORES)
+  ) u_resid_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reload),
+      .en        (resid_en),
+      .clk_gated (resid_clk)
+  );
+
   for (genvar c = 0; c < 64; c++) begin : g_resid
     if (c < int'(NUM_CORES)) begin : g_used
-      logic               throttled;
-      logic               clear;
-      logic               count_clk;
       logic [COUNT_W-1:0] count_q;
 
-      assign throttled = droop_regs_throttle_s3[c] != '0;
-      assign clear     = write_here && resid_hit && int'(core_index) == c;
-
-      lm_clk_gate u_gate (
-          .clk      (clk),
-          .en       (throttled || clear || gate_reload),
-          .test_mode(test_mode),
-          .clk_gated(count_clk)
-      );
-
-      always_ff @(posedge count_clk or negedge rst_n) begin
+      always_ff @(posedge resid_clk[c] or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= '0;
         end else begin
-          count_q <= (clear ? '0 : count_q) + COUNT_W'(throttled);
+          count_q <= (resid_clear[c] ? '0 : count_q) + COUNT_W'(resid_throttled[c]);
         end
       end
 

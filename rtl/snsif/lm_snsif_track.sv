@@ -468,9 +468,19 @@ module lm_snsif_track
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_CORES; s++) begin
-      store_en[s] = gate_reset_q || (visit_write && visit_sensor == sensor_idx_t'(s));
+      store_en[s] = visit_write && visit_sensor == sensor_idx_t'(s);
     end
   end
+
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_CORES)
+  ) u_store_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset_q),
+      .en        (store_en),
+      .clk_gated (store_clk)
+  );
 
   always_comb begin
     if (gate_reset_q) begin
@@ -492,13 +502,6 @@ module lm_snsif_track
     logic [     WARM_W-1:0]            warm_left_store_q;
     logic [NUM_OFFSETS-1:0][THR_W-1:0] thr_store_q;
     logic [    VCODE_W-1:0]            need_store_q;
-
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (store_en[s]),
-        .test_mode(test_mode),
-        .clk_gated(store_clk[s])
-    );
 
     always_ff @(posedge store_clk[s] or negedge rst_n) begin
       if (!rst_n) begin

@@ -350,23 +350,34 @@ module lm_therm
 
   assign flag_clear = empty_pass || gate_reset_q;
 
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      core_write[c] = write_q.valid && write_q.core == core_idx_t'(c);
+    end
+  end
+
+  // Value and flag gates
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_CORES)
+  ) u_value_gates (
+      .clk       (clk_gated),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset_q),
+      .en        (core_write),
+      .clk_gated (core_value_clk)
+  );
+
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_CORES)
+  ) u_flag_gates (
+      .clk       (clk_gated),
+      .test_mode (test_mode),
+      .gate_reset(gate_reset_q),
+      .en        (core_write | {NUM_CORES{empty_pass}}),
+      .clk_gated (core_flag_clk)
+  );
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    assign core_write[c] = write_q.valid && write_q.core == core_idx_t'(c);
-
-    lm_clk_gate u_value_gate (
-        .clk      (clk_gated),
-        .en       (core_write[c] || gate_reset_q),
-        .test_mode(test_mode),
-        .clk_gated(core_value_clk[c])
-    );
-
-    lm_clk_gate u_flag_gate (
-        .clk      (clk_gated),
-        .en       (core_write[c] || empty_pass || gate_reset_q),
-        .test_mode(test_mode),
-        .clk_gated(core_flag_clk[c])
-    );
-
     logic [ TEMP_W-1:0] temp_core_q;
     logic [THERM_W-1:0] prev_core_q;
     logic               init_core_q;

@@ -1,4 +1,4 @@
-LOOPS_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv \
+LOOPS_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv rtl/lib/lm_clk_gate_bank.sv \
   rtl/limit/lm_limit_ewma.sv rtl/limit/lm_limit_pi.sv rtl/limit/lm_limit.sv \
   rtl/limit/lm_limit_chk.sv rtl/limit/lm_limit_pi_chk.sv rtl/limit/lm_limit_bind.sv \
   rtl/alloc/lm_alloc.sv rtl/alloc/lm_alloc_chk.sv rtl/alloc/lm_alloc_bind.sv \

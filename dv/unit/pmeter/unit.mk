@@ -1,5 +1,5 @@
 PMETER_SIZES := min default max odd
-PMETER_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv rtl/pmeter/lm_pmeter_mac.sv \
+PMETER_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv rtl/lib/lm_clk_gate_bank.sv rtl/pmeter/lm_pmeter_mac.sv \
   rtl/pmeter/lm_pmeter_vlaw.sv rtl/pmeter/lm_pmeter_post.sv rtl/pmeter/lm_pmeter_tel.sv \
   rtl/pmeter/lm_pmeter_cal.sv \
   rtl/pmeter/lm_pmeter.sv rtl/pmeter/lm_pmeter_chk.sv rtl/pmeter/lm_pmeter_bind.sv \

@@ -1,5 +1,5 @@
 THERM_SIZES := default max
-THERM_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv rtl/therm/lm_therm.sv \
+THERM_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv rtl/lib/lm_clk_gate_bank.sv rtl/therm/lm_therm.sv \
   rtl/therm/lm_therm_chk.sv rtl/therm/lm_therm_bind.sv dv/unit/therm/tb_therm_top.sv
 THERM_TB := dv/unit/therm/tb_therm.cpp dv/unit/pmeter/tb_bits.h
 

@@ -282,7 +282,7 @@ of the adoption. Records are the packed structs of ``lm_pkg``.
      - active configuration of one unit
    * - ``regs_vfseq_table_q``
      - ``lm_vfseq_table_t``
-     - shadow V-F tables and the rails whose table is pending
+     - active and shadow V-F tables and the rails whose table is pending
    * - ``regs_units_safe_cfg_q``
      - ``lm_safe_cfg_t``
      - fail-safe ratio, code and throttle level
@@ -491,7 +491,8 @@ fixed cost of the flops, and the large stores of ``lm_regs`` and
 ``lm_snsif`` sit behind clock gates instead. In ``lm_therm``, ``lm_pmeter``
 and ``lm_alloc`` the pipeline stages, the per-core state, the per-rail sums
 and the published records are also gated by the group of flops written
-together.
+together. A set of such gates on one clock, each with its own enable and all
+held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
 
 .. list-table::
    :header-rows: 1

@@ -9,6 +9,7 @@ module lm_regs_check
     input  logic                                test_mode,
     input  logic             [CHECK_STAGES-1:0] cfg_check_advance,
     input  lm_regs_cfg_t                        cfg_check_view,
+    input  lm_vf_table_t                        cfg_check_table,
     output logic                                check_cfg_ok_q,
     output lm_check_result_t                    check_cfg_result_q
 );
@@ -90,6 +91,7 @@ module lm_regs_check
   } lm_check_select_t;
 
   lm_regs_cfg_t                         cfg;
+  lm_vf_table_t                         vf_table;
   lm_check_compare_t                    compare_d;
   lm_check_compare_t                    compare_q;
   lm_check_reduce_t                     reduce_d;
@@ -103,20 +105,24 @@ module lm_regs_check
   logic              [  DELAY_STAGES:0] ok_q;
   logic              [GATED_STAGES-1:0] stage_clk;
 
-  assign cfg = cfg_check_view;
+  assign cfg      = cfg_check_view;
+  assign vf_table = cfg_check_table;
 
   // STAGE CLOCK GATES
   // A stage is clocked only while a shadow write passes it. The shadow set
   // does not change while the check runs to an apply, so the later stages
-  // read shadow fields directly and no stage carries a copy of one.
-  for (genvar k = 0; k < GATED_STAGES; k++) begin : g_stage_gate
-    lm_clk_gate u_gate (
-        .clk      (clk),
-        .en       (cfg_check_advance[k]),
-        .test_mode(test_mode),
-        .clk_gated(stage_clk[k])
-    );
-  end
+  // read shadow fields directly and no stage carries a copy of one. The
+  // write history is all ones from reset, so it opens the gates for reset
+  // without a gate reset of its own.
+  lm_clk_gate_bank #(
+      .NUM_GATES(GATED_STAGES)
+  ) u_stage_gates (
+      .clk       (clk),
+      .test_mode (test_mode),
+      .gate_reset(1'b0),
+      .en        (cfg_check_advance[GATED_STAGES-1:0]),
+      .clk_gated (stage_clk)
+  );
 
   // STAGE 1, FIELD COMPARES
   assign compare_d.fail.interval = cfg.ctrl.interval_cycles < CYCLE_W'(INTERVAL_CYCLES_MIN);
@@ -176,8 +182,8 @@ module lm_regs_check
       compare_d.table_point[r*VF_POINTS] = 1'b0;
       for (int unsigned p = 1; p < VF_POINTS; p++) begin
         compare_d.table_point[r*VF_POINTS+p] =
-            (cfg.vfseq.vf_ratio[r][p] < cfg.vfseq.vf_ratio[r][p-1])
-            || (cfg.vfseq.vf_vcode[r][p] < cfg.vfseq.vf_vcode[r][p-1]);
+            (vf_table.vf_ratio[r][p] < vf_table.vf_ratio[r][p-1])
+            || (vf_table.vf_vcode[r][p] < vf_table.vf_vcode[r][p-1]);
       end
     end
   end

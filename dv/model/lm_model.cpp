@@ -220,14 +220,18 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
     if (safe_hold[r]) agb_hold[r] = true;
   }
 
-  // Rail hold of the intake from a regulator fault, a request open past its
-  // ramp or missing telemetry, 2 while the model cannot decide it
-  std::vector<int> hold_cause(size.rails, 0);
+  // Rail holds of the intake, 2 while the model cannot decide them. Tracking
+  // waits for the acknowledge of any request, the level-1 mask only for one
+  // open past its ramp.
+  std::vector<rail_hold> hold_cause(size.rails);
   for (int r = 0; r < size.rails; r++) {
-    const bool late = vfseq.stat.vr_busy[r] && vmodel[r] == vfseq.stat.vcode_req[r] << 4;
-    const bool cause = vfseq.stat.vr_fault[r] || late || pmeter.pub.tel_stale[r];
+    const bool fault = vfseq.stat.vr_fault[r];
+    const bool busy = vfseq.stat.vr_busy[r];
+    const bool late = busy && vmodel[r] == vfseq.stat.vcode_req[r] << 4;
+    const bool stale = pmeter.pub.tel_stale[r];
     const bool known = vfseq.hold_known(r) && pub_known;
-    hold_cause[r] = known ? (cause ? 1 : 0) : 2;
+    hold_cause[r].track_held = known ? (fault || busy || stale ? 1 : 0) : 2;
+    hold_cause[r].held = known ? (fault || late || stale ? 1 : 0) : 2;
   }
 
   const uint32_t irq_enable_before = regs.irq_enable;

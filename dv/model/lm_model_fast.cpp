@@ -60,7 +60,7 @@ void fast_model::reset(const model_size& size) {
   freeze_count_hi_.assign(size.rails, 0);
   vnet_count_.assign(size.rails, 0);
   vnet_count_hi_.assign(size.rails, 0);
-  held_q_.assign(size.rails, 0);
+  held_q_.assign(size.rails, rail_hold{});
   rail_level_before_.assign(size.rails, 0);
   level_unknown_before_.assign(size.rails, 0);
   level_known_.assign(size.rails, 3);
@@ -158,7 +158,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
                        const std::vector<uint32_t>& need_lo, const std::vector<uint32_t>& need_hi,
                        const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
                        int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr,
-                       const std::vector<int>& hold_cause) {
+                       const std::vector<rail_hold>& hold_cause) {
   const int n = size_.cores;
   valid_ = &valid;
   const int per_rail = size_.cores_per_rail();
@@ -372,7 +372,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   const bool l1_vnet = cfg.snsif.l1_ref != 0;
   for (int s = 0; s < n; s++) {
     sensor_state& sensor = sensor_[s];
-    const int held = held_q_[s / per_rail];
+    const int held = held_q_[s / per_rail].held;
     const bool below = hold[s].val & 1;
     const bool below_maybe = (hold[s].val | hold[s].unk) & 1;
     if (l1_vnet) {
@@ -500,9 +500,9 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
   window_ = window_on ? (window_end ? 0 : window_ + 1) : 0;
 
   // Freeze per rail, as it stands this cycle. Droop at a level on need
-  // freezes for up to freeze_max, level 1 on Vnet for up to W, and a held
-  // rail for as long as it is held. While a level is undecided, so is its
-  // freeze, and its count is known only as a range.
+  // freezes for up to freeze_max, level 1 on Vnet for up to W, and
+  // track_held for as long as it lasts. While a level is undecided, so is
+  // its freeze, and its count is known only as a range.
   std::vector<bool> frozen(size_.rails), frozen_unknown(size_.rails);
   std::vector<bool> need_droop(size_.rails), need_unknown(size_.rails);
   std::vector<bool> need_frozen(size_.rails), need_frozen_maybe(size_.rails);
@@ -518,8 +518,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
                            freeze_count_[r] < cfg.snsif.freeze_max;
     const bool vnet_frozen = vnet_droop[r] && !vnet_unknown[r] && vnet_count_hi_[r] < cfg.snsif.l1_window;
     const bool vnet_frozen_maybe = (vnet_droop[r] || vnet_unknown[r]) && vnet_count_[r] < cfg.snsif.l1_window;
-    frozen[r] = need_frozen[r] || vnet_frozen || held_q_[r] == 1;
-    frozen_unknown[r] = !frozen[r] && (need_frozen_maybe[r] || vnet_frozen_maybe || held_q_[r] == 2);
+    frozen[r] = need_frozen[r] || vnet_frozen || held_q_[r].track_held == 1;
+    frozen_unknown[r] = !frozen[r] && (need_frozen_maybe[r] || vnet_frozen_maybe || held_q_[r].track_held == 2);
   }
 
   // Shared datapath: start, sample and write visits

@@ -120,6 +120,12 @@ struct tick_inputs {
   std::vector<uint32_t> vmean;                     // published by lm_vfseq at the tick
 };
 
+// Rail hold of the intake, each flag 2 while undecided
+struct rail_hold {
+  int track_held = 0;  // fault, open request or stale telemetry
+  int held = 0;        // fault, request past its ramp or stale telemetry
+};
+
 // UNIT MODELS
 // Each interval unit starts its pass from the records published at a tick
 // and publishes its result at the next tick.
@@ -257,7 +263,7 @@ class fast_model {
              const std::vector<uint32_t>& need_lo, const std::vector<uint32_t>& need_hi,
              const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
              int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr,
-             const std::vector<int>& hold_cause);
+             const std::vector<rail_hold>& hold_cause);
 
   // A core whose droop flags were undecided keeps every droop state they
   // allow, each with the outputs it gives in this cycle. The observed
@@ -343,7 +349,7 @@ class fast_model {
   std::vector<uint32_t> quiet_, active_prev_;
   std::vector<uint32_t> freeze_count_, freeze_count_hi_;  // need-level count, a range
   std::vector<uint32_t> vnet_count_, vnet_count_hi_;      // level-1 droop on Vnet, a range
-  std::vector<int> held_q_;                              // rail hold, 2 while undecided
+  std::vector<rail_hold> held_q_;
   std::vector<uint32_t> active_prev_hi_;
   std::vector<visit> visits_;
   uint32_t window_ = 0;

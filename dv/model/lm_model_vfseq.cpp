@@ -125,7 +125,6 @@ bool vfseq_model::rail_status_known(int rail) const {
   const rail_port& port = rail_[rail];
   return cycles_ - port.last_edge > kStatusWindow && loaded_ && !port.recover && fault_known(rail);
 }
-// The pending flag is undecided while the model cannot place the adoption
 // The fault flag, the open request and its code as the intake's rail hold
 // sees them, undecided next to a request or acknowledge edge and while the
 // fault flag is undecided
@@ -133,6 +132,7 @@ bool vfseq_model::hold_known(int rail) const {
   return !loaded_ || (cycles_ - rail_[rail].open_edge > kStatusWindow && fault_known(rail));
 }
 
+// The pending flag is undecided while the model cannot place the adoption
 bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && adopt_from_[rail] < 0; }
 
 // The fault flags rise two cycles after the timeout and fall two (clock) or

@@ -186,19 +186,29 @@ module lm_snsif
   end
 
   // RAIL HOLD
-  // Vmodel or the IR term is not the rail's voltage on a regulator fault, a
-  // request still open once Vmodel has ramped to it, or stale telemetry.
+  // Tracking waits for the acknowledge of every regulator request, because
+  // Vmodel ramps whether or not the regulator follows. The level-1 mask on
+  // Vnet keeps to a fault, a request past its ramp and stale telemetry, so
+  // that a normal ramp still sees transients. Neither hold counts toward the
+  // freeze limit or its timeout.
+  logic [NUM_RAILS-1:0] track_held_q;
   logic [NUM_RAILS-1:0] held_q;
+  logic [NUM_RAILS-1:0] request_late;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      request_late[r] = vfseq_snsif_busy_q[r]
+          && (vfseq_snsif_vmodel_q[r] == {vfseq_snsif_req_q[r], {(VMODEL_W - VCODE_W) {1'b0}}});
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= '0;
+      track_held_q <= '0;
+      held_q       <= '0;
     end else begin
-      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        held_q[r] <= vfseq_snsif_fault_q[r] || pmeter_snsif_pub_q.tel_stale[r]
-            || (vfseq_snsif_busy_q[r]
-            && vfseq_snsif_vmodel_q[r] == {vfseq_snsif_req_q[r], {(VMODEL_W - VCODE_W) {1'b0}}});
-      end
+      track_held_q <= vfseq_snsif_fault_q | pmeter_snsif_pub_q.tel_stale | vfseq_snsif_busy_q;
+      held_q       <= vfseq_snsif_fault_q | pmeter_snsif_pub_q.tel_stale | request_late;
     end
   end
 
@@ -272,7 +282,7 @@ module lm_snsif
       .rail_curr      (rail_curr),
       .need_droop     (need_droop),
       .vnet_droop     (vnet_droop),
-      .rail_held      (held_q),
+      .rail_held      (track_held_q),
       .code_s0        (code_s0),
       .sensor_in_range(in_range),
       .sensor_state   (state_bits),

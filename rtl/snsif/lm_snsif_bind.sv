@@ -35,5 +35,17 @@ bind lm_snsif lm_snsif_chk u_snsif_chk (
     .masked      (masked),
     .need_droop  (need_droop),
     .frozen_vnet (u_track.frozen_vnet),
-    .timeout_q   (snsif_agb_timeout_q)
+    .timeout_q   (snsif_agb_timeout_q),
+    .vr_fault    (vfseq_snsif_fault_q),
+    .vr_busy     (vfseq_snsif_busy_q),
+    .tel_stale   (pmeter_snsif_pub_q.tel_stale),
+    .track_held_q(track_held_q),
+    .held_q      (held_q),
+    .slot_end    (u_track.slot_end),
+    .next_sensor (u_track.sensor_q),
+    .next_rail   (u_track.rail_q),
+    .vmodel      (vfseq_snsif_vmodel_q),
+    .vr_req      (vfseq_snsif_req_q),
+    .freeze_max  (regs_snsif_cfg_q.freeze_max),
+    .freeze_count(u_track.freeze_count_q)
 );

@@ -39,7 +39,19 @@ module lm_snsif_chk
     input logic [ NUM_CORES-1:0]                            masked,
     input logic [ NUM_RAILS-1:0]                            need_droop,
     input logic [ NUM_RAILS-1:0]                            frozen_vnet,
-    input logic [ NUM_RAILS-1:0]                            timeout_q
+    input logic [ NUM_RAILS-1:0]                            timeout_q,
+    input logic [ NUM_RAILS-1:0]                            vr_fault,
+    input logic [ NUM_RAILS-1:0]                            vr_busy,
+    input logic [ NUM_RAILS-1:0]                            tel_stale,
+    input logic [ NUM_RAILS-1:0]                            track_held_q,
+    input logic [ NUM_RAILS-1:0]                            held_q,
+    input logic                                             slot_end,
+    input logic [CORE_IDX_W-1:0]                            next_sensor,
+    input logic [RAIL_IDX_W-1:0]                            next_rail,
+    input logic [ NUM_RAILS-1:0][  VMODEL_W-1:0]            vmodel,
+    input logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            vr_req,
+    input logic [   CYCLE_W-1:0]                            freeze_max,
+    input logic [ NUM_RAILS-1:0][   CYCLE_W-1:0]            freeze_count
 );
 
   // Every history term is an explicit checker flop and every property a
@@ -342,7 +354,106 @@ module lm_snsif_chk
     blind_past_q   <= blind_q;
   end
 
+  // TRACKING HOLD
+  // A visit takes its sensor operands at a slot end and writes at the next
+  // one, so one capture record covers the visit in flight. The written
+  // baseline shows in the cycle after the write.
+  logic [ NUM_RAILS-1:0] track_cause_q;
+  logic                  capture_held_q;
+  logic [CORE_IDX_W-1:0] capture_sensor_q;
+  logic [  SENSOR_W+8:0] capture_base_q;
+  logic                  check_held_q;
+  logic [CORE_IDX_W-1:0] check_sensor_q;
+  logic [  SENSOR_W+8:0] check_base_q;
+
+  logic [ NUM_RAILS-1:0] mask_cause_q;
+
+  always_ff @(posedge clk) begin
+    track_cause_q <= vr_fault | vr_busy | tel_stale;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      mask_cause_q[r] <= vr_fault[r] || tel_stale[r]
+          || (vr_busy[r] && vmodel[r] == {vr_req[r], {(VMODEL_W - VCODE_W) {1'b0}}});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_held_q <= 1'b0;
+      check_held_q   <= 1'b0;
+    end else begin
+      if (intake_en && slot_end) begin
+        capture_held_q <= track_held_q[next_rail];
+      end else if (!intake_en) begin
+        capture_held_q <= 1'b0;
+      end
+      check_held_q <= visit_write && capture_held_q && visit_sensor == capture_sensor_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_en && slot_end) begin
+      capture_sensor_q <= next_sensor;
+      capture_base_q   <= baseline_q[next_sensor];
+    end
+    check_sensor_q <= capture_sensor_q;
+    check_base_q   <= capture_base_q;
+  end
+
+  a_tracking_held_visit_keeps_baseline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_held_q |-> baseline_q[check_sensor_q] == check_base_q);
+
+  // FREEZE LIMIT
+  // The checker counts need-level droop on its own and forms the timeout
+  // from that count, so a request freeze that reached the count or the
+  // timeout would show here.
+  logic [NUM_RAILS-1:0][CYCLE_W-1:0] need_run_q;
+  logic [NUM_RAILS-1:0]              need_limit;
+  logic [NUM_RAILS-1:0]              need_limit_q;
+  logic [NUM_RAILS-1:0]              timeout_expect_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      need_limit[r] = need_droop[r] && (need_run_q[r] < freeze_max);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need_run_q       <= '0;
+      need_limit_q     <= '0;
+      timeout_expect_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        if (!need_droop[r]) begin
+          need_run_q[r] <= '0;
+        end else if (need_run_q[r] != '1) begin
+          need_run_q[r] <= need_run_q[r] + 1'b1;
+        end
+      end
+      need_limit_q     <= need_limit;
+      timeout_expect_q <= need_limit_q & need_droop & ~need_limit;
+    end
+  end
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
+    a_freeze_count_need_only :
+    assert property (@(posedge clk) disable iff (!rst_n) freeze_count[r] == need_run_q[r]);
+
+    a_timeout_need_only :
+    assert property (@(posedge clk) disable iff (!rst_n) timeout_q[r] == timeout_expect_q[r]);
+
+    a_mask_hold_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] |-> held_q[r] == mask_cause_q[r]);
+
+    a_mask_hold_within_track_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) held_q[r] |-> track_held_q[r]);
+
+    a_track_hold_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] |-> track_held_q[r] == track_cause_q[r]);
+
     for (genvar l = 0; l < NUM_LEVELS; l++) begin : gen_level
       logic [CORES_PER_RAIL-1:0] set_rail;
       logic [CORES_PER_RAIL-1:0] hold_rail;
@@ -400,5 +511,8 @@ module lm_snsif_chk
 
   c_sensor_off :
   cover property (@(posedge clk) disable iff (!rst_n) intake_en && sensor_off != '0);
+
+  c_request_freeze :
+  cover property (@(posedge clk) disable iff (!rst_n) intake_en && (track_held_q & ~held_q) != '0);
 
 endmodule

@@ -301,7 +301,8 @@ void test_fast() {
   lm::port_in in(size);
   const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
   const std::vector<bool> clear(4, false);
-  const std::vector<int> valid(1, 1), free(1, 0);
+  const std::vector<int> valid(1, 1);
+  const std::vector<lm::rail_hold> free(1);
   in.sns_code.assign(4, 210);
 
   // Every sensor takes 90 as its baseline at its first visit (code 210 at
@@ -397,7 +398,7 @@ void test_fast_vnet() {
   const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
   const std::vector<bool> clear(4, false);
   const std::vector<int> valid(1, 1);
-  std::vector<int> hold(1, 0);
+  std::vector<lm::rail_hold> hold(1);
   in.sns_code.assign(4, 210);
   int timeouts = 0, full = 0;
   auto step = [&]() {
@@ -448,7 +449,7 @@ void test_fast_vnet() {
   run(30);
 
   // A held rail masks level 1 on Vnet at once, and level 2 still acts
-  hold[0] = 1;
+  hold[0] = lm::rail_hold{1, 1};
   run(2);
   full = 0;
   in.sns_code[0] = 206;
@@ -466,9 +467,26 @@ void test_fast_vnet() {
   in.sns_code[3] = 200;
   run(60);
   expect("Vnet: a held rail keeps its baselines", before, fast.snsif.baseline[3]);
-  hold[0] = 0;
+  hold[0] = lm::rail_hold{};
   run(30);
   expect("Vnet: tracking resumes after the hold", 1, fast.snsif.baseline[3] < before);
+  in.sns_code[3] = 210;
+  run(200);
+
+  // A request open within its ramp freezes the rail and leaves level 1 on
+  // Vnet unmasked: sensor 3 asserts level 1 at code 200, and two visits
+  // there leave its baseline
+  const int32_t ramp_before = fast.snsif.baseline[3];
+  hold[0] = lm::rail_hold{1, 0};
+  run(2);
+  in.sns_code[3] = 200;
+  run(4);
+  expect("Vnet: level 1 during an open request", 2, fast.throttle_q[3]);
+  run(56);
+  expect("Vnet: an open request keeps the baselines", ramp_before, fast.snsif.baseline[3]);
+  hold[0] = lm::rail_hold{};
+  run(30);
+  expect("Vnet: tracking resumes at the acknowledge", 1, fast.snsif.baseline[3] < ramp_before);
   in.sns_code[3] = 210;
   run(200);
 

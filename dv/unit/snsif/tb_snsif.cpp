@@ -121,7 +121,7 @@ class Model {
   std::vector<std::vector<unsigned>> tset, trel;
   unsigned window = 0;
   std::vector<unsigned> freeze, vnet_count, run;
-  std::vector<bool> frozen_prev, held;
+  std::vector<bool> frozen_prev, track_held, held;
   std::vector<std::vector<bool>> rail_level;
   Outputs out;
   std::vector<unsigned> vote_eff;
@@ -149,6 +149,7 @@ class Model {
     vnet_count.assign(kRails, 0);
     run.assign(kCores, 0);
     frozen_prev.assign(kRails, false);
+    track_held.assign(kRails, false);
     held.assign(kRails, false);
     rail_level.assign(kRails, std::vector<bool>(kLevels, false));
     out = Outputs();
@@ -193,7 +194,7 @@ class Model {
 
     // Rail levels, rail hold and freeze
     std::vector<bool> need_droop(kRails), vnet_droop(kRails), frozen_need(kRails), frozen(kRails);
-    std::vector<bool> held_next(kRails);
+    std::vector<bool> track_held_next(kRails), held_next(kRails);
     std::vector<unsigned> freeze_next(kRails), vnet_next(kRails);
     std::vector<std::vector<bool>> level_next = rail_level;
     for (int r = 0; r < kRails; ++r) {
@@ -201,11 +202,12 @@ class Model {
       vnet_droop[r] = rail_level[r][0] && c.l1_ref;
       frozen_need[r] = need_droop[r] && freeze[r] < c.freeze_max;
       bool frozen_vnet = vnet_droop[r] && vnet_count[r] < c.l1_window;
-      frozen[r] = frozen_need[r] || frozen_vnet || held[r];
+      frozen[r] = frozen_need[r] || frozen_vnet || track_held[r];
       freeze_next[r] = need_droop[r] ? std::min(freeze[r] + 1, 65535u) : 0;
       vnet_next[r] = vnet_droop[r] ? std::min(vnet_count[r] + 1, 255u) : 0;
       for (int l = 0; l < kLevels; ++l)
         level_next[r][l] = en && (out.rail_set[r][l] || (rail_level[r][l] && out.rail_hold[r][l]));
+      track_held_next[r] = in.vr_fault[r] || in.tel_stale[r] || in.vr_busy[r];
       held_next[r] = in.vr_fault[r] || in.tel_stale[r] ||
                      (in.vr_busy[r] && in.vmodel[r] == in.vr_req[r] * 16);
     }
@@ -349,6 +351,7 @@ class Model {
       next.agb_droop[r] = level_next[r][1] || (level_next[r][0] && !c.l1_ref);
     }
     rail_level = level_next;
+    track_held = track_held_next;
     held = held_next;
     state = state_next;
     vote_eff = vote_next;
@@ -1181,12 +1184,12 @@ void scenario_hold(Bench& b) {
     b.run(int(2 * b.sweep()));
   }
 
-  // A request still ramping is not held
+  // A request still ramping does not mask level 1 on Vnet
   b.in.vr_busy[r] = true;
   b.in.vr_req[r] = b.in.vmodel[r] / 16 + 2;
   b.run(3);
   b.sensor[r * kPerRail].dip = shallow;
-  b.expect(rail_flags(20) > 0, "a request still ramping does not hold the rail");
+  b.expect(rail_flags(20) > 0, "a request still ramping does not mask level 1 on Vnet");
   b.sensor[r * kPerRail].dip = 0.0;
   b.in.vr_busy[r] = false;
   b.run(8);
@@ -1204,6 +1207,157 @@ void scenario_hold(Bench& b) {
   b.in.vr_fault[r] = false;
   b.run(int(b.sweep()));
   b.expect(l2, "level 2 asserts on a held rail");
+}
+
+// A raise whose regulator neither moves nor acknowledges: Vmodel ramps 18
+// codes toward the request while the rail stays where it was.
+void scenario_dead_ramp(Bench& b) {
+  const unsigned window = 32;
+  const int rise = 18;
+  start_vnet(b, window);
+  const int r = kRails - 1;
+  const int first = r * kPerRail;
+  const unsigned vmodel = b.in.vmodel[r];
+  const unsigned target = vmodel / 16 + unsigned(rise);
+  // A ramp of at least three sweeps, so every sensor is visited during it
+  const int64_t ramp_lsbs = int64_t(rise) * 16;
+  const int64_t per_lsb = std::max<int64_t>(1, (3 * b.sweep() + ramp_lsbs - 2) / (ramp_lsbs - 1));
+  auto baselines = [&]() {
+    std::vector<int64_t> v(kPerRail);
+    for (int k = 0; k < kPerRail; ++k) v[k] = b.baseline(first + k);
+    return v;
+  };
+  auto thresholds = [&]() {
+    std::vector<unsigned> v(kPerRail);
+    for (int k = 0; k < kPerRail; ++k) v[k] = b.model.tset[first + k][1];
+    return v;
+  };
+
+  b.in.vr_busy[r] = true;
+  b.in.vr_req[r] = target;
+  // The visit in flight at the request took its operands before it
+  b.run(2 * kVisitCycles);
+  const std::vector<int64_t> before = baselines();
+  const std::vector<unsigned> level2 = thresholds();
+  bool same = true;
+  int64_t ramp_cycles = 0;
+  while (b.in.vmodel[r] < target * 16) {
+    if (ramp_cycles % per_lsb == 0) {
+      b.in.vmodel[r] += 1;
+      b.rail_dip[r] = double(b.in.vmodel[r] - vmodel) / 16.0;
+    }
+    b.step();
+    ramp_cycles++;
+    same = same && baselines() == before;
+  }
+  b.expect(ramp_cycles >= 3 * b.sweep(), "the ramp lasts three sweeps");
+  b.expect(same, "a ramp the regulator does not follow leaves the baselines alone");
+
+  // Vmodel has reached the request, so the request is late and level 1 on
+  // Vnet is masked on the rail
+  b.run(2);
+  int late_flags = 0;
+  for (int i = 0; i < int(b.sweep()); ++i) {
+    b.step();
+    same = same && baselines() == before;
+    for (int k = 0; k < kPerRail; ++k) late_flags += flag(b, first + k, 0, true);
+  }
+  b.expect(late_flags == 0, "a late request masks level 1 on Vnet");
+  b.expect(same, "a late request leaves the baselines alone");
+
+  // A droop one code below the earlier level-2 assert still crosses it
+  const int s = first;
+  const unsigned code = level2[0] - 1;
+  b.expect(code >= b.in.cfg.range_lo && code <= b.in.cfg.range_hi,
+           "the level-2 droop code is in range");
+  b.sensor[s].fault = 1;
+  b.sensor[s].stuck_code = code;
+  bool l2 = false;
+  for (int i = 0; i < 6; ++i) {
+    b.step();
+    l2 = l2 || flag(b, s, 1, false);
+  }
+  b.sensor[s].fault = 0;
+  b.expect(l2, "a droop below the earlier level-2 assert sets level 2");
+  b.run(8);
+
+  // The regulator times out. Once the fault clears the rail tracks again and
+  // learns the offset between Vmodel and the rail.
+  b.in.vr_fault[r] = true;
+  b.in.vr_busy[r] = false;
+  b.run(int(b.sweep()));
+  b.expect(baselines() == before, "a regulator fault leaves the baselines alone");
+  b.in.vr_fault[r] = false;
+  b.run(int(2 * b.sweep()));
+  const std::vector<int64_t> after = baselines();
+  bool moved = true;
+  for (int k = 0; k < kPerRail; ++k) moved = moved && after[k] < before[k];
+  b.expect(moved, "tracking resumes once the rail is no longer held");
+}
+
+// A normal raise, acknowledged before Vmodel reaches the request: level 1 on
+// Vnet keeps detecting a sag during the ramp.
+void scenario_normal_ramp(Bench& b) {
+  const unsigned window = 32;
+  const double shallow = 5.0 / code_gain();
+  start_vnet(b, window);
+  const int r = 0;
+  const int first = r * kPerRail;
+  const unsigned target = b.in.vmodel[r] / 16 + 4;
+  b.in.vr_busy[r] = true;
+  b.in.vr_req[r] = target;
+  int ramp_flags = 0;
+  for (int i = 0; i < 40; ++i) {
+    if (i % 4 == 0) b.in.vmodel[r] += 1;
+    if (i == 8) b.sensor[first].dip = shallow;
+    b.step();
+    if (i > 8) ramp_flags += flag(b, first, 0, true);
+  }
+  b.expect(b.in.vmodel[r] < target * 16, "the request is still ramping");
+  b.expect(ramp_flags > 0, "level 1 on Vnet is raised during a normal ramp");
+  b.sensor[first].dip = 0.0;
+  b.in.vr_busy[r] = false;
+  b.in.vmodel[r] = target * 16;
+  b.run(int(2 * b.sweep()));
+}
+
+// A request open within its ramp freezes tracking but counts toward neither
+// the freeze limit nor its timeout. A level-2 droop inside the request times
+// out freeze_max cycles after it starts, as it does without a request.
+void scenario_request_freeze(Bench& b) {
+  const unsigned freeze_max = 100;
+  auto agb_droop = [&](int r) { return bool(get_bits(b.dut->agb_droop, r, 1)); };
+  auto timeout = [&](int r) { return bool(get_bits(b.dut->timeout, r, 1)); };
+  start_vnet(b, 20);
+  b.in.cfg.freeze_max = freeze_max;
+  const int r = 0;
+  b.in.vr_busy[r] = true;
+  b.in.vr_req[r] = b.in.vmodel[r] / 16 + 4;
+  int timeouts = 0;
+  for (int i = 0; i < int(3 * freeze_max); ++i) {
+    b.step();
+    timeouts += timeout(r);
+  }
+  b.expect(timeouts == 0, "a request alone raises no freeze timeout");
+
+  int droop_start = -1, timeout_at = -1;
+  b.rail_dip[r] = 14.0 / code_gain();
+  for (int i = 0; i < int(3 * freeze_max); ++i) {
+    b.step();
+    if (agb_droop(r) && droop_start < 0) droop_start = i;
+    if (timeout(r)) {
+      timeouts++;
+      if (timeout_at < 0) timeout_at = i;
+    }
+  }
+  b.rail_dip[r] = 0.0;
+  b.expect(droop_start >= 0 && timeouts == 1, "a level-2 droop inside a request times out once");
+  b.expect(timeout_at - droop_start == int(freeze_max) + 1,
+           "the timeout of a droop inside a request comes freeze_max cycles after the droop");
+  b.run(int(2 * b.sweep()));
+  b.in.vr_busy[r] = false;
+  b.in.vmodel[r] = b.in.vr_req[r] * 16;
+  b.run(int(2 * b.sweep()));
 }
 
 void scenario_random(Bench& b, int cycles) {
@@ -1315,7 +1469,8 @@ int main(int argc, char** argv) {
       {"ir", scenario_ir},                   {"valid", scenario_valid},
       {"blind", scenario_blind},             {"need_bypass", scenario_need_bypass},
       {"window", scenario_window},           {"vnet_freeze", scenario_vnet_freeze},
-      {"hold", scenario_hold},
+      {"hold", scenario_hold},               {"dead_ramp", scenario_dead_ramp},
+      {"normal_ramp", scenario_normal_ramp}, {"request_freeze", scenario_request_freeze},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;

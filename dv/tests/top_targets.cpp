@@ -53,8 +53,11 @@ int capping(const TestArgs& args) {
 
   Workload heavy, light;
   if (!env.load_workload("vector", heavy) || !env.load_workload("idle", light)) return env.finish();
-  env.plant->set_workload(&heavy);
-  const Workload* current = &heavy;
+  // The first workload reaches the cores one after another, as every later
+  // change does (below). Bring-up can end with the cores already at their
+  // requested ratio, and the same change on every core in one cycle is then
+  // a current step that no response within the latency ceilings covers.
+  const Workload* current = nullptr;
 
   // Burst window over the plant's true power
   const unsigned quick = args.full ? 1 : 4;
@@ -77,6 +80,12 @@ int capping(const TestArgs& args) {
     burst_window += (power - burst_window) / 32.0;
     return power;
   };
+
+  // The burst window over the plant's power starts from the unloaded die of
+  // the interval before the first workload, as the block's own window does.
+  // Primed from the first loaded interval, it would take that power for its
+  // whole history.
+  interval_power();
 
   const CappingPhase phases[] = {
       {"initial", limit, burst, true, 800 / quick, Binding::kSustained, false},

@@ -305,19 +305,21 @@ faults shown, each fixed in the revision.
        error into the level-2 thresholds. Missing telemetry does the same
        through a stale IR term.
      - high
-     - Tracking is frozen, and level 1 on Vnet masked, on a rail with a
-       regulator fault, a request open past its expected ramp or its current
-       telemetry missing. Row TL-1 below shows a case this leaves open.
+     - Tracking is frozen on a rail with a regulator fault, a regulator
+       request open (from the request to its acknowledge) or its current
+       telemetry missing. Level 1 on Vnet is masked on a fault, a request
+       open past its expected ramp or missing telemetry. Row TL-1 below
+       gives the case that moved the freeze to the whole request.
      - ``top_level1_dead_regulator``, ``top_level1_dead_regulator_reset_shift``
        and ``top_level1_no_telemetry`` (droops injected afterwards, every
        one stretched, thresholds unchanged, no timing failure); ``snsif_*``
-       (the three hold causes)
+       (the hold causes of both rules)
 
 Faults found in simulation
 --------------------------
 
-The row below was shown by top-level tests after the RTL. Its fix was built
-and then taken out, so the fault is open.
+The row below was shown by top-level tests after the RTL. Its fix is in the
+shipped block.
 
 .. list-table::
    :header-rows: 1
@@ -330,23 +332,37 @@ and then taken out, so the fault is open.
      - Covered by
    * - TL-1
      - A raise whose regulator neither moves nor acknowledges ramps Vmodel
-       18 codes above a rail that stays put. The rail is held only once
-       Vmodel has reached the request, so tracking learns the growing error
-       during the ramp. At ``base_shift`` 4 the level-2 thresholds fall 5 to
-       6 codes and none of 10 droops below the earlier thresholds is
-       stretched. At the reset ``base_shift`` of 6 they fall 2 codes and 7 of
-       10 are stretched.
+       18 codes above a rail that stays put. The rail was held only once
+       Vmodel had reached the request, so tracking learned the growing
+       error during the ramp. At ``base_shift`` 4 the level-2 thresholds fell
+       5 to 6 codes and none of 10 droops below the earlier thresholds was
+       stretched. At the reset ``base_shift`` of 6 they fell 2 codes and 7 of
+       10 were stretched.
      - high
-     - None shipped. Freezing tracking from every request to its
-       acknowledge passed both dead-regulator tests (every threshold within
-       one code, 10 of 10 droops stretched), but ``target_capping`` then
-       recorded 24 timing failures on the eight cores of rail 1 in cycles
-       24,486 to 24,488, which the tree without it does not. The cause was
-       not found in time, so the freeze was taken out again.
+     - Tracking is frozen from every regulator request to its acknowledge
+       (Fast path, Rail hold). The freeze counts toward neither the freeze
+       limit nor the freeze timeout that steps ``lm_agb`` up, and the
+       level-1 mask keeps its own causes. A first build of this rule failed
+       ``target_capping`` with 24 timing failures on rail 1 in cycles 24,486
+       to 24,488. That build already kept the mask apart, so the mask was
+       not the cause. Warm-up waits for the acknowledge of the bring-up
+       ramps, which moved the end of bring-up from cycle 17,453 to 24,485,
+       when the cores had reached their requested ratio. The test then
+       started the vector workload on all 32 cores in one cycle, and the die
+       voltage of rail 1 was 989 mV in that first cycle against 1,090 mV at
+       the regulator, before any stretch could act.
+       The test now brings the first workload in core by core, as it does
+       every later change, and starts its own burst window from the unloaded
+       die rather than from the first loaded interval.
      - ``top_level1_dead_regulator`` and
-       ``top_level1_dead_regulator_reset_shift``, both listed as failing.
-       After the regulator timeout the forced cores lower the rail's need
-       from 171 to 140, and level 2 moves down with it by K times the need
-       change (Fast path, Shared datapath), so the tests expect the
-       baselines of before the fault at the new need and size the four later
-       droops to cross that threshold.
+       ``top_level1_dead_regulator_reset_shift`` (10 of 10 droops
+       stretched, level 2 following the forced need on the baselines of
+       before the fault, no timing failure); ``snsif_*`` (a dead ramp, a
+       normal ramp, and a level-2 droop inside a request that times out
+       ``freeze_max`` + 1 cycles after it starts); the checker's own
+       need-level count and timeout; ``target_capping``. After the regulator
+       timeout the forced cores lower the rail's need from 171 to 140, and
+       level 2 moves down with it by K times the need change (Fast path,
+       Shared datapath), so the tests expect the baselines of before the
+       fault at the new need and size the four later droops to cross that
+       threshold.

@@ -386,23 +386,34 @@ Rail hold
 ~~~~~~~~~
 
 A rail's modelled voltage is not its voltage while the regulator is in
-fault, while a request is open past its expected ramp, or while its current
-telemetry is missing, and the baseline would then learn the error into the
-level-2 thresholds. A request is open past its expected ramp when it is
-still open once Vmodel, which ramps at the commanded slew, has reached the
-requested code:
+fault, while a request is open, or while its current telemetry is missing,
+and the baseline would then learn the error into the level-2 thresholds.
+During a ramp Vmodel is the commanded voltage, which is the rail's only if
+the regulator follows, so tracking is frozen from every regulator request to
+its acknowledge, the whole ramp included. The level-1 mask keeps its own
+causes and is not widened to every request: level 1 on Vnet is masked only
+on a fault, on stale telemetry and once the request is open past its
+expected ramp, so it keeps detecting transients during a normal ramp. A
+request is open past its expected ramp when it is still open once Vmodel,
+which ramps at the commanded slew, has reached the requested code:
 
 .. code-block:: text
 
-   late[r](t)    = vfseq_snsif_busy_q[r] & (vfseq_snsif_vmodel_q[r] == vfseq_snsif_req_q[r] * 2^4)
-   held[r](t+1)  = vfseq_snsif_fault_q[r](t) | late[r](t) | tel_stale[r](t)
+   late[r](t)        = vfseq_snsif_busy_q[r] & (vfseq_snsif_vmodel_q[r] == vfseq_snsif_req_q[r] * 2^4)
+   track_held[r](t+1) = vfseq_snsif_fault_q[r](t) | vfseq_snsif_busy_q[r](t) | tel_stale[r](t)
+   held[r](t+1)       = vfseq_snsif_fault_q[r](t) | late[r](t) | tel_stale[r](t)
 
-``held`` is zero after reset. While it is set the rail is frozen and every
-level-1 flag of the rail on Vnet is masked (Transient window). This holds for
-either reference. A sensor in ``ACQUIRE`` also needs an unfrozen rail, so
-at bring-up a rail whose regulator acknowledges after Vmodel has reached the
-boot code takes its first baselines only after the acknowledge, and the
-reset protection of ``lm_droop`` lasts correspondingly longer.
+``track_held`` and ``held`` are zero after reset, and ``held`` is never set
+without ``track_held``. While ``track_held`` is set the rail is frozen
+(Freeze). While ``held`` is set every level-1 flag of the rail on Vnet is
+masked (Transient window). Both hold for either reference. A sensor in
+``ACQUIRE`` or ``WARMUP`` also needs an unfrozen rail to move on. At bring-up
+the rail valid bit already keeps a rail's sensors out until the boot code is
+acknowledged, and a request that opens before a sensor is warm delays its
+warm-up to the acknowledge, so the reset protection of ``lm_droop`` lasts
+correspondingly longer and can end with the cores already at their requested
+ratio. A rail whose requests follow each other without a gap is never
+tracked, and its baselines keep the values of the last quiet visit.
 
 Freeze
 ~~~~~~
@@ -416,14 +427,16 @@ separately the cycles it has been in level-1 droop on Vnet:
    vnet_count' = vnet_droop ? min(vnet_count + 1, 255) : 0
    frozen_need[r](t) = need_droop & (need_count < freeze_max)
    frozen_vnet[r](t) = vnet_droop & (vnet_count < W)
-   frozen[r](t)      = frozen_need | frozen_vnet | held
+   frozen[r](t)      = frozen_need | frozen_vnet | track_held
 
 Both counts are zero after reset. So a droop at a level on need freezes the
 baselines of its rail for at most ``freeze_max`` cycles, and ``freeze_max`` =
 0 disables that freeze. Level-1 droop on Vnet freezes them for at most W
-cycles, and less when the flags that hold it are masked first. ``held``
-freezes them for as long as it lasts. With W above 255 the Vnet freeze has no
-limit of its own and ends with the droop.
+cycles, and less when the flags that hold it are masked first.
+``track_held`` freezes them for as long as it lasts. It takes no part in
+either count, so a request neither uses up the freeze limit of a droop at a
+level on need nor raises the timeout below. With W above 255 the Vnet freeze
+has no limit of its own and ends with the droop.
 
 ``snsif_agb_timeout_q[r](t+1)`` is set when ``frozen_need`` was set in cycle
 ``t-1`` and in cycle ``t`` the rail is in droop at a level on need but
@@ -431,7 +444,9 @@ limit of its own and ends with the droop.
 ``freeze_max``, and zero after reset. The adaptive guardband takes it as a
 sag that tracking is about to absorb and raises the rail's offset at the next
 tick. Level 1 on Vnet never raises it, because it says nothing about the
-guardband.
+guardband. The pulse depends on ``frozen_need`` alone, so a need-level droop
+that outlasts ``freeze_max`` during a request still raises it, although
+tracking resumes only at the acknowledge.
 
 Tracking time constant
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -477,13 +492,14 @@ Cost
 ~~~~
 
 The transient window adds one 8-bit run count per sensor, and the freeze
-rules add an 8-bit Vnet count, two level bits and a hold bit per rail. The
+rules add an 8-bit Vnet count, two level bits and two hold bits per rail. The
 signed margins widen the shared multiplier to 16 x 17 bits signed, and the
 two level-1 offsets on Vnet take one 20-bit add each when they are stored.
 A generic-gate synthesis of ``lm_snsif`` alone at the default size (yosys
 ``synth`` and ``abc`` to simple gates, no liberty) gives 25,603 cells and
-4,503 flops, against 22,510 cells and 4,191 flops before the change. We
-have not run ``make synth`` on the change.
+4,503 flops, against 22,510 cells and 4,191 flops before the change, with
+one hold bit per rail. We have not run ``make synth`` on the change, nor
+repeated the generic-gate synthesis for the second hold bit.
 
 Flags and votes
 ~~~~~~~~~~~~~~~
@@ -808,6 +824,12 @@ Bound checker modules hold these properties as concurrent assertions:
 - level 1 on Vnet freezes tracking for at most W cycles: no rail is frozen by
   ``frozen_vnet`` in a cycle after W consecutive cycles of it, and the
   timeout pulse comes only from droop at a level on need;
+- ``held`` and ``track_held`` each follow their rule, ``held`` is never set
+  without ``track_held``, and a visit that takes its sensor operands while
+  its rail is ``track_held`` writes back the baseline it read;
+- the request freeze stays out of the freeze limit: the need-level count
+  equals the checker's own count of consecutive cycles of droop at a level
+  on need, and the timeout pulse equals the one formed from that count;
 - the throttle ramp steps down by at most one level per cycle, and only
   after the dwell;
 - a stretch lasts at least ``stretch_hold`` cycles, and the outputs are 1 and
@@ -834,7 +856,16 @@ off, bad or not yet valid. For level 1 on Vnet it adds the mask after
 exactly W cycles below the release, the unmask on release and a new assert
 on the next droop, the freeze limits of both kinds and the timeout pulse of
 need-level droop only, the hold of a rail by a regulator fault, a request
-past its ramp and stale telemetry, and the level-1 thresholds of both
+past its ramp and stale telemetry, and a ramp of 18 codes whose regulator
+never follows. There the baselines stay unchanged from the first visit
+after the request through the ramp, the late request and the fault, level 1
+on Vnet is masked once Vmodel has reached the request, a droop one code
+below the earlier level-2 assert sets level 2, and tracking resumes when the
+fault clears. A normal request acknowledged on time raises level 1 on Vnet
+during its ramp. A request open within its ramp raises no timeout however
+long it lasts, and a level-2 droop inside it times out ``freeze_max`` + 1
+cycles after the rail enters droop, as it does without a request. The
+testbench also covers the level-1 thresholds of both
 references with negative margins. A random part then changes the configuration, enables,
 need, current, Vmodel, faults and clears, with resets in between.
 

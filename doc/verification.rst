@@ -767,15 +767,15 @@ did not settle within its phase.
      - Target
    * - mean power after settling, sustained phases, worst
      - within 2%
-     - -0.01%
+     - 0.02%
      - ``make capping``
    * - settling, sustained limit down, up, idle to vector
      - within 200 us
-     - 16, 17, 60 us
+     - 15, 18, 60 us
      - ``make capping``
    * - burst window peak, sustained phases
      - under 1.05 of the burst limit
-     - 0.834
+     - 0.926
      - ``make capping``
    * - settling, burst phases (idle to vector, limit down, limit up)
      - within 200 us
@@ -783,11 +783,11 @@ did not settle within its phase.
      - ``make capping``
    * - burst window peak, burst phases
      - under 1.05 of the burst limit
-     - 1.001, 1.003, 1.001
+     - 1.001, 1.002, 1.001
      - ``make capping``
    * - mean power after settling, burst phases
      - within 2%
-     - 0.00%, -0.03%, -0.00%
+     - 0.00%, 0.01%, 0.01%
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us

@@ -51,7 +51,7 @@ Ports
      - ``lm_limit``
      - in
      - 1
-     - holds the trim for one pass after an apply
+     - holds the trim for one pass after an apply, loads the package margin
    * - ``regs_units_ctrl_q``
      - both
      - in

@@ -240,12 +240,14 @@ module lm_limit
   );
 
   // PACKAGE MARGIN
+  // The configuration changes only at an apply, so the margin is loaded then
+  // and in the first cycle after reset, when the gate is held open.
   assign margin_product = MARGIN_PROD_W'(regs_limit_cfg_q.aw_margin) * MARGIN_PROD_W'(NUM_CORES);
 
   always_ff @(posedge clk_gated or negedge rst_n) begin
     if (!rst_n) begin
       margin_pkg_q <= '0;
-    end else if (busy_q && (step_q == step_t'(1))) begin
+    end else if (gate_reset_q || regs_units_applied_q) begin
       if (margin_product > MARGIN_PROD_W'({BUDGET_W{1'b1}})) begin
         margin_pkg_q <= '1;
       end else begin

@@ -16,10 +16,7 @@ TABLE_NOTE = ("# Deliberate test faults: run.py applies each one to a scratch co
               "repository, and none is ever present in the product RTL.")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 DROPPED_COLUMNS = COLUMNS + ["reason"]
-# The specification allows two waivers. Row 94 is a third, an equivalent
-# mutant that eqy could not prove, so the limit is 3 and the excess is listed
-# as unmet in the README's known issues.
-MAX_WAIVERS = 3
+MAX_WAIVERS = 2  # the specification's limit
 
 # LINE RULES
 SKIP_FIRST_WORDS = {

@@ -31,11 +31,10 @@ depth {depth}
 # differs by construction, so it is left out of the match, and every matched
 # net is collected into one partition, so the module is cut only at its ports
 # and registers. Cut at the inner nets, eqy loses what two of them share and
-# fails on some mutants that are equivalent.
-NOMATCH = """[match *]
-gold-nomatch {name}
+# fails on some mutants that are equivalent. A net named with --nomatch is
+# left out as well, for a fault whose equivalence rests on a sibling net.
+NOMATCH = """gold-nomatch {name}
 gate-nomatch {name}
-
 """
 WHOLE = """[collect *]
 group *
@@ -76,7 +75,7 @@ def target_of(row):
     return name.group(0) if name else None
 
 
-def prove(root, row, work, defs, depth):
+def prove(root, row, work, defs, depth, nomatch=()):
     """Run eqy on the mutated module with and without the row's fault. Return (proved, log text).
 
     The proof is on the module that holds the line, which is faster than the
@@ -98,8 +97,9 @@ def prove(root, row, work, defs, depth):
     gate = [mutated if path == original else path for path in gold]
 
     # The plain proof cuts at every matched net and is the faster one.
-    target = target_of(row)
-    attempts = [("plain", ""), ("whole", (NOMATCH.format(name=target) if target else "") + WHOLE)]
+    names = ([target_of(row)] if target_of(row) else []) + list(nomatch)
+    match = "".join(NOMATCH.format(name=name) for name in names)
+    attempts = [("plain", ""), ("whole", (f"[match *]\n{match}\n" if match else "") + WHOLE)]
     log = ""
     for name, match in attempts:
         config = work / f"{name}.eqy"
@@ -115,15 +115,17 @@ def prove(root, row, work, defs, depth):
     return False, log
 
 
-def waiver_text(depth, defs):
-    return f"equivalent: eqy sat depth {depth}, {defs or 'default sizes'}"
+def waiver_text(depth, defs, nomatch=()):
+    text = f"equivalent: eqy sat depth {depth}, {defs or 'default sizes'}"
+    return text + (f", nomatch {' '.join(nomatch)}" if nomatch else "")
 
 
 def parse_waiver(text):
-    """Depth and size macros of a waiver written by waiver_text."""
+    """Depth, size macros and extra unmatched nets of a waiver written by waiver_text."""
     depth = re.search(r"depth (\d+)", text)
     defs = " ".join(re.findall(r"-D\w+=\w+", text))
-    return (int(depth.group(1)) if depth else 10), defs
+    nomatch = re.search(r"nomatch (\w+(?: \w+)*)", text)
+    return (int(depth.group(1)) if depth else 10), defs, (nomatch.group(1).split() if nomatch else [])
 
 
 def main():
@@ -134,6 +136,8 @@ def main():
     parser.add_argument("--build", default="build/mutants/equiv")
     parser.add_argument("--defs", default="", help="size macros, for example -DLM_NUM_CORES=4")
     parser.add_argument("--depth", type=int, default=10)
+    parser.add_argument("--nomatch", action="append", default=[],
+                        help="a further net to leave out of the match in the second attempt")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -141,9 +145,9 @@ def main():
     if not rows:
         raise SystemExit(f"{args.id}: no such row")
     work = pathlib.Path(args.build).resolve() / args.id
-    proved, _ = prove(root, rows[0], work, args.defs, args.depth)
+    proved, _ = prove(root, rows[0], work, args.defs, args.depth, args.nomatch)
     if proved:
-        print(f"{args.id} {waiver_text(args.depth, args.defs)}")
+        print(f"{args.id} {waiver_text(args.depth, args.defs, args.nomatch)}")
         return
     print(f"{args.id} not proved equivalent, log in {work / 'eqy.log'}")
     sys.exit(1)

@@ -245,9 +245,9 @@ def main():
         proofs = {}
         for row in selected:
             if base[row["test"]][0] == "pass" and row["waiver"].startswith("equivalent"):
-                depth, defs = equiv.parse_waiver(row["waiver"])
+                depth, defs, nomatch = equiv.parse_waiver(row["waiver"])
                 proofs[row["id"]] = pool.submit(equiv.prove, root, row, work / "equiv" / row["id"],
-                                                defs, depth)
+                                                defs, depth, nomatch)
         futures = {}
         for row in selected:
             result, seconds = base[row["test"]]

@@ -20,6 +20,7 @@ ENABLED_FLOPS = tuple(kind + "e" for kind in PLAIN_FLOPS)
 
 SBY_CONFIG = """[options]
 mode prove
+timeout {timeout}
 
 [engines]
 abc pdr
@@ -153,7 +154,7 @@ def wrapper(ports):
     return "\n".join(lines)
 
 
-def prove(root, commit, unit, defs, work):
+def prove(root, commit, unit, defs, work, timeout=3600):
     """Return (proved, log text) for the unit before and after the commit."""
     if work.exists():
         shutil.rmtree(work)
@@ -170,7 +171,7 @@ def prove(root, commit, unit, defs, work):
     ports = [(name, len(port["bits"])) for name, port in module["ports"].items()
              if port["direction"] == "input"]
     (work / "top.sv").write_text(wrapper(ports))
-    (work / "restructure.sby").write_text(SBY_CONFIG)
+    (work / "restructure.sby").write_text(SBY_CONFIG.format(timeout=timeout))
     result = subprocess.run(["sby", "-f", "restructure.sby"], cwd=work,
                             capture_output=True, text=True, check=False)
     log = (f"# {moved_gold} flops behind gates before, {moved_gate} after\n"
@@ -186,11 +187,12 @@ def main():
     parser.add_argument("--root", default=str(mutation.ROOT))
     parser.add_argument("--build", default="build/restructure")
     parser.add_argument("--defs", default="", help="size macros, for example -DLM_NUM_CORES=4")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds, after which the proof fails")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
     work = pathlib.Path(args.build).resolve() / f"{args.unit}_{args.commit}"
-    proved, log = prove(root, args.commit, args.unit, args.defs, work)
+    proved, log = prove(root, args.commit, args.unit, args.defs, work, args.timeout)
     print(log.splitlines()[0])
     if proved:
         print(f"{args.unit} {args.commit}: equal at the ports from reset, abc pdr, "

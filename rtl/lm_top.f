@@ -14,6 +14,7 @@ rtl/regs/lm_regs_stat.sv
 rtl/regs/lm_regs_count.sv
 rtl/regs/lm_regs_safe.sv
 rtl/regs/lm_regs.sv
+rtl/snsif/lm_snsif_own.sv
 rtl/snsif/lm_snsif_track.sv
 rtl/snsif/lm_snsif.sv
 rtl/droop/lm_droop_core.sv

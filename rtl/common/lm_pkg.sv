@@ -68,6 +68,8 @@ package lm_pkg;
   localparam int unsigned VLAW_SLOPE_W = 12;  // signed, 2^-16 per voltage code
   localparam int unsigned KGAIN_W = 10;  // sensor codes per voltage code, u2.8
   localparam int unsigned IRGAIN_W = 12;
+  localparam int unsigned OWN_GAIN_W = 12;  // core's own-drop gain
+  localparam int unsigned OWN_DROP_W = 8;  // core's own drop, u4.4
   localparam int unsigned GAIN_CTRL_W = 16;  // PI gains, value x 2^-16
   localparam int unsigned OFFSET_W = 8;  // signed voltage-code offset
   localparam int unsigned CYCLE_W = 16;
@@ -137,6 +139,8 @@ package lm_pkg;
     logic [NUM_CORES-1:0] sensor_off;
     logic [NUM_RAILS-1:0][KGAIN_W-1:0] k_gain;
     logic [NUM_RAILS-1:0][IRGAIN_W-1:0] ir_gain;
+    logic [NUM_RAILS-1:0][OWN_GAIN_W-1:0] own_gain;
+    logic [NUM_RAILS-1:0][OWN_DROP_W-1:0] own_worst;  // while the estimate is not valid
   } lm_snsif_cfg_t;
 
   typedef struct packed {
@@ -148,6 +152,8 @@ package lm_pkg;
     logic [NUM_CORES-1:0] warm;
     logic [NUM_RAILS-1:0] blind;
     logic [NUM_CORES-1:0][SENSOR_W+8:0] baseline;  // signed, 8 fraction bits
+    logic [NUM_CORES-1:0][OWN_DROP_W-1:0] own_drop;  // in use
+    logic [NUM_CORES-1:0] own_valid;
   } lm_snsif_stat_t;
 
   // FAST RESPONSE

@@ -55,6 +55,7 @@ module lm_regs_cfg_decode
   // The element within a region is selected from the address bits at the merge.
   assign select.sns_off = aligned && addr[ADDR_W-1:3] == ADDR_SNS_OFF[ADDR_W-1:3];
   assign select.sns_rail = aligned && addr[ADDR_W-1:5] == ADDR_SNS_RAIL[ADDR_W-1:5];
+  assign select.sns_own = aligned && addr[ADDR_W-1:5] == ADDR_SNS_OWN[ADDR_W-1:5];
   assign select.pm_gain = aligned && addr[ADDR_W-1:5] == ADDR_PM_GAIN_INIT[ADDR_W-1:5];
   assign select.pm_coef = aligned && addr[ADDR_W-1:6] == ADDR_PM_COEF[ADDR_W-1:6];
   assign select.pm_vlaw = aligned && addr[ADDR_W-1:5] == ADDR_PM_VLAW[ADDR_W-1:5];

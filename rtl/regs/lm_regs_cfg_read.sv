@@ -22,6 +22,7 @@ module lm_regs_cfg_read
   logic                aligned;
   logic                in_sns_off;
   logic                in_sns_rail;
+  logic                in_sns_own;
   logic                in_pm_gain;
   logic                in_pm_vlaw;
   logic                in_pm_coef;
@@ -39,6 +40,7 @@ module lm_regs_cfg_read
   logic                word_index;
   lm_data_t            sns_off_word    [2] [ 2];
   lm_data_t            sns_rail_word   [2] [ 8];
+  lm_data_t            sns_own_word    [2] [ 8];
   lm_data_t            pm_gain_word    [2] [ 8];
   lm_data_t            pm_vlaw_word    [2] [ 8];
   lm_data_t            lim_curr_word   [2] [ 8];
@@ -71,6 +73,7 @@ module lm_regs_cfg_read
 
   assign in_sns_off    = aligned && addr[ADDR_W-1:3] == ADDR_SNS_OFF[ADDR_W-1:3];
   assign in_sns_rail   = aligned && addr[ADDR_W-1:5] == ADDR_SNS_RAIL[ADDR_W-1:5];
+  assign in_sns_own    = aligned && addr[ADDR_W-1:5] == ADDR_SNS_OWN[ADDR_W-1:5];
   assign in_pm_gain    = aligned && addr[ADDR_W-1:5] == ADDR_PM_GAIN_INIT[ADDR_W-1:5];
   assign in_pm_vlaw    = aligned && addr[ADDR_W-1:5] == ADDR_PM_VLAW[ADDR_W-1:5];
   assign in_pm_coef    = aligned && addr[ADDR_W-1:6] == ADDR_PM_COEF[ADDR_W-1:6];
@@ -112,6 +115,9 @@ module lm_regs_cfg_read
         assign sns_rail_word[v][r] = {
           4'd0, view[v].snsif.ir_gain[r], 6'd0, view[v].snsif.k_gain[r]
         };
+        assign sns_own_word[v][r] = {
+          8'd0, view[v].snsif.own_worst[r], 4'd0, view[v].snsif.own_gain[r]
+        };
         assign pm_gain_word[v][r] = {16'd0, view[v].pmeter.gain_init[r]};
         assign pm_vlaw_word[v][r] = {
           8'd0, view[v].pmeter.vlaw_vref[r], 4'd0, view[v].pmeter.vlaw_slope[r]
@@ -125,6 +131,7 @@ module lm_regs_cfg_read
         end
       end else begin : g_unused
         assign sns_rail_word[v][r] = '0;
+        assign sns_own_word[v][r]  = '0;
         assign pm_gain_word[v][r]  = '0;
         assign pm_vlaw_word[v][r]  = '0;
         assign lim_curr_word[v][r] = '0;
@@ -176,6 +183,7 @@ module lm_regs_cfg_read
       end
       for (int unsigned r = 0; r < 8; r++) begin
         array_data[v] |= sns_rail_word[v][r] & {DATA_W{in_sns_rail && rail_sel[r]}};
+        array_data[v] |= sns_own_word[v][r] & {DATA_W{in_sns_own && rail_sel[r]}};
         array_data[v] |= pm_gain_word[v][r] & {DATA_W{in_pm_gain && rail_sel[r]}};
         array_data[v] |= pm_vlaw_word[v][r] & {DATA_W{in_pm_vlaw && rail_sel[r]}};
         array_data[v] |= lim_curr_word[v][r] & {DATA_W{in_lim_curr && rail_sel[r]}};
@@ -313,6 +321,9 @@ module lm_regs_cfg_read
             cfg_read_hit = 1'b1;
           end
           if (in_sns_rail && rail_valid) begin
+            cfg_read_hit = 1'b1;
+          end
+          if (in_sns_own && rail_valid) begin
             cfg_read_hit = 1'b1;
           end
           if (in_pm_gain && rail_valid) begin

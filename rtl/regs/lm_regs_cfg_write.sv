@@ -204,6 +204,27 @@ module lm_regs_cfg_write
     end
   end
 
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_sns_own
+    logic element_clk;
+
+    lm_clk_gate u_gate (
+        .clk      (word_clk.sns_own),
+        .en       (cfg_write_reload || int'(rail_index) == r),
+        .test_mode(test_mode),
+        .clk_gated(element_clk)
+    );
+
+    always_ff @(posedge element_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_q.snsif.own_gain[r]  <= RESET.snsif.own_gain[r];
+        shadow_q.snsif.own_worst[r] <= RESET.snsif.own_worst[r];
+      end else begin
+        shadow_q.snsif.own_gain[r]  <= load.snsif.own_gain[r];
+        shadow_q.snsif.own_worst[r] <= load.snsif.own_worst[r];
+      end
+    end
+  end
+
   // FAST RESPONSE
   always_ff @(posedge word_clk.droop_ctrl or negedge rst_n) begin
     if (!rst_n) begin

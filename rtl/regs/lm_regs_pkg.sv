@@ -36,6 +36,7 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_SNS_L1 = 16'h0124;
   localparam lm_addr_t ADDR_SNS_OFF = 16'h0128;
   localparam lm_addr_t ADDR_SNS_RAIL = 16'h0140;
+  localparam lm_addr_t ADDR_SNS_OWN = 16'h0160;
   localparam lm_addr_t ADDR_DROOP_CTRL = 16'h0180;
   localparam lm_addr_t ADDR_THERM_CTRL = 16'h01C0;
   localparam lm_addr_t ADDR_THERM_WARN = 16'h01C4;
@@ -93,6 +94,7 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_PM_CORE_POWER = 16'h8400;
   localparam lm_addr_t ADDR_CORE_RATIO = 16'h8500;
   localparam lm_addr_t ADDR_RESID = 16'h8600;
+  localparam lm_addr_t ADDR_SNS_OWN_DROP = 16'h8C00;
   localparam lm_addr_t ADDR_RAIL_FLAGS = 16'h8800;
   localparam lm_addr_t ADDR_DROOP_L1_EVENTS = 16'h8820;
   localparam lm_addr_t ADDR_DROOP_L2_EVENTS = 16'h8840;
@@ -238,6 +240,7 @@ package lm_regs_pkg;
     logic sns_l1;
     logic sns_off;
     logic sns_rail;
+    logic sns_own;
     logic droop_ctrl;
     logic therm_ctrl;
     logic therm_warn;
@@ -308,6 +311,24 @@ package lm_regs_pkg;
            >= WAKE_PER_RAIL * DIDT_COST_MAX_RESET;
   endfunction
 
+  // SENSOR INTAKE RESET VALUES
+  // The reset base_shift is the smallest from 6 up that keeps the tracking time
+  // constant, 2^base_shift visits of 6N cycles, at 16 reset intervals or more.
+  localparam int unsigned TRACK_CYCLES_MIN = 16 * INTERVAL_CYCLES_RESET;
+  localparam int unsigned OWN_GAIN_RESET = 328;  // 0.5 mOhm at the reset interval
+  localparam int unsigned OWN_WORST_RESET = 32;  // 2 voltage codes
+
+  function automatic int unsigned base_shift_reset();
+    int unsigned shift;
+    shift = 0;
+    for (int unsigned n = 15; n >= 6; n--) begin
+      if ((1 << n) * 6 * NUM_CORES >= TRACK_CYCLES_MIN) begin
+        shift = n;
+      end
+    end
+    return shift;
+  endfunction
+
   // RESET VALUES
   function automatic lm_regs_cfg_t cfg_reset_value();
     lm_regs_cfg_t cfg;
@@ -325,7 +346,7 @@ package lm_regs_pkg;
     cfg.ctrl.interval_cycles = CYCLE_W'(INTERVAL_CYCLES_RESET);
 
     cfg.snsif.vote = VOTE_W'(2);
-    cfg.snsif.base_shift = 4'd6;
+    cfg.snsif.base_shift = 4'(base_shift_reset());
     cfg.snsif.freeze_max = CYCLE_W'(1024);
     cfg.snsif.warmup = CYCLE_W'(256);
     cfg.snsif.range_lo = '0;
@@ -339,7 +360,9 @@ package lm_regs_pkg;
     cfg.snsif.l1_ref = 1'b1;
     cfg.snsif.l1_window = CYCLE_W'(32);
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      cfg.snsif.k_gain[r] = KGAIN_W'(256);
+      cfg.snsif.k_gain[r]    = KGAIN_W'(256);
+      cfg.snsif.own_gain[r]  = OWN_GAIN_W'(OWN_GAIN_RESET);
+      cfg.snsif.own_worst[r] = OWN_DROP_W'(OWN_WORST_RESET);
     end
 
     cfg.droop.throttle_l1 = THROTTLE_W'(2);
@@ -476,8 +499,10 @@ package lm_regs_pkg;
       cfg.snsif.sensor_off[c] = data[c%32];
     end
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      cfg.snsif.k_gain[r]  = data[9:0];
-      cfg.snsif.ir_gain[r] = data[27:16];
+      cfg.snsif.k_gain[r]    = data[9:0];
+      cfg.snsif.ir_gain[r]   = data[27:16];
+      cfg.snsif.own_gain[r]  = data[11:0];
+      cfg.snsif.own_worst[r] = data[23:16];
     end
 
     cfg.droop.throttle_l1 = data[2:0];

@@ -33,6 +33,7 @@ module lm_regs_stat
   lm_data_t        scalar_data;
   lm_data_t        core_flags_word[64];
   lm_data_t        baseline_word  [64];
+  lm_data_t        own_drop_word  [64];
   lm_data_t        temp_word      [64];
   lm_data_t        core_power_word[64];
   lm_data_t        core_ratio_word[64];
@@ -54,7 +55,7 @@ module lm_regs_stat
   logic            rail_valid;
   logic     [63:0] core_sel;
   logic     [ 7:0] rail_sel;
-  logic     [ 4:0] core_region;
+  logic     [ 5:0] core_region;
   logic     [13:0] rail_region;
   logic            scalar_hit;
 
@@ -122,6 +123,9 @@ module lm_regs_stat
         {(DATA_W - BASELINE_W) {snsif_regs_stat_q.baseline[c][BASELINE_W-1]}},
         snsif_regs_stat_q.baseline[c]
       };
+      assign own_drop_word[c] = {
+        23'd0, snsif_regs_stat_q.own_valid[c], snsif_regs_stat_q.own_drop[c]
+      };
       assign temp_word[c] = {18'd0, therm_regs_pub_q.temp[c]};
       assign core_power_word[c] = {8'd0, pmeter_regs_pub_q.core_power[c]};
       assign core_ratio_word[c] = {
@@ -133,6 +137,7 @@ module lm_regs_stat
     end else begin : g_unused
       assign core_flags_word[c] = '0;
       assign baseline_word[c]   = '0;
+      assign own_drop_word[c]   = '0;
       assign temp_word[c]       = '0;
       assign core_power_word[c] = '0;
       assign core_ratio_word[c] = '0;
@@ -207,6 +212,7 @@ module lm_regs_stat
       ADDR_THERM_TEMP[15:8]:    core_region[2] = core_valid;
       ADDR_PM_CORE_POWER[15:8]: core_region[3] = core_valid;
       ADDR_CORE_RATIO[15:8]:    core_region[4] = core_valid;
+      ADDR_SNS_OWN_DROP[15:8]:  core_region[5] = core_valid;
       default:                  core_region = '0;
     endcase
     core_hit  = |core_region;
@@ -217,6 +223,7 @@ module lm_regs_stat
       core_data |= temp_word[c] & {DATA_W{core_region[2] && core_sel[c]}};
       core_data |= core_power_word[c] & {DATA_W{core_region[3] && core_sel[c]}};
       core_data |= core_ratio_word[c] & {DATA_W{core_region[4] && core_sel[c]}};
+      core_data |= own_drop_word[c] & {DATA_W{core_region[5] && core_sel[c]}};
     end
   end
 

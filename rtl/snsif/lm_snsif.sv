@@ -8,12 +8,15 @@ module lm_snsif
     input  logic                                           test_mode,
     input  logic           [NUM_CORES-1:0][  SENSOR_W-1:0] sns_lm_code,
     input  lm_ctrl_cfg_t                                   regs_units_ctrl_q,
+    input  logic                                           regs_units_tick_q,
     input  lm_snsif_cfg_t                                  regs_snsif_cfg_q,
     input  lm_snsif_cmd_t                                  regs_snsif_cmd_q,
     input  logic           [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_snsif_vmodel_q,
     input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_valid_q,
     input  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_need_q,
     input  lm_pmeter_pub_t                                 pmeter_snsif_pub_q,
+    input  logic                                           pmeter_snsif_busy_q,
+    input  logic           [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_snsif_vmean_q,
     input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_fault_q,
     input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_busy_q,
     input  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_req_q,
@@ -233,6 +236,27 @@ module lm_snsif
     end
   end
 
+  // OWN DROP
+  logic [NUM_CORES-1:0][OWN_DROP_W-1:0] own_drop;
+  logic [NUM_CORES-1:0]                 own_valid_q;
+  logic                                 meter_on;
+
+  assign meter_on = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_pmeter;
+
+  lm_snsif_own u_own (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .meter_on   (meter_on),
+      .tick       (regs_units_tick_q),
+      .meter_busy (pmeter_snsif_busy_q),
+      .core_power (pmeter_snsif_pub_q.core_power),
+      .vmean      (vfseq_snsif_vmean_q),
+      .own_gain   (cfg.own_gain),
+      .own_worst  (cfg.own_worst),
+      .own_drop   (own_drop),
+      .own_valid_q(own_valid_q)
+  );
+
   // SHARED DATAPATH
   logic                                                      visit_write;
   logic          [CORE_IDX_W-1:0]                            visit_sensor;
@@ -270,6 +294,7 @@ module lm_snsif
       .vmodel         (vfseq_snsif_vmodel_q),
       .need           (vfseq_snsif_need_q),
       .rail_curr      (rail_curr),
+      .own_drop       (own_drop),
       .need_droop     (need_droop),
       .vnet_droop     (vnet_droop),
       .rail_held      (held_q),
@@ -552,8 +577,10 @@ module lm_snsif
 
   // STATUS
   always_comb begin
-    snsif_regs_stat_q.bad   = bad_q;
+    snsif_regs_stat_q.bad = bad_q;
     snsif_regs_stat_q.blind = blind_q;
+    snsif_regs_stat_q.own_drop = own_drop;
+    snsif_regs_stat_q.own_valid = own_valid_q;
     for (int unsigned s = 0; s < NUM_CORES; s++) begin
       snsif_regs_stat_q.warm[s]     = active[s];
       snsif_regs_stat_q.baseline[s] = baseline_q[s];

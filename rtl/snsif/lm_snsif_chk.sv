@@ -39,7 +39,17 @@ module lm_snsif_chk
     input logic [ NUM_CORES-1:0]                            masked,
     input logic [ NUM_RAILS-1:0]                            need_droop,
     input logic [ NUM_RAILS-1:0]                            frozen_vnet,
-    input logic [ NUM_RAILS-1:0]                            timeout_q
+    input logic [ NUM_RAILS-1:0]                            timeout_q,
+    input logic                                             meter_on,
+    input logic [ NUM_RAILS-1:0][OWN_DROP_W-1:0]            own_worst,
+    input logic [ NUM_CORES-1:0][OWN_DROP_W-1:0]            own_drop,
+    input logic [ NUM_CORES-1:0]                            own_valid_q,
+    input logic [ NUM_CORES-1:0][OWN_DROP_W-1:0]            own_est_q,
+    input logic [           2:0]                            track_phase,
+    input logic [  VMODEL_W-1:0]                            track_vmodel,
+    input logic [  VMODEL_W-1:0]                            track_ir_drop,
+    input logic [OWN_DROP_W-1:0]                            track_own_drop,
+    input logic [  VMODEL_W-1:0]                            track_vcore_q
 );
 
   // Every history term is an explicit checker flop and every property a
@@ -47,6 +57,7 @@ module lm_snsif_chk
   // signals on the left of |=>, so the temporal operators are not used.
 
   localparam logic [1:0] ST_ACTIVE = 2'b11;
+  localparam int unsigned OWN_DROP_MAX = (1 << OWN_DROP_W) - 1;
 
   function automatic logic [VOTE_W-1:0] count_ones(input logic [CORES_PER_RAIL-1:0] bits);
     logic [VOTE_W-1:0] total;
@@ -293,6 +304,61 @@ module lm_snsif_chk
         past_valid_q[1] && enabled_q2[s] && rail_seen_q[RAIL] |-> need_q[RAIL] <= need_used_q2[s]);
   end
 
+  // OWN DROP
+  // The tracker forms Vcore at the end of its PH_SET1 cycle from the visit's
+  // Vmodel, IR drop and own drop, and the copy here is formed alongside.
+  localparam logic [2:0] PH_SET1 = 3'd3;
+
+  logic                meter_on_q;
+  logic                vcore_check_q;
+  logic [VMODEL_W-1:0] vnet_expect_q;
+  logic [VMODEL_W-1:0] vcore_expect_q;
+  logic [VMODEL_W-1:0] vnet_expect;
+  logic [VMODEL_W-1:0] own_extended;
+
+  assign vnet_expect  = (track_vmodel >= track_ir_drop) ? track_vmodel - track_ir_drop : '0;
+  assign own_extended = VMODEL_W'(track_own_drop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meter_on_q    <= 1'b0;
+      vcore_check_q <= 1'b0;
+    end else begin
+      meter_on_q    <= meter_on;
+      vcore_check_q <= intake_en && track_phase == PH_SET1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    vnet_expect_q  <= vnet_expect;
+    vcore_expect_q <= (vnet_expect >= own_extended) ? vnet_expect - own_extended : '0;
+  end
+
+  a_vcore_formula :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vcore_check_q |-> track_vcore_q == vcore_expect_q);
+
+  a_vcore_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vcore_check_q |-> track_vcore_q <= vnet_expect_q
+      && vnet_expect_q - track_vcore_q <= VMODEL_W'(OWN_DROP_MAX));
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_own
+    localparam int unsigned RAIL = c / CORES_PER_RAIL;
+
+    a_own_worst_not_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !own_valid_q[c] |-> own_drop[c] == own_worst[RAIL]);
+
+    a_own_estimate_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        own_valid_q[c] |-> own_drop[c] == own_est_q[c]);
+
+    a_own_valid_meter_on :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] && own_valid_q[c] |-> meter_on_q);
+  end
+
   // PER RAIL
   // The vote of cycle t+1 uses the vote setting and active sensors of cycle t-1.
   logic [NUM_RAILS-1:0][VOTE_W-1:0] vote_expect;
@@ -400,5 +466,11 @@ module lm_snsif_chk
 
   c_sensor_off :
   cover property (@(posedge clk) disable iff (!rst_n) intake_en && sensor_off != '0);
+
+  c_own_mixed :
+  cover property (@(posedge clk) disable iff (!rst_n) meter_on && own_valid_q != '0 && own_valid_q != '1);
+
+  c_own_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) own_valid_q[0] && own_est_q[0] == '1);
 
 endmodule

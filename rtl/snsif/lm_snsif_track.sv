@@ -22,6 +22,7 @@ module lm_snsif_track
     input  logic [ NUM_RAILS-1:0][  VMODEL_W-1:0]            vmodel,
     input  logic [ NUM_RAILS-1:0][   VCODE_W-1:0]            need,
     input  logic [ NUM_RAILS-1:0][     TEL_W-1:0]            rail_curr,
+    input  logic [ NUM_CORES-1:0][OWN_DROP_W-1:0]            own_drop,
     input  logic [ NUM_RAILS-1:0]                            need_droop,
     input  logic [ NUM_RAILS-1:0]                            vnet_droop,
     input  logic [ NUM_RAILS-1:0]                            rail_held,
@@ -79,6 +80,7 @@ module lm_snsif_track
   // Rail operands, taken in the first cycle of a visit
   typedef struct packed {
     logic [VMODEL_W-1:0]                vmodel;
+    logic [OWN_DROP_W-1:0]              own_drop;
     logic [TEL_W-1:0]                   curr;
     logic [VCODE_W-1:0]                 need;
     logic [KGAIN_W-1:0]                 k_gain;
@@ -209,6 +211,7 @@ module lm_snsif_track
   always_ff @(posedge clk) begin
     if (intake_en && phase_q == PH_RAIL) begin
       rail_ops_q.vmodel     <= vmodel[rail_q];
+      rail_ops_q.own_drop   <= own_drop[sensor_q];
       rail_ops_q.curr       <= rail_curr[rail_q];
       rail_ops_q.need       <= need[rail_q];
       rail_ops_q.k_gain     <= k_gain[rail_q];
@@ -228,7 +231,7 @@ module lm_snsif_track
   logic [   MUL_W-1:0] mul_a_q;
   logic [ MUL_B_W-1:0] mul_b_q;
   logic [  PROD_W-1:0] mul_p_q;
-  logic [VMODEL_W-1:0] vnet_q;
+  logic [VMODEL_W-1:0] vcore_q;
   logic [ MUL_B_W-1:0] need_base;
   logic [ MUL_B_W-1:0] l1_base;
 
@@ -248,7 +251,7 @@ module lm_snsif_track
       end
       PH_SET0: mul_b = l1_base + margin_ext(rail_ops_q.margin_set[0]);
       PH_SET1: mul_b = need_base + margin_ext(rail_ops_q.margin_set[1]);
-      PH_KV: mul_b = MUL_B_W'(vnet_q);
+      PH_KV: mul_b = MUL_B_W'(vcore_q);
       PH_SENSOR: mul_b = l1_base + margin_ext(rail_ops_q.margin_rel[0]);
       PH_RAIL: mul_b = need_base + margin_ext(rail_ops_q.margin_rel[1]);
       default: mul_b = '0;
@@ -267,14 +270,26 @@ module lm_snsif_track
     end
   end
 
-  // IR DROP
-  logic [VMODEL_W-1:0] ir_drop;
+  // CORE NET VOLTAGE
+  // Vmodel less the own drop is taken two cycles before the IR product lands,
+  // so Vcore = max(Vmodel - IR - own drop, 0) costs one subtract at PH_SET1.
+  logic        [VMODEL_W-1:0] ir_drop;
+  logic signed [  VMODEL_W:0] vbase_q;
+  logic signed [VMODEL_W+1:0] vcore_diff;
 
-  assign ir_drop = mul_p_q[MUL_W+:VMODEL_W];
+  assign ir_drop    = mul_p_q[MUL_W+:VMODEL_W];
+  assign vcore_diff = (VMODEL_W + 2)'(vbase_q) - $signed({2'b00, ir_drop});
+
+  always_ff @(posedge clk) begin
+    if (intake_en && phase_q == PH_IR) begin
+      vbase_q <= $signed({1'b0, rail_ops_q.vmodel}) -
+          $signed({1'b0, VMODEL_W'(rail_ops_q.own_drop)});
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (intake_en && phase_q == PH_SET1) begin
-      vnet_q <= (rail_ops_q.vmodel >= ir_drop) ? rail_ops_q.vmodel - ir_drop : '0;
+      vcore_q <= (vcore_diff < 0) ? '0 : $unsigned(VMODEL_W'(vcore_diff));
     end
   end
 

@@ -4,7 +4,12 @@
 #include <cstdlib>
 
 // RECORD LAYOUTS OF LM_PKG
-const Layout L_SNS({{"bad", 1, NC}, {"warm", 1, NC}, {"blind", 1, NR}, {"baseline", SW + 9, NC}});
+const Layout L_SNS({{"bad", 1, NC},
+                    {"warm", 1, NC},
+                    {"blind", 1, NR},
+                    {"baseline", SW + 9, NC},
+                    {"own_drop", 8, NC},
+                    {"own_valid", 1, NC}});
 const Layout L_DROOP({{"l1_events", 32, NR},
                       {"l2_events", 32, NR},
                       {"stretch_cycles", 32, NR},
@@ -120,7 +125,7 @@ RegsModel::RegsModel() {
   };
   add(LM_CTRL, LM_CTRL_RESET, LM_CTRL_MASK, false);
   add(LM_INTERVAL, LM_INTERVAL_RESET, LM_INTERVAL_CYCLES_MASK, false);
-  add(LM_SNS_CTRL, LM_SNS_CTRL_RESET,
+  add(LM_SNS_CTRL, LM_SNS_CTRL_RESET(NC),
       LM_SNS_CTRL_VOTE_MASK | LM_SNS_CTRL_BASE_SHIFT_MASK | LM_SNS_CTRL_RANGE_LIMIT_MASK, false);
   add(LM_SNS_TIME, LM_SNS_TIME_RESET, LM_SNS_TIME_FREEZE_MAX_MASK | LM_SNS_TIME_WARMUP_MASK, false);
   uint32_t sensor_mask = (1u << SW) - 1u;
@@ -134,6 +139,8 @@ RegsModel::RegsModel() {
   }
   for (unsigned r = 0; r < NR; r++)
     add(LM_SNS_RAIL(r), LM_SNS_RAIL_RESET, LM_SNS_RAIL_K_GAIN_MASK | LM_SNS_RAIL_IR_GAIN_MASK, false);
+  for (unsigned r = 0; r < NR; r++)
+    add(LM_SNS_OWN(r), LM_SNS_OWN_RESET, LM_SNS_OWN_GAIN_MASK | LM_SNS_OWN_WORST_MASK, false);
   add(LM_DROOP_CTRL, LM_DROOP_CTRL_RESET,
       LM_DROOP_CTRL_THROTTLE_L1_MASK | LM_DROOP_CTRL_THROTTLE_L2_MASK |
           LM_DROOP_CTRL_STRETCH_HOLD_MASK | LM_DROOP_CTRL_RAMP_DWELL_MASK,
@@ -392,6 +399,11 @@ bool RegsModel::status_read(uint32_t a, uint32_t& d, const Inputs& in) const {
       uint32_t b = (uint32_t)in.sns.get("baseline", c);
       unsigned w = SW + 9;
       d = (b >> (w - 1)) & 1u ? (b | ~((1u << w) - 1u)) : b;
+      return true;
+    }
+    if (a == LM_SNS_OWN_DROP(c)) {
+      d = (uint32_t)in.sns.get("own_drop", c) << LM_SNS_OWN_DROP_DROP_SHIFT |
+          (uint32_t)in.sns.get("own_valid", c) << LM_SNS_OWN_DROP_VALID_SHIFT;
       return true;
     }
     if (a == LM_THERM_TEMP(c)) {

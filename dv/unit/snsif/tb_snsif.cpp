@@ -33,6 +33,8 @@ constexpr int kBaseW = kSensorW + 9;
 constexpr int kLevels = 2;
 constexpr int kVisitCycles = 6;
 constexpr int64_t kCodeMax = (1 << kSensorW) - 1;
+constexpr unsigned kOwnMax = 255;  // own drop, u4.4
+constexpr unsigned kPowerMax = (1u << 24) - 1;
 
 enum State { kAcquire = 0, kWarmup = 1, kActive = 3 };
 
@@ -43,6 +45,19 @@ int64_t floor_shift(int64_t x, unsigned n) {
 }
 
 int64_t clamp64(int64_t x, int64_t lo, int64_t hi) { return std::min(std::max(x, lo), hi); }
+
+// Own-drop estimate as the Fast path document writes it: q is 2^17 / (2i + 1)
+// rounded, for the entry i of the interval mean, entries below 16 reading 16.
+unsigned own_recip(unsigned vmean) {
+  unsigned i = std::max(vmean >> 6, 16u);
+  return unsigned(std::lround(131072.0 / double(2 * i + 1)));
+}
+
+unsigned own_estimate(uint64_t power, unsigned vmean, unsigned gain) {
+  uint64_t x = (power * own_recip(vmean)) >> 12;
+  uint64_t e = (x * gain + 32768) >> 16;
+  return unsigned(std::min<uint64_t>(e, kOwnMax));
+}
 
 struct Config {
   bool en_block = true;
@@ -62,7 +77,11 @@ struct Config {
   std::vector<bool> sensor_off = std::vector<bool>(kCores, false);
   std::vector<unsigned> k_gain = std::vector<unsigned>(kRails, 0);
   std::vector<unsigned> ir_gain = std::vector<unsigned>(kRails, 0);
+  bool en_pmeter = false;
+  std::vector<unsigned> own_gain = std::vector<unsigned>(kRails, 0);
+  std::vector<unsigned> own_worst = std::vector<unsigned>(kRails, 0);
   bool intake_en() const { return en_block && en_droop; }
+  bool meter_on() const { return en_block && en_pmeter; }
 };
 
 struct Inputs {
@@ -77,6 +96,10 @@ struct Inputs {
   std::vector<bool> vr_fault = std::vector<bool>(kRails, false);
   std::vector<bool> vr_busy = std::vector<bool>(kRails, false);
   std::vector<unsigned> vr_req = std::vector<unsigned>(kRails, 0);
+  bool tick = false;
+  bool busy = false;
+  std::vector<unsigned> power = std::vector<unsigned>(kCores, 0);
+  std::vector<unsigned> vmean = std::vector<unsigned>(kRails, 0);
 };
 
 struct Outputs {
@@ -98,7 +121,7 @@ struct Outputs {
 struct Visit {
   int sensor = 0;
   int64_t start = 0;
-  unsigned vmodel = 0, curr = 0, need = 0, k = 0, g = 0;
+  unsigned vmodel = 0, curr = 0, need = 0, k = 0, g = 0, drop = 0;
   int mset[kLevels] = {}, mrel[kLevels] = {};
   bool l1_ref = false;
   bool valid = false;
@@ -127,6 +150,17 @@ class Model {
   std::vector<unsigned> vote_eff;
   std::vector<unsigned> need_stage;
   std::deque<Visit> visits;
+  // Own drop: estimates, valid bits, the pass and the cores in flight
+  struct Flight {
+    int core;
+    unsigned value;
+    int64_t write;
+  };
+  std::vector<unsigned> est;
+  std::vector<bool> own_valid;
+  std::deque<Flight> flight;
+  bool pass_on = false;
+  int pass_core = 0;
   bool sched_on = false;
   int64_t sched_start = 0;
   int64_t cycle = 0;
@@ -156,7 +190,16 @@ class Model {
     vote_eff.assign(kRails, 1);
     need_stage.assign(kRails, 0);
     visits.clear();
+    est.assign(kCores, 0);
+    own_valid.assign(kCores, false);
+    flight.clear();
+    pass_on = false;
+    pass_core = 0;
     sched_on = false;
+  }
+
+  unsigned own_in_use(int s, const Config& c) const {
+    return own_valid[s] ? est[s] : c.own_worst[s / kPerRail];
   }
 
   // Input flop only, for cycles spent in reset
@@ -230,6 +273,7 @@ class Model {
         v.need = in.need[r];
         v.k = c.k_gain[r];
         v.g = c.ir_gain[r];
+        v.drop = own_in_use(v.sensor, c);
         for (int l = 0; l < kLevels; ++l) {
           v.mset[l] = c.margin_set[l];
           v.mrel[l] = c.margin_rel[l];
@@ -324,6 +368,40 @@ class Model {
       next.need[r] = any ? need_stage[r] : in.need[r];
     }
 
+    // Own-drop pass. A tick drops every core in flight and stops the reads.
+    const bool meter_on = c.meter_on();
+    const bool fresh = in.tick && !in.busy && meter_on;
+    if (in.tick) flight.clear();
+    const bool read = pass_on && !in.tick;
+    if (read) {
+      int r = pass_core / kPerRail;
+      flight.push_back({pass_core, own_estimate(in.power[pass_core], in.vmean[r], c.own_gain[r]),
+                        cycle + 3});
+    }
+    std::vector<bool> wrote(kCores, false);
+    std::vector<unsigned> est_next = est;
+    while (!flight.empty() && flight.front().write == cycle) {
+      est_next[flight.front().core] = flight.front().value;
+      wrote[flight.front().core] = true;
+      flight.pop_front();
+    }
+    if (fresh) {
+      pass_on = true;
+      pass_core = 0;
+    } else if (in.tick) {
+      pass_on = false;
+    } else if (read) {
+      if (pass_core == kCores - 1) {
+        pass_on = false;
+      } else {
+        pass_core++;
+      }
+    }
+    for (int s = 0; s < kCores; ++s) {
+      own_valid[s] = meter_on && !(in.tick && in.busy) && (own_valid[s] || wrote[s]);
+    }
+    est = est_next;
+
     // Commit
     if (write_sensor >= 0) {
       int s = write_sensor;
@@ -369,7 +447,8 @@ class Model {
     int s = v.sensor;
     int64_t ir = (int64_t(v.g) * v.curr) >> 16;
     int64_t vnet = v.vmodel >= ir ? v.vmodel - ir : 0;
-    int64_t kv = (int64_t(v.k) * vnet + 8) >> 4;
+    int64_t vcore = vnet >= v.drop ? vnet - v.drop : 0;
+    int64_t kv = (int64_t(v.k) * vcore + 8) >> 4;
     int64_t res = clamp64(int64_t(code) * 256 - kv, -(int64_t(1) << (kSensorW + 8)),
                           (int64_t(1) << (kSensorW + 8)) - 1);
     bool in_range = code >= c.range_lo && code <= c.range_hi;
@@ -417,6 +496,7 @@ struct Sensor {
   int fault = 0;  // 0 none, 1 stuck, 2 high, 3 low
   unsigned stuck_code = 0;
   double dip = 0.0;  // own droop in voltage codes
+  double own = 0.0;  // drop across the core's own resistance, voltage codes
 };
 
 class Bench {
@@ -432,7 +512,13 @@ class Bench {
   int64_t cycle = 0;
   bool in_reset = false;
   // event counts, to show that the stimulus reached each behaviour
-  int64_t n_set = 0, n_rail_set = 0, n_bad = 0, n_ready = 0, n_timeout = 0;
+  int64_t n_set = 0, n_rail_set = 0, n_bad = 0, n_ready = 0, n_timeout = 0, n_own_valid = 0;
+  // Meter ticks: period in cycles (0 for none) and the busy cycles after each
+  int tick_period = 0;
+  int busy_cycles = 0;
+  int64_t next_tick = 0;
+  int64_t last_tick = -1000000;
+  bool ticked = false;  // the last cycle stepped was a tick
   std::vector<int64_t> n_rail = std::vector<int64_t>(kRails, 0);
 
   explicit Bench(Vtb_snsif_top* d, unsigned seed) : dut(d), rng(seed) {
@@ -462,7 +548,7 @@ class Bench {
     int r = s / kPerRail;
     double k = in.cfg.k_gain[r] / 256.0;
     double ir = double((int64_t(in.cfg.ir_gain[r]) * in.curr[r]) >> 16) / 16.0;
-    double v = in.vmodel[r] / 16.0 - ir - rail_dip[r] - sn.dip;
+    double v = in.vmodel[r] / 16.0 - ir - rail_dip[r] - sn.dip - sn.own;
     double code = k * v + sn.offset + uniform(-sn.noise, sn.noise);
     return unsigned(clamp64(std::llround(code), 0, kCodeMax));
   }
@@ -500,7 +586,14 @@ class Bench {
       put_bits(dut->vr_fault, r, 1, in.vr_fault[r]);
       put_bits(dut->vr_busy, r, 1, in.vr_busy[r]);
       put_bits(dut->vr_req, r * 8, 8, in.vr_req[r]);
+      put_bits(dut->vmean, r * 12, 12, in.vmean[r]);
+      put_bits(dut->own_gain, r * 12, 12, c.own_gain[r]);
+      put_bits(dut->own_worst, r * 8, 8, c.own_worst[r]);
     }
+    dut->en_pmeter = c.en_pmeter;
+    dut->tick = in.tick;
+    dut->meter_busy = in.busy;
+    for (int s = 0; s < kCores; ++s) put_bits(dut->core_power, s * 24, 24, in.power[s]);
   }
 
   void fail(const char* what, int index, int64_t expect, int64_t seen) {
@@ -534,6 +627,11 @@ class Bench {
       check(warm == o.warm[s], "warm", s, o.warm[s], warm);
       check(b == o.baseline[s], "baseline", s, o.baseline[s], b);
       n_bad += bad;
+      unsigned own = own_drop(s);
+      bool own_valid = get_bits(dut->stat_own_valid, s, 1);
+      check(own == model.own_in_use(s, in.cfg), "own_drop", s, model.own_in_use(s, in.cfg), own);
+      check(own_valid == model.own_valid[s], "own_valid", s, model.own_valid[s], own_valid);
+      n_own_valid += own_valid;
     }
     for (int r = 0; r < kRails; ++r) {
       for (int l = 0; l < kLevels; ++l) {
@@ -561,6 +659,14 @@ class Bench {
 
   // One cycle: drive, compare the registered outputs, clock both sides.
   void step() {
+    if (tick_period > 0) {
+      in.tick = cycle >= next_tick;
+      in.busy = cycle > last_tick && cycle <= last_tick + busy_cycles;
+      if (in.tick) {
+        next_tick = cycle + tick_period;
+        last_tick = cycle;
+      }
+    }
     drive();
     dut->clk = 0;
     dut->eval();
@@ -573,7 +679,33 @@ class Bench {
     dut->clk = 1;
     dut->eval();
     std::fill(in.bad_clr.begin(), in.bad_clr.end(), false);
+    ticked = in.tick;
     cycle++;
+  }
+
+  unsigned own_drop(int s) { return unsigned(get_bits(dut->stat_own_drop, s * 8, 8)); }
+  bool own_valid(int s) { return get_bits(dut->stat_own_valid, s, 1); }
+
+  // Meter ticks every period cycles from the next cycle on
+  void start_ticks(int period, int busy) {
+    tick_period = period;
+    busy_cycles = busy;
+    next_tick = cycle + 1;
+  }
+
+  void stop_ticks() {
+    tick_period = 0;
+    in.tick = false;
+    in.busy = false;
+  }
+
+  // Runs to the cycle after the next tick
+  void run_past_tick() {
+    for (int i = 0; i <= tick_period + 1; ++i) {
+      step();
+      if (ticked) return;
+    }
+    expect(false, "a tick within one period");
   }
 
   void run(int n) {
@@ -593,8 +725,11 @@ class Bench {
       in.vr_fault[r] = false;
       in.vr_busy[r] = false;
       in.vr_req[r] = 0;
+      in.vmean[r] = 0;
       rail_dip[r] = 0.0;
     }
+    std::fill(in.power.begin(), in.power.end(), 0u);
+    stop_ticks();
     in.cfg = fresh;
     for (auto& s : sensor) {
       double offset = s.offset;
@@ -1206,12 +1341,150 @@ void scenario_hold(Bench& b) {
   b.expect(l2, "level 2 asserts on a held rail");
 }
 
+// Own drop: the worst case from reset and with the meter off, the estimate
+// at corner powers, voltages and gains, overruns, a pass cut short, and the
+// baseline of a loaded core with the estimate and with the worst case.
+void scenario_own(Bench& b) {
+  b.restart(3);
+  Config& c = b.in.cfg;
+  c.warmup = 2;
+  c.base_shift = 2;
+  for (auto& sn : b.sensor) sn.noise = 0.0;
+  const unsigned vmeans[4] = {160 * 16, 0, 4095, 63 * 16 + 15};
+  const unsigned gains[4] = {328, 4095, 0, 1000};
+  for (int r = 0; r < kRails; ++r) {
+    c.own_gain[r] = gains[r % 4];
+    c.own_worst[r] = 32 + 3 * unsigned(r);
+    b.in.vmean[r] = vmeans[r % 4];
+  }
+  for (int s = 0; s < kCores; ++s) b.in.power[s] = 3000u + 500u * unsigned(s);
+  b.in.power[0] = 0;
+  b.in.power[1] = kPowerMax;
+  b.in.power[2] = 11600;
+  b.start_ticks(533, 200);
+
+  // Worst case from reset and while the meter is off
+  b.run(5);
+  bool all_worst = true;
+  for (int s = 0; s < kCores; ++s) {
+    all_worst = all_worst && !b.own_valid(s) && b.own_drop(s) == c.own_worst[s / kPerRail];
+  }
+  b.expect(all_worst, "the worst-case drop is in use from reset");
+  b.run(1200);
+  bool none_valid = true;
+  for (int s = 0; s < kCores; ++s) none_valid = none_valid && !b.own_valid(s);
+  b.expect(none_valid, "no estimate is valid with the meter off");
+
+  // Meter on at a tick, the next publish fills every core in order
+  b.run_past_tick();
+  c.en_pmeter = true;
+  b.run_past_tick();
+  for (int k = 0; k < 4 + kCores; ++k) {
+    b.expect(!b.own_valid(std::min(k, kCores - 1)) || k >= 4, "a core is written four cycles after its read");
+    b.step();
+  }
+  bool all_valid = true, all_match = true;
+  for (int s = 0; s < kCores; ++s) {
+    int r = s / kPerRail;
+    all_valid = all_valid && b.own_valid(s);
+    all_match = all_match && b.own_drop(s) == own_estimate(b.in.power[s], b.in.vmean[r], c.own_gain[r]);
+  }
+  b.expect(all_valid, "every estimate valid after the first fresh pass");
+  b.expect(all_match, "every estimate matches the formula");
+  b.expect(b.own_drop(1) == (c.own_gain[0] ? kOwnMax : 0), "the largest power saturates");
+  b.expect(b.own_drop(0) == 0, "zero power gives zero drop");
+
+  // An overrun tick invalidates every core until its next write
+  b.busy_cycles = 600;
+  b.run_past_tick();
+  none_valid = true;
+  for (int s = 0; s < kCores; ++s) none_valid = none_valid && !b.own_valid(s);
+  b.expect(none_valid, "an overrun invalidates every estimate");
+  b.busy_cycles = 200;
+  b.run_past_tick();
+  b.run_past_tick();
+
+  // A fresh tick ten cycles into a pass keeps cores 0 to 5 of the first
+  b.busy_cycles = 600;
+  b.run_past_tick();
+  b.busy_cycles = 0;
+  b.tick_period = 9;
+  b.next_tick = b.cycle + 1;
+  b.run_past_tick();
+  b.tick_period = 533;
+  b.next_tick = b.cycle + 9;
+  b.run(10);
+  bool cut = true;
+  for (int s = 0; s < kCores; ++s) cut = cut && b.own_valid(s) == (s <= 5);
+  b.expect(cut, "a pass cut by a tick keeps the cores it wrote");
+  b.busy_cycles = 200;
+
+  // Loaded cores: the plant holds each core's true drop. Tracked against the
+  // estimate the baseline keeps the sensor offset, and against the worst
+  // case it sits K x (worst - drop) higher, so level 2 moves up.
+  for (int r = 0; r < kRails; ++r) {
+    c.own_gain[r] = 328;
+    b.in.vmean[r] = 160 * 16;
+  }
+  for (int s = 0; s < kCores; ++s) {
+    b.in.power[s] = 9000u + 300u * unsigned(s % 8);
+    b.sensor[s].own = own_estimate(b.in.power[s], 160 * 16, 328) / 16.0;
+  }
+  // Thirty visits at base_shift 2 leave 2e-4 of the step from the saturated
+  // estimate above, well under a code at the largest K.
+  b.run_past_tick();
+  b.run(int(30 * b.sweep()));
+  std::vector<int64_t> base_est(kCores);
+  bool offset_kept = true;
+  for (int s = 0; s < kCores; ++s) {
+    base_est[s] = b.baseline(s);
+    double error = base_est[s] / 256.0 - b.sensor[s].offset;
+    if (std::fabs(error) > 1.0 && offset_kept) {
+      std::printf("core %d baseline %.3f codes, offset %.3f, drop %.4f, valid %d, warm %d, bad %d\n", s,
+                  base_est[s] / 256.0, b.sensor[s].offset, b.sensor[s].own, int(b.own_valid(s)),
+                  int(b.warm(s)), int(b.bad(s)));
+    }
+    offset_kept = offset_kept && std::fabs(error) <= 1.0;
+  }
+  b.expect(offset_kept, "with the estimate the baseline keeps the sensor offset");
+  c.en_pmeter = false;
+  b.run(int(30 * b.sweep()));
+  bool raised = true;
+  for (int s = 0; s < kCores; ++s) {
+    int r = s / kPerRail;
+    double k = c.k_gain[r] / 256.0;
+    double shift = k * (c.own_worst[r] / 16.0 - b.sensor[s].own);
+    double seen = (b.baseline(s) - base_est[s]) / 256.0;
+    raised = raised && std::fabs(seen - shift) <= 1.0 && b.baseline(s) >= base_est[s];
+  }
+  b.expect(raised, "with the worst case the baseline and level 2 sit higher");
+
+  // Vmodel below the own drop clamps Vcore at zero (the checker compares
+  // every visit's Vcore, whether or not it writes)
+  b.in.vmodel[0] = 16;
+  b.run(int(2 * b.sweep()));
+  b.in.vmodel[0] = 160 * 16;
+  b.run(int(b.sweep()));
+  b.stop_ticks();
+}
+
 void scenario_random(Bench& b, int cycles) {
   b.restart(3);
   for (int r = 0; r < kRails; ++r) b.in.valid[r] = false;
   b.in.cfg.stuck_window = 300;
   std::vector<bool> long_sag(kRails, false);
+  b.start_ticks(400, 100);
   for (int i = 0; i < cycles; ++i) {
+    // meter ticks, overruns, short intervals that cut a pass
+    if (b.chance(1.0 / 2000)) {
+      b.tick_period = b.chance(0.2) ? b.irand(5, 80) : b.irand(300, 600);
+      b.busy_cycles = b.chance(0.2) ? b.tick_period + b.irand(0, 20) : b.irand(0, b.tick_period - 1);
+    }
+    if (b.chance(1.0 / 3000)) b.in.cfg.en_pmeter = !b.in.cfg.en_pmeter;
+    if (b.chance(1.0 / 500)) {
+      int s = b.irand(0, kCores - 1);
+      b.in.power[s] = b.chance(0.1) ? kPowerMax : unsigned(b.irand(0, 20000));
+    }
     // configuration changes, as the register file would apply them
     if (b.chance(1.0 / 600)) {
       Config& c = b.in.cfg;
@@ -1237,6 +1510,8 @@ void scenario_random(Bench& b, int cycles) {
       for (int r = 0; r < kRails; ++r) {
         c.k_gain[r] = unsigned(std::max(1, int(Bench::default_k()) + b.irand(-20, 20)));
         c.ir_gain[r] = unsigned(b.irand(0, 800));
+        c.own_gain[r] = b.chance(0.1) ? 4095u : unsigned(b.irand(0, 800));
+        c.own_worst[r] = unsigned(b.irand(0, 64));
       }
       for (int s = 0; s < kCores; ++s) c.sensor_off[s] = b.chance(0.05);
     }
@@ -1246,6 +1521,7 @@ void scenario_random(Bench& b, int cycles) {
     for (int r = 0; r < kRails; ++r) {
       if (b.chance(1.0 / 400)) b.in.need[r] = unsigned(b.irand(140, 158));
       if (b.chance(1.0 / 700)) b.in.curr[r] = unsigned(b.irand(0, 30000));
+      if (b.chance(1.0 / 700)) b.in.vmean[r] = b.chance(0.1) ? unsigned(b.irand(0, 4095)) : b.in.vmodel[r];
       if (b.chance(1.0 / 50)) {
         int v = int(b.in.vmodel[r]) + b.irand(-8, 8);
         b.in.vmodel[r] = unsigned(std::min(std::max(v, 150 * 16), 175 * 16));
@@ -1315,7 +1591,7 @@ int main(int argc, char** argv) {
       {"ir", scenario_ir},                   {"valid", scenario_valid},
       {"blind", scenario_blind},             {"need_bypass", scenario_need_bypass},
       {"window", scenario_window},           {"vnet_freeze", scenario_vnet_freeze},
-      {"hold", scenario_hold},
+      {"hold", scenario_hold},               {"own", scenario_own},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;
@@ -1329,7 +1605,7 @@ int main(int argc, char** argv) {
               (long long)b.cycle);
   std::printf("activity: %lld sensor flags, %lld rail flags, %lld bad-sensor cycles, %lld ready cycles\n",
               (long long)b.n_set, (long long)b.n_rail_set, (long long)b.n_bad, (long long)b.n_ready);
-  bool exercised = b.n_set > 0 && b.n_rail_set > 0 && b.n_bad > 0 && b.n_ready > 0;
+  bool exercised = b.n_set > 0 && b.n_rail_set > 0 && b.n_bad > 0 && b.n_ready > 0 && b.n_own_valid > 0;
   if (!exercised) std::printf("stimulus did not reach every behaviour\n");
   dut->final();
   delete dut;

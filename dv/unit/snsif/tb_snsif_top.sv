@@ -32,6 +32,13 @@ module tb_snsif_top
     input  logic [ NUM_RAILS-1:0]                 vr_fault,
     input  logic [ NUM_RAILS-1:0]                 vr_busy,
     input  logic [ NUM_RAILS-1:0][   VCODE_W-1:0] vr_req,
+    input  logic                                  en_pmeter,
+    input  logic                                  tick,
+    input  logic                                  meter_busy,
+    input  logic [ NUM_CORES-1:0][   POWER_W-1:0] core_power,
+    input  logic [ NUM_RAILS-1:0][  VMODEL_W-1:0] vmean,
+    input  logic [ NUM_RAILS-1:0][OWN_GAIN_W-1:0] own_gain,
+    input  logic [ NUM_RAILS-1:0][OWN_DROP_W-1:0] own_worst,
     output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0] set_s1,
     output logic [ NUM_CORES-1:0][NUM_LEVELS-1:0] hold_s1,
     output logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_set_s1,
@@ -43,7 +50,9 @@ module tb_snsif_top
     output logic [ NUM_CORES-1:0]                 stat_bad,
     output logic [ NUM_CORES-1:0]                 stat_warm,
     output logic [ NUM_RAILS-1:0]                 stat_blind,
-    output logic [ NUM_CORES-1:0][  SENSOR_W+8:0] stat_baseline
+    output logic [ NUM_CORES-1:0][  SENSOR_W+8:0] stat_baseline,
+    output logic [ NUM_CORES-1:0][OWN_DROP_W-1:0] stat_own_drop,
+    output logic [ NUM_CORES-1:0]                 stat_own_valid
 );
 
   lm_ctrl_cfg_t   ctrl;
@@ -56,6 +65,7 @@ module tb_snsif_top
     ctrl             = '0;
     ctrl.en_block    = en_block;
     ctrl.en_droop    = en_droop;
+    ctrl.en_pmeter   = en_pmeter;
     cfg.vote         = vote;
     cfg.base_shift   = base_shift;
     cfg.freeze_max   = freeze_max;
@@ -71,16 +81,21 @@ module tb_snsif_top
     cfg.sensor_off   = sensor_off;
     cfg.k_gain       = k_gain;
     cfg.ir_gain      = ir_gain;
+    cfg.own_gain     = own_gain;
+    cfg.own_worst    = own_worst;
     cmd.bad_clr      = bad_clr;
     pub              = '0;
     pub.rail_curr    = rail_curr;
     pub.tel_stale    = tel_stale;
+    pub.core_power   = core_power;
   end
 
-  assign stat_bad      = stat.bad;
-  assign stat_warm     = stat.warm;
-  assign stat_blind    = stat.blind;
-  assign stat_baseline = stat.baseline;
+  assign stat_bad       = stat.bad;
+  assign stat_warm      = stat.warm;
+  assign stat_blind     = stat.blind;
+  assign stat_baseline  = stat.baseline;
+  assign stat_own_drop  = stat.own_drop;
+  assign stat_own_valid = stat.own_valid;
 
   lm_snsif u_dut (
       .clk                     (clk),
@@ -88,12 +103,15 @@ module tb_snsif_top
       .test_mode               (1'b0),
       .sns_lm_code             (code),
       .regs_units_ctrl_q       (ctrl),
+      .regs_units_tick_q       (tick),
       .regs_snsif_cfg_q        (cfg),
       .regs_snsif_cmd_q        (cmd),
       .vfseq_snsif_vmodel_q    (vmodel),
       .vfseq_snsif_valid_q     (vmodel_valid),
       .vfseq_snsif_need_q      (need),
       .pmeter_snsif_pub_q      (pub),
+      .pmeter_snsif_busy_q     (meter_busy),
+      .vfseq_snsif_vmean_q     (vmean),
       .vfseq_snsif_fault_q     (vr_fault),
       .vfseq_snsif_busy_q      (vr_busy),
       .vfseq_snsif_req_q       (vr_req),

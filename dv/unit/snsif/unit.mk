@@ -5,7 +5,7 @@ SNSIF_CYCLES_wide1 := 25000
 SNSIF_CYCLES_max := 25000
 # The runs are short, so the C++ is built without optimization.
 SNSIF_COPT ?= -O0
-SNSIF_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv rtl/snsif/lm_snsif_track.sv rtl/snsif/lm_snsif.sv \
+SNSIF_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_clk_gate.sv rtl/snsif/lm_snsif_own.sv rtl/snsif/lm_snsif_track.sv rtl/snsif/lm_snsif.sv \
   rtl/snsif/lm_snsif_chk.sv rtl/snsif/lm_snsif_bind.sv dv/unit/snsif/tb_snsif_top.sv
 SNSIF_TB := dv/unit/snsif/tb_snsif.cpp dv/unit/snsif/tb_port_bits.h dv/unit/tb_plusarg.h
 

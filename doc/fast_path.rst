@@ -12,8 +12,11 @@ visits the sensors in turn, updates each sensor's baseline and rewrites its
 thresholds.
 
 Level 2 is placed a signed margin above the rail's need. Level 1 is placed
-either the same way or a signed margin from the rail's net modelled voltage
-Vnet, which is the voltage the baseline is tracked against. With level 1 on
+either the same way or a signed margin from the core's net voltage Vcore,
+which is the voltage the baseline is tracked against. Vcore is the rail's net
+modelled voltage Vnet less the drop across the core's own supply resistance,
+estimated from the meter's published core power. We keep the name level 1 on
+Vnet for this reference (``l1_ref`` = 1). With level 1 on
 Vnet it asserts when a sensor's code falls below its own tracked quiet code,
 wherever the adaptive guardband has put the rail, and it is a detector of
 transients. A level-1 flag on Vnet that holds for a programmed window is
@@ -63,9 +66,21 @@ Formats
    * - ``rail_curr`` (I)
      - 16
      - unsigned, 1/32 A
-   * - Vmodel, IR drop, Vnet
+   * - Vmodel, ``vmean``, IR drop, Vnet, Vcore
      - 12
      - u8.4 voltage code
+   * - ``own_gain`` (H)
+     - 12
+     - unsigned, own drop per unit of interval energy over voltage
+   * - ``own_worst``, own drop
+     - 8
+     - u4.4 voltage code
+   * - ``core_power`` (P)
+     - 24
+     - unsigned, 1 nJ per interval
+   * - reciprocal ``q``
+     - 12
+     - unsigned, 2^18 over a voltage code
    * - need
      - 8
      - unsigned voltage code
@@ -81,7 +96,7 @@ Formats
    * - level-1 run count
      - 8
      - consecutive cycles below the level-1 release, saturating at 255
-   * - KV (product K x Vnet, rounded)
+   * - KV (product K x Vcore, rounded)
      - 18
      - u10.8 sensor code
    * - residual, baseline
@@ -124,7 +139,11 @@ Ports
    * - ``regs_units_ctrl_q``
      - in
      - ``lm_ctrl_cfg_t``
-     - ``en_block``, ``en_droop``
+     - ``en_block``, ``en_droop``, ``en_pmeter``
+   * - ``regs_units_tick_q``
+     - in
+     - 1
+     - interval tick
    * - ``regs_snsif_cfg_q``
      - in
      - ``lm_snsif_cfg_t``
@@ -148,7 +167,15 @@ Ports
    * - ``pmeter_snsif_pub_q``
      - in
      - ``lm_pmeter_pub_t``
-     - ``rail_curr`` and ``tel_stale``
+     - ``rail_curr``, ``tel_stale`` and ``core_power``
+   * - ``pmeter_snsif_busy_q``
+     - in
+     - 1
+     - meter pass in progress (``pmeter_regs_busy_q``)
+   * - ``vfseq_snsif_vmean_q``
+     - in
+     - rails x 12
+     - interval-mean modelled voltage (``vfseq_pmeter_vmean_q``)
    * - ``vfseq_snsif_fault_q``
      - in
      - rails
@@ -189,7 +216,7 @@ Ports
    * - ``snsif_regs_stat_q``
      - out
      - ``lm_snsif_stat_t``
-     - bad, warm, blind and baseline
+     - bad, warm, blind, baseline and own drop
 
 Level index 0 is level 1 (shallow) and index 1 is level 2 (deep) in every
 per-level vector.
@@ -254,6 +281,90 @@ set until ``bad_clr`` for that sensor is high. A clear wins over a fault in the
 same cycle. A fault whose cause is still present is raised again by the next
 out-of-range code or window end.
 
+Own drop
+~~~~~~~~
+
+A core's current flows through its own supply resistance, so the core sits
+below the rail's Vnet by a drop that grows with its load. Under sustained
+heavy load a baseline tracked against Vnet learns that drop and the level-2
+margin over the core's own voltage shrinks by it. The unit therefore keeps an
+own drop ``own[c]`` per core, and every sensor is tracked against its core's
+net voltage (Shared datapath).
+
+The estimate is the core's current times a programmed per-rail gain. The
+current is the meter's published core power over the rail's interval-mean
+modelled voltage, and the divide is replaced by a constant table of
+reciprocals with 64 entries, indexed by ``v[11:6]`` of the u8.4 voltage
+``v``, so one entry covers 4 voltage codes:
+
+.. code-block:: text
+
+   Q[i] = round(2^17 / (2i + 1))          i = 16 .. 63, no ties as 2i + 1 is odd
+   Q[i] = Q[16] = 3972                    i = 0 .. 15
+   q    = Q[v[11:6]]                      1,032 to 3,972
+
+So ``q`` is 2^18 over the middle code of the entry. Below 64 codes (0.32 V)
+every voltage reads the entry of 64 codes, which overestimates the current,
+so a rail whose interval mean is still zero after reset errs on the safe
+side. For core ``c`` on rail ``r``, with ``P = core_power[c]``,
+``v = vfseq_snsif_vmean_q[r]`` and ``H = own_gain[r]``:
+
+.. code-block:: text
+
+   X   = floor(P * q / 2^12)                            24 bits, exact
+   est = min(floor((X * H + 2^15) / 2^16), 255)         u4.4, rounded half up
+
+``P * q`` is below 2^36, so ``X`` needs no saturation, and the estimate
+saturates at 255 (15.9375 codes). ``est`` is about ``P * H / (vcode * 2^10)``
+with ``vcode`` the voltage in codes. With 5 mV per code, power in nJ per
+interval and an interval of ``interval_cycles`` cycles at 533 MHz, a local
+resistance of R ohms is programmed as
+
+.. code-block:: text
+
+   H = round(R * 655360 * 533 / interval_cycles)
+
+which is 328 for 0.5 mOhm at the reset interval. ``H`` = 0 makes every
+estimate zero.
+
+A publish of the meter is a tick cycle ``T`` in which the meter is not busy,
+and the record it loads is seen from ``T+1``. It is fresh when the meter is on
+in ``T``:
+
+.. code-block:: text
+
+   meter_on(t) = en_block(t) & en_pmeter(t)
+   publish(t)  = regs_units_tick_q(t) & !pmeter_snsif_busy_q(t)
+   fresh(t)    = publish(t) & meter_on(t)
+
+The configuration and the enables change only at the end of a tick cycle, so
+a fresh publish always loads the record of a pass the meter ran enabled. A
+fresh publish in cycle ``T`` starts a pass. The pass reads core ``c`` in cycle
+``T+1+c`` for ``c = 0 .. N-1``, with ``P``, ``v`` and ``H`` as they stand in
+that cycle, and writes ``est[c]`` at the end of cycle ``T+4+c``. A tick in any
+cycle after ``T`` stops the pass, so a core is written only if no tick falls
+in cycles ``T+1`` to ``T+4+c``. A fresh publish in that tick starts a new pass
+from core 0. With ``interval_cycles`` at or above 384 no tick falls inside a
+pass at any size.
+
+A core's estimate is valid from its first write after a fresh publish for as
+long as the meter stays on and publishes at every tick. With ``wr[c](t)`` the
+write of ``est[c]`` at the end of cycle ``t``:
+
+.. code-block:: text
+
+   valid'[c] = meter_on(t) & !(regs_units_tick_q(t) & pmeter_snsif_busy_q(t))
+               & (valid[c] | wr[c](t))
+   own[c](t) = valid[c](t) ? est[c](t) : own_worst[r](t)
+
+``est`` and ``valid`` are zero after reset. So a core takes the programmed
+worst-case drop of its rail from reset until the first pass after the meter
+is enabled has written it, in every cycle in which the meter is off, and from
+a tick that finds the meter busy (an overrun, which publishes nothing) until
+its next write. Since ``own_worst`` is at or above the drop of the workloads
+the rail is characterized for, a baseline tracked against it sits higher than
+one tracked against the true drop, and level 2 can only assert early.
+
 Shared datapath
 ~~~~~~~~~~~~~~~
 
@@ -268,7 +379,8 @@ values:
 
 - from cycle ``T``: Vmodel ``V = vfseq_snsif_vmodel_q[r]``,
   ``I = rail_curr[r]``, ``need = vfseq_snsif_need_q[r]``, ``K = k_gain[r]``,
-  ``G = ir_gain[r]``, ``margin_set``, ``margin_rel`` and ``l1_ref``;
+  ``G = ir_gain[r]``, the own drop ``D = own[s]``, ``margin_set``,
+  ``margin_rel`` and ``l1_ref``;
 - from cycle ``T+5``: ``code`` of sensor ``s``, the sensor's state, ``B`` and
   ``W``, ``range_lo``, ``range_hi``, ``base_shift``, ``warmup``, and the freeze
   flag of rail ``r``.
@@ -277,14 +389,15 @@ The visit writes at the end of cycle ``T+11``, so its results are seen from
 cycle ``T+12``. It writes only if the sensor is enabled in every cycle from
 ``T+5`` to ``T+11``.
 
-The IR drop and the residual are:
+The IR drop, the core's net voltage and the residual are:
 
 .. code-block:: text
 
-   IR   = floor(G * I / 2^16)                       u8.4
-   Vnet = V - IR if V >= IR, else 0                 u8.4
-   KV   = floor((K * Vnet + 8) / 2^4)               u10.8, rounded half up
-   res  = clamp(code * 2^8 - KV, -2^(SENSOR_W+8), 2^(SENSOR_W+8) - 1)
+   IR    = floor(G * I / 2^16)                      u8.4
+   Vnet  = V - IR if V >= IR, else 0                u8.4
+   Vcore = Vnet - D if Vnet >= D, else 0            u8.4, D is u4.4
+   KV    = floor((K * Vcore + 8) / 2^4)             u10.8, rounded half up
+   res   = clamp(code * 2^8 - KV, -2^(SENSOR_W+8), 2^(SENSOR_W+8) - 1)
 
 With the current LSB of 1/32 A and a voltage code of 5 mV, a rail resistance
 of R ohms is programmed as ``G = R * 100 * 2^16`` (1,311 for 0.2 mOhm).
@@ -325,17 +438,17 @@ The result always lies between ``B`` and ``res``, so no saturation is needed.
 Every written visit also rewrites all four thresholds from the baseline it
 writes (``B'``, which is ``B`` when there was no update) and records
 ``U' = need``. This happens in every state and whether or not the code was in
-range or the rail frozen, so a change of need or of Vnet reaches every enabled
+range or the rail frozen, so a change of need or of Vcore reaches every enabled
 sensor within one pass. Each threshold is the baseline plus K times the sum
 of its reference and its signed margin. The reference of level 2 is always
-the need. The reference of level 1 is the need when ``l1_ref`` is 0 and Vnet
-when it is 1, and for Vnet the visit's own rounded product ``KV`` stands for
-``K * Vnet``:
+the need. The reference of level 1 is the need when ``l1_ref`` is 0 and Vcore
+when it is 1, and for Vcore the visit's own rounded product ``KV`` stands for
+``K * Vcore``:
 
 .. code-block:: text
 
    off(ref, m) = K * (need + m)                     ref = need
-               = KV + K * m                         ref = Vnet
+               = KV + K * m                         ref = Vcore
    Tset[0] = clamp(floor((B' + off(l1_ref, margin_set[0])) / 2^8), 0, 2^SENSOR_W)
    Trel[0] = clamp(floor((B' + off(l1_ref, margin_rel[0])) / 2^8), 0, 2^SENSOR_W)
    Tset[1] = clamp(floor((B' + off(need, margin_set[1])) / 2^8), 0, 2^SENSOR_W)
@@ -436,15 +549,56 @@ guardband.
 Tracking time constant
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A load step inside an interval sags the rail by its IR drop, and Vnet shows
-that drop only from the next telemetry. Until then the baseline sees the sag
-as a change of the sensor's offset. We require the tracking time constant,
-``2^base_shift`` visits of ``6N`` cycles each, to be long against that lag,
-so that the telemetry corrects the step before the baseline has absorbed it.
-At the reset ``base_shift`` of 6 and 32 sensors the time constant is 12,288
-cycles, about 23 intervals at the reset ``interval_cycles`` of 533 and a
-telemetry timeout of a few intervals. A smaller ``base_shift`` or a slower
-telemetry moves a share of every load step into the level-2 thresholds.
+A load step inside an interval changes two terms of Vcore late. Vnet shows
+the step's IR drop only from the next telemetry, and the own drop follows the
+meter, which publishes interval k-1 at tick k+1, so ``own`` trails a load step
+by up to two intervals. Until both have landed the baseline sees the step as a
+change of the sensor's offset. We require the tracking time constant,
+``2^base_shift`` visits of ``6N`` cycles each, to be at least 16 intervals of
+the reset ``interval_cycles`` (8,528 cycles), so that the baseline has taken
+at most about an eighth of a step by the time the estimates land. The reset
+``base_shift`` is the smallest ``n`` >= 6 with ``2^n * 6N >= 16 * 533``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Reset ``base_shift``
+     - Time constant (cycles)
+     - Intervals of 533 cycles
+   * - 4
+     - 9
+     - 12,288
+     - 23.1
+   * - 8
+     - 8
+     - 12,288
+     - 23.1
+   * - 12
+     - 7
+     - 9,216
+     - 17.3
+   * - 16
+     - 7
+     - 12,288
+     - 23.1
+   * - 24
+     - 6
+     - 9,216
+     - 17.3
+   * - 32
+     - 6
+     - 12,288
+     - 23.1
+   * - 64
+     - 6
+     - 24,576
+     - 46.1
+
+The apply check does not enforce the rule. Firmware that programs a smaller
+``base_shift``, or lengthens the interval without raising it, takes on the
+lag, and a share of every load step then moves into the level-2 thresholds
+until the baseline has tracked it back out.
 
 Level-1 reset values
 ~~~~~~~~~~~~~~~~~~~~
@@ -617,6 +771,10 @@ Status
      - blind rail, as above
    * - ``baseline[s]``
      - ``B``, signed with 8 fraction bits
+   * - ``own_drop[s]``
+     - ``own[s]``, the own drop in use, u4.4
+   * - ``own_valid[s]``
+     - ``valid[s]``, the estimate is in use
 
 Fast response
 -------------
@@ -808,6 +966,11 @@ Bound checker modules hold these properties as concurrent assertions:
 - level 1 on Vnet freezes tracking for at most W cycles: no rail is frozen by
   ``frozen_vnet`` in a cycle after W consecutive cycles of it, and the
   timeout pulse comes only from droop at a level on need;
+- the own drop in use is the rail's ``own_worst`` whenever the core's
+  estimate is not valid and the estimate otherwise, no estimate is valid in a
+  cycle after one with the meter off, and the Vcore a visit multiplies by K
+  is Vnet less the visit's own drop, clamped at zero, so it never exceeds
+  Vnet and never lies more than 255/16 codes below it;
 - the throttle ramp steps down by at most one level per cycle, and only
   after the dwell;
 - a stretch lasts at least ``stretch_hold`` cycles, and the outputs are 1 and
@@ -822,21 +985,28 @@ this document. The model and the unit run side by side, and every output
 counters) is compared in every cycle. The bound checkers are on, the initial
 state is random (``+verilator+rand+reset+2``) and the seeds are fixed.
 
-The ``lm_snsif`` testbench drives a simple sensor plant (code = K x (Vmodel
-- IR drop) + offset + noise, with droops per sensor and per rail, and stuck,
+The ``lm_snsif`` testbench drives a simple sensor plant (code = K x (Vmodel -
+IR drop) + offset + noise, with droops per sensor and per rail, and stuck,
 high and low faults). Its directed parts are baseline convergence and a
 commanded voltage step without a droop flag, thresholds and votes, need
-propagation against the bound above, range and stuck faults with
-re-admission and warm-up, vote clamping and a blind rail, IR compensation,
-the rail valid bits, blind rails in warm-up, with every sensor off or bad and
-with the intake disabled, and the one-cycle need of a rail with every sensor
-off, bad or not yet valid. For level 1 on Vnet it adds the mask after
-exactly W cycles below the release, the unmask on release and a new assert
-on the next droop, the freeze limits of both kinds and the timeout pulse of
-need-level droop only, the hold of a rail by a regulator fault, a request
-past its ramp and stale telemetry, and the level-1 thresholds of both
-references with negative margins. A random part then changes the configuration, enables,
-need, current, Vmodel, faults and clears, with resets in between.
+propagation against the bound above, range and stuck faults with re-admission
+and warm-up, vote clamping and a blind rail, IR compensation, the rail valid
+bits, blind rails in warm-up, with every sensor off or bad and with the intake
+disabled, and the one-cycle need of a rail with every sensor off, bad or not
+yet valid. For level 1 on Vnet it adds the mask after exactly W cycles below
+the release, the unmask on release and a new assert on the next droop, the
+freeze limits of both kinds and the timeout pulse of need-level droop only,
+the hold of a rail by a regulator fault, a request past its ramp and stale
+telemetry, and the level-1 thresholds of both references with negative
+margins. For the own drop it checks the estimate of every core against an
+independent computation of the formulas above at corner powers, voltages and
+gains (zero power, the largest power, voltages below 64 codes and at the top
+of the table, saturation at 255), the worst-case drop from reset, with the
+meter off and after an overrun, the write order of a pass and a pass cut short
+by a tick, and the level-2 thresholds of a loaded core with the estimate and
+with the worst-case drop in use. A random part then changes the configuration, enables, need,
+current, Vmodel, core power, interval mean, ticks, meter busy and enable,
+faults and clears, with resets in between.
 
 The ``lm_droop`` testbench covers the reset protection, the two- and
 three-edge latency on every core, hysteresis through own and rail hold flags,

@@ -332,7 +332,7 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
    * - 0x0110
      - ``SNS_CTRL``
      - RW
-     - 0x00100602
+     - 0x00100002 with ``base_shift`` by size, 0x00100602 at 32 cores
      - ``vote`` [6:0], ``base_shift`` [11:8], ``range_limit`` [23:16]
    * - 0x0114
      - ``SNS_TIME``
@@ -370,6 +370,11 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
      - RW
      - 0x00000100
      - ``k_gain[r]`` [9:0], ``ir_gain[r]`` [27:16]
+   * - 0x0160 + 4r
+     - ``SNS_OWN(r)``
+     - RW
+     - 0x00200148
+     - ``own_gain[r]`` [11:0], ``own_worst[r]`` [23:16] (u4.4)
    * - 0x0180
      - ``DROOP_CTRL``
      - RW
@@ -643,6 +648,10 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
      - ``RESID(c)``
      - RWC
      - throttle residency [31:0]
+   * - 0x8700 + 4c
+     - ``SNS_OWN_DROP(c)``
+     - RO
+     - snsif ``own_drop[c]`` [7:0] (u4.4), ``own_valid[c]`` [8]
    * - 0x8800 + 4r
      - ``RAIL_FLAGS(r)``
      - RO
@@ -795,7 +804,15 @@ the voltage range of 100 to 230. The guardband of 12 codes is above the
 level-2 release margin of 6, so a rail that holds its target voltage sits
 above its level-2 thresholds. Level 1 is on Vnet at reset, asserting 3 codes
 and releasing 1 code below each sensor's quiet code, with a window of 32
-cycles. The Fast path document gives the reasons for these values. The meter's reset slope of zero leaves dynamic
+cycles. The Fast path document gives the reasons for these values. The
+reset ``base_shift`` is the smallest value of at least 6 that keeps the
+tracking time constant at 16 intervals or more (Fast path, Tracking time
+constant), which is 9 at 4 and 5 cores, 8 at 6 to 11, 7 at 12 to 22 and 6
+from 23 cores up. ``own_gain`` resets to 328, the nominal local resistance of
+0.5 mOhm at the reset interval, so that the own drop is on as soon as the
+meter is. ``own_worst`` resets to 2 codes, above the 1.2 to 1.5 codes of own
+drop under the vector workload, so that a block whose meter is off errs
+towards early level-2 asserts. The meter's reset slope of zero leaves dynamic
 energy scaled by the pure square of the voltage, whatever the reference. The
 status registers hold whatever their source drives.
 

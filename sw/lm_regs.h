@@ -172,9 +172,18 @@
 #define LM_INTERVAL_CYCLES_MIN 384u
 
 /* Sensor intake */
+/* The reset base_shift keeps the tracking time constant, 2^base_shift visits
+   of 6 x cores cycles, at 16 reset intervals or more. Valid from 4 cores. */
+#define LM_SNS_TRACK_CYCLES_MIN (16u * 533u)
+#define LM_SNS_BASE_SHIFT_RESET(cores)                                          \
+  (((6u * (cores)) << 6) >= LM_SNS_TRACK_CYCLES_MIN   ? 6u                     \
+   : ((6u * (cores)) << 7) >= LM_SNS_TRACK_CYCLES_MIN ? 7u                     \
+   : ((6u * (cores)) << 8) >= LM_SNS_TRACK_CYCLES_MIN ? 8u                     \
+                                                      : 9u)
+
 #define LM_SNS_CTRL 0x0110u
 #define LM_SNS_CTRL_ACCESS LM_ACC_RW
-#define LM_SNS_CTRL_RESET 0x00100602u
+#define LM_SNS_CTRL_RESET(cores) (0x00100002u | (LM_SNS_BASE_SHIFT_RESET(cores) << 8))
 #define LM_SNS_CTRL_VOTE_SHIFT 0u
 #define LM_SNS_CTRL_VOTE_MASK 0x0000007Fu
 #define LM_SNS_CTRL_BASE_SHIFT_SHIFT 8u
@@ -241,6 +250,16 @@
 #define LM_SNS_RAIL_K_GAIN_MASK 0x000003FFu
 #define LM_SNS_RAIL_IR_GAIN_SHIFT 16u
 #define LM_SNS_RAIL_IR_GAIN_MASK 0x0FFF0000u
+
+/* Own drop per rail. OWN_GAIN is round(R x 655360 x 533 / interval_cycles)
+   for a local resistance of R ohms, OWN_WORST a u4.4 voltage code. */
+#define LM_SNS_OWN(r) (0x0160u + 4u * (r))
+#define LM_SNS_OWN_ACCESS LM_ACC_RW
+#define LM_SNS_OWN_RESET 0x00200148u
+#define LM_SNS_OWN_GAIN_SHIFT 0u
+#define LM_SNS_OWN_GAIN_MASK 0x00000FFFu
+#define LM_SNS_OWN_WORST_SHIFT 16u
+#define LM_SNS_OWN_WORST_MASK 0x00FF0000u
 
 /* Fast response */
 #define LM_DROOP_CTRL 0x0180u
@@ -627,6 +646,14 @@
 #define LM_RESID(c) (0x8600u + 4u * (c))
 #define LM_RESID_ACCESS LM_ACC_RWC
 #define LM_RESID_RESET 0x00000000u
+
+#define LM_SNS_OWN_DROP(c) (0x8700u + 4u * (c))
+#define LM_SNS_OWN_DROP_ACCESS LM_ACC_RO
+#define LM_SNS_OWN_DROP_RESET 0x00000000u
+#define LM_SNS_OWN_DROP_DROP_SHIFT 0u
+#define LM_SNS_OWN_DROP_DROP_MASK 0x000000FFu
+#define LM_SNS_OWN_DROP_VALID_SHIFT 8u
+#define LM_SNS_OWN_DROP_VALID_MASK 0x00000100u
 
 /* Per rail */
 #define LM_RAIL_FLAGS(r) (0x8800u + 4u * (r))

@@ -112,6 +112,7 @@ Plant::Plant(Harness& harness, const PlantParams& params, uint64_t seed)
     cores_[c].fmax_vt = params_.fmax_vt + params_.fmax_vt_spread * normal(silicon);
   }
   bench_rng_.seed(params_.silicon_seed + 1);
+  drop_rng_.seed(params_.silicon_seed + 2);
 }
 
 void Plant::init(const std::vector<uint32_t>& vcode,
@@ -648,7 +649,7 @@ Plant::BenchReading Plant::bench(double supply_mv, uint32_t ratio, double temp_c
     run_physics(none);
   }
   for (CoreState& core : cores_) std::fill(core.bench_counts.begin(), core.bench_counts.end(), 0.0);
-  std::vector<double> volt_sum(kNumRails, 0.0), amp_sum(kNumRails, 0.0);
+  std::vector<double> volt_sum(kNumRails, 0.0), amp_sum(kNumRails, 0.0), drop_sum(kNumCores, 0.0);
   for (unsigned n = 0; n < cycles; ++n) {
     ++cycle_;
     run_physics(none);
@@ -656,6 +657,7 @@ Plant::BenchReading Plant::bench(double supply_mv, uint32_t ratio, double temp_c
       volt_sum[r] += rails_[r].v_die;
       amp_sum[r] += rails_[r].i_l;
     }
+    for (unsigned c = 0; c < kNumCores; ++c) drop_sum[c] += rails_[rail_of_core(c)].v_min_cycle - cores_[c].v_local;
   }
 
   BenchReading reading;
@@ -666,6 +668,9 @@ Plant::BenchReading Plant::bench(double supply_mv, uint32_t ratio, double temp_c
     reading.rail_amps.push_back(amp_sum[r] / cycles * (1.0 + error(bench_rng_)));
   }
   for (const CoreState& core : cores_) reading.counts.push_back(core.bench_counts);
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    reading.core_drop_mv.push_back(drop_sum[c] / cycles * 1e3 * (1.0 + error(drop_rng_)));
+  }
   bench_ = false;
   return reading;
 }

@@ -281,11 +281,13 @@ class Plant {
     std::vector<double> rail_mv;  // die voltage, mean over the window
     std::vector<double> rail_amps;  // supply current, mean over the window
     std::vector<std::vector<double>> counts;  // core x event over the window
+    std::vector<double> core_drop_mv;  // rail grid to each core, mean over the window
     double seconds = 0;
   };
   BenchReading bench(double supply_mv, uint32_t ratio, double temp_c,
                      const Workload* workload, unsigned cycles);
-  // Relative accuracy of the bench current and voltage readings (rms).
+  // Relative accuracy of the bench current and voltage readings (rms). The
+  // drop to each core is read differentially, with the same relative error.
   void set_bench_accuracy(double relative) { bench_accuracy_ = relative; }
   // Pass or fail of a core's timing pattern at a quiet supply, as a shmoo
   // point on the tester.
@@ -417,6 +419,7 @@ class Plant {
   double bench_temp_c_ = 0;
   double bench_accuracy_ = 0.005;
   std::mt19937_64 bench_rng_;
+  std::mt19937_64 drop_rng_;  // own stream, so the other readings keep theirs
 };
 
 }  // namespace lm

@@ -161,6 +161,44 @@ MeterFit characterize_meter(Harness& harness, const PlantParams& params, uint32_
   return fit;
 }
 
+LocalFit characterize_local(Harness& harness, const PlantParams& params,
+                            const std::vector<const Workload*>& workloads, double supply_mv,
+                            uint32_t ratio, double temp_c) {
+  Plant bench(harness, params, params.silicon_seed);
+  LocalFit fit;
+  fit.ohm.assign(kNumRails, 0.0);
+  fit.worst_mv.assign(kNumRails, 0.0);
+
+  // Clocks stopped and every workload at two ratios and two supplies
+  std::vector<Plant::BenchReading> readings;
+  std::vector<bool> worst_point;
+  for (double supply : {0.8 * supply_mv, supply_mv}) {
+    readings.push_back(bench.bench(supply, 0, temp_c, nullptr, 1000));
+    worst_point.push_back(false);
+    for (const Workload* workload : workloads) {
+      for (uint32_t run_ratio : {ratio / 2, ratio}) {
+        readings.push_back(bench.bench(supply, run_ratio, temp_c, workload, 2000));
+        worst_point.push_back(supply == supply_mv && run_ratio == ratio);
+      }
+    }
+  }
+
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    double xy = 0, xx = 0;
+    for (std::size_t k = 0; k < readings.size(); ++k) {
+      double drop = 0;
+      for (unsigned c = r * kCoresPerRail; c < (r + 1) * kCoresPerRail; ++c) {
+        drop += readings[k].core_drop_mv[c] * 1e-3;
+        if (worst_point[k]) fit.worst_mv[r] = std::max(fit.worst_mv[r], readings[k].core_drop_mv[c]);
+      }
+      xy += readings[k].rail_amps[r] * drop;
+      xx += readings[k].rail_amps[r] * readings[k].rail_amps[r];
+    }
+    fit.ohm[r] = xx > 0 ? xy / xx : 0.0;
+  }
+  return fit;
+}
+
 std::vector<VfTable> characterize_tables(Harness& harness, const PlantParams& params,
                                          double margin_mv) {
   Plant bench(harness, params, params.silicon_seed);

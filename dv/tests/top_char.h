@@ -23,6 +23,20 @@ std::vector<double> least_squares(const std::vector<std::vector<double>>& rows,
 // plant's constants are never read.
 MeterFit characterize_meter(Harness& harness, const PlantParams& params, uint32_t dyn_shift);
 
+// Resistance from each rail's grid to its cores and the largest mean drop of
+// a core, from bench runs of an unattached copy of the plant. Each run reads
+// the rail current and the drop to every core, and the resistance is the
+// least-squares slope of the rail's summed drop on its current. The largest
+// drop is taken over the given workloads at the supply, ratio and
+// temperature given.
+struct LocalFit {
+  std::vector<double> ohm;       // rails
+  std::vector<double> worst_mv;  // rails
+};
+LocalFit characterize_local(Harness& harness, const PlantParams& params,
+                            const std::vector<const Workload*>& workloads, double supply_mv,
+                            uint32_t ratio, double temp_c);
+
 // V-F tables from a shmoo of every core over the temperature range: each
 // point's code covers the slowest core of the rail at its worst temperature
 // plus the margin, rounded up to a whole code.

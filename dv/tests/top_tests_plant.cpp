@@ -170,6 +170,19 @@ int plant_check(const TestArgs& args) {
     env.plant->set_core_scale(0, 1.0);
   }
 
+  // The environment's bench characterization finds the local resistance
+  Workload vector;
+  if (env.load_workload("vector", vector)) {
+    const LocalFit fit = characterize_local(h, env.params, {&vector}, 1100.0, 160, 60.0);
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      h.note("rail %u: local resistance %.3f mOhm on the bench, largest core drop %.2f mV", r, fit.ohm[r] * 1e3,
+             fit.worst_mv[r]);
+      h.check(std::fabs(fit.ohm[r] / env.params.local_r_ohm - 1.0) < 0.03,
+              "rail %u: bench local resistance %.3f mOhm within 3%% of the plant's %.3f mOhm", r, fit.ohm[r] * 1e3,
+              env.params.local_r_ohm * 1e3);
+    }
+  }
+
   // Wake requests follow the workload, and a unit draws current only while granted
   Workload wake;
   if (env.load_workload("wake", wake)) {

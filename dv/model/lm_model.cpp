@@ -46,6 +46,8 @@ config::config(const model_size& size) {
   snsif.sensor_off.assign(size.cores, false);
   snsif.k_gain.assign(size.rails, 0);
   snsif.ir_gain.assign(size.rails, 0);
+  snsif.own_gain.assign(size.rails, 0);
+  snsif.own_worst.assign(size.rails, 0);
   pmeter.coef.assign(size.events, 0);
   pmeter.leak.assign(64, 0);
   pmeter.gain_init.assign(size.rails, 0);
@@ -243,6 +245,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   // Every-cycle parts of the units
   therm.cycle(cfg, in.therm_code, fault_clr);
   pmeter.cycle(cfg, in);
+  fast.set_meter(is_tick, pmeter.pub.core_power, vfseq.vmean_pub);
   fast.cycle(cfg, in, vmodel, need_lo, need_hi, rail_curr, therm_level, vfseq_ready, valid, bad_clr, hold_cause);
   vfseq.commit();
   didt.cycle(cfg, in, violation_clr, worst_clr);

@@ -107,6 +107,8 @@ struct snsif_cfg {
   std::vector<bool> sensor_off;          // cores
   std::vector<uint32_t> k_gain;          // rails, u2.8
   std::vector<uint32_t> ir_gain;         // rails
+  std::vector<uint32_t> own_gain;        // rails
+  std::vector<uint32_t> own_worst;       // rails, u4.4
 };
 
 struct droop_cfg {

@@ -84,6 +84,31 @@ void fast_model::reset(const model_size& size) {
   vote_prev_ = 0;
   need_q1_lo_.assign(size.rails, 0);
   need_q1_hi_.assign(size.rails, 0);
+  own_est_.assign(size.cores, 0);
+  own_valid_.assign(size.cores, false);
+  own_pass_age_ = -1;
+  meter_tick_ = false;
+  meter_power_.assign(size.cores, 0);
+  meter_vmean_.assign(size.rails, 0);
+}
+
+void fast_model::set_meter(bool tick, const std::vector<uint32_t>& core_power, const std::vector<uint32_t>& vmean) {
+  meter_tick_ = tick;
+  meter_power_ = core_power;
+  meter_vmean_ = vmean;
+}
+
+// Reciprocal table of the own drop, 2^18 over the middle code of each entry
+// of four voltage codes, held flat below 64 codes
+uint32_t fast_model::own_estimate(uint32_t power, uint32_t vmean, uint32_t gain) {
+  const uint32_t index = std::max<uint32_t>((vmean >> 6) & 63, 16);
+  const uint64_t q = ((uint64_t(1) << 18) / (2 * index + 1) + 1) / 2;
+  const uint64_t x = (uint64_t(power) * q) >> 12;
+  return uint32_t(std::min<uint64_t>((x * gain + (1u << 15)) >> 16, 255));
+}
+
+uint32_t fast_model::own_drop(const config& cfg, int core) const {
+  return own_valid_[core] ? own_est_[core] : cfg.snsif.own_worst[core / size_.cores_per_rail()];
 }
 
 bool fast_model::admitted(const config& cfg, int s) const {
@@ -543,6 +568,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       v.need_hi = need_hi[r];
       v.k_gain = cfg.snsif.k_gain[r];
       v.ir_gain = cfg.snsif.ir_gain[r];
+      v.own = own_drop(cfg, v.sensor);
       for (int l = 0; l < 2; l++) {
         v.margin_set[l] = cfg.snsif.margin_set[l];
         v.margin_rel[l] = cfg.snsif.margin_rel[l];
@@ -581,7 +607,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       sensor_state& out = written[s];
       const int64_t ir = (int64_t(v.ir_gain) * v.curr) >> 16;
       const int64_t vnet = int64_t(v.vmodel) >= ir ? int64_t(v.vmodel) - ir : 0;
-      const int64_t kv = (int64_t(v.k_gain) * vnet + 8) >> 4;
+      const int64_t vcore = vnet >= int64_t(v.own) ? vnet - int64_t(v.own) : 0;
+      const int64_t kv = (int64_t(v.k_gain) * vcore + 8) >> 4;
       const int64_t lim = int64_t(1) << (sensor_w + 8);
       const int64_t res = clamp64(int64_t(v.code) * 256 - kv, -lim, lim - 1);
       auto ewma = [&](int64_t b) {
@@ -640,7 +667,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       out.warm_hi = warm_hi;
       out.state = state;
       out.states = states;
-      // Level 1 on Vnet takes the visit's own KV for K x Vnet
+      // Level 1 on Vnet takes the visit's own KV for K x Vcore
       auto offset = [&](int level, uint32_t need, int32_t margin) {
         if (level == 0 && v.l1_ref) return kv + int64_t(v.k_gain) * margin;
         return int64_t(v.k_gain) * (int64_t(need) + margin);
@@ -717,6 +744,25 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     held_q_[r] = hold_cause[r];
   }
   snsif_ready = ready;
+
+  // OWN DROP
+  // A fresh publish in a tick cycle starts a pass that writes core c at the
+  // end of its cycle 4 + c, and a later tick stops it. The meter is never
+  // busy at a tick, because the apply check keeps interval_cycles above its
+  // longest pass.
+  const bool meter_on = cfg.ctrl.en_block && cfg.ctrl.en_pmeter;
+  std::vector<bool> own_write(n, false);
+  if (own_pass_age_ >= 1 && meter_tick_) own_pass_age_ = -1;
+  if (own_pass_age_ >= 4 && own_pass_age_ - 4 < n) {
+    const int c = int(own_pass_age_ - 4);
+    const int r = c / per_rail;
+    own_est_[c] = own_estimate(meter_power_[c], meter_vmean_[r], cfg.snsif.own_gain[r]);
+    own_write[c] = true;
+  }
+  if (own_pass_age_ >= 0) own_pass_age_++;
+  if (meter_tick_ && meter_on) own_pass_age_ = 1;
+  for (int c = 0; c < n; c++) own_valid_[c] = meter_on && (own_valid_[c] || own_write[c]);
+  meter_tick_ = false;
 
   // Input flop
   for (int s = 0; s < n; s++) {

@@ -258,6 +258,14 @@ class fast_model {
              const std::vector<uint32_t>& rail_curr, const std::vector<uint32_t>& therm_level,
              int vfseq_ready, const std::vector<int>& valid, const std::vector<bool>& bad_clr,
              const std::vector<int>& hold_cause);
+  // Meter records as they stand in the coming cycle. A caller that leaves
+  // them out runs without a publish, so every core takes its rail's
+  // worst-case drop while the meter is on too.
+  void set_meter(bool tick, const std::vector<uint32_t>& core_power, const std::vector<uint32_t>& vmean);
+  // Own drop in use and whether it is the estimate, as they stand now
+  uint32_t own_drop(const config& cfg, int core) const;
+  bool own_valid(int core) const { return own_valid_[core]; }
+  static uint32_t own_estimate(uint32_t power, uint32_t vmean, uint32_t gain);
 
   // A core whose droop flags were undecided keeps every droop state they
   // allow, each with the outputs it gives in this cycle. The observed
@@ -308,7 +316,7 @@ class fast_model {
   struct visit {
     int sensor = 0;
     int age = 0;
-    uint32_t vmodel = 0, curr = 0, need_lo = 0, need_hi = 0, k_gain = 0, ir_gain = 0;
+    uint32_t vmodel = 0, curr = 0, need_lo = 0, need_hi = 0, k_gain = 0, ir_gain = 0, own = 0;
     int32_t margin_set[2] = {0, 0}, margin_rel[2] = {0, 0};
     uint32_t l1_ref = 0;
     uint32_t code = 0;
@@ -351,6 +359,13 @@ class fast_model {
   uint64_t schedule_ = 0;
   uint32_t vote_prev_ = 0;
   std::vector<uint32_t> need_q1_lo_, need_q1_hi_;
+
+  // Own drop: estimates, their valid flags and the pass after a fresh publish
+  std::vector<uint32_t> own_est_;
+  std::vector<bool> own_valid_;
+  int64_t own_pass_age_ = -1;  // cycles since the publish that started the pass
+  bool meter_tick_ = false;
+  std::vector<uint32_t> meter_power_, meter_vmean_;
 };
 
 // Sequencer at transaction level: it follows the handshakes seen at the

@@ -17,7 +17,7 @@ void regs_model::build_map() {
 
   add(LM_CTRL, LM_CTRL_MASK, LM_CTRL_RESET, false);
   add(LM_INTERVAL, 0xffff, LM_INTERVAL_RESET, false);
-  add(LM_SNS_CTRL, 0x00ff0f7f, LM_SNS_CTRL_RESET, false);
+  add(LM_SNS_CTRL, 0x00ff0f7f, LM_SNS_CTRL_RESET(uint32_t(size_.cores)), false);
   add(LM_SNS_TIME, 0xffffffff, LM_SNS_TIME_RESET, false);
   add(LM_SNS_RANGE, range_mask, LM_SNS_RANGE_RESET(size_.sensor_w), false);
   add(LM_SNS_STUCK, 0xffff, LM_SNS_STUCK_RESET, false);
@@ -28,6 +28,9 @@ void regs_model::build_map() {
     add(LM_SNS_OFF(w), bits >= 32 ? 0xffffffffu : mask(bits), 0, false);
   }
   for (int r = 0; r < size_.rails; r++) add(LM_SNS_RAIL(r), 0x0fff03ff, LM_SNS_RAIL_RESET, false);
+  for (int r = 0; r < size_.rails; r++) {
+    add(LM_SNS_OWN(r), LM_SNS_OWN_GAIN_MASK | LM_SNS_OWN_WORST_MASK, LM_SNS_OWN_RESET, false);
+  }
   add(LM_DROOP_CTRL, 0xffffff77, LM_DROOP_CTRL_RESET, false);
   add(LM_THERM_CTRL, 0xffff0077, LM_THERM_CTRL_RESET, false);
   add(LM_THERM_WARN, 0x03ff03ff, LM_THERM_WARN_RESET, false);
@@ -117,6 +120,8 @@ config regs_model::decode(bool use_shadow) const {
   for (int r = 0; r < size_.rails; r++) {
     cfg.snsif.k_gain[r] = field(word(LM_SNS_RAIL(r)), 0, 10);
     cfg.snsif.ir_gain[r] = field(word(LM_SNS_RAIL(r)), 16, 12);
+    cfg.snsif.own_gain[r] = (word(LM_SNS_OWN(r)) & LM_SNS_OWN_GAIN_MASK) >> LM_SNS_OWN_GAIN_SHIFT;
+    cfg.snsif.own_worst[r] = (word(LM_SNS_OWN(r)) & LM_SNS_OWN_WORST_MASK) >> LM_SNS_OWN_WORST_SHIFT;
   }
 
   const uint32_t droop = word(LM_DROOP_CTRL);

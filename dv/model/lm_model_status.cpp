@@ -140,6 +140,10 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
             (vfseq.core_status_known(i) ? 0xc0u : 0u);
     return true;
   }
+  if (in_array(addr, LM_SNS_OWN_DROP(0), size.cores, i)) {
+    data = fast.own_drop(regs.active, i) | bit(fast.own_valid(i), LM_SNS_OWN_DROP_VALID_SHIFT);
+    return true;
+  }
   if (in_array(addr, LM_SNS_BASELINE(0), size.cores, i)) {
     data = uint32_t(fast.snsif.baseline[i]);
     known = fast.untracked || !fast.baseline_known[i] ? 0 : 0xffffffffu;

@@ -637,7 +637,7 @@ int test_regrand(model_bench& bench, const options& opt) {
   // Writing back the reset value of every register an apply check reads
   // makes the shadow set legal again, so some applies are taken.
   auto repair = [&]() {
-    const uint32_t fixed[][2] = {{LM_INTERVAL, LM_INTERVAL_RESET},     {LM_SNS_CTRL, LM_SNS_CTRL_RESET},
+    const uint32_t fixed[][2] = {{LM_INTERVAL, LM_INTERVAL_RESET},     {LM_SNS_CTRL, LM_SNS_CTRL_RESET(uint32_t(kSize.cores))},
                                  {LM_SNS_MARGIN, LM_SNS_MARGIN_RESET}, {LM_SNS_L1, LM_SNS_L1_RESET},
                                  {LM_DROOP_CTRL, LM_DROOP_CTRL_RESET},
                                  {LM_THERM_WARN, LM_THERM_WARN_RESET}, {LM_THERM_HIGH, LM_THERM_HIGH_RESET},

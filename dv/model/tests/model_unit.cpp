@@ -515,6 +515,104 @@ void test_fast_vnet() {
 // WAKE SCHEDULER
 // One rail of four cores (eight requesters), capacity 20, refill 4, costs 8
 // and 16, so the bucket is full five cycles after reset.
+// OWN DROP
+// Estimates worked by hand from the Fast path document, and the pass that
+// writes them after a fresh publish
+void test_own_drop() {
+  using lm::fast_model;
+  // 180 codes reads entry 45, Q = 1440, X = 351
+  expect("own estimate at 1000 nJ and 180 codes", 2, fast_model::own_estimate(1000, 180 * 16, 328));
+  // Below 64 codes every voltage reads entry 16, Q = 3972
+  expect("own estimate saturates", 255, fast_model::own_estimate(0xffffff, 0, 4095));
+  expect("own estimate of zero power", 0, fast_model::own_estimate(0, 180 * 16, 4095));
+  expect("own estimate at the top entry", 25, fast_model::own_estimate(20000, 4095, 328));
+  expect("entry 15 reads entry 16", fast_model::own_estimate(4096, 1024, 4095),
+         fast_model::own_estimate(4096, 1023, 4095));
+  expect("own estimate at entry 17", 234, fast_model::own_estimate(4096, 1088, 4095));
+  // X = 16 at the top entry, so X x H of 32768 rounds up and 32752 down
+  expect("own estimate rounds half up", 1, fast_model::own_estimate(64, 4095, 2048));
+  expect("own estimate below the half", 0, fast_model::own_estimate(64, 4095, 2047));
+  expect("zero gain", 0, fast_model::own_estimate(20000, 4095, 0));
+
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  size.sensor_w = 8;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_pmeter = true;
+  cfg.snsif.own_gain.assign(1, 328);
+  cfg.snsif.own_worst.assign(1, 0x20);
+  lm::fast_model fast;
+  fast.reset(size);
+  lm::port_in in(size);
+  const std::vector<uint32_t> vmodel(1, 180 * 16), need(1, 100), curr(1, 0), level(4, 0);
+  const std::vector<bool> clear(4, false);
+  const std::vector<int> valid(1, 1), free(1, 0);
+  const std::vector<uint32_t> vmean(1, 180 * 16);
+  const std::vector<uint32_t> first = {1000, 2000, 20000, 40000}, second = {40000, 20000, 2000, 1000};
+  int cycle = 0;
+  auto step = [&](bool tick, const std::vector<uint32_t>& power) {
+    fast.set_meter(tick, power, vmean);
+    fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, free);
+    cycle++;
+  };
+  std::vector<uint32_t> expected_first(4), expected_second(4);
+  for (int c = 0; c < 4; c++) {
+    expected_first[c] = fast_model::own_estimate(first[c], vmean[0], 328);
+    expected_second[c] = fast_model::own_estimate(second[c], vmean[0], 328);
+  }
+  expect("core 3 estimate at 40000 nJ", 70, expected_first[3]);
+
+  // Worst case from reset, core c written at the end of cycle 4 + c
+  expect("worst case from reset", 0x20, fast.own_drop(cfg, 0));
+  step(true, first);
+  for (int c = 0; c < 4; c++) {
+    while (cycle < 5 + c) {
+      expect("core " + std::to_string(c) + " worst case before its write", 0x20, fast.own_drop(cfg, c));
+      step(false, first);
+    }
+    expect("core " + std::to_string(c) + " valid after its write", 1, fast.own_valid(c));
+    expect("core " + std::to_string(c) + " estimate", expected_first[c], fast.own_drop(cfg, c));
+  }
+
+  // One cycle with the meter off drops every estimate until a fresh publish
+  cfg.ctrl.en_pmeter = false;
+  step(false, first);
+  cfg.ctrl.en_pmeter = true;
+  for (int n = 0; n < 20; n++) step(false, first);
+  expect("worst case after the meter was off", 0x20, fast.own_drop(cfg, 2));
+  expect("not valid after the meter was off", 0, fast.own_valid(2));
+
+  // A publish with the meter off starts no pass
+  cfg.ctrl.en_pmeter = false;
+  step(true, first);
+  cfg.ctrl.en_pmeter = true;
+  for (int n = 0; n < 10; n++) step(false, first);
+  expect("no pass from a publish with the meter off", 0, fast.own_valid(0));
+
+  // A tick in cycle 6 of a pass stops it before core 2, and its fresh
+  // publish writes every core again from core 0
+  step(true, first);
+  for (int n = 0; n < 5; n++) step(false, first);
+  expect("core 1 written by the first pass", 1, fast.own_valid(1));
+  expect("core 2 not yet written", 0, fast.own_valid(2));
+  step(true, second);
+  for (int n = 0; n < 4; n++) step(false, second);
+  expect("core 2 skipped by the stopped pass", 0, fast.own_valid(2));
+  expect("core 0 from the new pass", expected_second[0], fast.own_drop(cfg, 0));
+  expect("core 1 keeps the first estimate", expected_first[1], fast.own_drop(cfg, 1));
+  for (int n = 0; n < 3; n++) step(false, second);
+  for (int c = 0; c < 4; c++) {
+    expect("core " + std::to_string(c) + " from the new pass", expected_second[c], fast.own_drop(cfg, c));
+  }
+
+  // The worst case follows the configuration while a core is not valid
+  cfg.ctrl.en_pmeter = false;
+  step(false, second);
+  cfg.snsif.own_worst.assign(1, 0x31);
+  expect("worst case of the configuration", 0x31, fast.own_drop(cfg, 3));
+}
+
 void test_didt() {
   lm::model_size size;
   size.cores = 4;
@@ -1147,6 +1245,7 @@ int main() {
   test_therm();
   test_fast();
   test_fast_vnet();
+  test_own_drop();
   test_didt();
   test_agb();
   test_checks();

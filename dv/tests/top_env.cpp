@@ -162,6 +162,21 @@ void TopEnv::default_config() {
   cfg.leak = fit.leak;
   meter_fit = fit;
 
+  // Own drop from the same bench copy. The largest drop is taken at the top
+  // of the tables, the top of the voltage range and a hot die, over the
+  // workloads the tests run for long.
+  std::vector<Workload> loads(3);
+  std::vector<const Workload*> load_list;
+  const char* names[] = {"vector", "compute", "bursty"};
+  for (unsigned i = 0; i < loads.size(); ++i) {
+    if (load_workload(names[i], loads[i])) load_list.push_back(&loads[i]);
+  }
+  local_fit = characterize_local(h, params, load_list, 5.0 * cfg.vmax, cfg.tables[0].ratio[31], 110.0);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    cfg.own_gain[r] = own_gain_code(local_fit.ohm[r], cfg.interval_cycles);
+    cfg.own_worst[r] = own_worst_code(local_fit.worst_mv[r]);
+  }
+
   const double codes_per_cycle =
       params.slew_mv_per_us[cfg.slew] / 5.0 * (kCyclePs * 1e-6);
   cfg.slew_step = static_cast<uint32_t>(std::lround(codes_per_cycle * 65536.0));
@@ -221,6 +236,8 @@ void TopEnv::program(const TopConfig& c) {
   }
   for (unsigned r = 0; r < kNumRails; ++r) {
     write(LM_SNS_RAIL(r), (c.k_gain[r] & 0x3FF) | ((c.ir_gain[r] & 0xFFF) << 16));
+    write(LM_SNS_OWN(r), ((c.own_gain[r] << LM_SNS_OWN_GAIN_SHIFT) & LM_SNS_OWN_GAIN_MASK) |
+                             ((c.own_worst[r] << LM_SNS_OWN_WORST_SHIFT) & LM_SNS_OWN_WORST_MASK));
   }
   write(LM_DROOP_CTRL, (c.throttle_l1 & 7) | ((c.throttle_l2 & 7) << 4) |
                            ((c.stretch_hold & 0xFF) << 8) | ((c.ramp_dwell & 0xFFFF) << 16));
@@ -421,6 +438,17 @@ bool TopEnv::wait_settled(uint64_t limit) {
     }
   }
   return ok;
+}
+
+uint32_t own_gain_code(double ohm, uint32_t interval_cycles) {
+  const double gain = std::round(ohm * 655360.0 * 533.0 / interval_cycles);
+  return static_cast<uint32_t>(std::max(0.0, std::min(4095.0, gain)));
+}
+
+// Rounded up, so the programmed drop is never below the measured one
+uint32_t own_worst_code(double mv) {
+  const double sixteenths = std::ceil(mv / 5.0 * 16.0);
+  return static_cast<uint32_t>(std::max(0.0, std::min(255.0, sixteenths)));
 }
 
 void reset_level1(TopConfig& config) {

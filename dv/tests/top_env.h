@@ -69,6 +69,8 @@ struct TopConfig {
   std::vector<uint32_t> sensor_off = std::vector<uint32_t>(kNumCores, 0);
   std::vector<uint32_t> k_gain = std::vector<uint32_t>(kNumRails, 256);
   std::vector<uint32_t> ir_gain = std::vector<uint32_t>(kNumRails, 0);
+  std::vector<uint32_t> own_gain = std::vector<uint32_t>(kNumRails, 0);
+  std::vector<uint32_t> own_worst = std::vector<uint32_t>(kNumRails, 0);  // u4.4 codes
 
   uint32_t throttle_l1 = 2;
   uint32_t throttle_l2 = 7;
@@ -117,6 +119,10 @@ struct TopConfig {
 
 // Level-1 reference, margins and window at their reset values
 void reset_level1(TopConfig& config);
+
+// Own-drop register fields from a local resistance and a largest drop
+uint32_t own_gain_code(double ohm, uint32_t interval_cycles);
+uint32_t own_worst_code(double mv);
 
 // Value of +name=value on the command line, "" for a bare +name, or nullptr
 const char* plusarg(const TestArgs& args, const char* name);
@@ -193,6 +199,7 @@ class TopEnv {
   std::unique_ptr<model> reference;
   std::unique_ptr<ModelHook> hook;
   MeterFit meter_fit;
+  LocalFit local_fit;
 
   // Fuse values, driven from the reset that start() applies
   std::vector<int32_t> fuse_vf_offset = std::vector<int32_t>(kNumRails, 0);
@@ -200,7 +207,8 @@ class TopEnv {
   std::vector<int32_t> fuse_agb_max = std::vector<int32_t>(kNumRails, 0);
 
   // Tables, sensor gains and range from the plant's physics, meter
-  // coefficients and leakage from a bench characterization.
+  // coefficients, leakage and the own-drop gains from a bench
+  // characterization.
   void default_config();
 
   // Reset the block with the plant at the given state, then release.

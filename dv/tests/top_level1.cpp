@@ -31,7 +31,7 @@ uint32_t refresh_pass() { return 6 * kNumCores + 11; }
 // against the telemetry lag, which the reset base_shift meets and the
 // tests' usual 4 does not.
 uint32_t reset_base_shift() {
-  return (LM_SNS_CTRL_RESET & LM_SNS_CTRL_BASE_SHIFT_MASK) >> LM_SNS_CTRL_BASE_SHIFT_SHIFT;
+  return (LM_SNS_CTRL_RESET(kNumCores) & LM_SNS_CTRL_BASE_SHIFT_MASK) >> LM_SNS_CTRL_BASE_SHIFT_SHIFT;
 }
 
 bool rail_throttled(Harness& h, unsigned rail) {

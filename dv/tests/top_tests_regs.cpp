@@ -7,6 +7,14 @@
 namespace lm {
 namespace {
 
+// Smallest base_shift of at least 6 whose time constant, 2^n visits of 6N
+// cycles, is 16 intervals of 533 cycles or more
+uint32_t reset_base_shift(uint32_t cores) {
+  uint32_t shift = 6;
+  while ((6u * cores << shift) < 16u * 533u) ++shift;
+  return shift;
+}
+
 // REGISTER SMOKE
 int regs_smoke(const TestArgs& args) {
   TopEnv env(args);
@@ -27,7 +35,12 @@ int regs_smoke(const TestArgs& args) {
       {LM_APPLY_STATUS, 0, "APPLY_STATUS"},
       {LM_CTRL, 0, "CTRL"},
       {LM_INTERVAL, 0x215, "INTERVAL"},
-      {LM_SNS_CTRL, 0x00100602u, "SNS_CTRL"},
+      {LM_SNS_CTRL, 0x00100002u | (reset_base_shift(kNumCores) << 8), "SNS_CTRL"},
+      {LM_SNS_OWN(0), 0x00200148u, "SNS_OWN(0)"},
+      {LM_ACTIVE(LM_SNS_OWN(kNumRails - 1)), 0x00200148u, "SNS_OWN active"},
+      // The meter is off, so every core takes its rail's worst-case drop
+      {LM_SNS_OWN_DROP(0), 0x20u, "SNS_OWN_DROP(0)"},
+      {LM_SNS_OWN_DROP(kNumCores - 1), 0x20u, "SNS_OWN_DROP last"},
       {LM_DROOP_CTRL, 0x00400872u, "DROOP_CTRL"},
       {LM_VF_VRANGE, 0x00A0E664u, "VF_VRANGE"},
       {LM_SAFE, 0x0004B428u, "SAFE"},
@@ -44,7 +57,7 @@ int regs_smoke(const TestArgs& args) {
     h.check(!error && value == expect.value, "%s read 0x%08x err %d, expected 0x%08x",
             expect.name, value, error, expect.value);
   }
-  h.check(LM_INTERVAL_RESET == 0x215 && LM_SNS_CTRL_RESET == 0x00100602u &&
+  h.check(LM_INTERVAL_RESET == 0x215 && LM_SNS_CTRL_RESET(32u) == 0x00100602u &&
               LM_SAFE_RESET == 0x0004B428u && LM_ID_RESET == 0x4C4D0001u,
           "header reset values match the map");
 

@@ -1,0 +1,345 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <vector>
+
+#include "lm_regs.h"
+#include "top_env.h"
+
+namespace lm {
+namespace {
+
+constexpr uint32_t kMeterOff = kEnBlock | kEnTherm | kEnVfseq | kEnAlloc | kEnDroop;
+constexpr uint32_t kMeterOn = kMeterOff | kEnPmeter | kEnCal;
+
+uint32_t refresh_pass() { return 6 * kNumCores + 11; }
+
+uint32_t reset_base_shift() {
+  return (LM_SNS_CTRL_RESET(kNumCores) & LM_SNS_CTRL_BASE_SHIFT_MASK) >> LM_SNS_CTRL_BASE_SHIFT_SHIFT;
+}
+
+// Level-2 assert threshold of a sensor from its baseline read back and a
+// need, as the Fast path document writes it
+int64_t level2_threshold(TopEnv& env, unsigned core, int64_t need) {
+  const int64_t baseline = static_cast<int32_t>(env.read(LM_SNS_BASELINE(core)));
+  const int64_t sum = baseline + static_cast<int64_t>(env.cfg.k_gain[rail_of_core(core)]) *
+                                     (need + env.cfg.margin_set[1]);
+  const int64_t value = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
+  return std::max<int64_t>(0, std::min<int64_t>(value, 1 << kSensorW));
+}
+
+std::vector<int64_t> rail_needs(TopEnv& env) {
+  std::vector<int64_t> need(kNumRails);
+  for (unsigned r = 0; r < kNumRails; ++r) need[r] = env.read(LM_VF_RAIL_NEED(r)) & 0xFF;
+  return need;
+}
+
+std::vector<int64_t> level2_thresholds(TopEnv& env, const std::vector<int64_t>& need) {
+  std::vector<int64_t> thresholds(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) thresholds[c] = level2_threshold(env, c, need[rail_of_core(c)]);
+  return thresholds;
+}
+
+// Lowest and highest level-2 threshold of every sensor, read once an
+// interval
+struct ThresholdRange {
+  std::vector<int64_t> low = std::vector<int64_t>(kNumCores, 1 << 30);
+  std::vector<int64_t> high = std::vector<int64_t>(kNumCores, -(1 << 30));
+};
+
+ThresholdRange sample_thresholds(TopEnv& env, const std::vector<int64_t>& need, unsigned intervals) {
+  ThresholdRange range;
+  for (unsigned n = 0; n < intervals; ++n) {
+    env.h.step(env.cfg.interval_cycles);
+    const std::vector<int64_t> now = level2_thresholds(env, need);
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      range.low[c] = std::min(range.low[c], now[c]);
+      range.high[c] = std::max(range.high[c], now[c]);
+    }
+  }
+  return range;
+}
+
+// Own drop in use, u4.4 codes, and its valid bit
+struct OwnDrop {
+  uint32_t drop = 0;
+  bool valid = false;
+};
+
+OwnDrop read_own(TopEnv& env, unsigned core) {
+  const uint32_t word = env.read(LM_SNS_OWN_DROP(core));
+  return OwnDrop{(word & LM_SNS_OWN_DROP_DROP_MASK) >> LM_SNS_OWN_DROP_DROP_SHIFT,
+                 (word & LM_SNS_OWN_DROP_VALID_MASK) != 0};
+}
+
+// Sets CTRL through the shadow copy and an apply
+void set_enables(TopEnv& env, uint32_t ctrl) {
+  env.cfg.ctrl = ctrl;
+  env.write(LM_CTRL, ctrl);
+  env.commit();
+}
+
+bool rail_stretched(Harness& h, unsigned rail) {
+  for (unsigned i = 0; i < kCoresPerRail; ++i) {
+    if (h.out().lm_core_stretch[rail * kCoresPerRail + i] != 0) return true;
+  }
+  return false;
+}
+
+// One droop from an extra load pulse on a rail, 48 cycles long. Records the
+// depth of the deepest sensor below its quiet code, whether a sensor went
+// below the given level-2 thresholds and whether a core of the rail
+// stretched.
+struct Droop {
+  double depth = 0;
+  bool crossed = false;
+  bool stretched = false;
+};
+
+Droop inject_droop(TopEnv& env, unsigned rail, double amps, const std::vector<int64_t>& thresholds) {
+  Harness& h = env.h;
+  std::vector<double> quiet(kCoresPerRail, 0.0), lowest(kCoresPerRail, 1e9);
+  for (unsigned k = 0; k < 16; ++k) {
+    h.step();
+    for (unsigned i = 0; i < kCoresPerRail; ++i) quiet[i] += env.plant->sensor_code(rail * kCoresPerRail + i) / 16.0;
+  }
+  Droop droop;
+  env.plant->set_rail_extra_current(rail, amps, 5.0);
+  for (unsigned k = 0; k < 64; ++k) {
+    if (k == 48) env.plant->set_rail_extra_current(rail, 0.0, 5.0);
+    h.step();
+    droop.stretched |= rail_stretched(h, rail);
+    for (unsigned i = 0; i < kCoresPerRail; ++i) {
+      const unsigned c = rail * kCoresPerRail + i;
+      const uint32_t code = env.plant->sensor_code(c);
+      lowest[i] = std::min<double>(lowest[i], code);
+      droop.crossed |= static_cast<int64_t>(code) < thresholds[c];
+    }
+  }
+  for (unsigned i = 0; i < kCoresPerRail; ++i) droop.depth = std::max(droop.depth, quiet[i] - lowest[i]);
+  return droop;
+}
+
+// METER DISABLED AT IDLE
+// The reference run has the meter on: the cores idle, then run the vector
+// workload for 100 intervals, and the level-2 thresholds at the need are
+// read over the last 8. The cores then idle again for 100 intervals, the
+// meter is disabled, and after 24 more intervals the cores run the vector
+// workload again. With the meter off every core takes its rail's
+// worst-case drop (Fast path, Own drop), so after 100 intervals every
+// level-2 threshold is at or above the highest value of the reference run.
+// Droops are then injected on every rail, each sized to take a sensor just
+// below its reference threshold, and every one must be stretched with no
+// timing failure.
+int owndrop_meter_off(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  reset_level1(env.cfg);
+  env.cfg.base_shift = reset_base_shift();
+  env.cfg.request.assign(kNumCores, 100);
+  Workload idle, vector;
+  if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded")) {
+    return env.finish();
+  }
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    h.note("rail %u: own_gain %u, own_worst %u/16 codes", r, env.cfg.own_gain[r], env.cfg.own_worst[r]);
+  }
+  if (!env.bring_up(kMeterOn)) return env.finish();
+  env.plant->set_workload(&idle);
+  h.check(env.wait_settled(400000), "settled at ratio 100");
+  h.step(24 * env.cfg.interval_cycles);
+  const uint64_t failures = env.plant->timing_failures();
+
+  // Reference with the meter on
+  env.plant->set_workload(&vector);
+  h.step(92 * env.cfg.interval_cycles);
+  const std::vector<int64_t> need = rail_needs(env);
+  const ThresholdRange on = sample_thresholds(env, need, 8);
+  unsigned valid_on = 0;
+  uint32_t own_low = 255, own_high = 0;
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    const OwnDrop own = read_own(env, c);
+    valid_on += own.valid;
+    own_low = std::min(own_low, own.drop);
+    own_high = std::max(own_high, own.drop);
+  }
+  h.note("meter on, vector workload: own drop %u/16 to %u/16 codes", own_low, own_high);
+  h.check(valid_on == kNumCores, "every core's own-drop estimate valid with the meter on (%u of %u)", valid_on,
+          kNumCores);
+
+  // Meter disabled at idle
+  env.plant->set_workload(&idle);
+  h.step(100 * env.cfg.interval_cycles);
+  set_enables(env, kMeterOff);
+  h.step(refresh_pass());
+  unsigned worst_in_use = 0;
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    const OwnDrop own = read_own(env, c);
+    worst_in_use += !own.valid && own.drop == env.cfg.own_worst[rail_of_core(c)];
+  }
+  h.check(worst_in_use == kNumCores, "every core takes its rail's worst-case drop with the meter off (%u of %u)",
+          worst_in_use, kNumCores);
+  h.step(24 * env.cfg.interval_cycles);
+
+  env.plant->set_workload(&vector);
+  h.step(92 * env.cfg.interval_cycles);
+  h.check(rail_needs(env) == need, "needs unchanged between the two runs");
+  const ThresholdRange off = sample_thresholds(env, need, 8);
+  unsigned below = 0;
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    h.note("core %u: level-2 threshold %lld to %lld with the meter off, %lld to %lld with it on", c,
+           static_cast<long long>(off.low[c]), static_cast<long long>(off.high[c]),
+           static_cast<long long>(on.low[c]), static_cast<long long>(on.high[c]));
+    if (off.low[c] < on.high[c]) ++below;
+    h.check(off.low[c] >= on.high[c],
+            "core %u: level-2 threshold with the meter off at or above its value with the meter on (%lld, %lld)", c,
+            static_cast<long long>(off.low[c]), static_cast<long long>(on.high[c]));
+  }
+  h.note("%u of %u level-2 thresholds below their value with the meter on", below, kNumCores);
+
+  // Droops, the first of each rail at 50 A and the rest sized from its depth
+  unsigned droops = 0, crossed = 0, stretched = 0;
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    double least = 1e9;
+    for (unsigned i = 0; i < kCoresPerRail; ++i) {
+      const unsigned c = r * kCoresPerRail + i;
+      double quiet = 0;
+      for (unsigned k = 0; k < 16; ++k) {
+        h.step();
+        quiet += env.plant->sensor_code(c) / 16.0;
+      }
+      least = std::min(least, quiet - static_cast<double>(on.high[c]));
+    }
+    double amps = 50.0;
+    for (unsigned n = 0; n < 4; ++n) {
+      const Droop droop = inject_droop(env, r, amps, on.high);
+      if (n == 0) {
+        if (!h.check(droop.depth > 0.5, "rail %u: the probe droop is measurable (%.2f codes)", r, droop.depth)) break;
+        amps = amps * (least + 1.5) / droop.depth;
+        h.note("rail %u: probe droop %.2f codes at 50 A, %.2f codes of headroom, droops of %.0f A", r, droop.depth,
+               least, amps);
+      } else {
+        ++droops;
+        crossed += droop.crossed;
+        stretched += droop.stretched;
+      }
+      h.step(2 * env.cfg.interval_cycles);
+    }
+  }
+  h.note("%u droops, %u below the level-2 thresholds with the meter on, %u stretched", droops, crossed, stretched);
+  h.check(droops == 3 * kNumRails && crossed == droops,
+          "every droop takes a sensor below its level-2 threshold with the meter on (%u of %u)", crossed, droops);
+  h.check(stretched == droops, "every droop stretched (%u of %u)", stretched, droops);
+  h.check(env.plant->timing_failures() == failures, "no timing failure (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures() - failures));
+  return env.finish();
+}
+
+// LIGHT TO HEAVY STEP WITH THE METER ON
+// Every core goes from the idle to the vector workload in one cycle, in the
+// middle of an interval, with the meter on and tracking at the reset
+// base_shift. The own drop trails the step by up to two intervals and Vnet
+// takes its IR drop from the next telemetry (Fast path, Tracking time
+// constant). Once both have landed, every level-2 threshold at the need is
+// within one code of its value before the step, and stays so over the next
+// 12 intervals.
+int owndrop_workload_step(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  reset_level1(env.cfg);
+  env.cfg.base_shift = reset_base_shift();
+  env.cfg.request.assign(kNumCores, 100);
+  Workload idle, vector;
+  if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded")) {
+    return env.finish();
+  }
+  h.note("base_shift %u, time constant %u cycles", env.cfg.base_shift, (6u * kNumCores) << env.cfg.base_shift);
+  if (!env.bring_up(kMeterOn)) return env.finish();
+  env.plant->set_workload(&idle);
+  h.check(env.wait_settled(400000), "settled at ratio 100");
+  h.step(24 * env.cfg.interval_cycles);
+
+  const std::vector<int64_t> need = rail_needs(env);
+  const std::vector<int64_t> before = level2_thresholds(env, need);
+  std::vector<OwnDrop> own_before(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) own_before[c] = read_own(env, c);
+  const uint64_t failures = env.plant->timing_failures();
+
+  // Step in the middle of an interval
+  h.check(h.step_to_tick(4 * env.cfg.interval_cycles), "tick before the step");
+  h.step(env.cfg.interval_cycles / 2);
+  env.plant->set_workload(&vector);
+  const uint64_t step_cycle = h.cycle();
+
+  // Two ticks publish the first whole interval of the heavy load, and its
+  // pass writes every core within 4 + N cycles
+  for (unsigned n = 0; n < 2; ++n) h.check(h.step_to_tick(2 * env.cfg.interval_cycles), "tick after the step");
+  h.step(4 + kNumCores + 1);
+  unsigned landed = 0;
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    const OwnDrop own = read_own(env, c);
+    landed += own.valid && own_before[c].valid && own.drop > own_before[c].drop;
+    if (c < 4 || c + 1 == kNumCores) {
+      h.note("core %u: own drop %u/16 codes before the step, %u/16 after", c, own_before[c].drop, own.drop);
+    }
+  }
+  h.check(landed == kNumCores, "every core's own-drop estimate rose with the heavy load by two intervals after the "
+          "step (%u of %u)", landed, kNumCores);
+  h.note("estimates landed %llu cycles after the step", static_cast<unsigned long long>(h.cycle() - step_cycle));
+
+  // The telemetry of the first whole interval after the step, then a pass
+  // that rewrites every threshold
+  std::vector<uint32_t> tel_last(kNumRails);
+  std::vector<unsigned> changes(kNumRails, 0);
+  for (unsigned r = 0; r < kNumRails; ++r) tel_last[r] = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
+  const bool telemetry = h.step_until(
+      [&] {
+        bool done = true;
+        for (unsigned r = 0; r < kNumRails; ++r) {
+          const uint32_t now = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
+          if (now != tel_last[r]) {
+            tel_last[r] = now;
+            ++changes[r];
+          }
+          done &= changes[r] >= 1;
+        }
+        return done;
+      },
+      2 * env.cfg.interval_cycles);
+  h.check(telemetry, "telemetry of every rail moved after the estimates landed");
+  h.step(refresh_pass());
+
+  const auto compare = [&](const std::vector<int64_t>& now, const char* when) {
+    int64_t worst = 0;
+    unsigned worst_core = 0;
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      if (std::llabs(now[c] - before[c]) > std::llabs(worst)) {
+        worst = now[c] - before[c];
+        worst_core = c;
+      }
+    }
+    h.note("%s: largest level-2 threshold change %lld codes on core %u", when, static_cast<long long>(worst),
+           worst_core);
+    h.check(std::llabs(worst) <= 1, "%s: level-2 thresholds within one code of their value before the step "
+            "(%lld on core %u)", when, static_cast<long long>(worst), worst_core);
+  };
+  compare(level2_thresholds(env, need), "once the estimates have landed");
+  const ThresholdRange later = sample_thresholds(env, need, 12);
+  std::vector<int64_t> farthest(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    farthest[c] = std::llabs(later.low[c] - before[c]) > std::llabs(later.high[c] - before[c]) ? later.low[c]
+                                                                                             : later.high[c];
+  }
+  compare(farthest, "over the next 12 intervals");
+  h.check(rail_needs(env) == need, "needs unchanged through the step");
+  h.check(env.plant->timing_failures() == failures, "no timing failure (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures() - failures));
+  return env.finish();
+}
+
+RegisterTest register_meter_off("owndrop_meter_off", owndrop_meter_off);
+RegisterTest register_step("owndrop_workload_step", owndrop_workload_step);
+
+}  // namespace
+}  // namespace lm

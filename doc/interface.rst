@@ -648,10 +648,6 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
      - ``RESID(c)``
      - RWC
      - throttle residency [31:0]
-   * - 0x8700 + 4c
-     - ``SNS_OWN_DROP(c)``
-     - RO
-     - snsif ``own_drop[c]`` [7:0] (u4.4), ``own_valid[c]`` [8]
    * - 0x8800 + 4r
      - ``RAIL_FLAGS(r)``
      - RO
@@ -748,6 +744,10 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
      - ``SAFE_LOG_OVERFLOW``
      - RWC
      - ``log_overflow`` [15:0]
+   * - 0x8C00 + 4c
+     - ``SNS_OWN_DROP(c)``
+     - RO
+     - snsif ``own_drop[c]`` [7:0] (u4.4), ``own_valid[c]`` [8]
 
 The supervision registers from 0x8A00 show ``safe_regs_stat_q``, the record
 published by ``lm_safe``. The fault bits of ``SAFE_CORE(c)`` are, from bit 0,

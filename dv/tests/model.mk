@@ -31,10 +31,10 @@ model_run = $(BUILD)/model/$(1)/model_tb +verilator+rand+reset+2 +verilator+seed
   --seed $(3) --test $(2)
 
 MODEL_TOP_TESTS := model_pipeline model_randcfg model_fastrand model_regrand model_faults model_fastvnet \
-  model_tables
+  model_tables model_fastown
 
 TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_randcfg_min \
-  model_randcfg_max model_fastrand_min model_fastrand_max
+  model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min
 
 $(BUILD)/results/model_unit.res: $(BUILD)/model/model_unit
 	$(call run_test,model_unit,$(BUILD)/model/model_unit)
@@ -60,3 +60,6 @@ $(BUILD)/results/model_fastrand_min.res: $(BUILD)/model/min/model_tb
 
 $(BUILD)/results/model_fastrand_max.res: $(BUILD)/model/max/model_tb
 	$(call run_test,model_fastrand_max,$(call model_run,max,fastrand,1) --intervals 16)
+
+$(BUILD)/results/model_fastown_min.res: $(BUILD)/model/min/model_tb
+	$(call run_test,model_fastown_min,$(call model_run,min,fastown,1))

@@ -82,7 +82,7 @@ void read_published(model_bench& bench, uint64_t interval, bool all_cores = fals
   }
   // About 120 reads fit in the shortest interval
   const int budget = 120 - 14 - 10 * kSize.rails;
-  const int slice = all_cores ? kSize.cores : std::clamp(budget / 6, 1, kSize.cores);
+  const int slice = all_cores ? kSize.cores : std::clamp(budget / 7, 1, kSize.cores);
   const int first = all_cores ? 0 : int((interval * slice) % uint64_t(kSize.cores));
   for (int k = 0; k < slice; k++) {
     const int c = (first + k) % kSize.cores;
@@ -91,6 +91,7 @@ void read_published(model_bench& bench, uint64_t interval, bool all_cores = fals
     bench.read(LM_PM_CORE_POWER(c));
     bench.read(LM_CORE_RATIO(c));
     bench.read(LM_SNS_BASELINE(c));
+    bench.read(LM_SNS_OWN_DROP(c));
     bench.read(LM_RESID(c));
   }
 }
@@ -523,6 +524,99 @@ int test_fastvnet(model_bench& bench, const options& opt) {
   return bench.finish("model_fastvnet");
 }
 
+// Own drop: heavy and light activity, the meter switched off and on at
+// ticks and own-drop gains and worst cases changed at random, with level 1
+// on Vnet and sags around the thresholds
+int test_fastown(model_bench& bench, const options& opt) {
+  std::mt19937& rng = bench.rng();
+  bench.reset();
+  base_config(bench, rng, false);
+  bench.write(LM_SNS_CTRL, (2u << 16) | (3u << 8) | 2u);   // range_limit 2, base_shift 3, vote 2
+  bench.write(LM_SNS_TIME, (4u << 16) | 64u);              // warmup 4, freeze_max 64
+  const uint32_t top = (1u << kSize.sensor_w) - 1;
+  bench.write(LM_SNS_RANGE, ((top - 2) << 16) | 2u);
+  bench.write(LM_SNS_STUCK, 400);
+  bench.write(LM_SNS_MARGIN, (6u << 24) | (0xfcu << 16) | (4u << 8) | 0xf4u);
+  bench.write(LM_SNS_L1, (32u << LM_SNS_L1_WINDOW_SHIFT) | 1u);
+  auto own_word = [&]() {
+    const uint32_t gain = rng() % 4 == 0 ? 0xfffu : rng() % 0x1000;
+    return (gain << LM_SNS_OWN_GAIN_SHIFT) | ((rng() % 256) << LM_SNS_OWN_WORST_SHIFT);
+  };
+  for (int r = 0; r < kSize.rails; r++) {
+    bench.write(LM_SNS_RAIL(r), (0x200u << 16) | 0x40u);  // IR drop of 1/8 code per A, K = 0.25
+    bench.write(LM_SNS_OWN(r), own_word());
+    bench.write(LM_VF_GUARD(r), 20);
+  }
+  drive_telemetry(bench, rng);
+  drive_therm(bench, rng, 500);
+  drive_activity(bench, rng, 4000);
+  bench.write(LM_DROOP_CTRL, (3u << 16) | (4u << 8) | (6u << 4) | 2u);
+  bench.write(LM_CTRL, ctrl_bits(false, true, true, false, false, false, true));
+  commit(bench);
+  bench.h().check(wait_boot(bench), "bring-up finished");
+
+  const int sensor_top = int(top);
+  std::vector<int> base(kSize.cores);
+  for (int c = 0; c < kSize.cores; c++) base[c] = sensor_top / 2 + int(rng() % 8);
+  auto set_code = [&](int c, int value) {
+    bench.h().in().sns_lm_code[c] = uint32_t(std::clamp(value, 0, sensor_top));
+  };
+  for (int c = 0; c < kSize.cores; c++) set_code(c, base[c] + 20);
+  bool meter = true;
+  bench.write(LM_CTRL, ctrl_bits(true, true, meter, false, false, false, true));
+  commit(bench);
+  for (int i = 0; i < 4; i++) bench.step_to_tick();
+  for (int w = 0; w < kWords; w++) bench.write(LM_SNS_BAD_CLR(w), 0xffffffffu);
+
+  const uint32_t intervals = opt.intervals ? opt.intervals : 48;
+  std::uniform_int_distribution<int> noise(-1, 1);
+  uint32_t meter_changes = 0, own_changes = 0;
+  for (uint32_t i = 0; i < intervals; i++) {
+    if (i % 3 == 0) drive_activity(bench, rng, rng() % 2 ? 8000 : 64);
+    if (i % 5 == 0) drive_telemetry(bench, rng);
+    if (i % 6 == 5) {
+      meter = !meter;
+      bench.write(LM_CTRL, ctrl_bits(true, true, meter, false, false, false, true));
+      bench.write(LM_COMMIT, 1);
+      meter_changes++;
+    }
+    if (i % 7 == 2) {
+      bench.write(LM_SNS_OWN(int(rng() % kSize.rails)), own_word());
+      bench.write(LM_COMMIT, 1);
+      own_changes++;
+    }
+    for (int n = 0; n < 520; n++) {
+      for (int c = 0; c < kSize.cores; c++) set_code(c, base[c] + 20 + noise(rng));
+      if (rng() % 64 == 0) {
+        const int r = int(rng() % kSize.rails);
+        const int depth = int(rng() % 30);
+        for (int c = r * kSize.cores_per_rail(); c < (r + 1) * kSize.cores_per_rail(); c++) {
+          set_code(c, base[c] + 20 - depth);
+        }
+      }
+      bench.step();
+    }
+    read_published(bench, i);
+    if (i % 4 == 3) {
+      uint32_t valid = 0, low = 255, high = 0;
+      for (int c = 0; c < kSize.cores; c++) {
+        const uint32_t word = bench.read(LM_SNS_OWN_DROP(c));
+        valid += (word & LM_SNS_OWN_DROP_VALID_MASK) != 0;
+        low = std::min(low, word & LM_SNS_OWN_DROP_DROP_MASK);
+        high = std::max(high, word & LM_SNS_OWN_DROP_DROP_MASK);
+      }
+      std::printf("interval %u: meter %s, %u estimates valid, own drop %u to %u sixteenths\n", i,
+                  meter ? "on" : "off", valid, low, high);
+    }
+    if (i % 8 == 7) {
+      for (int w = 0; w < kWords; w++) bench.write(LM_SNS_BAD_CLR(w), 0xffffffffu);
+    }
+    if (!bench.model_ok()) break;
+  }
+  std::printf("%u meter switches, %u own-drop changes\n", meter_changes, own_changes);
+  return bench.finish("model_fastown");
+}
+
 // V-F tables committed while the sequencer runs: shadow writes to pending
 // rails, commits at random times, adoption and the active read-back
 int test_tables(model_bench& bench, const options& opt) {
@@ -616,6 +710,7 @@ int test_regrand(model_bench& bench, const options& opt) {
                                  LM_ID, LM_PARAM, LM_APPLY_STATUS, LM_CYCLE, LM_STAMP, LM_LOCK};
   for (int r = 0; r < 8; r++) {
     addrs.push_back(LM_SNS_RAIL(r));
+    addrs.push_back(LM_SNS_OWN(r));
     addrs.push_back(LM_PM_GAIN_INIT(r));
     addrs.push_back(LM_PM_VLAW(r));
     addrs.push_back(LM_VF_GUARD(r));
@@ -707,6 +802,7 @@ int main(int argc, char** argv) {
   if (opt.test == "faults") return test_faults(bench, opt);
   if (opt.test == "fastvnet") return test_fastvnet(bench, opt);
   if (opt.test == "tables") return test_tables(bench, opt);
+  if (opt.test == "fastown") return test_fastown(bench, opt);
   std::printf("FAIL unknown test '%s'\n", opt.test.c_str());
   return 1;
 }

@@ -80,6 +80,12 @@ void set_enables(TopEnv& env, uint32_t ctrl) {
   env.commit();
 }
 
+uint64_t stretched_core_cycles(const Plant& plant) {
+  uint64_t total = 0;
+  for (uint64_t cycles : plant.rail_stretch_cycles()) total += cycles;
+  return total;
+}
+
 bool rail_stretched(Harness& h, unsigned rail) {
   for (unsigned i = 0; i < kCoresPerRail; ++i) {
     if (h.out().lm_core_stretch[rail * kCoresPerRail + i] != 0) return true;
@@ -155,7 +161,10 @@ int owndrop_meter_off(const TestArgs& args) {
   env.plant->set_workload(&vector);
   h.step(92 * env.cfg.interval_cycles);
   const std::vector<int64_t> need = rail_needs(env);
+  const uint64_t stretch_on = stretched_core_cycles(*env.plant);
   const ThresholdRange on = sample_thresholds(env, need, 8);
+  const double share_on = static_cast<double>(stretched_core_cycles(*env.plant) - stretch_on) /
+                          (8.0 * env.cfg.interval_cycles * kNumCores);
   unsigned valid_on = 0;
   uint32_t own_low = 255, own_high = 0;
   for (unsigned c = 0; c < kNumCores; ++c) {
@@ -185,7 +194,12 @@ int owndrop_meter_off(const TestArgs& args) {
   env.plant->set_workload(&vector);
   h.step(92 * env.cfg.interval_cycles);
   h.check(rail_needs(env) == need, "needs unchanged between the two runs");
+  const uint64_t stretch_off = stretched_core_cycles(*env.plant);
   const ThresholdRange off = sample_thresholds(env, need, 8);
+  const double share_off = static_cast<double>(stretched_core_cycles(*env.plant) - stretch_off) /
+                           (8.0 * env.cfg.interval_cycles * kNumCores);
+  h.note("stretched share of the core cycles on the vector workload, %.2f%% with the meter on, %.2f%% off",
+         100.0 * share_on, 100.0 * share_off);
   unsigned below = 0;
   for (unsigned c = 0; c < kNumCores; ++c) {
     h.note("core %u: level-2 threshold %lld to %lld with the meter off, %lld to %lld with it on", c,
@@ -237,13 +251,12 @@ int owndrop_meter_off(const TestArgs& args) {
 }
 
 // LIGHT TO HEAVY STEP WITH THE METER ON
-// Every core goes from the idle to the vector workload in one cycle, in the
-// middle of an interval, with the meter on and tracking at the reset
-// base_shift. The own drop trails the step by up to two intervals and Vnet
-// takes its IR drop from the next telemetry (Fast path, Tracking time
-// constant). Once both have landed, every level-2 threshold at the need is
-// within one code of its value before the step, and stays so over the next
-// 12 intervals.
+// Every core goes from the idle to the vector workload in one cycle, just
+// after a tick, with the meter on and tracking at the reset base_shift. The
+// own drop trails the step by two intervals and Vnet takes the IR drop from
+// the published telemetry (Fast path, Tracking time constant). Once both
+// have landed, every level-2 threshold at the need is within one code of
+// its value before the step, and stays so over the next 12 intervals.
 int owndrop_workload_step(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
@@ -266,15 +279,39 @@ int owndrop_workload_step(const TestArgs& args) {
   for (unsigned c = 0; c < kNumCores; ++c) own_before[c] = read_own(env, c);
   const uint64_t failures = env.plant->timing_failures();
 
-  // Step in the middle of an interval
+  // Step just after a tick, so the interval that the second tick publishes
+  // holds the heavy load
   h.check(h.step_to_tick(4 * env.cfg.interval_cycles), "tick before the step");
-  h.step(env.cfg.interval_cycles / 2);
+  h.step(8);
   env.plant->set_workload(&vector);
   const uint64_t step_cycle = h.cycle();
+  const uint32_t stamp = env.read(LM_STAMP);
 
-  // Two ticks publish the first whole interval of the heavy load, and its
-  // pass writes every core within 4 + N cycles
-  for (unsigned n = 0; n < 2; ++n) h.check(h.step_to_tick(2 * env.cfg.interval_cycles), "tick after the step");
+  // Two ticks, and two changes of every rail's published current, of which
+  // the second comes from a window that holds the step whole
+  std::vector<uint32_t> tel_last(kNumRails);
+  std::vector<unsigned> changes(kNumRails, 0);
+  for (unsigned r = 0; r < kNumRails; ++r) tel_last[r] = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
+  const bool landed_all = h.step_until(
+      [&] {
+        bool done = ((env.read(LM_STAMP) - stamp) & 0xFFFF) >= 2;
+        for (unsigned r = 0; r < kNumRails; ++r) {
+          const uint32_t now = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
+          if (now != tel_last[r]) {
+            tel_last[r] = now;
+            ++changes[r];
+          }
+          done &= changes[r] >= 2;
+        }
+        return done;
+      },
+      8 * env.cfg.interval_cycles);
+  h.check(landed_all, "two ticks and two telemetry samples on every rail after the step");
+  h.note("estimates and telemetry landed %llu cycles after the step",
+         static_cast<unsigned long long>(h.cycle() - step_cycle));
+
+  // The pass of the second tick writes every core within 4 + N cycles, and
+  // a refresh pass rewrites every threshold
   h.step(4 + kNumCores + 1);
   unsigned landed = 0;
   for (unsigned c = 0; c < kNumCores; ++c) {
@@ -284,30 +321,8 @@ int owndrop_workload_step(const TestArgs& args) {
       h.note("core %u: own drop %u/16 codes before the step, %u/16 after", c, own_before[c].drop, own.drop);
     }
   }
-  h.check(landed == kNumCores, "every core's own-drop estimate rose with the heavy load by two intervals after the "
-          "step (%u of %u)", landed, kNumCores);
-  h.note("estimates landed %llu cycles after the step", static_cast<unsigned long long>(h.cycle() - step_cycle));
-
-  // The telemetry of the first whole interval after the step, then a pass
-  // that rewrites every threshold
-  std::vector<uint32_t> tel_last(kNumRails);
-  std::vector<unsigned> changes(kNumRails, 0);
-  for (unsigned r = 0; r < kNumRails; ++r) tel_last[r] = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
-  const bool telemetry = h.step_until(
-      [&] {
-        bool done = true;
-        for (unsigned r = 0; r < kNumRails; ++r) {
-          const uint32_t now = env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK;
-          if (now != tel_last[r]) {
-            tel_last[r] = now;
-            ++changes[r];
-          }
-          done &= changes[r] >= 1;
-        }
-        return done;
-      },
-      2 * env.cfg.interval_cycles);
-  h.check(telemetry, "telemetry of every rail moved after the estimates landed");
+  h.check(landed == kNumCores, "every core's own-drop estimate rose with the heavy load (%u of %u)", landed,
+          kNumCores);
   h.step(refresh_pass());
 
   const auto compare = [&](const std::vector<int64_t>& now, const char* when) {

@@ -365,6 +365,17 @@ its next write. Since ``own_worst`` is at or above the drop of the workloads
 the rail is characterized for, a baseline tracked against it sits higher than
 one tracked against the true drop, and level 2 can only assert early.
 
+``lm_snsif_own`` runs the pass in four stages of one core each: the read
+(core power, interval mean, table entry and gain), the 24 x 12 current
+product, the 24 x 12 drop product, and the round, saturate and write. Each
+multiplier has registered operands and a stage of its own. The estimates and
+valid bits are 9 flops per core with explicit enables. The tracker takes the
+visit's ``own`` with its rail operands, forms Vmodel less ``D`` in the
+visit's second cycle and subtracts the IR drop when its product lands, so
+Vcore costs one 13-bit subtract ahead of the existing one and a visit still
+starts every six cycles.
+We have not run a synthesis of the change.
+
 Shared datapath
 ~~~~~~~~~~~~~~~
 

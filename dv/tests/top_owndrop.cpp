@@ -99,6 +99,7 @@ bool rail_stretched(Harness& h, unsigned rail) {
 // stretched.
 struct Droop {
   double depth = 0;
+  int64_t below = -(1 << 30);  // codes below the threshold, deepest sensor
   bool crossed = false;
   bool stretched = false;
 };
@@ -120,10 +121,11 @@ Droop inject_droop(TopEnv& env, unsigned rail, double amps, const std::vector<in
       const unsigned c = rail * kCoresPerRail + i;
       const uint32_t code = env.plant->sensor_code(c);
       lowest[i] = std::min<double>(lowest[i], code);
-      droop.crossed |= static_cast<int64_t>(code) < thresholds[c];
+      droop.below = std::max(droop.below, thresholds[c] - static_cast<int64_t>(code));
     }
   }
   for (unsigned i = 0; i < kCoresPerRail; ++i) droop.depth = std::max(droop.depth, quiet[i] - lowest[i]);
+  droop.crossed = droop.below > 0;
   return droop;
 }
 
@@ -230,10 +232,12 @@ int owndrop_meter_off(const TestArgs& args) {
       const Droop droop = inject_droop(env, r, amps, on.high);
       if (n == 0) {
         if (!h.check(droop.depth > 0.5, "rail %u: the probe droop is measurable (%.2f codes)", r, droop.depth)) break;
-        amps = amps * (least + 1.5) / droop.depth;
+        amps = amps * (least + 2.0) / droop.depth;
         h.note("rail %u: probe droop %.2f codes at 50 A, %.2f codes of headroom, droops of %.0f A", r, droop.depth,
                least, amps);
       } else {
+        h.note("rail %u droop %u: %.2f codes deep, %lld codes below the threshold with the meter on, %s", r, n,
+               droop.depth, static_cast<long long>(droop.below), droop.stretched ? "stretched" : "not stretched");
         ++droops;
         crossed += droop.crossed;
         stretched += droop.stretched;

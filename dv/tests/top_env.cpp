@@ -131,6 +131,14 @@ TopEnv::TopEnv(const TestArgs& test_args) : h(test_args.argc, test_args.argv), a
     hook.reset(new ModelHook(h, *reference));
   }
   default_config();
+  // Own-drop registers over the characterization, from +own_gain=H and
+  // +own_worst=D (sixteenths of a code), for every rail
+  if (const char* gain = plusarg(test_args, "own_gain")) {
+    cfg.own_gain.assign(kNumRails, static_cast<uint32_t>(std::strtoul(gain, nullptr, 0)));
+  }
+  if (const char* worst = plusarg(test_args, "own_worst")) {
+    cfg.own_worst.assign(kNumRails, static_cast<uint32_t>(std::strtoul(worst, nullptr, 0)));
+  }
 }
 
 uint32_t TopEnv::code_at_mv(unsigned core, double mv) const {

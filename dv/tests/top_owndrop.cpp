@@ -135,7 +135,8 @@ Droop inject_droop(TopEnv& env, unsigned rail, double amps, const std::vector<in
 // read over the last 8. The cores then idle again for 100 intervals, the
 // meter is disabled, and after 24 more intervals the cores run the vector
 // workload again. With the meter off every core takes its rail's
-// worst-case drop (Fast path, Own drop), so after 100 intervals every
+// worst-case drop (Fast path, Own drop), here the largest drop of the bench
+// characterization rather than the reset value, so after 100 intervals every
 // level-2 threshold is at or above the highest value of the reference run.
 // Droops are then injected on every rail, each sized to take a sensor just
 // below its reference threshold, and every one must be stretched with no
@@ -146,6 +147,7 @@ int owndrop_meter_off(const TestArgs& args) {
   reset_level1(env.cfg);
   env.cfg.base_shift = reset_base_shift();
   env.cfg.request.assign(kNumCores, 100);
+  for (unsigned r = 0; r < kNumRails; ++r) env.cfg.own_worst[r] = own_worst_code(env.local_fit.worst_mv[r]);
   Workload idle, vector;
   if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded")) {
     return env.finish();

@@ -216,7 +216,7 @@ int owndrop_meter_off(const TestArgs& args) {
   }
   h.note("%u of %u level-2 thresholds below their value with the meter on", below, kNumCores);
 
-  // Droops, the first of each rail at 50 A and the rest sized from its depth
+  // Droops, the first of each rail a probe at 50 A
   unsigned droops = 0, crossed = 0, stretched = 0;
   for (unsigned r = 0; r < kNumRails; ++r) {
     double least = 1e9;
@@ -229,21 +229,23 @@ int owndrop_meter_off(const TestArgs& args) {
       }
       least = std::min(least, quiet - static_cast<double>(on.high[c]));
     }
+    // Each droop is rescaled from the depth of the one before, since the
+    // depth is not linear in the pulse once a stretch cuts the load
     double amps = 50.0;
     for (unsigned n = 0; n < 4; ++n) {
       const Droop droop = inject_droop(env, r, amps, on.high);
       if (n == 0) {
         if (!h.check(droop.depth > 0.5, "rail %u: the probe droop is measurable (%.2f codes)", r, droop.depth)) break;
-        amps = amps * (least + 2.0) / droop.depth;
-        h.note("rail %u: probe droop %.2f codes at 50 A, %.2f codes of headroom, droops of %.0f A", r, droop.depth,
-               least, amps);
+        h.note("rail %u: probe droop %.2f codes at 50 A, %.2f codes of headroom", r, droop.depth, least);
       } else {
-        h.note("rail %u droop %u: %.2f codes deep, %lld codes below the threshold with the meter on, %s", r, n,
-               droop.depth, static_cast<long long>(droop.below), droop.stretched ? "stretched" : "not stretched");
+        h.note("rail %u droop %u: %.0f A, %.2f codes deep, %lld codes below the threshold with the meter on, %s", r,
+               n, amps, droop.depth, static_cast<long long>(droop.below),
+               droop.stretched ? "stretched" : "not stretched");
         ++droops;
         crossed += droop.crossed;
         stretched += droop.stretched;
       }
+      if (droop.depth > 0.5) amps = amps * (least + 2.5) / droop.depth;
       h.step(2 * env.cfg.interval_cycles);
     }
   }

@@ -315,10 +315,24 @@ and voltage readings carry a 0.5% error.
   the supply at which the slowest core of the rail passes a shmoo at its
   worst temperature from 40 °C to 110 °C, plus a margin of 10 mV, rounded up
   to a whole code.
+- The bench reads the drop from each rail's grid to each of its cores,
+  with the same relative error. The local resistance of a rail is the
+  least-squares slope of the summed drop of its cores on the rail current,
+  over the clocks stopped and the ``vector``, ``compute`` and ``bursty``
+  workloads at two ratios and two supplies, and it gives ``own_gain``. The
+  largest mean drop of a core is taken at the top of the tables (ratio 164),
+  the top of the voltage range (1.15 V) and 110 °C.
 
 ``top_plant_check`` reports the fit. The fitted event energies lie within 3%
 of the die's mean at 0.8 V, the leakage fit leaves 3.5% rms, and the tables
-run from about code 139 at ratio 40 to code 206 to 211 at ratio 164.
+run from about code 139 at ratio 40 to code 206 to 211 at ratio 164. The
+local resistance comes out within 1% of the die's 0.5 mΩ (``own_gain`` 326
+to 328), and the largest core drop at 2.9 to 3.1 codes. The tests keep the
+reset ``own_worst`` of 2 codes, except ``top_owndrop_meter_off``, which
+programs the characterized one. With it, a test that runs with the meter
+off and level 1 on need 8 codes above need at a guardband of 12 sees level 1
+raised by about 3 codes at idle, and ``top_vote``, ``top_latency_short``
+and ``top_sensor_faults`` then fail their quiet checks.
 
 Tests
 -----
@@ -438,7 +452,8 @@ Tests
      - ``top_level1_sag``, ``top_level1_workload_step``,
        ``top_level1_apply_checks``, ``top_level1_dead_regulator``,
        ``top_level1_dead_regulator_reset_shift``,
-       ``top_level1_no_telemetry``
+       ``top_level1_no_telemetry``, ``top_owndrop_meter_off``,
+       ``top_owndrop_workload_step``, ``top_owndrop_workload_step_min``
      - a static sag of about 6.5 codes held from just after a telemetry
        sample, with every sensor checked to stay below its level-1 release
        (level 1 asserts at the onset, the throttle ends within W plus its
@@ -461,7 +476,14 @@ Tests
        forced cores lower the need, so level 2 is expected at the baselines
        of before the fault plus K times the new need and its margin, within
        one code, and the later droops are sized to cross it and must be
-       stretched
+       stretched. The sag test runs with the meter on. With the meter off at
+       idle and then 100 intervals of the vector workload, every level-2
+       threshold is at or above its value with the meter on, and 12 droops
+       sized to cross the thresholds of the meter-on run are all stretched
+       with no timing failure. A step from the idle to the vector workload
+       just after a tick, with the meter on, at 32 x 4 and 4 x 1, leaves
+       every level-2 threshold within one code once the own-drop estimates
+       and two telemetry samples have landed and over the next 12 intervals
    * - new registers and apply
      - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
        ``top_stagger``
@@ -2395,10 +2417,11 @@ other section gives.
   the unit is enabled, or the block is reset (Sequencer document, Table
   changes). The table adoption also costs ``lm_regs`` about 2,000 cells of
   buffers on the 2,048-bit shadow-table port.
-- A sensor's baseline tracks the drop across its core's own supply
-  resistance and the ripple below the rail's mean, which Vnet does not hold.
-  Under the vector workload it falls 1.2 to 1.5 codes below its light-load
-  value and stays there once the telemetry has landed. Level 2 then asserts
-  only when the core's own voltage is that much further below need plus its
-  margin, so the level-2 margin shrinks by the local drop under sustained
-  heavy load (``top_level1_workload_step``, Not run yet).
+- A sensor's baseline is tracked against its core's own voltage, with the
+  own drop estimated from the meter (Fast path, Own drop). With the meter on,
+  the estimate under the vector workload at ratio 100 is 18/16 of a code on
+  every core, and a step from the idle to the vector workload leaves every
+  level-2 threshold within one code (``top_owndrop_workload_step``). The
+  ripple below the rail's mean that a sensor reading the lowest voltage of a
+  cycle sees is still not held. With the meter off every level on need sits
+  higher by the worst-case drop less the true one.

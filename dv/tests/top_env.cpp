@@ -131,6 +131,14 @@ TopEnv::TopEnv(const TestArgs& test_args) : h(test_args.argc, test_args.argv), a
     hook.reset(new ModelHook(h, *reference));
   }
   default_config();
+  // Own-drop registers over the characterization, from +own_gain=H and
+  // +own_worst=D (sixteenths of a code), for every rail
+  if (const char* gain = plusarg(test_args, "own_gain")) {
+    cfg.own_gain.assign(kNumRails, static_cast<uint32_t>(std::strtoul(gain, nullptr, 0)));
+  }
+  if (const char* worst = plusarg(test_args, "own_worst")) {
+    cfg.own_worst.assign(kNumRails, static_cast<uint32_t>(std::strtoul(worst, nullptr, 0)));
+  }
 }
 
 uint32_t TopEnv::code_at_mv(unsigned core, double mv) const {
@@ -161,6 +169,25 @@ void TopEnv::default_config() {
   for (unsigned e = 0; e < kNumEvents; ++e) cfg.coef[e] = fit.coef[e];
   cfg.leak = fit.leak;
   meter_fit = fit;
+
+  // Own drop from the same bench copy. The largest drop is taken at the top
+  // of the tables, the top of the voltage range and a hot die, over the
+  // workloads the tests run for long. It is about 3 codes, and the worst
+  // case keeps its reset value of 2 codes here, because with the meter off
+  // it raises every level on need by itself less the true drop, which the
+  // level-1 margins on need of the older tests do not leave room for. A test
+  // of the worst case programs the characterized one.
+  std::vector<Workload> loads(3);
+  std::vector<const Workload*> load_list;
+  const char* names[] = {"vector", "compute", "bursty"};
+  for (unsigned i = 0; i < loads.size(); ++i) {
+    if (load_workload(names[i], loads[i])) load_list.push_back(&loads[i]);
+  }
+  local_fit = characterize_local(h, params, load_list, 5.0 * cfg.vmax, cfg.tables[0].ratio[31], 110.0);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    cfg.own_gain[r] = own_gain_code(local_fit.ohm[r], cfg.interval_cycles);
+    cfg.own_worst[r] = (LM_SNS_OWN_RESET & LM_SNS_OWN_WORST_MASK) >> LM_SNS_OWN_WORST_SHIFT;
+  }
 
   const double codes_per_cycle =
       params.slew_mv_per_us[cfg.slew] / 5.0 * (kCyclePs * 1e-6);
@@ -221,6 +248,8 @@ void TopEnv::program(const TopConfig& c) {
   }
   for (unsigned r = 0; r < kNumRails; ++r) {
     write(LM_SNS_RAIL(r), (c.k_gain[r] & 0x3FF) | ((c.ir_gain[r] & 0xFFF) << 16));
+    write(LM_SNS_OWN(r), ((c.own_gain[r] << LM_SNS_OWN_GAIN_SHIFT) & LM_SNS_OWN_GAIN_MASK) |
+                             ((c.own_worst[r] << LM_SNS_OWN_WORST_SHIFT) & LM_SNS_OWN_WORST_MASK));
   }
   write(LM_DROOP_CTRL, (c.throttle_l1 & 7) | ((c.throttle_l2 & 7) << 4) |
                            ((c.stretch_hold & 0xFF) << 8) | ((c.ramp_dwell & 0xFFFF) << 16));
@@ -421,6 +450,17 @@ bool TopEnv::wait_settled(uint64_t limit) {
     }
   }
   return ok;
+}
+
+uint32_t own_gain_code(double ohm, uint32_t interval_cycles) {
+  const double gain = std::round(ohm * 655360.0 * 533.0 / interval_cycles);
+  return static_cast<uint32_t>(std::max(0.0, std::min(4095.0, gain)));
+}
+
+// Rounded up, so the programmed drop is never below the measured one
+uint32_t own_worst_code(double mv) {
+  const double sixteenths = std::ceil(mv / 5.0 * 16.0);
+  return static_cast<uint32_t>(std::max(0.0, std::min(255.0, sixteenths)));
 }
 
 void reset_level1(TopConfig& config) {

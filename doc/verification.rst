@@ -1581,11 +1581,94 @@ Mutants
 -------
 
 ``dv/mutants/table.csv`` holds one-line faults drawn with ``shuf`` over the
-built units, half in control logic: the first 30 over the units of the first
-release, then the shares of ``lm_didt`` and ``lm_agb``. Rows whose lines are
-gone are moved to ``dropped.csv`` and a replacement is drawn for their unit. ``make mutants`` applies each to a copy
-and runs its catching test. A survivor gets a new test or an equivalence proof
-by eqy, recorded in the table.
+units, half in control logic, eight rows for each of the eleven units. Rows
+whose lines are gone are moved to ``dropped.csv`` and a replacement is drawn
+for their unit. ``make mutants`` applies each row to a copy and runs its
+catching test. A survivor gets a new test or an equivalence proof by eqy,
+recorded in the table, and at most two rows are waived with a reason.
+
+Row 94 loaded the package margin of ``lm_limit`` in every busy step but step
+1, and it survived because the configuration changes only at a tick. The
+margin now loads at an apply and in the first cycle after reset, which is
+when the configuration can change, so the line is gone. The 27 limit unit
+tests, ``target_limits``, ``model_randcfg``, ``model_randcfg_seed2`` and
+``model_pipeline`` pass with the change. Row 94 moved to ``dropped.csv``,
+and row 107 was drawn for ``lm_limit`` in its place.
+
+Mutant results
+~~~~~~~~~~~~~~
+
+``make mutants`` ran every row on this tree with ``MUTANT_JOBS=2``, and it
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Rows
+     - Which
+   * - killed
+     - 78
+     -
+   * - proved equivalent by eqy (sat, depth 10)
+     - 8
+     - 17, 33, 56, 58, 76, 78, 84, 91
+   * - waived as equivalent by reasoning
+     - 2
+     - 45, 107
+   * - survived, no build, time-out
+     - 0
+     -
+
+Row 33 is proved with ``keep_sum`` left out of the match as well as the
+margin the line assigns, because the two branches of its select agree only
+through that sum. The same proof fails with the constant changed to 2, which
+is not equivalent.
+
+Rows 45 and 107 are the two waivers allowed. Row 45 feeds unused items into
+the allocator pipeline in its wait states, so it costs power but changes no
+output, and eqy matches the pipeline flops it changes. Row 107 moves the rail
+counters and the running maximum of ``lm_limit`` outside the thermal issues,
+and each is set again before an update reads it. All nine limit tests at
+4 x 1 and ``limit_random`` and ``limit_early`` at 32 x 4 pass with it. It
+would show at the ports of ``lm_limit`` if the configuration changed within
+a pass, so no proof at those ports can hold.
+
+Clock-gate restructures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Four commits moved flops of ``lm_therm``, ``lm_pmeter`` and ``lm_alloc``
+from hold multiplexers to clock gates. eqy cannot match a gated flop to an
+enabled one, so ``dv/mutants/restructure.py`` compares each unit at its
+ports before and after the commit instead (Mutation testing, Clock-gate
+restructures), at 4 x 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Unit
+     - Result
+   * - ``17d1100``
+     - ``lm_therm``
+     - proved, unbounded from reset, in 21 minutes
+   * - ``50c24f2``
+     - ``lm_pmeter`` calibration
+     - not proved, ``abc pdr`` stopped at a 40-minute limit with no
+       counterexample
+   * - ``d29a9d7``
+     - ``lm_alloc``
+     - not proved, ``abc pdr`` stopped after 18 minutes with no
+       counterexample
+   * - ``64ca92e``
+     - ``lm_pmeter`` post, MAC and hold stages
+     - not run
+
+A copy of the ``lm_therm`` change with the empty pass taken out of the flag
+gates' enable fails at step 13, so the setup sees a wrong enable. The units
+that are not proved are covered by the unit, top-level and reference-model
+tests, and the operand select of ``lm_alloc`` was proved alone by eqy (298
+partitions, sat depth 10, at 4 x 1).
 
 Coverage
 --------
@@ -2375,21 +2458,6 @@ other section gives.
 - slang's unused-port and unused-but-set-variable warnings are waived for
   the whole design, because slang cannot waive them per signal. Verilator
   waives the same signals by name.
-- Mutant rows 33 (``lm_didt_bucket``), 45 (``lm_alloc``, the default of
-  the issue flag) and 94 (``lm_limit``, the step that loads the package
-  margin) survive and are waived as equivalent by reasoning, one more than
-  the two waivers allowed. Row 94 loads the margin at every busy step but
-  step 1, and the package loops read it from step 8 on, but eqy leaves the
-  partition of the margin flop unproved at 4 x 1 and at the default size. eqy matches the nets and flops these faults
-  change and could not show any of them at the module outputs. Row 45 feeds
-  unused items into the allocator pipeline in its wait states, so it costs
-  power but changes no output.
-- eqy was not run on the clock-gated restructures of ``lm_therm``,
-  ``lm_pmeter`` and ``lm_alloc``, because the equivalence setup treats the
-  clock gate as a black box and cannot match gated flops to enabled ones.
-  They are covered by the unit, top-level and reference-model tests only.
-  The operand select of ``lm_alloc`` was proved alone (298 partitions, sat
-  depth 10, at 4 x 1).
 - A V-F table that its rail cannot adopt keeps that rail's table words
   refused to writes until an apply raises ``vmax`` so that the table fits,
   the unit is enabled, or the block is reset (Sequencer document, Table

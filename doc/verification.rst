@@ -682,11 +682,12 @@ block's own window, budgets and trim every interval, so a run with
 Current, thermal and critical temperature
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The limits run lifts the package limits. Limit Loops and Budget Allocator
-states no figure for the current loop, so it is held to the capping figures
-(2% and 200 us). For the thermal loops we use the band that document gives
-for its thermal unit test (1 C above, 3 C below) and the capping settling
-time of 200 us, since no time is stated.
+The limits run lifts the package limits. As in the capping run, the vector
+workload reaches the cores one after another after bring-up. Limit Loops
+and Budget Allocator states no figure for the current loop, so it is held to
+the capping figures (2% and 200 us). For the thermal loops we use the band
+that document gives for its thermal unit test (1 C above, 3 C below) and the
+capping settling time of 200 us, since no time is stated.
 
 - Rail 0's current limit is set to 0.8 of its measured demand on the vector
   workload, then stepped down and up by 10%. The cores of the other rails

@@ -124,6 +124,10 @@ struct LoopRun {
     if (!env.bring_up(kAllEnables)) return;
     if (!env.load_workload("vector", heavy) || !env.load_workload("idle", light)) return;
     env.write(LM_IRQ_ENABLE, (1u << LM_IRQ_THERM_CRIT_SHIFT) | (1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT));
+    // Bring-up can end with the cores at their requested ratio, where the
+    // workload on every core in one cycle is a current step that no response
+    // within the latency ceilings covers.
+    set_workloads([&](unsigned) { return &heavy; });
     env.plant->set_workload(&heavy);
     ok = true;
   }

@@ -353,14 +353,17 @@ shipped block.
        the regulator, before any stretch could act.
        The test now brings the first workload in core by core, as it does
        every later change, and starts its own burst window from the unloaded
-       die rather than from the first loaded interval.
+       die rather than from the first loaded interval. The limits test
+       started its workload the same way and now brings it in core by core
+       too.
      - ``top_level1_dead_regulator`` and
        ``top_level1_dead_regulator_reset_shift`` (10 of 10 droops
        stretched, level 2 following the forced need on the baselines of
        before the fault, no timing failure); ``snsif_*`` (a dead ramp, a
        normal ramp, and a level-2 droop inside a request that times out
        ``freeze_max`` + 1 cycles after it starts); the checker's own
-       need-level count and timeout; ``target_capping``. After the regulator
+       need-level count and timeout; ``target_capping``,
+       ``target_limits`` and ``target_windup``. After the regulator
        timeout the forced cores lower the rail's need from 171 to 140, and
        level 2 moves down with it by K times the need change (Fast path,
        Shared datapath), so the tests expect the baselines of before the

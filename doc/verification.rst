@@ -2357,6 +2357,10 @@ limit against 0.833 for the block's window. The test now also starts that
 window from the unloaded die. The capping test with both changes passes on
 the block before the freeze (initial phase settled in 72 us, burst window
 0.833) and on the shipped block (56 us, 0.833), with no timing failure.
+``target_limits`` and ``target_windup``, which started the vector workload
+on every core at once after bring-up too, then failed on the shipped block
+with 3 timing failures each in cycles 24,489 to 24,491, and pass with the
+workload brought in core by core.
 
 On the block with tracking held on every open request,
 ``top_level1_workload_step`` failed on seed 1 with the level-2 threshold of

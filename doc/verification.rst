@@ -704,11 +704,12 @@ block's own window, budgets and trim every interval, so a run with
 Current, thermal and critical temperature
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The limits run lifts the package limits. Limit Loops and Budget Allocator
-states no figure for the current loop, so it is held to the capping figures
-(2% and 200 us). For the thermal loops we use the band that document gives
-for its thermal unit test (1 C above, 3 C below) and the capping settling
-time of 200 us, since no time is stated.
+The limits run lifts the package limits. As in the capping run, the vector
+workload reaches the cores one after another after bring-up. Limit Loops
+and Budget Allocator states no figure for the current loop, so it is held to
+the capping figures (2% and 200 us). For the thermal loops we use the band
+that document gives for its thermal unit test (1 C above, 3 C below) and the
+capping settling time of 200 us, since no time is stated.
 
 - Rail 0's current limit is set to 0.8 of its measured demand on the vector
   workload, then stepped down and up by 10%. The cores of the other rails
@@ -2470,6 +2471,10 @@ limit against 0.833 for the block's window. The test now also starts that
 window from the unloaded die. The capping test with both changes passes on
 the block before the freeze (initial phase settled in 72 us, burst window
 0.833) and on the shipped block (56 us, 0.833), with no timing failure.
+``target_limits`` and ``target_windup``, which started the vector workload
+on every core at once after bring-up too, then failed on the shipped block
+with 3 timing failures each in cycles 24,489 to 24,491, and pass with the
+workload brought in core by core.
 
 On the block with tracking held on every open request,
 ``top_level1_workload_step`` failed on seed 1 with the level-2 threshold of

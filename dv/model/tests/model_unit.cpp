@@ -565,7 +565,8 @@ void test_own_drop() {
   lm::port_in in(size);
   const std::vector<uint32_t> vmodel(1, 180 * 16), need(1, 100), curr(1, 0), level(4, 0);
   const std::vector<bool> clear(4, false);
-  const std::vector<int> valid(1, 1), free(1, 0);
+  const std::vector<int> valid(1, 1);
+  const std::vector<lm::rail_hold> free(1);
   const std::vector<uint32_t> vmean(1, 180 * 16);
   const std::vector<uint32_t> first = {1000, 2000, 20000, 40000}, second = {40000, 20000, 2000, 1000};
   int cycle = 0;

@@ -151,6 +151,7 @@ void Plant::init(const std::vector<uint32_t>& vcode,
   run_sensors();
   TopInputs& in = harness_.in();
   for (unsigned c = 0; c < kNumCores; ++c) {
+    bench_codes_[c].fill(sensor_code_[c]);
     in.sns_lm_code[c] = sensor_code_[c];
     in.therm_lm_code[c] = cores_[c].therm_code;
   }
@@ -510,13 +511,16 @@ void Plant::run_sensors() {
     }
     sensor_code_[c] = static_cast<uint32_t>(clamp_int(value, 0, full));
 
-    run_bench(c, sensor_code_[c]);
+    std::array<uint32_t, kBenchDelayMax + 1>& codes = bench_codes_[c];
+    std::copy_backward(codes.begin(), codes.end() - 1, codes.end());
+    codes[0] = sensor_code_[c];
+    run_bench(c, codes[std::min(bench_response_.delay, kBenchDelayMax)]);
   }
 }
 
 // BENCH RESPONSE
-// Runs on the code of the cycle in which the block registers it, so the
-// response has no latency at all.
+// Without a delay it runs on the code of the cycle in which the block
+// registers it, so the response has no latency at all.
 void Plant::run_bench(unsigned core, uint32_t code) {
   BenchCore& bench = bench_core_[core];
   const BenchLevels& levels = bench_levels_[core];

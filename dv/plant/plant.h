@@ -227,6 +227,8 @@ class Plant {
   // per dwell once both clear. With the level-1 window on, level 1 is masked
   // once the code has been below its release for the window's cycles, until
   // it is back at or above it. A set threshold of 0 turns that level off.
+  // With a delay the response runs on the code of that many cycles before,
+  // so a delay of 1 acts at edge 1 of the block's fast path.
   struct BenchLevels {
     uint32_t set[2] = {0, 0};
     uint32_t release[2] = {0, 0};
@@ -237,7 +239,9 @@ class Plant {
     unsigned ramp_dwell = 0;
     bool level1_window = false;
     unsigned window = 0;
+    unsigned delay = 0;  // cycles, at most kBenchDelayMax
   };
+  static constexpr unsigned kBenchDelayMax = 3;
   void set_bench_response(const BenchResponse& response) { bench_response_ = response; }
   void set_bench_levels(unsigned core, const BenchLevels& levels) { bench_levels_[core] = levels; }
   void set_bench_level1(unsigned core, uint32_t set, uint32_t release) {
@@ -401,6 +405,8 @@ class Plant {
   BenchResponse bench_response_;
   std::vector<BenchLevels> bench_levels_ = std::vector<BenchLevels>(kNumCores);
   std::vector<BenchCore> bench_core_ = std::vector<BenchCore>(kNumCores);
+  std::vector<std::array<uint32_t, kBenchDelayMax + 1>> bench_codes_ =
+      std::vector<std::array<uint32_t, kBenchDelayMax + 1>>(kNumCores);  // last codes, newest first
   IntervalEnergy current_;
   std::vector<double> vmean_sum_;
   std::vector<double> vreg_sum_ = std::vector<double>(kNumRails, 0.0);

@@ -36,3 +36,38 @@ guardband: $(addprefix $(BUILD)/reports/guardband_,$(addsuffix .txt,$(GUARDBAND_
 	@cat $^ > $(BUILD)/reports/guardband.txt
 	@cat $(BUILD)/reports/guardband.txt
 	@! grep -q "exit [1-9]" $(BUILD)/reports/guardband.txt
+
+# PLACEMENT SWEEP
+# Level 2 at each assert/release pair and the throttle ramp at each step, on
+# two dies other than the judged one (silicon seed 7), at every resonance.
+# Each run holds the product path and the bench response at edge 0 and edge
+# 1 at one setting, and each die's fixed baseline is its own run. Run it
+# with make -j3 guardband_sweep.
+SWEEP_DIES := 11 12
+SWEEP_L2 := 1-2 2-3 3-4 4-5
+SWEEP_RAMP := 64 32 16
+SWEEP_DIR := $(BUILD)/reports/sweep
+
+sweep_word = $(word $(1),$(subst _, ,$(2)))
+
+$(SWEEP_DIR)/baseline_%.txt: $(BUILD)/top/default/lm_top_tb
+	@mkdir -p $(SWEEP_DIR)
+	$(call top_run,default,guardband_baseline_$(call sweep_word,2,$*),--full --report $@.part \
+	  +gb_die=$(call sweep_word,1,$*)) > $(SWEEP_DIR)/baseline_$*.log 2>&1
+	@mv $@.part $@
+
+$(SWEEP_DIR)/run_%.txt: $(BUILD)/top/default/lm_top_tb
+	@mkdir -p $(SWEEP_DIR)
+	$(call top_run,default,guardband_sweep_$(call sweep_word,2,$*),--full --report $@.part \
+	  +gb_die=$(call sweep_word,1,$*) +gb_l2=$(subst -,/,$(call sweep_word,3,$*)) \
+	  +gb_ramp=$(call sweep_word,4,$*)) > $(SWEEP_DIR)/run_$*.log 2>&1
+	@mv $@.part $@
+
+SWEEP_BASELINES := $(foreach d,$(SWEEP_DIES),$(foreach m,$(GUARDBAND_MHZ),$(SWEEP_DIR)/baseline_$(d)_$(m).txt))
+SWEEP_RUNS := $(foreach d,$(SWEEP_DIES),$(foreach m,$(GUARDBAND_MHZ),$(foreach l,$(SWEEP_L2),\
+  $(foreach p,$(SWEEP_RAMP),$(SWEEP_DIR)/run_$(d)_$(m)_$(l)_$(p).txt))))
+
+.PHONY: guardband_sweep
+guardband_sweep: $(SWEEP_BASELINES) $(SWEEP_RUNS)
+	@python3 dv/tests/guardband_sweep.py $(SWEEP_DIR) > $(BUILD)/reports/guardband_sweep.txt
+	@cat $(BUILD)/reports/guardband_sweep.txt

@@ -947,8 +947,9 @@ static guardband of every rail at once, each rail on its own failures, for
 the smallest one whose 200 intervals record no timing failure, and measures
 that again. An adaptive run with the same workload and seed then enables the
 droop response and ``lm_agb`` at the reset guardband of 12 codes, fused
-maximum 0 and fused minimum -40. Its firmware sets level 2 to assert 4 codes
-above need and release at 5. It keeps the reset level-1 setting of the
+maximum 0 and each rail's fused minimum from the characterization below.
+Its firmware sets level 2 to assert 4 codes above need and release at 5,
+with a throttle ramp step of 64 cycles. It keeps the reset level-1 setting of the
 register map (on Vnet, asserting 3 codes and releasing 1 code below the
 quiet code, with a window of 32 cycles) and the reset configuration of
 ``lm_agb`` (window 16, step 1, hold 4, targets 16 and 32, quiet gap 16,
@@ -956,20 +957,31 @@ residency 224). After 600 intervals it measures 200 more.
 
 The target passes when every rail's mean die voltage is at least 30 mV below
 the fixed run's with no timing failure in the adaptive run. The same run
-also requires that a trimmed rail between bursts is in neither level. Each
-loop of the workload starts with its burst of 128 cycles, and a rail counts
-as between bursts from 384 cycles after the burst plus the throttle's ramp
-out of level 2 (7 x 64 cycles) to the end of the loop. In that time no core
-of the rail may be stretched or throttled. The report
+also bounds the cost on a trimmed rail between bursts. Each loop of the
+workload starts with its burst of 128 cycles, and a rail counts as between
+bursts from 384 cycles after the burst plus the throttle's ramp out of
+level 2 (7 steps of the ramp step) to the end of the loop. A core of the
+rail may be stretched or throttled in at most 5% of those rail cycles.
+Zero is not reachable, because every sensor has 0.4 code rms of noise and
+the rate target of ``lm_agb`` accepts some mitigations by design. The report
 ``build/reports/guardband.txt`` gives the die and regulator means, the
 lowest die voltage, the shares of core cycles throttled and stretched and
 the share of quiet rail cycles in a level per rail and resonance.
 
-The same run then measures two bounds at the short lengths of
+Before the judged runs, each resonance characterizes the fused minimum of
+every rail. This is the adaptive run with the fused minimum open (-40, so
+the guardband of 12 codes is the bound), on the same die with a stimulus
+seed 1000 above the judged one, at the short lengths below. Each interval
+counts at the offset read at its start. A rail's fused minimum is one code
+above the highest offset at which it recorded a timing failure, or the
+lowest offset it reached if it recorded none. ``make guardband_minimum``
+runs the characterization on its own.
+
+The same run then measures three bounds at the short lengths of
 ``top_guardband_short`` (20 intervals to settle, 60 to measure and 300 to
 adapt):
 
-- (b) the adaptive run with a bench response in the plant. Each core also
+- (b0) the adaptive run with a bench response in the plant. Each core also
   applies both levels from the cycle the block registers its sensor code,
   with no vote and no pipeline. Level 2 stretches for at least the stretch
   hold, the throttle takes the larger level's setting at once and ramps
@@ -978,8 +990,11 @@ adapt):
   Fast path document's formulas from the baselines, needs, acknowledged
   codes and current telemetry, read through the status registers once per
   interval, since level 1 on Vnet moves with every telemetry sample. This
-  is the droop response without latency, with the same references and
-  margins, a bench experiment that the product RTL has no switch for.
+  is the droop response without latency (edge 0), with the same references
+  and margins, a bench experiment that the product RTL has no switch for.
+- (b1) the same bench response run on the code of the cycle before, so it
+  acts one cycle after the block registers the code (edge 1), one cycle
+  ahead of the block's stretch at edge 2.
 - (c) the smallest static guardband with the droop response on and
   ``lm_agb`` off, bisected for no timing failure as the fixed run is, with
   the adaptive run's thresholds. A rail in droop keeps its higher code until
@@ -987,10 +1002,11 @@ adapt):
   measures the voltage they hold. It is the lowest voltage any setting of
   ``lm_agb`` could hold with these thresholds.
 
-Where (c) reaches the target and (a) does not, the control of ``lm_agb`` is
-what falls short, and where only (b) reaches it, the latency is. An adaptive
-run with level 1 on need and both levels at 4 and 5 codes above need is
-reported beside them and not judged.
+``lm_agb`` follows the product path's mitigations in (b0) and (b1) as well,
+so those runs land on the same offset as (a), and the figure that tells
+them apart is each rail's timing failures over the run. An adaptive run with
+level 1 on need and both levels at the level-2 margins is reported beside
+them and not judged.
 
 A fourth part of ``make guardband`` runs the vector and compute workloads
 at ratio 120 on the PDN at 100 MHz, with the reset droop margins, level-1
@@ -1047,7 +1063,7 @@ rails). Every adaptive run ended at offset -5 on every rail.
    * - Resonance
      - Fixed guardband
      - (a) adaptive
-     - (b) bench response
+     - (b0) bench response at edge 0
      - (c) static, droop response on
      - Level 1 on need at level 2 (reported)
    * - 50 MHz
@@ -1083,7 +1099,7 @@ The shares of core cycles, over the same measurements:
    * - (a) between bursts, share of quiet rail cycles
      - 16.1% to 25.6% with any response
      - 0.7% to 1.8%
-   * - (b) bench response
+   * - (b0) bench response at edge 0
      - 24.6% to 25.7%
      - 0.8% to 1.0%
    * - (c) static, droop response on, at 0 codes
@@ -1104,9 +1120,10 @@ What the runs show:
   12 - 5 = 7 codes above need less the IR drop, reaches the level-2 release
   5 codes above need. A saving of 30 mV at 50 MHz needs 6 codes, which puts
   the quiet die inside the level-2 band.
-- (b) is 0.5 to 0.7 mV below (a) at every resonance and reaches 30 mV
-  nowhere that (a) does not. The level-2 placement limits the figure, not the
-  latency of the response.
+- (b0) is 0.5 to 0.7 mV below (a) at every resonance. Since ``lm_agb``
+  follows the product path in (b0) too, both land on offset -5 and the equal
+  saving says nothing about latency. The placement sweep below compares the
+  timing failures instead.
 - (c) at 0 codes throttles and stretches every core in every cycle, so the
   rail sits in droop and keeps its code. It bounds nothing a working
   configuration could reach.
@@ -1179,7 +1196,7 @@ nothing, and with no failure left there was no masked flag to trace.
 
 The same runs on the block before level 1 took a reference (level 1 at 8
 and 10 codes above need, the earlier reset) gave 4.1 to 4.4, 9.1 to 15.2 and
-18.9 to 19.3 mV, with 25.3% to 34.8% of core cycles throttled, and (b)
+18.9 to 19.3 mV, with 25.3% to 34.8% of core cycles throttled, and (b0)
 within 1.6 mV of (a). With that setting the vector workload throttled every core in
 every cycle at the reset configuration.
 

@@ -45,7 +45,7 @@ guardband: $(addprefix $(BUILD)/reports/guardband_,$(addsuffix .txt,$(GUARDBAND_
 # with make -j3 guardband_sweep.
 SWEEP_DIES := 11 12
 SWEEP_L2 := 1-2 2-3 3-4 4-5
-SWEEP_RAMP := 64 32 16
+SWEEP_RAMP := 64 16
 SWEEP_DIR := $(BUILD)/reports/sweep
 
 sweep_word = $(word $(1),$(subst _, ,$(2)))
@@ -71,3 +71,15 @@ SWEEP_RUNS := $(foreach d,$(SWEEP_DIES),$(foreach m,$(GUARDBAND_MHZ),$(foreach l
 guardband_sweep: $(SWEEP_BASELINES) $(SWEEP_RUNS)
 	@python3 dv/tests/guardband_sweep.py $(SWEEP_DIR) > $(BUILD)/reports/guardband_sweep.txt
 	@cat $(BUILD)/reports/guardband_sweep.txt
+
+# The fused-minimum characterization of the full runs on its own, at each
+# resonance
+$(BUILD)/reports/guardband_minimum_%.txt: $(BUILD)/top/default/lm_top_tb
+	@mkdir -p $(BUILD)/reports
+	$(call top_run,default,guardband_minimum_$*,--full --report $@.part $(GUARDBAND_ARGS)) \
+	  > $(BUILD)/reports/guardband_minimum_$*.log 2>&1
+	@mv $@.part $@
+
+.PHONY: guardband_minimum
+guardband_minimum: $(addprefix $(BUILD)/reports/guardband_minimum_,$(addsuffix .txt,$(GUARDBAND_MHZ)))
+	@cat $^

@@ -648,6 +648,29 @@ Minimum characterize_minimum(const TestArgs& args, double mhz, const RunLength& 
   return minimum;
 }
 
+void report_minimum_header(TopEnv& report_env) {
+  char line[160];
+  std::snprintf(line, sizeof(line),
+                "Fused minimum offset per rail, adaptive run with the minimum open on die %llu and seed %llu",
+                static_cast<unsigned long long>(die_seed(report_env.args)),
+                static_cast<unsigned long long>(report_env.args.seed + kCharacterizationSeed));
+  report_env.report(line);
+  report_env.report("Failures are the rail's timing failures over the run");
+  report_env.report("resonance MHz  rail  lowest offset  highest failing  failures  fused minimum");
+}
+
+void report_minimum(TopEnv& report_env, double mhz, const Minimum& minimum) {
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    const int failing = minimum.log.highest_failing[r];
+    char failing_text[16] = "none";
+    if (failing != INT32_MIN) std::snprintf(failing_text, sizeof(failing_text), "%d", failing);
+    char line[160];
+    std::snprintf(line, sizeof(line), "%13.0f  %4u  %13d  %15s  %8llu  %13d", mhz, r, minimum.log.lowest[r],
+                  failing_text, static_cast<unsigned long long>(minimum.log.failures[r]), minimum.fuse_min[r]);
+    report_env.report(line);
+  }
+}
+
 // STATIC GUARDBAND
 // The fixed baseline has the droop response and lm_agb off. The static
 // bound keeps the droop response on with the adaptive run's thresholds, so
@@ -714,23 +737,11 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances, c
   std::vector<Minimum> minimums;
   if (characterize) {
     report_env.report("");
-    std::snprintf(line, sizeof(line),
-                  "Fused minimum offset per rail, adaptive run with the minimum open on seed %llu",
-                  static_cast<unsigned long long>(args.seed + kCharacterizationSeed));
-    report_env.report(line);
-    report_env.report("resonance MHz  rail  lowest offset  highest failing  failures  fused minimum");
+    report_minimum_header(report_env);
     for (double mhz : resonances) {
       minimums.push_back(characterize_minimum(args, mhz, bound_length, h));
-      const Minimum& minimum = minimums.back();
-      pass &= h.check(minimum.valid, "%.0f MHz fused-minimum characterization ran", mhz);
-      for (unsigned r = 0; r < kNumRails; ++r) {
-        const int failing = minimum.log.highest_failing[r];
-        char failing_text[16] = "none";
-        if (failing != INT32_MIN) std::snprintf(failing_text, sizeof(failing_text), "%d", failing);
-        std::snprintf(line, sizeof(line), "%13.0f  %4u  %13d  %15s  %8llu  %13d", mhz, r, minimum.log.lowest[r],
-                      failing_text, static_cast<unsigned long long>(minimum.log.failures[r]), minimum.fuse_min[r]);
-        report_env.report(line);
-      }
+      pass &= h.check(minimums.back().valid, "%.0f MHz fused-minimum characterization ran", mhz);
+      report_minimum(report_env, mhz, minimums.back());
     }
   }
 
@@ -989,6 +1000,21 @@ int guardband_sweep(const TestArgs& args, double mhz) {
   return report_env.finish();
 }
 
+// The fused-minimum characterization of one resonance on its own
+int guardband_minimum(const TestArgs& args, double mhz) {
+  TopEnv report_env(args);
+  const Level2 level2 = level2_setting(args);
+  char line[160];
+  std::snprintf(line, sizeof(line), "Level 2 at %d/%d codes above need, throttle ramp step %u cycles", level2.set,
+                level2.release, ramp_setting(args));
+  report_env.report(line);
+  report_minimum_header(report_env);
+  const Minimum minimum = characterize_minimum(args, mhz, kShortLength, report_env.h);
+  report_env.h.check(minimum.valid, "%.0f MHz fused-minimum characterization ran", mhz);
+  report_minimum(report_env, mhz, minimum);
+  return report_env.finish();
+}
+
 // The fixed baseline of a die at one resonance, searched at the sweep's
 // lengths
 int guardband_baseline(const TestArgs& args, double mhz) {
@@ -1066,6 +1092,11 @@ RegisterTest register_baseline_100("guardband_baseline_100",
                                    [](const TestArgs& a) { return guardband_baseline(a, 100); });
 RegisterTest register_baseline_150("guardband_baseline_150",
                                    [](const TestArgs& a) { return guardband_baseline(a, 150); });
+RegisterTest register_minimum_50("guardband_minimum_50", [](const TestArgs& a) { return guardband_minimum(a, 50); });
+RegisterTest register_minimum_100("guardband_minimum_100",
+                                  [](const TestArgs& a) { return guardband_minimum(a, 100); });
+RegisterTest register_minimum_150("guardband_minimum_150",
+                                  [](const TestArgs& a) { return guardband_minimum(a, 150); });
 RegisterTest register_bounds_150("guardband_bounds_150", [](const TestArgs& a) { return guardband_bounds(a, 150); });
 
 }  // namespace

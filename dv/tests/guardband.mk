@@ -16,8 +16,12 @@ GUARDBAND_MHZ := 50 100 150
 # Bench options of the resonance runs, empty for the judged run.
 # +l1_window=W and +l1_margins=SET/RELEASE replace the reset level-1 setting,
 # +gb_fixed=C0,C1,C2,C3 measures the fixed run at those codes without the
-# search, +gb_bounds=0 skips the bounds and +gb_trace prints the rail's
-# history before each timing failure of the adaptive run.
+# search, +gb_bounds=0 skips the bounds, +gb_fusemin=0 skips the
+# fused-minimum characterization and leaves the minimum open, and +gb_trace
+# prints the rail's history before each timing failure of the adaptive run.
+# +gb_l2=SET/RELEASE and +gb_ramp=DWELL replace the level-2 margins (4/5)
+# and the throttle ramp step (64) of every run with the droop response, and
+# +gb_die=SEED runs on the die of that silicon seed (7 when not given).
 GUARDBAND_ARGS ?=
 
 $(BUILD)/reports/guardband_%.txt: $(BUILD)/top/default/lm_top_tb

@@ -1142,6 +1142,311 @@ What the runs show:
   and be masked after 32 cycles in the middle of the burst. We have not
   traced the failing cycles further.
 
+``make -j3 guardband_sweep`` characterizes where level 2 can be placed. It
+runs on two dies other than the judged one, silicon seeds 11 and 12
+(``+gb_die``), each with V-F tables and a meter fit characterized on that
+die. For every resonance each die first searches its own fixed baseline as
+the fixed run does. Each setting of level 2 (assert and release 1/2, 2/3,
+3/4 and 4/5 codes above need) and of the throttle ramp step (64 and 16
+cycles) then runs the adaptive loop three times: the product path alone,
+and with the bench response at edge 0 and at edge 1 added in the plant.
+Every run keeps the reset level-1 setting and ``lm_agb`` configuration and
+the fused minimum open, and uses the short lengths (300 intervals to adapt
+and 60 to measure). A ramp step of 32 cycles was not run. ``lm_agb``
+follows the product path's mitigations in every run, so the three responses
+trim to the same offset, within a code, and save the same voltage to within
+1.3 mV. The
+measure is each rail's timing failures over the whole run, while adapting
+and while measuring. The report ``build/reports/guardband_sweep.txt`` gives
+them with the offset, the saving against the die's fixed baseline and the
+shares of each response.
+
+In the table the failures are summed over the eight rails of both dies,
+with the number of rails that failed in parentheses. The saving is the
+product path's range over the eight rails, and so are the offset and the
+shares (throttled and stretched of all core cycles, quiet of the rail cycles
+between bursts). The report gives the shares of the bench responses too,
+which add their own throttle and stretch to the block's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level 2, ramp step
+     - Resonance
+     - Timing failures, product / edge 1 / edge 0
+     - Offset
+     - Saved
+     - Throttled
+     - Stretched
+     - Quiet
+   * - 1/2, 64 cycles
+     - 50 MHz
+     - 1328 (8) / 523 (8) / 0
+     - -8
+     - 34.6 to 44.2 mV
+     - 28.8 to 39.3%
+     - 2.1 to 2.9%
+     - 26.6 to 29.6%
+   * - 1/2, 64 cycles
+     - 100 MHz
+     - 1731 (8) / 1379 (8) / 575 (8)
+     - -9 to -8
+     - 39.6 to 54.3 mV
+     - 28.5 to 38.4%
+     - 1.0 to 1.6%
+     - 26.4 to 31.8%
+   * - 1/2, 64 cycles
+     - 150 MHz
+     - 1792 (8) / 1866 (8) / 898 (8)
+     - -8
+     - 44.5 to 59.0 mV
+     - 31.0 to 38.0%
+     - 1.0 to 1.5%
+     - 26.2 to 35.3%
+   * - 1/2, 16 cycles
+     - 50 MHz
+     - 1431 (8) / 574 (8) / 0
+     - -8
+     - 35.0 to 44.6 mV
+     - 11.9 to 20.6%
+     - 2.8 to 4.3%
+     - 12.3 to 26.2%
+   * - 1/2, 16 cycles
+     - 100 MHz
+     - 1836 (8) / 1462 (8) / 625 (8)
+     - -8
+     - 40.0 to 54.6 mV
+     - 12.6 to 22.5%
+     - 2.1 to 3.4%
+     - 13.7 to 27.3%
+   * - 1/2, 16 cycles
+     - 150 MHz
+     - 1877 (8) / 1917 (8) / 956 (8)
+     - -9 to -8
+     - 44.8 to 59.4 mV
+     - 10.6 to 23.7%
+     - 1.7 to 3.3%
+     - 0.5 to 26.8%
+   * - 2/3, 64 cycles
+     - 50 MHz
+     - 368 (8) / 53 (5) / 0
+     - -7
+     - 29.6 to 39.3 mV
+     - 29.8 to 37.0%
+     - 2.2 to 3.0%
+     - 26.7 to 30.9%
+   * - 2/3, 64 cycles
+     - 100 MHz
+     - 570 (8) / 503 (8) / 133 (8)
+     - -7
+     - 34.6 to 49.3 mV
+     - 29.9 to 35.0%
+     - 1.2 to 1.6%
+     - 26.4 to 34.8%
+   * - 2/3, 64 cycles
+     - 150 MHz
+     - 933 (8) / 889 (8) / 473 (8)
+     - -7
+     - 39.5 to 54.1 mV
+     - 32.6 to 38.1%
+     - 1.1 to 1.4%
+     - 26.5 to 35.3%
+   * - 2/3, 16 cycles
+     - 50 MHz
+     - 395 (8) / 72 (6) / 0
+     - -7
+     - 30.0 to 39.7 mV
+     - 13.2 to 20.8%
+     - 3.0 to 4.2%
+     - 14.4 to 27.7%
+   * - 2/3, 16 cycles
+     - 100 MHz
+     - 514 (8) / 518 (8) / 151 (8)
+     - -7
+     - 35.0 to 49.7 mV
+     - 13.0 to 21.3%
+     - 2.2 to 3.2%
+     - 15.7 to 28.1%
+   * - 2/3, 16 cycles
+     - 150 MHz
+     - 988 (8) / 1021 (8) / 533 (8)
+     - -7
+     - 39.8 to 53.4 mV
+     - 10.4 to 25.4%
+     - 1.7 to 3.6%
+     - 0.0 to 28.3%
+   * - 3/4, 64 cycles
+     - 50 MHz
+     - 19 (2) / 0 / 0
+     - -6
+     - 24.5 to 34.1 mV
+     - 28.3 to 35.4%
+     - 2.0 to 2.8%
+     - 20.0 to 25.2%
+   * - 3/4, 64 cycles
+     - 100 MHz
+     - 36 (2) / 38 (4) / 3 (1)
+     - -6
+     - 29.5 to 44.1 mV
+     - 29.4 to 36.1%
+     - 1.2 to 1.7%
+     - 20.1 to 27.8%
+   * - 3/4, 64 cycles
+     - 150 MHz
+     - 158 (8) / 179 (7) / 73 (6)
+     - -6
+     - 34.3 to 48.9 mV
+     - 31.0 to 37.6%
+     - 1.1 to 1.5%
+     - 20.0 to 28.7%
+   * - 3/4, 16 cycles
+     - 50 MHz
+     - 19 (4) / 3 (1) / 0
+     - -6
+     - 24.8 to 34.6 mV
+     - 13.7 to 19.4%
+     - 3.1 to 4.0%
+     - 18.1 to 21.1%
+   * - 3/4, 16 cycles
+     - 100 MHz
+     - 43 (4) / 56 (5) / 8 (2)
+     - -6
+     - 30.1 to 44.4 mV
+     - 13.7 to 18.9%
+     - 2.3 to 3.1%
+     - 18.5 to 26.3%
+   * - 3/4, 16 cycles
+     - 150 MHz
+     - 168 (7) / 180 (6) / 93 (8)
+     - -7 to -6
+     - 33.8 to 49.6 mV
+     - 10.7 to 21.6%
+     - 1.9 to 3.2%
+     - 0.0 to 27.9%
+   * - 4/5, 64 cycles
+     - 50 MHz
+     - 0 / 0 / 0
+     - -5
+     - 18.7 to 28.4 mV
+     - 25.0 to 26.2%
+     - 1.5 to 1.8%
+     - 0.0 to 5.4%
+   * - 4/5, 64 cycles
+     - 100 MHz
+     - 1 (1) / 0 / 0
+     - -5
+     - 23.7 to 38.3 mV
+     - 24.1 to 26.1%
+     - 0.8 to 1.1%
+     - 0.0 to 7.6%
+   * - 4/5, 64 cycles
+     - 150 MHz
+     - 4 (2) / 5 (1) / 7 (1)
+     - -5
+     - 28.6 to 43.2 mV
+     - 24.2 to 25.5%
+     - 0.7 to 0.8%
+     - 0.0 to 8.8%
+   * - 4/5, 16 cycles
+     - 50 MHz
+     - 0 / 0 / 0
+     - -5
+     - 19.0 to 28.8 mV
+     - 10.2 to 10.9%
+     - 2.4 to 2.9%
+     - 0.0 to 2.0%
+   * - 4/5, 16 cycles
+     - 100 MHz
+     - 3 (1) / 2 (1) / 0
+     - -5
+     - 24.9 to 38.7 mV
+     - 10.4 to 19.2%
+     - 1.8 to 2.9%
+     - 0.0 to 20.2%
+   * - 4/5, 16 cycles
+     - 150 MHz
+     - 10 (1) / 9 (1) / 4 (2)
+     - -5
+     - 30.0 to 44.6 mV
+     - 10.5 to 22.7%
+     - 1.8 to 3.2%
+     - 0.5 to 29.0%
+
+What the sweep shows:
+
+- No setting that saves 30 mV on every rail of both dies has a clean
+  edge-1 response. At 50 MHz those settings are 1/2 with either ramp step
+  and 2/3 with a step of 16, where edge 1 records 523, 574 and 72
+  failures. At 100 and 150 MHz edge 1 fails about as often as the product
+  path at every setting below 4/5. Edge 1 is clean where the product path
+  is not only at 3/4 with a step of 64 at 50 MHz (0 failures against 19)
+  and at 4/5 with a step of 64 at 100 MHz (0 against 1), and these save
+  24.4 to 34.1 and 23.7 to 38.3 mV. The sweep gives no ground for the
+  one-cycle level-2 path.
+- At 50 MHz edge 0 is clean at every placement, also at 1/2 and 2/3 where
+  the product path records 368 to 1,431 failures. At 100 and 150 MHz even
+  edge 0 fails at every setting that saves 30 mV on every rail, from 4
+  failures (4/5 with a ramp step of 16 at 150 MHz) to 956. There the
+  first droop is not caught by any response, so the static margin above
+  need decides, as the fused minimum below does per rail.
+- Only level 2 at 4/5 is close to clean on the product path, with 0, 1
+  and 4 failures at 50, 100 and 150 MHz for a ramp step of 64 cycles (0, 3
+  and 10 for 16). It saves 18.7 to 28.4, 23.7 to 38.3 and 28.6 to 43.2 mV,
+  so these dies miss the target at 50 and 100 MHz and on one rail of die
+  12 at 150 MHz. Each code of level 2 below that moves the offset one code
+  further and adds failures at every resonance.
+- Counts of a few failures vary with the run's trajectory, since a bench
+  response changes the activity and the noise that follow. At 3/4 with a
+  ramp step of 64 at 100 MHz edge 1 recorded 38 failures and the product
+  path 36.
+- A ramp step of 16 cycles lowers the throttled share at 4/5 (10.2% to
+  22.7% against 24.1% to 26.2%), raises the stretched share from 0.7% to
+  1.8% to 1.8% to 3.2%, and gives no fewer failures.
+- The quiet-rail share is above the 5% bound on some rails at every
+  setting. At 4/5 it is 0.0% to 8.8% with a ramp step of 64 and up to
+  29.0% with 16, and at 3/4 and below it reaches 35.3%.
+
+We propose one setting for all three resonances, chosen from dies 11 and 12
+alone: level 2 asserting 4 and releasing 5 codes above need, the reset
+level-1 setting (on Vnet, -3/-1, W 32), a throttle ramp step of 64 cycles
+with the reset throttle levels and stretch hold, and the reset ``lm_agb``
+configuration (targets 16 and 32, residency 224). The rate and residency
+were not swept. It has the fewest failures of the sweep, and each rail's
+fused minimum from the characterization of its die holds the rails that
+still fail one code up.
+
+``make guardband_minimum`` runs the fused-minimum characterization of
+``make guardband`` on its own. On the judged die, at level 2 4/5 and a ramp
+step of 64 cycles, on stimulus seed 1001:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resonance
+     - Lowest offset reached
+     - Timing failures
+     - Fused minimum, rails 0 / 1 / 2 / 3
+   * - 50 MHz
+     - -6 on every rail
+     - none
+     - -6 / -6 / -6 / -6
+   * - 100 MHz
+     - -6 on every rail
+     - none
+     - -6 / -6 / -6 / -6
+   * - 150 MHz
+     - -6 on every rail
+     - 1 on rail 3 at offset -5
+     - -6 / -6 / -6 / -4
+
+On this seed every rail stepped to -6 for a while before it returned to -5,
+so the minimum of a rail that never failed lies below the offset where the
+loop settles and does not bind. The judged run on seed 1 recorded its 3
+failures at 150 MHz on rail 2, which the characterization did not see. A
+failure at the settled offset is rare (one in a run of 360 intervals here),
+so one characterization run per resonance does not find every rail that needs a
+higher minimum.
+
 We swept the level-1 setting of the adaptive run with the bench options of
 ``make guardband`` (``GUARDBAND_ARGS`` in ``dv/tests/guardband.mk``).
 ``+l1_window=W`` and ``+l1_margins=SET/RELEASE`` replace the reset setting,

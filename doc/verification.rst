@@ -949,8 +949,8 @@ that again. An adaptive run with the same workload and seed then enables the
 droop response and ``lm_agb`` at the reset guardband of 12 codes, fused
 maximum 0 and each rail's fused minimum from the characterization below.
 Its firmware sets level 2 to assert 4 codes above need and release at 5,
-with a throttle ramp step of 64 cycles. It keeps the reset level-1 setting of the
-register map (on Vnet, asserting 3 codes and releasing 1 code below the
+with a throttle ramp step of 64 cycles. It keeps the reset level-1 setting
+of the register map (on Vnet, asserting 3 codes and releasing 1 code below the
 quiet code, with a window of 32 cycles) and the reset configuration of
 ``lm_agb`` (window 16, step 1, hold 4, targets 16 and 32, quiet gap 16,
 residency 224). After 600 intervals it measures 200 more.
@@ -1155,9 +1155,8 @@ the fused minimum open, and uses the short lengths (300 intervals to adapt
 and 60 to measure). A ramp step of 32 cycles was not run. ``lm_agb``
 follows the product path's mitigations in every run, so the three responses
 trim to the same offset, within a code, and save the same voltage to within
-1.3 mV. The
-measure is each rail's timing failures over the whole run, while adapting
-and while measuring. The report ``build/reports/guardband_sweep.txt`` gives
+1.3 mV. The measure is each rail's timing failures over the whole run,
+while adapting and while measuring. The report ``build/reports/guardband_sweep.txt`` gives
 them with the offset, the saving against the die's fixed baseline and the
 shares of each response.
 

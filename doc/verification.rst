@@ -1031,9 +1031,9 @@ throttle does not shrink it.
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz, reset
        level-1 setting (on Vnet)
      - at least 30 mV, no timing failure
-     - 24.2 to 24.3 mV, 29.1 to 34.1 mV and 38.8 to 39.0 mV, missed at 50
-       MHz and on two rails at 100 MHz, with 3 timing failures at 150 MHz,
-       28.5% to 34.0% of core cycles throttled and 16.1% to 25.6% of the
+     - 24.2 to 24.3 mV, 29.1 to 34.1 mV and 33.6 to 39.0 mV, missed at 50
+       MHz and on two rails at 100 MHz, with 2 timing failures at 150 MHz,
+       22.0% to 34.0% of core cycles throttled and 0.0% to 25.6% of the
        quiet rail cycles with a core stretched or throttled
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
@@ -1055,7 +1055,9 @@ wider.
 
 The bounds of each resonance, as die voltage saved against the fixed run
 (``make guardband`` on the block with level 1 on Vnet, range over the four
-rails). Every adaptive run ended at offset -5 on every rail.
+rails, and timing failures over each run). Every adaptive run ended at
+offset -5 on every rail, except rail 3 at 150 MHz, which its fused minimum
+held at -4.
 
 .. list-table::
    :header-rows: 1
@@ -1064,23 +1066,27 @@ rails). Every adaptive run ended at offset -5 on every rail.
      - Fixed guardband
      - (a) adaptive
      - (b0) bench response at edge 0
+     - (b1) bench response at edge 1
      - (c) static, droop response on
      - Level 1 on need at level 2 (reported)
    * - 50 MHz
      - 12 codes
      - 24.2 to 24.3 mV
-     - 23.6 mV
+     - 23.6 to 23.7 mV
+     - 23.5 to 23.6 mV
      - 42.9 to 43.0 mV at 0 codes
      - 24.1 to 24.3 mV
    * - 100 MHz
      - 13 or 14 codes
      - 29.1 to 34.1 mV
-     - 28.5 to 33.5 mV
+     - 28.5 to 34.3 mV
+     - 28.5 to 34.3 mV
      - 47.8 to 52.8 mV at 0 codes
      - 29.1 to 34.1 mV
    * - 150 MHz
      - 15 codes
-     - 38.8 to 39.0 mV, 3 timing failures
+     - 33.6 to 39.0 mV, 2 timing failures on rail 2
+     - 38.3 to 38.4 mV, 1 timing failure on rail 3
      - 38.3 to 38.4 mV
      - 57.6 to 57.7 mV at 0 codes
      - 38.8 to 39.0 mV
@@ -1094,14 +1100,17 @@ The shares of core cycles, over the same measurements:
      - Throttled
      - Stretched
    * - (a) adaptive, resonant-droop, 50 / 100 / 150 MHz
-     - 28.5% to 34.0%
-     - 1.0% to 2.4%
+     - 22.0% to 34.0%
+     - 0.5% to 2.4%
    * - (a) between bursts, share of quiet rail cycles
-     - 16.1% to 25.6% with any response
-     - 0.7% to 1.8%
+     - 0.0% to 25.6% with any response
+     - 0.0% to 1.8%
    * - (b0) bench response at edge 0
-     - 24.6% to 25.7%
-     - 0.8% to 1.0%
+     - 24.4% to 29.2%
+     - 0.9% to 1.4%
+   * - (b1) bench response at edge 1
+     - 24.9% to 31.0%
+     - 0.8% to 1.7%
    * - (c) static, droop response on, at 0 codes
      - 100%
      - 100%
@@ -1127,16 +1136,17 @@ What the runs show:
 - (c) at 0 codes throttles and stretches every core in every cycle, so the
   rail sits in droop and keeps its code. It bounds nothing a working
   configuration could reach.
-- A trimmed rail between bursts is not quiet. In 16.1% to 25.6% of the
-  quiet rail cycles a core is stretched or throttled, and in 0.7% to 1.8%
-  one is stretched, which only level 2 does. The stretches show level 2
+- A rail trimmed to -5 between bursts is not quiet. In 16.1% to 25.6% of
+  the quiet rail cycles a core is stretched or throttled, against the 5%
+  bound, and in 0.7% to 1.8% one is stretched, which only level 2 does.
+  Rail 3 at 150 MHz, held at -4, has none. The stretches show level 2
   asserting between bursts at offset -5, and the throttle ramp after each
   (7 x 64 cycles) accounts for much of the rest. The ports do not tell a
   level-1 throttle from the ramp.
-- At 150 MHz the adaptive run recorded 3 timing failures on core 18 (rail
-  2), at cycles 130,052, 130,053 and 221,728 of the run, while the offset
-  was still stepping down. The run with level 1 on need at the level-2
-  margins recorded none at the same offset. A burst at 150 MHz rings with
+- At 150 MHz the adaptive run recorded 2 timing failures on rail 2, and
+  (b0) 1 on rail 3. (b1) and the run with level 1 on need at the level-2
+  margins recorded none at the same offset. The sweep below shows counts
+  of this size in every response at 4/5 and 150 MHz. A burst at 150 MHz rings with
   its own IR sag of the burst current, so a sensor may stay below the
   level-1 release (1 code below its quiet code) through several troughs
   and be masked after 32 cycles in the middle of the burst. We have not

@@ -1450,7 +1450,7 @@ step of 64 cycles, on stimulus seed 1001:
 
 On this seed every rail stepped to -6 for a while before it returned to -5,
 so the minimum of a rail that never failed lies below the offset where the
-loop settles and does not bind. The judged run on seed 1 recorded its 3
+loop settles and does not bind. The judged run on seed 1 recorded its 2
 failures at 150 MHz on rail 2, which the characterization did not see. A
 failure at the settled offset is rare (one in a run of 360 intervals here),
 so one characterization run per resonance does not find every rail that needs a

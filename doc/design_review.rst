@@ -315,6 +315,82 @@ faults shown, each fixed in the revision.
        one stretched, thresholds unchanged, no timing failure); ``snsif_*``
        (the hold causes of both rules)
 
+Review of the level-2 placement revision
+----------------------------------------
+
+The revision that tracks every sensor against its core's own voltage and
+characterizes the level-2 placement went to one reviewer with the
+requirements and the whole plan. The rows below are the faults shown. Rows
+RV-12 and RV-13 are built. Rows RV-10, RV-11 and RV-14 are rules of the
+characterization, and the Verification document gives what its runs found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-10
+     - At the floor with level 2 at 2/3 codes, every legal level-1 assert
+       on Vnet lies below level 2, so a fall-rate trigger armed below the
+       level-1 assert arms after level 2 and gains nothing.
+     - high
+     - A fall-rate trigger, if built, arms at or below the sensor's own
+       quiet code less its own programmed step. It is built only if a
+       one-cycle level-2 path is built and still falls short.
+     - Not built. ``make guardband_sweep`` found no setting that saves
+       30 mV with a clean edge-1 response, so neither the one-cycle path
+       nor the trigger was built
+   * - RV-11
+     - One level-2 setting trims every rail to the same floor. At 150 MHz
+       the first droop bottoms before an edge-2 stretch, and ``lm_agb``
+       counts one start per burst however deep, so it never backs off.
+     - high
+     - Each rail's fused minimum comes from an adaptive run with the
+       minimum open on the bench copy of its die, with its own seed, one
+       code above the highest offset with a timing failure.
+     - ``make guardband_minimum`` (per-rail minimums) and the judged run of
+       ``make guardband``, which still records timing failures at 150 MHz
+       (Verification, Guardband and current steps)
+   * - RV-12
+     - The meter is disabled or stops publishing while the cores idle, so
+       the own-drop term holds near 0. Under the vector workload the
+       baseline then absorbs the core's own drop and level 2 asserts about
+       half a code above the core's own voltage.
+     - high
+     - While the meter is off or a core's estimate is not valid, the term
+       takes a programmed per-rail worst-case drop, so level 2 can only
+       assert early (Fast path, Own drop).
+     - ``top_owndrop_meter_off`` (level-2 thresholds at or above their
+       meter-on values, every droop stretched, no timing failure);
+       ``snsif_*`` (worst case from reset, with the meter off and after an
+       overrun)
+   * - RV-13
+     - The meter publishes interval k-1 at tick k+1, so the own drop trails
+       a load step by up to two intervals. At 4 x 1 the tracking time
+       constant of the reset ``base_shift`` was 1,536 cycles, and a step
+       put half the own drop into level 2 before the estimate landed.
+     - medium
+     - The reset ``base_shift`` scales with the core count, so the reset
+       tracking time constant is at least 16 intervals at every size
+       (Fast path, Tracking time constant).
+     - ``top_owndrop_workload_step`` and ``top_owndrop_workload_step_min``
+       (thresholds within one code once the estimates land, no timing
+       failure, at 32 x 4 and 4 x 1)
+   * - RV-14
+     - The rule built the one-cycle level-2 path where the edge-0 bench
+       response was clean and the product path was not. That shows that
+       two cycles matter, not that one is enough.
+     - medium
+     - The sweep adds a bench response delayed to edge 1, and the one-cycle
+       path is built only where that response is clean at a setting that
+       reaches the target.
+     - ``make guardband_sweep`` (product path, edge 0 and edge 1 per
+       setting and resonance on two dies other than the judged one)
+
 Faults found in simulation
 --------------------------
 

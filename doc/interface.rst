@@ -373,7 +373,7 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
    * - 0x0160 + 4r
      - ``SNS_OWN(r)``
      - RW
-     - 0x00200148
+     - 0x00000000
      - ``own_gain[r]`` [11:0], ``own_worst[r]`` [23:16] (u4.4)
    * - 0x0180
      - ``DROOP_CTRL``
@@ -808,11 +808,12 @@ cycles. The Fast path document gives the reasons for these values. The
 reset ``base_shift`` is the smallest value of at least 6 that keeps the
 tracking time constant at 16 intervals or more (Fast path, Tracking time
 constant), which is 9 at 4 and 5 cores, 8 at 6 to 11, 7 at 12 to 22 and 6
-from 23 cores up. ``own_gain`` resets to 328, the nominal local resistance of
-0.5 mOhm at the reset interval, so that the own drop is on as soon as the
-meter is. ``own_worst`` resets to 2 codes, above the 1.2 to 1.5 codes of own
-drop under the vector workload, so that a block whose meter is off errs
-towards early level-2 asserts. The meter's reset slope of zero leaves dynamic
+from 23 cores up. ``own_gain`` and ``own_worst`` reset
+to 0, so the own drop is off until firmware programs the values of its die's
+characterization, as it does the IR gain. With a programmed gain, level 2
+sits its margin above need at the core's own voltage, and under heavy load
+the block then stretches more at the same guardband (Verification, Known
+issues in detail). The meter's reset slope of zero leaves dynamic
 energy scaled by the pure square of the voltage, whatever the reference. The
 status registers hold whatever their source drives.
 

@@ -329,12 +329,16 @@ and voltage readings carry a 0.5% error.
 of the die's mean at 0.8 V, the leakage fit leaves 3.5% rms, and the tables
 run from about code 139 at ratio 40 to code 206 to 211 at ratio 164. The
 local resistance comes out within 1% of the die's 0.5 mΩ (``own_gain`` 326
-to 328), and the largest core drop at 2.9 to 3.1 codes. The tests keep the
-reset ``own_worst`` of 2 codes, except ``top_owndrop_meter_off``, which
-programs the characterized one. With it, a test that runs with the meter
-off and level 1 on need 8 codes above need at a guardband of 12 sees level 1
-raised by about 3 codes at idle, and ``top_vote``, ``top_latency_short``
-and ``top_sensor_faults`` then fail their quiet checks.
+to 328), and the largest core drop at 2.9 to 3.1 codes. The own-drop
+registers reset to 0, and only the tests of the own drop
+(``top_owndrop_*``) program the characterized gain and worst case. The other
+tests run with the term off, as the block resets. With the characterized
+worst case, a test that runs with the meter off and level 1 on need 8 codes
+above need at a guardband of 12 sees level 1 raised by about 3 codes at
+idle, and ``top_vote``, ``top_latency_short`` and ``top_sensor_faults`` then
+fail their quiet checks. With the characterized gain and the meter on,
+``target_limits`` and ``target_windup`` miss their settling (Known issues
+in detail).
 
 Tests
 -----
@@ -2868,6 +2872,26 @@ Known issues in detail
 
 This section holds the detail of the known issues of the README that no
 other section gives.
+
+- The own drop resets to off (``own_gain`` and ``own_worst`` at 0). With the
+  characterized gain programmed and the meter on, level 2 sits its margin
+  above need at the core's own voltage, and under the heavy load of the
+  loop runs the block stretches more at the same guardband (638,681 against
+  557,744 stretched core cycles in ``target_windup``). ``target_limits``
+  then misses its first current phase (0.8 x demand, mean -2.58%, settled
+  after 100 us) and ``target_windup`` the settling of the released
+  sustained limit. Every test other than ``top_owndrop_*`` therefore runs
+  with the term off. Which setting of the guardband or the margins keeps
+  these loops within their targets with the term on has not been run.
+- Open points of the own drop, found by the verification from the Fast path
+  document: a load step in the middle of an interval lands whole in the
+  estimate only after 2.5 intervals, not two; the published rail current
+  that the IR term uses took 4 intervals to show a step twice; the
+  characterized worst-case drop of the default die is 2.9 to 3.1 codes at
+  ratio 164, 1.15 V and 110 C; and at 4 x 1 the estimate under the vector
+  workload is 3/16 of a code against 18/16 at 32 x 4 on the same plant
+  current, which may be the 8-bit activity counts of that size saturating
+  within an interval (not checked).
 
 - One early run of ``gate_smoke`` at 8 x 2 (vector workload at ratio 164
   with single-core level-2 droops forced) read ``SNS_BASELINE(0)`` as

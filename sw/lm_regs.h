@@ -255,7 +255,7 @@
    for a local resistance of R ohms, OWN_WORST a u4.4 voltage code. */
 #define LM_SNS_OWN(r) (0x0160u + 4u * (r))
 #define LM_SNS_OWN_ACCESS LM_ACC_RW
-#define LM_SNS_OWN_RESET 0x00200148u
+#define LM_SNS_OWN_RESET 0x00000000u
 #define LM_SNS_OWN_GAIN_SHIFT 0u
 #define LM_SNS_OWN_GAIN_MASK 0x00000FFFu
 #define LM_SNS_OWN_WORST_SHIFT 16u

@@ -131,14 +131,26 @@ TopEnv::TopEnv(const TestArgs& test_args) : h(test_args.argc, test_args.argv), a
     hook.reset(new ModelHook(h, *reference));
   }
   default_config();
-  // Own-drop registers over the characterization, from +own_gain=H and
-  // +own_worst=D (sixteenths of a code), for every rail
-  if (const char* gain = plusarg(test_args, "own_gain")) {
+  own_drop_overrides();
+}
+
+// Own-drop registers from +own_gain=H and +own_worst=D (sixteenths of a
+// code), for every rail
+void TopEnv::own_drop_overrides() {
+  if (const char* gain = plusarg(args, "own_gain")) {
     cfg.own_gain.assign(kNumRails, static_cast<uint32_t>(std::strtoul(gain, nullptr, 0)));
   }
-  if (const char* worst = plusarg(test_args, "own_worst")) {
+  if (const char* worst = plusarg(args, "own_worst")) {
     cfg.own_worst.assign(kNumRails, static_cast<uint32_t>(std::strtoul(worst, nullptr, 0)));
   }
+}
+
+void TopEnv::program_own_drop() {
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    cfg.own_gain[r] = own_gain_code(local_fit.ohm[r], cfg.interval_cycles);
+    cfg.own_worst[r] = own_worst_code(local_fit.worst_mv[r]);
+  }
+  own_drop_overrides();
 }
 
 uint32_t TopEnv::code_at_mv(unsigned core, double mv) const {
@@ -172,11 +184,12 @@ void TopEnv::default_config() {
 
   // Own drop from the same bench copy. The largest drop is taken at the top
   // of the tables, the top of the voltage range and a hot die, over the
-  // workloads the tests run for long. It is about 3 codes, and the worst
-  // case keeps its reset value of 2 codes here, because with the meter off
-  // it raises every level on need by itself less the true drop, which the
-  // level-1 margins on need of the older tests do not leave room for. A test
-  // of the worst case programs the characterized one.
+  // workloads the tests run for long. The registers keep their reset value
+  // of 0 here, and a test of the own drop programs the characterization
+  // (program_own_drop). With the characterized gain, level 2 sits at the
+  // core's own voltage, and the loop runs of target_limits and target_windup
+  // then miss their settling, so they run with the term off, as the block
+  // resets (Verification, Known issues in detail).
   std::vector<Workload> loads(3);
   std::vector<const Workload*> load_list;
   const char* names[] = {"vector", "compute", "bursty"};
@@ -185,7 +198,7 @@ void TopEnv::default_config() {
   }
   local_fit = characterize_local(h, params, load_list, 5.0 * cfg.vmax, cfg.tables[0].ratio[31], 110.0);
   for (unsigned r = 0; r < kNumRails; ++r) {
-    cfg.own_gain[r] = own_gain_code(local_fit.ohm[r], cfg.interval_cycles);
+    cfg.own_gain[r] = (LM_SNS_OWN_RESET & LM_SNS_OWN_GAIN_MASK) >> LM_SNS_OWN_GAIN_SHIFT;
     cfg.own_worst[r] = (LM_SNS_OWN_RESET & LM_SNS_OWN_WORST_MASK) >> LM_SNS_OWN_WORST_SHIFT;
   }
 

@@ -207,9 +207,12 @@ class TopEnv {
   std::vector<int32_t> fuse_agb_max = std::vector<int32_t>(kNumRails, 0);
 
   // Tables, sensor gains and range from the plant's physics, meter
-  // coefficients, leakage and the own-drop gains from a bench
-  // characterization.
+  // coefficients and leakage from a bench characterization, and the
+  // characterization of the own drop for program_own_drop.
   void default_config();
+  // Own drop from the bench characterization, gain and worst case
+  void program_own_drop();
+  void own_drop_overrides();
 
   // Reset the block with the plant at the given state, then release.
   void start(uint32_t vcode, uint32_t ratio);

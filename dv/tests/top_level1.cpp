@@ -150,10 +150,7 @@ std::vector<double> quiet_residuals(TopEnv& env, unsigned cycles) {
 // and a deeper dip during the mask raises nothing. Once the next sample has
 // moved Vnet (the first may hold only part of the sag in its window) and a
 // refresh pass has rewritten the thresholds, the mask is gone and a new
-// droop raises level 1 again. The meter runs, because with it off every
-// level on need sits higher by the worst-case own drop less the true one
-// (Fast path, Own drop), which leaves less room between level 2 and the
-// quiet code than the new droop needs.
+// droop raises level 1 again.
 int level1_sag(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
@@ -169,7 +166,7 @@ int level1_sag(const TestArgs& args) {
   env.cfg.request.assign(kNumCores, 100);
   Workload compute;
   if (!h.check(env.load_workload("compute", compute), "compute workload loaded")) return env.finish();
-  if (!env.bring_up(kBaseCtrl | kEnPmeter)) return env.finish();
+  if (!env.bring_up(kBaseCtrl)) return env.finish();
   env.plant->set_workload(&compute);
   h.check(env.wait_settled(400000), "settled at ratio 100");
   h.step(8 * env.cfg.interval_cycles);

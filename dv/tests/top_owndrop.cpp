@@ -147,7 +147,7 @@ int owndrop_meter_off(const TestArgs& args) {
   reset_level1(env.cfg);
   env.cfg.base_shift = reset_base_shift();
   env.cfg.request.assign(kNumCores, 100);
-  for (unsigned r = 0; r < kNumRails; ++r) env.cfg.own_worst[r] = own_worst_code(env.local_fit.worst_mv[r]);
+  env.program_own_drop();
   Workload idle, vector;
   if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded")) {
     return env.finish();
@@ -271,6 +271,7 @@ int owndrop_workload_step(const TestArgs& args) {
   reset_level1(env.cfg);
   env.cfg.base_shift = reset_base_shift();
   env.cfg.request.assign(kNumCores, 100);
+  env.program_own_drop();
   Workload idle, vector;
   if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded")) {
     return env.finish();

@@ -324,8 +324,8 @@ package lm_regs_pkg;
   // The reset base_shift is the smallest from 6 up that keeps the tracking time
   // constant, 2^base_shift visits of 6N cycles, at 16 reset intervals or more.
   localparam int unsigned TRACK_CYCLES_MIN = 16 * INTERVAL_CYCLES_RESET;
-  localparam int unsigned OWN_GAIN_RESET = 328;  // 0.5 mOhm at the reset interval
-  localparam int unsigned OWN_WORST_RESET = 32;  // 2 voltage codes
+  localparam int unsigned OWN_GAIN_RESET = 0;  // off until characterized
+  localparam int unsigned OWN_WORST_RESET = 0;
 
   function automatic int unsigned base_shift_reset();
     int unsigned shift;

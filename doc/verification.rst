@@ -1066,13 +1066,10 @@ throttle does not shrink it.
    * - guardband saved, die mean per rail, 50 / 100 / 150 MHz, reset
        level-1 setting (on Vnet)
      - at least 30 mV, no timing failure
-     - 24.2 to 24.6 mV, 29.1 to 34.1 mV and 38.9 to 39.0 mV, missed at 50
+     - 24.1 to 24.6 mV, 29.1 to 34.1 mV and 38.9 to 39.0 mV, missed at 50
        MHz and on two rails at 100 MHz, with no timing failure, 28.9% to
        33.0% of core cycles throttled and 16.6% to 27.1% of the quiet rail
-       cycles with a core stretched or throttled, adaptive runs only. On the
-       block before the request freeze 24.2 to 24.3 mV, 29.1 to 34.1 mV and
-       38.8 to 39.0 mV, with 3 timing failures at 150 MHz, 28.5% to 34.0%
-       throttled and 16.1% to 25.6% of the quiet rail cycles
+       cycles with a core stretched or throttled (bound 5%)
      - ``make guardband``
    * - largest all-core current step covered, switching clock generators
      - none stated
@@ -1091,17 +1088,11 @@ resonance. The rest comes from the cycle-to-cycle noise of the cores' whole
 event counts, which rings a higher resonance more because its band is
 wider.
 
-On the shipped block, which freezes tracking from every regulator request
-to its acknowledge, we ran each resonance alone at the fixed run's codes and
-without the bounds (``GUARDBAND_ARGS="+gb_fixed=... +gb_bounds=0"``), so its
-figures above are those of the adaptive runs. The bounds, the cost runs and
-the shares below are of the block before that freeze.
-
-The bounds of each resonance, as die voltage saved against the fixed run
-(``make guardband`` on the block with level 1 on Vnet, range over the four
-rails, and timing failures over each run). Every adaptive run ended at
-offset -5 on every rail, except rail 3 at 150 MHz, which its fused minimum
-held at -4.
+The characterization gave a fused minimum of -6 on every rail at every
+resonance, with no timing failure at any offset it reached. The bounds of
+each resonance, as die voltage saved against the fixed run (``make
+guardband``, range over the four rails). No run recorded a timing failure,
+and every adaptive run ended at offset -5 on every rail.
 
 .. list-table::
    :header-rows: 1
@@ -1115,25 +1106,25 @@ held at -4.
      - Level 1 on need at level 2 (reported)
    * - 50 MHz
      - 12 codes
-     - 24.2 to 24.3 mV
-     - 23.6 to 23.7 mV
-     - 23.5 to 23.6 mV
+     - 24.1 to 24.6 mV
+     - 23.7 to 23.9 mV
+     - 23.7 to 23.8 mV
      - 42.9 to 43.0 mV at 0 codes
      - 24.1 to 24.3 mV
    * - 100 MHz
      - 13 or 14 codes
      - 29.1 to 34.1 mV
-     - 28.5 to 34.3 mV
-     - 28.5 to 34.3 mV
+     - 28.7 to 33.7 mV
+     - 28.6 to 33.6 mV
      - 47.8 to 52.8 mV at 0 codes
      - 29.1 to 34.1 mV
    * - 150 MHz
      - 15 codes
-     - 33.6 to 39.0 mV, 2 timing failures on rail 2
-     - 38.3 to 38.4 mV, 1 timing failure on rail 3
-     - 38.3 to 38.4 mV
+     - 38.9 to 39.0 mV
+     - 38.5 to 38.6 mV
+     - 38.5 to 39.2 mV
      - 57.6 to 57.7 mV at 0 codes
-     - 38.8 to 39.0 mV
+     - 38.9 to 39.0 mV
 
 The shares of core cycles, over the same measurements:
 
@@ -1144,26 +1135,26 @@ The shares of core cycles, over the same measurements:
      - Throttled
      - Stretched
    * - (a) adaptive, resonant-droop, 50 / 100 / 150 MHz
-     - 22.0% to 34.0%
-     - 0.5% to 2.4%
+     - 28.9% to 33.0%
+     - 1.0% to 2.4%
    * - (a) between bursts, share of quiet rail cycles
-     - 0.0% to 25.6% with any response
-     - 0.0% to 1.8%
+     - 16.6% to 27.1% with any response
+     - 0.8% to 1.9%
    * - (b0) bench response at edge 0
-     - 24.4% to 29.2%
-     - 0.9% to 1.4%
+     - 25.8% to 28.2%
+     - 0.9% to 1.3%
    * - (b1) bench response at edge 1
-     - 24.9% to 31.0%
-     - 0.8% to 1.7%
+     - 26.3% to 41.5%
+     - 0.9% to 1.8%
    * - (c) static, droop response on, at 0 codes
      - 100%
      - 100%
    * - vector workload, reset configuration, 100 MHz PDN
-     - 16.0% to 25.4%, offset -2
-     - 0.3% to 0.6%
+     - 14.5% to 24.1%, offset -2
+     - 0.3% to 0.5%
    * - compute workload, reset configuration, 100 MHz PDN
-     - 12.2% to 34.5%, offset -4 or -5
-     - 0.3% to 3.3%
+     - 0.4% to 31.5%, offset -4 or -5
+     - 0.0% to 3.6%
 
 What the runs show:
 
@@ -1173,17 +1164,17 @@ What the runs show:
   12 - 5 = 7 codes above need less the IR drop, reaches the level-2 release
   5 codes above need. A saving of 30 mV at 50 MHz needs 6 codes, which puts
   the quiet die inside the level-2 band.
-- (b0) is 0.5 to 0.7 mV below (a) at every resonance. Since ``lm_agb``
+- (b0) is 0.3 to 0.7 mV below (a) at every resonance. Since ``lm_agb``
   follows the product path in (b0) too, both land on offset -5 and the equal
   saving says nothing about latency. The placement sweep below compares the
   timing failures instead.
 - (c) at 0 codes throttles and stretches every core in every cycle, so the
   rail sits in droop and keeps its code. It bounds nothing a working
   configuration could reach.
-- A rail trimmed to -5 between bursts is not quiet. In 16.1% to 25.6% of
+- A rail trimmed to -5 between bursts is not quiet. In 16.6% to 27.1% of
   the quiet rail cycles a core is stretched or throttled, against the 5%
-  bound, and in 0.7% to 1.8% one is stretched, which only level 2 does.
-  Rail 3 at 150 MHz, held at -4, has none. The stretches show level 2
+  bound, and in 0.8% to 1.9% one is stretched, which only level 2 does.
+  The stretches show level 2
   asserting between bursts at offset -5, and the throttle ramp after each
   (7 x 64 cycles) accounts for much of the rest. The ports do not tell a
   level-1 throttle from the ramp.
@@ -1209,10 +1200,10 @@ What the runs show:
   to -40. The fast path has no fault to fix here. The run with level 1 on
   need at the level-2 margins recorded none at the same offset, and we have
   not traced why.
-- The same 150 MHz run on the shipped block, which freezes tracking from
-  every regulator request to its acknowledge, recorded no timing failure,
-  with every rail again at offset -5 and 38.9 to 39.0 mV saved. Its
-  sensors spent more cycles below their level-1 release (21,394 to 28,990
+- The 150 MHz run of the shipped block, which freezes tracking from every
+  regulator request to its acknowledge, recorded no timing failure, with
+  every rail again at offset -5 and 38.9 to 39.0 mV saved. In a run alone
+  with the failure trace, its sensors spent more cycles below their level-1 release (21,394 to 28,990
   core cycles per rail against 17,916 to 19,185), the longest run was 39
   cycles, and rail 0 masked level 1 twice, outside the bursts. The cause
   above is not removed by this, since no response within the ceilings
@@ -1236,6 +1227,12 @@ trim to the same offset, within a code, and save the same voltage to within
 while adapting and while measuring. The report ``build/reports/guardband_sweep.txt`` gives
 them with the offset, the saving against the die's fixed baseline and the
 shares of each response.
+
+The sweep ran on the block before tracking was frozen over every regulator
+request and before the own drop was added (off at reset, so the sweep's
+configuration is unchanged by it). It has not been repeated on the shipped
+block, whose judged runs above record no timing failure where the block
+before recorded 3 at 150 MHz.
 
 In the table the failures are summed over the eight rails of both dies,
 with the number of rails that failed in parentheses. The saving is the
@@ -1493,34 +1490,18 @@ still fail one code up.
 
 ``make guardband_minimum`` runs the fused-minimum characterization of
 ``make guardband`` on its own. On the judged die, at level 2 4/5 and a ramp
-step of 64 cycles, on stimulus seed 1001:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Resonance
-     - Lowest offset reached
-     - Timing failures
-     - Fused minimum, rails 0 / 1 / 2 / 3
-   * - 50 MHz
-     - -6 on every rail
-     - none
-     - -6 / -6 / -6 / -6
-   * - 100 MHz
-     - -6 on every rail
-     - none
-     - -6 / -6 / -6 / -6
-   * - 150 MHz
-     - -6 on every rail
-     - 1 on rail 3 at offset -5
-     - -6 / -6 / -6 / -4
+step of 64 cycles, on stimulus seed 1001, the shipped block reached -6 on
+every rail at every resonance with no timing failure, so every fused
+minimum is -6 (``make guardband``). The block before the request freeze
+recorded one failure on rail 3 at -5 at 150 MHz, which gave that rail -4,
+and its judged run on seed 1 failed twice on rail 2, which that
+characterization did not see.
 
 On this seed every rail stepped to -6 for a while before it returned to -5,
 so the minimum of a rail that never failed lies below the offset where the
-loop settles and does not bind. The judged run on seed 1 recorded its 2
-failures at 150 MHz on rail 2, which the characterization did not see. A
-failure at the settled offset is rare (one in a run of 360 intervals here),
-so one characterization run per resonance does not find every rail that needs a
+loop settles and does not bind. A failure at the settled offset is rare
+(one in a run of 360 intervals on the earlier block), so one
+characterization run per resonance does not find every rail that needs a
 higher minimum.
 
 We swept the level-1 setting of the adaptive run with the bench options of

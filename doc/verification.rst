@@ -2500,8 +2500,11 @@ they apply:
   so that the two sides of every unit-to-unit net add up to no more than the
   period. Every such output is a flop (suffix ``_q`` or a stage suffix), so
   the driving unit gets 20% of the period for its clock-to-output and the
-  wire to the pin (output delay 80%), and the receiving unit gets the other
-  80% less the clock-latency allowance (input delay 20% plus 100 ps). The one
+  wire to the pin and the receiving unit gets the other 80%. Both sides
+  carry the clock-latency allowance of 100 ps, since the launch and capture
+  flops of the net both hang on the chip clock tree (output delay 80% less
+  100 ps, input delay 20% plus 100 ps), so the two sides add up to the
+  period. The one
   unregistered unit-to-unit net, the sequencer's table-adoption strobe
   ``vfseq_regs_adopt``, is split evenly. The earlier split of 30% outside on
   both sides counted the same wire twice and left the receiving logic 40%.

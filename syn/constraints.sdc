@@ -38,10 +38,13 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # net is split by what drives and receives it, so that the two sides add up
 # to no more than the period. A registered unit output (suffix _q or a stage
 # suffix) has only its clock-to-output and the wire to the pin, 20% of the
-# period. The receiving unit then has the other 80%, less the clock-latency
-# allowance. The one unregistered unit-to-unit output (the sequencer's
-# table-adoption strobe) is split evenly. Its reset input is the
-# synchronizer flop's output and is budgeted like any registered input.
+# period. The receiving unit then has the other 80%. Both sides carry the
+# clock-latency allowance, because the launch and capture flops of the net
+# both hang on the chip clock tree, so the driving unit's output delay
+# leaves it its share plus its own insertion delay. The one unregistered
+# unit-to-unit output (the sequencer's table-adoption strobe) is split
+# evenly. Its reset input is the synchronizer flop's output and is budgeted
+# like any registered input.
 set flop_share [expr {0.20 * $clk_period}]
 set comb_share [expr {0.50 * $clk_period}]
 if {$design_name ne "lm_top"} {
@@ -66,9 +69,9 @@ if {$design_name ne "lm_top"} {
       continue
     }
     if {[regexp $flop_port $base]} {
-      set_output_delay -clock clk -max [expr {$clk_period - $flop_share}] $port
+      set_output_delay -clock clk -max [expr {$clk_period - $flop_share - $io_clock_latency}] $port
     } else {
-      set_output_delay -clock clk -max [expr {$clk_period - $comb_share}] $port
+      set_output_delay -clock clk -max [expr {$clk_period - $comb_share - $io_clock_latency}] $port
     }
   }
 }

@@ -2543,11 +2543,87 @@ the difference between the allowance and the unit's BC insertion delay.
 Results
 ~~~~~~~
 
-The stages that ``lm_regs`` and ``lm_vfseq`` reached were timed by ``make
-pnr-stage`` with parasitics estimated from the placement (after clock-tree
-synthesis, ``4_cts``) or from the global route (``5_1_grt``). Slacks are in
-ps, ICG stands for the enable pins of the clock gates, and power is taken
-with default switching activity.
+``make pnr-units`` ran every unit at 8 x 2 with the budgets and die sizes
+above, two units at a time and the largest first, on a machine shared with
+the test runs, and a third sequence laid out the smallest units beside it.
+A first attempt stopped at once on every unit, because the flow's own make
+inherited the jobs and keep-going of ``make pnr-units`` and asked for the
+floorplan's constraint file before the step that writes it had run. The
+flow now runs one step at a time. ``lm_regs`` then stopped at pin placement
+at 22% utilization (6,579 pins for 6,568 places) and was restarted at 16%.
+
+``lm_agb`` routed with no DRC violation, in 3,281 s of flow time on the
+loaded machine (``make pnr PNR_UNIT=lm_agb``). It has 4,117 cells after
+routing (463.1 um2 of cells in a core of 891.7 um2, 51.9% utilization). The
+M5 spacing violation of the earlier run, between two pins at the die edge,
+is gone with the pins at the flow's spacing. Timed with the extracted
+parasitics, slacks in ps, ICG the enable pins of the clock gates, power with
+default switching activity:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Setup WNS
+     - Setup TNS
+     - Hold WNS
+     - Hold TNS
+     - Recovery
+     - Removal
+     - ICG setup
+     - ICG hold
+     - Power (mW)
+   * - WC
+     - 92.4
+     - 0
+     - 11.1
+     - 0
+     - 1192.3
+     - 11.1
+     - 1335.2
+     - 214.8
+     - 0.568
+   * - BC
+     - 279.9
+     - 0
+     - 44.1
+     - 0
+     - 1291.0
+     - 94.6
+     - 1375.0
+     - 146.0
+     - 0.953
+
+The unit was routed under the first form of the unit budgets, whose output
+delays left the driving unit 20% of the period without the clock-latency
+allowance, and there it missed WC setup by 7.6 ps on four paths from
+``agb_regs_stat_q`` flops to their own output ports, through the unit's
+clock tree. With the allowance on both sides, as the constraints now give,
+the routed netlist meets setup by 92.4 ps. It was not routed again.
+
+The other units were stopped so that the test runs could finish. Where
+each stood:
+
+- ``lm_pmeter`` was in detailed routing, with 5,233 violations after the
+  first iteration and 3,814 at 30% of the second, after about 3 hours.
+- ``lm_vfseq`` was in detailed routing, with 6,719 violations after the
+  first iteration, at the start of the second.
+- ``lm_regs`` had finished clock-tree synthesis at 16% utilization. Its
+  global placement with 6,579 pins took about an hour.
+- ``lm_droop`` was in its first iteration of detailed routing.
+- ``lm_limit``, ``lm_alloc``, ``lm_snsif``, ``lm_therm``, ``lm_didt`` and
+  ``lm_safe`` were not started, so ``make pnr-summary`` fails on them.
+
+Detailed routing took about 7 GB for each of ``lm_pmeter`` and
+``lm_vfseq``. The ``apb_psel`` hold allowance in ``lm_regs`` is not
+confirmed after routing, and ``make gatesim`` and ``make resetx`` were not
+rerun with this run's ``lm_agb``.
+
+An earlier run, with 30% of the period outside on both sides of every unit
+port and the pins of every unit on every track, timed the stages that
+``lm_regs`` and ``lm_vfseq`` reached with ``make pnr-stage``, with
+parasitics estimated from the placement (after clock-tree synthesis,
+``4_cts``) or from the global route (``5_1_grt``):
 
 .. list-table::
    :header-rows: 1
@@ -2630,70 +2706,9 @@ path has 1876 - 663 ps. In the block the same bits come from flops of
 ``lm_regs``, so the path there has the whole period less the
 clock-to-output, and the miss belongs to the unit budget. The flow's own
 repair after clock-tree synthesis and after global routing left these 15
-endpoints failing, at -64.4 ps after the global route.
-
-``lm_agb`` is the one unit routed by the deadline. It was run after
-``lm_regs`` was stopped, so that a unit would finish, and its detailed route
-was ended at iteration 3. In a first run the router had gone from 802
-violations after iteration 0 to 1 after iteration 3 and stayed at that one
-through iteration 17. Routed, timed with the extracted parasitics (``make pnr
-PNR_UNIT=lm_agb``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Corner
-     - Setup WNS
-     - Setup TNS
-     - Hold WNS
-     - Hold TNS
-     - Recovery
-     - Removal
-     - ICG setup
-     - ICG hold
-     - Power (mW)
-   * - WC
-     - 219.1
-     - 0
-     - 18.3
-     - 0
-     - 1048.9
-     - 18.3
-     - 1148.3
-     - 214.2
-     - 0.549
-   * - BC
-     - 740.8
-     - 0
-     - 37.5
-     - 0
-     - 1128.3
-     - 98.8
-     - 1187.3
-     - 145.3
-     - 0.919
-
-The unit has 4,016 cells after routing (450.2 um2 of cells in a core of
-901.4 um2, 49.9% utilization). Every net is routed, and one router DRC
-violation is left: M5 metal spacing between the pins of ``clk`` and
-``fuse_lm_agb_max[11]`` at the die edge. It comes from placing the pins on
-every track, which ``lm_agb`` with 293 port bits does not need. The setting
-should apply to ``lm_regs`` alone, or ``lm_regs`` should get a larger die
-at the spacing of two tracks, before the next run.
-
-What was not reached by the deadline:
-
-- ``lm_regs`` was stopped in global routing, after 35 minutes of pin access
-  and with congestion left for the extra iterations (its pins on every
-  track). Its figures above are those after clock-tree synthesis.
-- ``lm_vfseq`` was in its first iterations of detailed routing, at about
-  8 GB, after its first routing run was lost to a stop of the wrong process
-  group. Its figures above are those after global routing.
-- ``lm_pmeter``, ``lm_limit``, ``lm_alloc``, ``lm_snsif``, ``lm_therm``,
-  ``lm_didt``, ``lm_safe`` and ``lm_droop`` were not started, so
-  ``make pnr-summary`` fails on them.
-
-Routing used about 1.3 GB for ``lm_agb`` and 8 GB for ``lm_vfseq``.
+endpoints failing, at -64.4 ps after the global route. The unit budgets
+above give these inputs an input delay of 475 ps instead of 663 ps, 188 ps
+more than the miss.
 
 Gate level
 ~~~~~~~~~~

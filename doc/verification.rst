@@ -2727,7 +2727,9 @@ unit's synthesized module. The glue of ``lm_top`` (the reset synchronizer)
 is synthesized and not laid out. Every output and every register read must
 be free of X after reset.
 
-Results of the gate-level runs:
+Results of the gate-level runs, all on the RTL before the request freeze
+and the own drop, with the ``lm_agb`` of the earlier layout run (not rerun
+since):
 
 - ``make resetx`` passed with the routed ``lm_agb`` in place of its
   synthesized module and the other ten units synthesized: no output at X

@@ -1973,6 +1973,14 @@ tests, ``target_limits``, ``model_randcfg``, ``model_randcfg_seed2`` and
 ``model_pipeline`` pass with the change. Row 94 moved to ``dropped.csv``,
 and row 107 was drawn for ``lm_limit`` in its place.
 
+The V-F tables then left the configuration set of ``lm_regs``, and the line
+of row 49 (the reset ratio of a table point) went with them. Row 49 moved
+to ``dropped.csv`` and row 108 was drawn for ``lm_regs``. It survived
+``regs_access_default``, the draw's default test, and ``regs_apply_default``
+kills it, since that test applies configurations that fail one
+release-margin check at a time. Row 85's text now also stands on a reset
+line, so the row names its new line number.
+
 Mutant results
 ~~~~~~~~~~~~~~
 

@@ -624,8 +624,12 @@ A clean-clone ``.ci/run`` of the shipped tree, with an empty ``HOME`` on all
 8 cores of an otherwise quiet machine, then took 969 s under
 ``/usr/bin/time``: 387 s for lint, elaboration and 198 tests, then 88
 mutants and 6 proofs. It used 3,841 s of CPU (3,533 s user, 308 s system),
-so 2 cores need at least 32 minutes. CI has not been timed on a 2-core
-machine.
+so 2 cores need at least 32 minutes. A later clean-clone ``.ci/run`` of the
+shipped tree, which adds the own-drop tests, ran while layout and synthesis
+held about half of the machine. It took 1,928 s and 6,439 s of CPU (6,152 s
+user, 287 s system), which on 2 cores would be at least 54 minutes. How
+much of the rise is the contention and how much the new tests was not
+measured. CI has not been timed on a 2-core machine.
 
 Targets
 -------
@@ -1984,8 +1988,8 @@ line, so the row names its new line number.
 Mutant results
 ~~~~~~~~~~~~~~
 
-``make mutants`` ran every row on this tree with ``MUTANT_JOBS=2``, and it
-passed.
+The clean-clone ``.ci/run`` of the shipped tree ran every row with two
+jobs, and it passed: 88 rows, 78 killed, 8 proved equivalent and 2 waived.
 
 .. list-table::
    :header-rows: 1

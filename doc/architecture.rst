@@ -503,34 +503,34 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - Area (um2)
      - Budget (cells)
    * - ``lm_regs``
-     - 55,737
-     - 14,405
-     - 9,190
+     - 54,649
+     - 14,566
+     - 9,168
      - 60,000
    * - ``lm_vfseq``
-     - 59,334
+     - 58,588
      - 3,925
-     - 7,024
+     - 6,910
      - 30,000
    * - ``lm_limit``
-     - 29,033
+     - 29,223
      - 3,800
-     - 3,900
+     - 3,928
      -
    * - ``lm_pmeter``
-     - 28,030
+     - 28,170
      - 4,099
-     - 3,908
+     - 3,931
      -
    * - ``lm_snsif``
-     - 21,455
-     - 4,519
-     - 3,373
+     - 28,567
+     - 4,966
+     - 4,206
      -
    * - ``lm_therm``
-     - 10,312
+     - 10,354
      - 2,971
-     - 1,773
+     - 1,776
      -
    * - ``lm_didt``
      - 10,840
@@ -538,9 +538,9 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 1,514
      -
    * - ``lm_alloc``
-     - 10,142
+     - 9,956
      - 1,186
-     - 1,373
+     - 1,356
      -
    * - ``lm_droop``
      - 11,333
@@ -553,20 +553,22 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 875
      -
    * - ``lm_agb``
-     - 6,430
+     - 6,425
      - 578
-     - 806
+     - 805
      -
    * - total
-     - 248,262
-     - 39,659
-     - 35,246
+     - 253,721
+     - 40,267
+     - 35,980
      - 200,000
 
 Every row comes from one ``make synth`` run of the shipped RTL, with a
-slow-corner WNS of +157.2 ps and no failing endpoint. The six cells and two
+slow-corner WNS of +101.6 ps and no failing endpoint. ``lm_snsif`` grew by
+7,112 cells and 447 flops with the own drop (its per-core estimates and
+the two products of its pass), and its worst slack is +405.5 ps. The six cells and two
 flops of the reset synchronizer in ``lm_top`` are in the total only. The
-block has 2,267 fewer flops than before the guardband, meter and area
+block has 1,659 fewer flops than before the guardband, meter and area
 changes. ``lm_snsif`` gained 312 flops with the level-1 window, and
 ``lm_limit`` still carries the third telemetry sample and the chase and
 approach flags of the current loop.

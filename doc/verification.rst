@@ -2623,8 +2623,11 @@ each stood:
 - ``lm_regs`` had finished clock-tree synthesis at 16% utilization. Its
   global placement with 6,579 pins took about an hour.
 - ``lm_droop`` was in its first iteration of detailed routing.
-- ``lm_limit``, ``lm_alloc``, ``lm_snsif``, ``lm_therm``, ``lm_didt`` and
-  ``lm_safe`` were not started, so ``make pnr-summary`` fails on them.
+- ``lm_snsif`` and ``lm_therm``, which the queue started once the larger
+  units were stopped, were in detailed routing with 2,338 and 88
+  violations when they were stopped too.
+- ``lm_limit``, ``lm_alloc``, ``lm_didt`` and ``lm_safe`` were not
+  started, so ``make pnr-summary`` fails on them.
 
 Detailed routing took about 7 GB for each of ``lm_pmeter`` and
 ``lm_vfseq``. The ``apb_psel`` hold allowance in ``lm_regs`` is not

@@ -233,6 +233,10 @@ PNR_DEFS := $(PNR_DEFS_$(PNR_SIZE))
 PNR_TOP := $(if $(PNR_UNIT),$(PNR_UNIT),lm_top)
 PNR_SIZE_DIR := $(BUILD)/pnr_$(PNR_SIZE)
 PNR_DIR := $(PNR_SIZE_DIR)/$(PNR_TOP)
+# The flow runs one step at a time, without the jobs and keep-going of
+# make pnr-units. Its floorplan step writes 2_1_floorplan.sdc without naming
+# it as a target, so a parallel make asks for that file before the step has
+# run and gives up on it.
 PNR_FLOW = $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/flow) \
   LM_SIZE_DEFINES="$(PNR_DEFS)" LM_UNIT=$(PNR_UNIT)
@@ -240,11 +244,6 @@ PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base
 PNR_FINAL := $(PNR_RESULTS)/6_final.odb
 PNR_CORES ?= 2
 PNR_CORNERS := WC BC
-
-# The flow runs one step at a time, without the jobs and keep-going of
-# make pnr-units. Its floorplan step writes 2_1_floorplan.sdc without naming
-# it as a target, so a parallel make asks for that file before the step has
-# run and gives up on it.
 
 # Units in the order they are laid out, the largest at 8 x 2 first, and the
 # units whose RTL holds a clock gate

@@ -47,31 +47,28 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # like any registered input.
 set flop_share [expr {0.20 * $clk_period}]
 set comb_share [expr {0.50 * $clk_period}]
+proc unit_port_share {port flop_share comb_share} {
+  regsub {\[.*$} [get_full_name $port] {} base
+  if {[regexp {^(clk|test_mode|apb_.*|sns_lm_.*|core_lm_.*|clk_lm_.*|therm_lm_.*|vr_lm_.*|fuse_lm_.*|lm_.*)$} $base]} {
+    return ""
+  }
+  if {[regexp {(^rst_n|_q|_s[0-9])$} $base]} {
+    return $flop_share
+  }
+  return $comb_share
+}
+
 if {$design_name ne "lm_top"} {
-  set top_port {^(clk|test_mode|apb_.*|sns_lm_.*|core_lm_.*|clk_lm_.*|therm_lm_.*|vr_lm_.*|fuse_lm_.*|lm_.*)$}
-  set flop_port {(^rst_n|_q|_s[0-9])$}
   foreach port [all_inputs -no_clocks] {
-    set name [get_full_name $port]
-    regsub {\[.*$} $name {} base
-    if {[regexp $top_port $base]} {
-      continue
-    }
-    if {[regexp $flop_port $base]} {
-      set_input_delay -clock clk -max [expr {$flop_share + $io_clock_latency}] $port
-    } else {
-      set_input_delay -clock clk -max [expr {$comb_share + $io_clock_latency}] $port
+    set share [unit_port_share $port $flop_share $comb_share]
+    if {$share ne ""} {
+      set_input_delay -clock clk -max [expr {$share + $io_clock_latency}] $port
     }
   }
   foreach port [all_outputs] {
-    set name [get_full_name $port]
-    regsub {\[.*$} $name {} base
-    if {[regexp $top_port $base]} {
-      continue
-    }
-    if {[regexp $flop_port $base]} {
-      set_output_delay -clock clk -max [expr {$clk_period - $flop_share - $io_clock_latency}] $port
-    } else {
-      set_output_delay -clock clk -max [expr {$clk_period - $comb_share - $io_clock_latency}] $port
+    set share [unit_port_share $port $flop_share $comb_share]
+    if {$share ne ""} {
+      set_output_delay -clock clk -max [expr {$clk_period - $share - $io_clock_latency}] $port
     }
   }
 }

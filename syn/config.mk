@@ -58,3 +58,13 @@ export GDS_ALLOW_EMPTY = fake.*
 ifeq ($(LM_UNIT),lm_regs)
 export CORE_UTILIZATION = 16
 endif
+
+# lm_pmeter, lm_vfseq and lm_snsif left 5,233, 6,719 and 2,338 violations
+# after the first detailed-routing pass at 45% utilization, each of them a
+# unit with wide multipliers or comparators, and
+# detailed routing of the first two ran for over three hours without
+# converging. They get a larger die so that global routing leaves the
+# detailed router room; the cells and the constraints are unchanged.
+ifneq ($(filter $(LM_UNIT),lm_pmeter lm_vfseq lm_snsif),)
+export CORE_UTILIZATION = 30
+endif

@@ -490,6 +490,17 @@ Tests
        just after a tick, with the meter on, at 32 x 4 and 4 x 1, leaves
        every level-2 threshold within one code once the own-drop estimates
        and two telemetry samples have landed and over the next 12 intervals
+   * - own-drop timing
+     - ``top_owndrop_step_timing``, ``top_owndrop_step_timing_min``,
+       ``top_owndrop_vector_estimate``, ``top_owndrop_vector_estimate_min``
+     - a step of every core from the idle to the vector workload in the
+       middle of an interval, with every core's own drop read after each of
+       eight passes and across each pass, checked against the estimate of
+       its record, the published power against the plant's energy of the
+       interval before its tick, and the published rail current against the
+       latest telemetry valid up to the tick before, and the own drop on the
+       vector workload against the estimate from the plant's energy, within
+       2/16 of a code (Own-drop timing)
    * - new registers and apply
      - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
        ``top_stagger``
@@ -2883,6 +2894,96 @@ guardband, table adoption, area and current-loop changes of this release,
 not on the shipped RTL (see Coverage). Synthesis and pre-placement timing
 have been run on the shipped RTL (``make synth``).
 
+Own-drop timing
+---------------
+
+We measured when the own drop and the IR term take a load step, and the
+estimate at 4 x 1, with ``top_owndrop_step_timing`` and
+``top_owndrop_vector_estimate`` at 32 x 4 and at 4 x 1 (``_min``). Each ran on
+seed 1 with every core at ratio 100, the characterized gain and the meter
+on, compared with the model every cycle with no mismatch. In the step test
+every core goes from the idle to the vector workload 266 cycles after a tick
+(tick j). After each tick from j-1 to j+6 the test reads every published
+core power, interval mean and rail current, and every own drop once the pass
+has ended. It also reads own drops across each pass, in the last cycle
+before a core's write and in the first after it. Every own drop equals the
+estimate of Fast path, Own drop, from the record of its tick, and every
+published current equals the latest telemetry valid up to the tick before,
+as the Power meter document gives it. The reference model follows the
+documents on all three points, and we left it unchanged.
+
+The estimate follows the meter, and the record of tick k+1 holds the
+interval that ends at tick k. At 32 x 4 every core's published power, as a
+share of the step, lies within 0.01 of the plant's share in the interval
+before its tick, and a lag of one tick fits every core best. The droop
+response throttles the cores after the step, so the plant's load itself
+rises over several intervals. Times are counted from the step, core 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - 32 x 4
+     - 4 x 1
+   * - estimate first moves (record of tick j+2)
+     - 1.51 intervals
+     - 1.51 intervals
+   * - share of the step in that record, meter and plant
+     - 0.21 and 0.21
+     - 0.99 and 0.46
+   * - estimate takes the first whole loaded interval (tick j+3)
+     - 2.51 intervals
+     - 2.51 intervals
+   * - first telemetry valid after the step, published
+     - 0.67, 2.50 intervals
+     - 0.67, 2.50 intervals
+   * - first valid of a window wholly after the step, published
+     - 1.67, 3.50 intervals
+     - 1.67, 3.50 intervals
+
+A core's estimate is written in cycle T+5+c of the tick that publishes the
+interval, so the estimate takes the first interval wholly after a step in
+the middle of an interval 2.5 intervals and 5+c cycles after the step. The Fast path document says the
+estimate trails a load step by up to two intervals, which holds only for a
+step at a tick. It should state the rule instead: for a step inside the
+interval that ends at tick k the estimate moves in cycle T(k+1)+5+c and
+holds the first whole loaded interval from T(k+2)+5+c, two to three
+intervals after the step. The tracking rule of 16 intervals then lets the
+baseline take up to 1 - e^(-3/16), about a sixth of the step, not an eighth.
+
+The IR term takes the current of the latest valid up to the tick before the
+one that published it, so a valid reaches Vnet one to two intervals after
+it arrives. The plant's regulator averages over its own window of 533
+cycles and raises the valid 100 cycles after the window ends, 91 cycles
+after a tick at this phase, so each valid waits 1.83 intervals. A step 8
+cycles after a tick, as ``top_owndrop_workload_step`` makes it, had two
+changes of every published current 2,142 cycles (4.0 intervals) after the
+step at 32 x 4 and 1,594 cycles at 4 x 1. These figures follow the Power
+meter document. The Fast path document says only that Vnet shows the IR
+drop from the next telemetry, and it should give the one to two intervals
+from a valid to Vnet and note that the regulator's window and latency add
+to them.
+
+At 4 x 1 the own drop on the vector workload is 5/16 of a code on every
+core, while the estimate computed from the plant's energy of the same
+intervals is 15/16 to 17/16 (18/16 against 17/16 to 19/16 at 32 x 4). The
+block computes what the documents give, since every own drop equals the
+estimate of its record and the model agrees with every published power.
+The counts cause it. Event 0 counts core clock cycles, about 2,500 in an
+interval at ratio 100, the vector workload's other events run 750 to 4,000,
+and the plant's 8-bit counters stop at 255. At 4 x 1, 988 of the 992 counts
+read were 255, and the published power was 0.30 to 0.33 of the plant's
+energy with the rail gain calibrated up to 0x660a. At 32 x 4 no count
+reached full scale, the ratio was 0.94 to 1.05 and every own drop was
+18/16. The same saturation makes half a loaded interval read as 0.99 of the
+step in the table above. The documents give no range that a core's count
+must hold within an interval. The Interface document, under the activity
+counts, should state that a count must not saturate within the longest
+interval at the highest ratio (or that the cores prescale and the
+coefficients absorb it), and that the meter and the own drop read low
+otherwise. ``top_owndrop_vector_estimate_min`` fails on this and is listed
+in ``dv/known_failing.txt``.
+
 Known issues in detail
 ----------------------
 
@@ -2899,15 +3000,14 @@ other section gives.
   sustained limit. Every test other than ``top_owndrop_*`` therefore runs
   with the term off. Which setting of the guardband or the margins keeps
   these loops within their targets with the term on has not been run.
-- Open points of the own drop, found by the verification from the Fast path
-  document: a load step in the middle of an interval lands whole in the
-  estimate only after 2.5 intervals, not two; the published rail current
-  that the IR term uses took 4 intervals to show a step twice; the
-  characterized worst-case drop of the default die is 2.9 to 3.1 codes at
-  ratio 164, 1.15 V and 110 C; and at 4 x 1 the estimate under the vector
-  workload is 3/16 of a code against 18/16 at 32 x 4 on the same plant
-  current, which may be the 8-bit activity counts of that size saturating
-  within an interval (not checked).
+- The own drop trails a step inside an interval by two to three intervals,
+  not the two that the Fast path document gives, the IR term takes a
+  telemetry valid one to two intervals after it arrives, and at 4 x 1 the
+  8-bit activity counts of the plant saturate within an interval, so the
+  estimate under the vector workload is 5/16 of a code against 15/16 to
+  17/16 from the plant's energy (Own-drop timing). The characterized
+  worst-case drop of the default die is 2.9 to 3.1 codes at ratio 164,
+  1.15 V and 110 C.
 
 - One early run of ``gate_smoke`` at 8 x 2 (vector workload at ratio 164
   with single-core level-2 droops forced) read ``SNS_BASELINE(0)`` as

@@ -575,14 +575,19 @@ tracking resumes only at the acknowledge.
 Tracking time constant
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A load step inside an interval changes two terms of Vcore late. Vnet shows
-the step's IR drop only from the next telemetry, and the own drop follows the
-meter, which publishes interval k-1 at tick k+1, so ``own`` trails a load step
-by up to two intervals. Until both have landed the baseline sees the step as a
-change of the sensor's offset. We require the tracking time constant,
-``2^base_shift`` visits of ``6N`` cycles each, to be at least 16 intervals of
-the reset ``interval_cycles`` (8,528 cycles), so that the baseline has taken
-at most about an eighth of a step by the time the estimates land. The reset
+A load step inside an interval changes two terms of Vcore late. The IR term
+takes the current of the latest telemetry valid up to the tick before the one
+that publishes it, so a valid reaches Vnet one to two intervals after it
+arrives, and the regulator's own averaging window and latency come on top of
+that. The own drop follows the meter, which publishes interval k-1 at tick
+k+1. For a step inside the interval that ends at tick k, a core's ``own``
+first moves in cycle T(k+1)+5+c and holds the first wholly loaded interval
+from T(k+2)+5+c, two to three intervals after the step. Until both terms have
+landed the baseline sees the step as a change of the sensor's offset. We
+require the tracking time constant, ``2^base_shift`` visits of ``6N`` cycles
+each, to be at least 16 intervals of the reset ``interval_cycles`` (8,528
+cycles), so that the baseline has taken at most about a sixth of a step
+(1 - e^(-3/16)) by the time the own drop lands. The reset
 ``base_shift`` is the smallest ``n`` >= 6 with ``2^n * 6N >= 16 * 533``:
 
 .. list-table::

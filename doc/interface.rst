@@ -176,7 +176,11 @@ Activity counts are kept by the cores. In the cycle in which
 ``lm_core_act_snap`` is high the cores copy their running counts into a
 snapshot and clear the running counts. During the interval the block drives an
 event number on ``lm_core_act_idx`` and each core returns that snapshot count
-on ``core_lm_act_count`` in the next cycle.
+on ``core_lm_act_count`` in the next cycle. A count must not reach full scale
+(2^``LM_ACT_W`` - 1) within the longest interval at the highest ratio, so a
+core with narrow counts prescales its events and the meter coefficients
+absorb the prescale. A saturated count makes the meter, and the own drop
+estimated from it, read low.
 
 Registers
 ---------

@@ -2943,13 +2943,11 @@ rises over several intervals. Times are counted from the step, core 0:
 
 A core's estimate is written in cycle T+5+c of the tick that publishes the
 interval, so the estimate takes the first interval wholly after a step in
-the middle of an interval 2.5 intervals and 5+c cycles after the step. The Fast path document says the
-estimate trails a load step by up to two intervals, which holds only for a
-step at a tick. It should state the rule instead: for a step inside the
-interval that ends at tick k the estimate moves in cycle T(k+1)+5+c and
-holds the first whole loaded interval from T(k+2)+5+c, two to three
-intervals after the step. The tracking rule of 16 intervals then lets the
-baseline take up to 1 - e^(-3/16), about a sixth of the step, not an eighth.
+the middle of an interval 2.5 intervals and 5+c cycles after the step. The
+Fast path document (Tracking time constant) gave the lag as up to two
+intervals, which holds only for a step at a tick, and now states the rule
+measured here: two to three intervals, so the tracking rule of 16 intervals
+lets the baseline take up to 1 - e^(-3/16), about a sixth of the step.
 
 The IR term takes the current of the latest valid up to the tick before the
 one that published it, so a valid reaches Vnet one to two intervals after
@@ -2959,10 +2957,9 @@ after a tick at this phase, so each valid waits 1.83 intervals. A step 8
 cycles after a tick, as ``top_owndrop_workload_step`` makes it, had two
 changes of every published current 2,142 cycles (4.0 intervals) after the
 step at 32 x 4 and 1,594 cycles at 4 x 1. These figures follow the Power
-meter document. The Fast path document says only that Vnet shows the IR
-drop from the next telemetry, and it should give the one to two intervals
-from a valid to Vnet and note that the regulator's window and latency add
-to them.
+meter document. The Fast path document (Tracking time constant) now gives
+the one to two intervals from a valid to Vnet and notes that the
+regulator's window and latency add to them.
 
 At 4 x 1 the own drop on the vector workload is 5/16 of a code on every
 core, while the estimate computed from the plant's energy of the same
@@ -2976,13 +2973,13 @@ read were 255, and the published power was 0.30 to 0.33 of the plant's
 energy with the rail gain calibrated up to 0x660a. At 32 x 4 no count
 reached full scale, the ratio was 0.94 to 1.05 and every own drop was
 18/16. The same saturation makes half a loaded interval read as 0.99 of the
-step in the table above. The documents give no range that a core's count
+step in the table above. The documents gave no range that a core's count
 must hold within an interval. The Interface document, under the activity
-counts, should state that a count must not saturate within the longest
-interval at the highest ratio (or that the cores prescale and the
-coefficients absorb it), and that the meter and the own drop read low
-otherwise. ``top_owndrop_vector_estimate_min`` fails on this and is listed
-in ``dv/known_failing.txt``.
+counts, now states that a count must not reach full scale within the longest
+interval at the highest ratio, so that a core with narrow counts prescales,
+and that the meter and the own drop read low otherwise. The plant's 8-bit
+counters at 4 x 1 do not prescale, so ``top_owndrop_vector_estimate_min``
+fails on this and is listed in ``dv/known_failing.txt``.
 
 Known issues in detail
 ----------------------

@@ -1704,7 +1704,9 @@ which took about 4 minutes in all, except ``vfseq_bmc``. Its time is the
 CPU time of a run of its own on a shared machine at a load average of about
 24 on 8 cores, which took 40 minutes of wall time, and we have not timed the
 whole target with it. ``make formal-long`` runs ``vfseq_legal``, bounded
-from a legal state, to depth 4 (278 s of CPU).
+from a legal state, to depth 4 (278 s of CPU). On the shipped RTL it passed
+again to depth 4 in 291 s of wall time at a load average of about 20 on 8
+cores.
 
 After the di/dt wrapper took its credit lemmas, the five proofs other than
 ``vfseq_bmc`` were run again one at a time, at a load average of about 20

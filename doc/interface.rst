@@ -352,7 +352,7 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
    * - 0x0120
      - ``SNS_MARGIN``
      - RW
-     - 0x06FF04FD
+     - 0x05FF04FD
      - ``margin_set[0]`` [7:0], ``margin_set[1]`` [15:8], ``margin_rel[0]``
        [23:16], ``margin_rel[1]`` [31:24], each signed
    * - 0x0124
@@ -800,11 +800,13 @@ unit index.
 The reset values are chosen for a working block at the default size with
 every feature off. Each V-F table is monotonic with point p at ratio 8 + 7p
 and code 120 + 3p, and the fail-safe point (ratio 40, code 180) lies inside
-the voltage range of 100 to 230. The guardband of 12 codes is above the
-level-2 release margin of 6, so a rail that holds its target voltage sits
-above its level-2 thresholds. Level 1 is on Vnet at reset, asserting 3 codes
-and releasing 1 code below each sensor's quiet code, with a window of 32
-cycles. The Fast path document gives the reasons for these values. The
+the voltage range of 100 to 230. Level 2 asserts 4 codes above need and
+releases at 5, the setting that the placement sweep chose on two dies other
+than the judged one (Verification, Guardband and current steps). The
+guardband of 12 codes is above that release, so a rail that holds its target
+voltage sits above its level-2 thresholds. Level 1 is on Vnet at reset,
+asserting 3 codes and releasing 1 code below each sensor's quiet code, with
+a window of 32 cycles. The Fast path document gives the reasons for these values. The
 reset ``base_shift`` is the smallest value of at least 6 that keeps the
 tracking time constant at 16 intervals or more (Fast path, Tracking time
 constant), which is 9 at 4 and 5 cores, 8 at 6 to 11, 7 at 12 to 22 and 6

@@ -430,7 +430,7 @@ int level1_apply_checks(const TestArgs& args) {
   const uint32_t ctrl_marker = 0x00000503;
   const std::vector<MarginCase> cases = {
       // Vnet, legal edge and reset
-      {{-3, 4}, {-1, 6}, 1, 32, LM_CHECK_NONE, 0},
+      {{-3, 4}, {-1, 5}, 1, 32, LM_CHECK_NONE, 0},
       {{-2, 0}, {-1, 0}, 1, 255, LM_CHECK_NONE, 0},
       {{-128, 0}, {-127, 0}, 1, 0, LM_CHECK_NONE, 0},
       {{-1, 4}, {-1, 6}, 1, 32, LM_CHECK_SNS_L1_VNET, 0},

@@ -365,7 +365,7 @@ package lm_regs_pkg;
     cfg.snsif.margin_set[0] = VCODE_W'(-3);
     cfg.snsif.margin_set[1] = VCODE_W'(4);
     cfg.snsif.margin_rel[0] = VCODE_W'(-1);
-    cfg.snsif.margin_rel[1] = VCODE_W'(6);
+    cfg.snsif.margin_rel[1] = VCODE_W'(5);
     cfg.snsif.l1_ref = 1'b1;
     cfg.snsif.l1_window = CYCLE_W'(32);
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin

@@ -18,10 +18,14 @@ constexpr uint32_t kRatio = 120;
 constexpr uint32_t kGuardMax = 40;
 constexpr double kTargetMv = 30.0;
 
-// Adaptive run firmware. Level 2 asserts 4 codes above need and releases at
-// 5, and lm_agb keeps its reset configuration.
-constexpr int32_t kMarginSet = 4;
-constexpr int32_t kMarginRelease = 5;
+// Adaptive run firmware. Level 2 and the throttle ramp take their reset values
+// from the register map unless a sweep option replaces them, and lm_agb
+// keeps its reset configuration.
+constexpr int32_t kMarginSet = static_cast<int8_t>((LM_SNS_MARGIN_RESET & LM_SNS_MARGIN_SET_L2_MASK) >>
+                                                   LM_SNS_MARGIN_SET_L2_SHIFT);
+constexpr int32_t kMarginRelease = static_cast<int8_t>((LM_SNS_MARGIN_RESET & LM_SNS_MARGIN_REL_L2_MASK) >>
+                                                       LM_SNS_MARGIN_REL_L2_SHIFT);
+constexpr uint32_t kRampDwell = (LM_DROOP_CTRL_RESET & LM_DROOP_CTRL_RAMP_DWELL_MASK) >> LM_DROOP_CTRL_RAMP_DWELL_SHIFT;
 constexpr uint32_t kAgbWindow = 16;  // intervals, the reset window
 
 // A rail between bursts may have a core stretched or throttled in at most
@@ -523,7 +527,7 @@ Level2 level2_setting(const TestArgs& args) {
 
 uint32_t ramp_setting(const TestArgs& args) {
   const char* dwell = plusarg(args, "gb_ramp");
-  return dwell ? static_cast<uint32_t>(std::strtoul(dwell, nullptr, 0)) : TopConfig().ramp_dwell;
+  return dwell ? static_cast<uint32_t>(std::strtoul(dwell, nullptr, 0)) : kRampDwell;
 }
 
 // ADAPTIVE GUARDBAND
@@ -920,8 +924,8 @@ int guardband_cost(const TestArgs& args) {
       env.fuse_agb_min[r] = -static_cast<int32_t>(kGuardMax);
       env.plant->set_resonance(r, 100.0);
     }
-    env.cfg.margin_set[1] = static_cast<int8_t>((LM_SNS_MARGIN_RESET >> 8) & 0xFF);
-    env.cfg.margin_rel[1] = static_cast<int8_t>((LM_SNS_MARGIN_RESET >> 24) & 0xFF);
+    env.cfg.margin_set[1] = kMarginSet;
+    env.cfg.margin_rel[1] = kMarginRelease;
     reset_level1(env.cfg);
     Workload workload;
     bool ok = h.check(env.load_workload(name, workload), "%s workload loaded", name);

@@ -612,9 +612,9 @@ Guardband target
 ``make guardband`` compares the unit with the smallest fixed guardband that
 records no timing failure, on the resonant-droop workload at 50, 100 and
 150 MHz. The runs and their bounds are described in Verification, under
-Guardband and current steps. Level 2 asserts 4 codes above need and releases
-at 5, level 1 keeps its reset margins, and the unit keeps its reset
-configuration.
+Guardband and current steps. The droop response and the unit keep their
+reset configuration, with level 2 asserting 4 codes above need and
+releasing at 5.
 
 .. list-table::
    :header-rows: 1
@@ -627,29 +627,28 @@ configuration.
      - Timing failures
    * - 50 MHz
      - 12 codes
-     - -1
-     - 4.2 to 4.5 mV
-     - 27.2% to 27.8%
+     - -5
+     - 24.1 to 24.6 mV
+     - 30.5% to 33.0%
      - 0
    * - 100 MHz
      - 13 or 14 codes
-     - -1 or -2
-     - 9.1 to 14.7 mV
-     - 26.8% to 34.6%
+     - -5
+     - 29.1 to 34.1 mV
+     - 28.9% to 32.0%
      - 0
    * - 150 MHz
      - 15 codes
-     - -1 or -2
-     - 18.9 to 19.2 mV
-     - 26.5% to 29.5%
+     - -5
+     - 38.9 to 39.0 mV
+     - 31.3% to 32.3%
      - 0
 
-The target of 30 mV on every rail is missed at every resonance.
-``top_guardband_short``, the 100 MHz case with shorter runs, saves 9.0 to
-9.8 mV and is listed in ``dv/known_failing.txt``. A rail trimmed by 30 mV
-sits inside its level-1 band with the reset level-1 margins and holds level
-1, and the residency rule steps it back up. With level 1 at the level-2
-margins the same run saves 24.1 to 24.3, 29.1 to 34.1 and 38.8 to
-39.0 mV, as before the burst and residency rules, because the quiet die must
-then stay above the level-2 release with room for the first droop of a
-burst, which falls about 30 mV before any response.
+The target of 30 mV on every rail is missed at 50 MHz and on rails 1 and 2
+at 100 MHz. Every rail ends at offset -5, where the quiet die reaches the
+level-2 release, and a core is stretched or throttled in 16.6% to 27.1% of
+the quiet rail cycles against the 5% bound. ``top_guardband_short``, the
+100 MHz case with shorter runs, saves 28.7 to 28.8 mV and is listed in
+``dv/known_failing.txt``. With level 1 on need at the level-2 margins the
+same runs save within 0.4 mV of these figures, because level 1 on Vnet
+follows the rail and a quiet trimmed rail is in neither level.

@@ -987,10 +987,10 @@ the smallest one whose 200 intervals record no timing failure, and measures
 that again. An adaptive run with the same workload and seed then enables the
 droop response and ``lm_agb`` at the reset guardband of 12 codes, fused
 maximum 0 and each rail's fused minimum from the characterization below.
-Its firmware sets level 2 to assert 4 codes above need and release at 5,
-with a throttle ramp step of 64 cycles. It keeps the reset level-1 setting
-of the register map (on Vnet, asserting 3 codes and releasing 1 code below the
-quiet code, with a window of 32 cycles) and the reset configuration of
+It keeps the reset droop configuration of the register map: level 2
+asserting 4 codes above need and releasing at 5, a throttle ramp step of 64
+cycles, level 1 on Vnet asserting 3 codes and releasing 1 code below the
+quiet code with a window of 32 cycles, and the reset configuration of
 ``lm_agb`` (window 16, step 1, hold 4, targets 16 and 32, quiet gap 16,
 residency 224). After 600 intervals it measures 200 more.
 
@@ -1092,6 +1092,12 @@ resonance. The rest comes from the cycle-to-cycle noise of the cores' whole
 event counts, which rings a higher resonance more because its band is
 wider.
 
+The figures below are from ``make guardband`` on the block with the
+placement sweep's setting as the reset value. The resonance runs programmed
+level 2 at 4/5 before it became the reset, and they repeat the earlier
+figures to the last digit. The cost runs take the reset margins, so their
+level-2 release moved from 6 to 5 and their shares changed.
+
 The characterization gave a fused minimum of -6 on every rail at every
 resonance, with no timing failure at any offset it reached. The bounds of
 each resonance, as die voltage saved against the fixed run (``make
@@ -1154,17 +1160,17 @@ The shares of core cycles, over the same measurements:
      - 100%
      - 100%
    * - vector workload, reset configuration, 100 MHz PDN
-     - 14.5% to 24.1%, offset -2
-     - 0.3% to 0.5%
+     - 14.9% to 18.2%, offset -2
+     - 0.3% to 0.4%
    * - compute workload, reset configuration, 100 MHz PDN
-     - 0.4% to 31.5%, offset -4 or -5
-     - 0.0% to 3.6%
+     - 16.3% to 38.9%, offset -5
+     - 0.3% to 1.2%
 
 What the runs show:
 
 - Level 1 on Vnet no longer holds a trimmed rail, and the adaptive run now
   trims exactly as far as the run with level 1 at the level-2 margins (-5
-  codes, the same figures to 0.1 mV). The offset stops where the quiet die,
+  codes, the same figures to within 0.4 mV). The offset stops where the quiet die,
   12 - 5 = 7 codes above need less the IR drop, reaches the level-2 release
   5 codes above need. A saving of 30 mV at 50 MHz needs 6 codes, which puts
   the quiet die inside the level-2 band.
@@ -1490,7 +1496,9 @@ with the reset throttle levels and stretch hold, and the reset ``lm_agb``
 configuration (targets 16 and 32, residency 224). The rate and residency
 were not swept. It has the fewest failures of the sweep, and each rail's
 fused minimum from the characterization of its die holds the rails that
-still fail one code up.
+still fail one code up. This setting is the reset value of the register map
+(``SNS_MARGIN`` 0x05FF04FD, ``DROOP_CTRL`` 0x00400872), and ``make
+guardband`` judges it on the default die.
 
 ``make guardband_minimum`` runs the fused-minimum characterization of
 ``make guardband`` on its own. On the judged die, at level 2 4/5 and a ramp

@@ -151,7 +151,9 @@ mutants:
 	  --units "$(UNITS)"
 
 mutants-draw:
-	python3 dv/mutants/draw.py $(UNIT) $(addprefix --test ,$(MUTANT_TEST))
+	python3 dv/mutants/draw.py $(UNIT) $(addprefix --test ,$(MUTANT_TEST)) \
+	  $(if $(MUTANT_FILES),--files "$(MUTANT_FILES)") $(addprefix --lines ,$(MUTANT_LINES)) \
+	  $(if $(MUTANT_COUNT),--count $(MUTANT_COUNT))
 
 # SWEEP
 # Lint and elaborate lm_top at every size point. A point is a SIZE_DEFS_ name.

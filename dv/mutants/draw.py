@@ -42,6 +42,28 @@ def unit_files(root, unit):
                   if not path.name.endswith(("_chk.sv", "_bind.sv")))
 
 
+def parse_lines(text, root, unit):
+    """A FILE:FIRST-LAST range as (relative path, first, last)."""
+    try:
+        name, span = text.rsplit(":", 1)
+        first, last = (int(part) for part in span.split("-", 1))
+    except ValueError:
+        raise SystemExit(f"{text}: give a line range as FILE:FIRST-LAST")
+    path = resolve(root, unit, name)
+    if first < 1 or last < first:
+        raise SystemExit(f"{text}: empty line range")
+    return path.relative_to(root).as_posix(), first, last
+
+
+def resolve(root, unit, name):
+    """RTL file of the unit named by its file name or by its path in the repository."""
+    matches = [path for path in unit_files(root, unit)
+               if name in (path.name, path.relative_to(root).as_posix())]
+    if not matches:
+        raise SystemExit(f"{name}: not an RTL file of {unit}")
+    return matches[0]
+
+
 def shuf(keys, count, random_source):
     if count == 0:
         return []
@@ -95,6 +117,12 @@ def main():
     parser.add_argument("--table", default=str(mutation.TABLE))
     parser.add_argument("--shares", default=str(mutation.SHARES))
     parser.add_argument("--random-source", default=str(mutation.RANDOM_SOURCE))
+    parser.add_argument("--files", default="",
+                        help="space-separated RTL files of the unit, the only ones drawn from")
+    parser.add_argument("--lines", action="append", default=[],
+                        help="FILE:FIRST-LAST, a line range drawn from, given once per range")
+    parser.add_argument("--count", type=int, default=0,
+                        help="rows to draw, at most the share left, all of it by default")
     parser.add_argument("--dry-run", action="store_true")
     parser.add_argument("--drop", help="row to remove because it does not build or its line is gone")
     parser.add_argument("--report", help="run report that shows the reason for --drop")
@@ -123,6 +151,10 @@ def main():
     if need <= 0:
         print(f"{args.unit}: refused, the table already holds its share of {shares[args.unit]}")
         sys.exit(1)
+    if args.count < 0 or args.count > need:
+        raise SystemExit(f"{args.unit}: {args.count} rows asked, {need} left in the share")
+    if args.count:
+        need = args.count
 
     tests = unit_tests(root, args.unit)
     if not tests:
@@ -150,9 +182,20 @@ def main():
     files = unit_files(root, args.unit)
     if not files:
         raise SystemExit(f"{args.unit}: no RTL in rtl/{args.unit}")
+
+    # A draw restricted to named files or line ranges keeps every other rule.
+    ranges = [parse_lines(text, root, args.unit) for text in args.lines]
+    if args.files.split():
+        files = sorted({resolve(root, args.unit, name) for name in args.files.split()})
+    if ranges:
+        files = [path for path in files
+                 if any(path.relative_to(root).as_posix() == span[0] for span in ranges)]
     for path in files:
         relative = path.relative_to(root).as_posix()
+        spans = [(first, last) for name, first, last in ranges if name == relative]
         for number, line, code, region, kind in mutation.candidate_lines(path, operators):
+            if spans and not any(first <= number <= last for first, last in spans):
+                continue
             if (relative, str(number)) not in used and (relative, line.strip()) not in used:
                 found[kind][f"{relative}:{number}"] = (path, line, code, region)
     for kind, count in (("control", control_need), ("data", data_need)):

@@ -1963,10 +1963,10 @@ Mutants
 -------
 
 ``dv/mutants/table.csv`` holds one-line faults drawn with ``shuf`` over the
-units, half in control logic, eight rows for each of the eleven units. Rows
-whose lines are gone are moved to ``dropped.csv`` and a replacement is drawn
-for their unit. ``make mutants`` applies each row to a copy and runs its
-catching test. A survivor gets a new test or an equivalence proof by eqy,
+units, half in control logic, eight rows for each unit and twelve for snsif.
+Rows whose lines are gone are moved to ``dropped.csv`` and a replacement is
+drawn for their unit. ``make mutants`` applies each row to a copy and runs
+its catching test. A survivor gets a new test or an equivalence proof by eqy,
 recorded in the table, and at most two rows are waived with a reason.
 
 Row 94 loaded the package margin of ``lm_limit`` in every busy step but step
@@ -1985,11 +1985,52 @@ kills it, since that test applies configurations that fail one
 release-margin check at a time. Row 85's text now also stands on a reset
 line, so the row names its new line number.
 
+The own-drop estimate (``lm_snsif_own``) and the rail hold of ``lm_snsif``
+were added after the first draw, and no snsif row lay on them. We raised the
+share of snsif from 8 to 12 and drew the four new rows with the draw kept to
+those lines, two in ``lm_snsif_own.sv`` and two in the rail hold section of
+``lm_snsif.sv``. Each has ``snsif_default`` as its catching test, the first
+test of the unit, and each is killed by it. Row 110 needs more than one rail,
+so it keeps the default size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Failure seen
+   * - 109
+     - ``lm_snsif_own.sv:167``
+     - the estimate store is written in every cycle except its write cycles
+     - ``own_drop`` against the model, in the own-drop scenario
+   * - 110
+     - ``lm_snsif_own.sv:83``
+     - the read pass stays on rail 0
+     - ``own_drop`` against the model on the cores of rail 1
+   * - 111
+     - ``lm_snsif.sv:204``
+     - a request that Vmodel has reached is never late
+     - checker ``a_mask_hold_rule``
+   * - 112
+     - ``lm_snsif.sv:213``
+     - a regulator fault alone no longer freezes tracking
+     - checker ``a_mask_hold_within_track_hold``
+
+Rows 111 and 112 stop at a checker assertion. We also ran both mutants with
+assertion failures made non-fatal (``TB_NO_FATAL``), and the testbench then
+fails them on its own checks. Row 111 raises level-1 flags on a rail held by
+a late request (``hold`` scenario and level-1 flags against the model), and
+row 112 moves the baselines of a rail in regulator fault (``hold`` and
+``dead_ramp`` scenarios and baselines against the model).
+
 Mutant results
 ~~~~~~~~~~~~~~
 
-The clean-clone ``.ci/run`` of the shipped tree ran every row with two
-jobs, and it passed: 88 rows, 78 killed, 8 proved equivalent and 2 waived.
+``make mutants`` ran every row with two jobs after the four snsif rows were
+added, and it passed: 92 rows, 82 killed, 8 proved equivalent and 2 waived.
+It took 22 minutes on the shared machine. ``make mutants UNITS=snsif`` alone
+gave 11 killed and row 76 proved equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -1998,7 +2039,7 @@ jobs, and it passed: 88 rows, 78 killed, 8 proved equivalent and 2 waived.
      - Rows
      - Which
    * - killed
-     - 78
+     - 82
      -
    * - proved equivalent by eqy (sat, depth 10)
      - 8

@@ -2043,7 +2043,11 @@ assertion failures made non-fatal (``TB_NO_FATAL``), and the testbench then
 fails them on its own checks. Row 111 raises level-1 flags on a rail held by
 a late request (``hold`` scenario and level-1 flags against the model), and
 row 112 moves the baselines of a rail in regulator fault (``hold`` and
-``dead_ramp`` scenarios and baselines against the model).
+``dead_ramp`` scenarios and baselines against the model). With row 111 in
+place the ``dead_ramp`` check that a late request masks level 1 on Vnet
+still passed, so that check alone is weak against this fault. The
+transient-window mask may already cover those cycles, which was not
+checked further.
 
 Mutant results
 ~~~~~~~~~~~~~~

@@ -16,6 +16,22 @@ int clamp_int(int value, int low, int high) {
   return std::max(low, std::min(high, value));
 }
 
+// COUNT PRESCALE
+// A core counts an event once every 2^shift events, with the smallest shift
+// that keeps the count below full scale over the reset interval at the top
+// of the clock ratio field and the event's peak rate. The divider runs free
+// across snapshots, so an interval may start with 2^shift - 1 events already
+// in it, and the fraction carried by the event phase adds one more.
+unsigned count_shift(double peak_per_core_cycle) {
+  const double top_ratio = static_cast<double>((1u << kRatioW) - 1);
+  const double core_cycles = top_ratio * kMhzPerRatio / kBlockMhz * kIntervalCyclesReset;
+  const uint64_t events = static_cast<uint64_t>(std::ceil(peak_per_core_cycle * core_cycles)) + 1;
+  const uint64_t full = (uint64_t(1) << kActW) - 1;
+  unsigned shift = 0;
+  while (((events + (uint64_t(1) << shift) - 1) >> shift) >= full) ++shift;
+  return shift;
+}
+
 }  // namespace
 
 // V-F TABLE
@@ -78,16 +94,21 @@ Plant::Plant(Harness& harness, const PlantParams& params, uint64_t seed)
       sensor_fault_(kNumCores, SensorFault::kNone),
       sensor_fault_value_(kNumCores, 0),
       sensor_code_(kNumCores, 0),
+      count_shift_(kNumEvents, 0),
       core_scale_(kNumCores, 1.0),
       extra_amps_(kNumRails, 0.0),
       extra_target_(kNumRails, 0.0),
       extra_ramp_(kNumRails, 1e9),
       vmean_sum_(kNumRails, 0.0),
       rail_mean_history_(kNumRails) {
+  // Event 0 counts core clock cycles, one per cycle
+  for (unsigned e = 0; e < kNumEvents; ++e) count_shift_[e] = count_shift(e == 0 ? 1.0 : params_.event_peak);
+
   for (unsigned c = 0; c < kNumCores; ++c) {
     sensor_offset_[c] = params_.sensor_offset + params_.sensor_offset_spread * normal_(rng_);
     cores_[c].event_frac.assign(kNumEvents, 0.0);
     cores_[c].running.assign(kNumEvents, 0);
+    cores_[c].prescale_left.assign(kNumEvents, 0);
     cores_[c].snapshot.assign(kNumEvents, 0);
     cores_[c].bench_counts.assign(kNumEvents, 0.0);
   }
@@ -142,6 +163,7 @@ void Plant::init(const std::vector<uint32_t>& vcode,
   for (unsigned n = 0; n < 2000; ++n) run_physics(idle);
   for (unsigned c = 0; c < kNumCores; ++c) {
     std::fill(cores_[c].running.begin(), cores_[c].running.end(), 0);
+    std::fill(cores_[c].prescale_left.begin(), cores_[c].prescale_left.end(), 0);
     cores_[c].energy_nj = 0;
   }
   timing_failures_ = 0;
@@ -213,6 +235,13 @@ double Plant::leak_amps(unsigned core, double v, double t) const {
                               std::exp((t - 60.0) / params_.leak_t_slope);
   const double gate = params_.leak_gate_a * std::pow(std::max(0.0, v) / 0.8, 3.0);
   return cores_[core].leak_scale * (subthreshold + gate);
+}
+
+uint32_t Plant::count_events(CoreState& core, unsigned event, uint64_t events) {
+  const unsigned shift = count_shift_[event];
+  const uint64_t total = core.prescale_left[event] + events;
+  core.prescale_left[event] = static_cast<uint32_t>(total & ((uint64_t(1) << shift) - 1));
+  return static_cast<uint32_t>(total >> shift);
 }
 
 double Plant::fmax_ratio(unsigned core, double v, double temp_c) const {
@@ -394,10 +423,10 @@ void Plant::run_physics(const TopOutputs& out) {
         core.event_frac[e] += rates[e] * activity * core_cycles;
         const double whole = std::floor(core.event_frac[e]);
         core.event_frac[e] -= whole;
+        const uint32_t counted = count_events(core, e, static_cast<uint64_t>(whole));
         const uint64_t limit = (1ull << kActW) - 1;
-        core.running[e] = static_cast<uint32_t>(
-            std::min<uint64_t>(limit, core.running[e] + static_cast<uint64_t>(whole)));
-        core.bench_counts[e] += whole;
+        core.running[e] = static_cast<uint32_t>(std::min<uint64_t>(limit, uint64_t(core.running[e]) + counted));
+        core.bench_counts[e] += counted;
         energy_j += whole * core.event_nf[e] * 1e-9 * v * v;
       }
       energy_j *= 1.0 + params_.short_circuit_per_v * (v - 0.8);

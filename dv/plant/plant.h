@@ -56,6 +56,7 @@ struct PlantParams {
   // core clock cycles.
   std::vector<double> event_nf;
   double short_circuit_per_v = 0.3;  // relative energy per event per V above 0.8 V
+  double event_peak = 2.0;  // events per core cycle, every event but the clock
   double leak_a_ref = 0.34;  // subthreshold, per core at 0.8 V and 60 C
   double leak_v_slope = 0.25;  // V per e-fold
   double leak_t_slope = 35.0;  // C per e-fold
@@ -195,6 +196,8 @@ class Plant {
   double core_wake_amps(unsigned core) const { return cores_[core].wake_amps; }
   // True energy of one event on a core at 0.8 V, in nF, for reports only.
   double true_event_nf(unsigned core, unsigned event) const { return cores_[core].event_nf[event]; }
+  // Events per count of the cores' counters, for reports only.
+  uint32_t count_prescale(unsigned event) const { return 1u << count_shift_[event]; }
   uint64_t wake_grants(unsigned core) const { return cores_[core].wake_grants; }
   double core_watts(unsigned core) const { return cores_[core].watts; }
   double pkg_watts() const;
@@ -284,7 +287,7 @@ class Plant {
   struct BenchReading {
     std::vector<double> rail_mv;  // die voltage, mean over the window
     std::vector<double> rail_amps;  // supply current, mean over the window
-    std::vector<std::vector<double>> counts;  // core x event over the window
+    std::vector<std::vector<double>> counts;  // core x event over the window, as counted
     std::vector<double> core_drop_mv;  // rail grid to each core, mean over the window
     double seconds = 0;
   };
@@ -344,6 +347,7 @@ class Plant {
     uint32_t therm_code = 480;
     std::vector<double> event_frac;
     std::vector<uint32_t> running;
+    std::vector<uint32_t> prescale_left;  // events not yet counted
     std::vector<uint32_t> snapshot;
     std::vector<double> bench_counts;
     double energy_nj = 0;
@@ -364,6 +368,7 @@ class Plant {
   void run_telemetry();
   void close_interval();
   double leak_amps(unsigned core, double v, double t) const;
+  uint32_t count_events(CoreState& core, unsigned event, uint64_t events);
   double fmax_ratio(unsigned core, double v, double temp_c) const;
 
   Harness& harness_;
@@ -376,6 +381,7 @@ class Plant {
   std::vector<SensorFault> sensor_fault_;
   std::vector<uint32_t> sensor_fault_value_;
   std::vector<uint32_t> sensor_code_;
+  std::vector<unsigned> count_shift_;  // log2 of each event's prescale
   std::vector<double> core_scale_;
   std::vector<double> extra_amps_;
   std::vector<double> extra_target_;

@@ -153,7 +153,16 @@ MeterFit characterize_meter(Harness& harness, const PlantParams& params, uint32_
     }
   }
   fit.event_nf = least_squares(rows, energy);
-  const double scale = 25e-6 * std::ldexp(1.0, static_cast<int>(dyn_shift));
+
+  // The fit is per count as the die's counters read, so a core that
+  // prescales an event has that event's energy times the prescale. The shift
+  // comes down one step at a time until the largest coefficient fits.
+  const double largest = *std::max_element(fit.event_nf.begin(), fit.event_nf.end());
+  fit.dyn_shift = dyn_shift;
+  while (fit.dyn_shift > 0 && largest * 25e-6 * std::ldexp(1.0, static_cast<int>(fit.dyn_shift)) > 4095.0) {
+    --fit.dyn_shift;
+  }
+  const double scale = 25e-6 * std::ldexp(1.0, static_cast<int>(fit.dyn_shift));
   fit.coef.assign(kNumEvents, 0);
   for (unsigned e = 0; e < kNumEvents; ++e) {
     fit.coef[e] = static_cast<uint32_t>(std::max(0.0, std::min(4095.0, std::round(fit.event_nf[e] * scale))));

@@ -10,6 +10,7 @@ namespace lm {
 
 struct MeterFit {
   std::vector<uint32_t> coef;  // PM_COEF fields
+  uint32_t dyn_shift = 0;  // PM_CTRL field the coefficients are scaled for
   std::vector<uint32_t> leak;  // PM_LEAK fields, temperature point x 8 + voltage point
   std::vector<double> event_nf;  // fitted energy per event
   double leak_fit_rms = 0;  // relative rms residual of the leakage fit
@@ -20,7 +21,8 @@ std::vector<double> least_squares(const std::vector<std::vector<double>>& rows,
                                   const std::vector<double>& b);
 
 // Fits the meter from bench runs of an unattached copy of the plant. The
-// plant's constants are never read.
+// plant's constants are never read. The coefficients are scaled for
+// dyn_shift, or for a lower shift when the largest would not fit its field.
 MeterFit characterize_meter(Harness& harness, const PlantParams& params, uint32_t dyn_shift);
 
 // Resistance from each rail's grid to its cores and the largest mean drop of

@@ -175,10 +175,11 @@ void TopEnv::default_config() {
   cfg.range_lo = static_cast<uint32_t>(std::max(1.0, std::floor(lo)));
   cfg.range_hi = static_cast<uint32_t>(std::min(full - 1, std::ceil(hi)));
 
-  // Meter coefficients and leakage table from a bench characterization of
-  // the die, not from the plant's constants.
+  // Meter coefficients, their shift and the leakage table from a bench
+  // characterization of the die, not from the plant's constants.
   const MeterFit fit = characterize_meter(h, params, cfg.dyn_shift);
   for (unsigned e = 0; e < kNumEvents; ++e) cfg.coef[e] = fit.coef[e];
+  cfg.dyn_shift = fit.dyn_shift;
   cfg.leak = fit.leak;
   meter_fit = fit;
 

@@ -432,7 +432,8 @@ int owndrop_step_timing(const TestArgs& args) {
 // that record's power must stand for the plant's energy of the interval it
 // covers, so the estimate matches the one the documented computation gives
 // from the plant's energy. The tolerance of 2/16 of a code is the meter's
-// error of a few percent on 18/16 plus the rounding of the estimate.
+// error of a few percent on 18/16 plus the rounding of the estimate. No
+// activity count may reach full scale, as the Interface document requires.
 int owndrop_vector_estimate(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
@@ -483,8 +484,10 @@ int owndrop_vector_estimate(const TestArgs& args) {
     counts += kNumCores * kNumEvents;
   }
   h.note("activity counts at full scale (%u): %u of %u in the snapshots read", (1u << kActW) - 1, saturated, counts);
+  h.check(saturated == 0, "no activity count at full scale (%u of %u)", saturated, counts);
   const uint32_t gain_word = env.read(LM_PM_RAIL_TEL(0));
   h.note("rail 0 meter gain 0x%04x", (gain_word & LM_PM_RAIL_TEL_GAIN_MASK) >> LM_PM_RAIL_TEL_GAIN_SHIFT);
+  h.note("meter coefficients scaled for dyn_shift %u", env.cfg.dyn_shift);
 
   double worst = 0;
   for (unsigned c = 0; c < kNumCores; ++c) {

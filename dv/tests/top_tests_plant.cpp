@@ -2,6 +2,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <string>
+#include <vector>
 
 #include "top_env.h"
 
@@ -101,16 +103,41 @@ int plant_check(const TestArgs& args) {
   h.check(std::fabs(curr - rail_amps) < 0.5, "telemetry current %.2f A, cores draw %.2f A", curr,
           rail_amps);
 
-  // Characterization: fitted event energies against the die's mean
+  // Counts of one reset interval at the top ratio, every event at its peak
+  // rate, stay below full scale
+  {
+    Plant bench(h, env.params, env.params.silicon_seed);
+    std::string text = "name peak\nprofile peak";
+    for (unsigned e = 0; e < kNumEvents; ++e) text += " " + std::to_string(e == 0 ? 1.0 : env.params.event_peak);
+    text += "\nsegment 1000 peak\n";
+    Workload peak;
+    std::string error;
+    h.check(peak.parse(text, &error), "peak workload: %s", error.c_str());
+    const uint32_t top_ratio = (1u << kRatioW) - 1;
+    const Plant::BenchReading reading = bench.bench(900.0, top_ratio, 60.0, &peak, kIntervalCyclesReset);
+    const double full = static_cast<double>((1u << kActW) - 1);
+    for (unsigned e = 0; e < kNumEvents; ++e) {
+      double highest = 0;
+      for (const std::vector<double>& counts : reading.counts) highest = std::max(highest, counts[e]);
+      h.note("event %2u: prescale %u, highest count %.0f of %.0f at ratio %u", e, env.plant->count_prescale(e),
+             highest, full, top_ratio);
+      h.check(highest < full, "event %u count %.0f below full scale %.0f", e, highest, full);
+    }
+  }
+
+  // Characterization: fitted event energies against the die's mean, both
+  // per count
   double worst_event = 0;
   for (unsigned e = 0; e < kNumEvents; ++e) {
     double truth = 0;
     for (unsigned c = 0; c < kNumCores; ++c) truth += env.plant->true_event_nf(c, e) / kNumCores;
+    truth *= env.plant->count_prescale(e);
     const double error = 100.0 * (env.meter_fit.event_nf[e] - truth) / truth;
     h.note("event %2u: fitted %.3f nF, die mean at 0.8 V %.3f nF, %+.1f%%", e,
            env.meter_fit.event_nf[e], truth, error);
     worst_event = std::max(worst_event, std::fabs(error));
   }
+  h.note("meter coefficients scaled for dyn_shift %u", env.cfg.dyn_shift);
   h.note("leakage fit residual %.1f%% rms", 100.0 * env.meter_fit.leak_fit_rms);
   h.check(worst_event < 15.0, "fitted event energies within 15%% of the die (%.1f%%)", worst_event);
   h.check(env.meter_fit.leak_fit_rms < 0.1, "leakage fit residual below 10%%");

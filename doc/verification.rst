@@ -262,6 +262,48 @@ regulator per rail and a clock generator per core. Workloads are in
   scales all of its events by its own factor. Energy per event rises by 0.3
   of itself per volt above 0.8 V, a short-circuit share that the meter's
   voltage law follows only after bring-up.
+- Each core counts its events and returns the snapshot counts on
+  ``core_lm_act_count``. A count saturates at full scale, so a core
+  prescales each event by the smallest power of two that keeps the count
+  of the reset interval (533 cycles) below full scale at the top ratio of
+  the clock port (255). The clock event runs at one per core cycle, and
+  every other event is taken at a peak of two per core cycle
+  (``event_peak``), above every workload's rate. The divider runs free
+  across snapshots, so its remainder is carried into the next interval.
+  Every test keeps the reset interval. The prescale is chosen in the
+  plant's constructor (``count_shift``), and the table gives it with the
+  largest count an interval can then reach at the peak rates. The c8r8 and
+  c16r2 points are only linted and elaborated.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - ``LM_ACT_W``
+       - Size points
+       - Clock event
+       - Other events
+       - Largest count
+     * - 8
+       - min (4 x 1)
+       - 32
+       - 64
+       - 200
+     * - 9
+       - c8r8 (8 x 8)
+       - 16
+       - 32
+       - 399
+     * - 12
+       - c16r2 (16 x 2)
+       - 2
+       - 4
+       - 3,188
+     * - 16
+       - default, max, wide1, odd
+       - 1
+       - 1
+       - 12,750
+
 - Leakage is a subthreshold term, exponential in voltage and temperature,
   plus a gate term cubic in voltage. Each core carries its own log-normal
   factor on both.
@@ -312,7 +354,11 @@ and voltage readings carry a 0.5% error.
   points.
 - Event energies come from one kernel per event on top of the clock, at
   0.75 V and 0.95 V, each rail one equation, solved by least squares after
-  subtracting the leakage measured at the same point.
+  subtracting the leakage measured at the same point. The bench reads the
+  counts as the cores count them, so each energy is per count and takes in
+  the core's prescale. The coefficients are scaled for ``dyn_shift`` 24,
+  and the shift is lowered one step at a time until the largest fits its
+  12 bits (20 at 4 x 1 in ``top_owndrop_vector_estimate_min``).
 - Each rail's V-F table keeps the ratios 40 + 4p. The code of each point is
   the supply at which the slowest core of the rail passes a shmoo at its
   worst temperature from 40 °C to 110 °C, plus a margin of 10 mV, rounded up
@@ -325,9 +371,11 @@ and voltage readings carry a 0.5% error.
   largest mean drop of a core is taken at the top of the tables (ratio 164),
   the top of the voltage range (1.15 V) and 110 °C.
 
-``top_plant_check`` reports the fit. The fitted event energies lie within 3%
-of the die's mean at 0.8 V, the leakage fit leaves 3.5% rms, and the tables
-run from about code 139 at ratio 40 to code 206 to 211 at ratio 164. The
+``top_plant_check`` checks that no count of one reset interval at ratio 255
+reaches full scale with every event at its peak rate, and reports the fit.
+The fitted event energies lie within 3% of the die's mean per count at
+0.8 V, the leakage fit leaves 3.5% rms, and the tables run from about code
+139 at ratio 40 to code 206 to 211 at ratio 164. The
 local resistance comes out within 1% of the die's 0.5 mΩ (``own_gain`` 326
 to 328), and the largest core drop at 2.9 to 3.1 codes. The own-drop
 registers reset to 0, and only the tests of the own drop
@@ -500,7 +548,8 @@ Tests
        interval before its tick, and the published rail current against the
        latest telemetry valid up to the tick before, and the own drop on the
        vector workload against the estimate from the plant's energy, within
-       2/16 of a code (Own-drop timing)
+       2/16 of a code, with no activity count at full scale (Own-drop
+       timing)
    * - new registers and apply
      - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
        ``top_stagger``
@@ -516,7 +565,8 @@ Tests
        ``top_climb_vector``, ``top_guardband_short``
      - the plant against its own parameters (DC drop, resonance and a moved
        resonance, local drop of one looping core, sensor and thermal codes,
-       telemetry, wake current only while granted), the characterization
+       telemetry, wake current only while granted, every activity count of
+       an interval below full scale at ratio 255), the characterization
        against the die, a fused offset 100 mV low on one rail failing timing
        on that rail alone, the wake workload with the scheduler at its reset
        bucket (each rail's wake current rising over 1, 4, 16 and 64 cycles by
@@ -2923,11 +2973,11 @@ as the Power meter document gives it. The reference model follows the
 documents on all three points, and we left it unchanged.
 
 The estimate follows the meter, and the record of tick k+1 holds the
-interval that ends at tick k. At 32 x 4 every core's published power, as a
-share of the step, lies within 0.01 of the plant's share in the interval
-before its tick, and a lag of one tick fits every core best. The droop
-response throttles the cores after the step, so the plant's load itself
-rises over several intervals. Times are counted from the step, core 0:
+interval that ends at tick k. Every core's published power, as a share of
+the step, lies within 0.01 (32 x 4) and 0.03 (4 x 1) of the plant's share
+in the interval before its tick, and a lag of one tick fits every core
+best. The droop response throttles the cores after the step, so the
+plant's load itself rises over several intervals. Times are counted from the step, core 0:
 
 .. list-table::
    :header-rows: 1
@@ -2940,7 +2990,7 @@ rises over several intervals. Times are counted from the step, core 0:
      - 1.51 intervals
    * - share of the step in that record, meter and plant
      - 0.21 and 0.21
-     - 0.99 and 0.46
+     - 0.48 and 0.46
    * - estimate takes the first whole loaded interval (tick j+3)
      - 2.51 intervals
      - 2.51 intervals
@@ -2971,25 +3021,43 @@ meter document. The Fast path document (Tracking time constant) now gives
 the one to two intervals from a valid to Vnet and notes that the
 regulator's window and latency add to them.
 
-At 4 x 1 the own drop on the vector workload is 5/16 of a code on every
-core, while the estimate computed from the plant's energy of the same
-intervals is 15/16 to 17/16 (18/16 against 17/16 to 19/16 at 32 x 4). The
-block computes what the documents give, since every own drop equals the
-estimate of its record and the model agrees with every published power.
-The counts cause it. Event 0 counts core clock cycles, about 2,500 in an
-interval at ratio 100, the vector workload's other events run 750 to 4,000,
-and the plant's 8-bit counters stop at 255. At 4 x 1, 988 of the 992 counts
-read were 255, and the published power was 0.30 to 0.33 of the plant's
-energy with the rail gain calibrated up to 0x660a. At 32 x 4 no count
-reached full scale, the ratio was 0.94 to 1.05 and every own drop was
-18/16. The same saturation makes half a loaded interval read as 0.99 of the
-step in the table above. The documents gave no range that a core's count
-must hold within an interval. The Interface document, under the activity
-counts, now states that a count must not reach full scale within the longest
-interval at the highest ratio, so that a core with narrow counts prescales,
-and that the meter and the own drop read low otherwise. The plant's 8-bit
-counters at 4 x 1 do not prescale, so ``top_owndrop_vector_estimate_min``
-fails on this and is listed in ``dv/known_failing.txt``.
+On the vector workload ``top_owndrop_vector_estimate`` and
+``top_owndrop_vector_estimate_min`` compare each core's own drop with the
+estimate that the documented computation gives from the plant's energy of
+the same intervals. At 4 x 1 the cores' 8-bit counters prescale the clock
+by 32 and every other event by 64 (Plant), and the bench fit, which reads
+the counts as the cores count them, scales the coefficients for
+``dyn_shift`` 20 instead of 24:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 32 x 4
+     - 4 x 1
+   * - counts at full scale in the snapshots read
+     - 0 of 15,872
+     - 0 of 992
+   * - published power against the plant's core energy
+     - 0.94 to 1.05
+     - 0.96 to 1.05
+   * - rail 0 meter gain after calibration
+     - 0x3dfe
+     - 0x3e99
+   * - own drop
+     - 18/16 on every core
+     - 16/16 on every core
+   * - estimate from the plant's energy
+     - 17/16 to 19/16
+     - 15/16 to 17/16
+
+Every own drop equals the estimate of its record, and the model agrees with
+every published power. Before the plant prescaled, 988 of the 992 counts
+read at 4 x 1 were 255, the published power was 0.30 to 0.33 of the
+plant's energy and the own drop was 5/16 of a code. The documents gave no
+range for a count then, and the Interface document, under the activity
+counts, now requires that a count never reach full scale within the longest
+interval at the highest ratio.
 
 Known issues in detail
 ----------------------
@@ -3008,13 +3076,10 @@ other section gives.
   with the term off. Which setting of the guardband or the margins keeps
   these loops within their targets with the term on has not been run.
 - The own drop trails a step inside an interval by two to three intervals,
-  not the two that the Fast path document gives, the IR term takes a
-  telemetry valid one to two intervals after it arrives, and at 4 x 1 the
-  8-bit activity counts of the plant saturate within an interval, so the
-  estimate under the vector workload is 5/16 of a code against 15/16 to
-  17/16 from the plant's energy (Own-drop timing). The characterized
-  worst-case drop of the default die is 2.9 to 3.1 codes at ratio 164,
-  1.15 V and 110 C.
+  not the two that the Fast path document gives, and the IR term takes a
+  telemetry valid one to two intervals after it arrives (Own-drop timing).
+  The characterized worst-case drop of the default die is 2.9 to 3.1 codes
+  at ratio 164, 1.15 V and 110 C.
 
 - One early run of ``gate_smoke`` at 8 x 2 (vector workload at ratio 164
   with single-core level-2 droops forced) read ``SNS_BASELINE(0)`` as

@@ -3126,6 +3126,14 @@ other section gives.
   The characterized worst-case drop of the default die is 2.9 to 3.1 codes
   at ratio 164, 1.15 V and 110 C.
 
+- ``top_plant_check`` runs at the default size only. Run by hand at 4 x 1
+  on seed 1, it fails three of its plant checks, before and after the count
+  prescale: table point 16 of rail 0 (code 172) is not within one code of
+  the margin over the slowest core, the looping core's local drop of
+  0.50 mV fails its bound of more than 0.5 mV, and that core's sensor reads
+  42.46 codes against 42.15 for its neighbour where it should read lower.
+  These checks were written for the default die and were not adapted to the
+  smaller one.
 - One early run of ``gate_smoke`` at 8 x 2 (vector workload at ratio 164
   with single-core level-2 droops forced) read ``SNS_BASELINE(0)`` as
   0xfffff067 where the reference model expected 0xffffeff9. Which side was

@@ -72,6 +72,47 @@ module lm_regs_cfg_write
       .clk_gated (word_clk)
   );
 
+  // Element selects and gated clocks
+  logic [       BITMAP_WORDS-1:0] off_select;
+  logic [          NUM_RAILS-1:0] rail_select;
+  logic [         NUM_EVENTS-1:0] event_select;
+  logic [       LEAK_ENTRIES-1:0] leak_select;
+  logic [          NUM_CORES-1:0] core_select;
+  logic [NUM_RAILS*VF_POINTS-1:0] point_select;
+  logic [       BITMAP_WORDS-1:0] sns_off_clk;
+  logic [          NUM_RAILS-1:0] sns_rail_clk;
+  logic [          NUM_RAILS-1:0] sns_own_clk;
+  logic [         NUM_EVENTS-1:0] coef_clk;
+  logic [       LEAK_ENTRIES-1:0] leak_clk;
+  logic [          NUM_RAILS-1:0] pm_gain_clk;
+  logic [          NUM_RAILS-1:0] pm_vlaw_clk;
+  logic [          NUM_RAILS-1:0] lim_curr_clk;
+  logic [          NUM_CORES-1:0] lim_core_clk;
+  logic [          NUM_CORES-1:0] alloc_core_clk;
+  logic [          NUM_RAILS-1:0] vf_guard_clk;
+  logic [NUM_RAILS*VF_POINTS-1:0] vf_point_clk;
+
+  always_comb begin
+    for (int unsigned w = 0; w < BITMAP_WORDS; w++) begin
+      off_select[w] = 32'(word_index) == w;
+    end
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      rail_select[r] = 32'(rail_index) == r;
+      for (int unsigned p = 0; p < VF_POINTS; p++) begin
+        point_select[r*VF_POINTS+p] = 32'(table_index.rail) == r && 32'(table_index.point) == p;
+      end
+    end
+    for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
+      event_select[e] = 32'(event_index) == e;
+    end
+    for (int unsigned i = 0; i < LEAK_ENTRIES; i++) begin
+      leak_select[i] = 32'(entry_index) == i;
+    end
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      core_select[c] = 32'(entry_index) == c;
+    end
+  end
+
   // GLOBAL CONTROL
   always_ff @(posedge word_clk.ctrl or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,19 +211,21 @@ module lm_regs_cfg_write
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(BITMAP_WORDS)
+  ) u_sns_off_gates (
+      .clk       (word_clk.sns_off),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (off_select),
+      .clk_gated (sns_off_clk)
+  );
+
   for (genvar w = 0; w < BITMAP_WORDS; w++) begin : g_sns_off
     localparam int unsigned FIRST = 32 * w;
     localparam int unsigned LAST = (FIRST + 32 < NUM_CORES) ? FIRST + 31 : NUM_CORES - 1;
-    logic element_clk;
 
-    lm_clk_gate u_gate (
-        .clk      (word_clk.sns_off),
-        .en       (cfg_write_reload || int'(word_index) == w),
-        .test_mode(test_mode),
-        .clk_gated(element_clk)
-    );
-
-    always_ff @(posedge element_clk or negedge rst_n) begin
+    always_ff @(posedge sns_off_clk[w] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.snsif.sensor_off[LAST:FIRST] <= RESET.snsif.sensor_off[LAST:FIRST];
       end else begin
@@ -191,17 +234,18 @@ module lm_regs_cfg_write
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_sns_rail_gates (
+      .clk       (word_clk.sns_rail),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (rail_select),
+      .clk_gated (sns_rail_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_sns_rail
-    logic element_clk;
-
-    lm_clk_gate u_gate (
-        .clk      (word_clk.sns_rail),
-        .en       (cfg_write_reload || int'(rail_index) == r),
-        .test_mode(test_mode),
-        .clk_gated(element_clk)
-    );
-
-    always_ff @(posedge element_clk or negedge rst_n) begin
+    always_ff @(posedge sns_rail_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.snsif.k_gain[r]  <= RESET.snsif.k_gain[r];
         shadow_q.snsif.ir_gain[r] <= RESET.snsif.ir_gain[r];
@@ -212,17 +256,18 @@ module lm_regs_cfg_write
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_sns_own_gates (
+      .clk       (word_clk.sns_own),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (rail_select),
+      .clk_gated (sns_own_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_sns_own
-    logic element_clk;
-
-    lm_clk_gate u_gate (
-        .clk      (word_clk.sns_own),
-        .en       (cfg_write_reload || int'(rail_index) == r),
-        .test_mode(test_mode),
-        .clk_gated(element_clk)
-    );
-
-    always_ff @(posedge element_clk or negedge rst_n) begin
+    always_ff @(posedge sns_own_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.snsif.own_gain[r]  <= RESET.snsif.own_gain[r];
         shadow_q.snsif.own_worst[r] <= RESET.snsif.own_worst[r];
@@ -310,17 +355,18 @@ module lm_regs_cfg_write
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_EVENTS)
+  ) u_coef_gates (
+      .clk       (word_clk.pm_coef),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (event_select),
+      .clk_gated (coef_clk)
+  );
+
   for (genvar e = 0; e < NUM_EVENTS; e++) begin : g_coef
-    logic element_clk;
-
-    lm_clk_gate u_gate (
-        .clk      (word_clk.pm_coef),
-        .en       (cfg_write_reload || int'(event_index) == e),
-        .test_mode(test_mode),
-        .clk_gated(element_clk)
-    );
-
-    always_ff @(posedge element_clk or negedge rst_n) begin
+    always_ff @(posedge coef_clk[e] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.pmeter.coef[e] <= RESET.pmeter.coef[e];
       end else begin
@@ -329,17 +375,18 @@ module lm_regs_cfg_write
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(LEAK_ENTRIES)
+  ) u_leak_gates (
+      .clk       (word_clk.pm_leak),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (leak_select),
+      .clk_gated (leak_clk)
+  );
+
   for (genvar i = 0; i < LEAK_ENTRIES; i++) begin : g_leak
-    logic element_clk;
-
-    lm_clk_gate u_gate (
-        .clk      (word_clk.pm_leak),
-        .en       (cfg_write_reload || int'(entry_index) == i),
-        .test_mode(test_mode),
-        .clk_gated(element_clk)
-    );
-
-    always_ff @(posedge element_clk or negedge rst_n) begin
+    always_ff @(posedge leak_clk[i] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.pmeter.leak[i] <= RESET.pmeter.leak[i];
       end else begin
@@ -348,17 +395,18 @@ module lm_regs_cfg_write
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_pm_gain_gates (
+      .clk       (word_clk.pm_gain),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (rail_select),
+      .clk_gated (pm_gain_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_pm_rail
-    logic element_clk;
-
-    lm_clk_gate u_gate (
-        .clk      (word_clk.pm_gain),
-        .en       (cfg_write_reload || int'(rail_index) == r),
-        .test_mode(test_mode),
-        .clk_gated(element_clk)
-    );
-
-    always_ff @(posedge element_clk or negedge rst_n) begin
+    always_ff @(posedge pm_gain_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.pmeter.gain_init[r] <= RESET.pmeter.gain_init[r];
       end else begin
@@ -367,17 +415,18 @@ module lm_regs_cfg_write
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_pm_vlaw_gates (
+      .clk       (word_clk.pm_vlaw),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (rail_select),
+      .clk_gated (pm_vlaw_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_pm_vlaw
-    logic element_clk;
-
-    lm_clk_gate u_gate (
-        .clk      (word_clk.pm_vlaw),
-        .en       (cfg_write_reload || int'(rail_index) == r),
-        .test_mode(test_mode),
-        .clk_gated(element_clk)
-    );
-
-    always_ff @(posedge element_clk or negedge rst_n) begin
+    always_ff @(posedge pm_vlaw_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.pmeter.vlaw_slope[r] <= RESET.pmeter.vlaw_slope[r];
         shadow_q.pmeter.vlaw_vref[r]  <= RESET.pmeter.vlaw_vref[r];
@@ -481,17 +530,18 @@ module lm_regs_cfg_write
     end
   end
 
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_lim_curr_gates (
+      .clk       (word_clk.lim_curr),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (rail_select),
+      .clk_gated (lim_curr_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_lim_rail
-    logic element_clk;
-
-    lm_clk_gate u_gate (
-        .clk      (word_clk.lim_curr),
-        .en       (cfg_write_reload || int'(rail_index) == r),
-        .test_mode(test_mode),
-        .clk_gated(element_clk)
-    );
-
-    always_ff @(posedge element_clk or negedge rst_n) begin
+    always_ff @(posedge lim_curr_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.limit.curr_limit[r] <= RESET.limit.curr_limit[r];
       end else begin
@@ -501,25 +551,28 @@ module lm_regs_cfg_write
   end
 
   // PER-CORE LIMITS AND ALLOCATION
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_CORES)
+  ) u_lim_core_gates (
+      .clk       (word_clk.lim_core),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (core_select),
+      .clk_gated (lim_core_clk)
+  );
+
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_CORES)
+  ) u_alloc_core_gates (
+      .clk       (word_clk.alloc_core),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (core_select),
+      .clk_gated (alloc_core_clk)
+  );
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    logic limit_clk;
-    logic alloc_clk;
-
-    lm_clk_gate u_limit_gate (
-        .clk      (word_clk.lim_core),
-        .en       (cfg_write_reload || int'(entry_index) == c),
-        .test_mode(test_mode),
-        .clk_gated(limit_clk)
-    );
-
-    lm_clk_gate u_alloc_gate (
-        .clk      (word_clk.alloc_core),
-        .en       (cfg_write_reload || int'(entry_index) == c),
-        .test_mode(test_mode),
-        .clk_gated(alloc_clk)
-    );
-
-    always_ff @(posedge limit_clk or negedge rst_n) begin
+    always_ff @(posedge lim_core_clk[c] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.limit.temp_limit[c] <= RESET.limit.temp_limit[c];
         shadow_q.limit.core_max[c]   <= RESET.limit.core_max[c];
@@ -531,7 +584,7 @@ module lm_regs_cfg_write
       end
     end
 
-    always_ff @(posedge alloc_clk or negedge rst_n) begin
+    always_ff @(posedge alloc_core_clk[c] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.alloc.weight[c] <= RESET.alloc.weight[c];
         shadow_q.alloc.floor[c]  <= RESET.alloc.floor[c];
@@ -543,17 +596,28 @@ module lm_regs_cfg_write
   end
 
   // V-F SEQUENCER
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS)
+  ) u_vf_guard_gates (
+      .clk       (word_clk.vf_guard),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (rail_select),
+      .clk_gated (vf_guard_clk)
+  );
+
+  lm_clk_gate_bank #(
+      .NUM_GATES(NUM_RAILS * VF_POINTS)
+  ) u_vf_point_gates (
+      .clk       (word_clk.vf_table),
+      .test_mode (test_mode),
+      .gate_reset(cfg_write_reload),
+      .en        (point_select),
+      .clk_gated (vf_point_clk)
+  );
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_vf_rail
-    logic guard_clk;
-
-    lm_clk_gate u_guard_gate (
-        .clk      (word_clk.vf_guard),
-        .en       (cfg_write_reload || int'(rail_index) == r),
-        .test_mode(test_mode),
-        .clk_gated(guard_clk)
-    );
-
-    always_ff @(posedge guard_clk or negedge rst_n) begin
+    always_ff @(posedge vf_guard_clk[r] or negedge rst_n) begin
       if (!rst_n) begin
         shadow_q.vfseq.guardband[r] <= RESET.vfseq.guardband[r];
       end else begin
@@ -562,20 +626,7 @@ module lm_regs_cfg_write
     end
 
     for (genvar p = 0; p < VF_POINTS; p++) begin : g_point
-      logic point_en;
-      logic point_clk;
-
-      assign point_en = cfg_write_reload
-          || (int'(table_index.rail) == r && int'(table_index.point) == p);
-
-      lm_clk_gate u_point_gate (
-          .clk      (word_clk.vf_table),
-          .en       (point_en),
-          .test_mode(test_mode),
-          .clk_gated(point_clk)
-      );
-
-      always_ff @(posedge point_clk or negedge rst_n) begin
+      always_ff @(posedge vf_point_clk[r*VF_POINTS+p] or negedge rst_n) begin
         if (!rst_n) begin
           shadow_table_q.vf_ratio[r][p] <= TABLE_RESET.vf_ratio[r][p];
           shadow_table_q.vf_vcode[r][p] <= TABLE_RESET.vf_vcode[r][p];

@@ -19,6 +19,15 @@ uint32_t reset_base_shift() {
   return (LM_SNS_CTRL_RESET(kNumCores) & LM_SNS_CTRL_BASE_SHIFT_MASK) >> LM_SNS_CTRL_BASE_SHIFT_SHIFT;
 }
 
+// Common setup of the own-drop tests
+bool setup_own_drop(TopEnv& env, Workload& idle, Workload& vector) {
+  reset_level1(env.cfg);
+  env.cfg.base_shift = reset_base_shift();
+  env.cfg.request.assign(kNumCores, 100);
+  env.program_own_drop();
+  return env.h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded");
+}
+
 // Level-2 assert threshold of a sensor from its baseline read back and a
 // need, as the Fast path document writes it
 int64_t level2_threshold(TopEnv& env, unsigned core, int64_t need) {
@@ -144,14 +153,8 @@ Droop inject_droop(TopEnv& env, unsigned rail, double amps, const std::vector<in
 int owndrop_meter_off(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
-  reset_level1(env.cfg);
-  env.cfg.base_shift = reset_base_shift();
-  env.cfg.request.assign(kNumCores, 100);
-  env.program_own_drop();
   Workload idle, vector;
-  if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded")) {
-    return env.finish();
-  }
+  if (!setup_own_drop(env, idle, vector)) return env.finish();
   for (unsigned r = 0; r < kNumRails; ++r) {
     h.note("rail %u: own_gain %u, own_worst %u/16 codes", r, env.cfg.own_gain[r], env.cfg.own_worst[r]);
   }
@@ -268,14 +271,8 @@ int owndrop_meter_off(const TestArgs& args) {
 int owndrop_workload_step(const TestArgs& args) {
   TopEnv env(args);
   Harness& h = env.h;
-  reset_level1(env.cfg);
-  env.cfg.base_shift = reset_base_shift();
-  env.cfg.request.assign(kNumCores, 100);
-  env.program_own_drop();
   Workload idle, vector;
-  if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded")) {
-    return env.finish();
-  }
+  if (!setup_own_drop(env, idle, vector)) return env.finish();
   h.note("base_shift %u, time constant %u cycles", env.cfg.base_shift, (6u * kNumCores) << env.cfg.base_shift);
   if (!env.bring_up(kMeterOn)) return env.finish();
   env.plant->set_workload(&idle);

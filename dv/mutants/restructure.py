@@ -20,10 +20,11 @@ ENABLED_FLOPS = tuple(kind + "e" for kind in PLAIN_FLOPS)
 
 SBY_CONFIG = """[options]
 mode prove
+depth {depth}
 timeout {timeout}
 
 [engines]
-abc pdr
+{engine}
 
 [script]
 read_rtlil miter.il
@@ -115,8 +116,33 @@ def ungate(design):
     return moved
 
 
+def start_in_reset(module):
+    """Give every flop with a constant reset on rst_n its reset value as its initial value.
+
+    The wrapper holds reset in the first cycle, so this removes no trace, and
+    abc scorr can then match the flops of the two sides from the first frame.
+    Flops without a reset keep a free initial value. Returns their number.
+    """
+    reset = module["ports"]["rst_n"]["bits"]
+    free = 0
+    for key, cell in module["cells"].items():
+        kind = cell["type"]
+        if kind not in PLAIN_FLOPS + ENABLED_FLOPS:
+            continue
+        ports = cell["connections"]
+        if kind in ("$adff", "$adffe") and ports["ARST"] == reset:
+            value = str(cell["parameters"]["ARST_VALUE"])
+        elif kind in ("$aldff", "$aldffe") and ports["ALOAD"] == reset and set(ports["AD"]) <= {"0", "1"}:
+            value = "".join(reversed(ports["AD"]))
+        else:
+            free += 1
+            continue
+        module["netnames"][key + "$reset"] = {"hide_name": 1, "bits": ports["Q"], "attributes": {"init": value}}
+    return free
+
+
 # MITER
-def elaborate(root, commit, unit, top, defs, work, side):
+def elaborate(root, commit, unit, top, defs, work, side, reset_start=False):
     """Unit RTL of one commit, flattened, with its clock gates turned into enables."""
     tree = work / side
     tree.mkdir(parents=True)
@@ -130,10 +156,11 @@ def elaborate(root, commit, unit, top, defs, work, side):
                     f"write_json {netlist}"], check=True)
     design = json.loads(netlist.read_text())
     moved = ungate(design)
+    free = start_in_reset(design["modules"][top]) if reset_start else None
     design["modules"][side] = design["modules"].pop(top)
     ungated = work / f"{side}_ungated.json"
     ungated.write_text(json.dumps(design))
-    return ungated, moved
+    return ungated, moved, free
 
 
 def wrapper(ports):
@@ -154,14 +181,15 @@ def wrapper(ports):
     return "\n".join(lines)
 
 
-def prove(root, commit, unit, defs, work, timeout=3600):
-    """Return (proved, log text) for the unit before and after the commit."""
+def prove(root, commit, unit, defs, work, timeout=3600, top=None, engine="abc pdr", depth=20,
+          reset_start=False):
+    """Return (proved, log text) for the unit, or one module of it, before and after the commit."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    top = f"lm_{unit}"
-    gold, moved_gold = elaborate(root, f"{commit}^", unit, top, defs, work, "gold")
-    gate, moved_gate = elaborate(root, commit, unit, top, defs, work, "gate")
+    top = top or f"lm_{unit}"
+    gold, moved_gold, free_gold = elaborate(root, f"{commit}^", unit, top, defs, work, "gold", reset_start)
+    gate, moved_gate, free_gate = elaborate(root, commit, unit, top, defs, work, "gate", reset_start)
     miter = work / "miter.il"
     subprocess.run(["yosys", "-q", "-p",
                     f"read_json {gold}; read_json {gate}; "
@@ -171,10 +199,11 @@ def prove(root, commit, unit, defs, work, timeout=3600):
     ports = [(name, len(port["bits"])) for name, port in module["ports"].items()
              if port["direction"] == "input"]
     (work / "top.sv").write_text(wrapper(ports))
-    (work / "restructure.sby").write_text(SBY_CONFIG.format(timeout=timeout))
+    (work / "restructure.sby").write_text(SBY_CONFIG.format(timeout=timeout, engine=engine, depth=depth))
     result = subprocess.run(["sby", "-f", "restructure.sby"], cwd=work,
                             capture_output=True, text=True, check=False)
-    log = (f"# {moved_gold} flops behind gates before, {moved_gate} after\n"
+    free = "" if free_gold is None else f", {free_gold} and {free_gate} flops without reset start free"
+    log = (f"# {moved_gold} flops behind gates before, {moved_gate} after{free}\n"
            + result.stdout + result.stderr)
     (work / "restructure.log").write_text(log)
     return result.returncode == 0 and "DONE (PASS" in result.stdout, log
@@ -188,17 +217,25 @@ def main():
     parser.add_argument("--build", default="build/restructure")
     parser.add_argument("--defs", default="", help="size macros, for example -DLM_NUM_CORES=4")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds, after which the proof fails")
+    parser.add_argument("--top", help="module of the unit to compare instead of the unit top")
+    parser.add_argument("--engine", default="abc pdr", help="SymbiYosys engine line")
+    parser.add_argument("--depth", type=int, default=20, help="induction depth of the smtbmc engine")
+    parser.add_argument("--reset-start", action="store_true",
+                        help="start every flop at its reset value, for abc scorr")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
-    work = pathlib.Path(args.build).resolve() / f"{args.unit}_{args.commit}"
-    proved, log = prove(root, args.commit, args.unit, args.defs, work, args.timeout)
+    name = args.top or args.unit
+    work = pathlib.Path(args.build).resolve() / f"{name}_{args.commit}"
+    proved, log = prove(root, args.commit, args.unit, args.defs, work, args.timeout, args.top,
+                        args.engine, args.depth, args.reset_start)
     print(log.splitlines()[0])
     if proved:
-        print(f"{args.unit} {args.commit}: equal at the ports from reset, abc pdr, "
+        method = args.engine if args.engine.startswith("abc") else f"{args.engine}, induction depth {args.depth}"
+        print(f"{name} {args.commit}: equal at the ports from reset, {method}, "
               f"{args.defs or 'default sizes'}")
         return
-    print(f"{args.unit} {args.commit}: not proved, log in {work / 'restructure.log'}")
+    print(f"{name} {args.commit}: not proved, log in {work / 'restructure.log'}")
     sys.exit(1)
 
 

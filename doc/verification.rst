@@ -2031,7 +2031,11 @@ Four commits moved flops of ``lm_therm``, ``lm_pmeter`` and ``lm_alloc``
 from hold multiplexers to clock gates. eqy cannot match a gated flop to an
 enabled one, so ``dv/mutants/restructure.py`` compares each unit at its
 ports before and after the commit instead (Mutation testing, Clock-gate
-restructures), at 4 x 1.
+restructures), at 4 x 1. A fifth commit moved the per-element gates of
+``lm_regs_cfg_write`` from hand-written ``lm_clk_gate`` instances to
+``lm_clk_gate_bank``, with the same enables and the same flops behind each
+gate. It changes that module alone, so the module is compared instead of
+``lm_regs``.
 
 .. list-table::
    :header-rows: 1
@@ -2045,14 +2049,30 @@ restructures), at 4 x 1.
    * - ``50c24f2``
      - ``lm_pmeter`` calibration
      - not proved, ``abc pdr`` stopped at a 40-minute limit with no
-       counterexample
+       counterexample, and ``abc scorr; pdr`` from the reset state reached
+       frame 30 in 15 minutes with none
    * - ``d29a9d7``
      - ``lm_alloc``
      - not proved, ``abc pdr`` stopped after 18 minutes with no
-       counterexample
+       counterexample, and again at frame 16 in a 15-minute rerun.
+       ``abc scorr; pdr`` from the reset state reached frame 90 in 14
+       minutes with none
    * - ``64ca92e``
      - ``lm_pmeter`` post, MAC and hold stages
-     - not run
+     - not proved, ``abc pdr`` stopped at frame 40 in 15 minutes and
+       ``abc scorr; pdr`` from the reset state at frame 25 in 14 minutes,
+       both with no counterexample
+   * - ``a82f1b8``
+     - ``lm_regs_cfg_write``
+     - proved, unbounded from reset with ``abc scorr; pdr``, at 4 x 1
+       (20 s), 32 x 4 (108 s) and 64 x 8 (282 s)
+
+The ``lm_regs_cfg_write`` proofs start every flop at its reset value
+(``--reset-start``), so abc can pair the flops of the two versions before
+``pdr`` runs. ``abc pdr`` alone stopped at a 15-minute limit on the module at
+4 x 1, and so did both engines on the whole of ``lm_regs``. A copy of the
+change with the coefficient gates selected by the 6-bit entry index instead
+of the 4-bit event index fails at step 2.
 
 A copy of the ``lm_therm`` change with the empty pass taken out of the flag
 gates' enable fails at step 13, so the setup sees a wrong enable. The units

@@ -192,6 +192,8 @@ class Plant {
   // Lowest voltage at the core in the last cycle, after its local drop
   double core_mv(unsigned core) const { return cores_[core].v_local * 1e3; }
   double core_amps(unsigned core) const { return cores_[core].amps; }
+  // Activity count of the last snapshot, as the core returns it
+  uint32_t snapshot_count(unsigned core, unsigned event) const { return cores_[core].snapshot[event]; }
   double core_wake_amps(unsigned core) const { return cores_[core].wake_amps; }
   // True energy of one event on a core at 0.8 V, in nF, for reports only.
   double true_event_nf(unsigned core, unsigned event) const { return cores_[core].event_nf[event]; }

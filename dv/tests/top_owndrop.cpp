@@ -362,8 +362,99 @@ int owndrop_workload_step(const TestArgs& args) {
   return env.finish();
 }
 
+// ESTIMATE AGAINST THE PLANT
+// Every core runs the vector workload at ratio 100 with the meter on. Over 16
+// intervals we average, per core, the estimate read back, the plant's true
+// drop across its local resistance, the Fast path formula applied to the
+// plant's true core energy and the rail's interval-mean regulator voltage,
+// and the number of activity counts that the core returned at full scale.
+// The formula on the true energy must give the true drop, which checks the
+// gain and the reciprocal scaling against the die. The block's estimate must
+// match the true drop unless the core's counts saturated, because the meter
+// can only meter the counts that the core returns.
+int owndrop_estimate(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  env.cfg.request.assign(kNumCores, 100);
+  Workload vector;
+  if (!h.check(env.load_workload("vector", vector), "workload loaded")) return env.finish();
+  if (!env.bring_up(kMeterOn)) return env.finish();
+  env.plant->set_workload(&vector);
+  h.check(env.wait_settled(400000), "settled at ratio 100");
+  h.step(24 * env.cfg.interval_cycles);
+  h.check(h.step_to_tick(4 * env.cfg.interval_cycles), "tick");
+
+  const unsigned intervals = 16;
+  const uint32_t full = (1u << kActW) - 1;
+  std::vector<double> true_sum(kNumCores, 0.0), formula_sum(kNumCores, 0.0), est_sum(kNumCores, 0.0);
+  std::vector<unsigned> saturated(kNumCores, 0);
+
+  // Mean core current of each interval, latched at its tick, since the
+  // register reads below step the harness
+  std::vector<double> amps_sum(kNumCores, 0.0), amps_mean(kNumCores, 0.0);
+  uint64_t cycles = 0;
+  const int watch = h.add_callback(Stage::kChecker, [&](Harness& hh) {
+    for (unsigned c = 0; c < kNumCores; ++c) amps_sum[c] += env.plant->core_amps(c);
+    ++cycles;
+    if (!hh.tick()) return;
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      amps_mean[c] = amps_sum[c] / static_cast<double>(cycles);
+      amps_sum[c] = 0;
+    }
+    cycles = 0;
+  });
+  h.step(1);
+  h.check(h.step_to_tick(2 * env.cfg.interval_cycles), "first whole interval");
+  for (unsigned n = 0; n < intervals; ++n) {
+    h.step(1);
+    h.check(h.step_to_tick(2 * env.cfg.interval_cycles), "tick %u", n);
+    h.step(1);
+    const IntervalEnergy energy = env.plant->intervals().back();
+    const std::vector<double> amps = amps_mean;
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      const unsigned r = rail_of_core(c);
+      const double vcode = energy.rail_vreg_mv[r] / 5.0;
+      true_sum[c] += env.params.local_r_ohm * amps[c] * 1e3 / 5.0 * 16.0;
+      formula_sum[c] += energy.core_nj[c] * env.cfg.own_gain[r] / (vcode * 1024.0);
+      for (unsigned e = 0; e < kNumEvents; ++e) saturated[c] += env.plant->snapshot_count(c, e) == full;
+    }
+    for (unsigned c = 0; c < kNumCores; ++c) est_sum[c] += read_own(env, c).drop;
+  }
+  h.remove_callback(watch);
+
+  unsigned agree = 0, explained = 0;
+  double formula_worst = 0, est_worst = 0;
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    const double truth = true_sum[c] / intervals;
+    const double formula = formula_sum[c] / intervals;
+    const double est = est_sum[c] / intervals;
+    const double counts = static_cast<double>(saturated[c]) / intervals;
+    if (c < 4 || c + 1 == kNumCores) {
+      h.note("core %u: true drop %.2f/16 codes, formula on the true energy %.2f/16, estimate %.2f/16, "
+             "%.1f of %u counts at full scale", c, truth, formula, est, counts, kNumEvents);
+    }
+    h.check(std::fabs(formula - truth) <= 0.1 * truth,
+            "core %u: the formula on the true energy gives the true drop within 10%% (%.2f, %.2f)", c, formula,
+            truth);
+    formula_worst = std::max(formula_worst, std::fabs(formula - truth) / truth);
+    est_worst = std::max(est_worst, std::fabs(est - truth) / truth);
+    const bool close = std::fabs(est - truth) <= 0.15 * truth + 0.5;
+    agree += close;
+    explained += !close && saturated[c] > 0;
+    h.check(close || saturated[c] > 0,
+            "core %u: estimate within 15%% of the true drop, or its counts saturated (%.2f, %.2f, %u)", c, est,
+            truth, saturated[c]);
+  }
+  h.note("%u of %u estimates within 15%% of the true drop, %u short with saturated counts", agree, kNumCores,
+         explained);
+  h.note("largest error against the true drop: formula %.1f%%, estimate %.1f%%", 100.0 * formula_worst,
+         100.0 * est_worst);
+  return env.finish();
+}
+
 RegisterTest register_meter_off("owndrop_meter_off", owndrop_meter_off);
 RegisterTest register_step("owndrop_workload_step", owndrop_workload_step);
+RegisterTest register_estimate("owndrop_estimate", owndrop_estimate);
 
 }  // namespace
 }  // namespace lm

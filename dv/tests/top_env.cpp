@@ -131,26 +131,38 @@ TopEnv::TopEnv(const TestArgs& test_args) : h(test_args.argc, test_args.argv), a
     hook.reset(new ModelHook(h, *reference));
   }
   default_config();
-  own_drop_overrides();
 }
 
 // Own-drop registers from +own_gain=H and +own_worst=D (sixteenths of a
-// code), for every rail
+// code), for every rail. +own_off leaves both at their reset value of 0.
 void TopEnv::own_drop_overrides() {
+  if (plusarg(args, "own_off")) {
+    for (unsigned r = 0; r < kNumRails; ++r) {
+      cfg.own_gain[r] = (LM_SNS_OWN_RESET & LM_SNS_OWN_GAIN_MASK) >> LM_SNS_OWN_GAIN_SHIFT;
+      cfg.own_worst[r] = (LM_SNS_OWN_RESET & LM_SNS_OWN_WORST_MASK) >> LM_SNS_OWN_WORST_SHIFT;
+    }
+  }
   if (const char* gain = plusarg(args, "own_gain")) {
     cfg.own_gain.assign(kNumRails, static_cast<uint32_t>(std::strtoul(gain, nullptr, 0)));
+    own_without_meter = true;
   }
   if (const char* worst = plusarg(args, "own_worst")) {
     cfg.own_worst.assign(kNumRails, static_cast<uint32_t>(std::strtoul(worst, nullptr, 0)));
+    own_without_meter = true;
   }
 }
 
-void TopEnv::program_own_drop() {
+void TopEnv::characterized_own_drop() {
   for (unsigned r = 0; r < kNumRails; ++r) {
     cfg.own_gain[r] = own_gain_code(local_fit.ohm[r], cfg.interval_cycles);
     cfg.own_worst[r] = own_worst_code(local_fit.worst_mv[r]);
   }
   own_drop_overrides();
+}
+
+void TopEnv::program_own_drop() {
+  characterized_own_drop();
+  own_without_meter = true;
 }
 
 uint32_t TopEnv::code_at_mv(unsigned core, double mv) const {
@@ -184,12 +196,8 @@ void TopEnv::default_config() {
 
   // Own drop from the same bench copy. The largest drop is taken at the top
   // of the tables, the top of the voltage range and a hot die, over the
-  // workloads the tests run for long. The registers keep their reset value
-  // of 0 here, and a test of the own drop programs the characterization
-  // (program_own_drop). With the characterized gain, level 2 sits at the
-  // core's own voltage, and the loop runs of target_limits and target_windup
-  // then miss their settling, so they run with the term off, as the block
-  // resets (Verification, Known issues in detail).
+  // workloads the tests run for long. Firmware programs it as it does the IR
+  // gain, and a test asks for the reset value with +own_off.
   std::vector<Workload> loads(3);
   std::vector<const Workload*> load_list;
   const char* names[] = {"vector", "compute", "bursty"};
@@ -197,10 +205,7 @@ void TopEnv::default_config() {
     if (load_workload(names[i], loads[i])) load_list.push_back(&loads[i]);
   }
   local_fit = characterize_local(h, params, load_list, 5.0 * cfg.vmax, cfg.tables[0].ratio[31], 110.0);
-  for (unsigned r = 0; r < kNumRails; ++r) {
-    cfg.own_gain[r] = (LM_SNS_OWN_RESET & LM_SNS_OWN_GAIN_MASK) >> LM_SNS_OWN_GAIN_SHIFT;
-    cfg.own_worst[r] = (LM_SNS_OWN_RESET & LM_SNS_OWN_WORST_MASK) >> LM_SNS_OWN_WORST_SHIFT;
-  }
+  characterized_own_drop();
 
   const double codes_per_cycle =
       params.slew_mv_per_us[cfg.slew] / 5.0 * (kCyclePs * 1e-6);
@@ -259,10 +264,16 @@ void TopEnv::program(const TopConfig& c) {
     }
     write(LM_SNS_OFF(w), bits);
   }
+  // The estimate comes from the meter. A block run without it would hold
+  // every core at the worst-case drop of the hottest corner for the whole
+  // run, so firmware leaves the own drop at reset then, unless the test
+  // programs it itself.
+  const bool own_on = (c.ctrl & kEnPmeter) != 0 || own_without_meter;
   for (unsigned r = 0; r < kNumRails; ++r) {
     write(LM_SNS_RAIL(r), (c.k_gain[r] & 0x3FF) | ((c.ir_gain[r] & 0xFFF) << 16));
-    write(LM_SNS_OWN(r), ((c.own_gain[r] << LM_SNS_OWN_GAIN_SHIFT) & LM_SNS_OWN_GAIN_MASK) |
-                             ((c.own_worst[r] << LM_SNS_OWN_WORST_SHIFT) & LM_SNS_OWN_WORST_MASK));
+    write(LM_SNS_OWN(r), own_on ? ((c.own_gain[r] << LM_SNS_OWN_GAIN_SHIFT) & LM_SNS_OWN_GAIN_MASK) |
+                                      ((c.own_worst[r] << LM_SNS_OWN_WORST_SHIFT) & LM_SNS_OWN_WORST_MASK)
+                                : LM_SNS_OWN_RESET);
   }
   write(LM_DROOP_CTRL, (c.throttle_l1 & 7) | ((c.throttle_l2 & 7) << 4) |
                            ((c.stretch_hold & 0xFF) << 8) | ((c.ramp_dwell & 0xFFFF) << 16));

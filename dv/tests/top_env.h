@@ -206,13 +206,15 @@ class TopEnv {
   std::vector<int32_t> fuse_agb_min = std::vector<int32_t>(kNumRails, 0);
   std::vector<int32_t> fuse_agb_max = std::vector<int32_t>(kNumRails, 0);
 
-  // Tables, sensor gains and range from the plant's physics, meter
-  // coefficients and leakage from a bench characterization, and the
-  // characterization of the own drop for program_own_drop.
+  // Tables, sensor gains and range from the plant's physics, and meter
+  // coefficients, leakage and the own drop from a bench characterization
   void default_config();
-  // Own drop from the bench characterization, gain and worst case
+  // Own drop from the bench characterization, gain and worst case, kept
+  // with the meter off too
   void program_own_drop();
+  void characterized_own_drop();
   void own_drop_overrides();
+  bool own_without_meter = false;
 
   // Reset the block with the plant at the given state, then release.
   void start(uint32_t vcode, uint32_t ratio);

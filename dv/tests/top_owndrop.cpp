@@ -449,6 +449,10 @@ int owndrop_estimate(const TestArgs& args) {
          explained);
   h.note("largest error against the true drop: formula %.1f%%, estimate %.1f%%", 100.0 * formula_worst,
          100.0 * est_worst);
+  if (env.reference) {
+    h.note("model: %llu register reads not predicted",
+           static_cast<unsigned long long>(env.reference->unchecked_reads()));
+  }
   return env.finish();
 }
 

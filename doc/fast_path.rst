@@ -325,7 +325,9 @@ resistance of R ohms is programmed as
    H = round(R * 655360 * 533 / interval_cycles)
 
 which is 328 for 0.5 mOhm at the reset interval. ``H`` = 0 makes every
-estimate zero.
+estimate zero. The estimate follows the meter's core power, so a core whose
+activity counts saturate within an interval has its drop underestimated as
+well as its power.
 
 A publish of the meter is a tick cycle ``T`` in which the meter is not busy,
 and the record it loads is seen from ``T+1``. It is fresh when the meter is on

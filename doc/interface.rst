@@ -801,21 +801,22 @@ The reset values are chosen for a working block at the default size with
 every feature off. Each V-F table is monotonic with point p at ratio 8 + 7p
 and code 120 + 3p, and the fail-safe point (ratio 40, code 180) lies inside
 the voltage range of 100 to 230. The guardband of 12 codes is above the
-level-2 release margin of 6, so a rail that holds its target voltage sits
-above its level-2 thresholds. Level 1 is on Vnet at reset, asserting 3 codes
-and releasing 1 code below each sensor's quiet code, with a window of 32
-cycles. The Fast path document gives the reasons for these values. The
+level-2 release margin of 6, so a lightly loaded rail that holds its target
+voltage sits above its level-2 thresholds. Level 1 is on Vnet at reset,
+asserting 3 codes and releasing 1 code below each sensor's quiet code, with
+a window of 32 cycles. The Fast path document gives the reasons for these values. The
 reset ``base_shift`` is the smallest value of at least 6 that keeps the
 tracking time constant at 16 intervals or more (Fast path, Tracking time
 constant), which is 9 at 4 and 5 cores, 8 at 6 to 11, 7 at 12 to 22 and 6
 from 23 cores up. ``own_gain`` and ``own_worst`` reset
 to 0, so the own drop is off until firmware programs the values of its die's
 characterization, as it does the IR gain. With a programmed gain, level 2
-sits its margin above need at the core's own voltage, and under heavy load
-the block then stretches more at the same guardband (Verification, Known
-issues in detail). The meter's reset slope of zero leaves dynamic
-energy scaled by the pure square of the voltage, whatever the reference. The
-status registers hold whatever their source drives.
+sits its margin above need at the core's own voltage, so the guardband must
+cover the rail's IR drop and the core's own drop at the heaviest load the
+rail runs, as well as the level-2 release margin (Verification, Current,
+thermal and critical temperature). The meter's reset slope of zero leaves
+dynamic energy scaled by the pure square of the voltage, whatever the
+reference. The status registers hold whatever their source drives.
 
 The di/dt reset values (capacity 32, refill 4, vector cost 8, matrix cost 16)
 pass checks 20 to 22 at every size. The reset ``wait_bound`` depends on the

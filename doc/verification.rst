@@ -329,16 +329,35 @@ and voltage readings carry a 0.5% error.
 of the die's mean at 0.8 V, the leakage fit leaves 3.5% rms, and the tables
 run from about code 139 at ratio 40 to code 206 to 211 at ratio 164. The
 local resistance comes out within 1% of the die's 0.5 mΩ (``own_gain`` 326
-to 328), and the largest core drop at 2.9 to 3.1 codes. The own-drop
-registers reset to 0, and only the tests of the own drop
-(``top_owndrop_*``) program the characterized gain and worst case. The other
-tests run with the term off, as the block resets. With the characterized
-worst case, a test that runs with the meter off and level 1 on need 8 codes
-above need at a guardband of 12 sees level 1 raised by about 3 codes at
-idle, and ``top_vote``, ``top_latency_short`` and ``top_sensor_faults`` then
-fail their quiet checks. With the characterized gain and the meter on,
-``target_limits`` and ``target_windup`` miss their settling (Known issues
-in detail).
+to 328), and the largest core drop at 2.9 to 3.1 codes.
+
+The environment programs the characterized ``own_gain`` and ``own_worst`` in
+every test that enables the meter, as it programs the IR gain, and a test
+can ask for the reset value with ``+own_off``. A test that brings the block
+up without the meter keeps the term at reset unless it programs the term
+itself, as ``top_owndrop_meter_off`` does. With the meter off every core
+takes the worst-case drop of the hottest corner, which is meant for a meter
+that stops, not for a block run without one. When the environment also
+programmed it in the tests that run with the meter off and level 1 on need
+8 codes above need at a guardband of 12, it raised level 1 by about 3 codes
+at idle, and ``top_vote``, ``top_latency_short`` and ``top_sensor_faults``
+failed their quiet checks. ``top_stagger_switch`` also runs without the
+meter, and we did not finish a run of it with the term programmed.
+
+The largest drop and the drop that a baseline learned under the vector
+workload (1.2 to 1.5 codes) are consistent. The bench takes the largest one
+at 1.15 V and 110 °C, over the ``compute`` and ``bursty`` workloads as well,
+where leakage and dynamic current are both higher. On the vector workload
+the plant's true drop is 0.9 code per core at ratio 100 and 1.6 to 1.8
+codes at ratio 164 (the trace of the loop runs below).
+``top_owndrop_estimate`` holds the estimate against the plant's true drop
+across its local resistance, core by core, with every core on the vector
+workload at ratio 100. The Fast path formula applied to the plant's true
+core energy and the rail's mean regulator voltage comes within 2.1% of the
+true drop on every core, so neither the gain nor the reciprocal scaling is
+off by a factor. The estimate read back comes within 9.5%, the rest being
+the meter's error on a single core, and the reference model predicts every
+register read of the run.
 
 Tests
 -----
@@ -459,7 +478,8 @@ Tests
        ``top_level1_apply_checks``, ``top_level1_dead_regulator``,
        ``top_level1_dead_regulator_reset_shift``,
        ``top_level1_no_telemetry``, ``top_owndrop_meter_off``,
-       ``top_owndrop_workload_step``, ``top_owndrop_workload_step_min``
+       ``top_owndrop_workload_step``, ``top_owndrop_workload_step_min``,
+       ``top_owndrop_estimate``, ``top_owndrop_estimate_min``
      - a static sag of about 6.5 codes held from just after a telemetry
        sample, with every sensor checked to stay below its level-1 release
        (level 1 asserts at the onset, the throttle ends within W plus its
@@ -489,7 +509,12 @@ Tests
        with no timing failure. A step from the idle to the vector workload
        just after a tick, with the meter on, at 32 x 4 and 4 x 1, leaves
        every level-2 threshold within one code once the own-drop estimates
-       and two telemetry samples have landed and over the next 12 intervals
+       and two telemetry samples have landed and over the next 12 intervals.
+       On the vector workload at ratio 100, at 32 x 4 and 4 x 1, the
+       estimate of every core must be within 15% and half a sixteenth of a
+       code of the plant's true drop unless the core returned a count at
+       full scale, and the Fast path formula on the plant's true energy
+       within 10% of it
    * - new registers and apply
      - ``top_newregs``, ``top_regs_defer``, ``top_sensors_off_increase``,
        ``top_stagger``
@@ -740,6 +765,62 @@ from the lifted limit after 100 intervals. The short run uses the
 documented gains alone. No thermal tuning is documented, so the thermal
 gains (kp 11000, ki 400) are placed for the plant's hot core, which moves about 0.3 C
 per code through a 100 us pole.
+
+The limits and windup runs program a guardband of 14 codes, where the other
+tests keep 12. Their firmware programs the characterized own drop with the
+meter on, so level 2 sits its margin above need at the core's own voltage,
+and the guardband has to cover the rail's IR drop and the core's own drop
+under their load. The regulator request holds need and the guardband only,
+since ``lm_agb`` is off in these runs and its offset is 0. We traced both
+runs at 12 codes with the own drop on, with a per-interval trace added for
+the run and not kept:
+
+- With the package limits lifted every core runs the vector workload at
+  ratio 164. The rail's IR drop (about 5.3 codes at 132 A) and the core's
+  own drop (1.6 to 1.8 codes) leave the cores 4.2 to 4.7 codes above need,
+  between the level-2 assert margin of 4 and the release margin of 6, so a
+  sensor that crosses once stays in droop until a stretch lifts its rail.
+  Rail 0 alone stretched about 200,000 core cycles while its demand was
+  measured, and the demand came out at 107.9 A instead of 132.4 A with the
+  term off. With the current limit at 0.8 times that demand (86.3 A), the
+  loop then held rail 0 at 84.5 A, 2.1% under the limit, for the last 40
+  intervals of the first step, a mean of -2.58%.
+- After the release of the sustained loop the cores sit at need 168 with no
+  stretch, but 8.0 to 8.2 codes above need at their own voltage, on the
+  level-1 assert of these runs (level 1 on need, 8 codes, release 10). The
+  package power cycled between 240,000 and 245,000 nJ with a jump to
+  273,000 to 283,000 nJ about every 13 intervals, and the 8-interval mean
+  did not stay within 2%. We take the level-1 throttle and the increases it
+  holds to be the cause, but the trace did not record the throttle.
+
+Before the own drop was programmed, each baseline learned its core's drop
+and hid it, so at 12 codes the cores sat about 1.7 codes higher against
+their thresholds at ratio 164 and 0.9 code higher at need 168. At 14 codes
+the demand is 147.2 A and the cores sit 9.8 to 10 codes above need after
+the sustained release. Both short runs then meet every target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Settling
+     - Mean error
+     - Target
+   * - current 0.8 x demand, down 10%, up 10%
+     - 51, 98 and 54 us
+     - -0.08%, +1.30%, -0.10%
+     - ``target_limits``
+   * - sustained released, burst released
+     - 50 and 62 us
+     - +0.39%, +0.20%
+     - ``target_windup``
+   * - current released, thermal released
+     - 72 and 41 us
+     - +0.09%, -0.32%
+     - ``target_windup``
+
+The full runs of ``make limits`` and ``make windup`` in the Results table
+below were not repeated at 14 codes.
 
 Saturation and release
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2889,25 +2970,20 @@ Known issues in detail
 This section holds the detail of the known issues of the README that no
 other section gives.
 
-- The own drop resets to off (``own_gain`` and ``own_worst`` at 0). With the
-  characterized gain programmed and the meter on, level 2 sits its margin
-  above need at the core's own voltage, and under the heavy load of the
-  loop runs the block stretches more at the same guardband (638,681 against
-  557,744 stretched core cycles in ``target_windup``). ``target_limits``
-  then misses its first current phase (0.8 x demand, mean -2.58%, settled
-  after 100 us) and ``target_windup`` the settling of the released
-  sustained limit. Every test other than ``top_owndrop_*`` therefore runs
-  with the term off. Which setting of the guardband or the margins keeps
-  these loops within their targets with the term on has not been run.
 - Open points of the own drop, found by the verification from the Fast path
   document: a load step in the middle of an interval lands whole in the
-  estimate only after 2.5 intervals, not two; the published rail current
-  that the IR term uses took 4 intervals to show a step twice; the
-  characterized worst-case drop of the default die is 2.9 to 3.1 codes at
-  ratio 164, 1.15 V and 110 C; and at 4 x 1 the estimate under the vector
-  workload is 3/16 of a code against 18/16 at 32 x 4 on the same plant
-  current, which may be the 8-bit activity counts of that size saturating
-  within an interval (not checked).
+  estimate only after 2.5 intervals, not two, and the published rail
+  current that the IR term uses took 4 intervals to show a step twice.
+- At 4 x 1 the plant's cores count every event in 8-bit counts, which
+  saturate in the first 55 or so cycles of an interval at ratio 100 (about
+  4.7 core cycles per block cycle). ``top_owndrop_estimate_min`` finds all 8
+  counts of every core at full scale on the vector workload, and the
+  estimate at 5.5/16 to 5.7/16 of a code against a true drop of 15.8/16 to
+  17.4/16, while the Fast path formula on the plant's true energy gives the
+  true drop within 1.7%. The block meters the counts it is given, so the shortfall is
+  the plant's, and the own-drop stage is not at fault. A part with 8-bit
+  counts needs cores that return prescaled counts, which the plant does not
+  model, so the meter and the own drop are not representative at that size.
 
 - One early run of ``gate_smoke`` at 8 x 2 (vector workload at ratio 164
   with single-core level-2 droops forced) read ``SNS_BASELINE(0)`` as

@@ -819,8 +819,15 @@ the sustained release. Both short runs then meet every target:
      - +0.09%, -0.32%
      - ``target_windup``
 
-The full runs of ``make limits`` and ``make windup`` in the Results table
-below were not repeated at 14 codes.
+The full run of ``make limits`` was repeated on this tree at 14 codes with
+the own drop on, and its figures are in the Results table below. It misses
+the 200 us settling on four of the fifteen current steps. The same run on
+this tree with the own drop off misses too, at 12 codes on three of the
+fifteen steps (210 us at the documented gains after the 10% step up, 381 us
+and 305 us at two corners) and at 14 codes on the first step, which did not
+settle in 400 us (stopped after five steps). The current loop's
+settling depends on where the limit falls between the V-F points of the
+rail, as under Results, and not on the own drop.
 
 Saturation and release
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -868,7 +875,9 @@ Results
 ~~~~~~~
 
 All figures are from the default size on seed 1. A dash marks a step that
-did not settle within its phase.
+did not settle within its phase. The ``make limits`` rows are from this
+tree at 14 codes with the own drop on, and the ``make windup`` and ``make
+capping`` rows from the tree before the tests programmed the own drop.
 
 .. list-table::
    :header-rows: 1
@@ -903,36 +912,37 @@ did not settle within its phase.
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us
-     - 57, 35, 110 us
+     - 159, 312 (missed), 26 us
      - ``make limits``
    * - rail current, mean after settling
      - within 2%
-     - -1.21%, -0.59%, -1.04%
+     - +0.62%, -0.51%, +0.26%
      - ``make limits``
    * - rail current at the gain corners, settling at 0.8 of demand, down, up
      - within 200 us
-     - kp 96, ki 288: 159, 46, 66 us; kp 96, ki 480: 63, 75, 36 us;
-       kp 160, ki 288: 28, 18, 15 us; kp 160, ki 480: 46, 22, 16 us
+     - kp 96, ki 288: 156, 29, 27 us; kp 96, ki 480: 367 (missed),
+       245 (missed), 31 us; kp 160, ki 288: 60, 27, 27 us; kp 160, ki 480:
+       56, 282 (missed), 53 us
      - ``make limits``
    * - rail current at the gain corners, mean after settling, worst
      - within 2%
-     - -1.22% (kp 160, ki 480, 0.8 of demand)
+     - -0.95% (kp 160, ki 480, 10% up)
      - ``make limits``
    * - hot-core temperature, settling at 75 C, 70 C, 75 C
      - within 200 us
-     - 47, 67, 25 us
+     - 45, 72, 25 us
      - ``make limits``
    * - hot-core temperature, mean after settling
      - 3 C below to 1 C above
-     - 75.00, 70.00, 75.00 C
+     - 75.01, 69.99, 74.99 C
      - ``make limits``
    * - cool cores
      - keep their requests
-     - kept, 55.4 C at most
+     - kept, 55.7 C at most
      - ``make limits``
    * - emergency throttle while critical
      - every critical cycle
-     - 9 crossings, 79,961 cycles, none missed
+     - 9 crossings, 81,027 cycles, none missed
      - ``make limits``
    * - state held in saturation (sustained, burst, current, thermal)
      - bounded by the tracking clamp and range
@@ -1008,9 +1018,11 @@ on both sides and no chase) the documented pair met every step, but kp 128
 and ki 256 took 210 us after the 10% step down, and kp 64 and ki 512 or
 kp 192 and ki 384 took 311 and 321 us after the 10% step up.
 
-With these rules ``make limits`` meets every current step at the documented
-gains and at the four corners, the slowest in 159 us (kp 96, ki 288, 0.8 of
-demand). The current release of ``make windup`` still misses at the
+With these rules, on an earlier tree at 12 codes, ``make limits`` met every
+current step at the documented gains and at the four corners, the slowest
+in 159 us (kp 96, ki 288, 0.8 of demand). On this tree it misses four steps
+at 14 codes with the own drop on (Results table) and three at 12 codes with
+it off (Current, thermal and critical temperature). The current release of ``make windup`` still misses at the
 documented gains (369 us) and at three corners (259, 336 and 265 us), and
 meets 200 us only at kp 96 and ki 288 (172 us). The approach removed the
 overshoot of the ceiling that came before. The ceiling now stops close to

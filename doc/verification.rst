@@ -790,8 +790,10 @@ the run and not kept:
   level-1 assert of these runs (level 1 on need, 8 codes, release 10). The
   package power cycled between 240,000 and 245,000 nJ with a jump to
   273,000 to 283,000 nJ about every 13 intervals, and the 8-interval mean
-  did not stay within 2%. We take the level-1 throttle and the increases it
-  holds to be the cause, but the trace did not record the throttle.
+  did not stay within 2%. A second trace that counted the throttle found
+  4,048 of rail 0's 4,264 core cycles throttled in most intervals at need
+  168, and every jump of the power came in an interval in which the
+  throttle let go (997 to 3,284 cycles).
 
 Before the own drop was programmed, each baseline learned its core's drop
 and hid it, so at 12 codes the cores sat about 1.7 codes higher against

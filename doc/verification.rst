@@ -821,8 +821,10 @@ the sustained release. Both short runs then meet every target:
      - +0.09%, -0.32%
      - ``target_windup``
 
-The full run of ``make limits`` was repeated on this tree at 14 codes with
-the own drop on, and its figures are in the Results table below. It misses
+The full runs of ``make limits`` and ``make windup`` were repeated on this
+tree at 14 codes with the own drop on, and their figures are in the Results
+table below. The current release of ``make windup`` still misses at the
+documented gains and at three corners, as before. It misses
 the 200 us settling on four of the fifteen current steps. The same run on
 this tree with the own drop off misses too, at 12 codes on three of the
 fifteen steps (210 us at the documented gains after the 10% step up, 381 us
@@ -877,8 +879,8 @@ Results
 ~~~~~~~
 
 All figures are from the default size on seed 1. A dash marks a step that
-did not settle within its phase. The ``make limits`` rows are from this
-tree at 14 codes with the own drop on, and the ``make windup`` and ``make
+did not settle within its phase. The ``make limits`` and ``make windup``
+rows are from this tree at 14 codes with the own drop on, and the ``make
 capping`` rows from the tree before the tests programmed the own drop.
 
 .. list-table::
@@ -952,16 +954,16 @@ capping`` rows from the tree before the tests programmed the own drop.
      - ``make windup``
    * - settling after release (sustained, burst, current, thermal)
      - within 200 us
-     - 58 us, 58 us, 369 us (missed), 42 us
+     - 59 us, 51 us, 329 us (missed), 41 us
      - ``make windup``
    * - current release at the gain corners (kp 96 with ki 288 and 480, then
        kp 160 with ki 288 and 480)
      - within 200 us
-     - 172 us, 259 us (missed), 336 us (missed), 265 us (missed)
+     - 247 us (missed), 388 us (missed), 91 us, 299 us (missed)
      - ``make windup``
    * - mean current after release, documented gains and corners
      - within 2%
-     - -0.70%, 0.31%, -0.02%, -0.13%, -0.16%
+     - -0.72%, -0.65%, +0.89%, -0.42%, +0.46%
      - ``make windup``
    * - burst window peak after release (sustained, burst)
      - under 1.05 of the burst limit
@@ -969,8 +971,8 @@ capping`` rows from the tree before the tests programmed the own drop.
      - ``make windup``
    * - highest 8-interval mean after release (sustained, burst, current)
      - none stated
-     - 1.054, 1.059 and 1.030 times the limit, and 1.033, 1.035, 1.023 and
-       1.032 for the current loop at the corners
+     - 1.065, 1.068 and 1.024 times the limit, and 1.020, 1.035, 1.015 and
+       1.027 for the current loop at the corners
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
@@ -1024,9 +1026,10 @@ With these rules, on an earlier tree at 12 codes, ``make limits`` met every
 current step at the documented gains and at the four corners, the slowest
 in 159 us (kp 96, ki 288, 0.8 of demand). On this tree it misses four steps
 at 14 codes with the own drop on (Results table) and three at 12 codes with
-it off (Current, thermal and critical temperature). The current release of ``make windup`` still misses at the
-documented gains (369 us) and at three corners (259, 336 and 265 us), and
-meets 200 us only at kp 96 and ki 288 (172 us). The approach removed the
+it off (Current, thermal and critical temperature). The current release of
+``make windup`` misses at the documented gains (369 us on the earlier tree,
+329 us on this one) and at three corners, and meets 200 us only at one
+corner (kp 96 and ki 288 before, kp 160 and ki 288 now). The approach removed the
 overshoot of the ceiling that came before. The ceiling now stops close to
 the point that holds the limit, and the first 8-interval peak is 1.023 to
 1.035 of the limit instead of 1.030 to 1.088. What remains is the drift.

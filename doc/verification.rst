@@ -377,16 +377,35 @@ The fitted event energies lie within 3% of the die's mean per count at
 0.8 V, the leakage fit leaves 3.5% rms, and the tables run from about code
 139 at ratio 40 to code 206 to 211 at ratio 164. The
 local resistance comes out within 1% of the die's 0.5 mΩ (``own_gain`` 326
-to 328), and the largest core drop at 2.9 to 3.1 codes. The own-drop
-registers reset to 0, and only the tests of the own drop
-(``top_owndrop_*``) program the characterized gain and worst case. The other
-tests run with the term off, as the block resets. With the characterized
-worst case, a test that runs with the meter off and level 1 on need 8 codes
-above need at a guardband of 12 sees level 1 raised by about 3 codes at
-idle, and ``top_vote``, ``top_latency_short`` and ``top_sensor_faults`` then
-fail their quiet checks. With the characterized gain and the meter on,
-``target_limits`` and ``target_windup`` miss their settling (Known issues
-in detail).
+to 328), and the largest core drop at 2.9 to 3.1 codes.
+
+The environment programs the characterized ``own_gain`` and ``own_worst`` in
+every test that enables the meter, as it programs the IR gain, and a test
+can ask for the reset value with ``+own_off``. A test that brings the block
+up without the meter keeps the term at reset unless it programs the term
+itself, as ``top_owndrop_meter_off`` does. With the meter off every core
+takes the worst-case drop of the hottest corner, which is meant for a meter
+that stops, not for a block run without one. When the environment also
+programmed it in the tests that run with the meter off and level 1 on need
+8 codes above need at a guardband of 12, it raised level 1 by about 3 codes
+at idle, and ``top_vote``, ``top_latency_short`` and ``top_sensor_faults``
+failed their quiet checks. ``top_stagger_switch`` also runs without the
+meter, and we did not finish a run of it with the term programmed.
+
+The largest drop and the drop that a baseline learned under the vector
+workload (1.2 to 1.5 codes) are consistent. The bench takes the largest one
+at 1.15 V and 110 °C, over the ``compute`` and ``bursty`` workloads as well,
+where leakage and dynamic current are both higher. On the vector workload
+the plant's true drop is 0.9 code per core at ratio 100 and 1.6 to 1.8
+codes at ratio 164 (the trace of the loop runs below).
+``top_owndrop_estimate`` holds the estimate against the plant's true drop
+across its local resistance, core by core, with every core on the vector
+workload at ratio 100. The Fast path formula applied to the plant's true
+core energy and the rail's mean regulator voltage comes within 2.1% of the
+true drop on every core, so neither the gain nor the reciprocal scaling is
+off by a factor. The estimate read back comes within 9.5%, the rest being
+the meter's error on a single core, and the reference model predicts every
+register read of the run.
 
 Tests
 -----
@@ -507,7 +526,8 @@ Tests
        ``top_level1_apply_checks``, ``top_level1_dead_regulator``,
        ``top_level1_dead_regulator_reset_shift``,
        ``top_level1_no_telemetry``, ``top_owndrop_meter_off``,
-       ``top_owndrop_workload_step``, ``top_owndrop_workload_step_min``
+       ``top_owndrop_workload_step``, ``top_owndrop_workload_step_min``,
+       ``top_owndrop_estimate``, ``top_owndrop_estimate_min``
      - a static sag of about 6.5 codes held from just after a telemetry
        sample, with every sensor checked to stay below its level-1 release
        (level 1 asserts at the onset, the throttle ends within W plus its
@@ -537,7 +557,12 @@ Tests
        with no timing failure. A step from the idle to the vector workload
        just after a tick, with the meter on, at 32 x 4 and 4 x 1, leaves
        every level-2 threshold within one code once the own-drop estimates
-       and two telemetry samples have landed and over the next 12 intervals
+       and two telemetry samples have landed and over the next 12 intervals.
+       On the vector workload at ratio 100, at 32 x 4 and 4 x 1, the
+       estimate of every core must be within 15% and half a sixteenth of a
+       code of the plant's true drop unless the core returned a count at
+       full scale, and the Fast path formula on the plant's true energy
+       within 10% of it
    * - own-drop timing
      - ``top_owndrop_step_timing``, ``top_owndrop_step_timing_min``,
        ``top_owndrop_vector_estimate``, ``top_owndrop_vector_estimate_min``
@@ -802,6 +827,74 @@ documented gains alone. No thermal tuning is documented, so the thermal
 gains (kp 11000, ki 400) are placed for the plant's hot core, which moves about 0.3 C
 per code through a 100 us pole.
 
+The limits and windup runs program a guardband of 14 codes, where the other
+tests keep 12. Their firmware programs the characterized own drop with the
+meter on, so level 2 sits its margin above need at the core's own voltage,
+and the guardband has to cover the rail's IR drop and the core's own drop
+under their load. The regulator request holds need and the guardband only,
+since ``lm_agb`` is off in these runs and its offset is 0. We traced both
+runs at 12 codes with the own drop on, with a per-interval trace added for
+the run and not kept:
+
+- With the package limits lifted every core runs the vector workload at
+  ratio 164. The rail's IR drop (about 5.3 codes at 132 A) and the core's
+  own drop (1.6 to 1.8 codes) leave the cores 4.2 to 4.7 codes above need,
+  between the level-2 assert margin of 4 and the release margin of 6 that
+  the block reset to then, so a
+  sensor that crosses once stays in droop until a stretch lifts its rail.
+  Rail 0 alone stretched about 200,000 core cycles while its demand was
+  measured, and the demand came out at 107.9 A instead of 132.4 A with the
+  term off. With the current limit at 0.8 times that demand (86.3 A), the
+  loop then held rail 0 at 84.5 A, 2.1% under the limit, for the last 40
+  intervals of the first step, a mean of -2.58%.
+- After the release of the sustained loop the cores sit at need 168 with no
+  stretch, but 8.0 to 8.2 codes above need at their own voltage, on the
+  level-1 assert of these runs (level 1 on need, 8 codes, release 10). The
+  package power cycled between 240,000 and 245,000 nJ with a jump to
+  273,000 to 283,000 nJ about every 13 intervals, and the 8-interval mean
+  did not stay within 2%. A second trace that counted the throttle found
+  4,048 of rail 0's 4,264 core cycles throttled in most intervals at need
+  168, and every jump of the power came in an interval in which the
+  throttle let go (997 to 3,284 cycles).
+
+Before the own drop was programmed, each baseline learned its core's drop
+and hid it, so at 12 codes the cores sat about 1.7 codes higher against
+their thresholds at ratio 164 and 0.9 code higher at need 168. At 14 codes
+the demand is 147.2 A and the cores sit 9.8 to 10 codes above need after
+the sustained release. Both short runs then meet every target:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Settling
+     - Mean error
+     - Target
+   * - current 0.8 x demand, down 10%, up 10%
+     - 51, 98 and 54 us
+     - -0.08%, +1.30%, -0.10%
+     - ``target_limits``
+   * - sustained released, burst released
+     - 50 and 62 us
+     - +0.39%, +0.20%
+     - ``target_windup``
+   * - current released, thermal released
+     - 72 and 41 us
+     - +0.09%, -0.32%
+     - ``target_windup``
+
+The full runs of ``make limits`` and ``make windup`` were repeated on this
+tree at 14 codes with the own drop on, and their figures are in the Results
+table below. The current release of ``make windup`` still misses at the
+documented gains and at three corners, as before. It misses
+the 200 us settling on four of the fifteen current steps. The same run on
+this tree with the own drop off misses too, at 12 codes on three of the
+fifteen steps (210 us at the documented gains after the 10% step up, 381 us
+and 305 us at two corners) and at 14 codes on the first step, which did not
+settle in 400 us (stopped after five steps). The current loop's
+settling depends on where the limit falls between the V-F points of the
+rail, as under Results, and not on the own drop.
+
 Saturation and release
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -848,7 +941,9 @@ Results
 ~~~~~~~
 
 All figures are from the default size on seed 1. A dash marks a step that
-did not settle within its phase.
+did not settle within its phase. The ``make limits`` and ``make windup``
+rows are from this tree at 14 codes with the own drop on, and the ``make
+capping`` rows from the tree before the tests programmed the own drop.
 
 .. list-table::
    :header-rows: 1
@@ -883,36 +978,37 @@ did not settle within its phase.
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us
-     - 57, 35, 110 us
+     - 159, 312 (missed), 26 us
      - ``make limits``
    * - rail current, mean after settling
      - within 2%
-     - -1.21%, -0.59%, -1.04%
+     - +0.62%, -0.51%, +0.26%
      - ``make limits``
    * - rail current at the gain corners, settling at 0.8 of demand, down, up
      - within 200 us
-     - kp 96, ki 288: 159, 46, 66 us; kp 96, ki 480: 63, 75, 36 us;
-       kp 160, ki 288: 28, 18, 15 us; kp 160, ki 480: 46, 22, 16 us
+     - kp 96, ki 288: 156, 29, 27 us; kp 96, ki 480: 367 (missed),
+       245 (missed), 31 us; kp 160, ki 288: 60, 27, 27 us; kp 160, ki 480:
+       56, 282 (missed), 53 us
      - ``make limits``
    * - rail current at the gain corners, mean after settling, worst
      - within 2%
-     - -1.22% (kp 160, ki 480, 0.8 of demand)
+     - -0.95% (kp 160, ki 480, 10% up)
      - ``make limits``
    * - hot-core temperature, settling at 75 C, 70 C, 75 C
      - within 200 us
-     - 47, 67, 25 us
+     - 45, 72, 25 us
      - ``make limits``
    * - hot-core temperature, mean after settling
      - 3 C below to 1 C above
-     - 75.00, 70.00, 75.00 C
+     - 75.01, 69.99, 74.99 C
      - ``make limits``
    * - cool cores
      - keep their requests
-     - kept, 55.4 C at most
+     - kept, 55.7 C at most
      - ``make limits``
    * - emergency throttle while critical
      - every critical cycle
-     - 9 crossings, 79,961 cycles, none missed
+     - 9 crossings, 81,027 cycles, none missed
      - ``make limits``
    * - state held in saturation (sustained, burst, current, thermal)
      - bounded by the tracking clamp and range
@@ -920,16 +1016,16 @@ did not settle within its phase.
      - ``make windup``
    * - settling after release (sustained, burst, current, thermal)
      - within 200 us
-     - 58 us, 58 us, 369 us (missed), 42 us
+     - 59 us, 51 us, 329 us (missed), 41 us
      - ``make windup``
    * - current release at the gain corners (kp 96 with ki 288 and 480, then
        kp 160 with ki 288 and 480)
      - within 200 us
-     - 172 us, 259 us (missed), 336 us (missed), 265 us (missed)
+     - 247 us (missed), 388 us (missed), 91 us, 299 us (missed)
      - ``make windup``
    * - mean current after release, documented gains and corners
      - within 2%
-     - -0.70%, 0.31%, -0.02%, -0.13%, -0.16%
+     - -0.72%, -0.65%, +0.89%, -0.42%, +0.46%
      - ``make windup``
    * - burst window peak after release (sustained, burst)
      - under 1.05 of the burst limit
@@ -937,8 +1033,8 @@ did not settle within its phase.
      - ``make windup``
    * - highest 8-interval mean after release (sustained, burst, current)
      - none stated
-     - 1.054, 1.059 and 1.030 times the limit, and 1.033, 1.035, 1.023 and
-       1.032 for the current loop at the corners
+     - 1.065, 1.068 and 1.024 times the limit, and 1.020, 1.035, 1.015 and
+       1.027 for the current loop at the corners
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
@@ -988,11 +1084,14 @@ on both sides and no chase) the documented pair met every step, but kp 128
 and ki 256 took 210 us after the 10% step down, and kp 64 and ki 512 or
 kp 192 and ki 384 took 311 and 321 us after the 10% step up.
 
-With these rules ``make limits`` meets every current step at the documented
-gains and at the four corners, the slowest in 159 us (kp 96, ki 288, 0.8 of
-demand). The current release of ``make windup`` still misses at the
-documented gains (369 us) and at three corners (259, 336 and 265 us), and
-meets 200 us only at kp 96 and ki 288 (172 us). The approach removed the
+With these rules, on an earlier tree at 12 codes, ``make limits`` met every
+current step at the documented gains and at the four corners, the slowest
+in 159 us (kp 96, ki 288, 0.8 of demand). On this tree it misses four steps
+at 14 codes with the own drop on (Results table) and three at 12 codes with
+it off (Current, thermal and critical temperature). The current release of
+``make windup`` misses at the documented gains (369 us on the earlier tree,
+329 us on this one) and at three corners, and meets 200 us only at one
+corner (kp 96 and ki 288 before, kp 160 and ki 288 now). The approach removed the
 overshoot of the ceiling that came before. The ceiling now stops close to
 the point that holds the limit, and the first 8-interval peak is 1.023 to
 1.035 of the limit instead of 1.030 to 1.088. What remains is the drift.
@@ -3130,21 +3229,6 @@ Known issues in detail
 This section holds the detail of the known issues of the README that no
 other section gives.
 
-- The own drop resets to off (``own_gain`` and ``own_worst`` at 0). With the
-  characterized gain programmed and the meter on, level 2 sits its margin
-  above need at the core's own voltage, and under the heavy load of the
-  loop runs the block stretches more at the same guardband (638,681 against
-  557,744 stretched core cycles in ``target_windup``). ``target_limits``
-  then misses its first current phase (0.8 x demand, mean -2.58%, settled
-  after 100 us) and ``target_windup`` the settling of the released
-  sustained limit. Every test other than ``top_owndrop_*`` therefore runs
-  with the term off. Which setting of the guardband or the margins keeps
-  these loops within their targets with the term on has not been run.
-- The own drop trails a step inside an interval by two to three intervals,
-  not the two that the Fast path document gives, and the IR term takes a
-  telemetry valid one to two intervals after it arrives (Own-drop timing).
-  The characterized worst-case drop of the default die is 2.9 to 3.1 codes
-  at ratio 164, 1.15 V and 110 C.
 
 - ``top_plant_check`` runs at the default size only. Run by hand at 4 x 1
   on seed 1, it fails three of its plant checks, before and after the count

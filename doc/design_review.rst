@@ -370,7 +370,7 @@ characterization, and the Verification document gives what its runs found.
        overrun)
    * - RV-13
      - The meter publishes interval k-1 at tick k+1, so the own drop trails
-       a load step by up to two intervals. At 4 x 1 the tracking time
+       a load step by two to three intervals. At 4 x 1 the tracking time
        constant of the reset ``base_shift`` was 1,536 cycles, and a step
        put half the own drop into level 2 before the estimate landed.
      - medium
@@ -379,7 +379,9 @@ characterization, and the Verification document gives what its runs found.
        (Fast path, Tracking time constant).
      - ``top_owndrop_workload_step`` and ``top_owndrop_workload_step_min``
        (thresholds within one code once the estimates land, no timing
-       failure, at 32 x 4 and 4 x 1)
+       failure, at 32 x 4 and 4 x 1); ``top_owndrop_step_timing`` and
+       ``top_owndrop_step_timing_min`` (the cycle at which a step inside an
+       interval reaches the estimate and the published rail current)
    * - RV-14
      - The rule built the one-cycle level-2 path where the edge-0 bench
        response was clean and the product path was not. That shows that

@@ -306,6 +306,12 @@ pnr-summary:
 	@python3 syn/pnr_report.py --summary --gated-units "$(PNR_GATED)" --corners "$(PNR_CORNERS)" \
 	  $(PNR_SIZE_DIR) $(PNR_UNITS)
 
+# ROUTED UNITS
+# The checks of routed units (gatesim, resetx) read them from
+# PNR_ROUTED_DIR, our own size folder unless it names that of another copy
+# of the repository. Their own outputs stay in our build folder.
+PNR_ROUTED_DIR ?= $(PNR_SIZE_DIR)
+
 # STAGE TIMING
 # A stage before routing (PNR_STAGE: 3_place, 4_cts or 5_1_grt of a flow run
 # that has reached it) is timed the same way with parasitics estimated from

@@ -10,31 +10,58 @@ GATE_MODELS = $(sort $(wildcard $(GATE_STDCELL)/asap7sc7p5t_*_RVT_*.v)) $(GATE_S
 GATE_LIBS = $$($(PNR_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 
 # UNITS
-# A unit counts as routed when its flow run has written the final netlist.
-# The other units stay RTL under the harness and the synthesized netlist of
-# the block under Icarus, which does not read the RTL.
-# GATE_UNITS narrows the routed units taken to those it names, and
+# A unit counts as routed when its flow run has written the parasitics,
+# which the flow writes after the final netlist. The units are taken from
+# PNR_ROUTED_DIR, so a run can use the routed units of another copy of the
+# repository. The other units stay RTL under the harness and the
+# synthesized netlist of the block under Icarus, which does not read the
+# RTL. GATE_UNITS narrows the routed units taken to those it names, and
 # GATE_NETLIST_<unit> replaces a unit's final netlist by that of an earlier
 # stage (netlist.v of make pnr-stage).
-gate_routed = $(or $(GATE_NETLIST_$(1)),$(PNR_SIZE_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v)
+gate_final = $(PNR_ROUTED_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final
+gate_routed = $(or $(GATE_NETLIST_$(1)),$(call gate_final,$(1)).v)
+gate_present = $(strip $(if $(GATE_NETLIST_$(1)),$(wildcard $(GATE_NETLIST_$(1))),\
+  $(if $(wildcard $(call gate_final,$(1)).spef),$(wildcard $(call gate_final,$(1)).v))))
 GATE_UNITS ?=
 GATE_ROUTED_UNITS := $(strip $(foreach u,$(or $(GATE_UNITS),$(PNR_UNITS)),\
-  $(if $(wildcard $(call gate_routed,$(u))),$(u))))
+  $(if $(call gate_present,$(u)),$(u))))
 ifneq ($(GATE_UNITS),)
 ifneq ($(GATE_ROUTED_UNITS),$(strip $(GATE_UNITS)))
 $(error GATE_UNITS names a unit with no routed netlist: $(filter-out $(GATE_ROUTED_UNITS),$(GATE_UNITS)))
 endif
 endif
-GATE_RTL_UNITS := $(filter-out $(GATE_ROUTED_UNITS),$(PNR_UNITS))
-GATE_ROUTED_FILES := $(foreach u,$(GATE_ROUTED_UNITS),$(call gate_routed,$(u)))
-gate_space := $(subst ,, )
-GATE_UNIT_LIST := $(GATE_DIR)/units_$(subst $(gate_space),_,$(or $(strip $(GATE_ROUTED_UNITS)),none)).txt
+GATE_SOURCE_RECORDS = $(foreach u,$(GATE_ROUTED_UNITS),$(GATE_DIR)/$(u)_source.txt)
+GATE_UNIT_LIST := $(GATE_DIR)/units.txt
 
-$(GATE_UNIT_LIST):
+.PHONY: gate-force
+
+# The list names the source of every unit, one line each. It is rewritten
+# only when that changes, so the models that depend on it are rebuilt then.
+# A unit left out by GATE_UNITS is listed as such, not as missing.
+gate_comma := ,
+gate_source = $(if $(GATE_NETLIST_$(1)),netlist of GATE_NETLIST_$(1),routed netlist)
+gate_unit_line = $(strip $(if $(filter $(1),$(GATE_ROUTED_UNITS)),\
+  $(1): $(call gate_source,$(1)) $(call gate_routed,$(1)),\
+  $(if $(and $(GATE_UNITS),$(call gate_present,$(1))),$(1): RTL$(gate_comma) left out by GATE_UNITS,\
+  $(1): RTL$(gate_comma) not routed (no $(call gate_final,$(1)).spef))))
+
+$(GATE_UNIT_LIST): gate-force
 	@mkdir -p $(@D)
-	@rm -f $(GATE_DIR)/units_*.txt
-	@echo "units as routed netlists: $(or $(GATE_ROUTED_UNITS),none)" > $@
-	@echo "units as RTL: $(or $(GATE_RTL_UNITS),none)" >> $@
+	@rm -f $@.new
+	@$(foreach u,$(PNR_UNITS),echo "$(call gate_unit_line,$(u))" >> $@.new;)
+	@echo "$(words $(GATE_ROUTED_UNITS)) of $(words $(PNR_UNITS)) units from layout" >> $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+# A routed netlist may come from another copy, whose time stamps say
+# nothing about our build, so each one is recorded by path and checksum.
+define gate_source_rule
+$(GATE_DIR)/$(1)_source.txt: gate-force
+	@mkdir -p $$(@D)
+	@test -f $(call gate_routed,$(1)) || { echo "gate: no netlist $(call gate_routed,$(1))"; exit 1; }
+	@echo "$(call gate_routed,$(1)) $$$$(md5sum < $(call gate_routed,$(1)) | cut -d ' ' -f 1)" > $$@.new
+	@cmp -s $$@.new $$@ && rm $$@.new || mv $$@.new $$@
+endef
+$(foreach u,$(PNR_UNITS),$(eval $(call gate_source_rule,$(u))))
 
 # FUNCTIONAL NETLISTS
 # Verilator had not finished reading the primitive tables of the cell models
@@ -47,13 +74,13 @@ $(GATE_UNIT_LIST):
 # rerun of the final stages that leaves the cells as they were does not
 # rebuild the model.
 define gate_unit_rule
-$(GATE_DIR)/$(1)_gate.v: $(call gate_routed,$(1)) dv/gate/lm_gate_icg.v
+$(GATE_DIR)/$(1)_gate.v: $(GATE_DIR)/$(1)_source.txt dv/gate/lm_gate_icg.v
 	@mkdir -p $$(@D)
 	@libs="$$(GATE_LIBS)"; test -n "$$$$libs" || { echo "gate: no liberty files"; exit 1; }; \
 	read_libs=""; for lib in $$$$libs; do read_libs="$$$$read_libs read_liberty -ignore_miss_func $$$$lib;"; done; \
 	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten_$(1).log -p "$$$$read_libs \
 	  read_verilog dv/gate/lm_gate_icg.v; proc; read_verilog $(GATE_STDCELL)/empty.v; \
-	  read_verilog $$<; hierarchy -check -top $(1); flatten; opt_clean -purge; \
+	  read_verilog $(call gate_routed,$(1)); hierarchy -check -top $(1); flatten; opt_clean -purge; \
 	  write_verilog -noattr $$@.new"
 	@cmp -s $$@.new $$@ && rm $$@.new || mv $$@.new $$@
 endef
@@ -95,8 +122,14 @@ $(BUILD)/results/gate_smoke_rtl.res: $(BUILD)/top/layout/lm_top_tb
 $(BUILD)/results/gate_smoke.res: $(BUILD)/top/gate/lm_top_tb
 	$(call run_test,gate_smoke,$(call top_run,gate,gate_smoke,--model))
 
-gatesim: $(BUILD)/results/gate_smoke_rtl.res $(BUILD)/results/gate_smoke.res
-	@sed 's/^/gatesim: /' $(GATE_UNIT_LIST)
+.PHONY: gatesim resetx gate-units-gatesim gate-units-resetx
+
+# The sources are printed first, so that a failed build still states them.
+gate-units-gatesim: $(GATE_UNIT_LIST)
+	@sed 's/^/gatesim: /' $<
+
+gatesim: gate-units-gatesim $(BUILD)/results/gate_smoke_rtl.res $(BUILD)/results/gate_smoke.res
+	@echo "gatesim: gate_smoke $$(cat $(BUILD)/results/gate_smoke.res), gate_smoke_rtl $$(cat $(BUILD)/results/gate_smoke_rtl.res)"
 	@grep -q PASS $(BUILD)/results/gate_smoke_rtl.res && grep -q PASS $(BUILD)/results/gate_smoke.res
 
 # SYNTHESIZED BLOCK
@@ -126,7 +159,7 @@ $(GATE_DIR)/registers.hex: sw/lm_regs.h dv/gate/register_list.py
 	@python3 dv/gate/register_list.py sw/lm_regs.h $@ $(call gate_size,LM_NUM_CORES) \
 	  $(call gate_size,LM_NUM_RAILS) $(call gate_size,LM_NUM_EVENTS)
 
-$(GATE_DIR)/lm_top_resetx.v: $(GATE_SYNTH) $(GATE_ROUTED_FILES) $(GATE_UNIT_LIST) dv/gate/assemble.py
+$(GATE_DIR)/lm_top_resetx.v: $(GATE_SYNTH) $(GATE_SOURCE_RECORDS) $(GATE_UNIT_LIST) dv/gate/assemble.py
 	@mkdir -p $(@D)
 	@python3 dv/gate/assemble.py --synth $(GATE_SYNTH) --out $@ \
 	  $(foreach u,$(GATE_ROUTED_UNITS),--unit $(u)=$(call gate_instance,$(u))=$(call gate_routed,$(u)))
@@ -137,9 +170,11 @@ $(GATE_DIR)/resetx.vvp: $(GATE_DIR)/lm_top_resetx.v dv/gate/lm_gate_resetx_tb.sv
 	  dv/gate/lm_gate_resetx_tb.sv $< $(GATE_MODELS) > $(GATE_DIR)/resetx_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GATE_DIR)/resetx_build.log | tail -20; exit 1; }
 
-resetx: $(GATE_DIR)/resetx.vvp $(GATE_DIR)/registers.hex
-	@sed 's/^/resetx: /; s/units as RTL:/units as synthesized netlists:/' $(GATE_UNIT_LIST)
-	@vvp -n $< +regs=$(GATE_DIR)/registers.hex > $(GATE_DIR)/resetx.log 2>&1 \
+gate-units-resetx: $(GATE_UNIT_LIST)
+	@sed 's/^/resetx: /; s/: RTL,/: synthesized netlist,/' $<
+
+resetx: gate-units-resetx $(GATE_DIR)/resetx.vvp $(GATE_DIR)/registers.hex
+	@vvp -n $(GATE_DIR)/resetx.vvp +regs=$(GATE_DIR)/registers.hex > $(GATE_DIR)/resetx.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/resetx.log; exit 1; }
 	@grep "^resetx:" $(GATE_DIR)/resetx.log | grep -v " reads by " | tail -n 22
 	@grep -q "^resetx: PASS" $(GATE_DIR)/resetx.log

@@ -57,7 +57,7 @@ vl_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk -f $(CURDIR)/dv/harnes
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | coverage | formal | synth | pnr | pnr-units | pnr-summary | gatesim | resetx | clean"
+	@echo "make lint | elab | test | coverage | formal | synth | pnr | pnr-units | pnr-summary | pnr-port-hold | gatesim | resetx | clean"
 
 # LINT
 # Each size point is its own target, so make -j runs them side by side.
@@ -307,10 +307,44 @@ pnr-summary:
 	  $(PNR_SIZE_DIR) $(PNR_UNITS)
 
 # ROUTED UNITS
-# The checks of routed units (gatesim, resetx) read them from
+# The checks of routed units (pnr-port-hold, gatesim, resetx) read them from
 # PNR_ROUTED_DIR, our own size folder unless it names that of another copy
 # of the repository. Their own outputs stay in our build folder.
 PNR_ROUTED_DIR ?= $(PNR_SIZE_DIR)
+
+# PORT HOLD
+# The paths from one input port of a routed unit, timed at every corner with
+# the extracted parasitics. By default this is apb_psel of lm_regs, whose
+# hold buffers cost the setup budget before the input delays carried the
+# clock-latency allowance of the constraints.
+PNR_HOLD_UNIT ?= lm_regs
+PNR_HOLD_PORT ?= apb_psel
+PNR_HOLD_RESULTS = $(PNR_ROUTED_DIR)/$(PNR_HOLD_UNIT)/flow/results/asap7/$(PNR_HOLD_UNIT)/base
+PNR_HOLD_DIR = $(BUILD)/pnr_hold/$(PNR_HOLD_UNIT)_$(PNR_HOLD_PORT)
+
+.PHONY: pnr-port-hold
+
+pnr-port-hold:
+	@test -f $(PNR_HOLD_RESULTS)/6_final.spef -a -f $(PNR_HOLD_RESULTS)/6_final.v \
+	  || { echo "pnr-port-hold: $(PNR_HOLD_UNIT) is not routed, no $(PNR_HOLD_RESULTS)/6_final.spef"; \
+	  exit 1; }
+	@rm -rf $(PNR_HOLD_DIR)
+	@mkdir -p $(PNR_HOLD_DIR)
+	@set -e; for corner in $(PNR_CORNERS); do \
+	  libs="$$($(PNR_FLOW) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p")"; \
+	  test -n "$$libs" || { echo "pnr-port-hold: no $$corner liberty files"; exit 1; }; \
+	  STA_LIBS="$$libs" STA_NETLIST=$(PNR_HOLD_RESULTS)/6_final.v STA_SPEF=$(PNR_HOLD_RESULTS)/6_final.spef \
+	    STA_SDC=syn/constraints.sdc STA_TOP=$(PNR_HOLD_UNIT) STA_PORT=$(PNR_HOLD_PORT) \
+	    STA_OUT=$(PNR_HOLD_DIR)/sta_$$corner TMPDIR=/tmp \
+	    sta -no_init -no_splash -exit syn/pnr_port_hold.tcl > $(PNR_HOLD_DIR)/sta_$$corner.log 2>&1 \
+	    || { tail -n 20 $(PNR_HOLD_DIR)/sta_$$corner.log; echo "pnr-port-hold: OpenSTA failed at $$corner"; \
+	    exit 1; }; \
+	  grep -q "^port hold: reports written" $(PNR_HOLD_DIR)/sta_$$corner.log \
+	    || { tail -n 20 $(PNR_HOLD_DIR)/sta_$$corner.log; echo "pnr-port-hold: OpenSTA stopped at $$corner"; \
+	    exit 1; }; \
+	done
+	@python3 syn/pnr_port_hold.py --top $(PNR_HOLD_UNIT) --port $(PNR_HOLD_PORT) $(PNR_HOLD_DIR) \
+	  $(PNR_CORNERS) | tee $(PNR_HOLD_DIR)/report.txt; test $${PIPESTATUS[0]} -eq 0
 
 # STAGE TIMING
 # A stage before routing (PNR_STAGE: 3_place, 4_cts or 5_1_grt of a flow run

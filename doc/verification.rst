@@ -2552,6 +2552,58 @@ In ``lm_regs`` after clock-tree synthesis the path from ``apb_psel`` carries
 +264.2 ps, so that path no longer misses. The remaining buffers make up
 the difference between the allowance and the unit's BC insertion delay.
 
+``make pnr-port-hold`` checks the allowance on a routed unit. It times the
+paths from one input port (``PNR_HOLD_PORT``, by default ``apb_psel`` of
+``PNR_HOLD_UNIT=lm_regs``) at WC and BC with the routed netlist and its
+extracted parasitics, takes the allowance from the constraints, and counts
+the hold buffers the flow inserted in the port's fan-out (OpenROAD names
+them ``hold<n>``). The check fails unless every path from the port meets
+hold and setup at both corners and the earliest capture flop at WC is
+clocked no sooner than the allowance, as the constraints state. A
+clock-gate enable is captured near the root of the tree, so it is left out
+of that comparison. The target also reports the worst hold slack with the
+outside flop clocked at the same time as each capture flop, which is what
+the paths keep if the chip tree to the neighbouring flop is no longer than
+our own.
+
+No routed ``lm_regs`` was available when the check was written, so the
+``apb_psel`` allowance is not confirmed after routing. We ran the check on
+the routed ``lm_agb`` of a layout run of the current tree, from its input
+``regs_units_tick_q``, which carries the same minimum input delay:
+
+.. list-table:: ``make pnr-port-hold PNR_HOLD_UNIT=lm_agb PNR_HOLD_PORT=regs_units_tick_q``, slacks and clock arrivals in ps
+   :header-rows: 1
+
+   * - Corner
+     - Endpoints
+     - Hold WNS
+     - Setup WNS
+     - Flop clock
+     - ICG clock
+     - Hold WNS at zero skew
+     - Hold buffers in fan-out
+   * - WC
+     - 252
+     - 146.4
+     - 588.0
+     - 176.1 to 215.0
+     - 58.7
+     - 173.5
+     - 0
+   * - BC
+     - 252
+     - 166.3
+     - 1026.0
+     - 91.1 to 116.7
+     - 32.6
+     - 132.2
+     - 0
+
+The check passed. The flow inserted one hold buffer in the whole of
+``lm_agb``, outside this fan-out. At BC the unit's own insertion delay to
+these flops (91.1 to 116.7 ps) is partly below the allowance, as it was in
+``lm_vfseq``, and the paths from this port still meet hold at zero skew.
+
 Results
 ~~~~~~~
 
@@ -2631,8 +2683,8 @@ each stood:
 
 Detailed routing took about 7 GB for each of ``lm_pmeter`` and
 ``lm_vfseq``. The ``apb_psel`` hold allowance in ``lm_regs`` is not
-confirmed after routing, and ``make gatesim`` and ``make resetx`` were not
-rerun with this run's ``lm_agb``.
+confirmed after routing (Constraints above). The gate-level runs with a
+later routing of ``lm_agb`` are given under Gate level.
 
 An earlier run, with 30% of the period outside on both sides of every unit
 port and the pins of every unit on every track, timed the stages that
@@ -2731,9 +2783,8 @@ Gate level
 ``make gatesim`` runs ``gate_smoke`` under the C++ harness on an ``lm_top``
 assembled from the RTL of ``lm_top`` and the routed netlist of every unit
 that has one, each flattened by yosys into the cell functions of the
-liberty files. A unit with no routed netlist stays RTL, and the target
-prints both lists. ``gate_smoke_rtl`` runs the same test on the RTL at 8 x 2
-for comparison.
+liberty files. A unit with no routed netlist stays RTL. ``gate_smoke_rtl``
+runs the same test on the RTL at 8 x 2 for comparison.
 
 ``make resetx`` runs Icarus from X with the ASAP7 cell models on the
 synthesized block at 8 x 2 (hierarchical, as ``make synth`` writes it), in
@@ -2742,26 +2793,49 @@ unit's synthesized module. The glue of ``lm_top`` (the reset synchronizer)
 is synthesized and not laid out. Every output and every register read must
 be free of X after reset.
 
-Results of the gate-level runs, all on the RTL before the request freeze
-and the own drop, with the ``lm_agb`` of the earlier layout run (not rerun
-since):
+Both targets take the routed units from ``PNR_ROUTED_DIR``, which is the
+size folder of the same build (``build/pnr_8x2``) unless it names that of
+another copy of the repository, such as one whose layout run is still
+going. A unit counts as routed once its flow run has written the extracted
+parasitics, which the flow writes after the final netlist, so a netlist
+that is still being written is never taken. Before it builds, each target
+prints one line per unit, with the netlist it takes or, for a unit that is
+not routed, that the unit stays RTL (synthesized under ``make resetx``) and
+which file is missing, and then the number of units taken from layout.
+Every netlist taken is recorded by path and checksum, so a run against
+another folder rebuilds what changed.
 
-- ``make resetx`` passed with the routed ``lm_agb`` in place of its
-  synthesized module and the other ten units synthesized: no output at X
-  after reset, and 559 register reads with no X and no missing
-  ``apb_pready`` (23 of them answered with ``apb_pslverr``). It passed with
-  the same figures on the synthesized block alone, before ``lm_agb`` was
-  routed.
-- ``gate_smoke_rtl`` passed on the RTL at 8 x 2 (210,608 checks, and
-  3,409,131 model checks with no mismatch).
-- ``gate_smoke`` passed, with the same counts, on an ``lm_top`` built with
-  the netlist of ``lm_vfseq`` after global routing (``GATE_NETLIST_lm_vfseq``
-  pointing at the netlist of ``make pnr-stage PNR_STAGE=5_1_grt``) and every
-  other unit as RTL. That netlist is not routed.
-- ``make gatesim`` passed with the routed ``lm_agb`` and every other unit
-  as RTL: ``gate_smoke`` and ``gate_smoke_rtl`` each made 210,608 checks and
-  3,409,131 model checks with no mismatch. One routed unit of eleven is a
-  thin check of the routed netlists.
+We ran both targets on the current tree with ``PNR_ROUTED_DIR`` pointing at
+the size folder of a layout run of all eleven units that was still going.
+Only ``lm_agb`` had finished routing by then. ``lm_droop`` was in
+synthesis, ``lm_pmeter`` and ``lm_vfseq`` had finished clock-tree
+synthesis, ``lm_regs`` was at pin placement, and the other six units had
+not been started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Units from layout
+     - Result
+   * - ``make resetx``
+     - none, the synthesized block alone
+     - PASS, no output at X after reset, 573 register reads with no X and
+       no missing ``apb_pready`` (23 answered with ``apb_pslverr``)
+   * - ``make resetx``
+     - ``lm_agb``
+     - PASS, with the same figures
+   * - ``gate_smoke_rtl`` (in ``make gatesim``)
+     - none, RTL at 8 x 2
+     - PASS, 214,881 checks and 3,050,140 model checks with no mismatch
+   * - ``gate_smoke`` (in ``make gatesim``)
+     - ``lm_agb``
+     - PASS, 214,881 checks and 3,050,140 model checks with no mismatch
+
+One routed unit of eleven is still a thin check of the routed netlists.
+An earlier run of ``gate_smoke``, on older RTL, passed with the netlist of
+``lm_vfseq`` after global routing (``GATE_NETLIST_lm_vfseq`` pointing at
+the netlist of ``make pnr-stage PNR_STAGE=5_1_grt``), which is not routed.
 
 Test plan for work not yet done
 -------------------------------

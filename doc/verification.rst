@@ -2684,7 +2684,7 @@ each stood:
 Detailed routing took about 7 GB for each of ``lm_pmeter`` and
 ``lm_vfseq``. The ``apb_psel`` hold allowance in ``lm_regs`` is not
 confirmed after routing (Constraints above). The gate-level runs with a
-later routing of ``lm_agb`` are given under Gate level.
+later routing of ``lm_agb`` and ``lm_droop`` are given under Gate level.
 
 An earlier run, with 30% of the period outside on both sides of every unit
 port and the pins of every unit on every track, timed the stages that
@@ -2806,10 +2806,11 @@ Every netlist taken is recorded by path and checksum, so a run against
 another folder rebuilds what changed.
 
 We ran both targets on the current tree with ``PNR_ROUTED_DIR`` pointing at
-the size folder of a layout run of all eleven units that was still going.
-Only ``lm_agb`` had finished routing by then. ``lm_droop`` was in
-synthesis, ``lm_pmeter`` and ``lm_vfseq`` had finished clock-tree
-synthesis, ``lm_regs`` was at pin placement, and the other six units had
+the size folder of a layout run of all eleven units that was still going,
+once with ``lm_agb`` routed and again when ``lm_droop`` had finished too.
+By the second run ``lm_didt``, ``lm_pmeter`` and ``lm_vfseq`` were in
+detailed routing, ``lm_regs`` was in clock-tree synthesis, and
+``lm_limit``, ``lm_alloc``, ``lm_snsif``, ``lm_therm`` and ``lm_safe`` had
 not been started.
 
 .. list-table::
@@ -2825,14 +2826,20 @@ not been started.
    * - ``make resetx``
      - ``lm_agb``
      - PASS, with the same figures
+   * - ``make resetx``
+     - ``lm_agb``, ``lm_droop``
+     - PASS, with the same figures
    * - ``gate_smoke_rtl`` (in ``make gatesim``)
      - none, RTL at 8 x 2
      - PASS, 214,881 checks and 3,050,140 model checks with no mismatch
    * - ``gate_smoke`` (in ``make gatesim``)
      - ``lm_agb``
-     - PASS, 214,881 checks and 3,050,140 model checks with no mismatch
+     - PASS, with the same counts
+   * - ``gate_smoke`` (in ``make gatesim``)
+     - ``lm_agb``, ``lm_droop``
+     - PASS, with the same counts
 
-One routed unit of eleven is still a thin check of the routed netlists.
+Two routed units of eleven are still a thin check of the routed netlists.
 An earlier run of ``gate_smoke``, on older RTL, passed with the netlist of
 ``lm_vfseq`` after global routing (``GATE_NETLIST_lm_vfseq`` pointing at
 the netlist of ``make pnr-stage PNR_STAGE=5_1_grt``), which is not routed.

@@ -45,6 +45,14 @@ constexpr uint32_t kLevel1RefReset = 0;
 constexpr uint32_t kLevel1RefNeed = 0;
 constexpr uint32_t kLevel1RefVnet = 1;
 
+// HEAVY-LOAD GUARDBAND
+// Firmware guardband of the runs at ratio 164 on the vector workload. Level 2
+// sits on need at the core's own voltage, and there the rail's IR drop and
+// the core's own drop take about 7 codes off the guardband, so at the reset
+// 12 codes the cores would sit below the level-2 release margin and, at the
+// sustained limit, on the level-1 assert of the loop runs.
+constexpr uint32_t kHeavyLoadGuardband = 14;
+
 // CONFIGURATION WRITTEN BY THE TESTS
 // Register fields as the tests program them, with values for a working block
 // in closed loop with the plant.

@@ -21,12 +21,6 @@ constexpr uint32_t kTempLimitOff = 1023;
 constexpr double kCodesPerC = 8.0;  // thermal code, 0.125 C per LSB
 constexpr double kTelPerAmp = 32.0;  // telemetry current, 1/32 A per LSB
 
-// Level 2 sits on need at the core's own voltage. At ratio 164 on the vector
-// workload the rail's IR drop and the core's own drop take about 7 codes off
-// the guardband, so at 12 codes the cores would sit below the level-2
-// release margin and, at the sustained limit, on the level-1 assert.
-constexpr uint32_t kLoopGuardband = 14;
-
 // Hot cores are spread over the rails, two on each rail at the default size.
 bool hot_core(unsigned core) { return core % 4 == 0; }
 
@@ -127,7 +121,7 @@ struct LoopRun {
     // damping near 0.8. The package loops keep their documented tuning.
     cfg.therm_kp = 11000;
     cfg.therm_ki = 400;
-    cfg.guardband.assign(kNumRails, kLoopGuardband);
+    cfg.guardband.assign(kNumRails, kHeavyLoadGuardband);
     if (!env.bring_up(kAllEnables)) return;
     if (!env.load_workload("vector", heavy) || !env.load_workload("idle", light)) return;
     env.write(LM_IRQ_ENABLE, (1u << LM_IRQ_THERM_CRIT_SHIFT) | (1u << LM_IRQ_ALLOC_INFEASIBLE_SHIFT));

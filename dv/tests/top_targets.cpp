@@ -49,6 +49,7 @@ int capping(const TestArgs& args) {
   cfg.request.assign(kNumCores, 164);
   cfg.floor.assign(kNumCores, 40);
   cfg.temp_limit.assign(kNumCores, 960);
+  cfg.guardband.assign(kNumRails, kHeavyLoadGuardband);
   if (!env.bring_up(cfg.ctrl)) return env.finish();
 
   Workload heavy, light;

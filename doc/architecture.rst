@@ -147,8 +147,8 @@ Fast path
      - sensor code at the input flop
    * - 1
      - ``lm_snsif``
-     - per sensor and level, the set and hold flags; per rail and level, the
-       vote flags
+     - the set and hold flags per sensor and level, and the vote flags per
+       rail and level
    * - 2
      - ``lm_droop``
      - per-core droop state and the stretch outputs, per-rail droop state
@@ -365,7 +365,8 @@ of the adoption. Records are the packed structs of ``lm_pkg``.
        and overflow
    * - ``didt_regs_stat_q``, ``agb_regs_stat_q``
      - ``lm_didt_stat_t``, ``lm_agb_stat_t``
-     - bucket, wait and grant status per rail; offset, window count and steps per rail
+     - bucket, wait and grant status per rail, and offset, window count and
+       steps per rail
    * - ``didt_safe_violation_q``
      - rails
      - one-cycle pulse when a rail's wait-bound violation flag sets
@@ -563,7 +564,8 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 35,980
      - 200,000
 
-Every row comes from one ``make synth`` run of the shipped RTL, with a
+Every row comes from one ``make synth`` run, on the RTL before the clock-gate
+bank of the register file and the 4/5 level-2 reset of ``SNS_MARGIN``, with a
 slow-corner WNS of +101.6 ps and no failing endpoint. ``lm_snsif`` grew by
 7,112 cells and 447 flops with the own drop (its per-core estimates and
 the two products of its pass), and its worst slack is +405.5 ps. The six cells and two

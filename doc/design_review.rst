@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
+The plan was reviewed before design work by people who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it and reported faults they could show. A second review of the plan
-followed, with six more cases. Every fault in the three review tables held
-for the plan as written and was fixed in the plan or the design before the
-RTL.
+followed, with six more cases. Every fault in the first three tables (First
+review, Second review and Review of the revision) held for the plan as
+written and was fixed in the plan or the design before the RTL. The later
+sections say how their rows were dealt with.
 
 First review
 ------------
@@ -28,7 +29,12 @@ First review
      - Every interval unit starts at the tick from published values, so
        activity reaches the sequencer at tick k+3. The MAC count rounds up.
        ``lm_limit`` is pipelined.
-     - ``model_pipeline`` (tick k+3 latency); ``make sweep`` at 4 x 1, 64 x 8, 64 x 1 and 40 x 8 reports each unit's worst done cycle with no overrun; ``pmeter_max``, ``pmeter_odd``, ``limit_random_64x8``, ``alloc_random_64x8`` check the busy length
+     - ``model_pipeline`` (tick k+3 latency). ``make sweep`` at 4 x 1, 64 x 8,
+       64 x 1 and 40 x 8 (each unit's worst done cycle below 384, no
+       overrun). ``limit_random_64x8`` and ``alloc_random_64x8`` (the busy
+       length of every pass against the specified count). ``pmeter_max`` and
+       ``pmeter_odd`` (no busy flag at a normal tick, worst done cycle
+       printed but not compared)
    * - DR-2
      - A baseline that followed the rail's DC voltage moved the thresholds
        with every guardband step, so the guardband loop had no feedback, and
@@ -36,7 +42,11 @@ First review
      - high
      - The baseline tracks the residual of the code after the modelled
        voltage is taken out, and thresholds sit a fixed voltage above need.
-     - ``top_commanded_step`` (a 50 mV decrease and increase, no droop event). ``top_agb_commanded`` (the same with ``lm_agb`` enabled); ``top_agb_stretch_rate`` (the stretch rate rises as the offset steps down); ``make guardband`` (misses its 30 mV figure, see the README)
+     - ``top_commanded_step`` (a 50 mV decrease and increase, no droop
+       event). ``top_agb_commanded`` (the same with ``lm_agb`` enabled).
+       ``top_agb_stretch_rate`` (the stretch rate rises as the offset steps
+       down). ``make guardband``, which misses its 30 mV figure at 50 and
+       100 MHz (Verification, Guardband and current steps)
    * - DR-3
      - Settling measured on the 2^10-interval window cannot meet 200 us for a
        10% step.
@@ -44,7 +54,7 @@ First review
      - The sustained loop is a cascade, an inner PI on interval power and an
        outer trim on the window error. Settling is measured on power averaged
        over 8 intervals.
-     - ``make capping``; ``limit_capping_*`` at unit level
+     - ``make capping``, and ``limit_capping_*`` at unit level
    * - DR-4
      - Metering at the acknowledged code misses the voltage a slewing rail
        really ran at, by about 14% in V² for a 10-code slew.
@@ -59,10 +69,10 @@ First review
      - The apply checks refill, capacity, the bound against the requester
        count and the bound times refill against the requester count times
        the cost.
-     - ``regs_didt_agb_*`` (each di/dt check rejects an apply whole);
+     - ``regs_didt_agb_*`` (each di/dt check rejects an apply whole).
        ``didt_min``, ``didt_default``, ``didt_wide1`` (every requester raised
        in one cycle at the legal edge, worst wait within the bound, tokens in
-       range); ``top_didt_burst`` (all 32 cores, both units, buckets empty and
+       range). ``top_didt_burst`` (all 32 cores, both units, buckets empty and
        full, with the harness's token-budget checker)
    * - DR-6
      - With a vote of two, one crossing sensor gave no stretch, and two
@@ -70,7 +80,10 @@ First review
      - high
      - A core's droop state is set by its own healthy crossing or by the rail
        vote.
-     - ``make latency`` and ``top_latency_short`` (one sensor at a time on every core); ``top_vote``; ``top_threshold_edges`` and ``top_threshold_edges_min`` (a code one below a threshold reaches its own core, the vote at its edge carries the rail)
+     - ``make latency`` and ``top_latency_short`` (one sensor at a time on
+       every core). ``top_vote``. ``top_threshold_edges`` and
+       ``top_threshold_edges_min`` (a code one below a threshold reaches its
+       own core, the vote at its edge carries the rail)
    * - DR-7
      - During a voltage decrease in flight or timed out, the sequencer
        trusted the old acknowledged code, so a table change or fail-safe raise
@@ -155,7 +168,7 @@ Second review
      - Any core starting a stretch counts, and a stretch lasting a whole
        window counts as over the high target.
      - ``agb_default``, ``agb_min``, ``agb_max`` (single-core starts counted,
-       a rail stretching for a whole window steps up); ``top_agb_stretch_up``,
+       a rail stretching for a whole window steps up). ``top_agb_stretch_up``,
        ``top_agb_stretch_rate``
    * - SR-6
      - The di/dt apply check accepted a capacity at which the bucket loses
@@ -164,15 +177,15 @@ Second review
      - The apply also requires the capacity to be at least the larger cost
        plus the refill minus one.
      - ``regs_didt_agb_default`` (16 requesters, cost 10, refill 3, B - L = 54:
-       capacity 10 rejected, 12 accepted); ``top_didt_review`` (the accepted
+       capacity 10 rejected, 12 accepted). ``top_didt_review`` (the accepted
        set meets its bound with every requester raised at once)
 
 Review of the revision
 ----------------------
 
 The revision of the plan for the guardband, the meter's voltage law and the
-area budget went to one reviewer with the requirements and the whole plan.
-The rows below are the faults shown, each fixed in the revision.
+area budget was reviewed once more, against the requirements and the whole
+plan. The rows below are the faults shown, each fixed in the revision.
 
 .. list-table::
    :header-rows: 1
@@ -216,8 +229,8 @@ The rows below are the faults shown, each fixed in the revision.
        hold in ``lm_agb``, which steps up at the next tick, before tracking
        resumes.
      - ``top_guardband_ir_low`` (resonant run with the IR gain 20% low, then
-       a vector phase, the offset rises and no timing failure); ``agb_*``
-       (a timeout in droop steps up); ``snsif_*`` (the timeout pulse)
+       a vector phase, the offset rises and no timing failure). ``agb_*``
+       (a timeout in droop steps up). ``snsif_*`` (the timeout pulse)
    * - RV-4
      - Counting level-1 and level-2 edges counts a deep droop twice and makes
        ``lm_agb`` regulate the throttle rate. A rail in level 1 for all but
@@ -228,7 +241,7 @@ The rows below are the faults shown, each fixed in the revision.
        droop.
      - ``agb_default``, ``agb_min``, ``agb_max`` (a deep droop counts once, a
        burst of rings counts once, a window held but for one cycle steps
-       up); ``top_climb_vector``
+       up). ``top_climb_vector``
    * - RV-5
      - A budget of 160,000 cells left 118,000 for logic against 289,000 in
        the block. ASAP7 has no enable flop, so about 42,000 enabled flops
@@ -240,14 +253,14 @@ The rows below are the faults shown, each fixed in the revision.
        fixed cost, an accounting per unit, and layout at the largest sweep
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
-       over budget); ``make pnr`` at the laid-out size
+       over budget). ``make pnr`` at the laid-out size
 
 Review of the droop-onset revision
 ----------------------------------
 
-The revision that puts level 1 on the rail's own modelled voltage went to one
-reviewer with the requirements and the whole plan. The rows below are the
-faults shown, each fixed in the revision.
+The revision that puts level 1 on the rail's own modelled voltage was
+reviewed once more, against the requirements and the whole plan. The rows
+below are the faults shown, each fixed in the revision.
 
 .. list-table::
    :header-rows: 1
@@ -271,8 +284,8 @@ faults shown, each fixed in the revision.
      - ``top_level1_sag`` (level 1 asserts at the onset, the throttle ends
        within W and its ramp with the sag held, a deeper dip while masked
        raises nothing, a new droop after the next telemetry raises level 1
-       again); ``snsif_*`` (mask after exactly W, unmask on release);
-       the throttled shares in ``make guardband``
+       again). ``snsif_*`` (mask after exactly W, unmask on release). The
+       throttled shares in ``make guardband``
    * - RV-7
      - A step from light to heavy load sags the rail 3 codes until telemetry
        lands. Level 1 holds past the freeze limit, tracking absorbs the sag,
@@ -286,7 +299,7 @@ faults shown, each fixed in the revision.
        path document).
      - ``top_level1_workload_step`` (level-2 thresholds within one code once
        telemetry has landed, the increase-wait bound of the Sequencer
-       document, no timing failure); ``snsif_*`` (Vnet freeze at most W);
+       document, no timing failure). ``snsif_*`` (Vnet freeze at most W).
        ``agb_*`` (residency and timeout on need levels only)
    * - RV-8
      - Level 1 moved to Vnet with a positive margin never releases, so the
@@ -297,8 +310,8 @@ faults shown, each fixed in the revision.
        unless its assert margin is below its release margin and both are
        negative, and level-2 margins must not be negative.
      - ``top_level1_apply_checks`` (20 settings against checks 4, 5 and 27
-       to 29, each illegal one rejected whole, the legal edges accepted);
-       ``regs_*``
+       to 29, each illegal one rejected whole, the legal edges accepted).
+       ``regs_didt_agb_*`` (the level-reference and window checks)
    * - RV-9
      - A regulator request that is never acknowledged leaves Vmodel at the
        requested code while the rail stays put, and tracking absorbs the
@@ -312,14 +325,14 @@ faults shown, each fixed in the revision.
        gives the case that moved the freeze to the whole request.
      - ``top_level1_dead_regulator``, ``top_level1_dead_regulator_reset_shift``
        and ``top_level1_no_telemetry`` (droops injected afterwards, every
-       one stretched, thresholds unchanged, no timing failure); ``snsif_*``
+       one stretched, thresholds unchanged, no timing failure). ``snsif_*``
        (the hold causes of both rules)
 
 Review of the level-2 placement revision
 ----------------------------------------
 
 The revision that tracks every sensor against its core's own voltage and
-characterizes the level-2 placement went to one reviewer with the
+characterizes the level-2 placement was reviewed once more, against the
 requirements and the whole plan. The rows below are the faults shown. Rows
 RV-12 and RV-13 are built. Rows RV-10, RV-11 and RV-14 are rules of the
 characterization, and the Verification document gives what its runs found.
@@ -341,9 +354,9 @@ characterization, and the Verification document gives what its runs found.
      - A fall-rate trigger, if built, arms at or below the sensor's own
        quiet code less its own programmed step. It is built only if a
        one-cycle level-2 path is built and still falls short.
-     - Not built. ``make guardband_sweep`` found no setting that saves
-       30 mV with a clean edge-1 response, so neither the one-cycle path
-       nor the trigger was built
+     - Not built. ``make guardband_sweep``, run on the block before the
+       request freeze, found no setting that saves 30 mV with a clean edge-1
+       response, so neither the one-cycle path nor the trigger was built
    * - RV-11
      - One level-2 setting trims every rail to the same floor. At 150 MHz
        the first droop bottoms before an edge-2 stretch, and ``lm_agb``
@@ -353,7 +366,8 @@ characterization, and the Verification document gives what its runs found.
        minimum open on the bench copy of its die, with its own seed, one
        code above the highest offset with a timing failure.
      - ``make guardband_minimum`` (per-rail minimums) and the judged run of
-       ``make guardband``, which still records timing failures at 150 MHz
+       ``make guardband``, which recorded timing failures at 150 MHz on the
+       block before the request freeze and none on the block with it
        (Verification, Guardband and current steps)
    * - RV-12
      - The meter is disabled or stops publishing while the cores idle, so
@@ -365,7 +379,7 @@ characterization, and the Verification document gives what its runs found.
        takes a programmed per-rail worst-case drop, so level 2 can only
        assert early (Fast path, Own drop).
      - ``top_owndrop_meter_off`` (level-2 thresholds at or above their
-       meter-on values, every droop stretched, no timing failure);
+       meter-on values, every droop stretched, no timing failure).
        ``snsif_*`` (worst case from reset, with the meter off and after an
        overrun)
    * - RV-13
@@ -379,7 +393,7 @@ characterization, and the Verification document gives what its runs found.
        (Fast path, Tracking time constant).
      - ``top_owndrop_workload_step`` and ``top_owndrop_workload_step_min``
        (thresholds within one code once the estimates land, no timing
-       failure, at 32 x 4 and 4 x 1); ``top_owndrop_step_timing`` and
+       failure, at 32 x 4 and 4 x 1). ``top_owndrop_step_timing`` and
        ``top_owndrop_step_timing_min`` (the cycle at which a step inside an
        interval reaches the estimate and the published rail current)
    * - RV-14
@@ -437,10 +451,11 @@ shipped block.
      - ``top_level1_dead_regulator`` and
        ``top_level1_dead_regulator_reset_shift`` (10 of 10 droops
        stretched, level 2 following the forced need on the baselines of
-       before the fault, no timing failure); ``snsif_*`` (a dead ramp, a
+       before the fault, no timing failure). ``snsif_*`` (a dead ramp, a
        normal ramp, and a level-2 droop inside a request that times out
-       ``freeze_max`` + 1 cycles after it starts); the checker's own
-       need-level count and timeout; ``target_capping``,
+       ``freeze_max`` + 1 cycles after it starts). The bound checker of
+       ``lm_snsif`` with its own need-level count and timeout, in every run.
+       ``target_capping``,
        ``target_limits`` and ``target_windup``. After the regulator
        timeout the forced cores lower the rail's need from 171 to 140, and
        level 2 moves down with it by K times the need change (Fast path,

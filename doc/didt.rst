@@ -281,7 +281,8 @@ per rail) that path is the 32-bit grant counter, 31 gates, and without the
 counters it is 28 gates, from the bucket register through the next-value sums
 back into it. At 64 x 1 (128 requesters) it is 33 gates, from the grant flops
 through the oldest-request select and its wait into the worst-wait status.
-The unit has not been synthesized to ASAP7 or timed.
+Its ASAP7 cells and flops from ``make synth`` are given in Architecture,
+Area accounting, within the block's slow-corner timing before placement.
 
 Checks
 ------

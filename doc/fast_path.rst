@@ -375,8 +375,8 @@ valid bits are 9 flops per core with explicit enables. The tracker takes the
 visit's ``own`` with its rail operands, forms Vmodel less ``D`` in the
 visit's second cycle and subtracts the IR drop when its product lands, so
 Vcore costs one 13-bit subtract ahead of the existing one and a visit still
-starts every six cycles.
-We have not run a synthesis of the change.
+starts every six cycles. Its cells in ``make synth`` are given in
+Architecture, Area accounting.
 
 Shared datapath
 ~~~~~~~~~~~~~~~
@@ -657,8 +657,8 @@ releases 1 code below it, with W = 32 cycles. We chose them as follows.
   interval and more, and is masked after 60 ns. The window also bounds the
   Vnet freeze and the increase wait of the Sequencer document.
 
-These values were set from the workload figures above. We have not yet run
-a sweep of them on the guardband bench.
+These values were set from the workload figures above. Their sweep on the
+guardband bench is given in Verification, Guardband and current steps.
 
 Cost
 ~~~~
@@ -670,8 +670,9 @@ two level-1 offsets on Vnet take one 20-bit add each when they are stored.
 A generic-gate synthesis of ``lm_snsif`` alone at the default size (yosys
 ``synth`` and ``abc`` to simple gates, no liberty) gives 25,603 cells and
 4,503 flops, against 22,510 cells and 4,191 flops before the change, with
-one hold bit per rail. We have not run ``make synth`` on the change, nor
-repeated the generic-gate synthesis for the second hold bit.
+one hold bit per rail. The generic-gate synthesis was not repeated for the
+second hold bit, and ``make synth`` of the whole block gives the unit's
+cells (Architecture, Area accounting).
 
 Flags and votes
 ~~~~~~~~~~~~~~~

@@ -170,7 +170,9 @@ The slew field is passed to the regulator as programmed, and its meaning is
 the regulator's. The block's modelled voltage moves by ``slew_step`` per cycle
 while a request is open, so firmware programs ``slew_step`` to match the
 regulator's rate for the chosen field. Our plant takes field ``s`` as
-1.25 mV/us x 2^s, which is 20 mV/us at ``s`` = 4.
+1.25 mV/us x 2^s, which is 20 mV/us at ``s`` = 4. The sensor baselines of a
+rail are not tracked from each regulator request to its acknowledge, the
+whole ramp included (Fast path, Rail hold).
 
 Activity counts are kept by the cores. In the cycle in which
 ``lm_core_act_snap`` is high the cores copy their running counts into a
@@ -342,7 +344,9 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
      - ``SNS_TIME``
      - RW
      - 0x01000400
-     - ``freeze_max`` [15:0], ``warmup`` [31:16]
+     - ``freeze_max`` [15:0], the limit of the freeze by a droop at a level
+       on need, which a regulator request does not count toward (Fast path,
+       Freeze), ``warmup`` [31:16]
    * - 0x0118
      - ``SNS_RANGE``
      - RW
@@ -363,7 +367,8 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
      - ``SNS_L1``
      - RW
      - 0x00200001
-     - ``l1_ref`` [0] (0 need, 1 Vnet), ``l1_window`` [31:16]
+     - ``l1_ref`` [0], the level-1 reference (0 need, 1 Vnet, Fast path,
+       Rail levels), ``l1_window`` [31:16], the transient window W in cycles
    * - 0x0128 + 4w
      - ``SNS_OFF(w)``
      - RW
@@ -378,7 +383,9 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
      - ``SNS_OWN(r)``
      - RW
      - 0x00000000
-     - ``own_gain[r]`` [11:0], ``own_worst[r]`` [23:16] (u4.4)
+     - ``own_gain[r]`` [11:0], the local-resistance gain H of the own drop
+       (Fast path, Own drop), ``own_worst[r]`` [23:16], the worst-case own
+       drop in u4.4 voltage codes
    * - 0x0180
      - ``DROOP_CTRL``
      - RW
@@ -1254,6 +1261,14 @@ which firmware and hardware meet on one register in one cycle.
      - deferred, applied at the next tick
    * - shadow write or ``COMMIT`` completing in the cycle after a tick
      - waits for the next tick
+   * - ``bad_clr`` of a sensor high at ``lm_snsif`` in the cycle of a range
+       or stuck fault of that sensor
+     - the clear wins and the bad mark is low after that cycle, and the next
+       fault sets it again (Fast path, Range and stuck checks)
+   * - ``fault_clr`` of a core high at ``lm_therm`` in the cycle in which the
+       pass sets that core's fault
+     - the set wins and the fault stays set (Thermal intake and power meter,
+       Faults)
    * - ``violation_clr[r]`` high at ``lm_didt`` in the cycle in which rail r
        sets its violation flag
      - the set wins and the flag is high after that cycle, and

@@ -520,11 +520,13 @@ A rail of eight cores on heavy work moves about 0.86 A, or 27 telemetry
 steps, per ceiling code on average, with the same four intervals of delay,
 but in steps of one V-F point. The gains set how fast the current loop moves
 between points, while the dead band, the chase and the approach decide where
-it rests. In ``make limits`` every current step settled within 159 us at kp
-128 and ki 384 and at the four corners of 0.75 and 1.25 times each gain. The
-release from a ceiling of 0 in ``make windup`` settles within 200 us only at
-kp 96 and ki 288. It misses at the documented gains and at the other three
-corners (Verification, Limit loops). Other rails scale both gains with the
+it rests. On an earlier tree at a guardband of 12 codes, every current step
+of ``make limits`` settled within 159 us at kp 128 and ki 384 and at the
+four corners of 0.75 and 1.25 times each gain, and the release from a
+ceiling of 0 in ``make windup`` settled within 200 us only at kp 96 and
+ki 288. At 14 codes with the own drop on, four of the fifteen steps of
+``make limits`` miss 200 us, and the release meets it only at kp 160 and
+ki 288 (Verification, Targets). Other rails scale both gains with the
 inverse of their steps per code.
 
 .. list-table::

@@ -475,14 +475,15 @@ Tests
        a full log, overflow saturation and clear, the disabled unit, reset in
        traffic and the first cycle after it, random runs
    * - sequencer
-     - ``vfseq_*`` (29 tests)
+     - ``vfseq_*`` (37 tests)
      - random agent latency, droop during a change, table commit during a
        decrease, missing and late acknowledges, a dead clock generator, reset
        bring-up, the need handshake with the sensor intake, increase spacing,
        lookups under table, offset and target changes
        and step, the boot and fail-safe floors, guardband offset steps
    * - top level
-     - ``top_*`` (19 tests)
+     - the 19 tests of ``dv/tests/top.mk`` (``top_plant_check`` is
+       described under plant)
      - register smoke, reset in traffic, reset protection, reset from random
        flop values on eight seeds (``top_reset_start``), latency, vote,
        a code at, one below and one above every droop threshold of two
@@ -602,7 +603,8 @@ Tests
        no timing failure, a climb from 40 to 140 and then to 164 under the
        vector workload with ``lm_agb`` on, every core within the bound of
        Increases under held droop in the V-F sequencer document, and the
-       guardband target at 100 MHz
+       guardband target at 100 MHz (``top_guardband_short``, on the
+       known-failing list against the quiet-rail bound)
    * - supervisor
      - ``top_safe_regs``, ``top_safe_vr_timeout``, ``top_safe_clk_timeout``,
        ``top_safe_tel_stale``, ``top_safe_therm``, ``top_safe_blind``,
@@ -631,7 +633,7 @@ Tests
        late under a strict invariant on the table in use, and a reset with
        faults active followed by an access in the first cycle after it
    * - model comparison
-     - ``model_*`` (14 tests)
+     - ``model_*`` (16 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,
        log order, collisions and undecided causes among them, the level-1
        checks, the transient window and the table flags), the k+3
@@ -651,7 +653,7 @@ CPU time of make test
 
 A clean-clone CI run on 8 cores used 5,430 s of CPU for lint, elaboration,
 ``make test``, the mutants and ``make formal``. We timed its largest parts one
-at a time with ``/usr/bin/time``, each lm_top build from an empty build folder
+at a time with GNU ``time``, each lm_top build from an empty build folder
 and compiler cache, on a shared machine at a load average of about 20 on 8
 cores. CPU is user plus system time.
 
@@ -706,13 +708,13 @@ less, because in CI the compiler cache shares the Verilator run-time library
 between the builds. The sum of 4,955 s gives at least 41 minutes on 2
 cores. ``model_randcfg_max`` and ``model_fastrand_max`` were not timed.
 
-A clean-clone ``.ci/run`` of the shipped tree, with an empty ``HOME`` on all
-8 cores of an otherwise quiet machine, then took 969 s under
-``/usr/bin/time``: 387 s for lint, elaboration and 198 tests, then 88
+A clean-clone ``.ci/run`` of an earlier tree, with an empty ``HOME`` on all
+8 cores of an otherwise quiet machine, then took 969 s under GNU
+``time``: 387 s for lint, elaboration and 198 tests, then 88
 mutants and 6 proofs. It used 3,841 s of CPU (3,533 s user, 308 s system),
-so 2 cores need at least 32 minutes. A later clean-clone ``.ci/run`` of the
-shipped tree, which adds the own-drop tests, ran while layout and synthesis
-held about half of the machine. It took 1,928 s and 6,439 s of CPU (6,152 s
+so 2 cores need at least 32 minutes. A later clean-clone ``.ci/run``, of a
+tree that adds the own-drop tests but not the later changes, ran while
+layout and synthesis held about half of the machine. It took 1,928 s and 6,439 s of CPU (6,152 s
 user, 287 s system), which on 2 cores would be at least 54 minutes. How
 much of the rise is the contention and how much the new tests was not
 measured. CI has not been timed on a 2-core machine.
@@ -942,8 +944,10 @@ Results
 
 All figures are from the default size on seed 1. A dash marks a step that
 did not settle within its phase. The ``make limits`` and ``make windup``
-rows are from this tree at 14 codes with the own drop on, and the ``make
-capping`` rows from the tree before the tests programmed the own drop.
+rows are from a tree with the own drop programmed, at 14 codes, before the
+4/5 level-2 reset of ``SNS_MARGIN``. The ``make capping`` rows are from an
+earlier tree, before the own drop was added, and the ``make metering`` rows
+from an earlier tree again, the one that added the voltage law.
 
 .. list-table::
    :header-rows: 1
@@ -1253,7 +1257,9 @@ event counts, which rings a higher resonance more because its band is
 wider.
 
 The figures below are from ``make guardband`` on the block with the
-placement sweep's setting as the reset value. The resonance runs programmed
+placement sweep's setting as the reset value, before the clock-gate bank of
+the register file, before the tests programmed the own drop and before the
+plant prescaled its activity counts. The resonance runs programmed
 level 2 at 4/5 before it became the reset, and they repeat the earlier
 figures to the last digit. The cost runs take the reset margins, so their
 level-2 release moved from 6 to 5 and their shares changed.
@@ -1722,9 +1728,9 @@ and at 100 MHz and once at 50 MHz, never in a burst or in the 384 cycles of
 ringing after it. The longest runs of the other rails were 10 to 27 cycles.
 The mask after W does not act in these runs, which is why W changes
 nothing, and with no failure left there was no masked flag to trace.
-``top_level1_sag`` passes with W = 32, 64, 128 and 255 (the throttle ends
-164, 196, 260 and 387 cycles after the assert) and with margins -4/-2. With
--2/-1 it fails its check that rail 0 is quiet before the sag, since level
+In one-off runs ``top_level1_sag`` passed with W = 32, 64, 128 and 255
+(the throttle ends 164, 196, 260 and 387 cycles after the assert) and with
+margins -4/-2. With -2/-1 it failed its check that rail 0 is quiet before the sag, since level
 1 already throttles it.
 
 The same runs on the block before level 1 took a reference (level 1 at 8
@@ -1783,8 +1789,10 @@ figures carry no wire load and no clock skew.
 floorplan, placement, clock-tree synthesis, routing and the final report.
 Only the size defines change, through ``LM_SIZE_DEFINES`` in
 ``syn/config.mk``. We lay out 8 cores on 2 rails with 8-bit sensors and 16
-events of 16 bits (``PNR_SIZE=8x2``), because the default size synthesizes to
-330,695 cells, far past what routes in the 24 GB of the machine we lay out on. After placement the reset tree is buffered, so
+events of 16 bits (``PNR_SIZE=8x2``), because the default size synthesized to
+330,695 cells in ``make synth`` of an earlier tree, and to 253,721 in the
+latest run (Architecture, Area accounting), far past what routes in the
+24 GB of the machine we lay out on. After placement the reset tree is buffered, so
 ``syn/pnr_sta.tcl`` keeps the recovery and removal checks and the paths
 through the synchronized reset. It reports the setup and hold checks of the
 clock-gate enable pins on their own. After routing the parasitics are
@@ -2342,7 +2350,8 @@ Results
 ~~~~~~~
 
 The figures below are from the first ``make coverage`` run to reach the
-end, with ``COV_JOBS=2``, on a shared machine at a load average of about 20
+end, on the RTL before the guardband, table adoption, area and current-loop
+changes of this release, with ``COV_JOBS=2``, on a shared machine at a load average of about 20
 on 8 cores. It started from an empty build folder and took 6,148 s of wall
 time and 5,236 s of CPU (5,017 s user). The 34 sequencer unit tests ran in a
 second make on the same build folder beside it, one at a time, because three
@@ -3090,10 +3099,13 @@ Test plan for work not yet done
 Not run yet
 -----------
 
-The new top-level tests above run at the default size only (32 cores on 4
-rails), and against the integrated block every one of them passes.
-``top_guardband_short`` is listed in ``dv/known_failing.txt`` with its
-reason, and the README's known issues give the figures. ``target_windup``
+Most of the new top-level tests above run at the default size only (32
+cores on 4 rails). Four of the own-drop tests, ``top_threshold_edges`` and
+``top_increase_droop`` also run at 4 x 1, and ``top_increase_droop`` at
+64 x 1 in ``make sweep``. The results below are from the runs named with
+them, not from one run of the whole list. ``top_guardband_short`` is
+listed in ``dv/known_failing.txt`` with its reason, and the known issues of
+the README give the figures. ``target_windup``
 passes, with the current loop released for 256 intervals.
 
 The level-1 tests ran against the block with level 1 on Vnet and the
@@ -3197,7 +3209,8 @@ routed (see Layout). Formal proofs cover only the units and sizes under
 Formal proofs. ``make coverage`` ran to the end on the RTL before the
 guardband, table adoption, area and current-loop changes of this release,
 not on the shipped RTL (see Coverage). Synthesis and pre-placement timing
-have been run on the shipped RTL (``make synth``).
+(``make synth``) ran on the RTL before the clock-gate bank of the register
+file and the 4/5 level-2 reset of ``SNS_MARGIN``.
 
 Own-drop timing
 ---------------

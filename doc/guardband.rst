@@ -612,7 +612,8 @@ Guardband target
 ``make guardband`` compares the unit with the smallest fixed guardband that
 records no timing failure, on the resonant-droop workload at 50, 100 and
 150 MHz. The runs and their bounds are described in Verification, under
-Guardband and current steps. The droop response and the unit keep their
+Guardband and current steps, which also gives the tree the figures below
+were measured on. The droop response and the unit keep their
 reset configuration, with level 2 asserting 4 codes above need and
 releasing at 5.
 

@@ -660,6 +660,12 @@ this document which rails the pass has reached.
      - 67
      - 294
 
+``make test`` runs ``therm_default``, ``therm_max``, ``pmeter_min``,
+``pmeter_default``, ``pmeter_max`` and ``pmeter_odd``. It has no unit test
+of ``lm_therm`` at 4 x 1, 40 x 8 or 64 x 1, or of ``lm_pmeter`` at 64 x 1,
+and ``make sweep`` reports the worst done cycle of both units at those
+sizes from ``DONE_CYCLE``.
+
 The thermal pass takes ``NUM_CORES + 3`` cycles. The meter pass is the read
 walk of ``G * NUM_EVENTS`` cycles, four cycles of MAC pipeline, the stream of
 the last group at two cycles per core, fourteen cycles of post-processing

@@ -954,4 +954,4 @@ and then.
        the cycle after bring-up starts and toggled every 5 cycles after the
        late acknowledge, then a climb to random targets
 
-Every test runs on a fixed seed from random initial state and passes.
+Every test runs on a fixed seed from random initial state in ``make test``.

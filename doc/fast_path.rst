@@ -517,7 +517,7 @@ and the baseline would then learn the error into the level-2 thresholds.
 During a ramp Vmodel is the commanded voltage, which is the rail's only if
 the regulator follows, so tracking is frozen from every regulator request to
 its acknowledge, the whole ramp included. The level-1 mask keeps its own
-causes and is not widened to every request: level 1 on Vnet is masked only
+causes and is not widened to every request. Level 1 on Vnet is masked only
 on a fault, on stale telemetry and once the request is open past its
 expected ramp, so it keeps detecting transients during a normal ramp. A
 request is open past its expected ramp when it is still open once Vmodel,

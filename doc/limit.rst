@@ -585,7 +585,7 @@ then takes the first matching row.
      - 0
 
 In the last row ``L`` is the largest level with ``sum(L) <= B``, found by
-bisection from the most significant bit: starting from ``L = 0``, for bit 15
+bisection from the most significant bit. Starting from ``L = 0``, for bit 15
 down to bit 0 the trial ``L | 2^bit`` is kept when its sum does not exceed
 ``B``. ``sum(0) = sum_lo <= B`` holds there, so the result is exact. The
 published ``sum`` is the sum of the published targets in every row, and
@@ -639,8 +639,8 @@ sweeps once for ``sum_lo`` and once for ``sum_hi``, 16 times for the bisection
 in the last case of the table, and once more to write the targets.
 
 Inside the unit gate of ``lm_alloc``, the flops that are written together
-have gates of their own instead of hold multiplexers: each of the four
-pipeline stages, each group of eight targets (opened by the final sweep of
+have gates of their own instead of hold multiplexers. The gated groups are
+the four pipeline stages, each group of eight targets (opened by the final sweep of
 that group) and the published record. The operand select picks a group's
 caps and floors before the floor is limited by the cap, so each lane has
 one compare. The target gates are also open while the unit gate is held

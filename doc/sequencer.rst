@@ -904,6 +904,10 @@ and then.
    * - ``vfseq_agb_raise``
      - an offset step up while every rail has a voltage decrease open, where
        no increase may rise before the raise is acknowledged
+   * - ``vfseq_agb_raise_held``
+     - an offset step up while a droop holds a staggered climb, where the
+       queue is abandoned and the raise goes out during the droop with no
+       increase
    * - ``vfseq_agb_lower``
      - an offset step down and lowered targets during a droop, where the
        voltage decrease waits for the droop to end and for the clock

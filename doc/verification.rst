@@ -18,7 +18,7 @@ for the two evaluations at time zero, so that the block reset follows
 ``rst_n`` through the bypass and falls with it, and drops ``test_mode``
 before any clock edge. The unit testbenches drive the units' reset directly
 and see its edge. ``top_reset_start`` checks the result at the ports with
-random flop values on eight seeds: every request and grant is low, and
+random flop values on eight seeds. Every request and grant is low, and
 ``apb_pready`` too, from time zero through the reset and the first cycles
 after the release, and the reference model compares every output from the
 first edge on.
@@ -44,7 +44,7 @@ Reference model
 ``dv/model`` is one C++ model written from the documents, without reading
 the RTL. It runs from the port values once per cycle. It models the register
 file and apply rules, the timebase, the fast path cycle by cycle, and every
-interval unit bit-exactly. The sequencer is modelled at transaction level: the
+interval unit bit-exactly. The sequencer is modelled at transaction level. The
 model does not predict the cycle of each request, but it checks every request
 against the ordering rules and the invariant and raises a stall when a rail
 with work stays idle. The top-level tests read every published value through
@@ -419,7 +419,8 @@ Tests
    * - register file
      - ``regs_access_*``, ``regs_apply_*``, ``regs_reset_default``,
        ``regs_irq_*``, ``regs_counters_*``, ``regs_random_*``,
-       ``regs_didt_agb_*``, ``regs_defer_*``, ``regs_table_*``
+       ``regs_didt_agb_*``, ``regs_defer_*``, ``regs_table_*``,
+       ``regs_safe_*``
      - reset values and access rules through ``sw/lm_regs.h``, every
        PSLVERR case, shadow write and COMMIT in the tick cycle, every legality
        check rejected whole, reset in mid-transfer and an access in the first
@@ -432,7 +433,9 @@ Tests
        write's first access or completion cycle and with the apply in its
        first access cycle), the active copy taking exactly the committed
        words at an adopt pulse and nothing at a pulse of a rail that is not
-       pending, and reset clearing the flags. The testbench adopts a
+       pending, and reset clearing the flags. ``regs_safe_*`` reads every word
+       of the supervision window with its reset value and field positions
+       and random records against the model. The testbench adopts a
        pending table after a delay, random in ``regs_random_*``, and sends
        stray adopt pulses
    * - sensor intake
@@ -1756,7 +1759,7 @@ the droop, an offset step is not a change of targets, so the queue was not
 abandoned, and the acknowledged code stayed at 204 while the offset rose
 from -2 to the fused maximum of 16. ``lm_vfseq`` now abandons a queue held
 by droop when ``Vreq`` rises, as the V-F sequencer document gives under
-Increases under held droop. With that, ``top_climb_vector`` passes: every
+Increases under held droop. With that, ``top_climb_vector`` passes. Every
 core was at ratio 140 by the sample 17,279 cycles after the request (bound
 183,120) with the offset raised from -2 to 2, and at 164 within 5,168
 cycles (bound 157,536), with no timing failure and no model mismatch.
@@ -1964,7 +1967,7 @@ have no unbounded result.
   most 4 bits. The property is the wait bound in credit form, ``credit >=
   1 - refill``, which for a credit of ``refill * (B - L + 1 - n)`` is the
   same as ``n <= B - 1``. That equivalence is arithmetic on the wrapper's
-  own counters and is argued here, not proved by the tool: an induction on
+  own counters and is argued here, not proved by the tool. An induction on
   ``credit == refill * (B - L + 1 - n)`` alone did not finish in 4 minutes
   with bitwuzla. The first two runs found induction counterexamples from
   unreachable states (a request waiting in the first cycle after reset, a

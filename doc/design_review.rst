@@ -253,7 +253,9 @@ plan. The rows below are the faults shown, each fixed in the revision.
        fixed cost, an accounting per unit, and layout at the largest sweep
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
-       over budget). ``make pnr`` at the laid-out size
+       over budget, as it does at 253,721 cells). ``make pnr`` unit by unit
+       at the laid-out size, where only ``lm_agb`` is routed (Verification,
+       Layout)
 
 Review of the droop-onset revision
 ----------------------------------

@@ -37,7 +37,7 @@ module lm_agb
 
   typedef logic signed [WIDE_W-1:0] wide_t;
 
-  // Per-rail window state, written at the tick
+  // Per-rail window state
   typedef struct packed {
     logic [WINDOW_W-1:0] position;
     logic [HOLD_W-1:0]   holddown;
@@ -67,9 +67,9 @@ module lm_agb
 
   // CLOCK GATE
   // The gate also opens during reset and in the cycle after it, when the
-  // offset takes the fused maximum. A reset that is low from time zero has no
-  // falling edge in simulation, so the gated flops see it on a clock edge.
-  // Both terms of the enable are flops, which keeps the reset off its path.
+  // offset takes the fused maximum, so the gated flops see a reset that has no
+  // falling edge in simulation. Both enable terms are flops, to keep the reset
+  // off the enable path.
   logic loaded_q;
   logic gate_en;
   logic clk_gated;
@@ -162,8 +162,8 @@ module lm_agb
   // The balance adds 256 - residency in every cycle of rail droop at a level
   // on need or stretch and takes residency off in every other cycle, so it is
   // above zero at a window end exactly when those cycles are more than
-  // residency / 256 of the window. The tick cycle is decided by two compares
-  // in parallel. A level on Vnet follows the rail and is left out.
+  // residency / 256 of the window. A level on Vnet follows the rail and is
+  // left out.
   logic     [NUM_RAILS-1:0] need_quiet;
   balance_t [NUM_RAILS-1:0] balance_q;
   balance_t [NUM_RAILS-1:0] balance_next;
@@ -276,7 +276,7 @@ module lm_agb
       max_wide    = WIDE_W'($signed(fuse_lm_agb_max[r]));
       lo_wide     = lo_q[r];
 
-      // Candidates, each clamped in parallel with the count compares
+      // Clamped candidates
       raised      = offset_wide + step_wide;
       if (raised > max_wide) begin
         raised = max_wide;

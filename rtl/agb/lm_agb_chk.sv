@@ -35,7 +35,7 @@ module lm_agb_chk
 
   assign enable = regs_units_ctrl_q.en_block && regs_units_ctrl_q.en_agb;
 
-  // A tick in the busy cycle is not taken and ends no interval.
+  // Ticks outside the busy cycle
   assign taken  = regs_units_tick_q && !agb_regs_busy_q;
 
   // HISTORY

@@ -50,7 +50,7 @@ module lm_alloc
     ST_FINAL_WAIT
   } state_e;
 
-  // Operands of one group of lanes
+  // Operands of one lane group
   typedef struct packed {
     logic [LANES-1:0][WEIGHT_W-1:0] weight;
     logic [LANES-1:0][RATIO_W-1:0]  lo;
@@ -330,9 +330,7 @@ module lm_alloc
   assign alloc_regs_busy_q = busy_q;
 
   // OPERAND SELECT
-  // Lanes past the last core carry zero bounds, so they add nothing. The
-  // floor is limited by the cap after the group select, so each lane has one
-  // compare.
+  // Lanes past the last core carry zero bounds, so they add nothing.
   logic [LANES-1:0][RATIO_W-1:0] floor_sel;
 
   always_comb begin
@@ -375,9 +373,8 @@ module lm_alloc
   end
 
   // STAGE GATES
-  // The operand, product, pair and group-sum flops are written as one group
-  // each, so they sit behind gates opened by the flag that loads them and
-  // need no hold multiplexer. They have no reset, since every sweep loads
+  // The operand, product, pair and group-sum flops sit behind gates opened by
+  // the flag that loads them. They have no reset, because every sweep loads
   // them before their valid flag rises, so their gates take no gate reset.
   localparam int unsigned GATE_OPERAND = 0;
   localparam int unsigned GATE_PRODUCT = 1;
@@ -552,9 +549,7 @@ module lm_alloc
   end
 
   // PUBLISHED RECORD
-  // A tick that finds the pass still running leaves the whole record as it
-  // was. The record has a gate of its own, so its flops need no hold
-  // multiplexer.
+  // A tick that finds the pass still running leaves the whole record as it was.
   logic pub_clk;
 
   lm_clk_gate u_pub_gate (

@@ -22,8 +22,8 @@ module lm_alloc_chk
   logic pass_enabled_q;
   logic [BUDGET_W-1:0] target_sum;
 
-  // Whether the current pass allocates or passes the caps through
-  // The targets after a reset come from no pass, so their bounds are not checked
+  // PASS MODE
+  // Targets after a reset come from no pass, so their bounds are not checked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_seen_q    <= 1'b0;

@@ -298,8 +298,7 @@ package lm_pkg;
     logic [NUM_RAILS-1:0][VF_POINTS-1:0][VCODE_W-1:0] vf_vcode;
   } lm_vf_table_t;
 
-  // Tables of the register file. A pending rail moves to its shadow table
-  // when it adopts.
+  // V-F tables of the register file
   typedef struct packed {
     lm_vf_table_t active;  // table in use
     lm_vf_table_t shadow;  // new table of a pending rail
@@ -385,7 +384,7 @@ package lm_pkg;
   localparam int unsigned LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
   localparam int unsigned LOG_OVERFLOW_W = 16;
 
-  // Bit positions in the per-core and per-rail fault records
+  // Fault record bit positions
   localparam int unsigned CORE_FAULT_CLK_TIMEOUT = 0;
   localparam int unsigned CORE_FAULT_THERM = 1;
   localparam int unsigned CORE_FAULT_CRIT = 2;
@@ -396,7 +395,7 @@ package lm_pkg;
   localparam int unsigned RAIL_FAULT_WAKE_BOUND = 3;
   localparam int unsigned RAIL_FAULT_VR_ACK = 4;
 
-  // Fault codes of the log, in logging priority order
+  // Fault codes by log priority
   localparam logic [FAULT_CODE_W-1:0] FAULT_OVERRUN = 4'd1;
   localparam logic [FAULT_CODE_W-1:0] FAULT_VR_TIMEOUT = 4'd2;
   localparam logic [FAULT_CODE_W-1:0] FAULT_TEL_STALE = 4'd3;
@@ -436,7 +435,7 @@ package lm_pkg;
     logic log_drop;  // one-cycle pulse, an entry was lost to a full log
   } lm_safe_stat_t;
 
-  // Events reported to the fault log and interrupt logic, one-cycle pulses
+  // Fault and interrupt event pulses
   typedef struct packed {
     logic [NUM_RAILS-1:0] vr_timeout;
     logic [NUM_CORES-1:0] clk_timeout;

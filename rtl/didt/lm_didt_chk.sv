@@ -141,7 +141,7 @@ module lm_didt_chk
     end
   end
 
-  // Oldest request that entered in an earlier cycle, by stamp and then index.
+  // Oldest earlier entry, stamp then index
   logic        any_eligible;
   int unsigned first;
 

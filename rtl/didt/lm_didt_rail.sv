@@ -123,11 +123,10 @@ module lm_didt_rail
 
   // VIOLATION
   // Waiting counters restart together at an enable and otherwise at entry,
-  // so the oldest eligible request holds the largest count of the rail. Its
-  // count, selected for the status below, is the only one compared with the
-  // bound. A request in its entry cycle counts zero, which passes only a
-  // zero bound. The counter holds the cycles already waited, so the current
-  // cycle is one more.
+  // so only the count of the oldest eligible request, also selected for the
+  // status, is compared with the bound. A count holds the cycles already
+  // waited, one fewer than the wait, and a request in its entry cycle counts
+  // zero, which passes only a zero bound.
   logic violation_d;
 
   assign over_bound = ((eligible != '0) && (oldest_wait >= cfg.wait_bound))

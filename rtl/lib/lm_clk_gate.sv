@@ -9,8 +9,7 @@ module lm_clk_gate (
 
   logic en_latched;
 
-  // Latch transparent while the clock is low, so the enable cannot glitch the
-  // gated clock during the high phase.
+  // Enable latch, transparent low
   always_latch begin
     if (!clk) begin
       en_latched = en | test_mode;

@@ -17,7 +17,7 @@ module lm_rst_sync (
     end
   end
 
-  // Scan shifts with the block reset held off by the tester.
+  // Scan bypass, tester-controlled reset
   assign rst_sync_n = test_mode ? rst_n : sync_q[1];
 
 endmodule

@@ -536,10 +536,10 @@ module lm_limit
 
   // THERMAL LOOP STATES
   // Each core's state sits behind its own clock gate, opened for its write,
-  // a clear or reset, so all cores share one data input and no flop needs an
-  // enable. The gate is still open in the first cycle after reset, so the
-  // reset value is loaded once more then. m_prev is not cleared, because a
-  // pass that finds the primed flag clear does not read it.
+  // a clear or reset, so all cores share one data input. The gate is still
+  // open in the first cycle after reset, so the reset value is loaded once
+  // more then. m_prev is not cleared, because a pass that finds the primed
+  // flag clear does not read it.
   assign ceil_state_next = (clear || gate_reset_q) ? CEIL_STATE_INIT : wb_state[CEIL_STATE_W-1:0];
 
   always_comb begin

@@ -252,9 +252,7 @@ module lm_pmeter
   );
 
   // PUBLISH
-  // A tick that finds the pass still running leaves the whole record as it
-  // was. The record has a gate of its own, so its flops need no hold
-  // multiplexer.
+  // A tick that finds the pass still running leaves the whole record as it was.
   logic publish;
   logic pub_clk;
 

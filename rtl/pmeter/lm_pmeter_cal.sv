@@ -61,9 +61,8 @@ module lm_pmeter_cal
 
   // CLOCK GATES
   // The data flops of each stage sit behind a gate opened by the valid flag
-  // that loads them, so they need no hold multiplexer. The tags stay on the
-  // unit clock. Every gate is also open while the unit gate is held open for
-  // reset.
+  // that loads them, and the tags stay on the unit clock. Every gate is also
+  // open while the unit gate is held open for reset.
   localparam int unsigned GATE_S1 = 0;
   localparam int unsigned GATE_S2 = 1;
   localparam int unsigned GATE_S3 = 2;

@@ -79,7 +79,7 @@ module lm_pmeter_chk
   a_stream_no_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) !(serial_load && serial_active_q));
 
-  // The post stages take two cycles per core.
+  // Two cycles per core
   a_stream_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) stream_valid |=> !stream_valid);
 

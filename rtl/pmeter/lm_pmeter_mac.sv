@@ -119,9 +119,8 @@ module lm_pmeter_mac
   end
 
   // CLOCK GATES
-  // The count, product, accumulator and hold flops are each written as a
-  // group, so they sit behind gates opened by the valid flag of their stage
-  // and need no hold multiplexer. Each gate is also open while the unit gate
+  // The count, product, accumulator and hold flops sit behind gates opened by
+  // the valid flag of their stage. Each gate is also open while the unit gate
   // is held open for reset.
   localparam int unsigned GATE_COUNT = 0;
   localparam int unsigned GATE_PROD = 1;

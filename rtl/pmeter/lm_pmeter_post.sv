@@ -62,9 +62,9 @@ module lm_pmeter_post
 
   // CLOCK GATES
   // The data flops of each stage sit behind a gate opened by the valid flag
-  // that loads them, so they need no hold multiplexer. The tags stay on the
-  // unit clock. Every gate is also open through reset and the cycle after it,
-  // so that the gated flops take a reset that has no falling edge.
+  // that loads them, and the tags stay on the unit clock. Every gate is also
+  // open through reset and the cycle after it, so that the gated flops take a
+  // reset that has no falling edge.
   localparam int unsigned GATE_S1 = 0;
   localparam int unsigned GATE_S2_FIRST = 1;
   localparam int unsigned GATE_S2_BOTH = 2;

@@ -107,7 +107,7 @@ module lm_regs
       .apb_regs_write_q  (apb_regs_write_q)
   );
 
-  // Each group answers zero outside its own addresses.
+  // Merged group responses
   assign regs_apb_rsp.hit = cfg_apb_rsp.hit || stat_apb_rsp.hit || count_apb_rsp.hit
       || safe_apb_rsp.hit;
   assign regs_apb_rsp.writable = (cfg_apb_rsp.hit && cfg_apb_rsp.writable)

@@ -168,9 +168,8 @@ module lm_regs_cfg_read
   end
 
   // ARRAY MUX
-  // One-hot element selects gate each array word into an OR, which costs less
-  // than a multiplexer tree on the element index. Slots past the size
-  // parameters hold zero words.
+  // One-hot element selects gate each array word into an OR. Slots past the
+  // size parameters hold zero words.
   assign word_sel        = 2'(1'b1) << word_index;
   assign rail_sel        = 8'(1'b1) << rail_index;
   assign event_sel       = 16'(1'b1) << event_index;

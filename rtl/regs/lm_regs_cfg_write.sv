@@ -38,9 +38,7 @@ module lm_regs_cfg_write
   // WORD VALUES
   // The gates are open during reset and in the first cycle after it, and a
   // word then loads its own reset value, so the gated flops are reset on a
-  // clock edge even by a reset that has no falling edge in simulation. Each
-  // flop takes the data bit forced to its reset value, which costs two gates
-  // per data bit and none per flop.
+  // clock edge even by a reset that has no falling edge in simulation.
   assign data_zero   = cfg_write_reload ? '0 : cfg_write_data;
   assign data_one    = cfg_write_reload ? '1 : cfg_write_data;
   assign load        = (cfg_word_layout(data_zero) & ~RESET) | (cfg_word_layout(data_one) & RESET);
@@ -49,7 +47,6 @@ module lm_regs_cfg_write
   assign load_table  = (table_zero & ~TABLE_RESET) | (table_one & TABLE_RESET);
 
   // ELEMENT INDEX
-  // The index holds address bits 9 to 2 of the write.
   assign word_index  = cfg_write_index[0];
   assign rail_index  = cfg_write_index[2:0];
   assign event_index = cfg_write_index[3:0];

@@ -30,7 +30,7 @@ module lm_regs_check
     $fatal(1, "lm_regs_check: APPLY_CHECK_CYCLES leaves no room for the check stages");
   end
 
-  // Checks settled by one compare on the shadow fields
+  // Single-compare checks
   typedef struct packed {
     logic                  interval;
     logic                  vote;

@@ -122,7 +122,7 @@ module lm_regs_count
     end
   end
 
-  // The adder and accumulator flops are on clock gates of their own stage.
+  // Adder stage gate
   lm_clk_gate u_add_gate (
       .clk      (clk),
       .en       (add_stage_q || gate_reload),
@@ -161,7 +161,7 @@ module lm_regs_count
     end
   end
 
-  // Energy snapshot on a low-word read
+  // Snapshot on a low-word read
   always_comb begin
     lo_sel = '0;
     hi_sel = '0;

@@ -219,7 +219,7 @@ package lm_regs_pkg;
   } lm_regs_cfg_t;
 
   // ACCESS RECORDS
-  // Address and data of the transfer in flight
+  // Transfer in flight
   typedef struct packed {
     lm_addr_t addr;
     lm_data_t wdata;
@@ -236,8 +236,7 @@ package lm_regs_pkg;
     logic [TABLE_POINT_W-1:0] point;
   } lm_regs_table_index_t;
 
-  // Configuration write decoded in the first access cycle, one select per
-  // register or register array, locked registers left out
+  // Write selects, without locked registers
   typedef struct packed {
     logic ctrl;
     logic interval;
@@ -290,7 +289,7 @@ package lm_regs_pkg;
     logic agb_burst;
   } lm_regs_write_select_t;
 
-  // Answer of one register group, zero when the address is not its own
+  // Response of one register group
   typedef struct packed {
     logic hit;
     logic writable;
@@ -481,7 +480,6 @@ package lm_regs_pkg;
   endfunction
 
   // WRITE LAYOUT
-  // Every field of the set taken from its own bits of one written word
   function automatic lm_regs_cfg_t cfg_word_layout(lm_data_t data);
     lm_regs_cfg_t cfg;
     cfg.ctrl.en_block = data[0];

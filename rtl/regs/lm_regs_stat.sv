@@ -198,7 +198,7 @@ module lm_regs_stat
 
   // ARRAY MUX
   // The region is decoded one-hot, and one-hot element selects gate each word
-  // into an OR, which costs less than a multiplexer tree on the element index.
+  // into an OR.
   assign core_valid = aligned && 32'(core_index) < NUM_CORES;
   assign rail_valid = aligned && 32'(rail_index) < NUM_RAILS;
   assign core_sel   = 64'(1'b1) << core_index;

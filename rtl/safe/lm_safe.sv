@@ -46,8 +46,7 @@ module lm_safe
   };
   assign pkg_cause = regs_units_tick_q ? unit_busy : '0;
 
-  // A rail is blind when it watches at least one sensor and every watched
-  // sensor is marked bad.
+  // Blind rails
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       rail_blind[r] = !(&regs_safe_sensor_off_q[r*CORES_PER_RAIL+:CORES_PER_RAIL])

@@ -47,8 +47,7 @@ module lm_snsif
     ST_ACTIVE  = 2'b11
   } sensor_state_e;
 
-  // Balanced adder tree, so the vote compare at edge 1 waits on log2 levels of
-  // narrow adds instead of a chain.
+  // Balanced popcount tree
   function automatic logic [VOTE_W-1:0] count_ones(input logic [CORES_PER_RAIL-1:0] bits);
     logic [POP_N-1:0][VOTE_W-1:0] sum;
     for (int unsigned i = 0; i < POP_N; i++) begin

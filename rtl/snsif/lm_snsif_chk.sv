@@ -390,7 +390,7 @@ module lm_snsif_chk
     end
   end
 
-  // Level 1 on Vnet freezes at most W cycles
+  // Vnet level-1 freeze bound
   logic [NUM_RAILS-1:0][8:0] vnet_frozen_run;
   logic [NUM_RAILS-1:0][8:0] vnet_frozen_run_q;
   logic [NUM_RAILS-1:0]      need_droop_q;

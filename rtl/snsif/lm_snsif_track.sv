@@ -56,7 +56,7 @@ module lm_snsif_track
   localparam int unsigned POS_W = (CORES_PER_RAIL > 1) ? $clog2(CORES_PER_RAIL) : 1;
   localparam int unsigned NUM_OFFSETS = 2 * NUM_LEVELS;
 
-  // Visit phases, named after the multiplier operands loaded in each
+  // Visit phases, by multiplier operand
   typedef enum logic [PHASE_W-1:0] {
     PH_RAIL   = 3'd0,  // rail operands taken
     PH_IR     = 3'd1,
@@ -77,7 +77,7 @@ module lm_snsif_track
   typedef logic [CORE_IDX_W-1:0] sensor_idx_t;
   typedef logic [RAIL_IDX_W-1:0] rail_idx_t;
 
-  // Rail operands, taken in the first cycle of a visit
+  // Rail operands, first visit cycle
   typedef struct packed {
     logic [VMODEL_W-1:0]                vmodel;
     logic [OWN_DROP_W-1:0]              own_drop;

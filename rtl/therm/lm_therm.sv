@@ -183,10 +183,10 @@ module lm_therm
 
   // SAMPLE BANK
   // The bank, the per-core state and the record are written in groups behind
-  // gates of their own, so their flops need no hold multiplexer. Each gate is
-  // also open while the unit gate is held open for reset. The bank is loaded
-  // at the tick and moves down by one core at every issue, so the core issued
-  // is always at index 0 and the bank needs no read select.
+  // gates of their own, each also open while the unit gate is held open for
+  // reset. The bank is loaded at the tick and moves down by one core at every
+  // issue, so the core issued is always at index 0 and no read select is
+  // needed.
   logic [NUM_CORES-1:0][THERM_W-1:0] sample_q;
   logic                              sample_clk;
 

@@ -47,7 +47,7 @@ module lm_vfseq_plan
   localparam int unsigned READY_CYCLES = 2;
   localparam int unsigned READY_W = 2;
 
-  // Jobs of the engine on the table in use and of the one on the new table
+  // Lookup jobs of both engines
   localparam int unsigned USE_FMAX_SAFE = 0;
   localparam int unsigned USE_NEED_REACH = 1;
   localparam int unsigned USE_NEED_TARGET = 2;

@@ -332,7 +332,6 @@ module lm_vfseq_rail
   assign any_live    = |core_live;
 
   // CORE SETS
-  // One magnitude compare per core serves both sets.
   always_comb begin
     for (int unsigned c = 0; c < CPR; c++) begin
       target_below[c] = (run_target_q[c] < core_ratio_q[c]);

@@ -3,27 +3,27 @@
 module lm_limit_chk
   import lm_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         regs_units_tick_q,
-    input logic          [ BUDGET_W-1:0]                pkg_max,
-    input logic          [  POWER_W-1:0]                trim_range,
-    input logic          [NUM_CORES-1:0][  RATIO_W-1:0] core_max,
-    input logic          [NUM_CORES-1:0][  RATIO_W-1:0] request,
-    input lm_limit_pub_t                                limit_units_pub_q,
-    input logic                                         limit_regs_busy_q,
-    input logic          [ BUDGET_W-1:0]                pub_budget,
-    input logic          [ BUDGET_W-1:0]                pub_sust_budget,
-    input logic          [ BUDGET_W-1:0]                pub_burst_budget,
-    input logic          [NUM_CORES-1:0][  RATIO_W-1:0] pub_cap,
-    input logic          [NUM_CORES-1:0][  RATIO_W-1:0] pub_therm_ceil,
-    input logic          [NUM_RAILS-1:0][  RATIO_W-1:0] pub_rail_ceil,
-    input logic                                         primed_q,
-    input logic signed   [    POWER_W:0]                trim_q,
-    input logic          [BUDGET_W+15:0]                sust_state_q,
-    input logic          [BUDGET_W+15:0]                burst_state_q,
-    input logic          [NUM_RAILS-1:0][ RATIO_W+15:0] rail_state_q,
-    input logic          [NUM_CORES-1:0][ RATIO_W+15:0] therm_state_q
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        regs_units_tick_q,
+    input logic          [ BUDGET_W-1:0]               pkg_max,
+    input logic          [  POWER_W-1:0]               trim_range,
+    input logic          [NUM_CORES-1:0][ RATIO_W-1:0] core_max,
+    input logic          [NUM_CORES-1:0][ RATIO_W-1:0] request,
+    input lm_limit_pub_t                               limit_units_pub_q,
+    input logic                                        limit_regs_busy_q,
+    input logic          [ BUDGET_W-1:0]               pub_budget,
+    input logic          [ BUDGET_W-1:0]               pub_sust_budget,
+    input logic          [ BUDGET_W-1:0]               pub_burst_budget,
+    input logic          [NUM_CORES-1:0][ RATIO_W-1:0] pub_cap,
+    input logic          [NUM_CORES-1:0][ RATIO_W-1:0] pub_therm_ceil,
+    input logic          [NUM_RAILS-1:0][ RATIO_W-1:0] pub_rail_ceil,
+    input logic                                        primed_q,
+    input logic signed   [    POWER_W:0]               trim_q,
+    input logic          [BUDGET_W+15:0]               sust_state_q,
+    input logic          [BUDGET_W+15:0]               burst_state_q,
+    input logic          [NUM_RAILS-1:0][RATIO_W+15:0] rail_state_q,
+    input logic          [NUM_CORES-1:0][RATIO_W+15:0] therm_state_q
 );
 
   localparam logic [RATIO_W+15:0] CEIL_STATE_MAX = {8'hff, 16'd0};

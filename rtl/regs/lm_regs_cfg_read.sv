@@ -25,7 +25,7 @@ module lm_regs_cfg_read
   logic                        aligned;
   logic                        in_sns_off;
   logic                        in_sns_rail;
-  logic                        in_sns_own ;
+  logic                        in_sns_own;
   logic                        in_pm_gain;
   logic                        in_pm_vlaw;
   logic                        in_pm_coef;

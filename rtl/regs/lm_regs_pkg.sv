@@ -547,9 +547,9 @@ package lm_regs_pkg;
       cfg.pmeter.leak[i] = data[15:0];
     end
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      cfg.pmeter.gain_init[r] = data[15:0];
+      cfg.pmeter.gain_init[r]  = data[15:0];
       cfg.pmeter.vlaw_slope[r] = data[VLAW_SLOPE_W-1:0];
-      cfg.pmeter.vlaw_vref[r] = data[23:16];
+      cfg.pmeter.vlaw_vref[r]  = data[23:16];
     end
 
     cfg.limit.sust_limit = data[23:0];

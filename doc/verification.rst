@@ -525,9 +525,10 @@ Tests
      - ``top_level1_sag``, ``top_level1_workload_step``,
        ``top_level1_apply_checks``, ``top_level1_dead_regulator``,
        ``top_level1_dead_regulator_reset_shift``,
-       ``top_level1_no_telemetry``, ``top_owndrop_meter_off``,
-       ``top_owndrop_workload_step``, ``top_owndrop_workload_step_min``,
-       ``top_owndrop_estimate``, ``top_owndrop_estimate_min``
+       ``top_level1_no_telemetry``, ``top_level1_request_freeze``,
+       ``top_owndrop_meter_off``, ``top_owndrop_workload_step``,
+       ``top_owndrop_workload_step_min``, ``top_owndrop_estimate``,
+       ``top_owndrop_estimate_min``
      - a static sag of about 6.5 codes held from just after a telemetry
        sample, with every sensor checked to stay below its level-1 release
        (level 1 asserts at the onset, the throttle ends within W plus its
@@ -562,7 +563,16 @@ Tests
        estimate of every core must be within 15% and half a sixteenth of a
        code of the plant's true drop unless the core returned a count at
        full scale, and the Fast path formula on the plant's true energy
-       within 10% of it
+       within 10% of it. A raise of rail 0 that its regulator follows and
+       acknowledges on time, and a second one acknowledged 4,000 cycles after
+       it has arrived, keep every baseline of the rail from the request to
+       the acknowledge, while eight passes without a request move them. A
+       dip of one sensor two codes below its level-1 assert throttles its
+       core at ``throttle_l1`` during the normal ramp and raises nothing once
+       the second request is open past its ramp, where a dip below level 2
+       still stretches. The model leaves every baseline of the rail
+       undecided in that run, so the freeze is checked on the block's reads
+       alone
    * - own-drop timing
      - ``top_owndrop_step_timing``, ``top_owndrop_step_timing_min``,
        ``top_owndrop_vector_estimate``, ``top_owndrop_vector_estimate_min``

@@ -95,9 +95,9 @@ DipResult dip(TopEnv& env, unsigned core, uint32_t code, unsigned cycles) {
 // slew and acknowledges on time, the second acknowledges 4,000 cycles after
 // it has arrived. Tracking is frozen from every request to its acknowledge
 // (Fast path, Rail hold), so from the first visit after each request to its
-// acknowledge every baseline of the rail keeps its value, in the block and in
-// the model, while the same number of visits before the first request move
-// them. The level-1 mask keeps its own causes. A dip of one sensor two codes
+// acknowledge every baseline of the rail keeps its value, in the block and
+// in the model where it decides it, while eight passes before the first
+// request move them. The level-1 mask keeps its own causes. A dip of one sensor two codes
 // below its level-1 assert and above its level-2 assert throttles its core at
 // throttle_l1 during the normal ramp, and raises nothing once the late
 // request is open past its ramp, where a dip below level 2 still stretches.

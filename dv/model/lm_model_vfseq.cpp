@@ -711,6 +711,7 @@ void vfseq_model::commit() {
     else if (cycles_ - rail.valid_at >= 1) valid[r] = 1;
     else valid[r] = 0;
   }
+  stat.vmodel = vmodel;
   if (wait_left_ > 0) wait_left_--;
   cycles_++;
 }

@@ -520,12 +520,14 @@ A rail of eight cores on heavy work moves about 0.86 A, or 27 telemetry
 steps, per ceiling code on average, with the same four intervals of delay,
 but in steps of one V-F point. The gains set how fast the current loop moves
 between points, while the dead band, the chase and the approach decide where
-it rests. In ``make limits`` every current step settled within 159 us at kp
-128 and ki 384 and at the four corners of 0.75 and 1.25 times each gain. The
-release from a ceiling of 0 in ``make windup`` settles within 200 us only at
-kp 96 and ki 288. It misses at the documented gains and at the other three
-corners (Verification, Limit loops). Other rails scale both gains with the
-inverse of their steps per code.
+it rests. Near the boundary of two V-F points one ceiling code moves the
+current by 60 to 90 telemetry steps, and a rise is seen six passes after the
+ceiling that caused it, so the loop can overshoot by several codes there.
+``make limits`` misses the 200 us settling on four of its fifteen current
+steps, all at ki 384 or 480, and meets every step at ki 288. The release
+from a ceiling of 0 in ``make windup`` settles within 200 us only at kp 160
+and ki 288 (Verification, Current, thermal and critical temperature).
+Other rails scale both gains with the inverse of their steps per code.
 
 .. list-table::
    :header-rows: 1

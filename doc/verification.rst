@@ -886,14 +886,73 @@ the sustained release. Both short runs then meet every target:
 The full runs of ``make limits`` and ``make windup`` were repeated on this
 tree at 14 codes with the own drop on, and their figures are in the Results
 table below. The current release of ``make windup`` still misses at the
-documented gains and at three corners, as before. It misses
+documented gains and at three corners, as before. ``make limits`` misses
 the 200 us settling on four of the fifteen current steps. The same run on
 this tree with the own drop off misses too, at 12 codes on three of the
 fifteen steps (210 us at the documented gains after the 10% step up, 381 us
 and 305 us at two corners) and at 14 codes on the first step, which did not
-settle in 400 us (stopped after five steps). The current loop's
-settling depends on where the limit falls between the V-F points of the
-rail, as under Results, and not on the own drop.
+settle in 400 us (stopped after five steps).
+
+We traced the four misses of ``make limits`` at 14 codes with the own drop
+on. A per-interval trace of rail 0 was added to the test and the reference
+model for the run and not kept. It recorded the ceiling, the loop state and
+flags, the sample and the lowest of three samples, the voltage code, the
+core ratios and the plant's current, and the traced run gave the same
+figures as the run without it. A second traced run without the model counted
+the throttled core cycles of rail 0 in every interval. In ``make limits``
+the block and the reference model agreed in every cycle (451 million
+checks), and both follow the rules of Limit Loops and Budget Allocator, so
+the misses are not an RTL fault. The 8-interval mean leaves the 2% band
+while the loop moves the rail from one V-F point to the next, not while it
+rests on a point:
+
+- At 0.8 of demand (120.75 A) rail 0 sits at code 216 (ceilings 149 to 151)
+  up to 1.1% above the limit, or at code 213 (ceiling 148) 1.5 to 1.7% below
+  it. The band reaches 0.78% above the limit and 1.55% below it, so neither
+  point holds the loop for long. At 216 the current drifts past the top of
+  the band as the package warms, or when a core that waited for the rail to
+  leave droop reaches its target (138 to 151 at 87 us). The loop then chases
+  down to 148, and at 213 it finds itself at or just past the lower edge and
+  raises the ceiling again. At both points the throttle holds every core
+  cycle of the rail. In the interval of each voltage increase it lets go
+  while the thresholds follow the new code (for 2,356 of the 4,264 core
+  cycles at 150 us), and the current reaches 130 to 136 A, 8 to 13% above
+  the limit, which lifts the 8-interval mean by 1.1 to 1.8%. At the
+  documented gains the loop went down and back three times, and the third
+  return took the mean to +2.43% at 157 us (159 us). At kp 96 and ki 480 it
+  went down and back three times from 197 us, and the last return took the
+  mean to +2.29% at 365 us (367 us).
+- After the 10% step down (108.69 A) the loop at the documented gains rested
+  at code 201 (ceiling 125), 0.1 to 0.9% below the limit, with its state at
+  125.12. From 281 us the throttle let go for 100 to 540 of the 4,264 core
+  cycles in three intervals, the current rose by 1.7 to 3.8% at a fixed
+  ratio and code, the lowest of three samples came out one telemetry step
+  above the band (+0.81%), and the loop lowered its state to 124.85. The
+  ceiling fell to 124 and the rail to code 198, where the lowest of three
+  samples lay 3.5% below the limit, outside the band. The loop then
+  integrated that error at its full gain for seven passes, because a
+  published ceiling reaches the measured current four passes later and a
+  rise passes the lowest of three samples two passes after that. The state
+  rose by 5.0 codes where one was needed. The rail had left droop, so the
+  ratio followed the ceiling to 129 at code 203, and the 8-interval mean
+  reached +4.4% before the chase brought the ceiling back to 125 (312 us).
+- At ki 480 the same overshoot runs both ways. After the 10% step down the
+  ceiling swung between 122 to 124 and 129 to 131 (codes 198, 201 and 203)
+  about every 23 intervals, until 236 us at kp 96 (245 us) and 275 us at kp
+  160 (282 us). The last excursion at kp 160 came from the proportional term
+  alone. The state rested at 125.02 with the current inside the band, and a
+  measurement step of 12 telemetry steps moved it by 0.03 code across the
+  boundary to 124 and back, so the rail went to code 198 and back to 201
+  with one interval at 121.5 A.
+
+Every step at ki 288 settles (156 us at most, at kp 96), and all four misses
+are at ki 384 or 480. The gains of Limit Loops and Budget Allocator (Tuning)
+are placed for 27 telemetry steps per ceiling code and four intervals of
+delay. At these boundaries one ceiling code moves the rail by one V-F point
+and the current by 1.7 to 2.3% of the limit (60 to 90 telemetry steps), and
+a rise is seen six passes after the ceiling that caused it. Meeting the
+target at ki 384 and 480 therefore needs a change of the loop's rules or of
+its documented gains, and we made neither.
 
 Saturation and release
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -520,14 +520,14 @@ A rail of eight cores on heavy work moves about 0.86 A, or 27 telemetry
 steps, per ceiling code on average, with the same four intervals of delay,
 but in steps of one V-F point. The gains set how fast the current loop moves
 between points, while the dead band, the chase and the approach decide where
-it rests. On an earlier tree at a guardband of 12 codes, every current step
-of ``make limits`` settled within 159 us at kp 128 and ki 384 and at the
-four corners of 0.75 and 1.25 times each gain, and the release from a
-ceiling of 0 in ``make windup`` settled within 200 us only at kp 96 and
-ki 288. At 14 codes with the own drop on, four of the fifteen steps of
-``make limits`` miss 200 us, and the release meets it only at kp 160 and
-ki 288 (Verification, Targets). Other rails scale both gains with the
-inverse of their steps per code.
+it rests. Near the boundary of two V-F points one ceiling code moves the
+current by 60 to 90 telemetry steps, and a rise is seen six passes after the
+ceiling that caused it, so the loop can overshoot by several codes there.
+``make limits`` misses the 200 us settling on four of its fifteen current
+steps, all at ki 384 or 480, and meets every step at ki 288. The release
+from a ceiling of 0 in ``make windup`` settles within 200 us only at kp 160
+and ki 288 (Verification, Current, thermal and critical temperature).
+Other rails scale both gains with the inverse of their steps per code.
 
 .. list-table::
    :header-rows: 1
@@ -585,7 +585,7 @@ then takes the first matching row.
      - 0
 
 In the last row ``L`` is the largest level with ``sum(L) <= B``, found by
-bisection from the most significant bit. Starting from ``L = 0``, for bit 15
+bisection from the most significant bit: starting from ``L = 0``, for bit 15
 down to bit 0 the trial ``L | 2^bit`` is kept when its sum does not exceed
 ``B``. ``sum(0) = sum_lo <= B`` holds there, so the result is exact. The
 published ``sum`` is the sum of the published targets in every row, and
@@ -639,8 +639,8 @@ sweeps once for ``sum_lo`` and once for ``sum_hi``, 16 times for the bisection
 in the last case of the table, and once more to write the targets.
 
 Inside the unit gate of ``lm_alloc``, the flops that are written together
-have gates of their own instead of hold multiplexers. The gated groups are
-the four pipeline stages, each group of eight targets (opened by the final sweep of
+have gates of their own instead of hold multiplexers: each of the four
+pipeline stages, each group of eight targets (opened by the final sweep of
 that group) and the published record. The operand select picks a group's
 caps and floors before the floor is limited by the cap, so each lane has
 one compare. The target gates are also open while the unit gate is held

@@ -752,7 +752,9 @@ Status and events
    * - ``vmodel[r]``, ``vmean[r]``
      - equal to the two output ports
    * - ``vr_busy[r]``
-     - a regulator request is open, timed out or not
+     - a regulator request is open, timed out or not. It is high in exactly
+       the cycles in which ``lm_vr_req[r]`` is high, so it falls two cycles
+       after the acknowledge is high at the port
    * - ``vr_fault[r]``
      - the regulator timed out and the rail has not recovered
    * - ``table_pending[r]``

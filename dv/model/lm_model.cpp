@@ -224,15 +224,16 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
 
   // Rail holds of the intake, 2 while the model cannot decide them. Tracking
   // waits for the acknowledge of any request, the level-1 mask only for one
-  // open past its ramp.
+  // open past its ramp. The busy flag is high exactly while lm_vr_req is.
   std::vector<rail_hold> hold_cause(size.rails);
   for (int r = 0; r < size.rails; r++) {
     const bool fault = vfseq.stat.vr_fault[r];
-    const bool busy = vfseq.stat.vr_busy[r];
+    const bool busy = out.vr_req[r];
     const bool late = busy && vmodel[r] == vfseq.stat.vcode_req[r] << 4;
     const bool stale = pmeter.pub.tel_stale[r];
     const bool known = vfseq.hold_known(r) && pub_known;
-    hold_cause[r].track_held = known ? (fault || busy || stale ? 1 : 0) : 2;
+    const bool track_known = vfseq.track_known(r) && pub_known;
+    hold_cause[r].track_held = track_known ? (fault || busy || stale ? 1 : 0) : 2;
     hold_cause[r].held = known ? (fault || late || stale ? 1 : 0) : 2;
   }
 

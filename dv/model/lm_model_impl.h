@@ -415,6 +415,7 @@ class vfseq_model {
   bool target_known(int rail) const;
   bool table_known(int rail) const;
   bool hold_known(int rail) const;
+  bool track_known(int rail) const;
   bool fault_known(int rail) const;
   bool clk_fault_known(int core) const;
 

@@ -132,6 +132,9 @@ bool vfseq_model::hold_known(int rail) const {
   return !loaded_ || (cycles_ - rail_[rail].open_edge > kStatusWindow && fault_known(rail));
 }
 
+// The tracking hold needs no window, because its busy term is the port request
+bool vfseq_model::track_known(int rail) const { return !loaded_ || fault_known(rail); }
+
 // The pending flag is undecided while the model cannot place the adoption
 bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && adopt_from_[rail] < 0; }
 

@@ -746,14 +746,11 @@ excursion that only a long phase shows is caught by the full run alone.
 Every target run, short and full, is compared with the reference model in
 every cycle (``--model``), and a mismatch fails the run like a missed figure.
 The model roughly doubles the run time. ``target_capping`` took 62 s of CPU
-time without it and 100 to 118 s with it on a loaded machine. With the model
-the full runs took 9 s (``make latency``), 371 s (``make capping``) and
-258 s (``make metering``, with the voltage-law bring-up) of CPU time. With the gain corners of the current
-loop and the current-loop approach, ``make limits`` took 461 s and ``make
-windup`` 381 s of CPU time (20 and 17 minutes on the shared machine), and
-both agreed with the model in every cycle, with 367.1 million and 273.1
-million model checks. The other full runs agreed with the model before the
-model changes below and were not run again after them.
+time without it and 100 to 118 s with it on a loaded machine. On an
+earlier tree the full runs with the model took 9 s (``make latency``), 371 s
+(``make capping``), 258 s (``make metering``, with the voltage-law
+bring-up), 461 s (``make limits``) and 381 s (``make windup``) of CPU time.
+The runs of the shipped tree are under Figures of the shipped tree below.
 
 The windup run used to report a voltage decrease of rail 3 in the cycle
 after a droop cycle at interval 2847, where the model took two sensors as
@@ -782,6 +779,52 @@ from 3 C below to 1 C above the limit for temperature. The mean after
 settling must lie in the same band. Power is the plant's true package
 energy per interval, current the plant's rail current and temperature the
 plant's core temperature, each averaged over the interval.
+
+Figures of the shipped tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of this document and the README come from one round of runs on
+commit ``619ba32`` (``make latency``, ``capping``, ``metering``, ``limits``,
+``windup``, ``guardband``, ``guardband_sweep``, ``current_step``, ``sweep``
+and ``synth``) and on the shipped tree (``make formal-long``, ``mutants``
+and ``coverage``), except where a section names another tree. The shipped
+RTL differs from that of ``619ba32`` in comments and Verible formatting
+only. The tests differ by the request-freeze test and by the model's
+tracking hold, which now takes the regulator request from the port
+(V-F sequencer, Status). The full runs were therefore compared with the
+model before that change, and the short runs of ``make test`` with the
+model after it.
+
+The runs shared 8 cores with layout at a load average of about 17. Every
+full run agreed with the model in every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Wall time
+     - Model checks
+     - Timing failures
+   * - ``make latency``
+     - 28 s
+     - 7.4 million
+     - 0
+   * - ``make capping``
+     - 37 minutes
+     - 246.9 million
+     - 0
+   * - ``make metering``
+     - 35 minutes
+     - 221.0 million
+     - 0
+   * - ``make limits``
+     - 27 minutes
+     - 451.0 million
+     - 0
+   * - ``make windup``
+     - 24 minutes
+     - 252.3 million
+     - 0
 
 Capping
 ~~~~~~~
@@ -1015,11 +1058,9 @@ Results
 ~~~~~~~
 
 All figures are from the default size on seed 1. A dash marks a step that
-did not settle within its phase. The ``make limits`` and ``make windup``
-rows are from a tree with the own drop programmed, at 14 codes, before the
-4/5 level-2 reset of ``SNS_MARGIN``. The ``make capping`` rows are from an
-earlier tree, before the own drop was added, and the ``make metering`` rows
-from an earlier tree again, the one that added the voltage law.
+did not settle within its phase. Every row is from the shipped RTL, with the
+own drop programmed by the tests and the loop runs at 14 codes (Figures of
+the shipped tree).
 
 .. list-table::
    :header-rows: 1
@@ -1034,23 +1075,23 @@ from an earlier tree again, the one that added the voltage law.
      - ``make capping``
    * - settling, sustained limit down, up, idle to vector
      - within 200 us
-     - 15, 18, 60 us
+     - 16, 18, 67 us
      - ``make capping``
    * - burst window peak, sustained phases
      - under 1.05 of the burst limit
-     - 0.926
+     - 0.927
      - ``make capping``
    * - settling, burst phases (idle to vector, limit down, limit up)
      - within 200 us
-     - 60, 16, 17 us
+     - 51, 32, 17 us
      - ``make capping``
    * - burst window peak, burst phases
      - under 1.05 of the burst limit
-     - 1.001, 1.002, 1.001
+     - 1.001, 1.004, 1.001
      - ``make capping``
    * - mean power after settling, burst phases
      - within 2%
-     - 0.00%, 0.01%, 0.01%
+     - -0.03%, 0.00%, 0.01%
      - ``make capping``
    * - rail current, settling at 0.8 of demand, down, up
      - within 200 us
@@ -1114,11 +1155,11 @@ from an earlier tree again, the one that added the voltage law.
      - ``make windup``
    * - metering, worst interval (compute, vector, bursty, resonant, idle)
      - within 3%
-     - 0.05%, 0.10%, 1.49%, 2.30%, 0.17%
+     - 0.19%, 0.12%, 1.58%, 2.46%, 0.18%
      - ``make metering``
    * - metering, mean error on idle
      - none stated
-     - -0.12%
+     - -0.13%
      - ``make metering``
 
 The burst loop now holds interval power at a setpoint formed from the

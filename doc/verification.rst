@@ -2244,13 +2244,13 @@ Clock-gate restructures
 
 Four commits moved flops of ``lm_therm``, ``lm_pmeter`` and ``lm_alloc``
 from hold multiplexers to clock gates. eqy cannot match a gated flop to an
-enabled one, so ``dv/mutants/restructure.py`` compares each unit at its
-ports before and after the commit instead (Mutation testing, Clock-gate
-restructures), at 4 x 1. A fifth commit moved the per-element gates of
-``lm_regs_cfg_write`` from hand-written ``lm_clk_gate`` instances to
-``lm_clk_gate_bank``, with the same enables and the same flops behind each
-gate. It changes that module alone, so the module is compared instead of
-``lm_regs``.
+enabled one, so ``dv/mutants/restructure.py`` compares each unit, or the
+module that a commit changed, at its ports before and after the commit
+instead (Mutation testing, Clock-gate restructures). A fifth commit moved the
+per-element gates of ``lm_regs_cfg_write`` from hand-written
+``lm_clk_gate`` instances to ``lm_clk_gate_bank``, with the same enables and
+the same flops behind each gate. It changes that module alone, so the module
+is compared instead of ``lm_regs``.
 
 .. list-table::
    :header-rows: 1
@@ -2260,27 +2260,27 @@ gate. It changes that module alone, so the module is compared instead of
      - Result
    * - ``17d1100``
      - ``lm_therm``
-     - proved, unbounded from reset, in 21 minutes
+     - proved, unbounded from reset, at 4 x 1 in 21 minutes
    * - ``50c24f2``
      - ``lm_pmeter`` calibration
-     - not proved, ``abc pdr`` stopped at a 40-minute limit with no
-       counterexample, and ``abc scorr; pdr`` from the reset state reached
-       frame 30 in 15 minutes with none
+     - proved at ``lm_pmeter_cal``, unbounded from reset, at 4 x 2 (10 s),
+       32 x 4 (25 s) and 64 x 8 (78 s)
    * - ``d29a9d7``
      - ``lm_alloc``
-     - not proved, ``abc pdr`` stopped after 18 minutes with no
-       counterexample, and again at frame 16 in a 15-minute rerun.
-       ``abc scorr; pdr`` from the reset state reached frame 90 in 14
-       minutes with none
+     - proved, unbounded from reset, at 4 x 1 (17 s), 32 x 4 (43 s) and
+       64 x 8 (199 s)
    * - ``64ca92e``
      - ``lm_pmeter`` post, MAC and hold stages
-     - not proved, ``abc pdr`` stopped at frame 40 in 15 minutes and
-       ``abc scorr; pdr`` from the reset state at frame 25 in 14 minutes,
-       both with no counterexample
+     - not proved. ``lm_pmeter_mac`` alone is proved, unbounded from reset,
+       at 4 x 1 (4 s), 32 x 4 (7 s) and 64 x 8 (12 s)
    * - ``a82f1b8``
      - ``lm_regs_cfg_write``
      - proved, unbounded from reset with ``abc scorr; pdr``, at 4 x 1
        (20 s), 32 x 4 (108 s) and 64 x 8 (282 s)
+
+The small sizes set ``-DLM_SENSOR_W=6 -DLM_NUM_EVENTS=8 -DLM_ACT_W=8``,
+32 x 4 is the default size, and 64 x 8 sets only the core and rail counts.
+The times are wall-clock times on a loaded machine.
 
 The ``lm_regs_cfg_write`` proofs start every flop at its reset value
 (``--reset-start``), so abc can pair the flops of the two versions before
@@ -2289,11 +2289,81 @@ The ``lm_regs_cfg_write`` proofs start every flop at its reset value
 change with the coefficient gates selected by the 6-bit entry index instead
 of the 4-bit event index fails at step 2.
 
-A copy of the ``lm_therm`` change with the empty pass taken out of the flag
-gates' enable fails at step 13, so the setup sees a wrong enable. The units
-that are not proved are covered by the unit, top-level and reference-model
-tests, and the operand select of ``lm_alloc`` was proved alone by eqy (298
-partitions, sat depth 10, at 4 x 1).
+On ``lm_pmeter`` and ``lm_alloc`` abc did not finish. ``abc pdr`` stopped at
+a 40-minute limit on ``lm_pmeter`` for ``50c24f2`` and at frame 40 in 15
+minutes for ``64ca92e``, and on ``lm_alloc`` after 18 minutes. ``abc scorr;
+pdr`` from the reset state reached frames 30, 25 and 90 in 14 to 15 minutes.
+None of these runs found a counterexample. ``scorr`` pairs only flops that
+are equal in every reachable state, and some flops of these units are not. A
+stage gate held open for reset in the cycle after it can load data flops
+that the earlier version holds, and the ``lm_alloc`` stage flops have no
+reset.
+
+The ``lm_pmeter_cal``, ``lm_pmeter_mac`` and ``lm_alloc`` proofs give the
+solver the flop correspondence instead (``--lemmas``, with ``smtbmc`` and one
+induction step). Every flop pair is asserted equal, and every flop with a
+reset is asserted at its reset value while the gate reset is high. The data
+flops that a gate held open for reset can load, and the ``lm_alloc`` stage
+flops, are asserted equal only while the valid flag of their stage is set.
+The lemmas are assertions, so a wrong one fails the proof. The ``lm_alloc``
+and ``lm_pmeter_mac`` proofs also treat each multiplier as a free function
+of its operands (``--mul-function``). Without it ``smtbmc`` has to compare
+the multipliers of the two versions bit by bit, and it did not finish
+within 10 minutes on ``lm_alloc`` or within a 350-second limit on
+``lm_pmeter_mac`` at 4 x 1.
+
+``50c24f2`` changes ``lm_pmeter`` only by connecting ``test_mode`` and
+``gate_reset`` to ``lm_pmeter_cal``, so the module is compared, with
+``gate_reset`` and ``start_q`` driven from flops as ``lm_pmeter`` drives
+them. The new difference-sum gates clear a rail on ``start_q`` even when a
+write to that rail falls in the same cycle. That is safe only because the
+tick before ``start_q`` empties the pipeline, and the proof asserts it. With
+``start_q`` left free, a rail write in the cycle of ``start_q`` is reached at
+step 6, so the driver from the tick is needed. At 4 x 1 the module cannot be
+compared at its ports, because with the walk idle ``mul_left`` and
+``mul_right`` read rail 1 of a one-rail array, an undefined value that
+``lm_pmeter`` samples only with ``mul_load``. It is proved at 4 x 2 instead.
+
+``64ca92e`` also makes the core powers of ``lm_pmeter_post`` a shift
+register. Until a pass has written every core, the shift register holds
+other values than the indexed array before it, so the module's
+``core_power_q`` output differs between the versions within a pass and no
+flop correspondence covers it. The two agree only where ``lm_pmeter``
+publishes the record after a full pass. The post stages and the gate of the
+published record therefore have to be proved on the whole unit, with an
+invariant that relates the shift register to the array through the number
+of cores written in the pass, and that proof was not attempted.
+
+Copies of the changes with a fault fail from reset, on the ports or on a
+flop pair or invariant that no longer holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Fault
+     - Fails at
+   * - ``lm_therm``
+     - empty pass taken out of the flag gates' enable
+     - step 13
+   * - ``lm_pmeter_cal``
+     - ``start_q`` taken out of the difference-sum clear
+     - step 7
+   * - ``lm_pmeter_cal``
+     - stage 3 gate opened by the stage 1 valid flag
+     - step 5
+   * - ``lm_pmeter_mac``
+     - accumulator gate opened by the count valid flag
+     - step 7
+   * - ``lm_alloc``
+     - floor limit taken as the larger of floor and cap
+     - step 4
+   * - ``lm_alloc``
+     - target zeros at the gate reset left out
+     - step 2
+
+The post stages and published record of ``lm_pmeter`` are covered by the
+unit, top-level and reference-model tests only.
 
 Coverage
 --------

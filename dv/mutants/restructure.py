@@ -4,6 +4,7 @@
 import argparse
 import json
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -141,6 +142,132 @@ def start_in_reset(module):
     return free
 
 
+# FLOP CORRESPONDENCE
+REFERENCE = re.compile(r"\b(gold|gate)\.([A-Za-z_][\w$]*(?:\.[A-Za-z_][\w$]*)*)(\[msb\])?")
+
+
+def read_lemmas(path):
+    """Directives of a lemma file, one per line, as (word, net, expression)."""
+    lemmas = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if not line:
+            continue
+        word, _, rest = line.partition(" ")
+        if word == "guard":
+            net, _, rest = rest.strip().partition(" ")
+            lemmas.append((word, net, rest.strip()))
+        elif word in ("match", "reset", "assert"):
+            lemmas.append((word, None, rest.strip()))
+        else:
+            raise SystemExit(f"{path}: unknown directive {word}")
+    return lemmas
+
+
+def probe(module, lemmas):
+    """Route the nets the lemmas name out of the miter. Return (ports, assertion texts).
+
+    Every lemma becomes an assertion of its own, so a lemma that does not hold
+    fails the proof as the ports would. A lemma names a net as gold.NAME or
+    gate.NAME, and NAME[msb] is its top bit (the valid flag of a tag).
+    """
+    nets = module["netnames"]
+    flop_bits = set()
+    resets = []
+    reset = module["ports"]["in_rst_n"]["bits"]
+    for cell in module["cells"].values():
+        if cell["type"] not in PLAIN_FLOPS + ENABLED_FLOPS:
+            continue
+        ports = cell["connections"]
+        flop_bits.update(ports["Q"])
+        if cell["type"] in ("$adff", "$adffe") and ports["ARST"] == reset:
+            resets.append((ports["Q"], str(cell["parameters"]["ARST_VALUE"])[::-1]))
+        elif (cell["type"] in ("$aldff", "$aldffe") and ports["ALOAD"] == reset
+              and set(ports["AD"]) <= {"0", "1"}):
+            resets.append((ports["Q"], "".join(ports["AD"])))
+    probes = {}
+
+    def port(bits, key):
+        if key not in probes:
+            name = f"probe_{len(probes)}"
+            probes[key] = (name, len(bits))
+            nets[name] = {"hide_name": 0, "bits": bits, "attributes": {}}
+            module["ports"][name] = {"direction": "output", "bits": bits}
+        return probes[key][0]
+
+    def expression(text):
+        def replace(found):
+            key = f"{found.group(1)}.{found.group(2)}"
+            if key not in nets:
+                raise SystemExit(f"lemma names {key}, which the miter does not hold")
+            bits = nets[key]["bits"]
+            return port(bits, key) + (f"[{len(bits) - 1}]" if found.group(3) else "")
+        return REFERENCE.sub(replace, text)
+
+    guards = {net: text for word, net, text in lemmas if word == "guard"}
+    checks = []
+    for word, net, text in lemmas:
+        if word == "match":
+            seen = set()
+            for key in sorted(nets):
+                bits = nets[key]["bits"]
+                name = key[len("gold."):]
+                other = nets.get("gate." + name)
+                if (not key.startswith("gold.") or tuple(bits) in seen
+                        or not set(bits) <= flop_bits or other is None
+                        or len(other["bits"]) != len(bits)):
+                    continue
+                seen.add(tuple(bits))
+                pair = expression(f"gold.{name} == gate.{name}")
+                guard = guards.get(name)
+                checks.append((f"!({expression(guard)}) || " if guard else "") + pair)
+        elif word == "reset":
+            bits = [bit for q, _ in resets for bit in q]
+            value = "".join(value for _, value in resets)
+            state = port(bits, "reset state")
+            checks.append(f"!({expression(text)}) || {state} == {len(bits)}'b{value[::-1]}")
+        elif word == "assert":
+            checks.append(expression(text))
+    return list(probes.values()), checks
+
+
+def abstract_products(module, probes):
+    """Replace every multiplier by a free product, zero for a zero operand and equal for two
+    multipliers of one shape with equal operands.
+
+    The real product meets both, so the free one over-approximates it and a
+    proof holds for the real multipliers. The solver then needs no bit-level
+    multiplier to see two copies agree.
+    """
+    shapes = {}
+    for key, cell in list(module["cells"].items()):
+        if cell["type"] != "$mul":
+            continue
+        index = sum(len(group) for group in shapes.values())
+        ports = cell["connections"]
+        names = []
+        for port in ("A", "B"):
+            name = f"probe_{port.lower()}{index}"
+            module["ports"][name] = {"direction": "output", "bits": ports[port]}
+            probes.append((name, len(ports[port])))
+            names.append(name)
+        product = f"in_product{index}"
+        module["ports"][product] = {"direction": "input", "bits": ports["Y"]}
+        module["netnames"][product] = {"hide_name": 0, "bits": ports["Y"], "attributes": {}}
+        del module["cells"][key]
+        shape = tuple(str(cell["parameters"][name])
+                      for name in ("A_SIGNED", "B_SIGNED", "A_WIDTH", "B_WIDTH", "Y_WIDTH"))
+        shapes.setdefault(shape, []).append((*names, f"product{index}_i"))
+    assumes = [f"({left} != 0 && {right} != 0) || {result} == 0"
+               for group in shapes.values() for left, right, result in group]
+    for group in shapes.values():
+        for number, (left, right, result) in enumerate(group):
+            for other_left, other_right, other_result in group[number + 1:]:
+                assumes.append(f"!({left} == {other_left} && {right} == {other_right})"
+                               f" || {result} == {other_result}")
+    return assumes
+
+
 # MITER
 def elaborate(root, commit, unit, top, defs, work, side, reset_start=False):
     """Unit RTL of one commit, flattened, with its clock gates turned into enables."""
@@ -163,26 +290,61 @@ def elaborate(root, commit, unit, top, defs, work, side, reset_start=False):
     return ungated, moved, free
 
 
-def wrapper(ports):
-    """Top that starts in reset, holds test_mode low and checks the miter's trigger."""
-    inputs = [(name, width) for name, width in ports if name not in ("in_clk", "in_rst_n", "in_test_mode")]
+def add_inputs(gold, gate):
+    """Give the earlier version the inputs that the commit added, unconnected inside."""
+    designs = [json.loads(path.read_text()) for path in (gold, gate)]
+    old, new = (design["modules"][side] for design, side in zip(designs, ("gold", "gate")))
+    bit = 1 + max(bit for net in old["netnames"].values() for bit in net["bits"] if isinstance(bit, int))
+    added = []
+    for name, port in new["ports"].items():
+        if port["direction"] == "input" and name not in old["ports"]:
+            bits = list(range(bit, bit + len(port["bits"])))
+            bit += len(bits)
+            old["ports"][name] = {"direction": "input", "bits": bits}
+            old["netnames"][name] = {"hide_name": 0, "bits": bits, "attributes": {}}
+            added.append(name)
+    gold.write_text(json.dumps(designs[0]))
+    return added
+
+
+def wrapper(ports, probes=(), checks=(), drivers=(), assumes=()):
+    """Top that starts in reset, holds test_mode low and checks the miter's trigger and lemmas.
+
+    Each driver (port, reset value, next value) feeds a port from a flop, as
+    the parent of a module does, and the next value names other ports with
+    the suffix _i.
+    """
+    driven = {f"in_{port}" for port, _, _ in drivers}
+    inputs = [(name, width) for name, width in ports
+              if name not in ("in_clk", "in_rst_n", "in_test_mode") and name not in driven]
     lines = ["module top (", "    input logic clk,", "    input logic rst_n,"]
     lines += [f"    input logic [{width - 1}:0] {name[3:]}_i," for name, width in inputs]
     lines[-1] = lines[-1].rstrip(",")
-    lines += [");", "", "  logic trigger;", "  logic started = 1'b0;", "", "  miter u_miter (",
+    lines += [");", "", "  logic trigger;", "  logic started = 1'b0;"]
+    lines += [f"  logic [{width - 1}:0] {name};" for name, width in probes]
+    widths = dict(ports)
+    for port, reset, value in drivers:
+        lines += [f"  logic [{widths['in_' + port] - 1}:0] {port}_q;",
+                  "  always @(posedge clk or negedge rst_n)",
+                  f"    if (!rst_n) {port}_q <= {reset}; else {port}_q <= {value};"]
+    lines += ["", "  miter u_miter (",
               "      .in_clk(clk),", "      .in_rst_n(rst_n),", "      .in_test_mode(1'b0),"]
+    lines += [f"      .in_{port}({port}_q)," for port, _, _ in drivers]
     lines += [f"      .{name}({name[3:]}_i)," for name, _ in inputs]
+    lines += [f"      .{name}({name})," for name, _ in probes]
     lines += ["      .trigger(trigger)", "  );", "",
               "  always @(posedge clk) started <= 1'b1;", "",
               "  always @* begin",
-              "    if (!started) assume (!rst_n);",
-              "    if (started) assert (!trigger);",
-              "  end", "", "endmodule", ""]
+              "    if (!started) assume (!rst_n);"]
+    lines += [f"    assume ({assume});" for assume in assumes]
+    lines += ["    if (started) assert (!trigger);"]
+    lines += [f"    if (started) assert ({check});" for check in checks]
+    lines += ["  end", "", "endmodule", ""]
     return "\n".join(lines)
 
 
 def prove(root, commit, unit, defs, work, timeout=3600, top=None, engine="abc pdr", depth=20,
-          reset_start=False):
+          reset_start=False, lemmas=(), drivers=(), mul_function=False):
     """Return (proved, log text) for the unit, or one module of it, before and after the commit."""
     if work.exists():
         shutil.rmtree(work)
@@ -190,20 +352,30 @@ def prove(root, commit, unit, defs, work, timeout=3600, top=None, engine="abc pd
     top = top or f"lm_{unit}"
     gold, moved_gold, free_gold = elaborate(root, f"{commit}^", unit, top, defs, work, "gold", reset_start)
     gate, moved_gate, free_gate = elaborate(root, commit, unit, top, defs, work, "gate", reset_start)
+    added = add_inputs(gold, gate)
     miter = work / "miter.il"
     subprocess.run(["yosys", "-q", "-p",
                     f"read_json {gold}; read_json {gate}; "
                     f"miter -equiv -flatten -make_outputs gold gate miter; hierarchy -top miter; "
                     f"write_rtlil {miter}; write_json {work / 'miter.json'}"], check=True)
-    module = json.loads((work / "miter.json").read_text())["modules"]["miter"]
+    design = json.loads((work / "miter.json").read_text())
+    module = design["modules"]["miter"]
+    probes, checks = probe(module, lemmas)
+    assumes = abstract_products(module, probes) if mul_function else []
     ports = [(name, len(port["bits"])) for name, port in module["ports"].items()
              if port["direction"] == "input"]
-    (work / "top.sv").write_text(wrapper(ports))
+    if lemmas or mul_function:
+        (work / "miter_probed.json").write_text(json.dumps(design))
+        subprocess.run(["yosys", "-q", "-p", f"read_json {work / 'miter_probed.json'}; write_rtlil {miter}"],
+                       check=True)
+    (work / "top.sv").write_text(wrapper(ports, probes, checks, drivers, assumes))
     (work / "restructure.sby").write_text(SBY_CONFIG.format(timeout=timeout, engine=engine, depth=depth))
     result = subprocess.run(["sby", "-f", "restructure.sby"], cwd=work,
                             capture_output=True, text=True, check=False)
     free = "" if free_gold is None else f", {free_gold} and {free_gate} flops without reset start free"
-    log = (f"# {moved_gold} flops behind gates before, {moved_gate} after{free}\n"
+    held = f", {len(checks)} lemmas" if lemmas else ""
+    held += f", inputs added before: {' '.join(added)}" if added else ""
+    log = (f"# {moved_gold} flops behind gates before, {moved_gate} after{free}{held}\n"
            + result.stdout + result.stderr)
     (work / "restructure.log").write_text(log)
     return result.returncode == 0 and "DONE (PASS" in result.stdout, log
@@ -222,13 +394,21 @@ def main():
     parser.add_argument("--depth", type=int, default=20, help="induction depth of the smtbmc engine")
     parser.add_argument("--reset-start", action="store_true",
                         help="start every flop at its reset value, for abc scorr")
+    parser.add_argument("--lemmas", help="file of flop pairs and invariants to prove with the ports")
+    parser.add_argument("--mul-function", action="store_true",
+                        help="treat each product as a free function of its operands")
+    parser.add_argument("--flop", nargs=3, action="append", default=[],
+                        metavar=("PORT", "RESET", "NEXT"),
+                        help="drive an input from a flop as the parent does, for example gate_reset 1 0")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
     name = args.top or args.unit
     work = pathlib.Path(args.build).resolve() / f"{name}_{args.commit}"
+    lemmas = read_lemmas(args.lemmas) if args.lemmas else ()
     proved, log = prove(root, args.commit, args.unit, args.defs, work, args.timeout, args.top,
-                        args.engine, args.depth, args.reset_start)
+                        args.engine, args.depth, args.reset_start, lemmas, args.flop,
+                        args.mul_function)
     print(log.splitlines()[0])
     if proved:
         method = args.engine if args.engine.startswith("abc") else f"{args.engine}, induction depth {args.depth}"

@@ -219,13 +219,11 @@ them.
      - ``safe_*`` (every output in every cycle against the unit model),
        ``top_safe_*``
 
-In the short capping run (``target_capping``) the model made 59.8 million
-checks, as many as before it kept the droop states, because the undecided
-freeze below leaves more flags undecided than the droop states recover. Of
-its 25.4 million core-cycles 23.2 million went unchecked, all of the droop
-kind, and 0.11 million were checked against more than one droop state. The
-short windup run (``target_windup``) left 14.2 million of its 21.7 million
-core-cycles unchecked. Under the vector workload the rails sit in level-1
+In the short capping run (``target_capping``) the model made 67.4 million
+checks. Of its 25.7 million core-cycles 16.6 million went unchecked, all of
+the droop kind, and 6.8 million were checked against more than one droop
+state. The short windup run (``target_windup``) left 20.6 million of its
+24.6 million core-cycles unchecked. Under the vector workload the rails sit in level-1
 droop with increases held. The thresholds then carry a need between that of
 the running ratios and that of the step ratios, and a baseline range after
 each undecided freeze, so the flags of the cores near the thresholds stay

@@ -829,8 +829,12 @@ Capping
 
 The capping run uses a sustained window of 2^10 intervals, a burst window of
 2^5, floors under half the limit and the vector workload, whose demand is
-2.05 times the 250 W limit. The gains are those of the tuning table in Limit
-Loops and Budget Allocator.
+2.55 times the 250 W limit (``make capping``). The gains are those of the
+tuning table in Limit Loops and Budget Allocator. Like the limits and windup
+runs, the capping run programs a guardband of 14 codes with the own drop on
+(Current, thermal and critical temperature). At the 12 codes of the other
+tests the cores at ratio 164 sit below the level-2 release, and the full run
+then settled in 542 to 800 us instead of within 200 us.
 
 - In the sustained phases the burst limit is 1.2 times the sustained limit.
   The limit steps down and up by 10%, and the workload steps from idle to

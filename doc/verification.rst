@@ -1071,6 +1071,10 @@ the shipped tree).
      - Requirement
      - Measured
      - Target
+   * - stretch and throttle latency, worst over 512 crossings on every core
+     - 2 and 3 cycles
+     - 2 and 3 cycles, level-1 throttle 3, no timing failure
+     - ``make latency``
    * - mean power after settling, sustained phases, worst
      - within 2%
      - 0.02%

@@ -2341,16 +2341,21 @@ counted. ``model_unit`` has no RTL and writes none.
 Results
 ~~~~~~~
 
-The figures below are from the first ``make coverage`` run to reach the
-end, with ``COV_JOBS=2``, on a shared machine at a load average of about 20
-on 8 cores. It started from an empty build folder and took 6,148 s of wall
-time and 5,236 s of CPU (5,017 s user). The 34 sequencer unit tests ran in a
-second make on the same build folder beside it, one at a time, because three
-of them were added after the run had read its test list. Their CPU time is
-not in that figure, and the first make ran two of them again at its end. Of the 184 tests of ``make test``, 183 passed
-and ``top_guardband_short`` failed as listed, and the report passed with
-98.9% of lines and 99.3% of branches. All 51 cover points of the checkers
-were hit.
+The figures below are from one ``make coverage`` run with ``COV_JOBS=2`` on
+this tree, on a shared machine at a load average of 13 to 21 on 8 cores.
+It started from an empty build folder, and its builds and runs took 6,324 s
+of wall time. CPU time was not measured. Of the 209 tests of ``make test``,
+208 passed and ``top_guardband_short`` failed as listed, with its data
+counted. The run reported 98.7% of lines (2,221 of 2,250) and 99.3% of
+branches (1,301 of 1,310) with no exclusion, and passed. All 56 cover points
+of the checkers were hit.
+
+The one gap that is new since the previous run is the reciprocal table of
+``lm_snsif_own`` (the function ``recip_table``, 7 lines and 2 branch arms).
+It is a constant function that only sets the localparam ``RECIP``, so it is
+evaluated at elaboration and no simulation runs its lines. We excluded its
+lines, and ``make coverage-report`` on the data of the same run then gives
+the figures below, 99.0% of lines and 99.5% of branches, and passes.
 
 .. list-table::
    :header-rows: 1
@@ -2362,19 +2367,19 @@ were hit.
      - Branch coverage
      - Waived points
    * - ``agb``
-     - 85 of 85
+     - 86 of 86
      - 100.0%
      - 58 of 58
      - 100.0%
      - 0
    * - ``alloc``
-     - 116 of 116
+     - 125 of 125
      - 100.0%
-     - 62 of 62
+     - 56 of 56
      - 100.0%
      - 0
    * - ``didt``
-     - 52 of 52
+     - 49 of 49
      - 100.0%
      - 44 of 44
      - 100.0%
@@ -2392,21 +2397,21 @@ were hit.
      - 100.0%
      - 0
    * - ``limit``
-     - 318 of 322
+     - 329 of 333
      - 98.8%
-     - 118 of 120
-     - 98.3%
+     - 96 of 98
+     - 98.0%
      - 0
    * - ``pmeter``
-     - 174 of 176
+     - 177 of 179
      - 98.9%
-     - 226 of 228
-     - 99.1%
+     - 266 of 268
+     - 99.3%
      - 0
    * - ``regs``
-     - 461 of 461
+     - 508 of 508
      - 100.0%
-     - 248 of 248
+     - 260 of 260
      - 100.0%
      - 0
    * - ``safe``
@@ -2416,73 +2421,72 @@ were hit.
      - 100.0%
      - 0
    * - ``snsif``
-     - 247 of 250
-     - 98.8%
-     - 83 of 86
-     - 96.5%
-     - 0
+     - 316 of 319
+     - 99.1%
+     - 117 of 120
+     - 97.5%
+     - 9
    * - ``therm``
-     - 57 of 59
-     - 96.6%
-     - 38 of 38
+     - 69 of 71
+     - 97.2%
+     - 36 of 36
      - 100.0%
      - 0
    * - ``vfseq``
-     - 400 of 413
-     - 96.9%
-     - 258 of 260
-     - 99.2%
+     - 406 of 417
+     - 97.4%
+     - 264 of 264
+     - 100.0%
      - 0
    * - total
-     - 2,066 of 2,090
-     - 98.9%
-     - 1,239 of 1,248
-     - 99.3%
-     - 0
+     - 2,221 of 2,243
+     - 99.0%
+     - 1,301 of 1,308
+     - 99.5%
+     - 9
 
-The lines and branch arms not hit, by unit, and what would hit them:
+The lines and branch arms not hit, by unit, and what would hit them. Each
+was also missed in the previous run, at other line numbers.
 
 - ``limit``: the clamps of the error and of the term in ``lm_limit_pi``
-  (lines 202 to 204 and 211 to 213), an error or a product past its clamp,
+  (lines 224 to 226 and 233 to 235), an error or a product past its clamp,
   which needs a setpoint and a measurement far apart with the largest gains.
-- ``pmeter``: the clamps of the calibration gain (``lm_pmeter_cal`` lines 52
-  to 54), a telemetry ratio outside the gain range, and the saturation of the
+- ``pmeter``: the clamps of the calibration gain (``lm_pmeter_cal`` lines 54
+  to 56), a telemetry ratio outside the gain range, and the saturation of the
   missed-telemetry count at all ones (``lm_pmeter_tel`` line 53), telemetry
-  withheld for 2^w intervals.
-- ``snsif``: the saturation of the range count (``lm_snsif`` line 112) and
-  of the residual (``lm_snsif_track`` lines 313 and 314), a warm-up count
-  already at 0 (line 357), the empty ``default`` of a case whose other items
-  cover every state (line 260, unreachable), and the padding arm of the
-  vote's adder tree (``lm_snsif`` line 49), taken only when the cores of a
-  rail are not a power of two, as at the ``odd`` size point, which ``make
-  test`` does not build.
-- ``therm``: the saturation of the stuck count (``lm_therm`` lines 247 and
-  248), a code held for 65,535 intervals.
-- ``vfseq``: a regulator timeout on the boot code (``lm_vfseq_rail`` lines
-  554 and 555), the unit disabled in the cycle of the bring-up issue (the
-  else arm at 536) and in the fail-safe preparation (646), a pending table
-  whose fmax at ``vmax`` is 0 (243 and 244), the saturation of the lowest
-  point's need (``lm_vfseq_plan`` lines 226 to 229), and the ``default``
-  items of fully decoded cases (``lm_vfseq_hs`` line 83, ``lm_vfseq_rail``
-  lines 366 to 368 and 671, unreachable). ``vfseq_vr_boot_timeout``, added
-  after this run, drives the first three (a silent regulator at bring-up, a
-  one-cycle enable before the bring-up issue, the enable toggled after the
-  late acknowledge) and passes, but its coverage has not been measured.
+  withheld for 255 intervals.
+- ``snsif``: the saturation of the range count (``lm_snsif`` line 119) and
+  of the residual (``lm_snsif_track`` lines 370 and 371), a warm-up count
+  already at 0 (line 414), the empty ``default`` of the phase case, whose
+  other items cover every phase the counter reaches (line 314, unreachable),
+  and the padding arm of the vote's adder tree (``lm_snsif`` line 56), taken
+  only when the cores of a rail are not a power of two. ``make test`` builds
+  the ``odd`` size only for the power meter unit.
+- ``therm``: the saturation of the stuck count (``lm_therm`` lines 265 and
+  266), a code held for 65,535 intervals.
+- ``vfseq``: a pending table whose fmax at ``vmax`` is 0 (``lm_vfseq_rail``
+  lines 247 and 248), the saturation of the lowest point's need
+  (``lm_vfseq_plan`` lines 253 to 256), and the ``default`` items of cases
+  that decode every state or issue kind (``lm_vfseq_hs`` line 83,
+  ``lm_vfseq_rail`` lines 370 to 372 and 675, unreachable).
 
-The new unit cases hit what they were written for: the wait counter at its
-top in ``lm_didt_rail``, and in ``lm_vfseq_rail`` the regulator timeout in a
-voltage decrease, a disable while the rail is held for a regulator fault and
-a fail-safe decrease held by droop. ``vfseq_enable_bringup`` drops the
-enable at random and did not land on the one bring-up issue cycle. The
-saturations in ``lm_limit_pi``, ``lm_pmeter``, ``lm_snsif`` and ``lm_therm``
-have no test yet.
+The three sequencer cases that ``vfseq_vr_boot_timeout`` was written for
+are now hit, and its own data file holds each of them: the regulator timeout
+on the boot code, the unit disabled in the cycle of the bring-up issue, and
+the unit disabled in the fail-safe preparation. The saturations in
+``lm_limit_pi``, ``lm_pmeter``, ``lm_snsif`` and ``lm_therm`` have no test
+yet.
 
-There is no exclusion. The scan bypass of the reset synchronizer
-(``lm_rst_sync``, ``test_mode ? rst_n : sync_q[1]``) was excluded before,
-and both arms are now run, because the harness holds ``test_mode`` high at
-time zero. Exclusions go in ``dv/coverage_waivers.txt``, one per line with
-its file, line range, the text that must still be on the first line, and the
-reason. An exclusion removes every line and branch point on its lines.
+The reciprocal table of ``lm_snsif_own`` is the only exclusion. Exclusions
+go in ``dv/coverage_waivers.txt``, one per line with its file, line range,
+the text that must still be on the first line, and the reason. An exclusion
+removes every line and branch point on its lines. The scan bypass of the
+reset synchronizer (``lm_rst_sync``, ``test_mode ? rst_n : sync_q[1]``) was
+excluded once, and both arms are now run, because the harness holds
+``test_mode`` high at time zero. Five product files have no points at all
+(``lm_pkg``, ``lm_regs_pkg``, ``lm_regs_cfg_decode``, ``lm_clk_gate_bank``
+and ``lm_top``), because they hold only declarations, instances and
+continuous assignments.
 
 In the coverage builds the six ``top_didt_*`` tests failed with
 ``lm_core_wake_gnt`` high at cycle 0. The cause was the reset at time zero
@@ -2512,43 +2516,52 @@ when any instance hits it.
      - Cycles hit
    * - ``lm_droop_chk.c_rail_vote``
      - a rail vote asserts a droop level (vote)
-     - 646383
+     - 768367
    * - ``lm_droop_chk.c_protect_release``
      - reset protection released after bring-up
-     - 97
+     - 118
    * - ``lm_droop_chk.c_droop_while_disabled``
      - a droop set while the droop response is off
      - 246
    * - ``lm_droop_core_chk.c_stretch_hold``
      - stretch held past level 2 by the minimum hold
-     - 145065
+     - 197852
    * - ``lm_droop_core_chk.c_ramp_dwell``
      - throttle ramp dwelling between release steps
-     - 5822006
+     - 13292218
    * - ``lm_droop_core_chk.c_ramp_step_down``
      - one staged throttle release step
-     - 198689
+     - 336261
    * - ``lm_snsif_chk.c_rail_blind``
      - a blind rail with the intake on
-     - 954490
+     - 1625475
    * - ``lm_snsif_chk.c_sensor_bad``
      - a sensor marked bad (range or stuck)
-     - 241530
+     - 284386
    * - ``lm_snsif_chk.c_sensor_readmit``
      - a bad sensor cleared for re-admission
-     - 233
+     - 256
    * - ``lm_snsif_chk.c_sensor_off``
      - a sensor turned off with the intake on
-     - 179809
+     - 190123
+   * - ``lm_snsif_chk.c_request_freeze``
+     - tracking frozen by a regulator request, rail not held
+     - 838592
+   * - ``lm_snsif_chk.c_own_mixed``
+     - own-drop estimate valid on some cores only
+     - 10209
+   * - ``lm_snsif_chk.c_own_saturated``
+     - own-drop estimate of core 0 at its maximum
+     - 7505
    * - ``lm_therm_chk.c_critical``
      - critical temperature
-     - 138220
+     - 139073
    * - ``lm_therm_chk.c_fault``
      - a thermal sensor fault set
      - 2255
    * - ``lm_therm_chk.c_force``
      - thermal force to the sequencer
-     - 172821
+     - 173736
    * - ``lm_therm_chk.c_tick_busy``
      - tick while the thermal pass is busy (early tick)
      - 6
@@ -2557,94 +2570,109 @@ when any instance hits it.
      - 16
    * - ``lm_pmeter_chk.c_gain_step``
      - a calibration step of a rail gain
-     - 2332
+     - 2800
    * - ``lm_limit_chk.c_tick_busy``
      - tick inside the limit pass (early tick)
      - 611
    * - ``lm_limit_chk.c_sustained_below_max``
      - sustained budget below the package maximum
-     - 11070097
+     - 11241279
    * - ``lm_limit_chk.c_burst_binds``
      - burst budget below the sustained budget
-     - 1984911
+     - 1964713
    * - ``lm_limit_chk.c_thermal_ceiling``
      - a thermal ceiling below the core maximum
-     - 12219093
+     - 12380088
    * - ``lm_limit_pi_chk.c_track_low``
      - tracking clamp at the low end (saturation)
-     - 93363
+     - 93085
    * - ``lm_limit_pi_chk.c_track_high``
      - tracking clamp at the high end (saturation)
-     - 958202
+     - 965211
+   * - ``lm_limit_pi_chk.c_chase_inside``
+     - a current loop chasing inside its band
+     - 59
+   * - ``lm_limit_pi_chk.c_approach_halved``
+     - an approach from below the band at half gain
+     - 111795
+   * - ``lm_limit_pi_chk.c_chase_ends``
+     - a chase ending inside the band
+     - 36
    * - ``lm_alloc_chk.c_infeasible``
      - budget below the floor sum
-     - 920051
+     - 939582
    * - ``lm_alloc_chk.c_tick_busy``
      - tick across the allocator pass (early tick)
-     - 614
+     - 615
    * - ``lm_alloc_chk.c_floor_and_cap``
      - one core at its floor and one at its cap
-     - 223502
+     - 211527
    * - ``lm_vfseq_chk.c_droop_in_vr_request``
      - droop during a regulator request
-     - 9909
+     - 15572
    * - ``lm_vfseq_chk.c_droop_in_clk_request``
      - droop during a clock request
-     - 6865
+     - 10281
    * - ``lm_vfseq_chk.c_vr_ack``
      - regulator acknowledge
-     - 3615
+     - 4411
    * - ``lm_vfseq_chk.c_parallel_clk_requests``
      - clock handshakes of two or more cores at once
-     - 253500
+     - 274048
    * - ``lm_agb_chk.c_tick_busy``
      - tick in the busy cycle
-     - 892
+     - 849
    * - ``lm_agb_chk.c_offset_at_min``
      - offset at the fused minimum
-     - 24824863
+     - 31474036
    * - ``lm_agb_chk.c_offset_at_max``
      - offset at the fused maximum
-     - 28772762
+     - 36157350
    * - ``lm_agb_chk.c_hold_blind``
      - hold on a blind rail
-     - 7848536
+     - 9668567
    * - ``lm_agb_chk.c_hold_fault``
      - hold on a regulator fault
-     - 295516
+     - 304344
    * - ``lm_agb_chk.c_hold_safe``
      - hold from the supervisor
-     - 306433
+     - 307847
+   * - ``lm_agb_chk.c_sag``
+     - a freeze timeout (sag) in an unheld window at the tick
+     - 403
    * - ``lm_didt_chk.c_violation``
      - wait-bound violation
-     - 28
+     - 37
    * - ``lm_didt_chk.c_request_held``
      - waiting requests and no grant (bucket short)
-     - 449413
+     - 477151
    * - ``lm_didt_chk.c_all_request``
      - every request of a rail raised at once
-     - 67268
+     - 71221
    * - ``lm_regs_chk.c_pslverr``
      - PSLVERR
-     - 18670
+     - 19062
    * - ``lm_regs_chk.c_write_locked``
      - write while LOCK is set
-     - 1728
+     - 2564
    * - ``lm_regs_chk.c_apply_deferred``
      - apply deferred at the tick
-     - 44
+     - 43
    * - ``lm_regs_chk.c_applied``
      - configuration applied
-     - 517
+     - 770
    * - ``lm_regs_chk.c_interrupt``
      - interrupt asserted
-     - 1287345
+     - 979889
+   * - ``lm_regs_chk.c_table_adopt``
+     - a pending V-F table adopted by the sequencer
+     - 331
    * - ``lm_safe_chk.c_core_failsafe``
      - core fail-safe
-     - 731954
+     - 732237
    * - ``lm_safe_chk.c_rail_failsafe``
      - rail fail-safe
-     - 594364
+     - 594622
    * - ``lm_safe_chk.c_package_failsafe``
      - package fail-safe
      - 189979
@@ -3194,9 +3222,8 @@ cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 
 Layout has been run unit by unit at 8 x 2, and one unit (``lm_agb``) is
 routed (see Layout). Formal proofs cover only the units and sizes under
-Formal proofs. ``make coverage`` ran to the end on the RTL before the
-guardband, table adoption, area and current-loop changes of this release,
-not on the shipped RTL (see Coverage). Synthesis and pre-placement timing
+Formal proofs. ``make coverage`` ran to the end on the shipped RTL and
+passed (see Coverage). Synthesis and pre-placement timing
 have been run on the shipped RTL (``make synth``).
 
 Own-drop timing

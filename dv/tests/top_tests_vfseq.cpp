@@ -261,11 +261,17 @@ int sweep(const TestArgs& args) {
     env.write(LM_LIM_PKG, (env.cfg.aw_margin & 0xFFFF) | (env.cfg.pkg_max << 16));
     env.set_requests(std::vector<uint32_t>(kNumCores, 164));
     h.step(200 * 533);
+    // The telemetry is a mean over its window, so the plant's current is
+    // averaged over every cycle of the samples, not taken once per interval.
     std::vector<double> amps(kNumRails, 0.0), tel(kNumRails, 0.0);
     const unsigned samples = 16;
     for (unsigned n = 0; n < samples; ++n) {
-      h.step(533);
-      for (unsigned c = 0; c < kNumCores; ++c) amps[rail_of_core(c)] += env.plant->core_amps(c) / samples;
+      for (unsigned cycle = 0; cycle < 533; ++cycle) {
+        h.step(1);
+        for (unsigned c = 0; c < kNumCores; ++c) {
+          amps[rail_of_core(c)] += env.plant->core_amps(c) / (samples * 533.0);
+        }
+      }
       for (unsigned r = 0; r < kNumRails; ++r) {
         tel[r] += (env.read(LM_PM_RAIL_TEL(r)) & LM_PM_RAIL_TEL_CURR_MASK) / 32.0 / samples;
       }

@@ -1523,11 +1523,8 @@ while adapting and while measuring. The report ``build/reports/guardband_sweep.t
 them with the offset, the saving against the die's fixed baseline and the
 shares of each response.
 
-The sweep ran on the block before tracking was frozen over every regulator
-request and before the own drop was added (off at reset, so the sweep's
-configuration is unchanged by it). It has not been repeated on the shipped
-block, whose judged runs above record no timing failure where the block
-before recorded 3 at 150 MHz.
+The sweep ran on the shipped block (Figures of the shipped tree), two runs at
+a time, in 3,695 s.
 
 In the table the failures are summed over the eight rails of both dies,
 with the number of rails that failed in parentheses. The saving is the
@@ -1549,230 +1546,230 @@ which add their own throttle and stretch to the block's.
      - Quiet
    * - 1/2, 64 cycles
      - 50 MHz
-     - 1328 (8) / 523 (8) / 0
+     - 1297 (8) / 512 (8) / 1 (1)
      - -8
      - 34.6 to 44.2 mV
-     - 28.8 to 39.3%
-     - 2.1 to 2.9%
-     - 26.6 to 29.6%
+     - 29.2 to 34.9%
+     - 2.2 to 2.6%
+     - 25.5 to 34.2%
    * - 1/2, 64 cycles
      - 100 MHz
-     - 1731 (8) / 1379 (8) / 575 (8)
-     - -9 to -8
-     - 39.6 to 54.3 mV
-     - 28.5 to 38.4%
-     - 1.0 to 1.6%
-     - 26.4 to 31.8%
+     - 1703 (8) / 1365 (8) / 586 (8)
+     - -8
+     - 39.6 to 54.0 mV
+     - 29.7 to 36.8%
+     - 1.0 to 1.7%
+     - 23.0 to 31.1%
    * - 1/2, 64 cycles
      - 150 MHz
-     - 1792 (8) / 1866 (8) / 898 (8)
+     - 1776 (8) / 1788 (8) / 895 (8)
      - -8
-     - 44.5 to 59.0 mV
-     - 31.0 to 38.0%
+     - 44.4 to 58.9 mV
+     - 31.4 to 38.6%
      - 1.0 to 1.5%
-     - 26.2 to 35.3%
+     - 27.3 to 34.9%
    * - 1/2, 16 cycles
      - 50 MHz
-     - 1431 (8) / 574 (8) / 0
+     - 1401 (8) / 576 (8) / 0
      - -8
-     - 35.0 to 44.6 mV
-     - 11.9 to 20.6%
-     - 2.8 to 4.3%
-     - 12.3 to 26.2%
+     - 35.0 to 44.7 mV
+     - 12.3 to 19.4%
+     - 2.8 to 4.1%
+     - 13.5 to 27.5%
    * - 1/2, 16 cycles
      - 100 MHz
-     - 1836 (8) / 1462 (8) / 625 (8)
-     - -8
-     - 40.0 to 54.6 mV
-     - 12.6 to 22.5%
-     - 2.1 to 3.4%
-     - 13.7 to 27.3%
-   * - 1/2, 16 cycles
-     - 150 MHz
-     - 1877 (8) / 1917 (8) / 956 (8)
+     - 1772 (8) / 1464 (8) / 591 (8)
      - -9 to -8
-     - 44.8 to 59.4 mV
-     - 10.6 to 23.7%
-     - 1.7 to 3.3%
-     - 0.5 to 26.8%
+     - 40.0 to 54.7 mV
+     - 10.5 to 18.6%
+     - 2.0 to 2.9%
+     - 1.0 to 26.1%
+   * - 1/2, 16 cycles
+     - 150 MHz
+     - 1956 (8) / 1927 (8) / 952 (8)
+     - -9 to -8
+     - 43.7 to 59.5 mV
+     - 10.6 to 19.8%
+     - 1.8 to 2.7%
+     - 0.0 to 26.7%
    * - 2/3, 64 cycles
      - 50 MHz
-     - 368 (8) / 53 (5) / 0
+     - 362 (7) / 58 (5) / 0
      - -7
-     - 29.6 to 39.3 mV
-     - 29.8 to 37.0%
-     - 2.2 to 3.0%
-     - 26.7 to 30.9%
+     - 29.5 to 39.2 mV
+     - 30.5 to 36.6%
+     - 2.0 to 2.9%
+     - 26.4 to 35.8%
    * - 2/3, 64 cycles
      - 100 MHz
-     - 570 (8) / 503 (8) / 133 (8)
+     - 516 (8) / 494 (8) / 141 (8)
      - -7
-     - 34.6 to 49.3 mV
-     - 29.9 to 35.0%
-     - 1.2 to 1.6%
-     - 26.4 to 34.8%
+     - 34.5 to 49.3 mV
+     - 29.3 to 36.6%
+     - 1.2 to 1.8%
+     - 25.9 to 33.4%
    * - 2/3, 64 cycles
      - 150 MHz
-     - 933 (8) / 889 (8) / 473 (8)
+     - 911 (8) / 913 (8) / 452 (8)
      - -7
-     - 39.5 to 54.1 mV
-     - 32.6 to 38.1%
-     - 1.1 to 1.4%
-     - 26.5 to 35.3%
+     - 39.6 to 54.1 mV
+     - 30.4 to 39.7%
+     - 0.9 to 1.5%
+     - 27.2 to 39.9%
    * - 2/3, 16 cycles
      - 50 MHz
-     - 395 (8) / 72 (6) / 0
+     - 408 (8) / 82 (7) / 0
      - -7
-     - 30.0 to 39.7 mV
-     - 13.2 to 20.8%
-     - 3.0 to 4.2%
-     - 14.4 to 27.7%
+     - 30.0 to 39.9 mV
+     - 13.9 to 18.9%
+     - 3.0 to 4.0%
+     - 21.7 to 27.5%
    * - 2/3, 16 cycles
      - 100 MHz
-     - 514 (8) / 518 (8) / 151 (8)
+     - 605 (8) / 554 (8) / 142 (8)
      - -7
-     - 35.0 to 49.7 mV
-     - 13.0 to 21.3%
-     - 2.2 to 3.2%
-     - 15.7 to 28.1%
+     - 35.1 to 49.7 mV
+     - 13.5 to 18.9%
+     - 2.3 to 3.0%
+     - 18.9 to 27.8%
    * - 2/3, 16 cycles
      - 150 MHz
-     - 988 (8) / 1021 (8) / 533 (8)
-     - -7
-     - 39.8 to 53.4 mV
-     - 10.4 to 25.4%
-     - 1.7 to 3.6%
-     - 0.0 to 28.3%
+     - 1003 (8) / 982 (8) / 497 (8)
+     - -8 to -7
+     - 38.8 to 54.1 mV
+     - 10.4 to 22.9%
+     - 1.8 to 3.3%
+     - 1.0 to 28.0%
    * - 3/4, 64 cycles
      - 50 MHz
-     - 19 (2) / 0 / 0
+     - 17 (2) / 0 / 0
      - -6
-     - 24.5 to 34.1 mV
-     - 28.3 to 35.4%
-     - 2.0 to 2.8%
-     - 20.0 to 25.2%
+     - 24.6 to 34.3 mV
+     - 30.3 to 37.2%
+     - 2.3 to 2.9%
+     - 26.7 to 35.2%
    * - 3/4, 64 cycles
      - 100 MHz
-     - 36 (2) / 38 (4) / 3 (1)
+     - 36 (3) / 35 (3) / 4 (1)
      - -6
-     - 29.5 to 44.1 mV
-     - 29.4 to 36.1%
-     - 1.2 to 1.7%
-     - 20.1 to 27.8%
+     - 29.7 to 44.3 mV
+     - 31.7 to 39.6%
+     - 1.2 to 1.8%
+     - 27.3 to 37.8%
    * - 3/4, 64 cycles
      - 150 MHz
-     - 158 (8) / 179 (7) / 73 (6)
+     - 142 (7) / 138 (6) / 83 (8)
      - -6
-     - 34.3 to 48.9 mV
-     - 31.0 to 37.6%
-     - 1.1 to 1.5%
-     - 20.0 to 28.7%
+     - 34.5 to 49.2 mV
+     - 32.5 to 41.4%
+     - 1.1 to 1.8%
+     - 27.5 to 36.6%
    * - 3/4, 16 cycles
      - 50 MHz
-     - 19 (4) / 3 (1) / 0
+     - 20 (4) / 2 (1) / 0
      - -6
-     - 24.8 to 34.6 mV
-     - 13.7 to 19.4%
-     - 3.1 to 4.0%
-     - 18.1 to 21.1%
+     - 25.1 to 34.8 mV
+     - 14.9 to 21.9%
+     - 3.2 to 4.3%
+     - 24.0 to 27.9%
    * - 3/4, 16 cycles
      - 100 MHz
-     - 43 (4) / 56 (5) / 8 (2)
+     - 54 (5) / 50 (5) / 11 (3)
      - -6
-     - 30.1 to 44.4 mV
-     - 13.7 to 18.9%
-     - 2.3 to 3.1%
-     - 18.5 to 26.3%
+     - 30.0 to 44.7 mV
+     - 15.4 to 23.5%
+     - 2.5 to 3.4%
+     - 21.1 to 27.1%
    * - 3/4, 16 cycles
      - 150 MHz
-     - 168 (7) / 180 (6) / 93 (8)
+     - 166 (8) / 209 (7) / 87 (7)
      - -7 to -6
-     - 33.8 to 49.6 mV
-     - 10.7 to 21.6%
-     - 1.9 to 3.2%
-     - 0.0 to 27.9%
+     - 34.9 to 49.6 mV
+     - 14.2 to 21.2%
+     - 2.2 to 3.0%
+     - 14.2 to 30.0%
    * - 4/5, 64 cycles
      - 50 MHz
      - 0 / 0 / 0
      - -5
-     - 18.7 to 28.4 mV
-     - 25.0 to 26.2%
-     - 1.5 to 1.8%
-     - 0.0 to 5.4%
+     - 18.8 to 28.5 mV
+     - 25.8 to 29.8%
+     - 1.6 to 2.3%
+     - 5.7 to 13.4%
    * - 4/5, 64 cycles
      - 100 MHz
-     - 1 (1) / 0 / 0
+     - 0 / 0 / 0
      - -5
-     - 23.7 to 38.3 mV
-     - 24.1 to 26.1%
+     - 23.8 to 38.4 mV
+     - 25.2 to 28.5%
+     - 0.9 to 1.2%
+     - 3.3 to 14.6%
+   * - 4/5, 64 cycles
+     - 150 MHz
+     - 3 (1) / 4 (2) / 2 (2)
+     - -5
+     - 28.6 to 43.3 mV
+     - 26.0 to 29.7%
      - 0.8 to 1.1%
-     - 0.0 to 7.6%
-   * - 4/5, 64 cycles
-     - 150 MHz
-     - 4 (2) / 5 (1) / 7 (1)
-     - -5
-     - 28.6 to 43.2 mV
-     - 24.2 to 25.5%
-     - 0.7 to 0.8%
-     - 0.0 to 8.8%
+     - 6.7 to 16.2%
    * - 4/5, 16 cycles
      - 50 MHz
      - 0 / 0 / 0
      - -5
-     - 19.0 to 28.8 mV
-     - 10.2 to 10.9%
-     - 2.4 to 2.9%
-     - 0.0 to 2.0%
+     - 19.1 to 28.9 mV
+     - 10.8 to 13.7%
+     - 2.4 to 3.1%
+     - 2.8 to 7.2%
    * - 4/5, 16 cycles
      - 100 MHz
-     - 3 (1) / 2 (1) / 0
+     - 1 (1) / 1 (1) / 0
      - -5
-     - 24.9 to 38.7 mV
-     - 10.4 to 19.2%
-     - 1.8 to 2.9%
-     - 0.0 to 20.2%
+     - 25.1 to 38.8 mV
+     - 11.2 to 16.3%
+     - 2.0 to 2.6%
+     - 3.7 to 25.2%
    * - 4/5, 16 cycles
      - 150 MHz
-     - 10 (1) / 9 (1) / 4 (2)
+     - 3 (1) / 13 (1) / 6 (3)
      - -5
-     - 30.0 to 44.6 mV
-     - 10.5 to 22.7%
-     - 1.8 to 3.2%
-     - 0.5 to 29.0%
+     - 30.0 to 44.5 mV
+     - 11.4 to 23.4%
+     - 1.8 to 3.3%
+     - 4.3 to 27.4%
 
 What the sweep shows:
 
 - No setting that saves 30 mV on every rail of both dies has a clean
   edge-1 response. At 50 MHz those settings are 1/2 with either ramp step
-  and 2/3 with a step of 16, where edge 1 records 523, 574 and 72
+  and 2/3 with a step of 16, where edge 1 records 512, 576 and 82
   failures. At 100 and 150 MHz edge 1 fails about as often as the product
   path at every setting below 4/5. Edge 1 is clean where the product path
-  is not only at 3/4 with a step of 64 at 50 MHz (0 failures against 19)
-  and at 4/5 with a step of 64 at 100 MHz (0 against 1), and these save
-  24.4 to 34.1 and 23.7 to 38.3 mV. The sweep gives no ground for the
-  one-cycle level-2 path.
-- At 50 MHz edge 0 is clean at every placement, also at 1/2 and 2/3 where
-  the product path records 368 to 1,431 failures. At 100 and 150 MHz even
-  edge 0 fails at every setting that saves 30 mV on every rail, from 4
-  failures (4/5 with a ramp step of 16 at 150 MHz) to 956. There the
-  first droop is not caught by any response, so the static margin above
-  need decides, as the fused minimum below does per rail.
-- Only level 2 at 4/5 is close to clean on the product path, with 0, 1
-  and 4 failures at 50, 100 and 150 MHz for a ramp step of 64 cycles (0, 3
-  and 10 for 16). It saves 18.7 to 28.4, 23.7 to 38.3 and 28.6 to 43.2 mV,
-  so these dies miss the target at 50 and 100 MHz and on one rail of die
-  12 at 150 MHz. Each code of level 2 below that moves the offset one code
+  is not only at 3/4 with a step of 64 at 50 MHz (0 failures against 17),
+  which saves 24.6 to 34.3 mV. The sweep gives no ground for the one-cycle
+  level-2 path.
+- At 50 MHz edge 0 is clean at every placement but 1/2 with a step of 64
+  (one failure), also where the product path records 362 to 1,401
+  failures. At 100 and 150 MHz even edge 0 fails at every setting that
+  saves 30 mV on every rail, from 6 failures (4/5 with a ramp step of 16
+  at 150 MHz) to 952. There the first droop is not caught by any response,
+  so the static margin above need decides, as the fused minimum below does
+  per rail.
+- Only level 2 at 4/5 is close to clean on the product path, with 0, 0
+  and 3 failures at 50, 100 and 150 MHz for a ramp step of 64 cycles (0, 1
+  and 3 for 16). It saves 18.8 to 28.5, 23.8 to 38.4 and 28.6 to 43.3 mV,
+  so these dies miss the target at 50 and 100 MHz and on some rails at
+  150 MHz. Each code of level 2 below that moves the offset one code
   further and adds failures at every resonance.
 - Counts of a few failures vary with the run's trajectory, since a bench
-  response changes the activity and the noise that follow. At 3/4 with a
-  ramp step of 64 at 100 MHz edge 1 recorded 38 failures and the product
-  path 36.
-- A ramp step of 16 cycles lowers the throttled share at 4/5 (10.2% to
-  22.7% against 24.1% to 26.2%), raises the stretched share from 0.7% to
-  1.8% to 1.8% to 3.2%, and gives no fewer failures.
+  response changes the activity and the noise that follow. At 4/5 with a
+  ramp step of 16 at 150 MHz edge 1 recorded 13 failures and the product
+  path 3.
+- A ramp step of 16 cycles lowers the throttled share at 4/5 (10.8% to
+  23.4% against 25.2% to 29.8%), raises the stretched share from 0.8% to
+  2.3% to 1.8% to 3.3%, and gives no fewer failures.
 - The quiet-rail share is above the 5% bound on some rails at every
-  setting. At 4/5 it is 0.0% to 8.8% with a ramp step of 64 and up to
-  29.0% with 16, and at 3/4 and below it reaches 35.3%.
+  setting. At 4/5 it is 2.8% to 16.2% with a ramp step of 64 and up to
+  27.4% with 16, and at 3/4 and below it reaches 39.9%.
 
 We propose one setting for all three resonances, chosen from dies 11 and 12
 alone: level 2 asserting 4 and releasing 5 codes above need, the reset

@@ -504,14 +504,14 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - Area (um2)
      - Budget (cells)
    * - ``lm_regs``
-     - 54,649
+     - 54,476
      - 14,566
-     - 9,168
+     - 9,158
      - 60,000
    * - ``lm_vfseq``
-     - 58,588
+     - 59,659
      - 3,925
-     - 6,910
+     - 7,040
      - 30,000
    * - ``lm_limit``
      - 29,223
@@ -544,9 +544,9 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 1,356
      -
    * - ``lm_droop``
-     - 11,333
+     - 11,148
      - 1,509
-     - 1,510
+     - 1,504
      -
    * - ``lm_safe``
      - 5,610
@@ -559,16 +559,15 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 805
      -
    * - total
-     - 253,721
+     - 254,434
      - 40,267
-     - 35,980
+     - 36,094
      - 200,000
 
-Every row comes from one ``make synth`` run, on the RTL before the clock-gate
-bank of the register file and the 4/5 level-2 reset of ``SNS_MARGIN``, with a
-slow-corner WNS of +101.6 ps and no failing endpoint. ``lm_snsif`` grew by
+Every row comes from one ``make synth`` run of the shipped RTL, with a
+slow-corner WNS of +132.8 ps and no failing endpoint. ``lm_snsif`` grew by
 7,112 cells and 447 flops with the own drop (its per-core estimates and
-the two products of its pass), and its worst slack is +405.5 ps. The six cells and two
+the two products of its pass), and its worst slack is +383.0 ps. The six cells and two
 flops of the reset synchronizer in ``lm_top`` are in the total only. The
 block has 1,659 fewer flops than before the guardband, meter and area
 changes. ``lm_snsif`` gained 312 flops with the level-1 window, and

@@ -253,9 +253,9 @@ plan. The rows below are the faults shown, each fixed in the revision.
        fixed cost, an accounting per unit, and layout at the largest sweep
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
-       over budget, as it does at 253,721 cells). ``make pnr`` unit by unit
-       at the laid-out size, where only ``lm_agb`` is routed (Verification,
-       Layout)
+       over budget, as it does at 254,434 cells). ``make pnr`` unit by unit
+       at the laid-out size, where four of eleven units are routed
+       (Verification, Layout)
 
 Review of the droop-onset revision
 ----------------------------------

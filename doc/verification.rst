@@ -1906,7 +1906,7 @@ floorplan, placement, clock-tree synthesis, routing and the final report.
 Only the size defines change, through ``LM_SIZE_DEFINES`` in
 ``syn/config.mk``. We lay out 8 cores on 2 rails with 8-bit sensors and 16
 events of 16 bits (``PNR_SIZE=8x2``), because the default size synthesized to
-330,695 cells in ``make synth`` of an earlier tree, and to 253,721 in the
+330,695 cells in ``make synth`` of an earlier tree, and to 254,434 in the
 latest run (Architecture, Area accounting), far past what routes in the
 24 GB of the machine we lay out on. After placement the reset tree is buffered, so
 ``syn/pnr_sta.tcl`` keeps the recovery and removal checks and the paths
@@ -3064,84 +3064,184 @@ these flops (91.1 to 116.7 ps) is partly below the allowance, as it was in
 Results
 ~~~~~~~
 
-``make pnr-units`` ran every unit at 8 x 2 with the budgets and die sizes
-above, two units at a time and the largest first, on a machine shared with
-the test runs, and a third sequence laid out the smallest units beside it.
-A first attempt stopped at once on every unit, because the flow's own make
-inherited the jobs and keep-going of ``make pnr-units`` and asked for the
-floorplan's constraint file before the step that writes it had run. The
-flow now runs one step at a time. ``lm_regs`` then stopped at pin placement
-at 22% utilization (6,579 pins for 6,568 places) and was restarted at 16%.
-
-``lm_agb`` routed with no DRC violation, in 3,281 s of flow time on the
-loaded machine (``make pnr PNR_UNIT=lm_agb``). It has 4,117 cells after
-routing (463.1 um2 of cells in a core of 891.7 um2, 51.9% utilization). The
-M5 spacing violation of the earlier run, between two pins at the die edge,
-is gone with the pins at the flow's spacing. Timed with the extracted
-parasitics, slacks in ps, ICG the enable pins of the clock gates, power with
-default switching activity:
+We ran ``make pnr-units`` on the shipped RTL at 8 x 2, four units at a
+time and the largest first, with a second sequence laying out the smallest
+units beside it, on a machine shared with the figure runs at a load average
+of about 17 on 8 cores. Four units routed with no DRC violation and no
+negative slack at either corner, timed with the extracted parasitics (slacks
+in ps, ICG the enable pins of the clock gates, power with default switching
+activity):
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
+   * - Unit
+     - Corner
      - Setup WNS
-     - Setup TNS
      - Hold WNS
-     - Hold TNS
      - Recovery
      - Removal
      - ICG setup
      - ICG hold
      - Power (mW)
-   * - WC
-     - 92.4
-     - 0
-     - 11.1
-     - 0
-     - 1192.3
-     - 11.1
-     - 1335.2
+     - Cells
+     - Flow time
+   * - ``lm_agb``
+     - WC
+     - 37.6
+     - 12.4
+     - 1224.0
+     - 12.4
+     - 1335.3
      - 214.8
-     - 0.568
-   * - BC
-     - 279.9
-     - 0
-     - 44.1
-     - 0
-     - 1291.0
-     - 94.6
+     - 0.567
+     - 3,990
+     - 2,064 s
+   * - ``lm_agb``
+     - BC
+     - 261.9
+     - 41.7
+     - 1313.6
+     - 94.8
      - 1375.0
-     - 146.0
-     - 0.953
+     - 147.9
+     - 0.952
+     -
+     -
+   * - ``lm_droop``
+     - WC
+     - 133.2
+     - 44.4
+     - 1075.0
+     - 44.4
+     - none
+     - none
+     - 0.492
+     - 4,566
+     - 1,686 s
+   * - ``lm_droop``
+     - BC
+     - 304.8
+     - 35.0
+     - 1220.8
+     - 115.1
+     - none
+     - none
+     - 0.813
+     -
+     -
+   * - ``lm_didt``
+     - WC
+     - 59.0
+     - 50.8
+     - 1120.7
+     - 50.8
+     - none
+     - none
+     - 0.957
+     - 4,396
+     - 2,342 s
+   * - ``lm_didt``
+     - BC
+     - 272.1
+     - 38.8
+     - 1258.3
+     - 118.1
+     - none
+     - none
+     - 1.616
+     -
+     -
+   * - ``lm_safe``
+     - WC
+     - 37.7
+     - 49.7
+     - 1079.8
+     - 49.7
+     - none
+     - none
+     - 1.462
+     - 5,071
+     - 1,429 s
+   * - ``lm_safe``
+     - BC
+     - 258.8
+     - 35.7
+     - 1214.4
+     - 116.5
+     - none
+     - none
+     - 2.426
+     -
+     -
 
-The unit was routed under the first form of the unit budgets, whose output
-delays left the driving unit 20% of the period without the clock-latency
-allowance, and there it missed WC setup by 7.6 ps on four paths from
-``agb_regs_stat_q`` flops to their own output ports, through the unit's
-clock tree. With the allowance on both sides, as the constraints now give,
-the routed netlist meets setup by 92.4 ps. It was not routed again.
+Setup and hold TNS are 0 in every row. The utilization is 48.6% to 50.8%.
+``lm_agb`` gives the same figures as in the run of the RTL before the
+register-file clock-gate bank, whose RTL of that unit is the same.
 
-The other units were stopped so that the test runs could finish. Where
-each stood:
+The other units did not finish. To leave time for the gate-level runs and
+CI, we stopped them after about 2 hours 20 minutes, and timed the three
+that had a global route with ``make pnr-stage PNR_STAGE=5_1_grt``
+(parasitics estimated from the global route):
 
-- ``lm_pmeter`` was in detailed routing, with 5,233 violations after the
-  first iteration and 3,814 at 30% of the second, after about 3 hours.
-- ``lm_vfseq`` was in detailed routing, with 6,719 violations after the
-  first iteration, at the start of the second.
-- ``lm_regs`` had finished clock-tree synthesis at 16% utilization. Its
-  global placement with 6,579 pins took about an hour.
-- ``lm_droop`` was in its first iteration of detailed routing.
-- ``lm_snsif`` and ``lm_therm``, which the queue started once the larger
-  units were stopped, were in detailed routing with 2,338 and 88
-  violations when they were stopped too.
-- ``lm_limit``, ``lm_alloc``, ``lm_didt`` and ``lm_safe`` were not
-  started, so ``make pnr-summary`` fails on them.
+ALLOC_THERM_PLACEHOLDER
 
-Detailed routing took about 7 GB for each of ``lm_pmeter`` and
-``lm_vfseq``. The ``apb_psel`` hold allowance in ``lm_regs`` is not
-confirmed after routing (Constraints above). The gate-level runs with a
-later routing of ``lm_agb`` and ``lm_droop`` are given under Gate level.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup WNS
+     - WC setup TNS
+     - Failing endpoints
+     - WC hold WNS
+     - BC setup WNS
+     - BC hold WNS
+   * - ``lm_limit``
+     - -16.2
+     - -181.4
+     - 47
+     - 0.4
+     - 216.7
+     - 23.8
+   * - ``lm_pmeter``
+     - -139.2
+     - -39,171.8
+     - 331 setup, 2 hold
+     - -1.1
+     - 151.6
+     - 7.6
+   * - ``lm_vfseq``
+     - -324.3
+     - -4,560.7
+     - 17
+     - 23.7
+     - 66.6
+     - 36.2
+
+- In ``lm_limit`` and ``lm_pmeter`` every failing setup path runs from a
+  flop of the published record (``limit_units_pub_q``,
+  ``pmeter_units_pub_q``) to its own output port. Before detailed routing
+  those flops still drive their long nets to the pins at the die edge
+  without the repair that routing adds, so these are the output budget
+  and not logic. ``lm_agb`` met the same kind of path after routing.
+- In ``lm_vfseq`` the 17 failing endpoints are bits of
+  ``vfseq_regs_stat_q``, from ``vcode_ack_q`` of rail 0 through the
+  safe-voltage minimum. That status output is formed from flops by logic
+  in the unit, not taken straight from a flop, so the output budget, which
+  assumes a flop, does not hold for it. In the block the path ends at
+  ``lm_regs`` flops with the whole period, and ``make synth`` meets it.
+  None of the 15 earlier endpoints from ``regs_vfseq_cfg_q`` to ``vreq_q``
+  fails here, so the input budget below closed them.
+- ``lm_regs`` was stopped in placement (timing-driven resizing) after
+  1 hour 25 minutes. It has not reached clock-tree synthesis in this run,
+  so the ``apb_psel`` hold allowance is still not confirmed after routing
+  and ``make pnr-port-hold`` could not run on it.
+- ``lm_snsif`` was not started in this run. An earlier run reached
+  detailed routing with 2,338 violations.
+
+This is the second attempt at laying out every unit at 8 x 2, and the
+large units again did not finish in the time a session gives. They stay
+listed in the README known issues with these figures.
 
 An earlier run, with 30% of the period outside on both sides of every unit
 port and the pins of every unit on every track, timed the stages that
@@ -3417,7 +3517,7 @@ out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
 cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 ``top_safe_raise_again`` fails on the throttle of the cleared core.
 
-Layout has been run unit by unit at 8 x 2, and one unit (``lm_agb``) is
+Layout has been run unit by unit at 8 x 2, and four of eleven units are
 routed (see Layout). Formal proofs cover only the units and sizes under
 Formal proofs. ``make coverage`` ran to the end on the shipped RTL and
 passed (see Coverage). Synthesis and pre-placement timing (``make synth``)

@@ -495,6 +495,15 @@ void reset_level1(TopConfig& config) {
   config.l1_window = kLevel1WindowReset;
 }
 
+double mean_code(TopEnv& env, unsigned core, unsigned cycles) {
+  double sum = 0;
+  for (unsigned n = 0; n < cycles; ++n) {
+    env.h.step();
+    sum += env.plant->sensor_code(core);
+  }
+  return sum / cycles;
+}
+
 const char* plusarg(const TestArgs& args, const char* name) {
   const std::string flag = std::string("+") + name;
   const std::string prefix = flag + "=";

@@ -277,6 +277,9 @@ class TopEnv {
   std::string report_text_;
 };
 
+// Mean sensor code of a core over the next cycles, stepping the harness
+double mean_code(TopEnv& env, unsigned core, unsigned cycles);
+
 // TEST REGISTRY
 using TestFunction = std::function<int(const TestArgs&)>;
 std::map<std::string, TestFunction>& test_registry();

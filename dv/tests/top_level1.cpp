@@ -86,16 +86,6 @@ bool wait_telemetry(TopEnv& env, unsigned rail) {
       4 * env.cfg.interval_cycles);
 }
 
-// Mean sensor code of a core over some cycles
-double mean_code(TopEnv& env, unsigned core, unsigned cycles) {
-  double sum = 0;
-  for (unsigned n = 0; n < cycles; ++n) {
-    env.h.step();
-    sum += env.plant->sensor_code(core);
-  }
-  return sum / cycles;
-}
-
 // Waits until the current telemetry of every rail has changed twice, so the
 // second sample's window holds a step made before the wait.
 bool wait_telemetry_all(TopEnv& env) {

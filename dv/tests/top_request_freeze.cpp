@@ -19,15 +19,6 @@ constexpr uint64_t kFreezeSettle = 16;
 
 uint32_t refresh_pass() { return 6 * kNumCores + 11; }
 
-double mean_code(TopEnv& env, unsigned core, unsigned cycles) {
-  double sum = 0;
-  for (unsigned n = 0; n < cycles; ++n) {
-    env.h.step();
-    sum += env.plant->sensor_code(core);
-  }
-  return sum / cycles;
-}
-
 std::vector<int64_t> read_baselines(TopEnv& env, unsigned rail) {
   std::vector<int64_t> baseline(kCoresPerRail);
   for (unsigned i = 0; i < kCoresPerRail; ++i) {

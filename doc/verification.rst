@@ -3362,13 +3362,11 @@ which file is missing, and then the number of units taken from layout.
 Every netlist taken is recorded by path and checksum, so a run against
 another folder rebuilds what changed.
 
-We ran both targets on the current tree with ``PNR_ROUTED_DIR`` pointing at
-the size folder of a layout run of all eleven units that was still going,
-once with ``lm_agb`` routed and again when ``lm_droop`` had finished too.
-By the second run ``lm_didt``, ``lm_pmeter`` and ``lm_vfseq`` were in
-detailed routing, ``lm_regs`` was in clock-tree synthesis, and
-``lm_limit``, ``lm_alloc``, ``lm_snsif``, ``lm_therm`` and ``lm_safe`` had
-not been started.
+We ran both targets on the shipped tree with ``PNR_ROUTED_DIR`` pointing at
+the layout run above, once ``lm_agb``, ``lm_droop``, ``lm_didt`` and
+``lm_safe`` had routed. The other seven units stayed RTL (synthesized under
+``make resetx``). ``make resetx`` took 998 s with its synthesis of the
+block and ``make gatesim`` 496 s, on the loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -3377,29 +3375,24 @@ not been started.
      - Units from layout
      - Result
    * - ``make resetx``
-     - none, the synthesized block alone
+     - ``lm_agb``, ``lm_droop``, ``lm_didt``, ``lm_safe``
      - PASS, no output at X after reset, 573 register reads with no X and
        no missing ``apb_pready`` (23 answered with ``apb_pslverr``)
-   * - ``make resetx``
-     - ``lm_agb``
-     - PASS, with the same figures
-   * - ``make resetx``
-     - ``lm_agb``, ``lm_droop``
-     - PASS, with the same figures
    * - ``gate_smoke_rtl`` (in ``make gatesim``)
      - none, RTL at 8 x 2
-     - PASS, 214,881 checks and 3,050,140 model checks with no mismatch
+     - PASS, 214,881 checks and 3,478,238 model checks with no mismatch
    * - ``gate_smoke`` (in ``make gatesim``)
-     - ``lm_agb``
-     - PASS, with the same counts
-   * - ``gate_smoke`` (in ``make gatesim``)
-     - ``lm_agb``, ``lm_droop``
+     - ``lm_agb``, ``lm_droop``, ``lm_didt``, ``lm_safe``
      - PASS, with the same counts
 
-Two routed units of eleven are still a thin check of the routed netlists.
-An earlier run of ``gate_smoke``, on older RTL, passed with the netlist of
-``lm_vfseq`` after global routing (``GATE_NETLIST_lm_vfseq`` pointing at
-the netlist of ``make pnr-stage PNR_STAGE=5_1_grt``), which is not routed.
+An earlier run of both targets, on the RTL before the register-file
+clock-gate bank, passed with ``lm_agb`` alone and with ``lm_agb`` and
+``lm_droop`` from layout, and ``make resetx`` passed on the synthesized
+block alone. Four routed units of eleven are still a partial check of the
+routed netlists. An earlier run of ``gate_smoke``, on older RTL, passed
+with the netlist of ``lm_vfseq`` after global routing
+(``GATE_NETLIST_lm_vfseq`` pointing at the netlist of ``make pnr-stage
+PNR_STAGE=5_1_grt``), which is not routed.
 
 Test plan for work not yet done
 -------------------------------

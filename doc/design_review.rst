@@ -254,7 +254,7 @@ plan. The rows below are the faults shown, each fixed in the revision.
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
        over budget, as it does at 254,434 cells). ``make pnr`` unit by unit
-       at the laid-out size, where four of eleven units are routed
+       at the laid-out size, where six of eleven units are routed
        (Verification, Layout)
 
 Review of the droop-onset revision

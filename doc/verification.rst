@@ -3067,10 +3067,10 @@ Results
 We ran ``make pnr-units`` on the shipped RTL at 8 x 2, four units at a
 time and the largest first, with a second sequence laying out the smallest
 units beside it, on a machine shared with the figure runs at a load average
-of about 17 on 8 cores. Four units routed with no DRC violation and no
-negative slack at either corner, timed with the extracted parasitics (slacks
-in ps, ICG the enable pins of the clock gates, power with default switching
-activity):
+of about 17 on 8 cores. Six units routed with no DRC violation, and five
+of them with no negative slack at either corner, timed with the extracted
+parasitics (slacks in ps, ICG the enable pins of the clock gates, power with
+default switching activity):
 
 .. list-table::
    :header-rows: 1
@@ -3175,16 +3175,67 @@ activity):
      -
      -
 
-Setup and hold TNS are 0 in every row. The utilization is 48.6% to 50.8%.
+   * - ``lm_alloc``
+     - WC
+     - 3.1
+     - 7.5
+     - 1123.7
+     - 11.8
+     - 1202.2
+     - 175.5
+     - 0.960
+     - 9,612
+     - 5,196 s
+   * - ``lm_alloc``
+     - BC
+     - 233.3
+     - 23.7
+     - 1266.1
+     - 93.7
+     - 1318.3
+     - 99.5
+     - 1.604
+     -
+     -
+   * - ``lm_therm``
+     - WC
+     - -24.7
+     - 1.7
+     - 1121.4
+     - 17.8
+     - 1146.6
+     - 168.6
+     - 1.091
+     - 5,666
+     - 2,867 s
+   * - ``lm_therm``
+     - BC
+     - 216.3
+     - 5.4
+     - 1269.1
+     - 98.5
+     - 1283.0
+     - 126.5
+     - 1.814
+     -
+     -
+
+Setup and hold TNS are 0 in every row but the WC row of ``lm_therm``, whose
+setup TNS is -1,140.7 ps over 146 endpoints. The utilization is 48.6% to
+58.2%. Every failing path of ``lm_therm`` runs from a flop of its published
+record (``therm_units_pub_q``) to its own output port. Those flops sit
+behind the unit's clock gates, so the gate's insertion delay adds to the
+clock-to-output and the output budget is short by up to 24.7 ps. ``lm_agb``
+missed the same kind of path by 7.6 ps under the first form of the budgets.
+``lm_therm`` was not routed again.
 ``lm_agb`` gives the same figures as in the run of the RTL before the
 register-file clock-gate bank, whose RTL of that unit is the same.
 
-The other units did not finish. To leave time for the gate-level runs and
-CI, we stopped them after about 2 hours 20 minutes, and timed the three
+``lm_alloc`` and ``lm_therm`` finished after the gate-level runs below had
+started. The other units did not finish. To leave time for the gate-level
+runs and CI, we stopped them after about 2 hours 20 minutes, and timed the three
 that had a global route with ``make pnr-stage PNR_STAGE=5_1_grt``
 (parasitics estimated from the global route):
-
-ALLOC_THERM_PLACEHOLDER
 
 .. list-table::
    :header-rows: 1
@@ -3510,7 +3561,7 @@ out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
 cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 ``top_safe_raise_again`` fails on the throttle of the cleared core.
 
-Layout has been run unit by unit at 8 x 2, and four of eleven units are
+Layout has been run unit by unit at 8 x 2, and six of eleven units are
 routed (see Layout). Formal proofs cover only the units and sizes under
 Formal proofs. ``make coverage`` ran to the end on the shipped RTL and
 passed (see Coverage). Synthesis and pre-placement timing (``make synth``)

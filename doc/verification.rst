@@ -726,7 +726,11 @@ mutants and 6 proofs. It used 3,841 s of CPU (3,533 s user, 308 s system),
 so 2 cores need at least 32 minutes. A later clean-clone ``.ci/run``, of a
 tree that adds the own-drop tests but not the later changes, ran while
 layout and synthesis held about half of the machine. It took 1,928 s and 6,439 s of CPU (6,152 s
-user, 287 s system), which on 2 cores would be at least 54 minutes. How
+user, 287 s system), which on 2 cores would be at least 54 minutes. A
+clean-clone run of the shipped tree (209 tests, 92 mutants, 6 proofs), with
+layout and the figure runs at a load average of 4 to 17 on the same
+machine, took 2,626 s and 6,964 s of CPU (6,610 s user, 354 s system), of
+which 1,567 s of wall time went to lint, elaboration and the tests. How
 much of the rise is the contention and how much the new tests was not
 measured. CI has not been timed on a 2-core machine.
 

@@ -3235,8 +3235,7 @@ missed the same kind of path by 7.6 ps under the first form of the budgets.
 ``lm_agb`` gives the same figures as in the run of the RTL before the
 register-file clock-gate bank, whose RTL of that unit is the same.
 
-``lm_alloc`` and ``lm_therm`` finished after the gate-level runs below had
-started. The other units did not finish. To leave time for the gate-level
+The other units did not finish. To leave time for the gate-level
 runs and CI, we stopped them after about 2 hours 20 minutes, and timed the three
 that had a global route with ``make pnr-stage PNR_STAGE=5_1_grt``
 (parasitics estimated from the global route):
@@ -3418,10 +3417,10 @@ Every netlist taken is recorded by path and checksum, so a run against
 another folder rebuilds what changed.
 
 We ran both targets on the shipped tree with ``PNR_ROUTED_DIR`` pointing at
-the layout run above, once ``lm_agb``, ``lm_droop``, ``lm_didt`` and
-``lm_safe`` had routed. The other seven units stayed RTL (synthesized under
-``make resetx``). ``make resetx`` took 998 s with its synthesis of the
-block and ``make gatesim`` 496 s, on the loaded machine.
+the layout run above, first with ``lm_agb``, ``lm_droop``, ``lm_didt`` and
+``lm_safe`` routed, and again once ``lm_alloc`` and ``lm_therm`` had routed
+too. The other units stayed RTL (synthesized under ``make resetx``). With
+six units ``make resetx`` took 169 s and ``make gatesim`` 360 s.
 
 .. list-table::
    :header-rows: 1
@@ -3433,17 +3432,23 @@ block and ``make gatesim`` 496 s, on the loaded machine.
      - ``lm_agb``, ``lm_droop``, ``lm_didt``, ``lm_safe``
      - PASS, no output at X after reset, 573 register reads with no X and
        no missing ``apb_pready`` (23 answered with ``apb_pslverr``)
+   * - ``make resetx``
+     - the four above, ``lm_alloc``, ``lm_therm``
+     - PASS, with the same figures
    * - ``gate_smoke_rtl`` (in ``make gatesim``)
      - none, RTL at 8 x 2
      - PASS, 214,881 checks and 3,478,238 model checks with no mismatch
    * - ``gate_smoke`` (in ``make gatesim``)
      - ``lm_agb``, ``lm_droop``, ``lm_didt``, ``lm_safe``
      - PASS, with the same counts
+   * - ``gate_smoke`` (in ``make gatesim``)
+     - the four above, ``lm_alloc``, ``lm_therm``
+     - PASS, with the same counts
 
 An earlier run of both targets, on the RTL before the register-file
 clock-gate bank, passed with ``lm_agb`` alone and with ``lm_agb`` and
 ``lm_droop`` from layout, and ``make resetx`` passed on the synthesized
-block alone. Four routed units of eleven are still a partial check of the
+block alone. Six routed units of eleven are still a partial check of the
 routed netlists. An earlier run of ``gate_smoke``, on older RTL, passed
 with the netlist of ``lm_vfseq`` after global routing
 (``GATE_NETLIST_lm_vfseq`` pointing at the netlist of ``make pnr-stage

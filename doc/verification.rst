@@ -730,9 +730,13 @@ user, 287 s system), which on 2 cores would be at least 54 minutes. A
 clean-clone run of the shipped tree (209 tests, 92 mutants, 6 proofs), with
 layout and the figure runs at a load average of 4 to 17 on the same
 machine, took 2,626 s and 6,964 s of CPU (6,610 s user, 354 s system), of
-which 1,567 s of wall time went to lint, elaboration and the tests. How
-much of the rise is the contention and how much the new tests was not
-measured. CI has not been timed on a 2-core machine.
+which 1,567 s of wall time went to lint, elaboration and the tests. A
+second clean-clone run of the shipped tree, with the machine nearly quiet
+(load average 2 to 5 beside it), took 1,736 s and 6,566 s of CPU (6,222 s
+user, 344 s system), 598 s of it for lint, elaboration and the tests, so
+most of the rise since the quiet run of 3,841 s is the new tests and
+mutants rather than contention. On 2 cores that is at least 55 minutes.
+CI has not been timed on a 2-core machine.
 
 Targets
 -------

@@ -791,9 +791,13 @@ Figures of the shipped tree
 
 The figures of this document and the README come from one round of runs on
 commit ``619ba32`` (``make latency``, ``capping``, ``metering``, ``limits``,
-``windup``, ``guardband``, ``guardband_sweep``, ``current_step``, ``sweep``
-and ``synth``) and on the shipped tree (``make formal-long``, ``mutants``
-and ``coverage``), except where a section names another tree. The shipped
+``windup``, ``guardband``, ``guardband_sweep``, ``current_step`` and
+``synth``) and on the shipped tree (``make formal-long``, ``mutants``,
+``coverage`` and ``sweep``), except where a section names another tree.
+On ``619ba32`` the full sweep failed at 64 x 1 and 40 x 8, where its
+telemetry check took the plant's current once per interval at a fixed phase
+of the vector workload. It now averages the current over every cycle, as the
+telemetry does, and ``make sweep`` passes at all four sizes. The shipped
 RTL differs from that of ``619ba32`` in comments and Verible formatting
 only. The tests differ by the request-freeze test and by the model's
 tracking hold, which now takes the regulator request from the port

@@ -38,15 +38,25 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # net is split by what drives and receives it, so that the two sides add up
 # to no more than the period. A registered unit output (suffix _q or a stage
 # suffix) has only its clock-to-output and the wire to the pin, 20% of the
-# period. The receiving unit then has the other 80%. Both sides carry the
-# clock-latency allowance, because the launch and capture flops of the net
-# both hang on the chip clock tree, so the driving unit's output delay
-# leaves it its share plus its own insertion delay. The one unregistered
+# period. The receiving unit then has the other 80%. The one unregistered
 # unit-to-unit output (the sequencer's table-adoption strobe) is split
 # evenly. Its reset input is the synchronizer flop's output and is budgeted
 # like any registered input.
+#
+# The launch flop of such a net is clocked one insertion delay after the
+# ideal edge, so the driving side of the budget also holds the insertion
+# delay of the driving unit's tree, clock-gated flops included. The port
+# name starts with the driving unit, and the receiving unit's input delay
+# takes the same allowance, so both sides still add up to the period. The
+# allowances are upper bounds of the WC insertion delays seen in unit
+# layouts at 8 x 2: up to 363 ps in lm_regs, whose pin count forces a
+# sparse die, and up to 215 ps in lm_agb, gated flops included. make pnr
+# checks each routed unit against its allowance.
 set flop_share [expr {0.20 * $clk_period}]
 set comb_share [expr {0.50 * $clk_period}]
+set unit_insertion_default 250
+set unit_insertion(regs) 400
+
 proc unit_port_share {port flop_share comb_share} {
   regsub {\[.*$} [get_full_name $port] {} base
   if {[regexp {^(clk|test_mode|apb_.*|sns_lm_.*|core_lm_.*|clk_lm_.*|therm_lm_.*|vr_lm_.*|fuse_lm_.*|lm_.*)$} $base]} {
@@ -58,17 +68,31 @@ proc unit_port_share {port flop_share comb_share} {
   return $comb_share
 }
 
+proc unit_port_insertion {port} {
+  global unit_insertion unit_insertion_default io_clock_latency
+  regsub {\[.*$} [get_full_name $port] {} base
+  if {$base eq "rst_n"} {
+    return $io_clock_latency
+  }
+  set source [lindex [split $base _] 0]
+  if {[info exists unit_insertion($source)]} {
+    return $unit_insertion($source)
+  }
+  return $unit_insertion_default
+}
+
 if {$design_name ne "lm_top"} {
   foreach port [all_inputs -no_clocks] {
     set share [unit_port_share $port $flop_share $comb_share]
     if {$share ne ""} {
-      set_input_delay -clock clk -max [expr {$share + $io_clock_latency}] $port
+      set_input_delay -clock clk -max [expr {$share + [unit_port_insertion $port]}] $port
     }
   }
   foreach port [all_outputs] {
     set share [unit_port_share $port $flop_share $comb_share]
     if {$share ne ""} {
-      set_output_delay -clock clk -max [expr {$clk_period - $share - $io_clock_latency}] $port
+      set_output_delay -clock clk -max \
+        [expr {$clk_period - $share - [unit_port_insertion $port]}] $port
     }
   }
 }

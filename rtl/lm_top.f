@@ -7,6 +7,9 @@ rtl/lib/lm_first_set.sv
 rtl/regs/lm_regs_apb.sv
 rtl/regs/lm_regs_time.sv
 rtl/regs/lm_regs_cfg_decode.sv
+rtl/regs/lm_regs_cfg_write_sense.sv
+rtl/regs/lm_regs_cfg_write_power.sv
+rtl/regs/lm_regs_cfg_write_vf.sv
 rtl/regs/lm_regs_cfg_write.sv
 rtl/regs/lm_regs_cfg_read.sv
 rtl/regs/lm_regs_cfg.sv

@@ -25,6 +25,7 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 # Flops are named after the register they hold, so the reports can group them.
 files="rtl/common/lm_pkg.sv rtl/regs/lm_regs_pkg.sv rtl/lib/lm_first_set.sv syn/lm_clk_gate.sv
   rtl/lib/lm_clk_gate_bank.sv rtl/regs/lm_regs_apb.sv rtl/regs/lm_regs_time.sv rtl/regs/lm_regs_cfg_decode.sv
+  rtl/regs/lm_regs_cfg_write_sense.sv rtl/regs/lm_regs_cfg_write_power.sv rtl/regs/lm_regs_cfg_write_vf.sv
   rtl/regs/lm_regs_cfg_write.sv rtl/regs/lm_regs_cfg_read.sv rtl/regs/lm_regs_cfg.sv
   rtl/regs/lm_regs_check.sv rtl/regs/lm_regs_stat.sv rtl/regs/lm_regs_count.sv
   rtl/regs/lm_regs.sv"

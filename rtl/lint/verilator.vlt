@@ -52,9 +52,12 @@ lint_off -rule SYNCASYNCNET -file "*rtl/agb/lm_agb.sv" -match "*'rst_n'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/safe/lm_safe.sv" -match "*'vfseq_safe_evt_q'*"
 
 // Each register word of the shadow set is written on its own gated clock, so
-// the shadow record has one driving block per word.
-lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write.sv" -match "*'*.shadow_q'*"
-lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write.sv" -match "*'*.shadow_table_q'*"
+// each shadow record has one driving block per word.
+lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg_write*.sv" -match "*'*shadow_*q'*"
+
+// The parts of the shadow set take the whole record of word clocks and use
+// the clocks of their own registers only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg_write_*.sv" -match "Bits of signal are not used: 'word_clk'*"
 
 // The active V-F table has one gate per rail, since a rail copies its table
 // at its own adoption, so the active table has a driving block per rail.

@@ -2,7 +2,9 @@
 
 REGS_SIZES := default min max
 REGS_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_first_set.sv rtl/lib/lm_clk_gate.sv rtl/lib/lm_clk_gate_bank.sv rtl/regs/lm_regs_pkg.sv rtl/regs/lm_regs_apb.sv \
-  rtl/regs/lm_regs_time.sv rtl/regs/lm_regs_cfg_decode.sv rtl/regs/lm_regs_cfg_write.sv rtl/regs/lm_regs_cfg_read.sv \
+  rtl/regs/lm_regs_time.sv rtl/regs/lm_regs_cfg_decode.sv \
+  rtl/regs/lm_regs_cfg_write_sense.sv rtl/regs/lm_regs_cfg_write_power.sv rtl/regs/lm_regs_cfg_write_vf.sv \
+  rtl/regs/lm_regs_cfg_write.sv rtl/regs/lm_regs_cfg_read.sv \
   rtl/regs/lm_regs_check.sv rtl/regs/lm_regs_cfg.sv rtl/regs/lm_regs_stat.sv \
   rtl/regs/lm_regs_count.sv rtl/regs/lm_regs_safe.sv rtl/regs/lm_regs.sv rtl/regs/lm_regs_chk.sv rtl/regs/lm_regs_bind.sv
 REGS_CPP := dv/unit/regs/tb_regs.cpp dv/unit/regs/regs_model.cpp

@@ -441,12 +441,12 @@ module lm_snsif
       logic [CORES_PER_RAIL-1:0] active_rail;
       logic [        VOTE_W-1:0] healthy;
       logic [        VOTE_W-1:0] vote_min;
-      logic [        VOTE_W-1:0] vote_eff;
+      logic [        VOTE_W-1:0] vote_effective;
       active_rail    = active[r*CORES_PER_RAIL+:CORES_PER_RAIL];
       healthy        = count_ones(active_rail);
       vote_min       = (cfg.vote < healthy) ? cfg.vote : healthy;
-      vote_eff       = (vote_min == '0) ? VOTE_W'(1'b1) : vote_min;
-      vote_bias_d[r] = ~vote_eff + 1'b1;
+      vote_effective = (vote_min == '0) ? VOTE_W'(1'b1) : vote_min;
+      vote_bias_d[r] = ~vote_effective + 1'b1;
     end
   end
 

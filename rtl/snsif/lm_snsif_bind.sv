@@ -52,7 +52,7 @@ bind lm_snsif lm_snsif_chk u_snsif_chk (
     .own_worst     (regs_snsif_cfg_q.own_worst),
     .own_drop      (own_drop),
     .own_valid_q   (own_valid_q),
-    .own_est_q     (u_own.own_est_q),
+    .own_estimate_q(u_own.own_estimate_q),
     .track_phase   (u_track.phase_bits),
     .track_vmodel  (u_track.rail_ops_q.vmodel),
     .track_ir_drop (u_track.ir_drop),

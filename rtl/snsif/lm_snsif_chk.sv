@@ -56,7 +56,7 @@ module lm_snsif_chk
     input logic [ NUM_RAILS-1:0][OWN_DROP_W-1:0]            own_worst,
     input logic [ NUM_CORES-1:0][OWN_DROP_W-1:0]            own_drop,
     input logic [ NUM_CORES-1:0]                            own_valid_q,
-    input logic [ NUM_CORES-1:0][OWN_DROP_W-1:0]            own_est_q,
+    input logic [ NUM_CORES-1:0][OWN_DROP_W-1:0]            own_estimate_q,
     input logic [           2:0]                            track_phase,
     input logic [  VMODEL_W-1:0]                            track_vmodel,
     input logic [  VMODEL_W-1:0]                            track_ir_drop,
@@ -364,7 +364,7 @@ module lm_snsif_chk
 
     a_own_estimate_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-        own_valid_q[c] |-> own_drop[c] == own_est_q[c]);
+        own_valid_q[c] |-> own_drop[c] == own_estimate_q[c]);
 
     a_own_valid_meter_on :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -585,6 +585,6 @@ module lm_snsif_chk
   cover property (@(posedge clk) disable iff (!rst_n) meter_on && own_valid_q != '0 && own_valid_q != '1);
 
   c_own_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) own_valid_q[0] && own_est_q[0] == '1);
+  cover property (@(posedge clk) disable iff (!rst_n) own_valid_q[0] && own_estimate_q[0] == '1);
 
 endmodule

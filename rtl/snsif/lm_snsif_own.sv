@@ -16,47 +16,47 @@ module lm_snsif_own
     output logic [NUM_CORES-1:0]                 own_valid_q
 );
 
-  localparam int unsigned RECIP_W = 12;
-  localparam int unsigned RECIP_ENTRIES = 64;
-  localparam int unsigned RECIP_FIRST = 16;  // 64 voltage codes, lower voltages read this entry
-  localparam int unsigned RECIP_IDX_W = $clog2(RECIP_ENTRIES);
-  localparam int unsigned CURR_SHIFT = 12;
-  localparam int unsigned PROD_W = POWER_W + RECIP_W;
+  localparam int unsigned RECIPROCAL_W = 12;
+  localparam int unsigned RECIPROCAL_ENTRIES = 64;
+  localparam int unsigned RECIPROCAL_FIRST = 16;  // 64 voltage codes, lower voltages read this entry
+  localparam int unsigned RECIPROCAL_INDEX_W = $clog2(RECIPROCAL_ENTRIES);
+  localparam int unsigned CURRENT_SHIFT = 12;
+  localparam int unsigned PRODUCT_W = POWER_W + RECIPROCAL_W;
   localparam int unsigned DROP_SHIFT = 16;
   localparam int unsigned ROUND_HALF = 1 << (DROP_SHIFT - 1);
   localparam int unsigned POS_W = (CORES_PER_RAIL > 1) ? $clog2(CORES_PER_RAIL) : 1;
 
   localparam logic [OWN_DROP_W-1:0] DROP_MAX = '1;
 
-  typedef logic [CORE_IDX_W-1:0] core_idx_t;
-  typedef logic [RAIL_IDX_W-1:0] rail_idx_t;
+  typedef logic [CORE_IDX_W-1:0] core_index_t;
+  typedef logic [RAIL_IDX_W-1:0] rail_index_t;
 
   // RECIPROCAL TABLE
   // Entry i is round(2^17 / (2i + 1)), 2^18 over the middle voltage code of
   // the four codes the entry covers. The divide runs at elaboration only.
-  typedef logic [RECIP_ENTRIES-1:0][RECIP_W-1:0] recip_table_t;
+  typedef logic [RECIPROCAL_ENTRIES-1:0][RECIPROCAL_W-1:0] reciprocal_table_t;
 
-  function automatic recip_table_t recip_table();
-    recip_table_t table_value;
-    for (int unsigned i = 0; i < RECIP_ENTRIES; i++) begin
+  function automatic reciprocal_table_t reciprocal_table();
+    reciprocal_table_t table_value;
+    for (int unsigned i = 0; i < RECIPROCAL_ENTRIES; i++) begin
       int unsigned point;
-      point          = (i < RECIP_FIRST) ? RECIP_FIRST : i;
-      table_value[i] = RECIP_W'(((1 << 18) + 2 * point + 1) / (4 * point + 2));
+      point          = (i < RECIPROCAL_FIRST) ? RECIPROCAL_FIRST : i;
+      table_value[i] = RECIPROCAL_W'(((1 << 18) + 2 * point + 1) / (4 * point + 2));
     end
     return table_value;
   endfunction
 
-  localparam recip_table_t RECIP = recip_table();
+  localparam reciprocal_table_t RECIPROCAL = reciprocal_table();
 
   // PASS SCHEDULE
   // A fresh publish starts the pass at core 0, and any tick stops it.
-  logic                  fresh;
-  logic                  overrun;
-  logic                  read_on_q;
-  logic                  issue;
-  core_idx_t             read_core_q;
-  rail_idx_t             read_rail_q;
-  logic      [POS_W-1:0] read_pos_q;
+  logic                    fresh;
+  logic                    overrun;
+  logic                    read_on_q;
+  logic                    issue;
+  core_index_t             read_core_q;
+  rail_index_t             read_rail_q;
+  logic        [POS_W-1:0] read_pos_q;
 
   assign fresh   = tick && !meter_busy && meter_on;
   assign overrun = tick && meter_busy;
@@ -76,7 +76,7 @@ module lm_snsif_own
     end else if (tick) begin
       read_on_q <= 1'b0;
     end else if (issue) begin
-      if (read_core_q == core_idx_t'(NUM_CORES - 1)) begin
+      if (read_core_q == core_index_t'(NUM_CORES - 1)) begin
         read_on_q <= 1'b0;
       end else if (read_pos_q == POS_W'(CORES_PER_RAIL - 1)) begin
         read_core_q <= read_core_q + 1'b1;
@@ -91,81 +91,81 @@ module lm_snsif_own
 
   // STAGE VALIDS
   logic read_valid_q;
-  logic curr_valid_q;
+  logic current_valid_q;
   logic drop_valid_q;
   logic write_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
-      curr_valid_q <= 1'b0;
+      current_valid_q <= 1'b0;
       drop_valid_q <= 1'b0;
     end else begin
       read_valid_q <= issue;
-      curr_valid_q <= read_valid_q && !tick;
-      drop_valid_q <= curr_valid_q && !tick;
+      current_valid_q <= read_valid_q && !tick;
+      drop_valid_q <= current_valid_q && !tick;
     end
   end
 
   assign write_en = drop_valid_q && !tick;
 
   // READ
-  logic      [    POWER_W-1:0] power_q;
-  logic      [    RECIP_W-1:0] recip_q;
-  logic      [ OWN_GAIN_W-1:0] read_gain_q;
-  core_idx_t                   read_tag_q;
-  logic      [RECIP_IDX_W-1:0] recip_idx;
+  logic        [           POWER_W-1:0] power_q;
+  logic        [      RECIPROCAL_W-1:0] reciprocal_q;
+  logic        [        OWN_GAIN_W-1:0] read_gain_q;
+  core_index_t                          read_tag_q;
+  logic        [RECIPROCAL_INDEX_W-1:0] reciprocal_index;
 
-  assign recip_idx = vmean[read_rail_q][VMODEL_W-1-:RECIP_IDX_W];
+  assign reciprocal_index = vmean[read_rail_q][VMODEL_W-1-:RECIPROCAL_INDEX_W];
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      power_q     <= core_power[read_core_q];
-      recip_q     <= RECIP[recip_idx];
-      read_gain_q <= own_gain[read_rail_q];
-      read_tag_q  <= read_core_q;
+      power_q      <= core_power[read_core_q];
+      reciprocal_q <= RECIPROCAL[reciprocal_index];
+      read_gain_q  <= own_gain[read_rail_q];
+      read_tag_q   <= read_core_q;
     end
   end
 
   // CURRENT PRODUCT
-  logic      [    PROD_W-1:0] curr_prod_q;
-  logic      [OWN_GAIN_W-1:0] curr_gain_q;
-  core_idx_t                  curr_tag_q;
+  logic        [ PRODUCT_W-1:0] current_product_q;
+  logic        [OWN_GAIN_W-1:0] current_gain_q;
+  core_index_t                  current_tag_q;
 
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
-      curr_prod_q <= PROD_W'(power_q) * PROD_W'(recip_q);
-      curr_gain_q <= read_gain_q;
-      curr_tag_q  <= read_tag_q;
+      current_product_q <= PRODUCT_W'(power_q) * PRODUCT_W'(reciprocal_q);
+      current_gain_q <= read_gain_q;
+      current_tag_q <= read_tag_q;
     end
   end
 
   // DROP PRODUCT
   // The current term is exact, since P x q < 2^36 leaves floor(P x q / 2^12)
   // below 2^24, and so is its product with the 12-bit gain.
-  logic      [PROD_W-1:0] drop_prod_q;
-  core_idx_t              drop_tag_q;
+  logic        [PRODUCT_W-1:0] drop_product_q;
+  core_index_t                 drop_tag_q;
 
   always_ff @(posedge clk) begin
-    if (curr_valid_q) begin
-      drop_prod_q <= (curr_prod_q >> CURR_SHIFT) * PROD_W'(curr_gain_q);
-      drop_tag_q  <= curr_tag_q;
+    if (current_valid_q) begin
+      drop_product_q <= (current_product_q >> CURRENT_SHIFT) * PRODUCT_W'(current_gain_q);
+      drop_tag_q <= current_tag_q;
     end
   end
 
   // ROUND AND SATURATE
-  logic [      PROD_W:0]                 rounded;
-  logic [OWN_DROP_W-1:0]                 est_new;
-  logic [ NUM_CORES-1:0][OWN_DROP_W-1:0] own_est_q;
+  logic [   PRODUCT_W:0]                 rounded;
+  logic [OWN_DROP_W-1:0]                 estimate_new;
+  logic [ NUM_CORES-1:0][OWN_DROP_W-1:0] own_estimate_q;
 
-  assign rounded = ({1'b0, drop_prod_q} + (PROD_W + 1)'(ROUND_HALF)) >> DROP_SHIFT;
-  assign est_new = (rounded > (PROD_W + 1)'(DROP_MAX)) ? DROP_MAX : OWN_DROP_W'(rounded);
+  assign rounded = ({1'b0, drop_product_q} + (PRODUCT_W + 1)'(ROUND_HALF)) >> DROP_SHIFT;
+  assign estimate_new = (rounded > (PRODUCT_W + 1)'(DROP_MAX)) ? DROP_MAX : OWN_DROP_W'(rounded);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_est_q <= '0;
+      own_estimate_q <= '0;
     end else if (write_en) begin
-      own_est_q[drop_tag_q] <= est_new;
+      own_estimate_q[drop_tag_q] <= estimate_new;
     end
   end
 
@@ -176,7 +176,7 @@ module lm_snsif_own
     end else begin
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         own_valid_q[c] <= meter_on && !overrun
-            && (own_valid_q[c] || (write_en && drop_tag_q == core_idx_t'(c)));
+            && (own_valid_q[c] || (write_en && drop_tag_q == core_index_t'(c)));
       end
     end
   end
@@ -184,7 +184,7 @@ module lm_snsif_own
   // DROP IN USE
   always_comb begin
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      own_drop[c] = own_valid_q[c] ? own_est_q[c] : own_worst[c/CORES_PER_RAIL];
+      own_drop[c] = own_valid_q[c] ? own_estimate_q[c] : own_worst[c/CORES_PER_RAIL];
     end
   end
 

@@ -2501,6 +2501,55 @@ flop pair or invariant that no longer holds:
 The post stages and published record of ``lm_pmeter`` are covered by the
 unit, top-level and reference-model tests only.
 
+Splits and renames
+~~~~~~~~~~~~~~~~~~
+
+A change that only moves logic into new submodules or renames local signals
+is compared with eqy against an earlier commit by
+``dv/mutants/compare.py``. Both versions are read with ``read_slang`` and
+flattened, the clock gate is a black box, and the ``sat`` strategy proves
+every partition by induction to depth 10. eqy pairs the nets of the two
+versions by name. A renamed flop is paired through a ``gate-match`` line,
+because a flop that is left unpaired inside a partition starts from any
+value, and the induction fails on one that holds state for longer than the
+depth. After a split, a net has one name in the old
+version and several in the new one, one per level of hierarchy, and eqy
+refuses a net with two matches. With ``--purge`` every net keeps a single
+name after flattening, and one ``gate-match`` line takes the new instance
+out of the names:
+
+.. code-block:: text
+
+    python3 dv/mutants/compare.py 8cc9f03 regs --purge \
+      --match 'gate-match /(.*)u_(sense|power|vf)\.(.*)/ \1\3' \
+      --defs "-DLM_NUM_CORES=8 -DLM_NUM_RAILS=2 -DLM_SENSOR_W=8 \
+      -DLM_NUM_EVENTS=16 -DLM_ACT_W=16"
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Compared
+     - Result at 8 x 2
+   * - split of ``lm_regs_cfg_write`` into three submodules
+     - ``lm_regs_cfg_write`` with ``--purge``
+     - proved, 722 partitions, 81 s
+   * - split of ``lm_regs_cfg_write`` into three submodules
+     - ``lm_regs`` with ``--purge``
+     - proved, 3,365 partitions, 604 s
+   * - whole-word local names in ``lm_snsif`` and ``lm_snsif_own``
+     - ``lm_snsif``, nine renamed nets paired
+     - proved, 2,948 partitions, 254 s
+
+Every comparison is against ``8cc9f03``, at ``-DLM_NUM_CORES=8
+-DLM_NUM_RAILS=2 -DLM_SENSOR_W=8 -DLM_NUM_EVENTS=16 -DLM_ACT_W=16``, with
+two jobs on a loaded machine. A copy of the split that loads the warning
+release level from the high release field fails on the partition of those
+shadow bits. A copy that clocks the own-drop gates from the rail-gain word
+stops at the partition step, because the old gate clock is left without a
+driver, and eqy reports that as an error. No comparison was run at another
+size.
+
 Coverage
 --------
 

@@ -12,6 +12,7 @@ rtl/safe/lm_safe_pick_chk.sv
 rtl/snsif/lm_snsif_chk.sv
 rtl/therm/lm_therm_chk.sv
 rtl/vfseq/lm_vfseq_chk.sv
+rtl/vfseq/lm_vfseq_stat_chk.sv
 rtl/agb/lm_agb_bind.sv
 rtl/alloc/lm_alloc_bind.sv
 rtl/didt/lm_didt_bind.sv

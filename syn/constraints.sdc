@@ -38,10 +38,10 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # net is split by what drives and receives it, so that the two sides add up
 # to no more than the period. A registered unit output (suffix _q or a stage
 # suffix) has only its clock-to-output and the wire to the pin, 20% of the
-# period. The receiving unit then has the other 80%. The one unregistered
-# unit-to-unit output (the sequencer's table-adoption strobe) is split
-# evenly. Its reset input is the synchronizer flop's output and is budgeted
-# like any registered input.
+# period. The receiving unit then has the other 80%. The unregistered
+# unit-to-unit outputs (the sequencer's table-adoption strobe and its open
+# regulator request to lm_snsif) are split evenly. A unit's reset input is
+# the synchronizer flop's output and is budgeted like any registered input.
 #
 # The launch flop of such a net is clocked one insertion delay after the
 # ideal edge, so the driving side of the budget also holds the insertion

@@ -18,7 +18,7 @@ module lm_snsif
     input  logic                                           pmeter_snsif_busy_q,
     input  logic           [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_snsif_vmean_q,
     input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_fault_q,
-    input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_busy_q,
+    input  logic           [NUM_RAILS-1:0]                 vfseq_snsif_busy,
     input  logic           [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_req_q,
     output logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_set_s1,
     output logic           [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_hold_s1,
@@ -199,7 +199,7 @@ module lm_snsif
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      request_late[r] = vfseq_snsif_busy_q[r]
+      request_late[r] = vfseq_snsif_busy[r]
           && (vfseq_snsif_vmodel_q[r] == {vfseq_snsif_req_q[r], {(VMODEL_W - VCODE_W) {1'b0}}});
     end
   end
@@ -209,7 +209,7 @@ module lm_snsif
       track_held_q <= '0;
       held_q       <= '0;
     end else begin
-      track_held_q <= vfseq_snsif_fault_q | pmeter_snsif_pub_q.tel_stale | vfseq_snsif_busy_q;
+      track_held_q <= vfseq_snsif_fault_q | pmeter_snsif_pub_q.tel_stale | vfseq_snsif_busy;
       held_q       <= vfseq_snsif_fault_q | pmeter_snsif_pub_q.tel_stale | request_late;
     end
   end

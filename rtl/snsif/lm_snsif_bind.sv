@@ -37,7 +37,7 @@ bind lm_snsif lm_snsif_chk u_snsif_chk (
     .frozen_vnet   (u_track.frozen_vnet),
     .timeout_q     (snsif_agb_timeout_q),
     .vr_fault      (vfseq_snsif_fault_q),
-    .vr_busy       (vfseq_snsif_busy_q),
+    .vr_busy       (vfseq_snsif_busy),
     .tel_stale     (pmeter_snsif_pub_q.tel_stale),
     .track_held_q  (track_held_q),
     .held_q        (held_q),

@@ -122,6 +122,10 @@ module lm_top
   logic            [NUM_RAILS-1:0][  VMODEL_W-1:0] vfseq_pmeter_vmean_q;
   logic                                            vfseq_droop_ready_q;
   lm_vfseq_stat_t                                  vfseq_regs_stat_q;
+  logic            [NUM_RAILS-1:0]                 vfseq_units_vr_fault_q;
+  logic            [NUM_CORES-1:0]                 vfseq_safe_clk_fault_q;
+  logic            [NUM_RAILS-1:0]                 vfseq_snsif_busy;
+  logic            [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_req_q;
   lm_vfseq_evt_t                                   vfseq_units_evt_q;
   logic            [NUM_RAILS-1:0]                 vfseq_regs_adopt;
 
@@ -212,9 +216,9 @@ module lm_top
       .pmeter_snsif_pub_q      (pmeter_units_pub_q),
       .pmeter_snsif_busy_q     (pmeter_regs_busy_q),
       .vfseq_snsif_vmean_q     (vfseq_pmeter_vmean_q),
-      .vfseq_snsif_fault_q     (vfseq_regs_stat_q.vr_fault),
-      .vfseq_snsif_busy_q      (vfseq_regs_stat_q.vr_busy),
-      .vfseq_snsif_req_q       (vfseq_regs_stat_q.vcode_req),
+      .vfseq_snsif_fault_q     (vfseq_units_vr_fault_q),
+      .vfseq_snsif_busy        (vfseq_snsif_busy),
+      .vfseq_snsif_req_q       (vfseq_snsif_req_q),
       .snsif_droop_set_s1      (snsif_droop_set_s1),
       .snsif_droop_hold_s1     (snsif_droop_hold_s1),
       .snsif_droop_rail_set_s1 (snsif_droop_rail_set_s1),
@@ -345,7 +349,7 @@ module lm_top
       .snsif_agb_droop_q   (snsif_agb_droop_q),
       .snsif_agb_blind_q   (snsif_regs_stat_q.blind),
       .snsif_agb_timeout_q (snsif_agb_timeout_q),
-      .vfseq_agb_fault_q   (vfseq_regs_stat_q.vr_fault),
+      .vfseq_agb_fault_q   (vfseq_units_vr_fault_q),
       .safe_agb_hold_q     (safe_agb_hold_q),
       .agb_vfseq_offset_q  (agb_vfseq_offset_q),
       .agb_regs_stat_q     (agb_regs_stat_q),
@@ -366,8 +370,8 @@ module lm_top
       .therm_safe_pub_q      (therm_units_pub_q),
       .pmeter_safe_stale_q   (pmeter_units_pub_q.tel_stale),
       .vfseq_safe_evt_q      (vfseq_units_evt_q),
-      .vfseq_safe_vr_fault_q (vfseq_regs_stat_q.vr_fault),
-      .vfseq_safe_clk_fault_q(vfseq_regs_stat_q.clk_fault),
+      .vfseq_safe_vr_fault_q (vfseq_units_vr_fault_q),
+      .vfseq_safe_clk_fault_q(vfseq_safe_clk_fault_q),
       .didt_safe_flag_q      (didt_regs_stat_q.violation),
       .therm_safe_busy_q     (therm_regs_busy_q),
       .pmeter_safe_busy_q    (pmeter_regs_busy_q),
@@ -412,6 +416,10 @@ module lm_top
       .vfseq_pmeter_vmean_q    (vfseq_pmeter_vmean_q),
       .vfseq_droop_ready_q     (vfseq_droop_ready_q),
       .vfseq_regs_stat_q       (vfseq_regs_stat_q),
+      .vfseq_units_vr_fault_q  (vfseq_units_vr_fault_q),
+      .vfseq_safe_clk_fault_q  (vfseq_safe_clk_fault_q),
+      .vfseq_snsif_busy        (vfseq_snsif_busy),
+      .vfseq_snsif_req_q       (vfseq_snsif_req_q),
       .vfseq_units_evt_q       (vfseq_units_evt_q),
       .vfseq_regs_adopt        (vfseq_regs_adopt)
   );

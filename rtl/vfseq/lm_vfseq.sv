@@ -32,6 +32,10 @@ module lm_vfseq
     output logic            [NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_pmeter_vmean_q,
     output logic                                          vfseq_droop_ready_q,
     output lm_vfseq_stat_t                                vfseq_regs_stat_q,
+    output logic            [NUM_RAILS-1:0]               vfseq_units_vr_fault_q,
+    output logic            [NUM_CORES-1:0]               vfseq_safe_clk_fault_q,
+    output logic            [NUM_RAILS-1:0]               vfseq_snsif_busy,
+    output logic            [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_req_q,
     output lm_vfseq_evt_t                                 vfseq_units_evt_q,
     output logic            [NUM_RAILS-1:0]               vfseq_regs_adopt
 );
@@ -234,22 +238,41 @@ module lm_vfseq
   end
 
   // STATUS
+  // Status goes through its own register stage, so it reads one cycle after
+  // the state it shows. The units that act on faults, the open regulator
+  // request or the requested code take them from their own ports instead.
+  lm_vfseq_stat_t stat_d;
+
   always_comb begin
-    vfseq_regs_stat_q.ratio         = core_ratio;
-    vfseq_regs_stat_q.clk_busy      = core_busy;
-    vfseq_regs_stat_q.clk_fault     = core_fault;
-    vfseq_regs_stat_q.vcode_ack     = rail_vcode_ack;
-    vfseq_regs_stat_q.vcode_req     = lm_vr_code;
-    vfseq_regs_stat_q.vcode_safe    = rail_vcode_safe;
-    vfseq_regs_stat_q.vcode_target  = rail_vcode_target;
-    vfseq_regs_stat_q.need          = vfseq_snsif_need_q;
-    vfseq_regs_stat_q.vmodel        = vfseq_snsif_vmodel_q;
-    vfseq_regs_stat_q.vmean         = vfseq_pmeter_vmean_q;
-    vfseq_regs_stat_q.vr_busy       = rail_vr_busy;
-    vfseq_regs_stat_q.vr_fault      = rail_vr_fault;
-    vfseq_regs_stat_q.table_pending = rail_table_pending;
-    vfseq_regs_stat_q.boot_done     = &rail_boot_done;
+    stat_d.ratio         = core_ratio;
+    stat_d.clk_busy      = core_busy;
+    stat_d.clk_fault     = core_fault;
+    stat_d.vcode_ack     = rail_vcode_ack;
+    stat_d.vcode_req     = lm_vr_code;
+    stat_d.vcode_safe    = rail_vcode_safe;
+    stat_d.vcode_target  = rail_vcode_target;
+    stat_d.need          = vfseq_snsif_need_q;
+    stat_d.vmodel        = vfseq_snsif_vmodel_q;
+    stat_d.vmean         = vfseq_pmeter_vmean_q;
+    stat_d.vr_busy       = rail_vr_busy;
+    stat_d.vr_fault      = rail_vr_fault;
+    stat_d.table_pending = rail_table_pending;
+    stat_d.boot_done     = &rail_boot_done;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vfseq_regs_stat_q <= '0;
+    end else begin
+      vfseq_regs_stat_q <= stat_d;
+    end
+  end
+
+  // UNIT STATUS
+  assign vfseq_units_vr_fault_q = rail_vr_fault;
+  assign vfseq_safe_clk_fault_q = core_fault;
+  assign vfseq_snsif_busy       = rail_vr_busy;
+  assign vfseq_snsif_req_q      = lm_vr_code;
 
   // EVENTS
   always_comb begin

@@ -1,4 +1,4 @@
-// Checker binding for every rail of the V-F sequencer.
+// Checker bindings of the V-F sequencer and of each of its rails.
 
 bind lm_vfseq_rail lm_vfseq_chk u_vfseq_chk (
     .clk              (clk),
@@ -45,4 +45,16 @@ bind lm_vfseq_rail lm_vfseq_chk u_vfseq_chk (
     .need_target_valid(u_plan.need_target_valid),
     .fmax_new_valid   (u_plan.fmax_new_valid),
     .need_new_valid   (need_new_valid)
+);
+
+bind lm_vfseq lm_vfseq_stat_chk u_vfseq_stat_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .vfseq_regs_stat_q     (vfseq_regs_stat_q),
+    .vfseq_units_vr_fault_q(vfseq_units_vr_fault_q),
+    .vfseq_safe_clk_fault_q(vfseq_safe_clk_fault_q),
+    .vfseq_snsif_busy      (vfseq_snsif_busy),
+    .vfseq_snsif_req_q     (vfseq_snsif_req_q),
+    .vfseq_snsif_need_q    (vfseq_snsif_need_q),
+    .vfseq_snsif_valid_q   (vfseq_snsif_valid_q)
 );

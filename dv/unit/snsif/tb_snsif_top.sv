@@ -113,7 +113,7 @@ module tb_snsif_top
       .pmeter_snsif_busy_q     (meter_busy),
       .vfseq_snsif_vmean_q     (vmean),
       .vfseq_snsif_fault_q     (vr_fault),
-      .vfseq_snsif_busy_q      (vr_busy),
+      .vfseq_snsif_busy        (vr_busy),
       .vfseq_snsif_req_q       (vr_req),
       .snsif_droop_set_s1      (set_s1),
       .snsif_droop_hold_s1     (hold_s1),

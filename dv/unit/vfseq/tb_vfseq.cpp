@@ -838,8 +838,8 @@ class Bench {
         check(!reg_pending_[r], "register file pending flag low after adoption", r, 1, 0);
       }
       // A table pending in the register file is pending in the unit from the
-      // second cycle after the tick.
-      if (reg_pending_[r] && top_boot_done() && cycle_ > commit_cycle_[r]) {
+      // second cycle after the tick, and status shows it a cycle later.
+      if (reg_pending_[r] && top_boot_done() && cycle_ > commit_cycle_[r] + 1) {
         check(get(t->stat_table_pending, r, 1), "pending table reported", r, 0, 1);
       }
     }

@@ -70,6 +70,11 @@ module tb_vfseq_top
   lm_vfseq_evt_t  evt;
   lm_vfseq_table_t tables;
 
+  logic [NUM_RAILS-1:0]              unit_vr_fault;
+  logic [NUM_CORES-1:0]              unit_clk_fault;
+  logic [NUM_RAILS-1:0]              unit_vr_busy;
+  logic [NUM_RAILS-1:0][VCODE_W-1:0] unit_vr_code;
+
   always_comb begin
     ctrl          = '0;
     ctrl.en_block = en_block;
@@ -136,6 +141,10 @@ module tb_vfseq_top
     .vfseq_pmeter_vmean_q    (vmean),
     .vfseq_droop_ready_q     (droop_ready),
     .vfseq_regs_stat_q       (stat),
+    .vfseq_units_vr_fault_q  (unit_vr_fault),
+    .vfseq_safe_clk_fault_q  (unit_clk_fault),
+    .vfseq_snsif_busy        (unit_vr_busy),
+    .vfseq_snsif_req_q       (unit_vr_code),
     .vfseq_units_evt_q       (evt),
     .vfseq_regs_adopt        (adopt)
   );

@@ -179,15 +179,15 @@ Ports
    * - ``vfseq_snsif_fault_q``
      - in
      - rails
-     - regulator fault (``vfseq_regs_stat_q.vr_fault``)
-   * - ``vfseq_snsif_busy_q``
+     - regulator fault (``vfseq_units_vr_fault_q``)
+   * - ``vfseq_snsif_busy``
      - in
      - rails
-     - regulator request open (``vfseq_regs_stat_q.vr_busy``)
+     - regulator request open, not registered in ``lm_vfseq``
    * - ``vfseq_snsif_req_q``
      - in
      - rails x 8
-     - requested code (``vfseq_regs_stat_q.vcode_req``)
+     - requested code
    * - ``snsif_droop_set_s1``, ``snsif_droop_hold_s1``
      - out
      - cores x 2
@@ -525,8 +525,8 @@ which ramps at the commanded slew, has reached the requested code:
 
 .. code-block:: text
 
-   late[r](t)        = vfseq_snsif_busy_q[r] & (vfseq_snsif_vmodel_q[r] == vfseq_snsif_req_q[r] * 2^4)
-   track_held[r](t+1) = vfseq_snsif_fault_q[r](t) | vfseq_snsif_busy_q[r](t) | tel_stale[r](t)
+   late[r](t)        = vfseq_snsif_busy[r] & (vfseq_snsif_vmodel_q[r] == vfseq_snsif_req_q[r] * 2^4)
+   track_held[r](t+1) = vfseq_snsif_fault_q[r](t) | vfseq_snsif_busy[r](t) | tel_stale[r](t)
    held[r](t+1)       = vfseq_snsif_fault_q[r](t) | late[r](t) | tel_stale[r](t)
 
 ``track_held`` and ``held`` are zero after reset, and ``held`` is never set

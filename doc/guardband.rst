@@ -100,7 +100,7 @@ Ports
    * - ``vfseq_agb_fault_q``
      - in
      - rails
-     - regulator fault (``vfseq_regs_stat_q.vr_fault``)
+     - regulator fault (``vfseq_units_vr_fault_q``)
    * - ``safe_agb_hold_q``
      - in
      - rails

@@ -588,7 +588,10 @@ Status registers are read only unless noted. A read returns the value present
 on the status input of ``lm_regs`` in the first access cycle. Narrow fields
 are zero-extended, and the signed baseline and trim are sign-extended to 32
 bits. The guardband ``offset`` is the one signed field that is not extended,
-and bits [15:8] of ``AGB_RAIL(r)`` read zero.
+and bits [15:8] of ``AGB_RAIL(r)`` read zero. The sequencer registers its
+status before ``lm_regs``, so a vfseq field marked one cycle late below
+shows the sequencer's state of the cycle before the first access cycle
+(V-F sequencer document, Status and events).
 
 .. list-table:: Status registers
    :header-rows: 1
@@ -628,7 +631,7 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
    * - 0x801C
      - ``PKG_FLAGS``
      - RO
-     - ``alloc infeasible`` [0], ``vfseq boot_done`` [1]
+     - ``alloc infeasible`` [0], ``vfseq boot_done`` [1] (one cycle late)
    * - 0x8020, 0x8024
      - ``ENERGY_PKG_LO``, ``ENERGY_PKG_HI``
      - RO
@@ -638,6 +641,7 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
      - RO
      - snsif ``bad`` [0], ``warm`` [1], therm ``warn`` [2], ``high`` [3],
        ``crit`` [4], ``fault`` [5], vfseq ``clk_busy`` [6], ``clk_fault`` [7]
+       (vfseq bits one cycle late)
    * - 0x8200 + 4c
      - ``SNS_BASELINE(c)``
      - RO
@@ -654,7 +658,7 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
      - ``CORE_RATIO(c)``
      - RO
      - limit ``cap`` [7:0], limit ``therm_ceil`` [15:8], alloc ``target``
-       [23:16], vfseq ``ratio`` [31:24]
+       [23:16], vfseq ``ratio`` [31:24] (one cycle late)
    * - 0x8600 + 4c
      - ``RESID(c)``
      - RWC
@@ -663,8 +667,8 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
      - ``RAIL_FLAGS(r)``
      - RO
      - snsif ``blind`` [0], droop ``rail_droop`` [1], pmeter ``tel_stale``
-       [2], vfseq ``vr_busy`` [3], ``vr_fault`` [4], ``table_pending`` [5],
-       didt ``violation`` [6], agb ``frozen`` [7]
+       [2], vfseq ``vr_busy`` [3], ``vr_fault`` [4], ``table_pending`` [5]
+       (vfseq bits one cycle late), didt ``violation`` [6], agb ``frozen`` [7]
    * - 0x8820 + 4r
      - ``DROOP_L1_EVENTS(r)``
      - RO
@@ -688,12 +692,12 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
    * - 0x88C0 + 4r
      - ``VF_RAIL_VCODE(r)``
      - RO
-     - ``vcode_ack`` [7:0], ``vcode_req`` [15:8], ``vcode_safe`` [23:16],
-       ``vcode_target`` [31:24]
+     - vfseq ``vcode_ack`` [7:0], ``vcode_req`` [15:8], ``vcode_safe``
+       [23:16], ``vcode_target`` [31:24] (one cycle late)
    * - 0x88E0 + 4r
      - ``VF_RAIL_NEED(r)``
      - RO
-     - vfseq ``need[r]`` [7:0]
+     - vfseq ``need[r]`` [7:0] (one cycle late)
    * - 0x8900 + 4r
      - ``LIM_RAIL_CEIL(r)``
      - RO
@@ -701,7 +705,7 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero.
    * - 0x8920 + 4r
      - ``VF_RAIL_VMODEL(r)``
      - RO
-     - ``vmodel[r]`` [11:0], ``vmean[r]`` [27:16]
+     - vfseq ``vmodel[r]`` [11:0], ``vmean[r]`` [27:16] (one cycle late)
    * - 0x8940 + 4r
      - ``ENERGY_RAIL_LO(r)``
      - RO
@@ -1048,10 +1052,10 @@ it. Each rail has two flags for this, which firmware cannot read directly.
   pending.
 
 From the cycle after the adoption the active read-back returns the new
-table, and ``table_pending`` in ``RAIL_FLAGS(r)``, which the sequencer
-drives, is low. ``table_pending`` in the status is also high while a fused
-offset waits for adoption, and it rises in the second cycle after the tick
-that makes a rail pending. A rail whose sequencer is disabled or cannot
+table. ``table_pending`` in ``RAIL_FLAGS(r)``, which the sequencer drives, is
+low from the second cycle after the adoption. ``table_pending`` in the status
+is also high while a fused offset waits for adoption, and it rises in the
+third cycle after the tick that makes a rail pending. A rail whose sequencer is disabled or cannot
 adopt (the lowest point of the new table needs more than ``vmax``) stays
 pending, and its table words cannot be written until it adopts.
 

@@ -68,11 +68,11 @@ Ports
    * - ``vfseq_safe_vr_fault_q``
      - in
      - rails
-     - ``vfseq_regs_stat_q.vr_fault``
+     - ``vfseq_units_vr_fault_q``
    * - ``vfseq_safe_clk_fault_q``
      - in
      - cores
-     - ``vfseq_regs_stat_q.clk_fault``
+     - ``vfseq_safe_clk_fault_q`` of ``lm_vfseq``
    * - ``didt_safe_flag_q``
      - in
      - rails

@@ -124,7 +124,23 @@ Ports
    * - ``vfseq_regs_stat_q``
      - out
      - ``lm_vfseq_stat_t``
-     - status
+     - status for ``lm_regs``, one cycle after the state it shows
+   * - ``vfseq_units_vr_fault_q``
+     - out
+     - rails
+     - regulator fault, for ``lm_snsif``, ``lm_agb`` and ``lm_safe``
+   * - ``vfseq_safe_clk_fault_q``
+     - out
+     - cores
+     - clock-generator fault
+   * - ``vfseq_snsif_busy``
+     - out
+     - rails
+     - a regulator request is open, not registered
+   * - ``vfseq_snsif_req_q``
+     - out
+     - rails x 8
+     - code of the open or last regulator request, equal to ``lm_vr_code``
    * - ``vfseq_units_evt_q``
      - out
      - ``lm_vfseq_evt_t``
@@ -550,7 +566,7 @@ stays pending and the old one stays in use. Firmware cannot write the shadow
 words of a pending rail, so such a table stays pending until an apply raises
 ``vmax`` or the block is reset. ``table_pending`` in the status shows the
 state. An apply at tick ``T`` that makes a rail pending sets
-``table_pending`` from ``T + 2``.
+``table_pending`` from ``T + 3``.
 
 Adoption is allowed in a cycle in which the unit is enabled, the table is
 pending, the rail is between steps with no request of its own open, no
@@ -612,8 +628,9 @@ request stays high with its code, so that a late acknowledge pairs with it and
 with nothing else.
 
 The fault flags rise one cycle after the event. For a transfer that times out
-in cycle ``s + k``, the event pulses in ``s + k + 1`` and ``vr_fault[r]`` or
-``clk_fault[c]`` of ``vfseq_regs_stat_q`` is high from ``s + k + 2``. A
+in cycle ``s + k``, the event pulses in ``s + k + 1`` and the flag is high on
+``vfseq_units_vr_fault_q[r]`` or ``vfseq_safe_clk_fault_q[c]`` from
+``s + k + 2``. The status shows every flag a cycle later. A
 regulator fault rises in that cycle even when the late acknowledge is high in
 ``s + k``. A clock transfer whose late acknowledge is high in ``s + k`` sets
 ``clk_fault[c]`` in ``s + k + 2`` only if the acknowledged ratio is above
@@ -622,8 +639,8 @@ otherwise.
 
 A fault flag falls two cycles after the acknowledge that ends it for a clock
 and three cycles after it for a regulator. If that acknowledge is high in
-cycle ``a``, ``clk_fault[c]`` is low from ``a + 2`` and ``vr_fault[r]`` from
-``a + 3``.
+cycle ``a``, the clock fault port is low from ``a + 2`` and the regulator
+fault port from ``a + 3``.
 
 Regulator timeout
 -----------------
@@ -728,6 +745,12 @@ enabled. When the unit is enabled again it continues from where it stopped.
 Status and events
 -----------------
 
+The status struct goes through a register stage of its own in the unit, so
+every field reads exactly one cycle after the state it shows, and the fields
+of one status word all come from the same cycle. ``lm_snsif``, ``lm_agb`` and
+``lm_safe`` do not use the status. They take the faults, the open regulator
+request and its code from their own ports, without that cycle.
+
 .. list-table::
    :header-rows: 1
 
@@ -748,13 +771,13 @@ Status and events
    * - ``vcode_target[r]``
      - ``Vt`` for the targets the rail is working on
    * - ``need[r]``
-     - equal to ``vfseq_snsif_need_q[r]``
+     - ``vfseq_snsif_need_q[r]``
    * - ``vmodel[r]``, ``vmean[r]``
-     - equal to the two output ports
+     - the two output ports
    * - ``vr_busy[r]``
-     - a regulator request is open, timed out or not. It is high in exactly
-       the cycles in which ``lm_vr_req[r]`` is high, so it falls two cycles
-       after the acknowledge is high at the port
+     - a regulator request is open, timed out or not. It is high in the cycle
+       after each cycle in which ``lm_vr_req[r]`` is high, so it falls three
+       cycles after the acknowledge is high at the port
    * - ``vr_fault[r]``
      - the regulator timed out and the rail has not recovered
    * - ``table_pending[r]``
@@ -798,6 +821,11 @@ Checker
 - after bring-up, ``vfseq_regs_adopt[r]`` rises only while ``table_pending[r]``
   is high.
 
+``lm_vfseq_stat_chk`` is bound to the top of the unit. It checks that the
+faults, the open request, the requested code and the need in the status
+equal the unit's ports of the cycle before, and that the safe code of a
+status word follows from its own acknowledged and requested codes.
+
 Unit testbench
 --------------
 
@@ -819,7 +847,7 @@ a rail with written words pending at a commit, refuses a commit to a rail that
 is pending, and copies the shadow words into the active copy on an adopt
 pulse of a pending rail. When ``table_pending`` falls, the active copy must
 be the table committed. A rail that the register file holds pending must
-report ``table_pending`` from the second cycle after the tick, and an adopt
+report ``table_pending`` in the status from the third cycle after the tick, and an adopt
 pulse of a rail that does not report it is allowed once per reset, at
 bring-up. ``vfseq_random``, ``vfseq_lookup_table`` and
 ``vfseq_lookup_offset`` also write stray values into the shadow words of

@@ -2979,15 +2979,16 @@ they apply:
   input delay and 0 as the minimum output delay.
 - A port that faces another unit is budgeted by what drives and receives it,
   so that the two sides of every unit-to-unit net add up to no more than the
-  period. Every such output is a flop (suffix ``_q`` or a stage suffix), so
-  the driving unit gets 20% of the period for its clock-to-output and the
-  wire to the pin and the receiving unit gets the other 80%. Both sides
+  period. A registered output (suffix ``_q`` or a stage suffix) leaves the
+  driving unit 20% of the period for its clock-to-output and the wire to
+  the pin, and the receiving unit the other 80%. Both sides
   carry the clock-latency allowance of 100 ps, since the launch and capture
   flops of the net both hang on the chip clock tree (output delay 80% less
   100 ps, input delay 20% plus 100 ps), so the two sides add up to the
-  period. The one
-  unregistered unit-to-unit net, the sequencer's table-adoption strobe
-  ``vfseq_regs_adopt``, is split evenly. The earlier split of 30% outside on
+  period. The two
+  unregistered unit-to-unit nets, the sequencer's table-adoption strobe
+  ``vfseq_regs_adopt`` and its open regulator request ``vfseq_snsif_busy``,
+  are split evenly. The earlier split of 30% outside on
   both sides counted the same wire twice and left the receiving logic 40%.
   ``make synth`` of the whole block at the default size stays the check of
   the real paths.
@@ -3292,6 +3293,9 @@ that had a global route with ``make pnr-stage PNR_STAGE=5_1_grt``
   in the unit, not taken straight from a flop, so the output budget, which
   assumes a flop, does not hold for it. In the block the path ends at
   ``lm_regs`` flops with the whole period, and ``make synth`` meets it.
+  The sequencer now registers its status before the port, and the units
+  that need its faults and regulator request have ports of their own. The
+  unit has not been laid out again since that change.
   None of the 15 earlier endpoints from ``regs_vfseq_cfg_q`` to ``vreq_q``
   fails here, so the input budget below closed them.
 - ``lm_regs`` was stopped in placement (timing-driven resizing) after

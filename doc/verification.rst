@@ -2671,10 +2671,10 @@ was also missed in the previous run, at other line numbers.
 - ``therm``: the saturation of the stuck count (``lm_therm`` lines 265 and
   266), a code held for 65,535 intervals.
 - ``vfseq``: a pending table whose fmax at ``vmax`` is 0 (``lm_vfseq_rail``
-  lines 247 and 248), the saturation of the lowest point's need
+  lines 187 and 188), the saturation of the lowest point's need
   (``lm_vfseq_plan`` lines 253 to 256), and the ``default`` items of cases
   that decode every state or issue kind (``lm_vfseq_hs`` line 83,
-  ``lm_vfseq_rail`` lines 370 to 372 and 675, unreachable).
+  ``lm_vfseq_step`` lines 141 to 143 and 348, unreachable).
 
 The three sequencer cases that ``vfseq_vr_boot_timeout`` was written for
 are now hit, and its own data file holds each of them: the regulator timeout

@@ -39,6 +39,7 @@ rtl/vfseq/lm_vfseq_vmodel.sv
 rtl/vfseq/lm_vfseq_core.sv
 rtl/vfseq/lm_vfseq_stagger.sv
 rtl/vfseq/lm_vfseq_plan.sv
+rtl/vfseq/lm_vfseq_step.sv
 rtl/vfseq/lm_vfseq_rail.sv
 rtl/vfseq/lm_vfseq.sv
 rtl/agb/lm_agb.sv

@@ -114,6 +114,10 @@ module lm_vfseq_formal
   logic           [NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_pmeter_vmean_q;
   logic                                         vfseq_droop_ready_q;
   lm_vfseq_stat_t                               vfseq_regs_stat_q;
+  logic           [NUM_RAILS-1:0]               vfseq_units_vr_fault_q;
+  logic           [NUM_CORES-1:0]               vfseq_safe_clk_fault_q;
+  logic           [NUM_RAILS-1:0]               vfseq_snsif_busy;
+  logic           [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_req_q;
   lm_vfseq_evt_t                                vfseq_units_evt_q;
   lm_vfseq_table_t                              vf_tables;
   logic           [NUM_RAILS-1:0]               vfseq_regs_adopt;
@@ -154,6 +158,10 @@ module lm_vfseq_formal
       .vfseq_pmeter_vmean_q    (vfseq_pmeter_vmean_q),
       .vfseq_droop_ready_q     (vfseq_droop_ready_q),
       .vfseq_regs_stat_q       (vfseq_regs_stat_q),
+      .vfseq_units_vr_fault_q  (vfseq_units_vr_fault_q),
+      .vfseq_safe_clk_fault_q  (vfseq_safe_clk_fault_q),
+      .vfseq_snsif_busy        (vfseq_snsif_busy),
+      .vfseq_snsif_req_q       (vfseq_snsif_req_q),
       .vfseq_units_evt_q       (vfseq_units_evt_q),
       .vfseq_regs_adopt        (vfseq_regs_adopt)
   );
@@ -311,13 +319,13 @@ module lm_vfseq_formal
       .cfg_vf_vcode     (regs_vf_table_q.vf_vcode[0]),
       .fuse_vf_offset   (fuse_lm_vf_offset[0]),
       .run              (u_vfseq.run),
-      .rail_state_q     (u_vfseq.gen_rail[0].u_rail.state_q),
+      .rail_state_q     (u_vfseq.gen_rail[0].u_rail.u_step.state_q),
       .vr_hs_state_q    (u_vfseq.gen_rail[0].u_rail.u_vr_hs.state_q),
       .vr_hs_ack_q      (u_vfseq.gen_rail[0].u_rail.u_vr_hs.ack_q),
       .rail_volt_known_q(u_vfseq.gen_rail[0].u_rail.volt_known_q),
       .rail_vcode_ack_q (u_vfseq.gen_rail[0].u_rail.vcode_ack_q),
       .rail_vr_fault_q  (u_vfseq.gen_rail[0].u_rail.vr_fault_q),
-      .settle_q         (u_vfseq.gen_rail[0].u_rail.settle_q),
+      .settle_q         (u_vfseq.gen_rail[0].u_rail.u_step.settle_q),
       .vcode_safe       (u_vfseq.gen_rail[0].u_rail.vcode_safe),
       .clk_hs_state_q   (clk_hs_state_q),
       .clk_hs_ack_q     (clk_hs_ack_q),

@@ -40,8 +40,6 @@ module lm_vfseq
     output logic            [NUM_RAILS-1:0]               vfseq_regs_adopt
 );
 
-  localparam int unsigned CPR = CORES_PER_RAIL;
-
   logic                                 run_q;
   logic [     CYCLE_W-1:0]              start_len_q;
   logic [WAIT_STAMP_W-1:0]              stamp_q;
@@ -69,10 +67,10 @@ module lm_vfseq
   logic [   NUM_RAILS-1:0]              rail_vr_busy;
   logic [   NUM_RAILS-1:0]              rail_vr_fault;
   logic [   NUM_RAILS-1:0]              rail_table_pending;
-  logic [   NUM_RAILS-1:0]              evt_vr_timeout;
-  logic [   NUM_RAILS-1:0]              evt_vr_unexpected;
-  logic [   NUM_CORES-1:0]              evt_clk_timeout;
-  logic [   NUM_CORES-1:0]              evt_clk_unexpected;
+  logic [   NUM_RAILS-1:0]              event_vr_timeout;
+  logic [   NUM_RAILS-1:0]              event_vr_unexpected;
+  logic [   NUM_CORES-1:0]              event_clk_timeout;
+  logic [   NUM_CORES-1:0]              event_clk_unexpected;
   logic                                 mean_sample_due;
   logic                                 mean_full;
 
@@ -150,64 +148,64 @@ module lm_vfseq
   // RAILS
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
     lm_vfseq_rail u_rail (
-        .clk                 (clk),
-        .rst_n               (rst_n),
-        .run                 (run),
-        .enable              (enable),
-        .tick                (regs_units_tick_q),
-        .target_load         (target_load),
-        .alloc_target        (alloc_vfseq_pub_q.target[r*CPR+:CPR]),
-        .core_force          (core_force[r*CPR+:CPR]),
-        .cfg_vf_ratio        (regs_vfseq_table_q.active.vf_ratio[r]),
-        .cfg_vf_vcode        (regs_vfseq_table_q.active.vf_vcode[r]),
-        .shadow_vf_ratio     (regs_vfseq_table_q.shadow.vf_ratio[r]),
-        .shadow_vf_vcode     (regs_vfseq_table_q.shadow.vf_vcode[r]),
-        .shadow_pending      (regs_vfseq_table_q.pending[r]),
-        .fuse_vf_offset      (fuse_lm_vf_offset[r]),
-        .guardband           (regs_vfseq_cfg_q.guardband[r]),
-        .agb_offset          (agb_vfseq_offset_q[r]),
-        .fuse_agb_max        (fuse_lm_agb_max[r]),
-        .vmin                (regs_vfseq_cfg_q.vmin),
-        .vmax                (regs_vfseq_cfg_q.vmax),
-        .boot_vcode          (regs_vfseq_cfg_q.boot_vcode),
-        .slew                (regs_vfseq_cfg_q.slew),
-        .stamp_next          (stamp_next),
-        .vr_stamp_limit      (vr_stamp_limit),
-        .clk_stamp_limit     (clk_stamp_limit),
-        .incr_spacing        (regs_vfseq_cfg_q.incr_spacing),
-        .incr_step           (regs_vfseq_cfg_q.incr_step),
-        .failsafe_ratio      (regs_units_safe_cfg_q.failsafe_ratio),
-        .failsafe_vcode      (regs_units_safe_cfg_q.failsafe_vcode),
-        .safe_rail           (safe_vfseq_rail_q[r]),
-        .rail_droop          (droop_units_rail_droop_q[r]),
-        .snsif_need          (snsif_vfseq_need_q[r]),
-        .clk_lm_ack          (clk_lm_ack[r*CPR+:CPR]),
-        .vr_lm_ack           (vr_lm_ack[r]),
-        .lm_clk_ratio        (lm_clk_ratio[r*CPR+:CPR]),
-        .lm_clk_req          (lm_clk_req[r*CPR+:CPR]),
-        .lm_vr_code          (lm_vr_code[r]),
-        .lm_vr_slew          (lm_vr_slew[r]),
-        .lm_vr_req           (lm_vr_req[r]),
-        .vr_take             (rail_vr_take[r]),
-        .volt_known_q        (vfseq_snsif_valid_q[r]),
-        .boot_load           (rail_boot_load[r]),
-        .need_q              (vfseq_snsif_need_q[r]),
-        .core_ratio_q        (core_ratio[r*CPR+:CPR]),
-        .core_busy           (core_busy[r*CPR+:CPR]),
-        .core_fault_q        (core_fault[r*CPR+:CPR]),
-        .vcode_ack_q         (rail_vcode_ack[r]),
-        .vcode_safe          (rail_vcode_safe[r]),
-        .vcode_target_q      (rail_vcode_target[r]),
-        .vr_busy             (rail_vr_busy[r]),
-        .vr_fault_q          (rail_vr_fault[r]),
-        .table_pending_q     (rail_table_pending[r]),
-        .table_load          (vfseq_regs_adopt[r]),
-        .freq_ready_q        (rail_freq_ready[r]),
-        .boot_done_q         (rail_boot_done[r]),
-        .evt_vr_timeout_q    (evt_vr_timeout[r]),
-        .evt_vr_unexpected_q (evt_vr_unexpected[r]),
-        .evt_clk_timeout_q   (evt_clk_timeout[r*CPR+:CPR]),
-        .evt_clk_unexpected_q(evt_clk_unexpected[r*CPR+:CPR])
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .run                   (run),
+        .enable                (enable),
+        .tick                  (regs_units_tick_q),
+        .target_load           (target_load),
+        .alloc_target          (alloc_vfseq_pub_q.target[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .core_force            (core_force[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .cfg_vf_ratio          (regs_vfseq_table_q.active.vf_ratio[r]),
+        .cfg_vf_vcode          (regs_vfseq_table_q.active.vf_vcode[r]),
+        .shadow_vf_ratio       (regs_vfseq_table_q.shadow.vf_ratio[r]),
+        .shadow_vf_vcode       (regs_vfseq_table_q.shadow.vf_vcode[r]),
+        .shadow_pending        (regs_vfseq_table_q.pending[r]),
+        .fuse_vf_offset        (fuse_lm_vf_offset[r]),
+        .guardband             (regs_vfseq_cfg_q.guardband[r]),
+        .agb_offset            (agb_vfseq_offset_q[r]),
+        .fuse_agb_max          (fuse_lm_agb_max[r]),
+        .vmin                  (regs_vfseq_cfg_q.vmin),
+        .vmax                  (regs_vfseq_cfg_q.vmax),
+        .boot_vcode            (regs_vfseq_cfg_q.boot_vcode),
+        .slew                  (regs_vfseq_cfg_q.slew),
+        .stamp_next            (stamp_next),
+        .vr_stamp_limit        (vr_stamp_limit),
+        .clk_stamp_limit       (clk_stamp_limit),
+        .incr_spacing          (regs_vfseq_cfg_q.incr_spacing),
+        .incr_step             (regs_vfseq_cfg_q.incr_step),
+        .failsafe_ratio        (regs_units_safe_cfg_q.failsafe_ratio),
+        .failsafe_vcode        (regs_units_safe_cfg_q.failsafe_vcode),
+        .safe_rail             (safe_vfseq_rail_q[r]),
+        .rail_droop            (droop_units_rail_droop_q[r]),
+        .snsif_need            (snsif_vfseq_need_q[r]),
+        .clk_lm_ack            (clk_lm_ack[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .vr_lm_ack             (vr_lm_ack[r]),
+        .lm_clk_ratio          (lm_clk_ratio[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .lm_clk_req            (lm_clk_req[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .lm_vr_code            (lm_vr_code[r]),
+        .lm_vr_slew            (lm_vr_slew[r]),
+        .lm_vr_req             (lm_vr_req[r]),
+        .vr_take               (rail_vr_take[r]),
+        .volt_known_q          (vfseq_snsif_valid_q[r]),
+        .boot_load             (rail_boot_load[r]),
+        .need_q                (vfseq_snsif_need_q[r]),
+        .core_ratio_q          (core_ratio[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .core_busy             (core_busy[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .core_fault_q          (core_fault[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .vcode_ack_q           (rail_vcode_ack[r]),
+        .vcode_safe            (rail_vcode_safe[r]),
+        .vcode_target_q        (rail_vcode_target[r]),
+        .vr_busy               (rail_vr_busy[r]),
+        .vr_fault_q            (rail_vr_fault[r]),
+        .table_pending_q       (rail_table_pending[r]),
+        .table_load            (vfseq_regs_adopt[r]),
+        .freq_ready_q          (rail_freq_ready[r]),
+        .boot_done_q           (rail_boot_done[r]),
+        .event_vr_timeout_q    (event_vr_timeout[r]),
+        .event_vr_unexpected_q (event_vr_unexpected[r]),
+        .event_clk_timeout_q   (event_clk_timeout[r*CORES_PER_RAIL+:CORES_PER_RAIL]),
+        .event_clk_unexpected_q(event_clk_unexpected[r*CORES_PER_RAIL+:CORES_PER_RAIL])
     );
 
     lm_vfseq_vmodel u_vmodel (
@@ -241,30 +239,30 @@ module lm_vfseq
   // Status goes through its own register stage, so it reads one cycle after
   // the state it shows. The units that act on faults, the open regulator
   // request or the requested code take them from their own ports instead.
-  lm_vfseq_stat_t stat_d;
+  lm_vfseq_stat_t status_d;
 
   always_comb begin
-    stat_d.ratio         = core_ratio;
-    stat_d.clk_busy      = core_busy;
-    stat_d.clk_fault     = core_fault;
-    stat_d.vcode_ack     = rail_vcode_ack;
-    stat_d.vcode_req     = lm_vr_code;
-    stat_d.vcode_safe    = rail_vcode_safe;
-    stat_d.vcode_target  = rail_vcode_target;
-    stat_d.need          = vfseq_snsif_need_q;
-    stat_d.vmodel        = vfseq_snsif_vmodel_q;
-    stat_d.vmean         = vfseq_pmeter_vmean_q;
-    stat_d.vr_busy       = rail_vr_busy;
-    stat_d.vr_fault      = rail_vr_fault;
-    stat_d.table_pending = rail_table_pending;
-    stat_d.boot_done     = &rail_boot_done;
+    status_d.ratio         = core_ratio;
+    status_d.clk_busy      = core_busy;
+    status_d.clk_fault     = core_fault;
+    status_d.vcode_ack     = rail_vcode_ack;
+    status_d.vcode_req     = lm_vr_code;
+    status_d.vcode_safe    = rail_vcode_safe;
+    status_d.vcode_target  = rail_vcode_target;
+    status_d.need          = vfseq_snsif_need_q;
+    status_d.vmodel        = vfseq_snsif_vmodel_q;
+    status_d.vmean         = vfseq_pmeter_vmean_q;
+    status_d.vr_busy       = rail_vr_busy;
+    status_d.vr_fault      = rail_vr_fault;
+    status_d.table_pending = rail_table_pending;
+    status_d.boot_done     = &rail_boot_done;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vfseq_regs_stat_q <= '0;
     end else begin
-      vfseq_regs_stat_q <= stat_d;
+      vfseq_regs_stat_q <= status_d;
     end
   end
 
@@ -276,10 +274,10 @@ module lm_vfseq
 
   // EVENTS
   always_comb begin
-    vfseq_units_evt_q.vr_timeout         = evt_vr_timeout;
-    vfseq_units_evt_q.clk_timeout        = evt_clk_timeout;
-    vfseq_units_evt_q.vr_unexpected_ack  = evt_vr_unexpected;
-    vfseq_units_evt_q.clk_unexpected_ack = evt_clk_unexpected;
+    vfseq_units_evt_q.vr_timeout         = event_vr_timeout;
+    vfseq_units_evt_q.clk_timeout        = event_clk_timeout;
+    vfseq_units_evt_q.vr_unexpected_ack  = event_vr_unexpected;
+    vfseq_units_evt_q.clk_unexpected_ack = event_clk_unexpected;
   end
 
 endmodule

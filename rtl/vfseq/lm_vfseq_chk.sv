@@ -48,8 +48,6 @@ module lm_vfseq_chk
     input logic                                   fmax_new_valid,
     input logic                                   need_new_valid
 );
-
-  localparam int unsigned CPR = CORES_PER_RAIL;
   localparam int unsigned SUM_W = VCODE_W + 2;
 
   // REFERENCE LOOKUPS
@@ -162,8 +160,8 @@ module lm_vfseq_chk
   ));
 
   // CLOCK HANDSHAKES AND THE INVARIANT
-  logic [CPR-1:0] clk_req_q;
-  logic [CPR-1:0] increase_rise;
+  logic [CORES_PER_RAIL-1:0] clk_req_q;
+  logic [CORES_PER_RAIL-1:0] increase_rise;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +171,7 @@ module lm_vfseq_chk
     end
   end
 
-  for (genvar c = 0; c < CPR; c++) begin : gen_core
+  for (genvar c = 0; c < CORES_PER_RAIL; c++) begin : gen_core
     logic               clk_acked_q;
     logic               clk_open;
     logic [RATIO_W-1:0] exposure;

@@ -7,19 +7,19 @@ module lm_vfseq_hs
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
-    input  logic                    discard,          // drop acknowledges silently
+    input  logic                    discard,            // drop acknowledges silently
     input  logic                    issue,
     input  logic [      DATA_W-1:0] issue_data,
-    input  logic [WAIT_STAMP_W-1:0] stamp_next,       // timebase of the next cycle
-    input  logic [WAIT_STAMP_W-1:0] stamp_limit,      // timebase less the timeout
+    input  logic [WAIT_STAMP_W-1:0] stamp_next,         // timebase of the next cycle
+    input  logic [WAIT_STAMP_W-1:0] stamp_limit,        // timebase less the timeout
     input  logic                    agent_ack,
     output logic                    req_q,
     output logic [      DATA_W-1:0] data_q,
     output logic                    busy,
     output logic                    late,
     output logic                    take,
-    output logic                    evt_timeout_q,
-    output logic                    evt_unexpected_q
+    output logic                    event_timeout_q,
+    output logic                    event_unexpected_q
 );
 
   typedef enum logic [1:0] {
@@ -27,15 +27,15 @@ module lm_vfseq_hs
     HS_RISE,
     HS_WAIT,
     HS_LATE
-  } hs_state_e;
+  } handshake_state_e;
 
-  hs_state_e                    state_q;
-  hs_state_e                    state_d;
-  logic                         ack_q;
-  logic      [WAIT_STAMP_W-1:0] stamp_q;
-  logic      [WAIT_STAMP_W-1:0] stamp_left;
-  logic                         timeout_hit;
-  logic                         unexpected;
+  handshake_state_e                    state_q;
+  handshake_state_e                    state_d;
+  logic                                ack_q;
+  logic             [WAIT_STAMP_W-1:0] stamp_q;
+  logic             [WAIT_STAMP_W-1:0] stamp_left;
+  logic                                timeout_hit;
+  logic                                unexpected;
 
   // INPUT FLOP
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,11 +128,11 @@ module lm_vfseq_hs
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_timeout_q    <= 1'b0;
-      evt_unexpected_q <= 1'b0;
+      event_timeout_q    <= 1'b0;
+      event_unexpected_q <= 1'b0;
     end else begin
-      evt_timeout_q    <= timeout_hit;
-      evt_unexpected_q <= unexpected;
+      event_timeout_q    <= timeout_hit;
+      event_unexpected_q <= unexpected;
     end
   end
 

@@ -36,7 +36,7 @@ module lm_vfseq_lookup
   engine_state_e                             state_q;
   logic          [   JOB_W-1:0]              job_q;
   logic          [  STEP_W-1:0]              step_q;
-  logic          [ INDEX_W-1:0]              acc_q;
+  logic          [ INDEX_W-1:0]              index_q;
   logic          [ RATIO_W-1:0]              key_q;
   logic          [NUM_JOBS-1:0][RATIO_W-1:0] job_key_q;
   logic          [NUM_JOBS-1:0]              done_q;
@@ -98,7 +98,7 @@ module lm_vfseq_lookup
   // a need, so both look for the last point that passes from the low end.
   assign fmax_mode   = JOB_FMAX[job_q];
   assign final_step  = (step_q == STEP_W'(FINAL_STEP));
-  assign probe       = final_step ? acc_q : (acc_q | (TOP_BIT >> step_q));
+  assign probe       = final_step ? index_q : (index_q | (TOP_BIT >> step_q));
   assign point       = fmax_mode ? probe : ~probe;
   assign point_ratio = vf_ratio[point];
   assign point_vcode = vf_vcode[point];
@@ -126,7 +126,7 @@ module lm_vfseq_lookup
       state_q <= ENGINE_IDLE;
       job_q   <= '0;
       step_q  <= '0;
-      acc_q   <= '0;
+      index_q <= '0;
       key_q   <= '0;
     end else if (flush) begin
       state_q <= ENGINE_IDLE;
@@ -134,7 +134,7 @@ module lm_vfseq_lookup
       state_q <= ENGINE_BUSY;
       job_q   <= start_job;
       step_q  <= '0;
-      acc_q   <= '0;
+      index_q <= '0;
       key_q   <= job_key[start_job];
     end else if (busy) begin
       if (final_step) begin
@@ -142,7 +142,7 @@ module lm_vfseq_lookup
       end else begin
         step_q <= step_q + 1'b1;
         if (point_ok) begin
-          acc_q <= probe;
+          index_q <= probe;
         end
       end
     end

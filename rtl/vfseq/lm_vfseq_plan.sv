@@ -39,11 +39,9 @@ module lm_vfseq_plan
     output logic                                   need_new_valid,   // need_new_q is up to date
     output logic                                   lookup_ready      // every lookup in use settled
 );
-
-  localparam int unsigned CPR = CORES_PER_RAIL;
   localparam int unsigned TICK_GUARD = 16;
   localparam int unsigned TICK_GUARD_W = 5;
-  localparam int unsigned VSUM_W = VCODE_W + 3;
+  localparam int unsigned CODE_SUM_W = VCODE_W + 3;
   localparam int unsigned READY_CYCLES = 2;
   localparam int unsigned READY_W = 2;
 
@@ -67,19 +65,19 @@ module lm_vfseq_plan
   logic        [     RATIO_W-1:0]              reach_max_q;
   logic        [     RATIO_W-1:0]              target_max_q;
   logic        [     VCODE_W-1:0]              need_target_q;
-  logic signed [      VSUM_W-1:0]              guard_sum;
-  logic signed [      VSUM_W-1:0]              guard_total;
-  logic signed [      VSUM_W-1:0]              vt_sum;
-  logic signed [      VSUM_W-1:0]              floor_guarded;
-  logic signed [      VSUM_W-1:0]              floor_sum;
+  logic signed [  CODE_SUM_W-1:0]              guard_sum;
+  logic signed [  CODE_SUM_W-1:0]              guard_total;
+  logic signed [  CODE_SUM_W-1:0]              vt_sum;
+  logic signed [  CODE_SUM_W-1:0]              floor_guarded;
+  logic signed [  CODE_SUM_W-1:0]              floor_sum;
   logic        [     VCODE_W-1:0]              floor_code;
   logic        [     VCODE_W-1:0]              vreq_d;
   logic        [     VCODE_W-1:0]              vt_clamped;
   logic        [     VCODE_W-1:0]              vt_raise;
   logic        [     VCODE_W-1:0]              vt_d;
-  logic signed [      VSUM_W-1:0]              lowest_sum;
+  logic signed [  CODE_SUM_W-1:0]              lowest_sum;
   logic        [     VCODE_W-1:0]              lowest_need_q;
-  logic signed [      VSUM_W-1:0]              base_sum;
+  logic signed [  CODE_SUM_W-1:0]              base_sum;
   logic        [     VCODE_W-1:0]              base_floor_d;
   logic        [     VCODE_W-1:0]              safe_code;
   logic        [     VCODE_W-1:0]              safe_floor_d;
@@ -171,7 +169,7 @@ module lm_vfseq_plan
 
   // NEED OF THE REACH
   lm_vfseq_max #(
-      .NUM_IN(CPR)
+      .NUM_IN(CORES_PER_RAIL)
   ) u_reach_max (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -182,7 +180,7 @@ module lm_vfseq_plan
 
   // RAIL TARGET
   lm_vfseq_max #(
-      .NUM_IN(CPR)
+      .NUM_IN(CORES_PER_RAIL)
   ) u_target_max (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -193,8 +191,8 @@ module lm_vfseq_plan
 
   // The adaptive offset can take the sum below zero for the interval after an
   // apply lowers the static guardband, so the sum is floored at zero.
-  assign guard_sum   = $signed({3'b000, guardband}) + VSUM_W'($signed(agb_offset));
-  assign guard_total = guard_sum[VSUM_W-1] ? $signed({VSUM_W{1'b0}}) : guard_sum;
+  assign guard_sum   = $signed({3'b000, guardband}) + CODE_SUM_W'($signed(agb_offset));
+  assign guard_total = guard_sum[CODE_SUM_W-1] ? $signed({CODE_SUM_W{1'b0}}) : guard_sum;
   assign vt_sum      = $signed({3'b000, need_target_q}) + guard_total;
 
   always_comb begin
@@ -214,7 +212,7 @@ module lm_vfseq_plan
   // timed-out core keeps its margin to the thresholds. It never goes below
   // the need of the reach.
   assign floor_guarded = $signed({3'b000, need_q}) + $signed({3'b000, guardband});
-  assign floor_sum     = floor_guarded + VSUM_W'($signed(agb_offset));
+  assign floor_sum     = floor_guarded + CODE_SUM_W'($signed(agb_offset));
 
   always_comb begin
     if (floor_sum > $signed({3'b000, vmax})) begin
@@ -244,7 +242,7 @@ module lm_vfseq_plan
   // BASE FLOOR
   // The need of the lowest ratio is that of point 0, because the table is
   // non-decreasing and lo is the ratio of point 0.
-  assign lowest_sum = $signed({3'b000, use_vcode[0]}) + VSUM_W'($signed(use_offset_q));
+  assign lowest_sum = $signed({3'b000, use_vcode[0]}) + CODE_SUM_W'($signed(use_offset_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,7 +250,7 @@ module lm_vfseq_plan
     end else if (pipe_en) begin
       if (lowest_sum < 0) begin
         lowest_need_q <= '0;
-      end else if (lowest_sum > $signed(VSUM_W'({VCODE_W{1'b1}}))) begin
+      end else if (lowest_sum > $signed(CODE_SUM_W'({VCODE_W{1'b1}}))) begin
         lowest_need_q <= '1;
       end else begin
         lowest_need_q <= lowest_sum[VCODE_W-1:0];
@@ -264,7 +262,7 @@ module lm_vfseq_plan
       {3'b000, lowest_need_q}
   ) + $signed(
       {3'b000, guardband}
-  ) + VSUM_W'($signed(
+  ) + CODE_SUM_W'($signed(
       fuse_agb_max
   ));
 

@@ -1,11 +1,11 @@
-// Sequencer of one rail, its regulator handshake and its cores' clock handshakes.
+// Sequencer of one rail, with its targets, handshakes and increase queue.
 
 module lm_vfseq_rail
   import lm_pkg::*;
 (
     input  logic                                   clk,
     input  logic                                   rst_n,
-    input  logic                                   run,                  // reset wait over
+    input  logic                                   run,                    // reset wait over
     input  logic                                   enable,
     input  logic                                   tick,
     input  logic                                   target_load,
@@ -54,135 +54,85 @@ module lm_vfseq_rail
     output logic                                   vr_busy,
     output logic                                   vr_fault_q,
     output logic                                   table_pending_q,
-    output logic                                   table_load,           // adopt the new table
+    output logic                                   table_load,             // adopt the new table
     output logic                                   freq_ready_q,
     output logic                                   boot_done_q,
-    output logic                                   evt_vr_timeout_q,
-    output logic                                   evt_vr_unexpected_q,
-    output logic [CORES_PER_RAIL-1:0]              evt_clk_timeout_q,
-    output logic [CORES_PER_RAIL-1:0]              evt_clk_unexpected_q
+    output logic                                   event_vr_timeout_q,
+    output logic                                   event_vr_unexpected_q,
+    output logic [CORES_PER_RAIL-1:0]              event_clk_timeout_q,
+    output logic [CORES_PER_RAIL-1:0]              event_clk_unexpected_q
 );
 
-  localparam int unsigned CPR = CORES_PER_RAIL;
-  localparam int unsigned SETTLE_CYCLES = 8;
-  localparam int unsigned SETTLE_W = 4;
-
-  typedef enum logic [3:0] {
-    RAIL_OFF,
-    RAIL_BOOT_LOAD,
-    RAIL_BOOT_ISSUE,
-    RAIL_BOOT_FREQ,
-    RAIL_BOOT_SETTLE,
-    RAIL_BOOT_VOLT,
-    RAIL_IDLE,
-    RAIL_DOWN,
-    RAIL_VDOWN_PREP,
-    RAIL_VDOWN,
-    RAIL_UP_PREP,
-    RAIL_UP_NEED,
-    RAIL_UP,
-    RAIL_VR_HOLD,
-    RAIL_FS_PREP,
-    RAIL_FS_VOLT
-  } rail_state_e;
-
-  typedef enum logic [2:0] {
-    ISSUE_NONE,
-    ISSUE_LOWEST,
-    ISSUE_DOWN,
-    ISSUE_FAILSAFE,
-    ISSUE_UP
-  } issue_kind_e;
-
-  rail_state_e                                   state_q;
-  rail_state_e                                   state_d;
-  issue_kind_e                                   issue_kind;
-
   // TABLE IN USE
-  logic                                          tick_guard_done;
-  logic                                          pending_start_q;
-  logic                                          pending_rose;
-  logic        [       RATIO_W-1:0]              lowest_ratio;
-  logic        [       RATIO_W-1:0]              top_ratio;
-  logic        [       RATIO_W-1:0]              fs_ratio;
+  logic                                   tick_guard_done;
+  logic [       RATIO_W-1:0]              lowest_ratio;
+  logic [       RATIO_W-1:0]              top_ratio;
+  logic [       RATIO_W-1:0]              effective_failsafe_ratio;
 
   // TARGETS
-  logic        [           CPR-1:0][RATIO_W-1:0] tick_target_q;
-  logic        [           CPR-1:0][RATIO_W-1:0] target_d;
-  logic        [           CPR-1:0][RATIO_W-1:0] target_q;
-  logic        [           CPR-1:0][RATIO_W-1:0] run_target_q;
-  logic                                          run_target_en;
-  logic        [       RATIO_W-1:0]              target_cap;
-  logic        [       RATIO_W-1:0]              forced_cap;
-  logic        [           CPR-1:0][RATIO_W-1:0] core_cap;
-  logic                                          target_diff;
-  logic                                          target_diff_q;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] tick_target_q;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] target_d;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] target_q;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] run_target_q;
+  logic                                   run_target_en;
+  logic [       RATIO_W-1:0]              target_cap;
+  logic [       RATIO_W-1:0]              forced_cap;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_cap;
+  logic                                   target_diff;
+  logic                                   target_diff_q;
 
   // CORES
-  logic        [           CPR-1:0]              core_issue;
-  logic        [           CPR-1:0][RATIO_W-1:0] core_issue_ratio;
-  logic        [           CPR-1:0]              core_idle;
-  logic        [           CPR-1:0]              core_awaited;
-  logic        [           CPR-1:0]              core_known_q;
-  logic        [           CPR-1:0][RATIO_W-1:0] core_exposure;
-  logic        [           CPR-1:0][RATIO_W-1:0] core_reach;
-  logic        [           CPR-1:0][RATIO_W-1:0] desired_d;
-  logic        [           CPR-1:0][RATIO_W-1:0] desired_q;
-  logic                                          desired_valid_q;
-  logic                                          desired_load;
-  logic                                          desired_clear;
-  logic        [           CPR-1:0]              target_below;
-  logic        [           CPR-1:0]              target_equal;
-  logic        [           CPR-1:0]              dec_set;
-  logic        [           CPR-1:0]              inc_set;
-  logic        [           CPR-1:0]              failsafe_set;
-  logic                                          any_awaited;
-  logic        [           CPR-1:0]              core_live;
-  logic                                          any_live;
+  logic [CORES_PER_RAIL-1:0]              core_issue;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_issue_ratio;
+  logic [CORES_PER_RAIL-1:0]              core_idle;
+  logic [CORES_PER_RAIL-1:0]              core_awaited;
+  logic [CORES_PER_RAIL-1:0]              core_known_q;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_exposure;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_reach;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] desired_d;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] desired_q;
+  logic                                   desired_valid_q;
+  logic                                   desired_load;
+  logic                                   desired_clear;
+  logic [CORES_PER_RAIL-1:0]              target_below;
+  logic [CORES_PER_RAIL-1:0]              target_equal;
+  logic [CORES_PER_RAIL-1:0]              decrease_set;
+  logic [CORES_PER_RAIL-1:0]              increase_set;
+  logic [CORES_PER_RAIL-1:0]              failsafe_set;
+  logic                                   any_awaited;
+  logic [CORES_PER_RAIL-1:0]              core_live;
+  logic                                   any_live;
 
   // INCREASE QUEUE
-  logic        [           CPR-1:0][RATIO_W-1:0] step_cap;
-  logic        [           CPR-1:0]              up_issue;
-  logic        [           CPR-1:0][RATIO_W-1:0] up_ratio;
-  logic                                          queue_clear;
-  logic                                          queue_busy;
-  logic                                          send_allow;
-  logic                                          up_held;
-  logic                                          raise_first;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] step_cap;
+  logic [CORES_PER_RAIL-1:0]              up_issue;
+  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] up_ratio;
+  logic                                   queue_clear;
+  logic                                   queue_busy;
+  logic                                   send_allow;
+  logic                                   up_held;
 
   // LOOKUPS
-  logic        [       VCODE_W-1:0]              need_new_q;
-  logic        [       RATIO_W-1:0]              fmax_safe_q;
-  logic        [       RATIO_W-1:0]              fmax_new_vmax_q;
-  logic        [       VCODE_W-1:0]              vreq_q;
-  logic        [       VCODE_W-1:0]              base_floor_q;
-  logic                                          need_valid;
-  logic                                          need_new_valid;
-  logic                                          lookup_ready;
-  logic                                          pipe_en;
+  logic [       VCODE_W-1:0]              need_new_q;
+  logic [       RATIO_W-1:0]              fmax_safe_q;
+  logic [       RATIO_W-1:0]              fmax_new_vmax_q;
+  logic [       VCODE_W-1:0]              vreq_q;
+  logic [       VCODE_W-1:0]              base_floor_q;
+  logic                                   need_valid;
+  logic                                   need_new_valid;
+  logic                                   lookup_ready;
+  logic                                   pipe_en;
 
   // REGULATOR
-  logic                                          vr_issue;
-  logic        [       VCODE_W-1:0]              vr_issue_code;
-  logic        [SLEW_W+VCODE_W-1:0]              vr_data_q;
-  logic                                          vr_late;
-  logic                                          vr_fault_set;
-  logic                                          vr_fault_clear;
-  logic        [       VCODE_W-1:0]              failsafe_code;
-  logic        [       VCODE_W-1:0]              boot_code;
+  logic                                   vr_issue;
+  logic [       VCODE_W-1:0]              vr_issue_code;
+  logic [SLEW_W+VCODE_W-1:0]              vr_data_q;
+  logic                                   vr_late;
 
-  // STEP CONTROL
-  logic        [      SETTLE_W-1:0]              settle_q;
-  logic                                          settle_clear;
-  logic                                          settled;
-  logic                                          adopt;
-  logic                                          leave_step;
-
-  assign pipe_en    = run;
+  assign pipe_en = run;
 
   // TABLE AND TARGET DATAPATH
-  assign table_load = (state_q == RAIL_BOOT_LOAD) || adopt;
-  assign fs_ratio   = (failsafe_ratio > lowest_ratio) ? failsafe_ratio : lowest_ratio;
+  assign effective_failsafe_ratio = (failsafe_ratio > lowest_ratio) ? failsafe_ratio : lowest_ratio;
 
   lm_vfseq_plan u_plan (
       .clk            (clk),
@@ -222,16 +172,6 @@ module lm_vfseq_rail
       .lookup_ready   (lookup_ready)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_start_q <= 1'b0;
-    end else if (state_q == RAIL_IDLE) begin
-      pending_start_q <= table_pending_q;
-    end
-  end
-
-  assign pending_rose = table_pending_q && !pending_start_q;
-
   // CORE TARGETS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,16 +195,16 @@ module lm_vfseq_rail
 
   // The fail-safe ratio is at least the lowest ratio, so a force folds into
   // the cap of the core and each target takes two compares.
-  assign forced_cap = (fs_ratio < target_cap) ? fs_ratio : target_cap;
+  assign forced_cap = (effective_failsafe_ratio < target_cap) ? effective_failsafe_ratio : target_cap;
 
   always_comb begin
-    for (int unsigned c = 0; c < CPR; c++) begin
+    for (int unsigned c = 0; c < CORES_PER_RAIL; c++) begin
       core_cap[c] = (core_force[c] || vr_fault_q) ? forced_cap : target_cap;
     end
   end
 
   always_comb begin
-    for (int unsigned c = 0; c < CPR; c++) begin
+    for (int unsigned c = 0; c < CORES_PER_RAIL; c++) begin
       target_d[c] = (tick_target_q[c] < lowest_ratio) ? lowest_ratio : tick_target_q[c];
       if (target_d[c] > core_cap[c]) begin
         target_d[c] = core_cap[c];
@@ -279,8 +219,6 @@ module lm_vfseq_rail
       target_q <= target_d;
     end
   end
-
-  assign run_target_en = (state_q == RAIL_IDLE) || (state_q == RAIL_OFF);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,30 +239,30 @@ module lm_vfseq_rail
   end
 
   // CLOCK HANDSHAKES
-  for (genvar c = 0; c < CPR; c++) begin : gen_core
+  for (genvar c = 0; c < CORES_PER_RAIL; c++) begin : gen_core
     lm_vfseq_core u_core (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .discard         (!run),
-        .rail_issue      (core_issue[c]),
-        .rail_ratio      (core_issue_ratio[c]),
-        .failsafe_ratio  (fs_ratio),
-        .top_ratio       (top_ratio),
-        .stamp_next      (stamp_next),
-        .clk_stamp_limit (clk_stamp_limit),
-        .clk_lm_ack      (clk_lm_ack[c]),
-        .lm_clk_req      (lm_clk_req[c]),
-        .lm_clk_ratio    (lm_clk_ratio[c]),
-        .core_idle       (core_idle[c]),
-        .core_awaited    (core_awaited[c]),
-        .core_live       (core_live[c]),
-        .core_busy       (core_busy[c]),
-        .core_fault_q    (core_fault_q[c]),
-        .core_known_q    (core_known_q[c]),
-        .core_ratio_q    (core_ratio_q[c]),
-        .core_exposure   (core_exposure[c]),
-        .evt_timeout_q   (evt_clk_timeout_q[c]),
-        .evt_unexpected_q(evt_clk_unexpected_q[c])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .discard           (!run),
+        .rail_issue        (core_issue[c]),
+        .rail_ratio        (core_issue_ratio[c]),
+        .failsafe_ratio    (effective_failsafe_ratio),
+        .top_ratio         (top_ratio),
+        .stamp_next        (stamp_next),
+        .clk_stamp_limit   (clk_stamp_limit),
+        .clk_lm_ack        (clk_lm_ack[c]),
+        .lm_clk_req        (lm_clk_req[c]),
+        .lm_clk_ratio      (lm_clk_ratio[c]),
+        .core_idle         (core_idle[c]),
+        .core_awaited      (core_awaited[c]),
+        .core_live         (core_live[c]),
+        .core_busy         (core_busy[c]),
+        .core_fault_q      (core_fault_q[c]),
+        .core_known_q      (core_known_q[c]),
+        .core_ratio_q      (core_ratio_q[c]),
+        .core_exposure     (core_exposure[c]),
+        .event_timeout_q   (event_clk_timeout_q[c]),
+        .event_unexpected_q(event_clk_unexpected_q[c])
     );
   end
 
@@ -333,55 +271,24 @@ module lm_vfseq_rail
 
   // CORE SETS
   always_comb begin
-    for (int unsigned c = 0; c < CPR; c++) begin
+    for (int unsigned c = 0; c < CORES_PER_RAIL; c++) begin
       target_below[c] = (run_target_q[c] < core_ratio_q[c]);
       target_equal[c] = (run_target_q[c] == core_ratio_q[c]);
-      dec_set[c] = core_idle[c] && core_known_q[c] && target_below[c];
-      inc_set[c]      = core_idle[c] && core_known_q[c] && !target_below[c] && !target_equal[c]
+      decrease_set[c] = core_idle[c] && core_known_q[c] && target_below[c];
+      increase_set[c]      = core_idle[c] && core_known_q[c] && !target_below[c] && !target_equal[c]
                      && (core_ratio_q[c] < fmax_safe_q);
-      failsafe_set[c] = core_idle[c] && (core_ratio_q[c] > fs_ratio);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < CPR; c++) begin
-      case (issue_kind)
-        ISSUE_LOWEST: begin
-          core_issue[c]       = core_idle[c];
-          core_issue_ratio[c] = lowest_ratio;
-        end
-        ISSUE_DOWN: begin
-          core_issue[c]       = dec_set[c];
-          core_issue_ratio[c] = run_target_q[c];
-        end
-        ISSUE_FAILSAFE: begin
-          core_issue[c]       = failsafe_set[c];
-          core_issue_ratio[c] = fs_ratio;
-        end
-        ISSUE_UP: begin
-          core_issue[c]       = up_issue[c];
-          core_issue_ratio[c] = up_ratio[c];
-        end
-        ISSUE_NONE: begin
-          core_issue[c]       = 1'b0;
-          core_issue_ratio[c] = run_target_q[c];
-        end
-        default: begin
-          core_issue[c]       = 1'b0;
-          core_issue_ratio[c] = run_target_q[c];
-        end
-      endcase
+      failsafe_set[c] = core_idle[c] && (core_ratio_q[c] > effective_failsafe_ratio);
     end
   end
 
   // STEP RATIOS
   always_comb begin
-    for (int unsigned c = 0; c < CPR; c++) begin
+    for (int unsigned c = 0; c < CORES_PER_RAIL; c++) begin
       desired_d[c] = (run_target_q[c] < fmax_safe_q) ? run_target_q[c] : fmax_safe_q;
       if (step_cap[c] < desired_d[c]) begin
         desired_d[c] = step_cap[c];
       end
-      if (!inc_set[c]) begin
+      if (!increase_set[c]) begin
         desired_d[c] = '0;
       end
     end
@@ -406,7 +313,7 @@ module lm_vfseq_rail
   end
 
   always_comb begin
-    for (int unsigned c = 0; c < CPR; c++) begin
+    for (int unsigned c = 0; c < CORES_PER_RAIL; c++) begin
       core_reach[c] = (desired_valid_q && (desired_q[c] > core_exposure[c]))
                     ? desired_q[c] : core_exposure[c];
     end
@@ -422,7 +329,7 @@ module lm_vfseq_rail
       .incr_spacing(incr_spacing),
       .incr_step   (incr_step),
       .queue_load  (desired_load),
-      .queue_init  (inc_set),
+      .queue_init  (increase_set),
       .queue_clear (queue_clear),
       .send_allow  (send_allow),
       .core_idle   (core_idle),
@@ -439,21 +346,21 @@ module lm_vfseq_rail
   lm_vfseq_hs #(
       .DATA_W(SLEW_W + VCODE_W)
   ) u_vr_hs (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .discard         (!run),
-      .issue           (vr_issue),
-      .issue_data      ({slew, vr_issue_code}),
-      .stamp_next      (stamp_next),
-      .stamp_limit     (vr_stamp_limit),
-      .agent_ack       (vr_lm_ack),
-      .req_q           (lm_vr_req),
-      .data_q          (vr_data_q),
-      .busy            (vr_busy),
-      .late            (vr_late),
-      .take            (vr_take),
-      .evt_timeout_q   (evt_vr_timeout_q),
-      .evt_unexpected_q(evt_vr_unexpected_q)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .discard           (!run),
+      .issue             (vr_issue),
+      .issue_data        ({slew, vr_issue_code}),
+      .stamp_next        (stamp_next),
+      .stamp_limit       (vr_stamp_limit),
+      .agent_ack         (vr_lm_ack),
+      .req_q             (lm_vr_req),
+      .data_q            (vr_data_q),
+      .busy              (vr_busy),
+      .late              (vr_late),
+      .take              (vr_take),
+      .event_timeout_q   (event_vr_timeout_q),
+      .event_unexpected_q(event_vr_unexpected_q)
   );
 
   assign lm_vr_code = vr_data_q[VCODE_W-1:0];
@@ -473,229 +380,56 @@ module lm_vfseq_rail
                     : (vr_busy && (lm_vr_code < vcode_ack_q)) ? lm_vr_code
                     : vcode_ack_q;
 
-  always_comb begin
-    failsafe_code = (need_q > failsafe_vcode) ? need_q : failsafe_vcode;
-    if (base_floor_q > failsafe_code) begin
-      failsafe_code = base_floor_q;
-    end
-    boot_code = (need_q > boot_vcode) ? need_q : boot_vcode;
-    if (base_floor_q > boot_code) begin
-      boot_code = base_floor_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vr_fault_q <= 1'b0;
-    end else if (vr_fault_set) begin
-      vr_fault_q <= 1'b1;
-    end else if (vr_fault_clear) begin
-      vr_fault_q <= 1'b0;
-    end
-  end
-
-  // SETTLE COUNTER
-  assign settled = (settle_q == SETTLE_W'(SETTLE_CYCLES));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_q <= '0;
-    end else if (settle_clear || (state_d != state_q)) begin
-      settle_q <= '0;
-    end else if (!settled) begin
-      settle_q <= settle_q + 1'b1;
-    end
-  end
-
-  // SEQUENCER
-  assign leave_step  = target_diff_q || pending_rose;
-  assign raise_first = (vreq_q > vcode_ack_q);
-
-  always_comb begin
-    state_d        = state_q;
-    issue_kind     = ISSUE_NONE;
-    vr_issue       = 1'b0;
-    vr_issue_code  = vreq_q;
-    vr_fault_set   = vr_late && !vr_fault_q;
-    vr_fault_clear = 1'b0;
-    settle_clear   = 1'b0;
-    desired_load   = 1'b0;
-    desired_clear  = 1'b0;
-    queue_clear    = 1'b0;
-    send_allow     = 1'b0;
-    adopt          = 1'b0;
-    boot_load      = 1'b0;
-    case (state_q)
-      RAIL_OFF: begin
-        if (run && enable) begin
-          state_d   = RAIL_BOOT_LOAD;
-          boot_load = 1'b1;
-        end
-      end
-      RAIL_BOOT_LOAD: begin
-        state_d = RAIL_BOOT_ISSUE;
-      end
-      RAIL_BOOT_ISSUE: begin
-        if (enable) begin
-          issue_kind = ISSUE_LOWEST;
-          state_d    = RAIL_BOOT_FREQ;
-        end
-      end
-      RAIL_BOOT_FREQ: begin
-        if (!any_awaited) begin
-          state_d = RAIL_BOOT_SETTLE;
-        end
-      end
-      RAIL_BOOT_SETTLE: begin
-        if (settled && enable && lookup_ready) begin
-          vr_issue      = 1'b1;
-          vr_issue_code = boot_code;
-          state_d       = RAIL_BOOT_VOLT;
-        end
-      end
-      RAIL_BOOT_VOLT: begin
-        if (vr_late) begin
-          state_d = RAIL_VR_HOLD;
-        end else if (!vr_busy) begin
-          state_d = RAIL_IDLE;
-        end
-      end
-      RAIL_IDLE: begin
-        settle_clear = target_diff || target_diff_q;
-        if (settled && enable) begin
-          if (table_pending_q && tick_guard_done && need_new_valid && (need_new_q <= vcode_safe)
-              && !vr_busy) begin
-            adopt        = 1'b1;
-            settle_clear = 1'b1;
-          end else if (lookup_ready && ((|dec_set) || (|inc_set) || (vreq_q != vcode_ack_q))) begin
-            issue_kind = ISSUE_DOWN;
-            vr_issue   = (vreq_q > vcode_safe);
-            state_d    = RAIL_DOWN;
-          end
-        end
-      end
-      RAIL_DOWN: begin
-        if (vr_late) begin
-          state_d = RAIL_VR_HOLD;
-        end else if (!any_awaited && !vr_busy) begin
-          state_d = RAIL_VDOWN_PREP;
-        end
-      end
-      RAIL_VDOWN_PREP: begin
-        if (settled && lookup_ready) begin
-          if (leave_step) begin
-            state_d = RAIL_IDLE;
-          end else if (vreq_q < vcode_ack_q) begin
-            // A fail-safe request of a core that recovers from a clock fault
-            // is a frequency decrease too, so it holds the voltage decrease.
-            if (enable && !rail_droop && !any_live) begin
-              vr_issue = 1'b1;
-              state_d  = RAIL_VDOWN;
-            end
-          end else begin
-            state_d = RAIL_UP_PREP;
-          end
-        end
-      end
-      RAIL_VDOWN: begin
-        if (vr_late) begin
-          state_d = RAIL_VR_HOLD;
-        end else if (!vr_busy) begin
-          state_d = RAIL_UP_PREP;
-        end
-      end
-      RAIL_UP_PREP: begin
-        if (settled && lookup_ready) begin
-          if (leave_step || !(|inc_set) || raise_first) begin
-            state_d = RAIL_IDLE;
-          end else begin
-            desired_load = 1'b1;
-            state_d      = RAIL_UP_NEED;
-          end
-        end
-      end
-      RAIL_UP_NEED: begin
-        if (settled) begin
-          if (!queue_busy) begin
-            desired_clear = 1'b1;
-            state_d       = RAIL_UP;
-          end else if ((leave_step || raise_first) && up_held) begin
-            // A raise of Vreq while droop holds the queue is an offset step
-            // up, which may be what ends the droop, so the queue is abandoned
-            // and the raise goes out at the boundary.
-            desired_clear = 1'b1;
-            queue_clear   = 1'b1;
-            state_d       = RAIL_UP;
-          end else begin
-            issue_kind = ISSUE_UP;
-            send_allow = enable && !up_held;
-          end
-        end
-      end
-      RAIL_UP: begin
-        if (!any_awaited) begin
-          state_d = RAIL_IDLE;
-        end
-      end
-      RAIL_VR_HOLD: begin
-        if (enable) begin
-          issue_kind = ISSUE_FAILSAFE;
-        end
-        if (!vr_busy) begin
-          state_d = RAIL_FS_PREP;
-        end
-      end
-      RAIL_FS_PREP: begin
-        if (enable) begin
-          issue_kind = ISSUE_FAILSAFE;
-        end
-        settle_clear = any_awaited || (|failsafe_set);
-        // The settle count sees a new fail-safe decrease a cycle late, so the
-        // code also waits for the clock requests of this very cycle.
-        if (settled && enable && lookup_ready && !any_live && !(|failsafe_set)) begin
-          if (failsafe_code == vcode_ack_q) begin
-            vr_fault_clear = 1'b1;
-            state_d        = RAIL_IDLE;
-          end else if ((failsafe_code > vcode_ack_q) || !rail_droop) begin
-            vr_issue      = 1'b1;
-            vr_issue_code = failsafe_code;
-            state_d       = RAIL_FS_VOLT;
-          end
-        end
-      end
-      RAIL_FS_VOLT: begin
-        if (vr_late) begin
-          state_d = RAIL_VR_HOLD;
-        end else if (!vr_busy) begin
-          vr_fault_clear = 1'b1;
-          state_d        = RAIL_IDLE;
-        end
-      end
-      default: state_d = RAIL_OFF;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= RAIL_OFF;
-    end else begin
-      state_q <= state_d;
-    end
-  end
-
-  // BRING-UP FLAGS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      freq_ready_q <= 1'b0;
-      boot_done_q  <= 1'b0;
-    end else begin
-      if (state_q == RAIL_BOOT_SETTLE) begin
-        freq_ready_q <= 1'b1;
-      end
-      if (state_q == RAIL_IDLE) begin
-        boot_done_q <= 1'b1;
-      end
-    end
-  end
+  // STEP ORDER
+  lm_vfseq_step u_step (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .run                     (run),
+      .enable                  (enable),
+      .rail_droop              (rail_droop),
+      .table_pending_q         (table_pending_q),
+      .tick_guard_done         (tick_guard_done),
+      .lookup_ready            (lookup_ready),
+      .need_new_valid          (need_new_valid),
+      .need_new_q              (need_new_q),
+      .need_q                  (need_q),
+      .vreq_q                  (vreq_q),
+      .base_floor_q            (base_floor_q),
+      .failsafe_vcode          (failsafe_vcode),
+      .boot_vcode              (boot_vcode),
+      .vcode_ack_q             (vcode_ack_q),
+      .vcode_safe              (vcode_safe),
+      .vr_busy                 (vr_busy),
+      .vr_late                 (vr_late),
+      .target_diff             (target_diff),
+      .target_diff_q           (target_diff_q),
+      .run_target              (run_target_q),
+      .lowest_ratio            (lowest_ratio),
+      .effective_failsafe_ratio(effective_failsafe_ratio),
+      .core_idle               (core_idle),
+      .decrease_set            (decrease_set),
+      .increase_set            (increase_set),
+      .failsafe_set            (failsafe_set),
+      .any_awaited             (any_awaited),
+      .any_live                (any_live),
+      .up_issue                (up_issue),
+      .up_ratio                (up_ratio),
+      .up_held                 (up_held),
+      .queue_busy              (queue_busy),
+      .core_issue              (core_issue),
+      .core_issue_ratio        (core_issue_ratio),
+      .vr_issue                (vr_issue),
+      .vr_issue_code           (vr_issue_code),
+      .desired_load            (desired_load),
+      .desired_clear           (desired_clear),
+      .queue_clear             (queue_clear),
+      .send_allow              (send_allow),
+      .table_load              (table_load),
+      .boot_load               (boot_load),
+      .run_target_en           (run_target_en),
+      .vr_fault_q              (vr_fault_q),
+      .freq_ready_q            (freq_ready_q),
+      .boot_done_q             (boot_done_q)
+  );
 
 endmodule

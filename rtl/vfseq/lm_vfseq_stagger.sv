@@ -20,29 +20,27 @@ module lm_vfseq_stagger
     output logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] up_ratio,
     output logic                                   queue_busy
 );
+  localparam int unsigned INDEX_W = (CORES_PER_RAIL > 1) ? $clog2(CORES_PER_RAIL) : 1;
 
-  localparam int unsigned CPR = CORES_PER_RAIL;
-  localparam int unsigned INDEX_W = (CPR > 1) ? $clog2(CPR) : 1;
-
-  logic [    CPR-1:0][RATIO_W:0] step_sum;
-  logic [    CPR-1:0]            queue_q;
-  logic [    CPR-1:0]            queue_leave;
-  logic                          queue_en;
-  logic                          pick_found;
-  logic [INDEX_W-1:0]            pick_index;
-  logic [    CPR-1:0]            pick_q;
-  logic [    CPR-1:0]            head;
-  logic [    CPR-1:0]            ready;
-  logic                          paced;
-  logic                          spaced;
-  logic                          decide;
-  logic [CYCLE_W-1:0]            since_q;
-  logic                          since_en;
-  logic                          sent;
+  logic [CORES_PER_RAIL-1:0][RATIO_W:0] step_sum;
+  logic [CORES_PER_RAIL-1:0]            queue_q;
+  logic [CORES_PER_RAIL-1:0]            queue_leave;
+  logic                                 queue_en;
+  logic                                 pick_found;
+  logic [       INDEX_W-1:0]            pick_index;
+  logic [CORES_PER_RAIL-1:0]            pick_q;
+  logic [CORES_PER_RAIL-1:0]            head;
+  logic [CORES_PER_RAIL-1:0]            ready;
+  logic                                 paced;
+  logic                                 spaced;
+  logic                                 decide;
+  logic [       CYCLE_W-1:0]            since_q;
+  logic                                 since_en;
+  logic                                 sent;
 
   // STEP LIMIT AND REQUEST RATIO
   always_comb begin
-    for (int unsigned c = 0; c < CPR; c++) begin
+    for (int unsigned c = 0; c < CORES_PER_RAIL; c++) begin
       step_sum[c] = {1'b0, core_ratio[c]} + {1'b0, incr_step};
       if ((incr_step == '0) || step_sum[c][RATIO_W]) begin
         step_cap[c] = '1;
@@ -66,7 +64,7 @@ module lm_vfseq_stagger
   // for a cycle. Masking with the queue drops that stale pick, and a pick
   // still in the queue is its lowest index because the queue only shrinks.
   lm_first_set #(
-      .WIDTH  (CPR),
+      .WIDTH  (CORES_PER_RAIL),
       .INDEX_W(INDEX_W)
   ) u_pick (
       .bits (queue_q),
@@ -78,7 +76,7 @@ module lm_vfseq_stagger
     if (!rst_n) begin
       pick_q <= '0;
     end else begin
-      for (int unsigned c = 0; c < CPR; c++) begin
+      for (int unsigned c = 0; c < CORES_PER_RAIL; c++) begin
         pick_q[c] <= !queue_load && pick_found && (pick_index == INDEX_W'(c));
       end
     end
@@ -92,7 +90,7 @@ module lm_vfseq_stagger
   assign decide = send_allow && spaced;
 
   always_comb begin
-    for (int unsigned c = 0; c < CPR; c++) begin
+    for (int unsigned c = 0; c < CORES_PER_RAIL; c++) begin
       if (paced) begin
         queue_leave[c] = decide && head[c];
       end else begin

@@ -19,16 +19,16 @@ module lm_vfseq_vmodel
     output logic [VMODEL_W-1:0] vmean_q
 );
 
-  localparam int unsigned FRAC_W = 16;
-  localparam int unsigned ACC_W = VCODE_W + FRAC_W;
+  localparam int unsigned FRACTION_W = 16;
+  localparam int unsigned RAMP_W = VCODE_W + FRACTION_W;
   localparam int unsigned SUM_W = VMODEL_W + 15;
 
-  logic [   ACC_W-1:0] acc_q;
-  logic [   ACC_W-1:0] acc_d;
-  logic [   ACC_W-1:0] acc_goal;
-  logic [     ACC_W:0] acc_up;
-  logic [   ACC_W-1:0] acc_down;
-  logic                acc_en;
+  logic [  RAMP_W-1:0] ramp_q;
+  logic [  RAMP_W-1:0] ramp_d;
+  logic [  RAMP_W-1:0] ramp_goal;
+  logic [    RAMP_W:0] ramp_up;
+  logic [  RAMP_W-1:0] ramp_down;
+  logic                ramp_en;
 
   logic [   SUM_W-1:0] sum_q;
   logic [   SUM_W-1:0] sum_d;
@@ -36,39 +36,39 @@ module lm_vfseq_vmodel
   logic [VMODEL_W-1:0] vmean_d;
 
   // RAMP
-  assign acc_goal = {vr_code, {FRAC_W{1'b0}}};
-  assign acc_up = {1'b0, acc_q} + {{(ACC_W + 1 - CYCLE_W) {1'b0}}, slew_step};
-  assign acc_down = (acc_q > {{(ACC_W - CYCLE_W) {1'b0}}, slew_step})
-                  ? acc_q - {{(ACC_W - CYCLE_W) {1'b0}}, slew_step} : '0;
+  assign ramp_goal = {vr_code, {FRACTION_W{1'b0}}};
+  assign ramp_up = {1'b0, ramp_q} + {{(RAMP_W + 1 - CYCLE_W) {1'b0}}, slew_step};
+  assign ramp_down = (ramp_q > {{(RAMP_W - CYCLE_W) {1'b0}}, slew_step})
+                  ? ramp_q - {{(RAMP_W - CYCLE_W) {1'b0}}, slew_step} : '0;
 
   always_comb begin
-    acc_d = acc_q;
+    ramp_d = ramp_q;
     if (vr_take) begin
-      acc_d = acc_goal;
+      ramp_d = ramp_goal;
     end else if (vr_req) begin
-      if (acc_q < acc_goal) begin
-        acc_d = (acc_up > {1'b0, acc_goal}) ? acc_goal : acc_up[ACC_W-1:0];
-      end else if (acc_down < acc_goal) begin
-        acc_d = acc_goal;
+      if (ramp_q < ramp_goal) begin
+        ramp_d = (ramp_up > {1'b0, ramp_goal}) ? ramp_goal : ramp_up[RAMP_W-1:0];
+      end else if (ramp_down < ramp_goal) begin
+        ramp_d = ramp_goal;
       end else begin
-        acc_d = acc_down;
+        ramp_d = ramp_down;
       end
     end else if (boot_load) begin
-      acc_d = {boot_vcode, {FRAC_W{1'b0}}};
+      ramp_d = {boot_vcode, {FRACTION_W{1'b0}}};
     end
   end
 
-  assign acc_en = vr_take || vr_req || boot_load;
+  assign ramp_en = vr_take || vr_req || boot_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q <= '0;
-    end else if (acc_en) begin
-      acc_q <= acc_d;
+      ramp_q <= '0;
+    end else if (ramp_en) begin
+      ramp_q <= ramp_d;
     end
   end
 
-  assign vmodel_q    = acc_q[ACC_W-1-:VMODEL_W];
+  assign vmodel_q    = ramp_q[RAMP_W-1-:VMODEL_W];
 
   // INTERVAL MEAN
   assign sum_d       = sum_q + (sample_due ? SUM_W'(vmodel_q) : '0);

@@ -10,7 +10,7 @@ VFSEQ_COPT ?= -O0
 VFSEQ_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_first_set.sv rtl/vfseq/lm_vfseq_hs.sv \
   rtl/vfseq/lm_vfseq_core.sv rtl/vfseq/lm_vfseq_stagger.sv \
   rtl/vfseq/lm_vfseq_lookup.sv rtl/vfseq/lm_vfseq_max.sv \
-  rtl/vfseq/lm_vfseq_vsched.sv rtl/vfseq/lm_vfseq_vmodel.sv rtl/vfseq/lm_vfseq_plan.sv rtl/vfseq/lm_vfseq_rail.sv rtl/vfseq/lm_vfseq.sv \
+  rtl/vfseq/lm_vfseq_vsched.sv rtl/vfseq/lm_vfseq_vmodel.sv rtl/vfseq/lm_vfseq_plan.sv rtl/vfseq/lm_vfseq_step.sv rtl/vfseq/lm_vfseq_rail.sv rtl/vfseq/lm_vfseq.sv \
   rtl/vfseq/lm_vfseq_chk.sv rtl/vfseq/lm_vfseq_stat_chk.sv rtl/vfseq/lm_vfseq_bind.sv dv/unit/vfseq/tb_vfseq_top.sv
 VFSEQ_TB := dv/unit/vfseq/tb_vfseq.cpp
 

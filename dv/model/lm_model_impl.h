@@ -748,6 +748,7 @@ class model_impl {
   bool read_error = false;
   uint32_t access_cycle = 0;
   uint32_t read_data = 0, read_mask = 0;
+  uint32_t setup_data = 0, setup_mask = 0;  // the read's sequencer fields, taken in the setup cycle
   std::vector<bool> prev_warn, prev_high, prev_crit, prev_fault, prev_bad, prev_blind, prev_stale,
       prev_infeasible, prev_violation;
   bool fuses_loaded = false;
@@ -760,6 +761,7 @@ class model_impl {
   bool tick() const;
   void reset_all();
   bool read_register(uint32_t addr, uint32_t& data, uint32_t& known, bool effects);
+  uint32_t sequencer_status_bits(uint32_t addr) const;
   uint32_t irq_known_mask() const;
 
  private:

@@ -16,6 +16,19 @@ uint32_t bit(bool value, int shift) { return value ? (1u << shift) : 0u; }
 
 }  // namespace
 
+// Bits of a status register that lm_vfseq drives through its status stage
+uint32_t model_impl::sequencer_status_bits(uint32_t addr) const {
+  int i = 0;
+  if (addr == LM_PKG_FLAGS) return 0x2u;
+  if (in_array(addr, LM_CORE_FLAGS(0), size.cores, i)) return 0xc0u;
+  if (in_array(addr, LM_CORE_RATIO(0), size.cores, i)) return 0xff000000u;
+  if (in_array(addr, LM_RAIL_FLAGS(0), size.rails, i)) return 0x38u;
+  if (in_array(addr, LM_VF_RAIL_VCODE(0), size.rails, i)) return 0xffffffffu;
+  if (in_array(addr, LM_VF_RAIL_NEED(0), size.rails, i)) return 0xffffffffu;
+  if (in_array(addr, LM_VF_RAIL_VMODEL(0), size.rails, i)) return 0xffffffffu;
+  return 0;
+}
+
 // Returns false for an address that completes with PSLVERR. With effects set,
 // a read also takes the side effects of a real access (energy snapshots).
 bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, bool effects) {

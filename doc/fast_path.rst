@@ -801,15 +801,20 @@ Status
    * - ``bad[s]``
      - sticky bad flag
    * - ``warm[s]``
-     - state is ``ACTIVE``
+     - state was ``ACTIVE`` in the cycle before
    * - ``blind[r]``
      - blind rail, as above
    * - ``baseline[s]``
      - ``B``, signed with 8 fraction bits
    * - ``own_drop[s]``
-     - ``own[s]``, the own drop in use, u4.4
+     - ``own[s]`` of the cycle before, the own drop in use, u4.4
    * - ``own_valid[s]``
-     - ``valid[s]``, the estimate is in use
+     - ``valid[s]`` of the cycle before, the estimate is in use
+
+The warm flags and the own drop are formed by logic (a state decode and the
+choice between the estimate and the configured worst case), so they pass a
+register stage before the status port and show the cycle before. The other
+fields are flops of the intake and show the current cycle.
 
 Fast response
 -------------

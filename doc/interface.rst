@@ -591,7 +591,8 @@ bits. The guardband ``offset`` is the one signed field that is not extended,
 and bits [15:8] of ``AGB_RAIL(r)`` read zero. The sequencer registers its
 status before ``lm_regs``, so a vfseq field marked one cycle late below
 shows the sequencer's state of the cycle before the first access cycle
-(V-F sequencer document, Status and events).
+(V-F sequencer document, Status and events). The intake does the same for
+its warm flags and own drop (Fast path, Status).
 
 .. list-table:: Status registers
    :header-rows: 1
@@ -641,7 +642,7 @@ shows the sequencer's state of the cycle before the first access cycle
      - RO
      - snsif ``bad`` [0], ``warm`` [1], therm ``warn`` [2], ``high`` [3],
        ``crit`` [4], ``fault`` [5], vfseq ``clk_busy`` [6], ``clk_fault`` [7]
-       (vfseq bits one cycle late)
+       (``warm`` and the vfseq bits one cycle late)
    * - 0x8200 + 4c
      - ``SNS_BASELINE(c)``
      - RO
@@ -762,7 +763,8 @@ shows the sequencer's state of the cycle before the first access cycle
    * - 0x8C00 + 4c
      - ``SNS_OWN_DROP(c)``
      - RO
-     - snsif ``own_drop[c]`` [7:0] (u4.4), ``own_valid[c]`` [8]
+     - snsif ``own_drop[c]`` [7:0] (u4.4), ``own_valid[c]`` [8] (one cycle
+       late)
 
 The supervision registers from 0x8A00 show ``safe_regs_stat_q``, the record
 published by ``lm_safe``. The fault bits of ``SAFE_CORE(c)`` are, from bit 0,

@@ -555,8 +555,8 @@ write_effect model_impl::check_apb(const port_in& in, const port_out& out) {
   check.expect(check_group::apb, "apb_pready in transfer cycle", int(access_cycle), access_cycle == 3,
                out.apb_pready);
   if (access_cycle == 1 && !in.apb_pwrite) {
-    // Sequencer status passes a register stage before lm_regs, so its
-    // fields show the cycle before the first access cycle
+    // Sequencer status, the warm flags and the own drop pass a register
+    // stage before lm_regs, so they show the cycle before the first access cycle
     setup_data = 0;
     setup_mask = 0;
     read_register(addr, setup_data, setup_mask, false);
@@ -564,7 +564,7 @@ write_effect model_impl::check_apb(const port_in& in, const port_out& out) {
   if (access_cycle == 2 && !in.apb_pwrite) {
     // The read value is the register content in the first access cycle
     read_error = !read_register(addr, read_data, read_mask, true);
-    const uint32_t late = sequencer_status_bits(addr);
+    const uint32_t late = staged_status_bits(addr);
     read_data = (read_data & ~late) | (setup_data & late);
     read_mask = (read_mask & ~late) | (setup_mask & late);
   }

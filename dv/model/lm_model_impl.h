@@ -761,7 +761,7 @@ class model_impl {
   bool tick() const;
   void reset_all();
   bool read_register(uint32_t addr, uint32_t& data, uint32_t& known, bool effects);
-  uint32_t sequencer_status_bits(uint32_t addr) const;
+  uint32_t staged_status_bits(uint32_t addr) const;
   uint32_t irq_known_mask() const;
 
  private:

@@ -16,11 +16,13 @@ uint32_t bit(bool value, int shift) { return value ? (1u << shift) : 0u; }
 
 }  // namespace
 
-// Bits of a status register that lm_vfseq drives through its status stage
-uint32_t model_impl::sequencer_status_bits(uint32_t addr) const {
+// Bits of a status register that lm_vfseq or lm_snsif drive through a
+// status stage: every sequencer field, and the warm flag and own drop
+uint32_t model_impl::staged_status_bits(uint32_t addr) const {
   int i = 0;
   if (addr == LM_PKG_FLAGS) return 0x2u;
-  if (in_array(addr, LM_CORE_FLAGS(0), size.cores, i)) return 0xc0u;
+  if (in_array(addr, LM_CORE_FLAGS(0), size.cores, i)) return 0xc2u;
+  if (in_array(addr, LM_SNS_OWN_DROP(0), size.cores, i)) return 0xffffffffu;
   if (in_array(addr, LM_CORE_RATIO(0), size.cores, i)) return 0xff000000u;
   if (in_array(addr, LM_RAIL_FLAGS(0), size.rails, i)) return 0x38u;
   if (in_array(addr, LM_VF_RAIL_VCODE(0), size.rails, i)) return 0xffffffffu;

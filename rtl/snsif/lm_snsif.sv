@@ -585,13 +585,32 @@ module lm_snsif
   end
 
   // STATUS
+  // The own drop picks the worst case from the configuration and the warm
+  // flags decode the sensor state, so both pass a register stage before the
+  // status port and read one cycle after the state they show.
+  logic [NUM_CORES-1:0][OWN_DROP_W-1:0] status_own_drop_q;
+  logic [NUM_CORES-1:0]                 status_own_valid_q;
+  logic [NUM_CORES-1:0]                 status_warm_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_own_drop_q  <= '0;
+      status_own_valid_q <= '0;
+      status_warm_q      <= '0;
+    end else begin
+      status_own_drop_q  <= own_drop;
+      status_own_valid_q <= own_valid_q;
+      status_warm_q      <= active;
+    end
+  end
+
   always_comb begin
-    snsif_regs_stat_q.bad = bad_q;
-    snsif_regs_stat_q.blind = blind_q;
-    snsif_regs_stat_q.own_drop = own_drop;
-    snsif_regs_stat_q.own_valid = own_valid_q;
+    snsif_regs_stat_q.bad       = bad_q;
+    snsif_regs_stat_q.blind     = blind_q;
+    snsif_regs_stat_q.own_drop  = status_own_drop_q;
+    snsif_regs_stat_q.own_valid = status_own_valid_q;
+    snsif_regs_stat_q.warm      = status_warm_q;
     for (int unsigned s = 0; s < NUM_CORES; s++) begin
-      snsif_regs_stat_q.warm[s]     = active[s];
       snsif_regs_stat_q.baseline[s] = baseline_q[s];
     end
   end

@@ -627,13 +627,13 @@ class Bench {
       uint64_t raw = get_bits(dut->stat_baseline, s * kBaseW, kBaseW);
       int64_t b = int64_t(raw << (64 - kBaseW)) >> (64 - kBaseW);
       check(bad == o.bad[s], "bad", s, o.bad[s], bad);
-      check(warm == o.warm[s], "warm", s, o.warm[s], warm);
+      check(warm == status_warm[s], "warm", s, status_warm[s], warm);
       check(b == o.baseline[s], "baseline", s, o.baseline[s], b);
       n_bad += bad;
       unsigned own = own_drop(s);
       bool own_valid = get_bits(dut->stat_own_valid, s, 1);
-      check(own == model.own_in_use(s, in.cfg), "own_drop", s, model.own_in_use(s, in.cfg), own);
-      check(own_valid == model.own_valid[s], "own_valid", s, model.own_valid[s], own_valid);
+      check(own == status_own[s], "own_drop", s, status_own[s], own);
+      check(own_valid == status_own_valid[s], "own_valid", s, status_own_valid[s], own_valid);
       n_own_valid += own_valid;
     }
     for (int r = 0; r < kRails; ++r) {
@@ -660,6 +660,20 @@ class Bench {
     n_ready += dut->ready;
   }
 
+  // The warm flags and the own drop reach the status port through a register
+  // stage, so they are expected one cycle after the model shows them.
+  std::vector<bool> status_warm = std::vector<bool>(kCores, false);
+  std::vector<bool> status_own_valid = std::vector<bool>(kCores, false);
+  std::vector<unsigned> status_own = std::vector<unsigned>(kCores, 0);
+
+  void stage_status() {
+    for (int s = 0; s < kCores; ++s) {
+      status_warm[s] = !in_reset && model.out.warm[s];
+      status_own_valid[s] = !in_reset && model.own_valid[s];
+      status_own[s] = in_reset ? 0 : model.own_in_use(s, in.cfg);
+    }
+  }
+
   // One cycle: drive, compare the registered outputs, clock both sides.
   void step() {
     if (tick_period > 0) {
@@ -674,6 +688,7 @@ class Bench {
     dut->clk = 0;
     dut->eval();
     if (!in_reset) compare();
+    stage_status();
     if (in_reset) {
       model.reset_edge(in);
     } else {
@@ -1551,6 +1566,7 @@ void scenario_own(Bench& b) {
   // An overrun tick invalidates every core until its next write
   b.busy_cycles = 600;
   b.run_past_tick();
+  b.step();  // status stage
   none_valid = true;
   for (int s = 0; s < kCores; ++s) none_valid = none_valid && !b.own_valid(s);
   b.expect(none_valid, "an overrun invalidates every estimate");

@@ -789,52 +789,114 @@ plant's core temperature, each averaged over the interval.
 Figures of the shipped tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures of this document and the README come from one round of runs on
-commit ``619ba32`` (``make latency``, ``capping``, ``metering``, ``limits``,
-``windup``, ``guardband``, ``guardband_sweep``, ``current_step`` and
-``synth``) and on the shipped tree (``make formal-long``, ``mutants``,
-``coverage`` and ``sweep``), except where a section names another tree.
-On ``619ba32`` the full sweep failed at 64 x 1 and 40 x 8, where its
-telemetry check took the plant's current once per interval at a fixed phase
-of the vector workload. It now averages the current over every cycle, as the
-telemetry does, and ``make sweep`` passes at all four sizes. The shipped
-RTL differs from that of ``619ba32`` in comments and Verible formatting
-only. The tests differ by the request-freeze test and by the model's
-tracking hold, which now takes the regulator request from the port
-(V-F sequencer, Status). The full runs were therefore compared with the
-model before that change, and the short runs of ``make test`` with the
-model after it.
+The target figures of this document and the README come from one round of
+runs on commit ``ff625c7``, the release candidate, in which the sequencer
+status goes through its own register stage and reads one cycle after the
+state it shows (V-F sequencer, Status and events). The round was ``make
+latency``, ``capping``, ``windup``, ``limits``, ``metering``,
+``guardband``, ``current_step``, ``sweep`` and ``formal-long``, each with
+the settings, seeds and thresholds of its make fragment. Every figure of
+these runs in the tables of this document and the README came out the same
+as in the round before the register stage, to the last digit. The model
+check counts and the times below changed. A few figures in the text,
+which were from earlier trees (the voltage-law bring-up, the bursty and
+idle metering errors and the windup peaks under Results, and the worst done
+cycle at 64 x 8 under Test plan for work not yet done), now take the values
+of this round. The full runs were compared with the reference model of
+this tree, which takes the regulator request from the port for the
+tracking hold.
 
-The runs shared 8 cores with layout at a load average of about 17. Every
-full run agreed with the model in every cycle:
+The other figures were not rerun on this tree. ``make guardband_sweep`` and
+``make synth`` ran on commit ``619ba32``, and ``make formal``,
+``mutants``, ``coverage``, the layout and gate-level runs and CI ran on the
+trees their sections name, all before the register stage. Where those
+sections speak of the shipped RTL, they mean the RTL before it.
+
+The runs went two at a time on 8 cores shared with layout runs and other
+work, with one make job each, or two for ``make latency`` and ``make
+guardband``, so that no more than three ran at once. The load average is
+the mean of samples every 30 s over the run, with the lowest and highest
+sample. The wall time of ``make latency`` includes the build of
+``lm_top_tb`` at the default size, and its simulation took about 13 s.
+That of ``make sweep`` includes the builds of its four sizes.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
+     - Result
      - Wall time
+     - Load average
      - Model checks
      - Timing failures
    * - ``make latency``
-     - 28 s
-     - 7.4 million
+     - pass
+     - 280 s
+     - 19 (17 to 19)
+     - 7.5 million
      - 0
    * - ``make capping``
-     - 37 minutes
-     - 246.9 million
-     - 0
-   * - ``make metering``
-     - 35 minutes
-     - 221.0 million
-     - 0
-   * - ``make limits``
-     - 27 minutes
-     - 451.0 million
+     - pass
+     - 493 s
+     - 19 (17 to 20)
+     - 270.2 million
      - 0
    * - ``make windup``
-     - 24 minutes
-     - 252.3 million
+     - fail, current release at the documented gains and three corners
+     - 569 s
+     - 19 (18 to 20)
+     - 259.0 million
      - 0
+   * - ``make limits``
+     - fail, four of fifteen current steps
+     - 947 s
+     - 20 (17 to 25)
+     - 466.4 million
+     - 0
+   * - ``make metering``
+     - pass
+     - 481 s
+     - 19 (17 to 25)
+     - 226.0 million
+     - 0
+   * - ``make guardband``
+     - fail, 30 mV missed at 50 MHz and on two rails at 100 MHz, quiet
+       share over 5% on every rail
+     - 872 s
+     - 21 (17 to 25)
+     - not compared
+     - 0 in the adaptive runs and bounds
+   * - ``make current_step``
+     - pass
+     - 92 s
+     - 21 (20 to 22)
+     - not compared
+     - 2, at the first failing scale (0.94)
+   * - ``make sweep``
+     - pass at 4 x 1, 64 x 8, 64 x 1 and 40 x 8, and the droop after an
+       increase at 64 x 1
+     - 1,429 s
+     - 17 (12 to 25)
+     - 10.4 million, droop after an increase only
+     - 0
+   * - ``make formal-long``
+     - pass, ``vfseq_legal`` bounded to depth 4
+     - 314 s
+     - 19 (17 to 19)
+     - none
+     - none
+
+Every run compared with the model agreed with it in every cycle, with no
+mismatch in any register read. Note that the model still takes the
+sequencer status in the cycle of the state it shows, so a status read in the
+cycle after a change can differ from it. No read in these runs did. The
+windup run left 53,100 baseline reads unpredicted, because the model
+predicts ``SNS_BASELINE`` only while its range is a single value (Targets).
+
+The sweep's telemetry check averages the plant's current over every cycle,
+as the telemetry does. With the earlier check, which took the current once
+per interval at a fixed phase of the vector workload, the sweep failed on
+``619ba32`` at 64 x 1 and 40 x 8.
 
 Capping
 ~~~~~~~
@@ -972,10 +1034,10 @@ flags, the sample and the lowest of three samples, the voltage code, the
 core ratios and the plant's current, and the traced run gave the same
 figures as the run without it. A second traced run without the model counted
 the throttled core cycles of rail 0 in every interval. In ``make limits``
-the block and the reference model agreed in every cycle (451 million
-checks), and both follow the rules of Limit Loops and Budget Allocator, so
-the misses are not an RTL fault. The 8-interval mean leaves the 2% band
-while the loop moves the rail from one V-F point to the next, not while it
+the block and the reference model agreed in every cycle (466.4 million
+checks on ``ff625c7``), and both follow the rules of Limit Loops and Budget
+Allocator, so the misses are not an RTL fault. The 8-interval mean leaves
+the 2% band while the loop moves the rail from one V-F point to the next, not while it
 rests on a point:
 
 - At 0.8 of demand (120.75 A) rail 0 sits at code 216 (ceilings 149 to 151)
@@ -1228,8 +1290,9 @@ it off (Current, thermal and critical temperature). The current release of
 329 us on this one) and at three corners, and meets 200 us only at one
 corner (kp 96 and ki 288 before, kp 160 and ki 288 now). The approach removed the
 overshoot of the ceiling that came before. The ceiling now stops close to
-the point that holds the limit, and the first 8-interval peak is 1.023 to
-1.035 of the limit instead of 1.030 to 1.088. What remains is the drift.
+the point that holds the limit, and the first 8-interval peak is 1.015 to
+1.035 of the limit (``make windup`` on ``ff625c7``) against 1.030 to 1.088
+before the approach. What remains is the drift.
 The hold at 1 A follows the package phases, so the package cools for 400
 intervals and then warms again after the release. With the documented gains
 the rail current at a fixed ceiling rose from 3.5% below the limit to 0.8%
@@ -1252,7 +1315,7 @@ the same 369 us in ``make windup``.
 The idle error of earlier runs was calibration that had not converged. On an
 idle rail of about 3.5 W a window removes about 5% of the gain error, and
 96 intervals left most of the error of the previous workload. With the
-calibration sized as above the worst idle interval is 0.17% off.
+calibration sized as above the worst idle interval is 0.18% off.
 
 The resonant run moves every core between ratios 80 and 140 every six
 intervals, so the rails swing by about 165 mV. The die's energy per event
@@ -1260,15 +1323,15 @@ rises faster than the square of the voltage, and with the pure square one
 gain per rail left errors of opposite sign at the two ends, 3.93% in the
 worst interval. The meter now scales dynamic energy by ``v² (1 + s (v -
 vref))`` with the slope found by the bring-up routine, and the worst
-resonant interval is 2.30% (``make metering``). The routine spends 1,296
-intervals on the compute workload before the measured runs. It finds a
-slope of 60 (2^-16 per code, about 0.18 per volt) on every rail, with
-``vref`` 187 to 189, and leaves a gain spread of -0.033% to 0.017% between
-the two ratios, against 2.61% to 2.80% with the pure square. The slope is
+resonant interval is 2.46% (``make metering``). The routine spends 1,296
+intervals on the compute workload before the measured runs. It finds
+slopes of 59 to 64 (2^-16 per code, about 0.18 to 0.20 per volt), with
+``vref`` 187 to 189, and leaves a gain spread of -0.082% to 0.114% between
+the two ratios, against 2.65% to 2.90% with the pure square. The slope is
 below the plant's short-circuit share of 0.3 per volt, which the routine
 never reads, and we did not analyse the difference. The plant's energy law
 is unchanged.
-The bursty run stays at one ratio and is within 1.5%.
+The bursty run stays at one ratio and is within 1.6%.
 
 Guardband and current steps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1387,13 +1450,15 @@ resonance. The rest comes from the cycle-to-cycle noise of the cores' whole
 event counts, which rings a higher resonance more because its band is
 wider.
 
-The figures below are from ``make guardband`` on the block with the
-placement sweep's setting as the reset value, before the clock-gate bank of
-the register file, before the tests programmed the own drop and before the
-plant prescaled its activity counts. The resonance runs programmed
-level 2 at 4/5 before it became the reset, and they repeat the earlier
-figures to the last digit. The cost runs take the reset margins, so their
-level-2 release moved from 6 to 5 and their shares changed.
+The figures below are from ``make guardband`` on ``ff625c7`` (Figures of
+the shipped tree) and are the same, to the last digit, as in the round
+before the register stage. The resonance figures were first measured on
+the block with the placement sweep's setting as the reset value, before the
+clock-gate bank of the register file, before the tests programmed the own
+drop and before the plant prescaled its activity counts, and none of those
+changes moved them. Those runs programmed level 2 at 4/5 before it became
+the reset. The cost runs take the reset margins, so their level-2 release
+moved from 6 to 5 and their shares changed.
 
 The characterization gave a fused minimum of -6 on every rail at every
 resonance, with no timing failure at any offset it reached. The bounds of
@@ -1997,9 +2062,9 @@ which took about 4 minutes in all, except ``vfseq_bmc``. Its time is the
 CPU time of a run of its own on a shared machine at a load average of about
 24 on 8 cores, which took 40 minutes of wall time, and we have not timed the
 whole target with it. ``make formal-long`` runs ``vfseq_legal``, bounded
-from a legal state, to depth 4 (278 s of CPU). On the shipped RTL it passed
-again to depth 4 in 291 s of wall time at a load average of about 20 on 8
-cores.
+from a legal state, to depth 4 (278 s of CPU). On ``ff625c7``, with the
+status register stage, it passed again to depth 4 in 314 s of wall time and
+188 s of process time at a load average of about 19 on 8 cores.
 
 After the di/dt wrapper took its credit lemmas, the five proofs other than
 ``vfseq_bmc`` were run again one at a time, at a load average of about 20
@@ -3466,9 +3531,10 @@ Test plan for work not yet done
 -------------------------------
 
 - An interval overrun at the top level. No legal configuration overruns
-  (the worst done cycle at 64 x 8 is 276 against the minimum interval of
-  384), so the supervisor's ``OVERRUN`` code and the package fail-safe are
-  covered by the unit testbench of ``lm_safe`` alone.
+  (the worst done cycle at 64 x 8 is 281, of ``lm_pmeter`` in ``make
+  sweep``, against the minimum interval of 384), so the supervisor's
+  ``OVERRUN`` code and the package fail-safe are covered by the unit
+  testbench of ``lm_safe`` alone.
 
 Not run yet
 -----------

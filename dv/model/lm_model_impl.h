@@ -498,6 +498,7 @@ class vfseq_model {
   std::vector<bool> droop_prev_, droop_known_prev_;
   std::vector<uint64_t> quiet_, work_;
   std::vector<uint32_t> step_bound_;
+  std::vector<uint64_t> idle_;          // cycles without an open handshake on the rail
   std::vector<uint32_t> snsif_need_hi_prev_, snsif_need_hi_cur_;
   std::vector<int32_t> agb_offset_, agb_offset_before_;
   std::vector<uint64_t> agb_offset_change_;

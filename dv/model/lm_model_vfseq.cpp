@@ -100,6 +100,7 @@ void vfseq_model::reset(const model_size& size) {
   quiet_.assign(size.rails, 0);
   work_.assign(size.rails, 0);
   step_bound_.assign(size.cores, 0);
+  idle_.assign(size.rails, 0);
   started_ = false;
   wait_left_ = -1;
   loaded_ = false;
@@ -588,16 +589,23 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
 
   // Need range seen by the sensor thresholds
   for (int r = 0; r < size_.rails; r++) {
+    bool open = rail_[r].open;
+    for (int c = r * per_rail; c < (r + 1) * per_rail; c++) open = open || core_[c].open;
+    idle_[r] = open ? 0 : idle_[r] + 1;
+  }
+  for (int r = 0; r < size_.rails; r++) {
     uint32_t lo = 0, hi = 255;
     if (loaded_) {
       uint32_t m = 0, desired = 0;
       for (int c = r * per_rail; c < (r + 1) * per_rail; c++) {
         m = std::max(m, exposure(c));
         const uint32_t fmax = vf_fmax(table_, r, offset_[r], stat.vcode_safe[r]);
-        // A step keeps the targets it latched at its boundary, which may be
-        // from any tick since the rail was last idle.
+        // A step keeps the targets it latched at its boundary. A queue held
+        // by a droop or by the need is abandoned when the targets change, so
+        // older targets stay in use only while handshakes follow each other
+        // within incr_spacing and two cycles per queued core.
         uint32_t t = core_target(cfg, c, tick_target, force);
-        if (quiet_[r] > kTargetWindow) step_bound_[c] = t;
+        if (idle_[r] > kTargetWindow + cfg.vfseq.incr_spacing + 2 * uint64_t(per_rail)) step_bound_[c] = t;
         step_bound_[c] = std::max(step_bound_[c], t);
         if (cycles_ - last_tick_ < kTargetWindow) t = std::max(t, core_target(cfg, c, prev_target, force));
         t = std::max(t, step_bound_[c]);

@@ -64,7 +64,6 @@ void fast_model::reset(const model_size& size) {
   rail_level_before_.assign(size.rails, 0);
   level_unknown_before_.assign(size.rails, 0);
   level_known_.assign(size.rails, 3);
-  level_quiet_.assign(2 * size.rails, 0);
   baseline_known.assign(size.cores, true);
   state_known.assign(size.cores, true);
   blind_known.assign(size.rails, true);
@@ -248,7 +247,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       if (from.empty()) from.push_back(core_cand{now, false, 0});
       const uint8_t unknown = uint8_t(set_unk | hold_unk << 2);
       std::vector<core_cand> out;
-      bool overflow = false;
+      out.reserve(from.size() * (size_t(1) << __builtin_popcount(unknown)));
       for (const core_cand& parent : from) {
         for (uint8_t combo = 0;; combo = uint8_t((combo - unknown) & unknown)) {
           const uint8_t set = set_val | (combo & 3);
@@ -257,12 +256,13 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
           cand.state = step_core(cfg, parent.state, set, hold, droop_en);
           cand.stretch = cand.state.str;
           cand.throttle = std::max(parent.state.thr, therm_level[c]);
-          if (std::find(out.begin(), out.end(), cand) == out.end()) out.push_back(cand);
-          if (out.size() > kMaxCands) overflow = true;
-          if (overflow || combo == unknown) break;
+          out.push_back(cand);
+          if (combo == unknown) break;
         }
-        if (overflow) break;
       }
+      std::sort(out.begin(), out.end(), [](const core_cand& a, const core_cand& b) { return a.key() < b.key(); });
+      out.erase(std::unique(out.begin(), out.end()), out.end());
+      const bool overflow = out.size() > kMaxCands;
       if (overflow) {
         cands_[c].clear();
         core_known[c] = false;
@@ -304,24 +304,26 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     if (agb_stretch_q[r]) droop.stretch_cycles[r]++;
   }
 
-  // Taint of outputs that depend on a flag the model cannot decide. A lost
-  // level is taken as known again only while its hold flag is surely low,
-  // because a level the block still holds inside the hysteresis band would
-  // otherwise be taken as released.
+  // Taint of outputs that depend on a flag the model cannot decide. A rail
+  // level is decided by a set flag surely high, by both flags surely low, or
+  // when the flags it depends on are decided from a decided level.
   const uint32_t settle = cfg.droop.stretch_hold + 8 * std::max<uint32_t>(cfg.droop.ramp_dwell, 1) + 8;
   for (int r = 0; r < size_.rails; r++) {
     if (rail_unknown[r]) counters_known[r] = false;
     for (int l = 0; l < 2; l++) {
-      uint32_t& quiet = level_quiet_[2 * r + l];
-      if (rail_level_unknown[r] >> l & 1) {
-        level_known_[r] &= uint8_t(~(1 << l));
-        quiet = 0;
-      } else if (!(level_known_[r] >> l & 1)) {
-        const bool idle = !(next_rail_level[r] >> l & 1) && !(rail_level_[r] >> l & 1) &&
-                          !(rail_hold_s1_[r].val >> l & 1);
-        quiet = idle ? quiet + 1 : 0;
-        if (quiet >= 2) level_known_[r] |= uint8_t(1 << l);
-      }
+      const bool set_one = rail_set_s1_[r].val >> l & 1;
+      const bool set_zero = !set_one && !(rail_set_s1_[r].unk >> l & 1);
+      const bool hold_one = rail_hold_s1_[r].val >> l & 1;
+      const bool hold_zero = !hold_one && !(rail_hold_s1_[r].unk >> l & 1);
+      const bool known = level_known_[r] >> l & 1;
+      const bool now = rail_level_[r] >> l & 1;
+      bool decided = set_one || (set_zero && hold_zero);
+      if (known && set_zero && hold_one) decided = true;
+      if (known && now && hold_one) decided = true;
+      if (known && !now && set_zero) decided = true;
+      if (!droop_en) decided = true;
+      if (decided) level_known_[r] |= uint8_t(1 << l);
+      else level_known_[r] &= uint8_t(~(1 << l));
     }
     rail_known[r] = level_known_[r] == 3;
   }

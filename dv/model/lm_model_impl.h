@@ -318,6 +318,10 @@ class fast_model {
     bool operator==(const core_cand& other) const {
       return state == other.state && stretch == other.stretch && throttle == other.throttle;
     }
+    uint64_t key() const {
+      return uint64_t(state.lv) | uint64_t(state.str) << 2 | uint64_t(stretch) << 3 | uint64_t(throttle & 15) << 4 |
+             uint64_t(state.thr & 15) << 8 | uint64_t(state.left & 0xff) << 12 | uint64_t(state.dwell & 0xffff) << 20;
+    }
   };
   struct visit {
     int sensor = 0;
@@ -351,7 +355,6 @@ class fast_model {
   std::vector<uint8_t> rail_level_, any_q_, any_prev_;
   std::vector<uint8_t> rail_level_before_, level_unknown_before_;  // rail level bits as tracking sees them
   std::vector<uint8_t> level_known_;                                // rail level bits the model has decided
-  std::vector<uint32_t> level_quiet_;                               // per rail and level
   std::vector<bool> frozen_q_;        // need-level freeze of the last cycle
   std::vector<bool> frozen_maybe_q_;
   std::vector<uint32_t> quiet_, active_prev_;
@@ -499,6 +502,7 @@ class vfseq_model {
   std::vector<uint64_t> quiet_, work_;
   std::vector<uint32_t> step_bound_;
   std::vector<uint64_t> idle_;          // cycles without an open handshake on the rail
+  std::vector<uint32_t> step_reach_;    // largest incr_step since reset, 255 for no limit
   std::vector<uint32_t> snsif_need_hi_prev_, snsif_need_hi_cur_;
   std::vector<int32_t> agb_offset_, agb_offset_before_;
   std::vector<uint64_t> agb_offset_change_;

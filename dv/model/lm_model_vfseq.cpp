@@ -101,6 +101,7 @@ void vfseq_model::reset(const model_size& size) {
   work_.assign(size.rails, 0);
   step_bound_.assign(size.cores, 0);
   idle_.assign(size.rails, 0);
+  step_reach_.assign(size.rails, 0);
   started_ = false;
   wait_left_ = -1;
   loaded_ = false;
@@ -592,6 +593,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     bool open = rail_[r].open;
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) open = open || core_[c].open;
     idle_[r] = open ? 0 : idle_[r] + 1;
+    step_reach_[r] = std::max<uint32_t>(step_reach_[r], cfg.vfseq.incr_step != 0 ? cfg.vfseq.incr_step : 255);
   }
   for (int r = 0; r < size_.rails; r++) {
     uint32_t lo = 0, hi = 255;
@@ -603,14 +605,19 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         // A step keeps the targets it latched at its boundary. A queue held
         // by a droop or by the need is abandoned when the targets change, so
         // older targets stay in use only while handshakes follow each other
-        // within incr_spacing and two cycles per queued core.
+        // within incr_spacing and two cycles per queued core. A step ratio
+        // is at most the largest incr_step since reset above the ratio.
         uint32_t t = core_target(cfg, c, tick_target, force);
         if (idle_[r] > kTargetWindow + cfg.vfseq.incr_spacing + 2 * uint64_t(per_rail)) step_bound_[c] = t;
         step_bound_[c] = std::max(step_bound_[c], t);
         if (cycles_ - last_tick_ < kTargetWindow) t = std::max(t, core_target(cfg, c, prev_target, force));
         t = std::max(t, step_bound_[c]);
+        t = std::min(t, std::min<uint32_t>(core_[c].ratio + step_reach_[r], 255));
         if (!core_[c].open && core_[c].known) desired = std::max(desired, std::min(t, fmax));
       }
+      // No increase queue is computed while a regulator request is open,
+      // and the lag of the need after a queue ends is in the history below.
+      if (rail_[r].open) desired = 0;
       lo = vf_need(table_, r, offset_[r], m);
       hi = vf_need(table_, r, offset_[r], std::max(m, desired));
       if (pending(r, in)) {

@@ -283,7 +283,7 @@ class fast_model {
  private:
   enum { kAcquire = 0, kWarmup = 1, kActive = 2 };
   static constexpr uint8_t kOnlyActive = 1 << kActive;
-  static constexpr size_t kMaxCands = 32;
+  static constexpr size_t kMaxCands = 256;
   struct flag2 {
     uint8_t val = 0, unk = 0;
   };

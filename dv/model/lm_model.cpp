@@ -644,6 +644,7 @@ uint64_t model::unchecked_reads() const { return impl_->unchecked_reads; }
 uint64_t model::fast_skipped() const { return impl_->fast_skipped; }
 uint64_t model::fast_skipped(skip_kind kind) const { return impl_->fast_skipped_kind[int(kind)]; }
 uint64_t model::fast_ambiguous() const { return impl_->fast_ambiguous; }
+threshold_writes model::fast_writes() const { return impl_->fast.thresholds; }
 
 const config& model::active() const { return impl_->regs.active; }
 const config& model::shadow() const { return impl_->regs.shadow; }

@@ -280,6 +280,14 @@ struct mismatch {
 };
 
 // Why a core's outputs went unchecked in a cycle
+// Threshold writes of the shared datapath. A write whose need or baseline is
+// a range leaves the sensor's flags undecided near its thresholds.
+struct threshold_writes {
+  uint64_t total = 0;
+  uint64_t need_range = 0;
+  uint64_t baseline_range = 0;
+};
+
 enum class skip_kind : int {
   admission,   // a rail's valid bit rose in a cycle the model cannot place
   droop,       // a droop flag of the core or its rail undecided, or its quiet spell
@@ -339,6 +347,7 @@ class model {
   uint64_t fast_skipped() const;           // core-cycles whose outputs the model could not decide
   uint64_t fast_skipped(skip_kind kind) const;
   uint64_t fast_ambiguous() const;         // core-cycles checked against more than one droop state
+  threshold_writes fast_writes() const;    // threshold writes and those the model could not decide
 
   // Model state for directed tests
   const config& active() const;

@@ -606,6 +606,9 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       v.warmup = cfg.snsif.warmup;
     }
     if (v.age == kVisitWrite) {
+      thresholds.total++;
+      if (v.need_lo != v.need_hi) thresholds.need_range++;
+      if (v.base != v.base_hi) thresholds.baseline_range++;
       sensor_state& out = written[s];
       const int64_t ir = (int64_t(v.ir_gain) * v.curr) >> 16;
       const int64_t vnet = int64_t(v.vmodel) >= ir ? int64_t(v.vmodel) - ir : 0;

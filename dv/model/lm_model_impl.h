@@ -235,6 +235,7 @@ class fast_model {
   droop_stat droop;
   int snsif_ready = 0;                            // snsif_droop_ready_q, 2 while undecided
   bool untracked = false;                         // admission undecided, outputs not checked
+  threshold_writes thresholds;   // writes of the shared datapath
   std::vector<uint32_t> snsif_need_lo, snsif_need_hi;  // snsif_vfseq_need_q range
 
   std::vector<bool> stretch_q;        // expected lm_core_stretch, this cycle

@@ -393,6 +393,10 @@ bool TopEnv::model_agrees(Harness& where, const char* what) {
               static_cast<unsigned long long>(reference->fast_skipped(skip_kind::failsafe)));
   std::printf("%s: %llu core-cycles checked against more than one droop state\n", label.c_str(),
               static_cast<unsigned long long>(reference->fast_ambiguous()));
+  const threshold_writes writes = reference->fast_writes();
+  std::printf("%s: %llu threshold writes, %llu with a need range, %llu with a baseline range\n", label.c_str(),
+              static_cast<unsigned long long>(writes.total), static_cast<unsigned long long>(writes.need_range),
+              static_cast<unsigned long long>(writes.baseline_range));
   // A test prints its own mismatches, a run inside one does not
   size_t shown = 0;
   for (const mismatch& m : reference->mismatches()) {

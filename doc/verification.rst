@@ -162,14 +162,36 @@ undecided flags allow, each with the stretch and throttle outputs it gives,
 and removes the states that the observed outputs contradict. The core's
 outputs are checked in every such cycle against the states left, and a
 mismatch is reported when none explains them. When one state is left the
-core is decided again. A core that would need more than 32 states, or whose
-outputs no state explains, waits for a quiet spell with its own and its
-rail's hold flags surely low before its outputs are checked again, because
-a level that the block still holds inside the hysteresis band would
-otherwise be taken as released. The rail's droop state cannot be seen at the
-ports, so the model takes it as unknown after an undecided rail flag and as
-known again only after two cycles in which the rail flags are surely low,
-hold flags included. The sequencer checks use the droop state as follows.
+core is decided again. The states are merged after every cycle, so a core
+keeps only the distinct ones. A core that would need more than 256 states,
+or whose outputs no state explains, waits for a quiet spell with its own and
+its rail's hold flags surely low before its outputs are checked again,
+because a level that the block still holds inside the hysteresis band would
+otherwise be taken as released.
+
+The rail's droop state cannot be seen at the ports. The model decides each
+rail level bit from the vote flags of the cycle whenever they decide it,
+that is when the set flag is surely high, when both flags are surely low,
+or when the level was decided in the cycle before and the flag it then
+depends on is decided (the hold flag while the level is high, the set flag
+while it is low). The
+freeze of the rail, the guardband's droop inputs and the sequencer checks
+below take the level as unknown otherwise.
+
+The need range comes from the sequencer model. Its low end is the need of
+the exposures ``M``. Its high end also covers the step ratios of an
+increase queue, which V-F Sequencer (Normal sequencing) bounds by the
+targets latched at the step's boundary, by ``fmax(Vs)`` and by
+``incr_step`` above the ratio (the largest ``incr_step`` since reset). We
+take targets older than those of the last tick only while the rail's
+handshakes follow each other within 32 + ``incr_spacing`` + 2 x
+``CORES_PER_RAIL`` cycles, because a queue held by a droop or by the need
+is abandoned when the targets change. We take no queue while a regulator
+request is open, because the increase phase starts only after every
+regulator request of its step is acknowledged. Both ends are widened over
+the last 27 cycles for the lookup lag.
+
+The sequencer checks use the droop state as follows.
 
 - The rules that no frequency increase and no voltage decrease rises in the
   cycle after a droop cycle are checked only when the model knows the droop
@@ -202,7 +224,7 @@ them.
      - ``snsif_*``, which compare admission and every flag in every cycle
        with the unit model
    * - droop
-     - a core that needed more than 32 droop states, or whose outputs no
+     - a core that needed more than 256 droop states, or whose outputs no
        state explained, until its quiet spell
      - ``droop_*`` (every output in every cycle against the unit model),
        ``top_threshold_edges`` and ``top_threshold_edges_min`` (every
@@ -219,17 +241,73 @@ them.
      - ``safe_*`` (every output in every cycle against the unit model),
        ``top_safe_*``
 
-In the short capping run (``target_capping``) the model made 67.4 million
-checks. Of its 25.7 million core-cycles 16.6 million went unchecked, all of
-the droop kind, and 6.8 million were checked against more than one droop
-state. The short windup run (``target_windup``) left 20.6 million of its
-24.6 million core-cycles unchecked. Under the vector workload the rails sit in level-1
-droop with increases held. The thresholds then carry a need between that of
-the running ratios and that of the step ratios, and a baseline range after
-each undecided freeze, so the flags of the cores near the thresholds stay
-undecided and the states of a core soon number more than 32. The quiet
-spell does not come until the load drops. The other top-level tests leave
-few or no cycles unchecked, for example none in ``top_threshold_edges`` and
+In the short capping run (``target_capping``) the model made 104.1 million
+checks. None of its 25.7 million core-cycles went unchecked, and 3.2 million
+(12.6%) were checked against more than one droop state. The short windup
+run (``target_windup``) left none of its 24.6 million core-cycles unchecked
+and checked 6.0 million (24.5%) against more than one state. Every run with
+``--model`` also prints how many threshold writes of the shared datapath
+carried a need range or a baseline range, which are the two causes of the
+states that remain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Unchecked core-cycles
+     - Several states
+     - Threshold writes
+     - With a need range
+     - With a baseline range
+   * - ``target_capping``, before
+     - 16.6 million (64.5%)
+     - 6.8 million
+     - 131,221
+     - 122,577
+     - 128,012
+   * - ``target_capping``
+     - 0
+     - 3.2 million
+     - 131,221
+     - 20,957
+     - 25,016
+   * - ``target_windup``, before
+     - 20.6 million (83.6%)
+     - 4,459
+     - 125,533
+     - 71,600
+     - 108,836
+   * - ``target_windup``
+     - 0
+     - 6.0 million
+     - 125,533
+     - 18,505
+     - 46,167
+
+Three things had kept the model undecided under the vector workload. The
+bound on the step targets behind the need was restarted only on a quiet
+rail, which needs a known droop state, so it kept the highest target since
+bring-up and the need range stayed about 13 codes wide. A rail level, once
+undecided, was decided again only after two quiet cycles, so the freeze
+stayed undecided and left a baseline range at almost every visit. And a
+core with more than 32 states was given up until a quiet spell, which under
+load did not come. The figures marked before are from the tree before these
+changes, whose threshold writes were counted by the same counters.
+
+The need range that remains is that of a rail waiting in droop with cores
+below their targets. Its thresholds then carry a need between that of the
+exposures and that of the step ratios, because V-F Sequencer (Normal
+sequencing) bounds the waits between phases only beyond the droop
+condition, so it leaves free the cycle in which a waiting rail computes its
+queue and raises its need. We tried taking the queue as computed once the
+rail had waited 128 cycles with no handshake, unchanged targets and its
+voltage at the target. That cut the core-cycles with several states of
+``target_capping`` to 0.1 million, but ``top_climb_vector`` then failed at
+interval 693, where a core of rail 3 left level 1 earlier than that need
+allowed. So the block does not always raise its need in such a wait, and
+the model keeps the range. The baseline ranges follow from the need range
+through undecided freezes. The other top-level tests leave few or no cycles
+unchecked, for example none in ``top_threshold_edges`` and
 ``top_vr_noack``.
 
 Edge interrupt sources are taken as ``lm_regs`` sees them in the cycle, which
@@ -719,6 +797,11 @@ less, because in CI the compiler cache shares the Verilator run-time library
 between the builds. The sum of 4,955 s gives at least 41 minutes on 2
 cores. ``model_randcfg_max`` and ``model_fastrand_max`` were not timed.
 
+The reference model now keeps up to 256 droop states per core, which costs
+time in the runs under load. On the current tree ``target_capping`` took
+104 s of CPU and ``target_windup`` 123 s, timed side by side under GNU time at
+a load average of about 12, against the 90 s and 77 s above.
+
 A clean-clone ``.ci/run`` of an earlier tree, with an empty ``HOME`` on all
 8 cores of an otherwise quiet machine, then took 969 s under GNU
 ``time``: 387 s for lint, elaboration and 198 tests, then 88
@@ -772,7 +855,9 @@ every state it may be in with a range of warm-up counts. While it may or may
 not be active, its flags, the rail's vote threshold, ``ready``, ``blind``
 and its ``warm`` status are taken as undecided. The windup run now reads one
 rail's baselines in every interval, and the model compares those whose
-range is a single value, about three in ten in ``target_windup``.
+range is a single value. In ``target_windup`` it left 4,148 register reads
+unpredicted, against 9,804 before the need and rail-level changes of the
+Reference model section.
 
 The latency run crosses one sensor at a time on every core, then whole
 rails, then all cores, 512 crossings in all.

@@ -529,8 +529,10 @@ which ramps at the commanded slew, has reached the requested code:
    track_held[r](t+1) = vfseq_snsif_fault_q[r](t) | vfseq_snsif_busy_q[r](t) | tel_stale[r](t)
    held[r](t+1)       = vfseq_snsif_fault_q[r](t) | late[r](t) | tel_stale[r](t)
 
-``track_held`` and ``held`` are zero after reset, and ``held`` is never set
-without ``track_held``. While ``track_held`` is set the rail is frozen
+``vfseq_snsif_busy_q[r]`` is high in exactly the cycles in which
+``lm_vr_req[r]`` is high, and while it is high ``vfseq_snsif_req_q[r]``
+equals ``lm_vr_code[r]`` of the same cycle. ``track_held`` and ``held`` are
+zero after reset, and ``held`` is never set without ``track_held``. While ``track_held`` is set the rail is frozen
 (Freeze). While ``held`` is set every level-1 flag of the rail on Vnet is
 masked (Transient window). Both hold for either reference. A sensor in
 ``ACQUIRE`` or ``WARMUP`` also needs an unfrozen rail to move on. At bring-up

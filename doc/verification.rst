@@ -120,15 +120,18 @@ are. The model forms both rail holds of the Fast path document from the
 sequencer's fault flag, open request and requested code, the modelled
 voltage and the stale flag of the meter's published record. The tracking
 hold takes every open request, and the level-1 mask only a request past its
-ramp. For four cycles after a regulator request or acknowledge, where the
-model does not place the status to the cycle, and while the fault flag is
-undecided, both holds are undecided, and with them the freeze and the
-level-1 masks of that rail. Taking the hold as undecided for the whole of an
-open request instead left a slowly ramping rail's sensors in warm-up in the
-model, so the model took the rail as blind and the guardband as held, and
-``top_agb_quiet_down`` failed on the frozen flag. The guardband model counts residency from
-droop at a level on need only and re-arms the rate count from droop at
-either level.
+ramp. It takes the busy and requested-code inputs from the port request of
+the same cycle, as Fast path (Rail hold) gives them, so both holds are
+undecided only while the fault flag is, and with them the freeze and the
+level-1 masks of that rail. The model used to leave them undecided for four
+cycles after every regulator request or acknowledge as well, which changed
+no figure of ``target_capping`` or ``target_windup`` when it was removed.
+Taking the hold as undecided for the whole of an open request instead left
+a slowly ramping rail's sensors in warm-up in the model, so the model took
+the rail as blind and the guardband as held, and ``top_agb_quiet_down``
+failed on the frozen flag. The guardband model counts residency from droop
+at a level on need only and re-arms the rate count from droop at either
+level.
 
 The guardband target runs several environments in one test, its fixed,
 adaptive and bound runs. Started with ``--model``, each run has its own

@@ -232,8 +232,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
     const bool late = busy && vmodel[r] == vfseq.stat.vcode_req[r] << 4;
     const bool stale = pmeter.pub.tel_stale[r];
     const bool known = vfseq.hold_known(r) && pub_known;
-    const bool track_known = vfseq.track_known(r) && pub_known;
-    hold_cause[r].track_held = track_known ? (fault || busy || stale ? 1 : 0) : 2;
+    hold_cause[r].track_held = known ? (fault || busy || stale ? 1 : 0) : 2;
     hold_cause[r].held = known ? (fault || late || stale ? 1 : 0) : 2;
   }
 

@@ -419,7 +419,6 @@ class vfseq_model {
   bool target_known(int rail) const;
   bool table_known(int rail) const;
   bool hold_known(int rail) const;
-  bool track_known(int rail) const;
   bool fault_known(int rail) const;
   bool clk_fault_known(int core) const;
 
@@ -459,7 +458,6 @@ class vfseq_model {
     uint64_t fault_edge = 0;
     uint32_t ack_code = 0, req_code = 0, req_slew = 0;
     uint64_t rise = 0, last_edge = 0;
-    uint64_t open_edge = 0;          // last request or acknowledge
     int drop = 0;
   };
   struct event {

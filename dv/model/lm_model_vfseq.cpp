@@ -127,15 +127,9 @@ bool vfseq_model::rail_status_known(int rail) const {
   const rail_port& port = rail_[rail];
   return cycles_ - port.last_edge > kStatusWindow && loaded_ && !port.recover && fault_known(rail);
 }
-// The fault flag, the open request and its code as the intake's rail hold
-// sees them, undecided next to a request or acknowledge edge and while the
-// fault flag is undecided
-bool vfseq_model::hold_known(int rail) const {
-  return !loaded_ || (cycles_ - rail_[rail].open_edge > kStatusWindow && fault_known(rail));
-}
-
-// The tracking hold needs no window, because its busy term is the port request
-bool vfseq_model::track_known(int rail) const { return !loaded_ || fault_known(rail); }
+// The busy and requested-code inputs of the intake are the port request of
+// the same cycle, so both rail holds are undecided only with the fault flag.
+bool vfseq_model::hold_known(int rail) const { return !loaded_ || fault_known(rail); }
 
 // The pending flag is undecided while the model cannot place the adoption
 bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && adopt_from_[rail] < 0; }
@@ -297,7 +291,6 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       rail.rise = cycles_;
       rail.timed_out = false;
       rail.last_edge = cycles_;
-      rail.open_edge = cycles_;
       check.rule(check_group::vfseq, "lm_vr_req during the wait after reset", r, !waiting);
       check.rule(check_group::vfseq, "lm_vr_req while the unit is disabled", r, enabled);
       check.expect(check_group::vfseq, "lm_vr_slew", r, slew_prev_, out.vr_slew[r]);
@@ -373,7 +366,6 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         rail.take_q = true;
         rail.drop = 2;
         rail.last_edge = cycles_;
-        rail.open_edge = cycles_;
         if (rail.bringup == 2) {
           rail.bringup = 3;
           boot_at_ = int64_t(cycles_);

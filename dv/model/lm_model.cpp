@@ -232,8 +232,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
     const bool late = busy && vmodel[r] == vfseq.stat.vcode_req[r] << 4;
     const bool stale = pmeter.pub.tel_stale[r];
     const bool known = vfseq.hold_known(r) && pub_known;
-    const bool track_known = vfseq.track_known(r) && pub_known;
-    hold_cause[r].track_held = track_known ? (fault || busy || stale ? 1 : 0) : 2;
+    hold_cause[r].track_held = known ? (fault || busy || stale ? 1 : 0) : 2;
     hold_cause[r].held = known ? (fault || late || stale ? 1 : 0) : 2;
   }
 
@@ -654,6 +653,7 @@ uint64_t model::unchecked_reads() const { return impl_->unchecked_reads; }
 uint64_t model::fast_skipped() const { return impl_->fast_skipped; }
 uint64_t model::fast_skipped(skip_kind kind) const { return impl_->fast_skipped_kind[int(kind)]; }
 uint64_t model::fast_ambiguous() const { return impl_->fast_ambiguous; }
+threshold_writes model::fast_writes() const { return impl_->fast.thresholds; }
 
 const config& model::active() const { return impl_->regs.active; }
 const config& model::shadow() const { return impl_->regs.shadow; }

@@ -235,6 +235,7 @@ class fast_model {
   droop_stat droop;
   int snsif_ready = 0;                            // snsif_droop_ready_q, 2 while undecided
   bool untracked = false;                         // admission undecided, outputs not checked
+  threshold_writes thresholds;   // writes of the shared datapath
   std::vector<uint32_t> snsif_need_lo, snsif_need_hi;  // snsif_vfseq_need_q range
 
   std::vector<bool> stretch_q;        // expected lm_core_stretch, this cycle
@@ -283,7 +284,7 @@ class fast_model {
  private:
   enum { kAcquire = 0, kWarmup = 1, kActive = 2 };
   static constexpr uint8_t kOnlyActive = 1 << kActive;
-  static constexpr size_t kMaxCands = 32;
+  static constexpr size_t kMaxCands = 256;
   struct flag2 {
     uint8_t val = 0, unk = 0;
   };
@@ -318,6 +319,10 @@ class fast_model {
     bool operator==(const core_cand& other) const {
       return state == other.state && stretch == other.stretch && throttle == other.throttle;
     }
+    uint64_t key() const {
+      return uint64_t(state.lv) | uint64_t(state.str) << 2 | uint64_t(stretch) << 3 | uint64_t(throttle & 15) << 4 |
+             uint64_t(state.thr & 15) << 8 | uint64_t(state.left & 0xff) << 12 | uint64_t(state.dwell & 0xffff) << 20;
+    }
   };
   struct visit {
     int sensor = 0;
@@ -351,7 +356,6 @@ class fast_model {
   std::vector<uint8_t> rail_level_, any_q_, any_prev_;
   std::vector<uint8_t> rail_level_before_, level_unknown_before_;  // rail level bits as tracking sees them
   std::vector<uint8_t> level_known_;                                // rail level bits the model has decided
-  std::vector<uint32_t> level_quiet_;                               // per rail and level
   std::vector<bool> frozen_q_;        // need-level freeze of the last cycle
   std::vector<bool> frozen_maybe_q_;
   std::vector<uint32_t> quiet_, active_prev_;
@@ -415,7 +419,6 @@ class vfseq_model {
   bool target_known(int rail) const;
   bool table_known(int rail) const;
   bool hold_known(int rail) const;
-  bool track_known(int rail) const;
   bool fault_known(int rail) const;
   bool clk_fault_known(int core) const;
 
@@ -455,7 +458,6 @@ class vfseq_model {
     uint64_t fault_edge = 0;
     uint32_t ack_code = 0, req_code = 0, req_slew = 0;
     uint64_t rise = 0, last_edge = 0;
-    uint64_t open_edge = 0;          // last request or acknowledge
     int drop = 0;
   };
   struct event {
@@ -498,6 +500,8 @@ class vfseq_model {
   std::vector<bool> droop_prev_, droop_known_prev_;
   std::vector<uint64_t> quiet_, work_;
   std::vector<uint32_t> step_bound_;
+  std::vector<uint64_t> idle_;          // cycles without an open handshake on the rail
+  std::vector<uint32_t> step_reach_;    // largest incr_step since reset, 255 for no limit
   std::vector<uint32_t> snsif_need_hi_prev_, snsif_need_hi_cur_;
   std::vector<int32_t> agb_offset_, agb_offset_before_;
   std::vector<uint64_t> agb_offset_change_;

@@ -100,6 +100,8 @@ void vfseq_model::reset(const model_size& size) {
   quiet_.assign(size.rails, 0);
   work_.assign(size.rails, 0);
   step_bound_.assign(size.cores, 0);
+  idle_.assign(size.rails, 0);
+  step_reach_.assign(size.rails, 0);
   started_ = false;
   wait_left_ = -1;
   loaded_ = false;
@@ -125,15 +127,9 @@ bool vfseq_model::rail_status_known(int rail) const {
   const rail_port& port = rail_[rail];
   return cycles_ - port.last_edge > kStatusWindow && loaded_ && !port.recover && fault_known(rail);
 }
-// The fault flag, the open request and its code as the intake's rail hold
-// sees them, undecided next to a request or acknowledge edge and while the
-// fault flag is undecided
-bool vfseq_model::hold_known(int rail) const {
-  return !loaded_ || (cycles_ - rail_[rail].open_edge > kStatusWindow && fault_known(rail));
-}
-
-// The tracking hold needs no window, because its busy term is the port request
-bool vfseq_model::track_known(int rail) const { return !loaded_ || fault_known(rail); }
+// The busy and requested-code inputs of the intake are the port request of
+// the same cycle, so both rail holds are undecided only with the fault flag.
+bool vfseq_model::hold_known(int rail) const { return !loaded_ || fault_known(rail); }
 
 // The pending flag is undecided while the model cannot place the adoption
 bool vfseq_model::table_known(int rail) const { return rail_status_known(rail) && adopt_from_[rail] < 0; }
@@ -295,7 +291,6 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       rail.rise = cycles_;
       rail.timed_out = false;
       rail.last_edge = cycles_;
-      rail.open_edge = cycles_;
       check.rule(check_group::vfseq, "lm_vr_req during the wait after reset", r, !waiting);
       check.rule(check_group::vfseq, "lm_vr_req while the unit is disabled", r, enabled);
       check.expect(check_group::vfseq, "lm_vr_slew", r, slew_prev_, out.vr_slew[r]);
@@ -371,7 +366,6 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         rail.take_q = true;
         rail.drop = 2;
         rail.last_edge = cycles_;
-        rail.open_edge = cycles_;
         if (rail.bringup == 2) {
           rail.bringup = 3;
           boot_at_ = int64_t(cycles_);
@@ -588,21 +582,34 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
 
   // Need range seen by the sensor thresholds
   for (int r = 0; r < size_.rails; r++) {
+    bool open = rail_[r].open;
+    for (int c = r * per_rail; c < (r + 1) * per_rail; c++) open = open || core_[c].open;
+    idle_[r] = open ? 0 : idle_[r] + 1;
+    step_reach_[r] = std::max<uint32_t>(step_reach_[r], cfg.vfseq.incr_step != 0 ? cfg.vfseq.incr_step : 255);
+  }
+  for (int r = 0; r < size_.rails; r++) {
     uint32_t lo = 0, hi = 255;
     if (loaded_) {
       uint32_t m = 0, desired = 0;
       for (int c = r * per_rail; c < (r + 1) * per_rail; c++) {
         m = std::max(m, exposure(c));
         const uint32_t fmax = vf_fmax(table_, r, offset_[r], stat.vcode_safe[r]);
-        // A step keeps the targets it latched at its boundary, which may be
-        // from any tick since the rail was last idle.
+        // A step keeps the targets it latched at its boundary. A queue held
+        // by a droop or by the need is abandoned when the targets change, so
+        // older targets stay in use only while handshakes follow each other
+        // within incr_spacing and two cycles per queued core. A step ratio
+        // is at most the largest incr_step since reset above the ratio.
         uint32_t t = core_target(cfg, c, tick_target, force);
-        if (quiet_[r] > kTargetWindow) step_bound_[c] = t;
+        if (idle_[r] > kTargetWindow + cfg.vfseq.incr_spacing + 2 * uint64_t(per_rail)) step_bound_[c] = t;
         step_bound_[c] = std::max(step_bound_[c], t);
         if (cycles_ - last_tick_ < kTargetWindow) t = std::max(t, core_target(cfg, c, prev_target, force));
         t = std::max(t, step_bound_[c]);
+        t = std::min(t, std::min<uint32_t>(core_[c].ratio + step_reach_[r], 255));
         if (!core_[c].open && core_[c].known) desired = std::max(desired, std::min(t, fmax));
       }
+      // No increase queue is computed while a regulator request is open,
+      // and the lag of the need after a queue ends is in the history below.
+      if (rail_[r].open) desired = 0;
       lo = vf_need(table_, r, offset_[r], m);
       hi = vf_need(table_, r, offset_[r], std::max(m, desired));
       if (pending(r, in)) {

@@ -529,7 +529,7 @@ which ramps at the commanded slew, has reached the requested code:
    track_held[r](t+1) = vfseq_snsif_fault_q[r](t) | vfseq_snsif_busy[r](t) | tel_stale[r](t)
    held[r](t+1)       = vfseq_snsif_fault_q[r](t) | late[r](t) | tel_stale[r](t)
 
-``vfseq_snsif_busy_q[r]`` is high in exactly the cycles in which
+``vfseq_snsif_busy[r]`` is high in exactly the cycles in which
 ``lm_vr_req[r]`` is high, and while it is high ``vfseq_snsif_req_q[r]``
 equals ``lm_vr_code[r]`` of the same cycle. ``track_held`` and ``held`` are
 zero after reset, and ``held`` is never set without ``track_held``. While ``track_held`` is set the rail is frozen

@@ -8,6 +8,7 @@ import re
 import sys
 
 WORST_PATHS = 10
+LAUNCH_CORNER = "WC"
 SUMMARY_KEYS = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "recovery_wns", "removal_wns",
                 "gate_setup_wns", "gate_hold_wns", "register_pins", "async_pins", "gate_cells",
                 "sync_cells")
@@ -121,6 +122,33 @@ def read_power(path):
         fail(f"{path}: the total power is not a number")
 
 
+def read_launch_clocks(path):
+    """Clock arrival at every flop that launches a unit-to-unit output, with its allowance."""
+    lines = read_text(path).splitlines()
+    if lines[0].split("\t") != ["port", "allowance", "flop", "arrival"]:
+        fail(f"{path}: header is not port allowance flop arrival")
+    rows = []
+    for number, line in enumerate(lines[1:], start=2):
+        fields = line.split("\t")
+        if len(fields) != 4:
+            fail(f"{path}:{number}: cannot parse '{line}'")
+        try:
+            rows.append((fields[0], float(fields[1]), fields[2], float(fields[3])))
+        except ValueError:
+            fail(f"{path}:{number}: allowance or arrival is not a number")
+    return rows
+
+
+def launch_figures(rows, path):
+    """The latest launch clock over the unit outputs and the rows over their allowance."""
+    if not rows:
+        fail(f"{path}: no flop launches a unit-to-unit output")
+    latest = max(rows, key=lambda row: row[3])
+    over = [row for row in rows if row[3] > row[1]]
+    return {"port": latest[0], "allowance": latest[1], "flop": latest[2], "arrival": latest[3],
+            "over": over, "flops": len({row[2] for row in rows})}
+
+
 def read_drc(path):
     """Violations listed in the detailed router's DRC report, which is empty when clean."""
     if not path.is_file():
@@ -128,7 +156,7 @@ def read_drc(path):
     return len(re.findall(r"^\s*violation type:", path.read_text(), re.MULTILINE))
 
 
-def unit_figures(pnr_dir, top, stage, corners, gated):
+def unit_figures(pnr_dir, top, stage, corners, gated, unit):
     """Every figure of one layout, checked, with its failing endpoints."""
     logs = pnr_dir / f"flow/logs/asap7/{top}/base"
     reports = pnr_dir / f"flow/reports/asap7/{top}/base"
@@ -166,6 +194,14 @@ def unit_figures(pnr_dir, top, stage, corners, gated):
         if negative and not summary["failing"]:
             fail(f"{top} {corner}: negative slack but no failing endpoint listed")
         figures["corners"][corner] = summary
+
+    # LAUNCH CLOCKS
+    # The unit budgets hold an insertion delay for the unit that drives a
+    # unit-to-unit net, so the routed tree must reach every flop that launches
+    # one within that allowance at the slow corner.
+    if stage == "final" and unit and LAUNCH_CORNER in corners:
+        path = sta_root / f"sta_{LAUNCH_CORNER}" / "launch_clocks.tsv"
+        figures["launch"] = launch_figures(read_launch_clocks(path), path)
     return figures
 
 
@@ -177,6 +213,24 @@ TIMING_NAMES = ("setup WNS", "setup TNS", "hold WNS", "hold TNS", "recovery", "r
 
 def slack_text(value):
     return f"{'-':>11}" if value is None else f"{value:11.1f}"
+
+
+def launch_text(launch):
+    return (f"{launch['arrival']:.1f} ps at {launch['flop']} (port {launch['port']}), "
+            f"allowance {launch['allowance']:.0f} ps")
+
+
+def print_launch(figures):
+    top = figures["top"]
+    launch = figures["launch"]
+    print(f"{top}: latest {LAUNCH_CORNER} launch clock of a unit-to-unit output over "
+          f"{launch['flops']} flops: {launch_text(launch)}")
+    over = sorted(launch["over"], key=lambda row: row[3], reverse=True)
+    if over:
+        print(f"{top}: {len(over)} launch flop pins over their allowance, worst "
+              f"{min(WORST_PATHS, len(over))}")
+        for port, allowance, flop, arrival in over[:WORST_PATHS]:
+            print(f"  {arrival:9.1f} > {allowance:.0f}  {flop} -> {port}")
 
 
 def print_unit(figures, unit):
@@ -198,6 +252,9 @@ def print_unit(figures, unit):
               + f"{summary['power']:12.3e}")
     print("(slacks in ps, worst over the checks named, ICG the clock-gate enable pins, "
           "- where the unit has no clock gate)")
+    if "launch" in figures:
+        print()
+        print_launch(figures)
 
     # FAILING ENDPOINTS
     for corner, summary in figures["corners"].items():
@@ -233,13 +290,15 @@ def summary(size_dir, units, gated_units, corners):
     totals = {"cells": 0, "core_area": 0.0, "drc": 0}
     worst = {key: None for key in TIMING_KEYS}
     power = collections.Counter()
+    launches = {}
     for unit in units:
         unit_dir = size_dir / unit
         if not (unit_dir / f"flow/logs/asap7/{unit}/base/6_report.json").is_file():
             missing.append(unit)
             print(f"{unit:<10} not routed")
             continue
-        figures = unit_figures(unit_dir, unit, "final", corners, unit in gated_units)
+        figures = unit_figures(unit_dir, unit, "final", corners, unit in gated_units, True)
+        launches[unit] = figures.get("launch")
         totals["cells"] += figures["cells"]
         totals["core_area"] += figures["core_area"]
         totals["drc"] += figures["drc"]
@@ -258,6 +317,18 @@ def summary(size_dir, units, gated_units, corners):
                 elif worst[key] is None or value < worst[key]:
                     worst[key] = value
     print()
+    print(f"{LAUNCH_CORNER} launch clock of the unit-to-unit outputs (ps)")
+    print(f"{'unit':<10} {'latest':>9} {'allowance':>10} {'flops':>7} {'over':>6}  latest flop")
+    late = []
+    for unit, launch in launches.items():
+        if launch is None:
+            print(f"{unit:<10} {'-':>9}")
+            continue
+        print(f"{unit:<10} {launch['arrival']:9.1f} {launch['allowance']:10.0f} "
+              f"{launch['flops']:7d} {len(launch['over']):6d}  {launch['flop']}")
+        if launch["over"]:
+            late.append(unit)
+    print()
     routed = len(units) - len(missing)
     print(f"units routed: {routed} of {len(units)}, cells {totals['cells']}, "
           f"core area {totals['core_area']:.1f} um2, DRC violations {totals['drc']}")
@@ -270,12 +341,15 @@ def summary(size_dir, units, gated_units, corners):
         fail(f"no routed result for {' '.join(missing)}")
     negative = [name for name, key in zip(TIMING_NAMES, TIMING_KEYS)
                 if worst[key] is not None and worst[key] < 0]
-    if totals["drc"] or negative:
-        print("pnr summary: targets missed: " +
-              ", ".join(([f"{totals['drc']} DRC violations"] if totals["drc"] else []) +
-                        [f"negative {name}" for name in negative]))
-    else:
-        print("pnr summary: every unit routed with no DRC violation and no negative slack")
+    # A missed target fails the summary, so that a run that routed every unit
+    # still fails on its slack, its DRC count or its clock trees.
+    if totals["drc"] or negative or late:
+        fail("targets missed: " +
+             ", ".join(([f"{totals['drc']} DRC violations"] if totals["drc"] else []) +
+                       [f"negative {name}" for name in negative] +
+                       [f"launch clock over the allowance in {unit}" for unit in late]))
+    print("pnr summary: every unit routed with no DRC violation, no negative slack and "
+          "every launch clock of a unit output within its allowance")
 
 
 def main():
@@ -297,8 +371,12 @@ def main():
     if len(args.rest) < 2:
         fail("usage: pnr_report.py [--top NAME] [--unit] [--gated] PNR_DIR STAGE CORNER...")
     stage, corners = args.rest[0], args.rest[1:]
-    print_unit(unit_figures(pathlib.Path(args.pnr_dir), args.top, stage, corners, args.gated),
-               args.unit)
+    figures = unit_figures(pathlib.Path(args.pnr_dir), args.top, stage, corners, args.gated,
+                           args.unit)
+    print_unit(figures, args.unit)
+    if "launch" in figures and figures["launch"]["over"]:
+        fail(f"{args.top}: the {LAUNCH_CORNER} clock reaches a flop that launches a "
+             "unit-to-unit output later than the allowance of the constraints")
 
 
 if __name__ == "__main__":

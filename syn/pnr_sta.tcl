@@ -99,5 +99,30 @@ foreach {check delay} {setup max hold min} {
 }
 close $fh
 
+# LAUNCH CLOCKS OF UNIT OUTPUTS
+# Every flop that launches a unit-to-unit output port, with its clock
+# arrival and the insertion-delay allowance the constraints give the port.
+# The procedures and allowances are those of the constraints just read.
+set fh [open $out/launch_clocks.tsv w]
+puts $fh "port\tallowance\tflop\tarrival"
+if {$top ne "lm_top"} {
+  if {[info procs unit_port_share] eq "" || [info procs unit_port_insertion] eq ""} {
+    puts "pnr sta: the constraints define no unit port budgets"
+    exit 1
+  }
+  foreach port [all_outputs] {
+    if {[unit_port_share $port $flop_share $comb_share] eq ""} {
+      continue
+    }
+    set allowance [unit_port_insertion $port]
+    foreach pin [get_fanin -to $port -flat -startpoints_only] {
+      if {[get_property $pin is_register_clock]} {
+        puts $fh "[get_full_name $port]\t$allowance\t[get_full_name $pin]\t[get_property $pin arrival_max_rise]"
+      }
+    }
+  }
+}
+close $fh
+
 puts "pnr sta: reports written to $out"
 exit 0

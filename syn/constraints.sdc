@@ -36,26 +36,30 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # A unit laid out on its own keeps the budgets above on the ports that are
 # ports of lm_top. Its other ports face a neighbouring unit, and each such
 # net is split by what drives and receives it, so that the two sides add up
-# to no more than the period. A registered unit output (suffix _q or a stage
-# suffix) has only its clock-to-output and the wire to the pin, 20% of the
-# period. The receiving unit then has the other 80%. The unregistered
-# unit-to-unit outputs (the sequencer's table-adoption strobe and its open
-# regulator request to lm_snsif) are split evenly. A unit's reset input is
-# the synchronizer flop's output and is budgeted like any registered input.
+# to the period. A registered unit output (suffix _q or a stage suffix) has
+# only its clock-to-output and the wire to the pin, 20% of the period. The
+# receiving unit then has the other 80%. The unregistered unit-to-unit
+# outputs (the sequencer's table-adoption strobe and its open regulator
+# request to lm_snsif) are split evenly. A unit's reset input is the
+# synchronizer flop's output and is budgeted like any registered input.
 #
-# The launch flop of such a net is clocked one insertion delay after the
-# ideal edge, so the driving side of the budget also holds the insertion
-# delay of the driving unit's tree, clock-gated flops included. The port
-# name starts with the driving unit, and the receiving unit's input delay
-# takes the same allowance, so both sides still add up to the period. The
-# allowances are upper bounds of the WC insertion delays seen in unit
-# layouts at 8 x 2: up to 363 ps in lm_regs, whose pin count forces a
-# sparse die, and up to 215 ps in lm_agb, gated flops included. make pnr
-# checks each routed unit against its allowance.
+# The shares are set on the data path alone. The chip clock tree is
+# balanced between neighbouring units, so the flop that launches such a net
+# and the flop that captures it are clocked at the same time, whatever the
+# insertion delay of either unit's tree. The port delays hold the other
+# unit's share, and a maximum delay of one period that ignores clock
+# latency replaces the setup check. An output is then timed from the clock
+# pin of its launch flop, and an input up to the data pin of its capture
+# flop. The minimum delays and the hold checks stay on the clock.
 set flop_share [expr {0.20 * $clk_period}]
 set comb_share [expr {0.50 * $clk_period}]
-set unit_insertion_default 250
-set unit_insertion(regs) 400
+
+# A clock gate sits near the root of the unit's tree and samples its enable
+# ahead of the unit's flops, with which the neighbouring launch flop is
+# balanced. The paths from unit inputs to gate enables are shortened by
+# gate_lead, an upper bound of that lead at the slow corner (up to 393 ps in
+# lm_regs after global routing), and make pnr checks it on each routed unit.
+set gate_lead 400
 
 proc unit_port_share {port flop_share comb_share} {
   regsub {\[.*$} [get_full_name $port] {} base
@@ -68,32 +72,36 @@ proc unit_port_share {port flop_share comb_share} {
   return $comb_share
 }
 
-proc unit_port_insertion {port} {
-  global unit_insertion unit_insertion_default io_clock_latency
-  regsub {\[.*$} [get_full_name $port] {} base
-  if {$base eq "rst_n"} {
-    return $io_clock_latency
-  }
-  set source [lindex [split $base _] 0]
-  if {[info exists unit_insertion($source)]} {
-    return $unit_insertion($source)
-  }
-  return $unit_insertion_default
-}
-
 if {$design_name ne "lm_top"} {
+  set unit_inputs {}
   foreach port [all_inputs -no_clocks] {
     set share [unit_port_share $port $flop_share $comb_share]
     if {$share ne ""} {
-      set_input_delay -clock clk -max [expr {$share + [unit_port_insertion $port]}] $port
+      set_input_delay -clock clk -max $share $port
+      lappend unit_inputs $port
     }
   }
+  set unit_outputs {}
   foreach port [all_outputs] {
     set share [unit_port_share $port $flop_share $comb_share]
     if {$share ne ""} {
-      set_output_delay -clock clk -max \
-        [expr {$clk_period - $share - [unit_port_insertion $port]}] $port
+      set_output_delay -clock clk -max [expr {$clk_period - $share}] $port
+      lappend unit_outputs $port
     }
+  }
+
+  # Exceptions on the port lists
+  if {[llength $unit_inputs] > 0} {
+    set_max_delay -ignore_clock_latency -from $unit_inputs $clk_period
+  }
+  if {[llength $unit_outputs] > 0} {
+    set_max_delay -ignore_clock_latency -to $unit_outputs $clk_period
+  }
+  set gate_cells [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
+  set gate_enables [get_pins -quiet -of_objects $gate_cells -filter "direction == input && name == ENA"]
+  if {[llength $unit_inputs] > 0 && [llength $gate_enables] > 0} {
+    set_max_delay -ignore_clock_latency -from $unit_inputs -to $gate_enables \
+      [expr {$clk_period - $gate_lead}]
   }
 }
 

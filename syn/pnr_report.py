@@ -8,7 +8,7 @@ import re
 import sys
 
 WORST_PATHS = 10
-LAUNCH_CORNER = "WC"
+LEAD_CORNER = "WC"
 SUMMARY_KEYS = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "recovery_wns", "removal_wns",
                 "gate_setup_wns", "gate_hold_wns", "register_pins", "async_pins", "gate_cells",
                 "sync_cells")
@@ -122,31 +122,23 @@ def read_power(path):
         fail(f"{path}: the total power is not a number")
 
 
-def read_launch_clocks(path):
-    """Clock arrival at every flop that launches a unit-to-unit output, with its allowance."""
+def read_gate_leads(path):
+    """Clock gates reached from a unit-to-unit input, with their clock and that of the flops."""
     lines = read_text(path).splitlines()
-    if lines[0].split("\t") != ["port", "allowance", "flop", "arrival"]:
-        fail(f"{path}: header is not port allowance flop arrival")
+    if lines[0].split("\t") != ["gate", "allowance", "gate_clock", "flop_clock"]:
+        fail(f"{path}: header is not gate allowance gate_clock flop_clock")
     rows = []
     for number, line in enumerate(lines[1:], start=2):
         fields = line.split("\t")
         if len(fields) != 4:
             fail(f"{path}:{number}: cannot parse '{line}'")
         try:
-            rows.append((fields[0], float(fields[1]), fields[2], float(fields[3])))
+            allowance, gate_clock, flop_clock = (float(field) for field in fields[1:])
         except ValueError:
-            fail(f"{path}:{number}: allowance or arrival is not a number")
+            fail(f"{path}:{number}: allowance or clock arrival is not a number")
+        rows.append({"gate": fields[0], "allowance": allowance, "gate_clock": gate_clock,
+                     "flop_clock": flop_clock, "lead": flop_clock - gate_clock})
     return rows
-
-
-def launch_figures(rows, path):
-    """The latest launch clock over the unit outputs and the rows over their allowance."""
-    if not rows:
-        fail(f"{path}: no flop launches a unit-to-unit output")
-    latest = max(rows, key=lambda row: row[3])
-    over = [row for row in rows if row[3] > row[1]]
-    return {"port": latest[0], "allowance": latest[1], "flop": latest[2], "arrival": latest[3],
-            "over": over, "flops": len({row[2] for row in rows})}
 
 
 def read_drc(path):
@@ -195,13 +187,12 @@ def unit_figures(pnr_dir, top, stage, corners, gated, unit):
             fail(f"{top} {corner}: negative slack but no failing endpoint listed")
         figures["corners"][corner] = summary
 
-    # LAUNCH CLOCKS
-    # The unit budgets hold an insertion delay for the unit that drives a
-    # unit-to-unit net, so the routed tree must reach every flop that launches
-    # one within that allowance at the slow corner.
-    if stage == "final" and unit and LAUNCH_CORNER in corners:
-        path = sta_root / f"sta_{LAUNCH_CORNER}" / "launch_clocks.tsv"
-        figures["launch"] = launch_figures(read_launch_clocks(path), path)
+    # GATE LEADS
+    # The constraints take a fixed lead off the paths from unit inputs to
+    # clock-gate enables, so the routed tree must clock each such gate no
+    # earlier than that lead before the unit's latest flop at the slow corner.
+    if stage == "final" and unit and LEAD_CORNER in corners:
+        figures["leads"] = read_gate_leads(sta_root / f"sta_{LEAD_CORNER}" / "gate_leads.tsv")
     return figures
 
 
@@ -215,22 +206,22 @@ def slack_text(value):
     return f"{'-':>11}" if value is None else f"{value:11.1f}"
 
 
-def launch_text(launch):
-    return (f"{launch['arrival']:.1f} ps at {launch['flop']} (port {launch['port']}), "
-            f"allowance {launch['allowance']:.0f} ps")
-
-
-def print_launch(figures):
+def print_leads(figures):
     top = figures["top"]
-    launch = figures["launch"]
-    print(f"{top}: latest {LAUNCH_CORNER} launch clock of a unit-to-unit output over "
-          f"{launch['flops']} flops: {launch_text(launch)}")
-    over = sorted(launch["over"], key=lambda row: row[3], reverse=True)
-    if over:
-        print(f"{top}: {len(over)} launch flop pins over their allowance, worst "
-              f"{min(WORST_PATHS, len(over))}")
-        for port, allowance, flop, arrival in over[:WORST_PATHS]:
-            print(f"  {arrival:9.1f} > {allowance:.0f}  {flop} -> {port}")
+    leads = figures["leads"]
+    if not leads:
+        print(f"{top}: no clock gate is reached from a unit-to-unit input")
+        return
+    print(f"{top}: {LEAD_CORNER} lead of the clock gates reached from unit-to-unit inputs "
+          "over the latest flop clock (ps)")
+    for row in sorted(leads, key=lambda row: row["lead"], reverse=True):
+        state = "over" if row["lead"] > row["allowance"] else "within"
+        print(f"  {row['lead']:7.1f} {state} {row['allowance']:.0f}  {row['gate']} "
+              f"(gate {row['gate_clock']:.1f}, flops up to {row['flop_clock']:.1f})")
+
+
+def over_lead(figures):
+    return [row for row in figures.get("leads", []) if row["lead"] > row["allowance"]]
 
 
 def print_unit(figures, unit):
@@ -252,9 +243,9 @@ def print_unit(figures, unit):
               + f"{summary['power']:12.3e}")
     print("(slacks in ps, worst over the checks named, ICG the clock-gate enable pins, "
           "- where the unit has no clock gate)")
-    if "launch" in figures:
+    if "leads" in figures:
         print()
-        print_launch(figures)
+        print_leads(figures)
 
     # FAILING ENDPOINTS
     for corner, summary in figures["corners"].items():
@@ -290,7 +281,7 @@ def summary(size_dir, units, gated_units, corners):
     totals = {"cells": 0, "core_area": 0.0, "drc": 0}
     worst = {key: None for key in TIMING_KEYS}
     power = collections.Counter()
-    launches = {}
+    leads = {}
     for unit in units:
         unit_dir = size_dir / unit
         if not (unit_dir / f"flow/logs/asap7/{unit}/base/6_report.json").is_file():
@@ -298,7 +289,7 @@ def summary(size_dir, units, gated_units, corners):
             print(f"{unit:<10} not routed")
             continue
         figures = unit_figures(unit_dir, unit, "final", corners, unit in gated_units, True)
-        launches[unit] = figures.get("launch")
+        leads[unit] = figures.get("leads")
         totals["cells"] += figures["cells"]
         totals["core_area"] += figures["core_area"]
         totals["drc"] += figures["drc"]
@@ -317,16 +308,16 @@ def summary(size_dir, units, gated_units, corners):
                 elif worst[key] is None or value < worst[key]:
                     worst[key] = value
     print()
-    print(f"{LAUNCH_CORNER} launch clock of the unit-to-unit outputs (ps)")
-    print(f"{'unit':<10} {'latest':>9} {'allowance':>10} {'flops':>7} {'over':>6}  latest flop")
+    print(f"{LEAD_CORNER} lead of the clock gates reached from unit-to-unit inputs (ps)")
+    print(f"{'unit':<10} {'gates':>6} {'worst':>8} {'allowed':>8}")
     late = []
-    for unit, launch in launches.items():
-        if launch is None:
-            print(f"{unit:<10} {'-':>9}")
+    for unit, rows in leads.items():
+        if not rows:
+            print(f"{unit:<10} {0:6d}")
             continue
-        print(f"{unit:<10} {launch['arrival']:9.1f} {launch['allowance']:10.0f} "
-              f"{launch['flops']:7d} {len(launch['over']):6d}  {launch['flop']}")
-        if launch["over"]:
+        largest = max(rows, key=lambda row: row["lead"])
+        print(f"{unit:<10} {len(rows):6d} {largest['lead']:8.1f} {largest['allowance']:8.0f}")
+        if any(row["lead"] > row["allowance"] for row in rows):
             late.append(unit)
     print()
     routed = len(units) - len(missing)
@@ -347,9 +338,9 @@ def summary(size_dir, units, gated_units, corners):
         fail("targets missed: " +
              ", ".join(([f"{totals['drc']} DRC violations"] if totals["drc"] else []) +
                        [f"negative {name}" for name in negative] +
-                       [f"launch clock over the allowance in {unit}" for unit in late]))
+                       [f"clock-gate lead over the allowance in {unit}" for unit in late]))
     print("pnr summary: every unit routed with no DRC violation, no negative slack and "
-          "every launch clock of a unit output within its allowance")
+          "every clock-gate lead within its allowance")
 
 
 def main():
@@ -374,9 +365,9 @@ def main():
     figures = unit_figures(pathlib.Path(args.pnr_dir), args.top, stage, corners, args.gated,
                            args.unit)
     print_unit(figures, args.unit)
-    if "launch" in figures and figures["launch"]["over"]:
-        fail(f"{args.top}: the {LAUNCH_CORNER} clock reaches a flop that launches a "
-             "unit-to-unit output later than the allowance of the constraints")
+    if over_lead(figures):
+        fail(f"{args.top}: a clock gate reached from a unit-to-unit input leads the unit's flops "
+             f"by more than the constraints allow at {LEAD_CORNER}")
 
 
 if __name__ == "__main__":

@@ -99,27 +99,49 @@ foreach {check delay} {setup max hold min} {
 }
 close $fh
 
-# LAUNCH CLOCKS OF UNIT OUTPUTS
-# Every flop that launches a unit-to-unit output port, with its clock
-# arrival and the insertion-delay allowance the constraints give the port.
-# The procedures and allowances are those of the constraints just read.
-set fh [open $out/launch_clocks.tsv w]
-puts $fh "port\tallowance\tflop\tarrival"
+# GATE LEADS
+# Every clock gate whose enable is reached from a unit-to-unit input, with
+# its clock arrival, the latest clock arrival at the unit's flops and the
+# lead the constraints allow the gate over those flops.
+set fh [open $out/gate_leads.tsv w]
+puts $fh "gate\tallowance\tgate_clock\tflop_clock"
 if {$top ne "lm_top"} {
-  if {[info procs unit_port_share] eq "" || [info procs unit_port_insertion] eq ""} {
+  if {![info exists gate_lead] || ![info exists unit_inputs]} {
     puts "pnr sta: the constraints define no unit port budgets"
     exit 1
   }
-  foreach port [all_outputs] {
-    if {[unit_port_share $port $flop_share $comb_share] eq ""} {
+  set unit_input_names {}
+  foreach port $unit_inputs {
+    dict set unit_input_names [get_full_name $port] 1
+  }
+  set gate_names {}
+  foreach cell $gate_cells {
+    dict set gate_names [get_full_name $cell] 1
+  }
+  set flop_clock 0.0
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[dict exists $gate_names [get_full_name [get_cells -of_objects $pin]]]} {
       continue
     }
-    set allowance [unit_port_insertion $port]
-    foreach pin [get_fanin -to $port -flat -startpoints_only] {
-      if {[get_property $pin is_register_clock]} {
-        puts $fh "[get_full_name $port]\t$allowance\t[get_full_name $pin]\t[get_property $pin arrival_max_rise]"
+    set arrival [get_property $pin arrival_max_rise]
+    if {$arrival > $flop_clock} {
+      set flop_clock $arrival
+    }
+  }
+  foreach pin $gate_pins {
+    set reached 0
+    foreach start [get_fanin -to $pin -flat -startpoints_only] {
+      if {[dict exists $unit_input_names [get_full_name $start]]} {
+        set reached 1
+        break
       }
     }
+    if {!$reached} {
+      continue
+    }
+    set cell [get_cells -of_objects $pin]
+    set gate_clock [get_pins -of_objects $cell -filter "direction == input && name == CLK"]
+    puts $fh "[get_full_name $cell]\t$gate_lead\t[get_property $gate_clock arrival_max_rise]\t$flop_clock"
   }
 }
 close $fh

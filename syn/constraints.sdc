@@ -57,8 +57,9 @@ set comb_share [expr {0.50 * $clk_period}]
 # A clock gate sits near the root of the unit's tree and samples its enable
 # ahead of the unit's flops, with which the neighbouring launch flop is
 # balanced. The paths from unit inputs to gate enables are shortened by
-# gate_lead, an upper bound of that lead at the slow corner (up to 393 ps in
-# lm_regs after global routing), and make pnr checks it on each routed unit.
+# gate_lead, about the largest such lead seen at the slow corner (393 ps in
+# lm_regs and 404 ps in lm_pmeter after global routing). make pnr takes any
+# larger lead of a routed unit off the slack of those paths.
 set gate_lead 400
 
 proc unit_port_share {port flop_share comb_share} {

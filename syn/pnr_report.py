@@ -123,21 +123,23 @@ def read_power(path):
 
 
 def read_gate_leads(path):
-    """Clock gates reached from a unit-to-unit input, with their clock and that of the flops."""
+    """Clock gates reached from a unit-to-unit input, with their lead over the unit's flops."""
     lines = read_text(path).splitlines()
-    if lines[0].split("\t") != ["gate", "allowance", "gate_clock", "flop_clock"]:
-        fail(f"{path}: header is not gate allowance gate_clock flop_clock")
+    if lines[0].split("\t") != ["gate", "allowance", "gate_clock", "flop_clock", "slack"]:
+        fail(f"{path}: header is not gate allowance gate_clock flop_clock slack")
     rows = []
     for number, line in enumerate(lines[1:], start=2):
         fields = line.split("\t")
-        if len(fields) != 4:
+        if len(fields) != 5:
             fail(f"{path}:{number}: cannot parse '{line}'")
         try:
-            allowance, gate_clock, flop_clock = (float(field) for field in fields[1:])
+            allowance, gate_clock, flop_clock, slack = (float(field) for field in fields[1:])
         except ValueError:
-            fail(f"{path}:{number}: allowance or clock arrival is not a number")
+            fail(f"{path}:{number}: a clock arrival, allowance or slack is not a number")
+        lead = flop_clock - gate_clock
         rows.append({"gate": fields[0], "allowance": allowance, "gate_clock": gate_clock,
-                     "flop_clock": flop_clock, "lead": flop_clock - gate_clock})
+                     "flop_clock": flop_clock, "lead": lead,
+                     "slack": slack - max(0.0, lead - allowance)})
     return rows
 
 
@@ -189,8 +191,8 @@ def unit_figures(pnr_dir, top, stage, corners, gated, unit):
 
     # GATE LEADS
     # The constraints take a fixed lead off the paths from unit inputs to
-    # clock-gate enables, so the routed tree must clock each such gate no
-    # earlier than that lead before the unit's latest flop at the slow corner.
+    # clock-gate enables. Where the routed tree clocks a gate earlier than
+    # that before the unit's latest flop, the rest comes off the slack.
     if stage == "final" and unit and LEAD_CORNER in corners:
         figures["leads"] = read_gate_leads(sta_root / f"sta_{LEAD_CORNER}" / "gate_leads.tsv")
     return figures
@@ -212,16 +214,15 @@ def print_leads(figures):
     if not leads:
         print(f"{top}: no clock gate is reached from a unit-to-unit input")
         return
-    print(f"{top}: {LEAD_CORNER} lead of the clock gates reached from unit-to-unit inputs "
-          "over the latest flop clock (ps)")
-    for row in sorted(leads, key=lambda row: row["lead"], reverse=True):
-        state = "over" if row["lead"] > row["allowance"] else "within"
-        print(f"  {row['lead']:7.1f} {state} {row['allowance']:.0f}  {row['gate']} "
-              f"(gate {row['gate_clock']:.1f}, flops up to {row['flop_clock']:.1f})")
+    print(f"{top}: {LEAD_CORNER} clock gates reached from unit-to-unit inputs, lead over the "
+          "latest flop clock and setup slack with the lead beyond the allowance taken off (ps)")
+    for row in sorted(leads, key=lambda row: row["slack"]):
+        print(f"  {row['lead']:7.1f} of {row['allowance']:.0f}  slack {row['slack']:7.1f}  "
+              f"{row['gate']} (gate {row['gate_clock']:.1f}, flops up to {row['flop_clock']:.1f})")
 
 
-def over_lead(figures):
-    return [row for row in figures.get("leads", []) if row["lead"] > row["allowance"]]
+def late_gates(figures):
+    return [row for row in figures.get("leads", []) if row["slack"] < 0]
 
 
 def print_unit(figures, unit):
@@ -308,16 +309,18 @@ def summary(size_dir, units, gated_units, corners):
                 elif worst[key] is None or value < worst[key]:
                     worst[key] = value
     print()
-    print(f"{LEAD_CORNER} lead of the clock gates reached from unit-to-unit inputs (ps)")
-    print(f"{'unit':<10} {'gates':>6} {'worst':>8} {'allowed':>8}")
+    print(f"{LEAD_CORNER} clock gates reached from unit-to-unit inputs (ps)")
+    print(f"{'unit':<10} {'gates':>6} {'lead':>8} {'allowed':>8} {'slack':>8}")
     late = []
     for unit, rows in leads.items():
         if not rows:
             print(f"{unit:<10} {0:6d}")
             continue
         largest = max(rows, key=lambda row: row["lead"])
-        print(f"{unit:<10} {len(rows):6d} {largest['lead']:8.1f} {largest['allowance']:8.0f}")
-        if any(row["lead"] > row["allowance"] for row in rows):
+        least = min(row["slack"] for row in rows)
+        print(f"{unit:<10} {len(rows):6d} {largest['lead']:8.1f} {largest['allowance']:8.0f} "
+              f"{least:8.1f}")
+        if least < 0:
             late.append(unit)
     print()
     routed = len(units) - len(missing)
@@ -338,9 +341,9 @@ def summary(size_dir, units, gated_units, corners):
         fail("targets missed: " +
              ", ".join(([f"{totals['drc']} DRC violations"] if totals["drc"] else []) +
                        [f"negative {name}" for name in negative] +
-                       [f"clock-gate lead over the allowance in {unit}" for unit in late]))
+                       [f"clock-gate enable late in {unit}" for unit in late]))
     print("pnr summary: every unit routed with no DRC violation, no negative slack and "
-          "every clock-gate lead within its allowance")
+          "no clock-gate enable late")
 
 
 def main():
@@ -365,9 +368,9 @@ def main():
     figures = unit_figures(pathlib.Path(args.pnr_dir), args.top, stage, corners, args.gated,
                            args.unit)
     print_unit(figures, args.unit)
-    if over_lead(figures):
-        fail(f"{args.top}: a clock gate reached from a unit-to-unit input leads the unit's flops "
-             f"by more than the constraints allow at {LEAD_CORNER}")
+    if late_gates(figures):
+        fail(f"{args.top}: a clock-gate enable reached from a unit-to-unit input misses setup "
+             f"at {LEAD_CORNER} once the gate's lead over the unit's flops is taken off")
 
 
 if __name__ == "__main__":

@@ -101,18 +101,14 @@ close $fh
 
 # GATE LEADS
 # Every clock gate whose enable is reached from a unit-to-unit input, with
-# its clock arrival, the latest clock arrival at the unit's flops and the
-# lead the constraints allow the gate over those flops.
+# the lead the constraints allow it, its clock arrival, the latest clock
+# arrival at the unit's flops and the worst setup slack from those inputs.
 set fh [open $out/gate_leads.tsv w]
-puts $fh "gate\tallowance\tgate_clock\tflop_clock"
+puts $fh "gate\tallowance\tgate_clock\tflop_clock\tslack"
 if {$top ne "lm_top"} {
   if {![info exists gate_lead] || ![info exists unit_inputs]} {
     puts "pnr sta: the constraints define no unit port budgets"
     exit 1
-  }
-  set unit_input_names {}
-  foreach port $unit_inputs {
-    dict set unit_input_names [get_full_name $port] 1
   }
   set gate_names {}
   foreach cell $gate_cells {
@@ -129,19 +125,19 @@ if {$top ne "lm_top"} {
     }
   }
   foreach pin $gate_pins {
-    set reached 0
-    foreach start [get_fanin -to $pin -flat -startpoints_only] {
-      if {[dict exists $unit_input_names [get_full_name $start]]} {
-        set reached 1
-        break
-      }
+    if {[llength $unit_inputs] == 0} {
+      break
     }
-    if {!$reached} {
+    set path_ends [find_timing_paths -from $unit_inputs -to $pin -path_delay max \
+      -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $path_ends] == 0} {
       continue
     }
+    set slack [get_property [lindex $path_ends 0] slack]
     set cell [get_cells -of_objects $pin]
     set gate_clock [get_pins -of_objects $cell -filter "direction == input && name == CLK"]
-    puts $fh "[get_full_name $cell]\t$gate_lead\t[get_property $gate_clock arrival_max_rise]\t$flop_clock"
+    set gate_arrival [get_property $gate_clock arrival_max_rise]
+    puts $fh "[get_full_name $cell]\t$gate_lead\t$gate_arrival\t$flop_clock\t$slack"
   }
 }
 close $fh

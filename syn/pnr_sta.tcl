@@ -124,17 +124,19 @@ if {$top ne "lm_top"} {
       set flop_clock $arrival
     }
   }
-  foreach pin $gate_pins {
-    if {[llength $unit_inputs] == 0} {
-      break
+  # One search for all gates, since lm_regs has thousands of unit inputs.
+  # The path ends are read out before any other query, which frees them.
+  set gate_slacks {}
+  if {[llength $unit_inputs] > 0 && [llength $gate_pins] > 0} {
+    set path_ends [find_timing_paths -from $unit_inputs -to $gate_pins -path_delay max \
+      -group_path_count [llength $gate_pins] -endpoint_path_count 1]
+    foreach path_end $path_ends {
+      lappend gate_slacks [get_full_name [get_property $path_end endpoint]] \
+        [get_property $path_end slack]
     }
-    set path_ends [find_timing_paths -from $unit_inputs -to $pin -path_delay max \
-      -group_path_count 1 -endpoint_path_count 1]
-    if {[llength $path_ends] == 0} {
-      continue
-    }
-    set slack [get_property [lindex $path_ends 0] slack]
-    set cell [get_cells -of_objects $pin]
+  }
+  foreach {pin_name slack} $gate_slacks {
+    set cell [get_cells -of_objects [get_pins $pin_name]]
     set gate_clock [get_pins -of_objects $cell -filter "direction == input && name == CLK"]
     set gate_arrival [get_property $gate_clock arrival_max_rise]
     puts $fh "[get_full_name $cell]\t$gate_lead\t$gate_arrival\t$flop_clock\t$slack"

@@ -3085,27 +3085,17 @@ Constraints
 ~~~~~~~~~~~
 
 A unit takes the flow settings of ``syn/config.mk`` and the constraints of
-``syn/constraints.sdc``, with four differences that both files state where
-they apply:
+``syn/constraints.sdc``, with the following differences, which both files
+state where they apply:
 
 - A port of a unit that is also a port of ``lm_top`` keeps the budgets of
-  ``lm_top``: 30% of the period outside on either side, 5% as the minimum
-  input delay and 0 as the minimum output delay.
-- A port that faces another unit is budgeted by what drives and receives it,
-  so that the two sides of every unit-to-unit net add up to no more than the
-  period. A registered output (suffix ``_q`` or a stage suffix) leaves the
-  driving unit 20% of the period for its clock-to-output and the wire to
-  the pin, and the receiving unit the other 80%. Both sides
-  carry the clock-latency allowance of 100 ps, since the launch and capture
-  flops of the net both hang on the chip clock tree (output delay 80% less
-  100 ps, input delay 20% plus 100 ps), so the two sides add up to the
-  period. The two
-  unregistered unit-to-unit nets, the sequencer's table-adoption strobe
-  ``vfseq_regs_adopt`` and its open regulator request ``vfseq_snsif_busy``,
-  are split evenly. The earlier split of 30% outside on
-  both sides counted the same wire twice and left the receiving logic 40%.
-  ``make synth`` of the whole block at the default size stays the check of
-  the real paths.
+  ``lm_top``: 30% of the period outside on either side, 5% plus the 100 ps
+  allowance below as the minimum input delay and 0 as the minimum output
+  delay.
+- A port that faces another unit is budgeted by what drives and receives
+  it, and the two sides of every unit-to-unit net add up to the period.
+  The budget is set on the data path and does not depend on either unit's
+  clock tree (see below).
 - A unit's ``rst_n`` is the output of the reset synchronizer, so it is
   timed as a registered input, and its recovery and removal checks cover
   the unit's whole reset tree. In ``lm_top`` the port is a false path and
@@ -3115,8 +3105,64 @@ they apply:
   at 16% utilization instead, whose perimeter holds about 7,700 pins at
   that spacing. Every other unit keeps the flow's pin spacing and 45%.
 
-Both input delays carry an allowance of 100 ps for the clock-tree latency of
-the outside launch flop. The earlier run of the whole block missed WC setup
+A registered unit output (suffix ``_q`` or a stage suffix) leaves the
+driving unit only its clock-to-output and the wire to the pin. The two
+unregistered unit-to-unit nets, the sequencer's table-adoption strobe
+``vfseq_regs_adopt`` and its open regulator request ``vfseq_snsif_busy``,
+are split evenly. ``make synth`` of the whole block at the default size
+stays the check of the real paths.
+
+.. list-table:: Setup budgets of unit-to-unit nets (period 1876 ps)
+   :header-rows: 1
+
+   * - Net
+     - Driving unit, launch clock pin to port
+     - Receiving unit, port to data pin with setup
+   * - Registered output, and a unit's ``rst_n``
+     - 20% (375.2 ps)
+     - 80% (1500.8 ps)
+   * - Unregistered output
+     - 50% (938 ps)
+     - 50% (938 ps)
+   * - Into a clock-gate enable
+     -
+     - as above, less the gate lead of 400 ps
+
+We assume that the chip clock tree is balanced between neighbouring units,
+so the flop that launches a unit-to-unit net and the flop that captures it
+are clocked at the same time. The constraints state this once. On each side
+the port delay holds the other unit's share, and ``set_max_delay
+-ignore_clock_latency`` of one period, from the unit's inputs and to its
+outputs, replaces the setup check. An output is therefore timed from the
+clock pin of its launch flop, and an input up to the data pin of its
+capture flop, whatever the insertion delay of either tree. Before
+clock-tree synthesis the clock is ideal and the budgets are the same.
+
+A clock gate sits near the root of the unit's tree, so it samples its
+enable earlier than the unit's flops, with which the neighbouring launch
+flop is balanced. The paths from unit inputs to gate enables are given the
+period less a gate lead of 400 ps, about the largest lead we have seen at
+WC (392.8 ps in ``lm_regs`` and 403.6 ps in ``lm_pmeter`` after global
+routing, 302.6 ps in the routed ``lm_therm``). For every gate whose enable
+is reached from a unit input, ``make pnr`` writes the gate's WC clock
+arrival, the latest WC clock arrival at the unit's flops and the worst
+setup slack from the unit inputs. Where the gate leads the flops by more
+than 400 ps, the report takes the excess off that slack and fails if the
+result is negative.
+
+The flow writes the constraints with ``write_sdc`` after each stage and
+reads them back in the next one. The procedures and variables of
+``syn/constraints.sdc`` are not kept, but the exceptions are, as three
+``set_max_delay -ignore_clock_latency`` commands on lists of ports and of
+gate enable pins. We wrote the constraints of the routed ``lm_therm`` out,
+read them back and wrote them again, and the two files are the same. The
+WC timing of the routed ``lm_therm`` with the written file gives the same
+summary as with ``syn/constraints.sdc``. ``syn/pnr_sta.tcl`` reads
+``syn/constraints.sdc`` itself on the routed netlist.
+
+The minimum input delay of every port, and the maximum input delay of a
+port of ``lm_top``, carry an allowance of 100 ps for the clock-tree latency
+of the outside launch flop. The earlier run of the whole block missed WC setup
 by 17.6 ps on ``apb_psel`` into ``u_apb.strb_full_q`` of ``lm_regs``,
 through 27 hold buffers that the flow had put on the port. The minimum input
 delay was taken from the ideal clock edge while the capture flop's clock
@@ -3135,6 +3181,10 @@ In ``lm_regs`` after clock-tree synthesis the path from ``apb_psel`` carries
 10 hold buffers instead of 27, and the unit's worst WC setup slack is
 +264.2 ps, so that path no longer misses. The remaining buffers make up
 the difference between the allowance and the unit's BC insertion delay.
+The hold side is thus stricter than the balanced-tree assumption of the
+setup budgets wherever a unit's BC insertion delay exceeds 100 ps, and the
+setup budget of the receiving unit pays for the extra buffers (see the
+``lm_regs`` input below).
 
 ``make pnr-port-hold`` checks the allowance on a routed unit. It times the
 paths from one input port (``PNR_HOLD_PORT``, by default ``apb_psel`` of
@@ -3187,6 +3237,155 @@ The check passed. The flow inserted one hold buffer in the whole of
 ``lm_agb``, outside this fan-out. At BC the unit's own insertion delay to
 these flops (91.1 to 116.7 ps) is partly below the allowance, as it was in
 ``lm_vfseq``, and the paths from this port still meet hold at zero skew.
+
+The earlier form of these budgets set the port delays from the ideal edge
+and added to both sides an allowance for the insertion delay of the
+driving unit (250 ps, 400 ps for ``lm_regs``). The WC insertion delays at
+the flops that launch unit outputs of the routed units are 357.4 ps in
+``lm_therm``, 209.8 ps in ``lm_agb``, 163.6 ps in ``lm_droop`` and 136.1 ps
+in ``lm_didt``. Where the
+real delay was below the allowance the driving unit took more than its
+share, where it was above the share was short, and a larger allowance for
+one driver took the same time from every receiver.
+
+We timed the four routed units of the current layout run, and six more
+after global routing (netlists and parasitics exported as ``make pnr-stage
+PNR_STAGE=5_1_grt`` does), with the earlier constraints and with these, on
+the same netlists and parasitics. All of them were laid out under the
+earlier constraints. The hold slacks do not change, because the minimum
+delays are the same. ``lm_vfseq`` had no layout result to time.
+
+.. list-table:: Worst slacks under the earlier and the present unit budgets, in ps
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+     - WC setup, earlier
+     - WC setup, present
+     - BC setup, earlier
+     - BC setup, present
+     - WC hold
+     - BC hold
+   * - ``lm_agb``
+     - routed
+     - 84.4
+     - 38.2
+     - 362.8
+     - 217.5
+     - 20.5
+     - 41.6
+   * - ``lm_therm``
+     - routed
+     - 125.4
+     - 214.3
+     - 368.4
+     - 301.8
+     - 2.9
+     - 24.3
+   * - ``lm_didt``
+     - routed
+     - 195.8
+     - 81.9
+     - 415.6
+     - 239.1
+     - 59.2
+     - 38.2
+   * - ``lm_droop``
+     - routed
+     - 269.0
+     - 180.1
+     - 449.7
+     - 284.8
+     - 43.1
+     - 32.2
+   * - ``lm_regs``
+     - global route
+     - -11.5
+     - -39.5
+     - 315.4
+     - 205.4
+     - -1.1
+     - -1.4
+   * - ``lm_pmeter``
+     - global route
+     - -46.3
+     - 154.2
+     - 274.9
+     - 271.4
+     - 3.5
+     - 7.8
+   * - ``lm_limit``
+     - global route
+     - 51.5
+     - 116.8
+     - 328.9
+     - 255.1
+     - 1.8
+     - 23.0
+   * - ``lm_alloc``
+     - global route
+     - 126.9
+     - 221.4
+     - 370.1
+     - 304.9
+     - 0.1
+     - 22.2
+   * - ``lm_snsif``
+     - global route
+     - -259.4
+     - -109.4
+     - -211.8
+     - -61.8
+     - 15.4
+     - 25.3
+   * - ``lm_safe``
+     - global route
+     - 162.5
+     - 73.2
+     - 398.6
+     - 233.3
+     - 39.7
+     - 34.3
+
+The units whose launch trees are shorter than the earlier allowance lose
+setup slack, since their outputs now get exactly their share. In
+``lm_agb`` the worst path is the output ``agb_regs_stat_q[102]``, at
+337.0 ps from the clock pin of its flop against 375.2 ps. ``lm_pmeter``
+and ``lm_therm`` gain, because their published records are launched behind
+clock gates later than the allowance. ``lm_pmeter`` no longer misses on
+``pmeter_units_pub_q``. In ``lm_regs`` the input
+``droop_regs_throttle_s3[15]`` misses ``u_count.g_resid[5].g_used.count_q[31]``
+by 39.5 ps at WC. That path carries 18 hold buffers (512.1 ps at WC), and
+the late tree of ``lm_regs`` itself had covered it before. The -11.5 ps
+path of ``lm_regs`` runs inside ``u_apb`` and is the same under both.
+``lm_snsif`` misses on 64 paths from ``regs_snsif_cfg_q`` to
+``snsif_regs_stat_q``, which were combinational in the RTL of this layout
+run. The current RTL registers them.
+
+To show that the budgets are enforced, we timed the routed ``lm_agb`` at WC
+with deliberately wrong shares. With a driving share of 5 ps, all 131 of
+its unit-to-unit output bits fail, the worst by 332.0 ps. With a receiving
+share of 5 ps, 580 endpoints fail, the worst by 1120.9 ps. With a gate lead
+of 1871 ps, the path from ``regs_units_tick_q`` to the enable of
+``u_clk_gate`` fails by 490.8 ps. The hold slacks stay the same in all
+three cases. The same gate lead on the routed ``lm_therm`` makes the layout
+report fail on its gate enables. With a gate lead of 100 ps, the report
+takes the excess lead of 202.6 ps off the enable slack of ``u_clk_gate``
+and gives 890.8 ps, the slack of that path with the gate clocked at its
+measured lead.
+
+The routed ``lm_agb``, ``lm_therm``, ``lm_didt`` and ``lm_droop`` meet
+setup and hold at both corners under the present budgets, and their gate
+enables pass the lead check, so they need not be laid out again. Their
+repair steps worked to the earlier numbers, and where the present ones are
+tighter the slack is smaller but positive (38.2 ps in ``lm_agb`` at WC).
+``lm_regs`` must be laid out again under the present budgets. Its input
+path met the earlier budgets, so the flow's timing repair left it alone.
+``lm_snsif`` must be laid out again with the current RTL. After global
+routing ``lm_pmeter``, ``lm_limit``, ``lm_alloc`` and ``lm_safe`` meet setup
+under the present budgets, and their layouts can go on. The small hold
+misses of ``lm_regs`` (-1.1 ps at WC, -1.4 ps at BC) are the same under
+both and are left to the repair after detailed routing.
 
 Results
 ~~~~~~~

@@ -8,6 +8,7 @@ import re
 import sys
 
 WORST_PATHS = 10
+LEAD_CORNER = "WC"
 SUMMARY_KEYS = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "recovery_wns", "removal_wns",
                 "gate_setup_wns", "gate_hold_wns", "register_pins", "async_pins", "gate_cells",
                 "sync_cells")
@@ -121,6 +122,27 @@ def read_power(path):
         fail(f"{path}: the total power is not a number")
 
 
+def read_gate_leads(path):
+    """Clock gates reached from a unit-to-unit input, with their lead over the unit's flops."""
+    lines = read_text(path).splitlines()
+    if lines[0].split("\t") != ["gate", "allowance", "gate_clock", "flop_clock", "slack"]:
+        fail(f"{path}: header is not gate allowance gate_clock flop_clock slack")
+    rows = []
+    for number, line in enumerate(lines[1:], start=2):
+        fields = line.split("\t")
+        if len(fields) != 5:
+            fail(f"{path}:{number}: cannot parse '{line}'")
+        try:
+            allowance, gate_clock, flop_clock, slack = (float(field) for field in fields[1:])
+        except ValueError:
+            fail(f"{path}:{number}: a clock arrival, allowance or slack is not a number")
+        lead = flop_clock - gate_clock
+        rows.append({"gate": fields[0], "allowance": allowance, "gate_clock": gate_clock,
+                     "flop_clock": flop_clock, "lead": lead,
+                     "slack": slack - max(0.0, lead - allowance)})
+    return rows
+
+
 def read_drc(path):
     """Violations listed in the detailed router's DRC report, which is empty when clean."""
     if not path.is_file():
@@ -128,7 +150,7 @@ def read_drc(path):
     return len(re.findall(r"^\s*violation type:", path.read_text(), re.MULTILINE))
 
 
-def unit_figures(pnr_dir, top, stage, corners, gated):
+def unit_figures(pnr_dir, top, stage, corners, gated, unit):
     """Every figure of one layout, checked, with its failing endpoints."""
     logs = pnr_dir / f"flow/logs/asap7/{top}/base"
     reports = pnr_dir / f"flow/reports/asap7/{top}/base"
@@ -166,6 +188,13 @@ def unit_figures(pnr_dir, top, stage, corners, gated):
         if negative and not summary["failing"]:
             fail(f"{top} {corner}: negative slack but no failing endpoint listed")
         figures["corners"][corner] = summary
+
+    # GATE LEADS
+    # The constraints take a fixed lead off the paths from unit inputs to
+    # clock-gate enables. Where the routed tree clocks a gate earlier than
+    # that before the unit's latest flop, the rest comes off the slack.
+    if stage == "final" and unit and LEAD_CORNER in corners:
+        figures["leads"] = read_gate_leads(sta_root / f"sta_{LEAD_CORNER}" / "gate_leads.tsv")
     return figures
 
 
@@ -177,6 +206,23 @@ TIMING_NAMES = ("setup WNS", "setup TNS", "hold WNS", "hold TNS", "recovery", "r
 
 def slack_text(value):
     return f"{'-':>11}" if value is None else f"{value:11.1f}"
+
+
+def print_leads(figures):
+    top = figures["top"]
+    leads = figures["leads"]
+    if not leads:
+        print(f"{top}: no clock gate is reached from a unit-to-unit input")
+        return
+    print(f"{top}: {LEAD_CORNER} clock gates reached from unit-to-unit inputs, lead over the "
+          "latest flop clock and setup slack with the lead beyond the allowance taken off (ps)")
+    for row in sorted(leads, key=lambda row: row["slack"]):
+        print(f"  {row['lead']:7.1f} of {row['allowance']:.0f}  slack {row['slack']:7.1f}  "
+              f"{row['gate']} (gate {row['gate_clock']:.1f}, flops up to {row['flop_clock']:.1f})")
+
+
+def late_gates(figures):
+    return [row for row in figures.get("leads", []) if row["slack"] < 0]
 
 
 def print_unit(figures, unit):
@@ -198,6 +244,9 @@ def print_unit(figures, unit):
               + f"{summary['power']:12.3e}")
     print("(slacks in ps, worst over the checks named, ICG the clock-gate enable pins, "
           "- where the unit has no clock gate)")
+    if "leads" in figures:
+        print()
+        print_leads(figures)
 
     # FAILING ENDPOINTS
     for corner, summary in figures["corners"].items():
@@ -233,13 +282,15 @@ def summary(size_dir, units, gated_units, corners):
     totals = {"cells": 0, "core_area": 0.0, "drc": 0}
     worst = {key: None for key in TIMING_KEYS}
     power = collections.Counter()
+    leads = {}
     for unit in units:
         unit_dir = size_dir / unit
         if not (unit_dir / f"flow/logs/asap7/{unit}/base/6_report.json").is_file():
             missing.append(unit)
             print(f"{unit:<10} not routed")
             continue
-        figures = unit_figures(unit_dir, unit, "final", corners, unit in gated_units)
+        figures = unit_figures(unit_dir, unit, "final", corners, unit in gated_units, True)
+        leads[unit] = figures.get("leads")
         totals["cells"] += figures["cells"]
         totals["core_area"] += figures["core_area"]
         totals["drc"] += figures["drc"]
@@ -258,6 +309,20 @@ def summary(size_dir, units, gated_units, corners):
                 elif worst[key] is None or value < worst[key]:
                     worst[key] = value
     print()
+    print(f"{LEAD_CORNER} clock gates reached from unit-to-unit inputs (ps)")
+    print(f"{'unit':<10} {'gates':>6} {'lead':>8} {'allowed':>8} {'slack':>8}")
+    late = []
+    for unit, rows in leads.items():
+        if not rows:
+            print(f"{unit:<10} {0:6d}")
+            continue
+        largest = max(rows, key=lambda row: row["lead"])
+        least = min(row["slack"] for row in rows)
+        print(f"{unit:<10} {len(rows):6d} {largest['lead']:8.1f} {largest['allowance']:8.0f} "
+              f"{least:8.1f}")
+        if least < 0:
+            late.append(unit)
+    print()
     routed = len(units) - len(missing)
     print(f"units routed: {routed} of {len(units)}, cells {totals['cells']}, "
           f"core area {totals['core_area']:.1f} um2, DRC violations {totals['drc']}")
@@ -270,12 +335,15 @@ def summary(size_dir, units, gated_units, corners):
         fail(f"no routed result for {' '.join(missing)}")
     negative = [name for name, key in zip(TIMING_NAMES, TIMING_KEYS)
                 if worst[key] is not None and worst[key] < 0]
-    if totals["drc"] or negative:
-        print("pnr summary: targets missed: " +
-              ", ".join(([f"{totals['drc']} DRC violations"] if totals["drc"] else []) +
-                        [f"negative {name}" for name in negative]))
-    else:
-        print("pnr summary: every unit routed with no DRC violation and no negative slack")
+    # A missed target fails the summary, so that a run that routed every unit
+    # still fails on its slack, its DRC count or its clock trees.
+    if totals["drc"] or negative or late:
+        fail("targets missed: " +
+             ", ".join(([f"{totals['drc']} DRC violations"] if totals["drc"] else []) +
+                       [f"negative {name}" for name in negative] +
+                       [f"clock-gate enable late in {unit}" for unit in late]))
+    print("pnr summary: every unit routed with no DRC violation, no negative slack and "
+          "no clock-gate enable late")
 
 
 def main():
@@ -297,8 +365,12 @@ def main():
     if len(args.rest) < 2:
         fail("usage: pnr_report.py [--top NAME] [--unit] [--gated] PNR_DIR STAGE CORNER...")
     stage, corners = args.rest[0], args.rest[1:]
-    print_unit(unit_figures(pathlib.Path(args.pnr_dir), args.top, stage, corners, args.gated),
-               args.unit)
+    figures = unit_figures(pathlib.Path(args.pnr_dir), args.top, stage, corners, args.gated,
+                           args.unit)
+    print_unit(figures, args.unit)
+    if late_gates(figures):
+        fail(f"{args.top}: a clock-gate enable reached from a unit-to-unit input misses setup "
+             f"at {LEAD_CORNER} once the gate's lead over the unit's flops is taken off")
 
 
 if __name__ == "__main__":

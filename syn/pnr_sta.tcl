@@ -99,5 +99,50 @@ foreach {check delay} {setup max hold min} {
 }
 close $fh
 
+# GATE LEADS
+# Every clock gate whose enable is reached from a unit-to-unit input, with
+# the lead the constraints allow it, its clock arrival, the latest clock
+# arrival at the unit's flops and the worst setup slack from those inputs.
+set fh [open $out/gate_leads.tsv w]
+puts $fh "gate\tallowance\tgate_clock\tflop_clock\tslack"
+if {$top ne "lm_top"} {
+  if {![info exists gate_lead] || ![info exists unit_inputs]} {
+    puts "pnr sta: the constraints define no unit port budgets"
+    exit 1
+  }
+  set gate_names {}
+  foreach cell $gate_cells {
+    dict set gate_names [get_full_name $cell] 1
+  }
+  set flop_clock 0.0
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[dict exists $gate_names [get_full_name [get_cells -of_objects $pin]]]} {
+      continue
+    }
+    set arrival [get_property $pin arrival_max_rise]
+    if {$arrival > $flop_clock} {
+      set flop_clock $arrival
+    }
+  }
+  # One search for all gates, since lm_regs has thousands of unit inputs.
+  # The path ends are read out before any other query, which frees them.
+  set gate_slacks {}
+  if {[llength $unit_inputs] > 0 && [llength $gate_pins] > 0} {
+    set path_ends [find_timing_paths -from $unit_inputs -to $gate_pins -path_delay max \
+      -group_path_count [llength $gate_pins] -endpoint_path_count 1]
+    foreach path_end $path_ends {
+      lappend gate_slacks [get_full_name [get_property $path_end endpoint]] \
+        [get_property $path_end slack]
+    }
+  }
+  foreach {pin_name slack} $gate_slacks {
+    set cell [get_cells -of_objects [get_pins $pin_name]]
+    set gate_clock [get_pins -of_objects $cell -filter "direction == input && name == CLK"]
+    set gate_arrival [get_property $gate_clock arrival_max_rise]
+    puts $fh "[get_full_name $cell]\t$gate_lead\t$gate_arrival\t$flop_clock\t$slack"
+  }
+}
+close $fh
+
 puts "pnr sta: reports written to $out"
 exit 0

@@ -102,17 +102,22 @@ std::shared_ptr<ApbTransfer> read_at(Harness& h, uint32_t addr) {
   return entry;
 }
 
+// First access cycle of a read that shows core 0's own drop written in the
+// pass of the tick in cycle T, as an offset from T
+constexpr uint64_t kStatusSeen = 6;
+
 // Reads of own drops just before and just after their write in the pass of
-// the tick in cycle `tick`. Core c is written at the end of cycle tick+4+c,
-// so a read that samples cycle a shows the new value of core a-tick-5 and
-// the old value of core a-tick-4. The two kinds alternate, starting with
-// the old one when `phase` is set.
+// the tick in cycle `tick`. Core c is written at the end of cycle tick+4+c
+// and reaches the status port through the intake's status stage a cycle
+// later, so a read that samples cycle a shows the new value of core
+// a-tick-6 and the old value of core a-tick-5. The two kinds alternate,
+// starting with the old one when `phase` is set.
 std::vector<Probe> probe_pass(Harness& h, uint64_t tick, bool phase) {
   std::vector<Probe> probes;
   bool old_kind = phase;
   for (;;) {
     const uint64_t access = h.cycle() + 1;
-    const int64_t core = static_cast<int64_t>(access - tick) - (old_kind ? 4 : 5);
+    const int64_t core = static_cast<int64_t>(access - tick) - (old_kind ? kStatusSeen - 1 : kStatusSeen);
     if (core >= static_cast<int64_t>(kNumCores)) break;
     if (core < 0) {
       h.step();
@@ -245,7 +250,7 @@ int owndrop_step_timing(const TestArgs& args) {
     for (unsigned c = 0; c < kNumCores; ++c) {
       const uint32_t expected = record_estimate(env, records[k], c);
       const bool ok = records[k].valid[c] && records[k].own[c] == expected &&
-                      records[k].own_cycle[c] >= records[k].tick + 5 + c;
+                      records[k].own_cycle[c] >= records[k].tick + kStatusSeen + c;
       mismatches += !ok;
       h.check(ok, "tick j%+d core %u: own drop %u/16 valid %d, documented estimate %u/16", static_cast<int>(k) - 1, c,
               records[k].own[c], static_cast<int>(records[k].valid[c]), expected);
@@ -254,11 +259,11 @@ int owndrop_step_timing(const TestArgs& args) {
   h.note("own drop read after each pass against the documented estimate: %u mismatches in %zu reads", mismatches,
          records.size() * kNumCores);
 
-  // Reads across each pass, old value up to cycle T+4+c and new from T+5+c
+  // Reads across each pass, old value up to cycle T+5+c and new from T+6+c
   unsigned probe_count = 0, probe_changes = 0;
   for (unsigned k = 2; k < records.size(); ++k) {
     for (const Probe& probe : probes[k]) {
-      const bool written = probe.cycle >= records[k].tick + 5 + probe.core;
+      const bool written = probe.cycle >= records[k].tick + kStatusSeen + probe.core;
       const uint32_t expected = record_estimate(env, written ? records[k] : records[k - 1], probe.core);
       const uint32_t other = record_estimate(env, written ? records[k - 1] : records[k], probe.core);
       ++probe_count;

@@ -331,17 +331,16 @@ def summary(size_dir, units, gated_units, corners):
                     for name, key in zip(TIMING_NAMES, TIMING_KEYS)))
     print("power summed over the units: " +
           ", ".join(f"{corner} {power[corner]:.3e} W" for corner in corners))
-    if missing:
-        fail(f"no routed result for {' '.join(missing)}")
     negative = [name for name, key in zip(TIMING_NAMES, TIMING_KEYS)
                 if worst[key] is not None and worst[key] < 0]
-    # A missed target fails the summary, so that a run that routed every unit
-    # still fails on its slack, its DRC count or its clock trees.
-    if totals["drc"] or negative or late:
-        fail("targets missed: " +
-             ", ".join(([f"{totals['drc']} DRC violations"] if totals["drc"] else []) +
-                       [f"negative {name}" for name in negative] +
-                       [f"clock-gate enable late in {unit}" for unit in late]))
+    # Every missed target is listed before the summary fails, missing units
+    # included, so one run tells all that is left.
+    missed = ([f"no routed result for {' '.join(missing)}"] if missing else []) + \
+        ([f"{totals['drc']} DRC violations"] if totals["drc"] else []) + \
+        [f"negative {name}" for name in negative] + \
+        [f"clock-gate enable late in {unit}" for unit in late]
+    if missed:
+        fail("targets missed: " + ", ".join(missed))
     print("pnr summary: every unit routed with no DRC violation, no negative slack and "
           "no clock-gate enable late")
 

@@ -2693,8 +2693,17 @@ out of the names:
    * - whole-word local names in ``lm_snsif`` and ``lm_snsif_own``
      - ``lm_snsif``, nine renamed nets paired
      - proved, 2,948 partitions, 254 s
+   * - ``lm_vfseq_step`` split out of ``lm_vfseq_rail``, whole-word local
+       names in ``rtl/vfseq``
+     - ``lm_vfseq`` against ``ff625c7``, one partition, renamed nets from
+       ``dv/mutants/renames/vfseq_split.txt``
+     - proved, induction closed at length 1 (depth 5), 468 s
 
-Every comparison is against ``8cc9f03``, at ``-DLM_NUM_CORES=8
+The ``lm_vfseq`` comparison ran with ``dv/mutants/refactor.py``, which
+cuts the miter only at the ports, because a net that crosses into the new
+module has a name on each side and eqy's partitions cut at both names
+failed falsely on ``adopt``. Every other comparison is against
+``8cc9f03``. All ran at ``-DLM_NUM_CORES=8
 -DLM_NUM_RAILS=2 -DLM_SENSOR_W=8 -DLM_NUM_EVENTS=16 -DLM_ACT_W=16``, with
 two jobs on a loaded machine. A copy of the split that loads the warning
 release level from the high release field fails on the partition of those
@@ -3478,328 +3487,154 @@ both and are left to the repair after detailed routing.
 Results
 ~~~~~~~
 
-We ran ``make pnr-units`` on the shipped RTL at 8 x 2, four units at a
-time and the largest first, with a second sequence laying out the smallest
-units beside it, on a machine shared with the figure runs at a load average
-of about 17 on 8 cores. Six units routed with no DRC violation, and five
-of them with no negative slack at either corner, timed with the extracted
-parasitics (slacks in ps, ICG the enable pins of the clock gates, power with
-default switching activity):
+We laid out every unit again at 8 x 2 with ``make pnr PNR_UNIT=<unit>``, in
+up to six flow runs side by side of one or two cores each, on a machine
+shared with other work at a load average of 9 to 21 on 8 cores. The flow
+ran under the earlier form of the budgets (an insertion allowance per
+driving unit). The RTL of the eight units below is that of this tree, and
+each routed netlist was timed again with its extracted parasitics under
+the present constraints (``syn/pnr_sta.tcl`` and ``syn/pnr_report.py``, as
+``make pnr`` runs them). Slacks are in ps, ICG is the enable pins of the
+clock gates, and the peak memory is that of the largest flow step:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Corner
-     - Setup WNS
-     - Hold WNS
-     - Recovery
-     - Removal
-     - ICG setup
-     - ICG hold
-     - Power (mW)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - ICG setup (WC)
+     - DRC
      - Cells
      - Flow time
-   * - ``lm_agb``
-     - WC
-     - 37.6
-     - 12.4
-     - 1224.0
-     - 12.4
-     - 1335.3
-     - 214.8
-     - 0.567
-     - 3,990
-     - 2,064 s
-   * - ``lm_agb``
-     - BC
-     - 261.9
-     - 41.7
-     - 1313.6
-     - 94.8
-     - 1375.0
-     - 147.9
-     - 0.952
-     -
-     -
-   * - ``lm_droop``
-     - WC
-     - 133.2
-     - 44.4
-     - 1075.0
-     - 44.4
-     - none
-     - none
-     - 0.492
-     - 4,566
-     - 1,686 s
-   * - ``lm_droop``
-     - BC
-     - 304.8
-     - 35.0
-     - 1220.8
-     - 115.1
-     - none
-     - none
-     - 0.813
-     -
-     -
-   * - ``lm_didt``
-     - WC
-     - 59.0
-     - 50.8
-     - 1120.7
-     - 50.8
-     - none
-     - none
-     - 0.957
-     - 4,396
-     - 2,342 s
-   * - ``lm_didt``
-     - BC
-     - 272.1
-     - 38.8
-     - 1258.3
-     - 118.1
-     - none
-     - none
-     - 1.616
-     -
-     -
-   * - ``lm_safe``
-     - WC
-     - 37.7
-     - 49.7
-     - 1079.8
-     - 49.7
-     - none
-     - none
-     - 1.462
-     - 5,071
-     - 1,429 s
-   * - ``lm_safe``
-     - BC
-     - 258.8
-     - 35.7
-     - 1214.4
-     - 116.5
-     - none
-     - none
-     - 2.426
-     -
-     -
-
-   * - ``lm_alloc``
-     - WC
-     - 3.1
-     - 7.5
-     - 1123.7
-     - 11.8
-     - 1202.2
-     - 175.5
-     - 0.960
-     - 9,612
-     - 5,196 s
-   * - ``lm_alloc``
-     - BC
-     - 233.3
-     - 23.7
-     - 1266.1
-     - 93.7
-     - 1318.3
-     - 99.5
-     - 1.604
-     -
-     -
-   * - ``lm_therm``
-     - WC
-     - -24.7
-     - 1.7
-     - 1121.4
-     - 17.8
-     - 1146.6
-     - 168.6
-     - 1.091
-     - 5,666
-     - 2,867 s
-   * - ``lm_therm``
-     - BC
-     - 216.3
-     - 5.4
-     - 1269.1
-     - 98.5
-     - 1283.0
-     - 126.5
-     - 1.814
-     -
-     -
-
-Setup and hold TNS are 0 in every row but the WC row of ``lm_therm``, whose
-setup TNS is -1,140.7 ps over 146 endpoints. The utilization is 48.6% to
-58.2%. Every failing path of ``lm_therm`` runs from a flop of its published
-record (``therm_units_pub_q``) to its own output port. Those flops sit
-behind the unit's clock gates, so the gate's insertion delay adds to the
-clock-to-output and the output budget is short by up to 24.7 ps. ``lm_agb``
-missed the same kind of path by 7.6 ps under the first form of the budgets.
-``lm_therm`` was not routed again.
-``lm_agb`` gives the same figures as in the run of the RTL before the
-register-file clock-gate bank, whose RTL of that unit is the same.
-
-The other units did not finish. To leave time for the gate-level
-runs and CI, we stopped them after about 2 hours 20 minutes, and timed the three
-that had a global route with ``make pnr-stage PNR_STAGE=5_1_grt``
-(parasitics estimated from the global route):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - WC setup WNS
-     - WC setup TNS
-     - Failing endpoints
-     - WC hold WNS
-     - BC setup WNS
-     - BC hold WNS
-   * - ``lm_limit``
-     - -16.2
-     - -181.4
-     - 47
-     - 0.4
-     - 216.7
-     - 23.8
+     - Peak memory
    * - ``lm_pmeter``
-     - -139.2
-     - -39,171.8
-     - 331 setup, 2 hold
-     - -1.1
-     - 151.6
-     - 7.6
-   * - ``lm_vfseq``
-     - -324.3
-     - -4,560.7
-     - 17
-     - 23.7
-     - 66.6
-     - 36.2
-
-- In ``lm_limit`` and ``lm_pmeter`` every failing setup path runs from a
-  flop of the published record (``limit_units_pub_q``,
-  ``pmeter_units_pub_q``) to its own output port. Before detailed routing
-  those flops still drive their long nets to the pins at the die edge
-  without the repair that routing adds, so these are the output budget
-  and not logic. ``lm_agb`` met the same kind of path after routing.
-- In ``lm_vfseq`` the 17 failing endpoints are bits of
-  ``vfseq_regs_stat_q``, from ``vcode_ack_q`` of rail 0 through the
-  safe-voltage minimum. That status output is formed from flops by logic
-  in the unit, not taken straight from a flop, so the output budget, which
-  assumes a flop, does not hold for it. In the block the path ends at
-  ``lm_regs`` flops with the whole period, and ``make synth`` meets it.
-  The sequencer now registers its status before the port, and the units
-  that need its faults and regulator request have ports of their own. The
-  unit has not been laid out again since that change.
-  None of the 15 earlier endpoints from ``regs_vfseq_cfg_q`` to ``vreq_q``
-  fails here, so the input budget below closed them.
-- ``lm_regs`` was stopped in placement (timing-driven resizing) after
-  1 hour 25 minutes. It has not reached clock-tree synthesis in this run,
-  so the ``apb_psel`` hold allowance is still not confirmed after routing
-  and ``make pnr-port-hold`` could not run on it.
-- ``lm_snsif`` was not started in this run. An earlier run reached
-  detailed routing with 2,338 violations.
-
-This is the second attempt at laying out every unit at 8 x 2, and the
-large units again did not finish in the time a session gives. They stay
-listed in the README known issues with these figures.
-
-An earlier run, with 30% of the period outside on both sides of every unit
-port and the pins of every unit on every track, timed the stages that
-``lm_regs`` and ``lm_vfseq`` reached with ``make pnr-stage``, with
-parasitics estimated from the placement (after clock-tree synthesis,
-``4_cts``) or from the global route (``5_1_grt``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit, stage
-     - Corner
-     - Setup WNS
-     - Setup TNS
-     - Hold WNS
-     - Recovery
-     - Removal
-     - ICG setup
-     - ICG hold
-     - Power (mW)
-   * - ``lm_regs``, 4_cts
-     - WC
-     - 264.2
+     - 167.4
+     - 3.0
+     - 278.2
+     - 8.2
+     - 499.5
      - 0
-     - 20.9
-     - 663.6
-     - 123.5
-     - 866.2
-     - 95.1
-     - 7.87
-   * - ``lm_regs``, 4_cts
-     - BC
-     - 788.1
+     - 29,357
+     - 7,074 s
+     - 8.2 GB
+   * - ``lm_limit``
+     - 125.2
+     - 9.8
+     - 258.9
+     - 23.0
+     - 713.0
      - 0
-     - 7.0
-     - 982.9
-     - 141.7
-     - 1181.5
-     - 101.7
-     - 12.94
-   * - ``lm_vfseq``, 4_cts
-     - WC
-     - -112.1
-     - -1450.5
-     - 79.5
-     - 812.3
-     - 99.7
-     - none
-     - none
-     - 7.17
-   * - ``lm_vfseq``, 4_cts
-     - BC
-     - 587.0
+     - 23,141
+     - 6,641 s
+     - 6.2 GB
+   * - ``lm_alloc``
+     - 226.8
+     - 2.5
+     - 308.1
+     - 22.4
+     - 866.5
      - 0
-     - 37.2
-     - 1021.5
-     - 145.3
-     - none
-     - none
-     - 11.98
-   * - ``lm_vfseq``, 5_1_grt
-     - WC
-     - -64.4
-     - -621.4
-     - 24.2
-     - 848.7
-     - 30.6
-     - none
-     - none
-     - 7.44
-   * - ``lm_vfseq``, 5_1_grt
-     - BC
-     - 626.5
+     - 9,591
+     - resumed
+     - 3.5 GB
+   * - ``lm_therm``
+     - 214.3
+     - 2.9
+     - 301.8
+     - 24.3
+     - 718.5
      - 0
-     - 38.7
-     - 1036.2
-     - 95.4
+     - 5,644
+     - 3,833 s
+     - 2.2 GB
+   * - ``lm_safe``
+     - 84.8
+     - 50.5
+     - 238.2
+     - 34.9
      - none
+     - 0
+     - 5,072
+     - 1,338 s
+     - 1.8 GB
+   * - ``lm_droop``
+     - 180.1
+     - 43.1
+     - 284.8
+     - 32.2
      - none
-     - 12.41
+     - 0
+     - 4,567
+     - 1,163 s
+     - 1.6 GB
+   * - ``lm_didt``
+     - 81.9
+     - 59.2
+     - 239.1
+     - 38.2
+     - none
+     - 0
+     - 4,399
+     - 1,338 s
+     - 3.3 GB
+   * - ``lm_agb``
+     - 38.2
+     - 20.5
+     - 217.5
+     - 41.6
+     - 980.2
+     - 0
+     - 4,066
+     - 2,467 s
+     - 1.5 GB
 
-The 15 failing WC setup endpoints of ``lm_vfseq`` all start at the input
-``regs_vfseq_cfg_q`` (bit 120 for rail 0, bit 127 for rail 1) and end at ``vreq_q`` of the rail's
-``u_plan``, through about 1.4 ns of logic. With the unit's input budget the
-path has 1876 - 663 ps. In the block the same bits come from flops of
-``lm_regs``, so the path there has the whole period less the
-clock-to-output, and the miss belongs to the unit budget. The flow's own
-repair after clock-tree synthesis and after global routing left these 15
-endpoints failing, at -64.4 ps after the global route. The unit budgets
-above give these inputs an input delay of 475 ps instead of 663 ps, 188 ps
-more than the miss.
+Setup and hold TNS are 0 in every row, and recovery, removal and the gate
+enables have positive slack (least removal 2.5 ps in ``lm_alloc`` at WC).
+``make pnr-summary`` over these eight fails only on the three units with
+no routed result. The largest gate lead is 396.0 ps in ``lm_pmeter``,
+within the 400 ps of the constraints. ``lm_alloc`` was stopped for memory
+after global routing and resumed from there, so its flow time is not one
+figure.
+
+Three units did not finish:
+
+- ``lm_snsif`` was laid out first from the RTL before its status stage and
+  routed with no DRC violation in 3,163 s, but missed WC setup by 258.5 ps
+  and BC setup by 213.0 ps on 64 paths from ``regs_snsif_cfg_q`` to
+  ``snsif_regs_stat_q``. The own drop in the status was the choice between
+  the estimate and the configured worst case, so the output named as a
+  flop was formed by logic from an input. It now passes a status flop (Fast
+  path, Status). The run from this tree's RTL was still in detailed
+  routing when the layout runs were stopped.
+- ``lm_vfseq`` was laid out from the commit that registered its status,
+  whose RTL the split of ``lm_vfseq_step`` equals by eqy (Splits and
+  renames). Under the earlier budgets it missed WC setup by 152.6 ps after
+  global routing, on paths from ``regs_vfseq_cfg_q`` to ``vreq_q`` of the
+  rail's ``u_plan`` through about 1.4 ns of logic, which the 775 ps input
+  delay that the ``lm_regs`` allowance set left no room for. Detailed
+  routing left 6,401 violations after its first pass, and it was still
+  running when the layout runs were stopped. It was not timed under the
+  present budgets.
+- ``lm_regs`` reached global routing, where it meets WC setup under the
+  earlier budgets and misses it by 39.5 ps under the present ones (the
+  path from ``droop_regs_throttle_s3`` into a residency counter through 18
+  hold buffers), with hold at -1.1 ps (WC) and -1.4 ps (BC). It must be
+  laid out again under the present budgets, and ``make pnr-port-hold`` on
+  ``apb_psel`` is still not run after routing.
+
+Detailed routing is the stage that takes the time. Placement, clock-tree
+synthesis and global routing of ``lm_pmeter`` and ``lm_limit`` took about
+35 minutes each under this load, against over two hours in the earlier
+runs at a similar load. The earlier budgets left hundreds of output paths
+failing after global routing (331 endpoints in ``lm_pmeter``) for the
+repair steps to work on, which we take to be the cause, but we did not
+time the repair steps of either run on their own. Detailed routing of
+those two then took about 80 minutes in 6 to 8 GB, and three large units
+in detailed routing at once do not fit the 24 GB of the machine. ``make gatesim`` and ``make resetx``
+with these eight units in place are under Gate level.
 
 Gate level
 ~~~~~~~~~~

@@ -3616,8 +3616,15 @@ Three units did not finish:
   rail's ``u_plan`` through about 1.4 ns of logic, which the 775 ps input
   delay that the ``lm_regs`` allowance set left no room for. Detailed
   routing left 6,401 violations after its first pass, and it was still
-  running when the layout runs were stopped. It was not timed under the
-  present budgets.
+  running when the layout runs were stopped. Its global route timed under
+  the present budgets (``make pnr-stage PNR_STAGE=5_1_grt``) meets every
+  ``regs_vfseq_cfg_q`` path but misses WC setup by 171.1 ps and 48.6 ps on
+  the two bits of ``vfseq_regs_adopt``, the unregistered table-adoption
+  strobe, whose logic from ``vcode_ack_q`` through the safe-voltage
+  compare needs more than its half of the period on the data path. BC
+  setup and both hold checks pass. The strobe must be registered, which
+  moves adoption by a cycle, or its budget split by the depth of logic on
+  each side, before the next layout.
 - ``lm_regs`` reached global routing, where it meets WC setup under the
   earlier budgets and misses it by 39.5 ps under the present ones (the
   path from ``droop_regs_throttle_s3`` into a residency counter through 18

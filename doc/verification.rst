@@ -3530,6 +3530,16 @@ clock gates, and the peak memory is that of the largest flow step:
      - 23,141
      - 6,641 s
      - 6.2 GB
+   * - ``lm_snsif``
+     - 177.4
+     - 25.2
+     - 286.1
+     - 38.5
+     - 400.6
+     - 0
+     - 16,349
+     - 2,462 s
+     - 4.6 GB
    * - ``lm_alloc``
      - 226.8
      - 2.5
@@ -3593,22 +3603,14 @@ clock gates, and the peak memory is that of the largest flow step:
 
 Setup and hold TNS are 0 in every row, and recovery, removal and the gate
 enables have positive slack (least removal 2.5 ps in ``lm_alloc`` at WC).
-``make pnr-summary`` over these eight fails only on the three units with
-no routed result. The largest gate lead is 396.0 ps in ``lm_pmeter``,
+``make pnr-summary`` over these nine fails only on the two units with no
+routed result. The largest gate lead is 396.0 ps in ``lm_pmeter``,
 within the 400 ps of the constraints. ``lm_alloc`` was stopped for memory
 after global routing and resumed from there, so its flow time is not one
 figure.
 
-Three units did not finish:
+Two units did not finish:
 
-- ``lm_snsif`` was laid out first from the RTL before its status stage and
-  routed with no DRC violation in 3,163 s, but missed WC setup by 258.5 ps
-  and BC setup by 213.0 ps on 64 paths from ``regs_snsif_cfg_q`` to
-  ``snsif_regs_stat_q``. The own drop in the status was the choice between
-  the estimate and the configured worst case, so the output named as a
-  flop was formed by logic from an input. It now passes a status flop (Fast
-  path, Status). The run from this tree's RTL was still in detailed
-  routing when the layout runs were stopped.
 - ``lm_vfseq`` was laid out from the commit that registered its status,
   whose RTL the split of ``lm_vfseq_step`` equals by eqy (Splits and
   renames). Under the earlier budgets it missed WC setup by 152.6 ps after
@@ -3640,8 +3642,14 @@ failing after global routing (331 endpoints in ``lm_pmeter``) for the
 repair steps to work on, which we take to be the cause, but we did not
 time the repair steps of either run on their own. Detailed routing of
 those two then took about 80 minutes in 6 to 8 GB, and three large units
-in detailed routing at once do not fit the 24 GB of the machine. ``make gatesim`` and ``make resetx``
-with these eight units in place are under Gate level.
+in detailed routing at once do not fit the 24 GB of the machine. ``lm_snsif`` was laid out first from the RTL before its status stage,
+and routed with no DRC violation but missed WC setup by 258.5 ps and BC
+setup by 213.0 ps on 64 paths from ``regs_snsif_cfg_q`` to
+``snsif_regs_stat_q``. The own drop in the status was the choice between
+the estimate and the configured worst case, so the output named as a flop
+was formed by logic from an input. It now passes a status flop (Fast path,
+Status), and the row above is the layout of that RTL. ``make gatesim`` and
+``make resetx`` with the routed units in place are under Gate level.
 
 Gate level
 ~~~~~~~~~~

@@ -3539,7 +3539,7 @@ clock gates, and the peak memory is that of the largest flow step:
      - 0
      - 16,349
      - 2,462 s
-     - 4.6 GB
+     - 5.3 GB
    * - ``lm_alloc``
      - 226.8
      - 2.5
@@ -3549,7 +3549,7 @@ clock gates, and the peak memory is that of the largest flow step:
      - 0
      - 9,591
      - resumed
-     - 3.5 GB
+     - 3.3 GB
    * - ``lm_therm``
      - 214.3
      - 2.9

@@ -3679,11 +3679,9 @@ which file is missing, and then the number of units taken from layout.
 Every netlist taken is recorded by path and checksum, so a run against
 another folder rebuilds what changed.
 
-We ran both targets on the shipped tree with ``PNR_ROUTED_DIR`` pointing at
-the layout run above, first with ``lm_agb``, ``lm_droop``, ``lm_didt`` and
-``lm_safe`` routed, and again once ``lm_alloc`` and ``lm_therm`` had routed
-too. The other units stayed RTL (synthesized under ``make resetx``). With
-six units ``make resetx`` took 169 s and ``make gatesim`` 360 s.
+We ran both targets on this tree with ``PNR_ROUTED_DIR`` pointing at the
+routed units of the layout run above and ``GATE_UNITS`` naming them, the
+other units staying RTL (synthesized under ``make resetx``):
 
 .. list-table::
    :header-rows: 1
@@ -3691,31 +3689,20 @@ six units ``make resetx`` took 169 s and ``make gatesim`` 360 s.
    * - Run
      - Units from layout
      - Result
-   * - ``make resetx``
-     - ``lm_agb``, ``lm_droop``, ``lm_didt``, ``lm_safe``
-     - PASS, no output at X after reset, 573 register reads with no X and
-       no missing ``apb_pready`` (23 answered with ``apb_pslverr``)
-   * - ``make resetx``
-     - the four above, ``lm_alloc``, ``lm_therm``
-     - PASS, with the same figures
    * - ``gate_smoke_rtl`` (in ``make gatesim``)
      - none, RTL at 8 x 2
-     - PASS, 214,881 checks and 3,478,238 model checks with no mismatch
+     - PASS, 214,881 checks and 3,670,993 model checks with no mismatch
    * - ``gate_smoke`` (in ``make gatesim``)
-     - ``lm_agb``, ``lm_droop``, ``lm_didt``, ``lm_safe``
-     - PASS, with the same counts
-   * - ``gate_smoke`` (in ``make gatesim``)
-     - the four above, ``lm_alloc``, ``lm_therm``
-     - PASS, with the same counts
+     - ``lm_pmeter``, ``lm_limit``, ``lm_alloc``, ``lm_therm``,
+       ``lm_safe``, ``lm_droop``, ``lm_didt``, ``lm_agb``
+     - PASS, with the same counts, 445 s for the target
+   * - ``make resetx``
+     - the same eight
+     - PASS, no output at X after reset, 573 register reads with no X and
+       no missing ``apb_pready`` (23 answered with ``apb_pslverr``), 511 s
 
-An earlier run of both targets, on the RTL before the register-file
-clock-gate bank, passed with ``lm_agb`` alone and with ``lm_agb`` and
-``lm_droop`` from layout, and ``make resetx`` passed on the synthesized
-block alone. Six routed units of eleven are still a partial check of the
-routed netlists. An earlier run of ``gate_smoke``, on older RTL, passed
-with the netlist of ``lm_vfseq`` after global routing
-(``GATE_NETLIST_lm_vfseq`` pointing at the netlist of ``make pnr-stage
-PNR_STAGE=5_1_grt``), which is not routed.
+``lm_vfseq`` and ``lm_regs`` are not routed, so these runs are still a
+partial check of the routed netlists.
 
 Test plan for work not yet done
 -------------------------------

@@ -3609,24 +3609,23 @@ within the 400 ps of the constraints. ``lm_alloc`` was stopped for memory
 after global routing and resumed from there, so its flow time is not one
 figure.
 
-Two units did not finish:
+``lm_vfseq`` routed with no DRC violation but misses WC setup, and
+``lm_regs`` did not finish:
 
 - ``lm_vfseq`` was laid out from the commit that registered its status,
   whose RTL the split of ``lm_vfseq_step`` equals by eqy (Splits and
-  renames). Under the earlier budgets it missed WC setup by 152.6 ps after
-  global routing, on paths from ``regs_vfseq_cfg_q`` to ``vreq_q`` of the
-  rail's ``u_plan`` through about 1.4 ns of logic, which the 775 ps input
-  delay that the ``lm_regs`` allowance set left no room for. Detailed
-  routing left 6,401 violations after its first pass, and it was still
-  running when the layout runs were stopped. Its global route timed under
-  the present budgets (``make pnr-stage PNR_STAGE=5_1_grt``) meets every
-  ``regs_vfseq_cfg_q`` path but misses WC setup by 171.1 ps and 48.6 ps on
-  the two bits of ``vfseq_regs_adopt``, the unregistered table-adoption
-  strobe, whose logic from ``vcode_ack_q`` through the safe-voltage
-  compare needs more than its half of the period on the data path. BC
-  setup and both hold checks pass. The strobe must be registered, which
-  moves adoption by a cycle, or its budget split by the depth of logic on
-  each side, before the next layout.
+  renames). It was stopped for memory after global routing and resumed
+  from there, so it has no single flow time, and its peak memory was
+  8.2 GB. Routed, it has 28,776 cells and no DRC violation, and under the
+  present budgets meets BC setup (217.7 ps) and hold at both corners
+  (27.2 and 34.3 ps). WC setup fails by 140.6 ps and 26.7 ps on the two
+  bits of ``vfseq_regs_adopt``, the unregistered table-adoption strobe,
+  whose logic from ``vcode_ack_q`` through the safe-voltage compare needs
+  more than its half of the period on the data path. Every path from
+  ``regs_vfseq_cfg_q``, which missed by up to 152.6 ps after global
+  routing under the earlier budgets, meets the present ones. The strobe
+  must be registered, which moves adoption by a cycle, before the next
+  layout.
 - ``lm_regs`` reached global routing, where it meets WC setup under the
   earlier budgets and misses it by 39.5 ps under the present ones (the
   path from ``droop_regs_throttle_s3`` into a residency counter through 18

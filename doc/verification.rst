@@ -3603,8 +3603,9 @@ clock gates, and the peak memory is that of the largest flow step:
 
 Setup and hold TNS are 0 in every row, and recovery, removal and the gate
 enables have positive slack (least removal 2.5 ps in ``lm_alloc`` at WC).
-``make pnr-summary`` over these nine fails only on the two units with no
-routed result. The largest gate lead is 396.0 ps in ``lm_pmeter``,
+``make pnr-summary`` over the routed units (these nine and ``lm_vfseq``
+below) fails on the missing ``lm_regs`` and on the WC setup of
+``lm_vfseq``. The largest gate lead is 396.0 ps in ``lm_pmeter``,
 within the 400 ps of the constraints. ``lm_alloc`` was stopped for memory
 after global routing and resumed from there, so its flow time is not one
 figure.

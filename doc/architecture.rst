@@ -504,14 +504,14 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - Area (um2)
      - Budget (cells)
    * - ``lm_regs``
-     - 54,476
+     - 54,327
      - 14,566
-     - 9,158
+     - 9,145
      - 60,000
    * - ``lm_vfseq``
-     - 59,659
-     - 3,925
-     - 7,040
+     - 59,956
+     - 4,514
+     - 7,190
      - 30,000
    * - ``lm_limit``
      - 29,223
@@ -524,9 +524,9 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 3,931
      -
    * - ``lm_snsif``
-     - 28,567
-     - 4,966
-     - 4,206
+     - 29,399
+     - 5,254
+     - 4,351
      -
    * - ``lm_therm``
      - 10,354
@@ -544,32 +544,36 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 1,356
      -
    * - ``lm_droop``
-     - 11,148
+     - 11,372
      - 1,509
-     - 1,504
+     - 1,532
      -
    * - ``lm_safe``
-     - 5,610
+     - 5,775
      - 1,145
-     - 875
+     - 883
      -
    * - ``lm_agb``
-     - 6,425
+     - 6,353
      - 578
-     - 805
+     - 797
      -
    * - total
-     - 254,434
-     - 40,267
-     - 36,094
+     - 255,731
+     - 41,144
+     - 36,403
      - 200,000
 
 Every row comes from one ``make synth`` run of the shipped RTL, with a
-slow-corner WNS of +132.8 ps and no failing endpoint. ``lm_snsif`` grew by
-7,112 cells and 447 flops with the own drop (its per-core estimates and
-the two products of its pass), and its worst slack is +383.0 ps. The six cells and two
+slow-corner WNS of +99.9 ps, hold before clock-tree synthesis +66.9 ps and
+no failing endpoint. The worst paths end in the voltage request of the
+sequencer's plan, from the guardband offset of ``lm_agb``. ``lm_vfseq``
+gained 589 flops with the register stage of its published status, and
+``lm_snsif`` 288 with that of its warm flags and own drop. The own drop
+(its per-core estimates and the two products of its pass) added 7,112
+cells and 447 flops to ``lm_snsif`` before that. The six cells and two
 flops of the reset synchronizer in ``lm_top`` are in the total only. The
-block has 1,659 fewer flops than before the guardband, meter and area
+block has 782 fewer flops than before the guardband, meter and area
 changes. ``lm_snsif`` gained 312 flops with the level-1 window, and
 ``lm_limit`` still carries the third telemetry sample and the chase and
 approach flags of the current loop.

@@ -253,9 +253,9 @@ plan. The rows below are the faults shown, each fixed in the revision.
        fixed cost, an accounting per unit, and layout at the largest sweep
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
-       over budget, as it does at 254,434 cells). ``make pnr`` unit by unit
-       at the laid-out size, where six of eleven units are routed
-       (Verification, Layout)
+       over budget, as it does at 255,731 cells). ``make pnr`` unit by unit
+       at the laid-out size, where ten of eleven units are routed and nine
+       pass (Verification, Layout)
 
 Review of the droop-onset revision
 ----------------------------------

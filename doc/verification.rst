@@ -878,9 +878,12 @@ Figures of the shipped tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The target figures of this document and the README come from one round of
-runs on commit ``ff625c7``, the release candidate, in which the sequencer
-status goes through its own register stage and reads one cycle after the
-state it shows (V-F sequencer, Status and events). The round was ``make
+runs on commit ``ff625c7``, in which the sequencer status goes through its
+own register stage and reads one cycle after the state it shows (V-F
+sequencer, Status and events). The shipped RTL differs from it by the
+intake's status stage, which moves the warm flags and the own drop in the
+status by one cycle (Fast path, Status), and by file splits and renames
+that eqy proves equal (Splits and renames). The round was ``make
 latency``, ``capping``, ``windup``, ``limits``, ``metering``,
 ``guardband``, ``current_step``, ``sweep`` and ``formal-long``, each with
 the settings, seeds and thresholds of its make fragment. Every figure of
@@ -891,14 +894,14 @@ which were from earlier trees (the voltage-law bring-up, the bursty and
 idle metering errors and the windup peaks under Results, and the worst done
 cycle at 64 x 8 under Test plan for work not yet done), now take the values
 of this round. The full runs were compared with the reference model of
-this tree, which takes the regulator request from the port for the
-tracking hold.
+that commit, before the model's need bound and rail-level rules that now
+check every core-cycle of the short capping and windup runs (Reference
+model).
 
-The other figures were not rerun on this tree. ``make guardband_sweep`` and
-``make synth`` ran on commit ``619ba32``, and ``make formal``,
-``mutants``, ``coverage``, the layout and gate-level runs and CI ran on the
-trees their sections name, all before the register stage. Where those
-sections speak of the shipped RTL, they mean the RTL before it.
+``make synth``, the mutants, the layout and gate-level runs and CI ran on
+the shipped RTL. ``make guardband_sweep`` ran on commit ``619ba32``, and
+``make coverage`` on the tree its section names, before both status
+stages.
 
 The runs went two at a time on 8 cores shared with layout runs and other
 work, with one make job each, or two for ``make latency`` and ``make
@@ -2071,7 +2074,7 @@ floorplan, placement, clock-tree synthesis, routing and the final report.
 Only the size defines change, through ``LM_SIZE_DEFINES`` in
 ``syn/config.mk``. We lay out 8 cores on 2 rails with 8-bit sensors and 16
 events of 16 bits (``PNR_SIZE=8x2``), because the default size synthesized to
-330,695 cells in ``make synth`` of an earlier tree, and to 254,434 in the
+330,695 cells in ``make synth`` of an earlier tree, and to 255,731 in the
 latest run (Architecture, Area accounting), far past what routes in the
 24 GB of the machine we lay out on. After placement the reset tree is buffered, so
 ``syn/pnr_sta.tcl`` keeps the recovery and removal checks and the paths

@@ -3703,9 +3703,18 @@ other units staying RTL (synthesized under ``make resetx``):
      - the same eight
      - PASS, no output at X after reset, 573 register reads with no X and
        no missing ``apb_pready`` (23 answered with ``apb_pslverr``), 511 s
+   * - ``gate_smoke`` (in ``make gatesim``)
+     - the eight above, ``lm_snsif``, ``lm_vfseq``
+     - PASS, with the same counts, 411 s
+   * - ``make resetx``
+     - the same ten
+     - PASS, with the same figures, 90 s (synthesis of the block reused)
 
-``lm_vfseq`` and ``lm_regs`` are not routed, so these runs are still a
-partial check of the routed netlists.
+The netlist of ``lm_vfseq`` is that of the commit its layout ran from,
+which eqy proves equal to the shipped RTL, and it misses WC setup (Layout,
+Results). ``lm_regs`` is not routed and stays RTL (synthesized under
+``make resetx``), so these runs are still a partial check of the routed
+netlists.
 
 Test plan for work not yet done
 -------------------------------

@@ -2698,15 +2698,16 @@ out of the names:
      - proved, 2,948 partitions, 254 s
    * - ``lm_vfseq_step`` split out of ``lm_vfseq_rail``, whole-word local
        names in ``rtl/vfseq``
-     - ``lm_vfseq`` against ``ff625c7``, one partition, renamed nets from
-       ``dv/mutants/renames/vfseq_split.txt``
-     - proved, induction closed at length 1 (depth 5), 468 s
+     - ``lm_vfseq`` against ``ff625c7`` with ``--single-partition``,
+       renamed nets from ``dv/mutants/renames/vfseq_split.txt``
+     - proved by induction to depth 5, 343 s
 
-The ``lm_vfseq`` comparison ran with ``dv/mutants/refactor.py``, which
-cuts the miter only at the ports, because a net that crosses into the new
-module has a name on each side and eqy's partitions cut at both names
-failed falsely on ``adopt``. Every other comparison is against
-``8cc9f03``. All ran at ``-DLM_NUM_CORES=8
+The ``lm_vfseq`` comparison cuts the miter only at the ports, because a
+net that crosses into the new module has a name on each side and eqy's
+partitions cut at both names failed falsely on ``adopt``. A copy whose
+settle count in ``lm_vfseq_step`` adds 0 instead of 1 fails the same
+comparison, with its one partition unproved. Every other
+comparison is against ``8cc9f03``. All ran at ``-DLM_NUM_CORES=8
 -DLM_NUM_RAILS=2 -DLM_SENSOR_W=8 -DLM_NUM_EVENTS=16 -DLM_ACT_W=16``, with
 two jobs on a loaded machine. A copy of the split that loads the warning
 release level from the high release field fails on the partition of those

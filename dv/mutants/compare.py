@@ -5,7 +5,10 @@
 # commit moves logic into a new submodule, a gold net and its gate copy both
 # carry several names, and eqy refuses the conflicting matches. With --purge
 # each net keeps one name, and the nets without a match are proved with the
-# partition around them.
+# partition around them. Where a net that crosses into the new submodule is
+# cut at both of its names, the partition loses that they are one net and
+# fails falsely; --single-partition then cuts only at the ports and proves
+# the whole unit by induction.
 
 import argparse
 import pathlib
@@ -30,13 +33,14 @@ prep -flatten -top {top}
 {purge}
 [match *]
 {match}
-[strategy sat]
+{collect}[strategy sat]
 use sat
 depth {depth}
 """
 
 
-def prove(root, commit, unit, top, defs, depth, work, match="", jobs=2, purge=False):
+def prove(root, commit, unit, top, defs, depth, work, match="", jobs=2, purge=False,
+          single_partition=False):
     """Return (proved, log text) for the unit top of the commit against the working tree."""
     if work.exists():
         shutil.rmtree(work)
@@ -50,7 +54,8 @@ def prove(root, commit, unit, top, defs, depth, work, match="", jobs=2, purge=Fa
     config = work / "compare.eqy"
     config.write_text(EQY_CONFIG.format(defs=defs, top=top, gold=gold, gate=gate,
                                         match=match, depth=depth,
-                                        purge="opt_clean -purge\n" if purge else ""))
+                                        purge="opt_clean -purge\n" if purge else "",
+                                        collect="[collect *]\ngroup *\n\n" if single_partition else ""))
     result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)],
                             capture_output=True, text=True, check=False)
     log = result.stdout + result.stderr
@@ -71,16 +76,25 @@ def main():
     parser.add_argument("--purge", action="store_true", help="keep one name per net after flattening")
     parser.add_argument("--match", action="append", default=[],
                         help="an eqy match line for a renamed net, for example 'gate-match vote_used vote_eff'")
+    parser.add_argument("--renames", help="file of gold and gate name patterns, one gold-match pair a line")
+    parser.add_argument("--single-partition", action="store_true", help="cut the miter only at the ports")
     args = parser.parse_args()
+    if args.renames:
+        for line in pathlib.Path(args.renames).read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                args.match.append(f"gold-match {line}")
 
     root = pathlib.Path(args.root).resolve()
     top = args.top or f"lm_{args.unit}"
     work = pathlib.Path(args.build).resolve() / f"{top}_{args.commit}"
     proved, log = prove(root, args.commit, args.unit, top, args.defs, args.depth, work,
-                        "".join(line + "\n" for line in args.match), args.jobs, args.purge)
+                        "".join(line + "\n" for line in args.match), args.jobs, args.purge,
+                        args.single_partition)
     if proved:
         print(f"{top}: equal to {args.commit}, eqy sat induction depth {args.depth}"
-              f"{', purged names' if args.purge else ''}, {args.defs or 'default sizes'}")
+              f"{', purged names' if args.purge else ''}"
+              f"{', one partition' if args.single_partition else ''}, {args.defs or 'default sizes'}")
         return
     print(f"{top}: not proved equal to {args.commit}, log in {work / 'compare.log'}")
     sys.exit(1)

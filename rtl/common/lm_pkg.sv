@@ -368,6 +368,40 @@ package lm_pkg;
     logic [NUM_RAILS-1:0] violation;  // sticky
   } lm_didt_stat_t;
 
+  // REGULATOR ALERT
+  localparam int unsigned ALERT_FILTER_W = 4;
+  localparam int unsigned ALERT_FILTER_MAX = 8;  // cycles
+  localparam int unsigned ALERT_HOLD_W = 8;  // intervals
+  localparam int unsigned ALERT_TIMER_W = 16;  // intervals
+  localparam int unsigned ALERT_TEL_LAG = 4;  // intervals of throttled telemetry in the current loop
+  localparam int unsigned ALERT_TARGET_TICKS = 3;  // the stepped targets are taken at tick k+2
+  localparam int unsigned ALERT_COUNT_W = 16;
+
+  typedef struct packed {
+    logic [NUM_RAILS-1:0] enable;
+    logic [ALERT_FILTER_W-1:0] filter;
+    logic [THROTTLE_W-1:0] level;
+    logic [RATIO_W-1:0] step;
+    logic [ALERT_HOLD_W-1:0] hold;
+    logic [ALERT_TIMER_W-1:0] stuck_timeout;
+    logic [ALERT_TIMER_W-1:0] handoff_timeout;
+  } lm_valert_cfg_t;
+
+  typedef struct packed {
+    logic [NUM_RAILS-1:0] reload;  // a trip began in the interval that ended
+    logic [NUM_RAILS-1:0] freeze;  // tripped or in hold
+    logic [NUM_RAILS-1:0][RATIO_W-1:0] ceiling;  // reloaded rail ceiling
+    logic [NUM_CORES-1:0][RATIO_W-1:0] cap;  // all ones when not capped
+  } lm_valert_pub_t;
+
+  typedef struct packed {
+    logic [NUM_RAILS-1:0] alert;  // synchronized
+    logic [NUM_RAILS-1:0] filtered;
+    logic [NUM_RAILS-1:0] trip;
+    logic [NUM_RAILS-1:0] hold;
+    logic [NUM_RAILS-1:0] trip_pulse;  // one cycle per trip
+  } lm_valert_stat_t;
+
   // SUPERVISION
   typedef struct packed {
     logic [RATIO_W-1:0] failsafe_ratio;
@@ -376,7 +410,8 @@ package lm_pkg;
   } lm_safe_cfg_t;
 
   localparam int unsigned SAFE_CORE_KINDS = 4;  // clock timeout, thermal fault, critical, clock ack
-  localparam int unsigned SAFE_RAIL_KINDS = 5;  // regulator timeout, telemetry, blind, wake bound, ack
+  localparam int unsigned SAFE_RAIL_KINDS = 7;  // regulator timeout, telemetry, blind, wake bound, ack,
+                                                // stuck alert, handoff
   localparam int unsigned SAFE_UNITS = 5;  // overrun sources: therm, pmeter, limit, alloc, agb
   localparam int unsigned FAULT_CODE_W = 4;
   localparam int unsigned FAULT_INDEX_W = 6;
@@ -394,6 +429,8 @@ package lm_pkg;
   localparam int unsigned RAIL_FAULT_BLIND = 2;
   localparam int unsigned RAIL_FAULT_WAKE_BOUND = 3;
   localparam int unsigned RAIL_FAULT_VR_ACK = 4;
+  localparam int unsigned RAIL_FAULT_ALERT_STUCK = 5;
+  localparam int unsigned RAIL_FAULT_HANDOFF = 6;
 
   // Fault codes by log priority
   localparam logic [FAULT_CODE_W-1:0] FAULT_OVERRUN = 4'd1;
@@ -406,6 +443,8 @@ package lm_pkg;
   localparam logic [FAULT_CODE_W-1:0] FAULT_THERM = 4'd8;
   localparam logic [FAULT_CODE_W-1:0] FAULT_CRIT = 4'd9;
   localparam logic [FAULT_CODE_W-1:0] FAULT_CLK_ACK = 4'd10;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_ALERT_STUCK = 4'd11;
+  localparam logic [FAULT_CODE_W-1:0] FAULT_HANDOFF = 4'd12;
 
   typedef struct packed {
     logic [STAMP_W-1:0] stamp;

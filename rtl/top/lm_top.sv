@@ -48,6 +48,7 @@ module lm_top
     input  logic [NUM_RAILS-1:0]              vr_lm_tel_valid,
     input  logic [NUM_RAILS-1:0][  TEL_W-1:0] vr_lm_tel_volt,
     input  logic [NUM_RAILS-1:0][  TEL_W-1:0] vr_lm_tel_curr,
+    input  logic [NUM_RAILS-1:0]              vr_lm_alert,
 
     // Fuses
     input logic [NUM_RAILS-1:0][OFFSET_W-1:0] fuse_lm_vf_offset,
@@ -86,6 +87,8 @@ module lm_top
   lm_vfseq_cfg_t                                   regs_vfseq_cfg_q;
   lm_vfseq_table_t                                 regs_vfseq_table_q;
   lm_safe_cfg_t                                    regs_units_safe_cfg_q;
+  lm_valert_cfg_t                                  regs_valert_cfg_q;
+  logic            [NUM_RAILS-1:0][   RATIO_W-1:0] regs_valert_lo_q;  // lowest ratio of each table
 
   logic            [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_set_s1;
   logic            [NUM_CORES-1:0][NUM_LEVELS-1:0] snsif_droop_hold_s1;
@@ -145,6 +148,13 @@ module lm_top
   lm_safe_stat_t                                   safe_regs_stat_q;
   lm_safe_cmd_t                                    regs_safe_cmd_q;
 
+  logic            [NUM_RAILS-1:0][THROTTLE_W-1:0] valert_droop_level_q;
+  logic            [NUM_RAILS-1:0]                 valert_vfseq_hold_q;
+  lm_valert_pub_t                                  valert_units_pub_q;
+  logic            [NUM_RAILS-1:0]                 valert_safe_stuck_q;
+  logic            [NUM_RAILS-1:0]                 valert_safe_handoff_q;
+  lm_valert_stat_t                                 valert_regs_stat_q;
+
   // REGISTER FILE
   lm_regs u_regs (
       .clk                   (clk),
@@ -180,6 +190,7 @@ module lm_top
       .regs_didt_cmd_q       (regs_didt_cmd_q),
       .regs_agb_cfg_q        (regs_agb_cfg_q),
       .regs_safe_cmd_q       (regs_safe_cmd_q),
+      .regs_valert_cfg_q     (regs_valert_cfg_q),
       .snsif_regs_stat_q     (snsif_regs_stat_q),
       .droop_regs_stat_q     (droop_regs_stat_q),
       .droop_regs_throttle_s3(lm_core_throttle),
@@ -197,7 +208,9 @@ module lm_top
       .didt_regs_stat_q      (didt_regs_stat_q),
       .agb_regs_stat_q       (agb_regs_stat_q),
       .agb_regs_busy_q       (agb_regs_busy_q),
-      .safe_regs_stat_q      (safe_regs_stat_q)
+      .safe_regs_stat_q      (safe_regs_stat_q),
+      .valert_regs_stat_q    (valert_regs_stat_q),
+      .valert_regs_pub_q     (valert_units_pub_q)
   );
 
   // SENSOR INTAKE
@@ -244,6 +257,7 @@ module lm_top
       .vfseq_droop_ready_q     (vfseq_droop_ready_q),
       .therm_droop_level_q     (therm_droop_level_q),
       .safe_droop_level_q      (safe_droop_level_q),
+      .valert_droop_level_q    (valert_droop_level_q),
       .lm_core_stretch         (lm_core_stretch),
       .lm_core_throttle        (lm_core_throttle),
       .droop_units_rail_droop_q(droop_units_rail_droop_q),
@@ -301,6 +315,7 @@ module lm_top
       .pmeter_limit_pub_q   (pmeter_units_pub_q),
       .therm_limit_pub_q    (therm_units_pub_q),
       .alloc_limit_pub_q    (alloc_units_pub_q),
+      .valert_limit_pub_q   (valert_units_pub_q),
       .limit_units_pub_q    (limit_units_pub_q),
       .limit_regs_busy_q    (limit_regs_busy_q)
   );
@@ -314,6 +329,7 @@ module lm_top
       .regs_units_ctrl_q(regs_units_ctrl_q),
       .regs_alloc_cfg_q (regs_alloc_cfg_q),
       .limit_alloc_pub_q(limit_units_pub_q),
+      .valert_alloc_cap_q(valert_units_pub_q.cap),
       .alloc_units_pub_q(alloc_units_pub_q),
       .alloc_regs_busy_q(alloc_regs_busy_q)
   );
@@ -373,6 +389,8 @@ module lm_top
       .vfseq_safe_vr_fault_q (vfseq_units_vr_fault_q),
       .vfseq_safe_clk_fault_q(vfseq_safe_clk_fault_q),
       .didt_safe_flag_q      (didt_regs_stat_q.violation),
+      .valert_safe_stuck_q   (valert_safe_stuck_q),
+      .valert_safe_handoff_q (valert_safe_handoff_q),
       .therm_safe_busy_q     (therm_regs_busy_q),
       .pmeter_safe_busy_q    (pmeter_regs_busy_q),
       .limit_safe_busy_q     (limit_regs_busy_q),
@@ -383,6 +401,29 @@ module lm_top
       .safe_vfseq_rail_q     (safe_vfseq_rail_q),
       .safe_agb_hold_q       (safe_agb_hold_q),
       .safe_regs_stat_q      (safe_regs_stat_q)
+  );
+
+  // REGULATOR ALERT
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_alert_lo
+    assign regs_valert_lo_q[r] = regs_vfseq_table_q.active.vf_ratio[r][0];
+  end
+
+  lm_valert u_valert (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .vr_lm_alert          (vr_lm_alert),
+      .regs_units_tick_q    (regs_units_tick_q),
+      .regs_units_ctrl_q    (regs_units_ctrl_q),
+      .regs_valert_cfg_q    (regs_valert_cfg_q),
+      .regs_valert_lo_q     (regs_valert_lo_q),
+      .vfseq_valert_stat_q  (vfseq_regs_stat_q),
+      .safe_valert_rail_q   (safe_vfseq_rail_q),
+      .valert_droop_level_q (valert_droop_level_q),
+      .valert_vfseq_hold_q  (valert_vfseq_hold_q),
+      .valert_units_pub_q   (valert_units_pub_q),
+      .valert_safe_stuck_q  (valert_safe_stuck_q),
+      .valert_safe_handoff_q(valert_safe_handoff_q),
+      .valert_regs_stat_q   (valert_regs_stat_q)
   );
 
   // V-F SEQUENCER
@@ -402,6 +443,7 @@ module lm_top
       .safe_vfseq_force_q      (safe_vfseq_force_q),
       .safe_vfseq_rail_q       (safe_vfseq_rail_q),
       .droop_units_rail_droop_q(droop_units_rail_droop_q),
+      .valert_vfseq_hold_q     (valert_vfseq_hold_q),
       .snsif_vfseq_need_q      (snsif_vfseq_need_q),
       .lm_clk_ratio            (lm_clk_ratio),
       .lm_clk_req              (lm_clk_req),

@@ -18,6 +18,10 @@ lint_off -rule UNUSEDSIGNAL -file "*lm_top.sv" -match "*'didt_safe_violation_q'*
 // logic in lm_regs_count, and the record read mux has no use for them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_safe.sv" -match "Bits of signal are not used: 'safe_regs_stat_q'*"
 
+// The alert trip pulses go to the trip counters and the interrupt logic in
+// lm_regs_count, and the status read mux has no use for them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_stat.sv" -match "Bits of signal are not used: 'valert_regs_stat_q'*"
+
 // lm_agb is busy only in the cycle after a tick, so it cannot overrun and its
 // done cycle is always 1. The done-cycle array also has no fifth slot, since
 // 0x0040 is SNS_BAD_CLR(0), so its busy flag is not counted.

@@ -41,26 +41,29 @@ module lm_regs
     output lm_didt_cmd_t                  regs_didt_cmd_q,
     output lm_agb_cfg_t                   regs_agb_cfg_q,
     output lm_safe_cmd_t                  regs_safe_cmd_q,
+    output lm_valert_cfg_t                regs_valert_cfg_q,
 
     // Status from the units
-    input lm_snsif_stat_t                                 snsif_regs_stat_q,
-    input lm_droop_stat_t                                 droop_regs_stat_q,
-    input logic           [NUM_CORES-1:0][THROTTLE_W-1:0] droop_regs_throttle_s3,
-    input lm_therm_pub_t                                  therm_regs_pub_q,
-    input logic                                           therm_regs_busy_q,
-    input lm_pmeter_pub_t                                 pmeter_regs_pub_q,
-    input logic                                           pmeter_regs_busy_q,
-    input lm_limit_pub_t                                  limit_regs_pub_q,
-    input logic                                           limit_regs_busy_q,
-    input lm_alloc_pub_t                                  alloc_regs_pub_q,
-    input logic                                           alloc_regs_busy_q,
-    input lm_vfseq_stat_t                                 vfseq_regs_stat_q,
-    input lm_vfseq_evt_t                                  vfseq_regs_evt_q,
-    input logic           [NUM_RAILS-1:0]                 vfseq_regs_adopt,
-    input lm_didt_stat_t                                  didt_regs_stat_q,
-    input lm_agb_stat_t                                   agb_regs_stat_q,
-    input logic                                           agb_regs_busy_q,
-    input lm_safe_stat_t                                  safe_regs_stat_q
+    input lm_snsif_stat_t                                  snsif_regs_stat_q,
+    input lm_droop_stat_t                                  droop_regs_stat_q,
+    input logic            [NUM_CORES-1:0][THROTTLE_W-1:0] droop_regs_throttle_s3,
+    input lm_therm_pub_t                                   therm_regs_pub_q,
+    input logic                                            therm_regs_busy_q,
+    input lm_pmeter_pub_t                                  pmeter_regs_pub_q,
+    input logic                                            pmeter_regs_busy_q,
+    input lm_limit_pub_t                                   limit_regs_pub_q,
+    input logic                                            limit_regs_busy_q,
+    input lm_alloc_pub_t                                   alloc_regs_pub_q,
+    input logic                                            alloc_regs_busy_q,
+    input lm_vfseq_stat_t                                  vfseq_regs_stat_q,
+    input lm_vfseq_evt_t                                   vfseq_regs_evt_q,
+    input logic            [NUM_RAILS-1:0]                 vfseq_regs_adopt,
+    input lm_didt_stat_t                                   didt_regs_stat_q,
+    input lm_agb_stat_t                                    agb_regs_stat_q,
+    input logic                                            agb_regs_busy_q,
+    input lm_safe_stat_t                                   safe_regs_stat_q,
+    input lm_valert_stat_t                                 valert_regs_stat_q,
+    input lm_valert_pub_t                                  valert_regs_pub_q
 );
 
   // PARAMETER CHECK
@@ -165,19 +168,21 @@ module lm_regs
 
   // STATUS
   lm_regs_stat u_stat (
-      .apb_regs_addr_q  (apb_regs_req_q.addr),
-      .time_regs_cycle_q(time_regs_cycle_q),
-      .time_regs_stamp_q(time_regs_stamp_q),
-      .snsif_regs_stat_q(snsif_regs_stat_q),
-      .droop_regs_stat_q(droop_regs_stat_q),
-      .therm_regs_pub_q (therm_regs_pub_q),
-      .pmeter_regs_pub_q(pmeter_regs_pub_q),
-      .limit_regs_pub_q (limit_regs_pub_q),
-      .alloc_regs_pub_q (alloc_regs_pub_q),
-      .vfseq_regs_stat_q(vfseq_regs_stat_q),
-      .didt_regs_stat_q (didt_regs_stat_q),
-      .agb_regs_stat_q  (agb_regs_stat_q),
-      .stat_apb_rsp     (stat_apb_rsp)
+      .apb_regs_addr_q      (apb_regs_req_q.addr),
+      .time_regs_cycle_q    (time_regs_cycle_q),
+      .time_regs_stamp_q    (time_regs_stamp_q),
+      .snsif_regs_stat_q    (snsif_regs_stat_q),
+      .droop_regs_stat_q    (droop_regs_stat_q),
+      .therm_regs_pub_q     (therm_regs_pub_q),
+      .pmeter_regs_pub_q    (pmeter_regs_pub_q),
+      .limit_regs_pub_q     (limit_regs_pub_q),
+      .alloc_regs_pub_q     (alloc_regs_pub_q),
+      .vfseq_regs_stat_q    (vfseq_regs_stat_q),
+      .didt_regs_stat_q     (didt_regs_stat_q),
+      .agb_regs_stat_q      (agb_regs_stat_q),
+      .valert_regs_stat_q   (valert_regs_stat_q),
+      .valert_regs_ceiling_q(valert_regs_pub_q.ceiling),
+      .stat_apb_rsp         (stat_apb_rsp)
   );
 
   // SUPERVISION
@@ -228,6 +233,7 @@ module lm_regs
       .safe_regs_log_count_q   (safe_regs_stat_q.log_count),
       .safe_regs_log_drop_q    (safe_regs_stat_q.log_drop),
       .safe_regs_failsafe_q    (safe_regs_stat_q.core_failsafe),
+      .valert_regs_trip_q      (valert_regs_stat_q.trip_pulse),
       .count_apb_rsp           (count_apb_rsp),
       .lm_irq                  (lm_irq)
   );
@@ -247,5 +253,6 @@ module lm_regs
   assign regs_units_safe_cfg_q = cfg_units_active_q.safe;
   assign regs_didt_cfg_q       = cfg_units_active_q.didt;
   assign regs_agb_cfg_q        = cfg_units_active_q.agb;
+  assign regs_valert_cfg_q     = cfg_units_active_q.valert;
 
 endmodule

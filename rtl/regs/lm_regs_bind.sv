@@ -29,5 +29,8 @@ bind lm_regs lm_regs_chk u_regs_chk (
     .pending_q           (u_cfg.pending_q),
     .apply_defer         (u_cfg.apply_defer),
     .irq_status_q        (u_count.irq_status_q),
-    .irq_enable_q        (u_count.irq_enable_q)
+    .irq_enable_q        (u_count.irq_enable_q),
+    .trip_q              (valert_regs_stat_q.trip_pulse),
+    .trips_hit           (u_count.trips_hit),
+    .trips_q             (u_count.trips_q)
 );

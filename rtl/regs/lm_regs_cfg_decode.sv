@@ -50,6 +50,9 @@ module lm_regs_cfg_decode
   assign select.didt_bucket = addr == ADDR_DIDT_BUCKET;
   assign select.didt_cost = addr == ADDR_DIDT_COST;
   assign select.didt_bound = addr == ADDR_DIDT_BOUND;
+  assign select.alert_response = addr == ADDR_ALERT_RESPONSE;
+  assign select.alert_hold = addr == ADDR_ALERT_HOLD;
+  assign select.alert_timeout = addr == ADDR_ALERT_TIMEOUT;
 
   // ARRAY REGIONS
   // The element within a region is selected from the address bits at the merge.
@@ -74,6 +77,7 @@ module lm_regs_cfg_decode
   assign select.agb_window = open && addr == ADDR_AGB_WINDOW;
   assign select.agb_target = open && addr == ADDR_AGB_TARGET;
   assign select.agb_burst = open && addr == ADDR_AGB_BURST;
+  assign select.alert_enable = open && addr == ADDR_ALERT_ENABLE;
 
   assign cfg_decode_select = select;
 

@@ -310,6 +310,15 @@ module lm_regs_cfg_read
           cfg_read_lockable = 1'b1;
           word              = {16'd0, cfg.agb.residency, cfg.agb.quiet_gap};
         end
+        ADDR_ALERT_ENABLE: begin
+          cfg_read_lockable = 1'b1;
+          word              = DATA_W'(cfg.valert.enable);
+        end
+        ADDR_ALERT_RESPONSE: begin
+          word = {8'd0, cfg.valert.step, 5'd0, cfg.valert.level, 4'd0, cfg.valert.filter};
+        end
+        ADDR_ALERT_HOLD:      word = {24'd0, cfg.valert.hold};
+        ADDR_ALERT_TIMEOUT:   word = {cfg.valert.handoff_timeout, cfg.valert.stuck_timeout};
         ADDR_SAFE: begin
           cfg_read_lockable = 1'b1;
           word = {

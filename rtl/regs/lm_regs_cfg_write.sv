@@ -27,6 +27,7 @@ module lm_regs_cfg_write
   lm_regs_cfg_t                shadow_q;
   lm_ctrl_cfg_t                shadow_ctrl_q;
   lm_safe_cfg_t                shadow_safe_q;
+  lm_valert_cfg_t              shadow_valert_q;
   lm_vf_table_t                table_zero;
   lm_vf_table_t                table_one;
   lm_vf_table_t                load_table;
@@ -198,8 +199,48 @@ module lm_regs_cfg_write
     end
   end
 
+  // REGULATOR ALERT
+  always_ff @(posedge word_clk.alert_enable or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valert_q.enable <= RESET.valert.enable;
+    end else begin
+      shadow_valert_q.enable <= load.valert.enable;
+    end
+  end
+
+  always_ff @(posedge word_clk.alert_response or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valert_q.filter <= RESET.valert.filter;
+      shadow_valert_q.level  <= RESET.valert.level;
+      shadow_valert_q.step   <= RESET.valert.step;
+    end else begin
+      shadow_valert_q.filter <= load.valert.filter;
+      shadow_valert_q.level  <= load.valert.level;
+      shadow_valert_q.step   <= load.valert.step;
+    end
+  end
+
+  always_ff @(posedge word_clk.alert_hold or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valert_q.hold <= RESET.valert.hold;
+    end else begin
+      shadow_valert_q.hold <= load.valert.hold;
+    end
+  end
+
+  always_ff @(posedge word_clk.alert_timeout or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valert_q.stuck_timeout   <= RESET.valert.stuck_timeout;
+      shadow_valert_q.handoff_timeout <= RESET.valert.handoff_timeout;
+    end else begin
+      shadow_valert_q.stuck_timeout   <= load.valert.stuck_timeout;
+      shadow_valert_q.handoff_timeout <= load.valert.handoff_timeout;
+    end
+  end
+
   assign shadow_q.ctrl = shadow_ctrl_q;
   assign shadow_q.safe = shadow_safe_q;
+  assign shadow_q.valert = shadow_valert_q;
 
   assign cfg_write_shadow_q = shadow_q;
   assign cfg_write_table_q = shadow_table_q;

@@ -18,6 +18,7 @@ module lm_regs_check
   localparam int unsigned VMEAN_W = CYCLE_W + 15;
   localparam int unsigned NEED_W = TOKEN_W + 1;
   localparam int unsigned RATE_W = WAIT_W + TOKEN_W;
+  localparam int unsigned HANDOFF_W = ALERT_TIMER_W + CYCLE_W;  // handoff wait in cycles
   localparam logic [GAIN_W-1:0] GAIN_INIT_MIN = 16'h2000;
   localparam logic [GAIN_W-1:0] GAIN_INIT_MAX = 16'h7FFF;
   localparam int unsigned SUST_SHIFT_MAX = 20;
@@ -55,6 +56,9 @@ module lm_regs_check
     logic                  l2_margin;
     logic                  l1_vnet;
     logic                  l1_window;
+    logic                  alert_filter;
+    logic                  alert_hold;
+    logic                  alert_stuck;
   } lm_check_fail_t;
 
   typedef struct packed {
@@ -66,6 +70,8 @@ module lm_regs_check
     logic [TOKEN_W-1:0]       cost_max;
     logic                     bound_low;
     logic [WAIT_W-1:0]        bound_span;
+    logic                     handoff_low;
+    logic [ALERT_TIMER_W-1:0] handoff_span;
   } lm_check_compare_t;
 
   typedef struct packed {
@@ -80,6 +86,8 @@ module lm_regs_check
     logic                     bound;
     logic [RATE_W-1:0]        rate_supply;
     logic [RATE_W-1:0]        rate_demand;
+    logic                     handoff_low;
+    logic [HANDOFF_W-1:0]     handoff_cycles;
   } lm_check_reduce_t;
 
   typedef struct packed {
@@ -167,6 +175,10 @@ module lm_regs_check
     end
   end
 
+  assign compare_d.fail.alert_filter = (cfg.valert.filter == '0)
+      || (cfg.valert.filter > ALERT_FILTER_W'(ALERT_FILTER_MAX));
+  assign compare_d.fail.alert_hold = cfg.valert.hold < ALERT_HOLD_W'(ALERT_TEL_LAG);
+  assign compare_d.fail.alert_stuck = cfg.valert.stuck_timeout == '0;
   assign compare_d.fail.window = cfg.agb.window == '0;
   assign compare_d.fail.target = cfg.agb.low_target > cfg.agb.high_target;
 
@@ -196,6 +208,9 @@ module lm_regs_check
   assign compare_d.bound_low = cfg.didt.wait_bound < WAIT_W'(DIDT_LATENCY);
   assign compare_d.bound_span = compare_d.bound_low ? '0
       : cfg.didt.wait_bound - WAIT_W'(DIDT_LATENCY);
+  assign compare_d.handoff_low = cfg.valert.handoff_timeout < ALERT_TIMER_W'(ALERT_TARGET_TICKS);
+  assign compare_d.handoff_span = compare_d.handoff_low ? '0
+      : cfg.valert.handoff_timeout - ALERT_TIMER_W'(ALERT_TARGET_TICKS);
 
   always_ff @(posedge stage_clk[0] or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +252,9 @@ module lm_regs_check
   assign reduce_d.bound = compare_q.bound_low || (compare_q.bound_span < WAIT_W'(WAKE_PER_RAIL));
   assign reduce_d.rate_supply = RATE_W'(compare_q.bound_span) * RATE_W'(cfg.didt.refill);
   assign reduce_d.rate_demand = RATE_W'(WAKE_PER_RAIL) * RATE_W'(compare_q.cost_max);
+  assign reduce_d.handoff_low = compare_q.handoff_low;
+  assign reduce_d.handoff_cycles = HANDOFF_W'(compare_q.handoff_span)
+      * HANDOFF_W'(cfg.ctrl.interval_cycles);
 
   always_ff @(posedge stage_clk[1] or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,6 +267,10 @@ module lm_regs_check
   // STAGE 3, CHECK VECTOR
   // Bit k-1 stands for check k, so the lowest set bit names the first failing check.
   assign select_d.fail_check = {
+    reduce_q.handoff_low || (reduce_q.handoff_cycles < HANDOFF_W'(cfg.vfseq.clk_timeout)),
+    reduce_q.fail.alert_stuck,
+    reduce_q.fail.alert_hold,
+    reduce_q.fail.alert_filter,
     reduce_q.fail.l1_window,
     reduce_q.fail.l1_vnet,
     reduce_q.fail.l2_margin,

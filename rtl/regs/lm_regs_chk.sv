@@ -4,35 +4,38 @@ module lm_regs_chk
   import lm_pkg::*;
   import lm_regs_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic         [APB_ADDR_W-1:0] apb_paddr,
-    input logic                          apb_psel,
-    input logic                          apb_penable,
-    input logic                          apb_pwrite,
-    input logic         [APB_DATA_W-1:0] apb_pwdata,
-    input logic                          apb_pready,
-    input logic                          apb_pslverr,
-    input logic         [APB_DATA_W-1:0] apb_prdata,
-    input logic                          lm_irq,
-    input logic                          regs_units_tick_q,
-    input logic                          regs_units_applied_q,
-    input lm_regs_cfg_t                  active_q,
-    input lm_regs_cfg_t                  shadow_q,
-    input lm_vf_table_t                  active_table_q,
-    input lm_vf_table_t                  shadow_table_q,
-    input logic                          shadow_write,
-    input logic         [ NUM_RAILS-1:0] table_pending_q,
-    input logic         [ NUM_RAILS-1:0] table_adopt,
-    input logic         [ NUM_CORES-1:0] bad_clr_q,
-    input logic         [ NUM_CORES-1:0] fault_clr_q,
-    input lm_didt_cmd_t                  didt_cmd_q,
-    input lm_safe_cmd_t                  safe_cmd_q,
-    input logic                          lock_q,
-    input logic                          pending_q,
-    input logic                          apply_defer,
-    input logic         [   NUM_IRQ-1:0] irq_status_q,
-    input logic         [   NUM_IRQ-1:0] irq_enable_q
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic         [   APB_ADDR_W-1:0] apb_paddr,
+    input logic                             apb_psel,
+    input logic                             apb_penable,
+    input logic                             apb_pwrite,
+    input logic         [   APB_DATA_W-1:0] apb_pwdata,
+    input logic                             apb_pready,
+    input logic                             apb_pslverr,
+    input logic         [   APB_DATA_W-1:0] apb_prdata,
+    input logic                             lm_irq,
+    input logic                             regs_units_tick_q,
+    input logic                             regs_units_applied_q,
+    input lm_regs_cfg_t                     active_q,
+    input lm_regs_cfg_t                     shadow_q,
+    input lm_vf_table_t                     active_table_q,
+    input lm_vf_table_t                     shadow_table_q,
+    input logic                             shadow_write,
+    input logic         [    NUM_RAILS-1:0] table_pending_q,
+    input logic         [    NUM_RAILS-1:0] table_adopt,
+    input logic         [    NUM_CORES-1:0] bad_clr_q,
+    input logic         [    NUM_CORES-1:0] fault_clr_q,
+    input lm_didt_cmd_t                     didt_cmd_q,
+    input lm_safe_cmd_t                     safe_cmd_q,
+    input logic                             lock_q,
+    input logic                             pending_q,
+    input logic                             apply_defer,
+    input logic         [      NUM_IRQ-1:0] irq_status_q,
+    input logic         [      NUM_IRQ-1:0] irq_enable_q,
+    input logic         [    NUM_RAILS-1:0] trip_q,
+    input logic         [    NUM_RAILS-1:0] trips_hit,
+    input logic         [ALERT_COUNT_W-1:0] trips_q             [NUM_RAILS]
 );
 
   default clocking cb @(posedge clk);
@@ -156,6 +159,55 @@ module lm_regs_chk
 
   a_irq_low_without_status :
   assert property (disable iff (!rst_n) !(|(irq_status_q & irq_enable_q)) |=> !lm_irq);
+
+  // ALERT TRIPS
+  a_alert_trip_irq :
+  assert property (disable iff (!rst_n) |trip_q |=> irq_status_q[IRQ_ALERT_TRIP]);
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_trips_rail
+    logic [ALERT_COUNT_W-1:0] count;
+    logic                     clear;
+    logic [ALERT_COUNT_W-1:0] count_prev_q;
+    logic                     trip_prev_q;
+    logic                     clear_prev_q;
+
+    assign count = trips_q[r];
+    assign clear = apb_pready && apb_pwrite && !apb_pslverr && trips_hit[r];
+
+    // The previous cycle is kept in flops here, since $past of the counter
+    // gave values of the wrong cycle under Verilator.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_prev_q <= '0;
+        trip_prev_q  <= 1'b0;
+        clear_prev_q <= 1'b0;
+      end else begin
+        count_prev_q <= count;
+        trip_prev_q  <= trip_q[r];
+        clear_prev_q <= clear;
+      end
+    end
+
+    a_trips_counts :
+    assert property (disable iff (!rst_n)
+      trip_prev_q && !clear_prev_q && count_prev_q != '1 |-> count == count_prev_q + 1'b1);
+
+    a_trips_saturate :
+    assert property (disable iff (!rst_n)
+      trip_prev_q && !clear_prev_q && count_prev_q == '1 |-> count == '1);
+
+    a_trips_held :
+    assert property (disable iff (!rst_n) !trip_prev_q && !clear_prev_q |-> count == count_prev_q);
+
+    a_trips_clear :
+    assert property (disable iff (!rst_n) clear_prev_q |-> count == ALERT_COUNT_W'(trip_prev_q));
+
+    c_trips_saturated :
+    cover property (@(posedge clk) disable iff (!rst_n) count == '1 && trip_q[r]);
+
+    c_trips_clear_on_trip :
+    cover property (@(posedge clk) disable iff (!rst_n) clear && trip_q[r]);
+  end
 
   // COVER POINTS
   c_pslverr :

@@ -34,6 +34,7 @@ module lm_regs_count
     input  logic          [    LOG_COUNT_W-1:0]                 safe_regs_log_count_q,
     input  logic                                                safe_regs_log_drop_q,
     input  logic          [      NUM_CORES-1:0]                 safe_regs_failsafe_q,
+    input  logic          [      NUM_RAILS-1:0]                 valert_regs_trip_q,
     output lm_regs_rsp_t                                        count_apb_rsp,
     output logic                                                lm_irq
 );
@@ -63,7 +64,7 @@ module lm_regs_count
   logic                                        add_clk;
   logic                                        commit_clk;
 
-  lm_data_t                                    resid_q           [64];
+  lm_data_t                                    resid_q           [       64];
   logic                                        resid_hit;
   logic     [      NUM_CORES-1:0]              resid_throttled;
   logic     [      NUM_CORES-1:0]              resid_clear;
@@ -89,6 +90,9 @@ module lm_regs_count
   logic                                        log_filled;
   logic                                        log_filled_prev_q;
   logic     [      NUM_CORES-1:0]              failsafe_prev_q;
+  logic     [      NUM_RAILS-1:0]              trips_hit;
+  logic     [      NUM_RAILS-1:0]              trips_en;
+  logic     [  ALERT_COUNT_W-1:0]              trips_q           [NUM_RAILS];
   logic     [        NUM_IRQ-1:0]              irq_event;
   logic     [        NUM_IRQ-1:0]              irq_clear;
   logic     [        NUM_IRQ-1:0]              irq_status_q;
@@ -244,6 +248,31 @@ module lm_regs_count
     end
   end
 
+  // ALERT TRIPS
+  // A clear in a trip cycle leaves that trip counted.
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      trips_hit[r] = aligned && addr[15:5] == ADDR_ALERT_TRIPS[15:5] && 32'(rail_index) == r;
+      trips_en[r]  = valert_regs_trip_q[r] || (write_here && trips_hit[r]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trips_q <= '{default: '0};
+    end else begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        if (trips_en[r]) begin
+          if (write_here && trips_hit[r]) begin
+            trips_q[r] <= ALERT_COUNT_W'(valert_regs_trip_q[r]);
+          end else if (trips_q[r] != '1) begin
+            trips_q[r] <= trips_q[r] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // OVERRUN AND DONE CYCLE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,6 +368,7 @@ module lm_regs_count
     irq_event[IRQ_LOG_NOT_EMPTY] = log_filled && !log_filled_prev_q;
     irq_event[IRQ_LOG_OVERFLOW] = safe_regs_log_drop_q;
     irq_event[IRQ_FAILSAFE] = |(safe_regs_failsafe_q & ~failsafe_prev_q);
+    irq_event[IRQ_ALERT_TRIP] = |valert_regs_trip_q;
   end
 
   // INTERRUPT STATUS
@@ -402,6 +432,13 @@ module lm_regs_count
           count_apb_rsp.hit      = 1'b1;
           count_apb_rsp.writable = 1'b1;
           count_apb_rsp.rdata    = resid_q[core_index];
+        end
+        for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+          if (trips_hit[r]) begin
+            count_apb_rsp.hit      = 1'b1;
+            count_apb_rsp.writable = 1'b1;
+            count_apb_rsp.rdata    = DATA_W'(trips_q[r]);
+          end
         end
         for (int unsigned a = 0; a < NUM_ACC; a++) begin
           if (lo_sel[a]) begin

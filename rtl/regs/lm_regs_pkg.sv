@@ -75,6 +75,10 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_AGB_WINDOW = 16'h0C40;
   localparam lm_addr_t ADDR_AGB_TARGET = 16'h0C44;
   localparam lm_addr_t ADDR_AGB_BURST = 16'h0C48;
+  localparam lm_addr_t ADDR_ALERT_ENABLE = 16'h0C80;
+  localparam lm_addr_t ADDR_ALERT_RESPONSE = 16'h0C84;
+  localparam lm_addr_t ADDR_ALERT_HOLD = 16'h0C88;
+  localparam lm_addr_t ADDR_ALERT_TIMEOUT = 16'h0C8C;
 
   localparam lm_addr_t ACTIVE_OFFSET = 16'h4000;
 
@@ -118,6 +122,8 @@ package lm_regs_pkg;
   localparam lm_addr_t ADDR_SAFE_LOG_ENTRY = 16'h8B28;
   localparam lm_addr_t ADDR_SAFE_LOG_POP = 16'h8B2C;
   localparam lm_addr_t ADDR_SAFE_LOG_OVERFLOW = 16'h8B30;
+  localparam lm_addr_t ADDR_ALERT_RAIL = 16'h8D00;
+  localparam lm_addr_t ADDR_ALERT_TRIPS = 16'h8D20;
 
   localparam lm_data_t ID_VALUE = 32'h4C4D_0001;
 
@@ -126,7 +132,8 @@ package lm_regs_pkg;
   localparam int unsigned LEAK_ENTRIES = LEAK_POINTS * LEAK_POINTS;
   localparam int unsigned NUM_TIMED_UNITS = 4;  // therm, pmeter, limit, alloc
   localparam int unsigned SAFE_FAILSAFE_BIT = 8;  // RO fail-safe bit of the SAFE records
-  localparam int unsigned SAFE_CLR_W = 5;  // widest W1C field of the SAFE records
+  localparam int unsigned SAFE_CLR_W = (SAFE_RAIL_KINDS > SAFE_UNITS) ? SAFE_RAIL_KINDS
+      : SAFE_UNITS;  // widest W1C field of the SAFE records
 
   // INTERRUPT SOURCES
   typedef enum int unsigned {
@@ -148,10 +155,11 @@ package lm_regs_pkg;
     IRQ_FAULT = 15,
     IRQ_LOG_NOT_EMPTY = 16,
     IRQ_LOG_OVERFLOW = 17,
-    IRQ_FAILSAFE = 18
+    IRQ_FAILSAFE = 18,
+    IRQ_ALERT_TRIP = 19
   } lm_irq_source_e;
 
-  localparam int unsigned NUM_IRQ = 19;
+  localparam int unsigned NUM_IRQ = 20;
 
   // APPLY CHECKS
   localparam int unsigned CHECK_W = 8;
@@ -187,10 +195,14 @@ package lm_regs_pkg;
     CHECK_AGB_TARGET = 8'd26,
     CHECK_SNS_L2_MARGIN = 8'd27,
     CHECK_SNS_L1_VNET = 8'd28,
-    CHECK_SNS_L1_WINDOW = 8'd29
+    CHECK_SNS_L1_WINDOW = 8'd29,
+    CHECK_ALERT_FILTER = 8'd30,
+    CHECK_ALERT_HOLD = 8'd31,
+    CHECK_ALERT_STUCK = 8'd32,
+    CHECK_ALERT_HANDOFF = 8'd33
   } lm_check_e;
 
-  localparam int unsigned NUM_CHECKS = 29;
+  localparam int unsigned NUM_CHECKS = 33;
   localparam int unsigned L1_WINDOW_MAX = 255;  // width of the per-sensor run count
 
   // The apply uses the check of the shadow set as it stood this many cycles
@@ -216,6 +228,7 @@ package lm_regs_pkg;
     lm_agb_cfg_t    agb;
     lm_didt_cfg_t   didt;
     lm_safe_cfg_t   safe;
+    lm_valert_cfg_t valert;
   } lm_regs_cfg_t;
 
   // ACCESS RECORDS
@@ -287,6 +300,10 @@ package lm_regs_pkg;
     logic agb_window;
     logic agb_target;
     logic agb_burst;
+    logic alert_enable;
+    logic alert_response;
+    logic alert_hold;
+    logic alert_timeout;
   } lm_regs_write_select_t;
 
   // Response of one register group
@@ -351,6 +368,7 @@ package lm_regs_pkg;
     cfg.agb = '0;
     cfg.didt = '0;
     cfg.safe = '0;
+    cfg.valert = '0;
     cfg.ctrl.interval_cycles = CYCLE_W'(INTERVAL_CYCLES_RESET);
 
     cfg.snsif.vote = VOTE_W'(2);
@@ -465,6 +483,14 @@ package lm_regs_pkg;
     cfg.safe.failsafe_ratio = RATIO_W'(40);
     cfg.safe.failsafe_vcode = VCODE_W'(180);
     cfg.safe.failsafe_throttle = THROTTLE_W'(4);
+
+    cfg.valert.enable = '1;
+    cfg.valert.filter = ALERT_FILTER_W'(1);
+    cfg.valert.level = THROTTLE_W'(4);
+    cfg.valert.step = RATIO_W'(4);
+    cfg.valert.hold = ALERT_HOLD_W'(8);
+    cfg.valert.stuck_timeout = ALERT_TIMER_W'(1000);
+    cfg.valert.handoff_timeout = ALERT_TIMER_W'(16);
     return cfg;
   endfunction
 
@@ -611,6 +637,14 @@ package lm_regs_pkg;
     cfg.safe.failsafe_ratio = data[7:0];
     cfg.safe.failsafe_vcode = data[15:8];
     cfg.safe.failsafe_throttle = data[18:16];
+
+    cfg.valert.enable = data[NUM_RAILS-1:0];
+    cfg.valert.filter = data[3:0];
+    cfg.valert.level = data[10:8];
+    cfg.valert.step = data[23:16];
+    cfg.valert.hold = data[7:0];
+    cfg.valert.stuck_timeout = data[15:0];
+    cfg.valert.handoff_timeout = data[31:16];
     return cfg;
   endfunction
 

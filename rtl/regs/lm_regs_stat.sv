@@ -4,19 +4,21 @@ module lm_regs_stat
   import lm_pkg::*;
   import lm_regs_pkg::*;
 (
-    input  lm_addr_t                     apb_regs_addr_q,
-    input  logic           [CYCLE_W-1:0] time_regs_cycle_q,
-    input  logic           [STAMP_W-1:0] time_regs_stamp_q,
-    input  lm_snsif_stat_t               snsif_regs_stat_q,
-    input  lm_droop_stat_t               droop_regs_stat_q,
-    input  lm_therm_pub_t                therm_regs_pub_q,
-    input  lm_pmeter_pub_t               pmeter_regs_pub_q,
-    input  lm_limit_pub_t                limit_regs_pub_q,
-    input  lm_alloc_pub_t                alloc_regs_pub_q,
-    input  lm_vfseq_stat_t               vfseq_regs_stat_q,
-    input  lm_didt_stat_t                didt_regs_stat_q,
-    input  lm_agb_stat_t                 agb_regs_stat_q,
-    output lm_regs_rsp_t                 stat_apb_rsp
+    input  lm_addr_t                                     apb_regs_addr_q,
+    input  logic            [  CYCLE_W-1:0]              time_regs_cycle_q,
+    input  logic            [  STAMP_W-1:0]              time_regs_stamp_q,
+    input  lm_snsif_stat_t                               snsif_regs_stat_q,
+    input  lm_droop_stat_t                               droop_regs_stat_q,
+    input  lm_therm_pub_t                                therm_regs_pub_q,
+    input  lm_pmeter_pub_t                               pmeter_regs_pub_q,
+    input  lm_limit_pub_t                                limit_regs_pub_q,
+    input  lm_alloc_pub_t                                alloc_regs_pub_q,
+    input  lm_vfseq_stat_t                               vfseq_regs_stat_q,
+    input  lm_didt_stat_t                                didt_regs_stat_q,
+    input  lm_agb_stat_t                                 agb_regs_stat_q,
+    input  lm_valert_stat_t                              valert_regs_stat_q,
+    input  logic            [NUM_RAILS-1:0][RATIO_W-1:0] valert_regs_ceiling_q,
+    output lm_regs_rsp_t                                 stat_apb_rsp
 );
 
   localparam int unsigned BASELINE_W = SENSOR_W + 9;
@@ -51,12 +53,13 @@ module lm_regs_stat
   lm_data_t        didt_grant_word[ 8];
   lm_data_t        agb_word       [ 8];
   lm_data_t        agb_steps_word [ 8];
+  lm_data_t        alert_word     [ 8];
   logic            core_valid;
   logic            rail_valid;
   logic     [63:0] core_sel;
   logic     [ 7:0] rail_sel;
   logic     [ 5:0] core_region;
-  logic     [13:0] rail_region;
+  logic     [14:0] rail_region;
   logic            scalar_hit;
 
   assign addr = apb_regs_addr_q;
@@ -178,6 +181,15 @@ module lm_regs_stat
       assign didt_grant_word[r] = didt_regs_stat_q.grants[r];
       assign agb_word[r] = {agb_regs_stat_q.count[r], 8'd0, agb_regs_stat_q.offset[r]};
       assign agb_steps_word[r] = {agb_regs_stat_q.steps_down[r], agb_regs_stat_q.steps_up[r]};
+      assign alert_word[r] = {
+        16'd0,
+        valert_regs_ceiling_q[r],
+        4'd0,
+        valert_regs_stat_q.hold[r],
+        valert_regs_stat_q.trip[r],
+        valert_regs_stat_q.filtered[r],
+        valert_regs_stat_q.alert[r]
+      };
     end else begin : g_unused
       assign rail_flags_word[r] = '0;
       assign l1_word[r]         = '0;
@@ -193,6 +205,7 @@ module lm_regs_stat
       assign didt_grant_word[r] = '0;
       assign agb_word[r]        = '0;
       assign agb_steps_word[r]  = '0;
+      assign alert_word[r]      = '0;
     end
   end
 
@@ -244,6 +257,7 @@ module lm_regs_stat
       ADDR_DIDT_RAIL_GRANTS[15:5]:     rail_region[11] = rail_valid;
       ADDR_AGB_RAIL[15:5]:             rail_region[12] = rail_valid;
       ADDR_AGB_RAIL_STEPS[15:5]:       rail_region[13] = rail_valid;
+      ADDR_ALERT_RAIL[15:5]:           rail_region[14] = rail_valid;
       default:                         rail_region = '0;
     endcase
     rail_hit  = |rail_region;
@@ -263,6 +277,7 @@ module lm_regs_stat
       rail_data |= didt_grant_word[r] & {DATA_W{rail_region[11] && rail_sel[r]}};
       rail_data |= agb_word[r] & {DATA_W{rail_region[12] && rail_sel[r]}};
       rail_data |= agb_steps_word[r] & {DATA_W{rail_region[13] && rail_sel[r]}};
+      rail_data |= alert_word[r] & {DATA_W{rail_region[14] && rail_sel[r]}};
     end
   end
 

@@ -106,8 +106,9 @@
 #define LM_IRQ_LOG_NOT_EMPTY_SHIFT 16u
 #define LM_IRQ_LOG_OVERFLOW_SHIFT 17u
 #define LM_IRQ_FAILSAFE_SHIFT 18u
-#define LM_IRQ_NUM_SOURCES 19u
-#define LM_IRQ_ALL_MASK 0x0007FFFFu
+#define LM_IRQ_ALERT_TRIP_SHIFT 19u
+#define LM_IRQ_NUM_SOURCES 20u
+#define LM_IRQ_ALL_MASK 0x000FFFFFu
 
 #define LM_OVERRUN 0x0028u
 #define LM_OVERRUN_ACCESS LM_ACC_W1C
@@ -553,6 +554,43 @@
 #define LM_AGB_BURST_RESIDENCY_SHIFT 8u
 #define LM_AGB_BURST_RESIDENCY_MASK 0x0000FF00u
 
+/* Regulator alert. ENABLE has one bit per rail, and the bits of rails at or
+   above NUM_RAILS read 0. */
+#define LM_ALERT_ENABLE 0x0C80u
+#define LM_ALERT_ENABLE_ACCESS LM_ACC_RWL
+#define LM_ALERT_ENABLE_RESET(rails) ((1u << (rails)) - 1u)
+#define LM_ALERT_ENABLE_ENABLE_SHIFT 0u
+#define LM_ALERT_ENABLE_ENABLE_MASK 0x000000FFu
+
+#define LM_ALERT_RESPONSE 0x0C84u
+#define LM_ALERT_RESPONSE_ACCESS LM_ACC_RW
+#define LM_ALERT_RESPONSE_RESET 0x00040401u
+#define LM_ALERT_RESPONSE_FILTER_SHIFT 0u
+#define LM_ALERT_RESPONSE_FILTER_MASK 0x0000000Fu
+#define LM_ALERT_RESPONSE_LEVEL_SHIFT 8u
+#define LM_ALERT_RESPONSE_LEVEL_MASK 0x00000700u
+#define LM_ALERT_RESPONSE_STEP_SHIFT 16u
+#define LM_ALERT_RESPONSE_STEP_MASK 0x00FF0000u
+#define LM_ALERT_FILTER_MIN 1u /* cycles */
+#define LM_ALERT_FILTER_MAX 8u
+
+#define LM_ALERT_HOLD 0x0C88u
+#define LM_ALERT_HOLD_ACCESS LM_ACC_RW
+#define LM_ALERT_HOLD_RESET 0x00000008u
+#define LM_ALERT_HOLD_HOLD_SHIFT 0u
+#define LM_ALERT_HOLD_HOLD_MASK 0x000000FFu
+#define LM_ALERT_HOLD_MIN 4u /* intervals of throttled telemetry in the current loop */
+
+/* Both timeouts count intervals */
+#define LM_ALERT_TIMEOUT 0x0C8Cu
+#define LM_ALERT_TIMEOUT_ACCESS LM_ACC_RW
+#define LM_ALERT_TIMEOUT_RESET 0x001003E8u
+#define LM_ALERT_TIMEOUT_STUCK_SHIFT 0u
+#define LM_ALERT_TIMEOUT_STUCK_MASK 0x0000FFFFu
+#define LM_ALERT_TIMEOUT_HANDOFF_SHIFT 16u
+#define LM_ALERT_TIMEOUT_HANDOFF_MASK 0xFFFF0000u
+#define LM_ALERT_TARGET_TICKS 3u /* ticks until the stepped targets are taken */
+
 /* STATUS, READ ONLY UNLESS NOTED */
 
 #define LM_PM_PKG_POWER 0x8000u
@@ -744,7 +782,7 @@
 
 /* SUPERVISION */
 
-/* Fault records, bits [4:0] are W1C and the fail-safe bit 8 is RO */
+/* Fault records, the fault bits are W1C and the fail-safe bit 8 is RO */
 #define LM_SAFE_FAILSAFE_SHIFT 8u
 #define LM_SAFE_FAILSAFE_MASK 0x00000100u
 
@@ -765,7 +803,9 @@
 #define LM_SAFE_RAIL_BLIND_SHIFT 2u
 #define LM_SAFE_RAIL_WAKE_BOUND_SHIFT 3u
 #define LM_SAFE_RAIL_VR_ACK_SHIFT 4u
-#define LM_SAFE_RAIL_FAULT_MASK 0x0000001Fu
+#define LM_SAFE_RAIL_ALERT_STUCK_SHIFT 5u
+#define LM_SAFE_RAIL_HANDOFF_SHIFT 6u
+#define LM_SAFE_RAIL_FAULT_MASK 0x0000007Fu
 
 /* Interval overrun by unit */
 #define LM_SAFE_PKG 0x8B20u
@@ -815,6 +855,25 @@
 #define LM_SNS_OWN_DROP_VALID_SHIFT 8u
 #define LM_SNS_OWN_DROP_VALID_MASK 0x00000100u
 
+/* Regulator alert per rail, the ceiling is that of the published record */
+#define LM_ALERT_RAIL(r) (0x8D00u + 4u * (r))
+#define LM_ALERT_RAIL_ACCESS LM_ACC_RO
+#define LM_ALERT_RAIL_RESET 0x00000000u
+#define LM_ALERT_RAIL_ALERT_SHIFT 0u
+#define LM_ALERT_RAIL_FILTERED_SHIFT 1u
+#define LM_ALERT_RAIL_TRIP_SHIFT 2u
+#define LM_ALERT_RAIL_HOLD_SHIFT 3u
+#define LM_ALERT_RAIL_CEILING_SHIFT 8u
+#define LM_ALERT_RAIL_CEILING_MASK 0x0000FF00u
+
+/* Trips per rail, saturating. Any write clears, and a write completing in a
+   trip cycle leaves 1. */
+#define LM_ALERT_TRIPS(r) (0x8D20u + 4u * (r))
+#define LM_ALERT_TRIPS_ACCESS LM_ACC_RWC
+#define LM_ALERT_TRIPS_RESET 0x00000000u
+#define LM_ALERT_TRIPS_COUNT_SHIFT 0u
+#define LM_ALERT_TRIPS_COUNT_MASK 0x0000FFFFu
+
 #define LM_LOG_DEPTH 16u
 
 /* Fault codes of SAFE_LOG_ENTRY.CODE, in logging priority order */
@@ -828,6 +887,8 @@
 #define LM_FAULT_THERM 8u
 #define LM_FAULT_CRIT 9u
 #define LM_FAULT_CLK_ACK 10u
+#define LM_FAULT_ALERT_STUCK 11u /* INDEX is the rail for codes 11 and 12 */
+#define LM_FAULT_HANDOFF 12u
 
 /* APPLY CHECKS, APPLY_STATUS.CHECK (0 when the last apply was taken) */
 
@@ -861,6 +922,10 @@
 #define LM_CHECK_SNS_L2_MARGIN 27u
 #define LM_CHECK_SNS_L1_VNET 28u
 #define LM_CHECK_SNS_L1_WINDOW 29u
+#define LM_CHECK_ALERT_FILTER 30u
+#define LM_CHECK_ALERT_HOLD 31u
+#define LM_CHECK_ALERT_STUCK 32u
+#define LM_CHECK_ALERT_HANDOFF 33u
 
 /* Cycles of the apply check. A configuration write completing in the tick
    cycle or in the 7 cycles before it defers the apply to the next tick. */

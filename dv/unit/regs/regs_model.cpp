@@ -66,6 +66,12 @@ const Layout L_SAFE({{"core_fault", SAFE_CORE_KINDS, NC},
                      {"log_count", 5, 1},
                      {"log_overflow", 16, 1},
                      {"log_drop", 1, 1}});
+const Layout L_ALERT({{"alert", 1, NR},
+                      {"filtered", 1, NR},
+                      {"trip", 1, NR},
+                      {"hold", 1, NR},
+                      {"trip_pulse", 1, NR}});
+const Layout L_ALERT_PUB({{"reload", 1, NR}, {"freeze", 1, NR}, {"ceiling", 8, NR}, {"cap", 8, NC}});
 const Layout L_EVT({{"vr_timeout", 1, NR},
                     {"clk_timeout", 1, NC},
                     {"vr_unexpected_ack", 1, NR},
@@ -207,6 +213,13 @@ RegsModel::RegsModel() {
   add(LM_AGB_BURST, LM_AGB_BURST_RESET, LM_AGB_BURST_QUIET_GAP_MASK | LM_AGB_BURST_RESIDENCY_MASK, true);
   add(LM_SAFE, LM_SAFE_RESET, LM_SAFE_RATIO_MASK | LM_SAFE_VCODE_MASK | LM_SAFE_THROTTLE_MASK,
       true);
+  add(LM_ALERT_ENABLE, LM_ALERT_ENABLE_RESET(NR), (1u << NR) - 1u, true);
+  add(LM_ALERT_RESPONSE, LM_ALERT_RESPONSE_RESET,
+      LM_ALERT_RESPONSE_FILTER_MASK | LM_ALERT_RESPONSE_LEVEL_MASK | LM_ALERT_RESPONSE_STEP_MASK,
+      false);
+  add(LM_ALERT_HOLD, LM_ALERT_HOLD_RESET, LM_ALERT_HOLD_HOLD_MASK, false);
+  add(LM_ALERT_TIMEOUT, LM_ALERT_TIMEOUT_RESET,
+      LM_ALERT_TIMEOUT_STUCK_MASK | LM_ALERT_TIMEOUT_HANDOFF_MASK, false);
   reset();
 }
 
@@ -239,6 +252,7 @@ void RegsModel::reset() {
   cmd_pkg_clr_ = 0;
   cmd_log_pop_ = cmd_overflow_clr_ = false;
   shadow_write_age_ = 1;
+  for (unsigned r = 0; r < LM_MAX_RAILS; r++) trips_[r] = 0;
 }
 
 std::vector<uint32_t> RegsModel::mapped_addresses() const {
@@ -344,6 +358,20 @@ unsigned RegsModel::legality(const std::map<uint32_t, uint32_t>& sh, unsigned& i
   if (set[1] < 0 || rel[1] < 0) return LM_CHECK_SNS_L2_MARGIN;
   if (on_vnet && !(set[0] < rel[0] && rel[0] < 0)) return LM_CHECK_SNS_L1_VNET;
   if (l1_window > LM_SNS_L1_WINDOW_MAX) return LM_CHECK_SNS_L1_WINDOW;
+
+  // Regulator alert, the handoff product in 64 bits so nothing wraps
+  uint32_t response = sh.at(LM_ALERT_RESPONSE), timeout = sh.at(LM_ALERT_TIMEOUT);
+  uint32_t filter = field(response, LM_ALERT_RESPONSE_FILTER_MASK, LM_ALERT_RESPONSE_FILTER_SHIFT);
+  if (filter < LM_ALERT_FILTER_MIN || filter > LM_ALERT_FILTER_MAX) return LM_CHECK_ALERT_FILTER;
+  if (field(sh.at(LM_ALERT_HOLD), LM_ALERT_HOLD_HOLD_MASK, 0) < LM_ALERT_HOLD_MIN)
+    return LM_CHECK_ALERT_HOLD;
+  if (field(timeout, LM_ALERT_TIMEOUT_STUCK_MASK, LM_ALERT_TIMEOUT_STUCK_SHIFT) < 1)
+    return LM_CHECK_ALERT_STUCK;
+  int64_t handoff = field(timeout, LM_ALERT_TIMEOUT_HANDOFF_MASK, LM_ALERT_TIMEOUT_HANDOFF_SHIFT);
+  int64_t clk_timeout = field(sh.at(LM_VF_TIMEOUT), LM_VF_TIMEOUT_CLK_MASK, LM_VF_TIMEOUT_CLK_SHIFT);
+  if (handoff < (int64_t)LM_ALERT_TARGET_TICKS ||
+      (handoff - (int64_t)LM_ALERT_TARGET_TICKS) * (int64_t)interval < clk_timeout)
+    return LM_CHECK_ALERT_HANDOFF;
   return LM_CHECK_NONE;
 }
 
@@ -500,6 +528,14 @@ bool RegsModel::status_read(uint32_t a, uint32_t& d, const Inputs& in) const {
       d = (uint32_t)in.vf.get("vmodel", r) | (uint32_t)in.vf.get("vmean", r) << 16;
       return true;
     }
+    if (a == LM_ALERT_RAIL(r)) {
+      d = (uint32_t)in.alert.get("alert", r) << LM_ALERT_RAIL_ALERT_SHIFT |
+          (uint32_t)in.alert.get("filtered", r) << LM_ALERT_RAIL_FILTERED_SHIFT |
+          (uint32_t)in.alert.get("trip", r) << LM_ALERT_RAIL_TRIP_SHIFT |
+          (uint32_t)in.alert.get("hold", r) << LM_ALERT_RAIL_HOLD_SHIFT |
+          (uint32_t)in.alert_pub.get("ceiling", r) << LM_ALERT_RAIL_CEILING_SHIFT;
+      return true;
+    }
   }
   return false;
 }
@@ -573,6 +609,11 @@ bool RegsModel::decode(uint32_t a, bool& writable, uint32_t& d, const Inputs& in
       return true;
     }
   for (unsigned r = 0; r < NR; r++) {
+    if (a == LM_ALERT_TRIPS(r)) {
+      d = trips_[r];
+      writable = true;
+      return true;
+    }
     if (a == LM_ENERGY_RAIL_LO(r)) {
       d = (uint32_t)acc_[r];
       return true;
@@ -722,6 +763,15 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
       resid_[c] = resid_[c] + 1u;
   }
 
+  // Alert trips, saturating, and a write in a trip cycle leaves 1
+  for (unsigned r = 0; r < NR; r++) {
+    bool trip = in.alert.get("trip_pulse", r) != 0;
+    if (wr && wa == LM_ALERT_TRIPS(r))
+      trips_[r] = trip ? 1u : 0u;
+    else if (trip && trips_[r] < LM_ALERT_TRIPS_COUNT_MASK)
+      trips_[r]++;
+  }
+
   // Overrun and done cycle
   uint32_t overrun_event = 0;
   for (unsigned u = 0; u < LM_NUM_UNITS_TIMED; u++) {
@@ -760,6 +810,7 @@ void RegsModel::cycle(const Inputs& in, bool wr, uint32_t wa, uint32_t wd, bool 
     ev |= 1u << LM_IRQ_LOG_NOT_EMPTY_SHIFT;
   if (in.safe.get("log_drop")) ev |= 1u << LM_IRQ_LOG_OVERFLOW_SHIFT;
   if (any_rise(in.safe, prev_.safe, "core_failsafe", NC)) ev |= 1u << LM_IRQ_FAILSAFE_SHIFT;
+  if (any_set(in.alert, "trip_pulse", NR)) ev |= 1u << LM_IRQ_ALERT_TRIP_SHIFT;
   uint32_t irq_clear = (wr && wa == LM_IRQ_STATUS) ? (wd & LM_IRQ_ALL_MASK) : 0u;
   irq_out_ = (irq_status_ & irq_enable_) != 0;
   irq_status_ = (irq_status_ & ~irq_clear) | ev;

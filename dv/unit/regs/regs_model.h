@@ -87,15 +87,16 @@ struct Record {
 };
 
 extern const Layout L_SNS, L_DROOP, L_THERM, L_PM, L_LIM, L_ALLOC, L_VF, L_EVT, L_DIDT, L_AGB,
-    L_SAFE;
+    L_SAFE, L_ALERT, L_ALERT_PUB;
 
 // Widths of the supervision records
-static const unsigned SAFE_CORE_KINDS = 4, SAFE_RAIL_KINDS = 5, SAFE_UNITS = 5;
+static const unsigned SAFE_CORE_KINDS = 4, SAFE_RAIL_KINDS = 7, SAFE_UNITS = 5;
 
 // INPUTS SEEN BY THE REGISTER FILE IN ONE CYCLE
 struct Inputs {
   Record sns{L_SNS}, droop{L_DROOP}, therm{L_THERM}, pm{L_PM}, lim{L_LIM}, alloc{L_ALLOC},
-      vf{L_VF}, evt{L_EVT}, didt{L_DIDT}, agb{L_AGB}, safe{L_SAFE};
+      vf{L_VF}, evt{L_EVT}, didt{L_DIDT}, agb{L_AGB}, safe{L_SAFE}, alert{L_ALERT},
+      alert_pub{L_ALERT_PUB};
   std::vector<unsigned> throttle = std::vector<unsigned>(NC, 0);
   bool busy[LM_NUM_UNITS_TIMED] = {false, false, false, false};
   bool agb_busy = false;  // not counted by the register file
@@ -155,6 +156,7 @@ class RegsModel {
   bool table_pending(unsigned r) const { return table_pending_[r]; }
   bool table_dirty(unsigned r) const { return table_dirty_[r]; }
   uint32_t irq_status() const { return irq_status_; }
+  uint32_t trips(unsigned r) const { return trips_[r]; }
   std::vector<uint32_t> mapped_addresses() const;
 
   // Legality of a shadow set, returns the check number and its index
@@ -188,6 +190,7 @@ class RegsModel {
   bool cmd_log_pop_ = false, cmd_overflow_clr_ = false;
   uint32_t shadow_write_age_ = 1;  // cycles since the last shadow write completed
   bool table_dirty_[LM_MAX_RAILS] = {}, table_pending_[LM_MAX_RAILS] = {};
+  uint32_t trips_[LM_MAX_RAILS] = {};
 };
 
 #endif

@@ -84,6 +84,8 @@ class Tb {
     put_port(top->didt_regs_stat_q, in.didt.bits);
     put_port(top->agb_regs_stat_q, in.agb.bits);
     put_port(top->safe_regs_stat_q, in.safe.bits);
+    put_port(top->valert_regs_stat_q, in.alert.bits);
+    put_port(top->valert_regs_pub_q, in.alert_pub.bits);
     top->agb_regs_busy_q = in.agb_busy;
     Bits thr(3 * NC);
     for (unsigned c = 0; c < NC; c++) thr.set(3 * c, 3, in.throttle[c]);
@@ -225,6 +227,15 @@ class Tb {
     // lm_vfseq_cfg_t ends with incr_spacing, incr_step
     ok &= port_field(top->regs_vfseq_cfg_q, 0, 8) == ((stagger >> 16) & 0xFFu) &&
           port_field(top->regs_vfseq_cfg_q, 8, 16) == (stagger & 0xFFFFu);
+    // lm_valert_cfg_t: enable, filter, level, step, hold, stuck_timeout, handoff_timeout
+    uint32_t response = model.active(LM_ALERT_RESPONSE), timeout = model.active(LM_ALERT_TIMEOUT);
+    ok &= port_field(top->regs_valert_cfg_q, 0, 16) == (timeout >> 16) &&
+          port_field(top->regs_valert_cfg_q, 16, 16) == (timeout & 0xFFFFu) &&
+          port_field(top->regs_valert_cfg_q, 32, 8) == model.active(LM_ALERT_HOLD) &&
+          port_field(top->regs_valert_cfg_q, 40, 8) == ((response >> 16) & 0xFFu) &&
+          port_field(top->regs_valert_cfg_q, 48, 3) == ((response >> 8) & 7u) &&
+          port_field(top->regs_valert_cfg_q, 51, 4) == (response & 0xFu) &&
+          port_field(top->regs_valert_cfg_q, 55, NR) == model.active(LM_ALERT_ENABLE);
     return ok;
   }
 
@@ -333,12 +344,12 @@ class Tb {
 
   void randomize_status() {
     for (auto* r : {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf, &in.didt,
-                    &in.agb, &in.safe})
+                    &in.agb, &in.safe, &in.alert, &in.alert_pub})
       for (auto& w : r->bits.w) w = rng();
     in.agb_busy = rng() & 1u;
     // Keep only the declared bits
     for (auto* r : {&in.sns, &in.droop, &in.therm, &in.pm, &in.lim, &in.alloc, &in.vf, &in.didt,
-                    &in.agb, &in.safe}) {
+                    &in.agb, &in.safe, &in.alert, &in.alert_pub}) {
       unsigned n = r->bits.n;
       if (n % 32) r->bits.w.back() &= (1u << (n % 32)) - 1u;
     }
@@ -398,9 +409,13 @@ static void test_access(Tb& tb) {
   }
 
   // Every word address of the used windows and a sample of the rest
-  for (uint32_t a = 0; a < 0x0C80u; a += 4) tb.read(a);
-  for (uint32_t a = 0x4000; a < 0x4C80u; a += 4) tb.read(a);
+  for (uint32_t a = 0; a < 0x0CA0u; a += 4) tb.read(a);
+  for (uint32_t a = 0x4000; a < 0x4CA0u; a += 4) tb.read(a);
   for (uint32_t a = 0x8000; a < 0x8A00u; a += 4) {
+    tb.read(a);
+    tb.write(a, 0);
+  }
+  for (uint32_t a = 0x8C00; a < 0x8E00u; a += 4) {
     tb.read(a);
     tb.write(a, 0);
   }
@@ -671,6 +686,7 @@ static void test_irq(Tb& tb) {
       {"raise", &tb.in.safe, 1, LM_IRQ_FAULT_SHIFT, true},
       {"log_drop", &tb.in.safe, 1, LM_IRQ_LOG_OVERFLOW_SHIFT, true},
       {"core_failsafe", &tb.in.safe, NC, LM_IRQ_FAILSAFE_SHIFT, false},
+      {"trip_pulse", &tb.in.alert, NR, LM_IRQ_ALERT_TRIP_SHIFT, true},
   };
   for (auto& s : sources) {
     unsigned element = s.count - 1;
@@ -1179,11 +1195,17 @@ static void test_safe(Tb& tb) {
   tb.check(tb.cmd_none(), "RO bit 8 ignored");
   for (unsigned r : {0u, NR - 1}) {
     tb.check(tb.write(LM_SAFE_RAIL(r), 0xFFFFFFFFu), "SAFE_RAIL write");
-    tb.check(tb.cmd_rail(r) == 0x1Fu, "rail_clr pulse");
+    tb.check(tb.cmd_rail(r) == LM_SAFE_RAIL_FAULT_MASK, "rail_clr pulse of every fault bit");
     tb.idle(1);
     tb.check(tb.cmd_none(), "rail_clr lasts one cycle");
     tb.check(tb.write(LM_SAFE_RAIL(r), 1u << LM_SAFE_RAIL_WAKE_BOUND_SHIFT), "SAFE_RAIL one bit");
     tb.check(tb.cmd_rail(r) == 0x8u, "rail_clr of WAKE_BOUND only");
+    tb.check(tb.write(LM_SAFE_RAIL(r), 1u << LM_SAFE_RAIL_ALERT_STUCK_SHIFT), "SAFE_RAIL bit 5");
+    tb.check(tb.cmd_rail(r) == 0x20u, "rail_clr of ALERT_STUCK only");
+    tb.check(tb.write(LM_SAFE_RAIL(r), 1u << LM_SAFE_RAIL_HANDOFF_SHIFT), "SAFE_RAIL bit 6");
+    tb.check(tb.cmd_rail(r) == 0x40u, "rail_clr of HANDOFF only");
+    tb.check(tb.write(LM_SAFE_RAIL(r), 0x80u), "SAFE_RAIL bit 7");
+    tb.check(tb.cmd_none(), "bit 7 is no fault bit");
   }
   tb.check(tb.write(LM_SAFE_PKG, 0x1FFu), "SAFE_PKG write");
   tb.check(tb.cmd_pkg() == 0x1Fu && !tb.cmd_pop(), "pkg_clr pulse");
@@ -1281,7 +1303,7 @@ static void test_safe(Tb& tb) {
   tb.check(!tb.top->lm_irq, "LOG_OVERFLOW masked");
   tb.check(tb.read(LM_IRQ_ENABLE) == (1u << LM_IRQ_FAULT_SHIFT), "IRQ_ENABLE bit 15");
   tb.write(LM_IRQ_ENABLE, 0xFFFFFFFFu);
-  tb.check(tb.read(LM_IRQ_ENABLE) == LM_IRQ_ALL_MASK, "IRQ_ENABLE has 19 bits");
+  tb.check(tb.read(LM_IRQ_ENABLE) == LM_IRQ_ALL_MASK, "IRQ_ENABLE has 20 bits");
   tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
 
   // LOCK covers the configuration and not the supervision commands
@@ -1538,6 +1560,243 @@ static void test_defer(Tb& tb) {
            "refused locked write does not defer");
 }
 
+// Regulator alert registers: reset values, shadow and active copies, checks
+// 30 to 33, LOCK, status words, trip counters and interrupt source 19
+static void test_alert(Tb& tb) {
+  const uint32_t enable_reset = LM_ALERT_ENABLE_RESET(NR);
+  struct Reset {
+    uint32_t addr, value;
+  };
+  std::vector<Reset> resets = {{LM_ALERT_ENABLE, enable_reset},
+                               {LM_ALERT_RESPONSE, LM_ALERT_RESPONSE_RESET},
+                               {LM_ALERT_HOLD, LM_ALERT_HOLD_RESET},
+                               {LM_ALERT_TIMEOUT, LM_ALERT_TIMEOUT_RESET}};
+  tb.check(enable_reset == (NR == 8 ? 0xFFu : (1u << NR) - 1u), "one enable bit per rail");
+  for (auto& r : resets) {
+    tb.check(tb.read(r.addr) == r.value, "shadow reset value from the header");
+    tb.check(tb.read(LM_ACTIVE(r.addr)) == r.value, "active reset value from the header");
+  }
+  tb.check(tb.write(LM_ALERT_ENABLE, 0xFFFFFFFFu) && tb.read(LM_ALERT_ENABLE) == enable_reset,
+           "enable bits of missing rails read 0");
+  tb.check(!tb.write(LM_ACTIVE(LM_ALERT_HOLD), 9), "active copy read only");
+  if (NR < LM_MAX_RAILS) {
+    tb.check(tb.apb(false, LM_ALERT_RAIL(NR), 0).err, "ALERT_RAIL of a missing rail errors");
+    tb.check(tb.apb(true, LM_ALERT_TRIPS(NR), 0).err, "ALERT_TRIPS of a missing rail errors");
+  }
+  for (uint32_t a : {LM_ALERT_TIMEOUT + 4, LM_ALERT_RAIL(0) + 2, LM_ALERT_TRIPS(LM_MAX_RAILS)})
+    tb.check(tb.apb(false, a, 0).err, "unmapped address next to the alert registers errors");
+
+  // The reset set passes every check at this size
+  tb.commit();
+  tb.check(tb.read(LM_APPLY_STATUS) == (1u << LM_APPLY_STATUS_COUNT_SHIFT), "reset set applies");
+
+  // New values wait in the shadow copy until an apply
+  std::vector<Reset> values = {{LM_ALERT_ENABLE, enable_reset & 0x5u},
+                               {LM_ALERT_RESPONSE, 0x00FF0708u},
+                               {LM_ALERT_HOLD, 0x000000FFu},
+                               {LM_ALERT_TIMEOUT, 0xFFFF0001u}};
+  for (auto& v : values) tb.write(v.addr, v.value);
+  tb.wait_ticks(1);
+  for (auto& v : values) tb.check(tb.read(LM_ACTIVE(v.addr)) != v.value || v.addr == LM_ALERT_ENABLE,
+                                  "not active before COMMIT");
+  tb.check(tb.read(LM_ACTIVE(LM_ALERT_HOLD)) == LM_ALERT_HOLD_RESET, "hold waits for COMMIT");
+  tb.commit();
+  tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == 0, "new values legal");
+  for (auto& v : values) tb.check(tb.read(LM_ACTIVE(v.addr)) == v.value, "active after apply");
+  for (auto& v : values) tb.check(tb.read(v.addr) == v.value, "shadow holds the written value");
+  for (auto& r : resets) tb.write(r.addr, r.value);
+  tb.commit();
+
+  // Each check rejects the apply whole, and its boundary is accepted. With
+  // interval 512 and clk_timeout 4096 the handoff bound is 3 + 8 intervals.
+  const uint32_t timeout_reset = LM_ALERT_TIMEOUT_RESET;
+  auto handoff = [&](uint32_t h) { return (h << 16) | (timeout_reset & 0xFFFFu); };
+  auto response = [](uint32_t filter) { return 0x00040400u | filter; };
+  struct Case {
+    std::vector<Reset> writes;
+    unsigned check;
+  };
+  const uint32_t vmean_512 = 0x00040020u;  // 32 << 4 = 512 cycles
+  std::vector<Case> cases = {
+      {{{LM_ALERT_RESPONSE, response(0)}}, LM_CHECK_ALERT_FILTER},
+      {{{LM_ALERT_RESPONSE, response(1)}}, LM_CHECK_NONE},
+      {{{LM_ALERT_RESPONSE, response(8)}}, LM_CHECK_NONE},
+      {{{LM_ALERT_RESPONSE, response(9)}}, LM_CHECK_ALERT_FILTER},
+      {{{LM_ALERT_RESPONSE, response(15)}}, LM_CHECK_ALERT_FILTER},
+      {{{LM_ALERT_HOLD, 0}}, LM_CHECK_ALERT_HOLD},
+      {{{LM_ALERT_HOLD, LM_ALERT_HOLD_MIN - 1}}, LM_CHECK_ALERT_HOLD},
+      {{{LM_ALERT_HOLD, LM_ALERT_HOLD_MIN}}, LM_CHECK_NONE},
+      {{{LM_ALERT_TIMEOUT, handoff(16) & 0xFFFF0000u}}, LM_CHECK_ALERT_STUCK},
+      {{{LM_ALERT_TIMEOUT, (handoff(16) & 0xFFFF0000u) | 1u}}, LM_CHECK_NONE},
+      {{{LM_ALERT_TIMEOUT, handoff(0)}}, LM_CHECK_ALERT_HANDOFF},
+      {{{LM_ALERT_TIMEOUT, handoff(2)}}, LM_CHECK_ALERT_HANDOFF},
+      {{{LM_ALERT_TIMEOUT, handoff(3)}, {LM_VF_TIMEOUT, 0x00004000u}}, LM_CHECK_NONE},
+      {{{LM_ALERT_TIMEOUT, handoff(3)}, {LM_VF_TIMEOUT, 0x00014000u}}, LM_CHECK_ALERT_HANDOFF},
+      {{{LM_ALERT_TIMEOUT, handoff(10)}, {LM_INTERVAL, 512}, {LM_VF_VMEAN, vmean_512}},
+       LM_CHECK_ALERT_HANDOFF},
+      {{{LM_ALERT_TIMEOUT, handoff(11)}, {LM_INTERVAL, 512}, {LM_VF_VMEAN, vmean_512}},
+       LM_CHECK_NONE},
+      // 256 x 512 is 2^17, zero in 16 bits
+      {{{LM_ALERT_TIMEOUT, handoff(259)}, {LM_INTERVAL, 512}, {LM_VF_VMEAN, vmean_512}},
+       LM_CHECK_NONE},
+      {{{LM_ALERT_TIMEOUT, handoff(0xFFFF)}, {LM_INTERVAL, 0xFFFF}, {LM_VF_TIMEOUT, 0xFFFF4000u}},
+       LM_CHECK_NONE},
+      {{{LM_VF_TIMEOUT, 0xFFFF4000u}}, LM_CHECK_ALERT_HANDOFF},
+      {{{LM_ALERT_TIMEOUT, handoff(11)}}, LM_CHECK_NONE},
+      {{{LM_ALERT_TIMEOUT, handoff(10)}}, LM_CHECK_ALERT_HANDOFF},
+      // First failing check wins
+      {{{LM_ALERT_RESPONSE, response(0)}, {LM_ALERT_HOLD, 0}}, LM_CHECK_ALERT_FILTER},
+      {{{LM_ALERT_HOLD, 0}, {LM_ALERT_TIMEOUT, 0}}, LM_CHECK_ALERT_HOLD},
+      {{{LM_ALERT_TIMEOUT, 0}}, LM_CHECK_ALERT_STUCK},
+      {{{LM_ALERT_RESPONSE, response(0)}, {LM_SNS_L1, 0x01000001u}}, LM_CHECK_SNS_L1_WINDOW},
+      {{{LM_ALERT_TIMEOUT, handoff(0)}, {LM_INTERVAL, 383}}, LM_CHECK_INTERVAL},
+  };
+  for (auto& c : cases) {
+    uint32_t probe = tb.read(LM_ACTIVE(LM_SNS_TIME));
+    std::vector<uint32_t> before;
+    for (auto& w : c.writes) before.push_back(tb.read(LM_ACTIVE(w.addr)));
+    tb.write(LM_SNS_TIME, probe ^ 0x00010001u);
+    for (auto& w : c.writes) tb.write(w.addr, w.value);
+    tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+    tb.commit();
+    uint32_t status = tb.read(LM_APPLY_STATUS);
+    uint32_t irq = tb.read(LM_IRQ_STATUS);
+    tb.check((status & LM_APPLY_STATUS_CHECK_MASK) == c.check, "CHECK names the failing check");
+    tb.check((status & LM_APPLY_STATUS_INDEX_MASK) == 0, "INDEX is 0");
+    if (c.check == LM_CHECK_NONE) {
+      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == (probe ^ 0x00010001u), "legal set applied");
+      for (auto& w : c.writes)
+        tb.check(tb.read(LM_ACTIVE(w.addr)) == tb.model.shadow(w.addr), "legal value active");
+      tb.check(irq & (1u << LM_IRQ_APPLY_DONE_SHIFT), "apply done interrupt");
+    } else {
+      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == probe, "whole apply rejected");
+      for (unsigned k = 0; k < c.writes.size(); k++)
+        tb.check(tb.read(LM_ACTIVE(c.writes[k].addr)) == before[k], "active copy unchanged");
+      tb.check(irq & (1u << LM_IRQ_APPLY_REJECT_SHIFT), "reject interrupt");
+    }
+    for (auto& w : c.writes) tb.write(w.addr, tb.model.cfg_map().at(w.addr).reset);
+    tb.write(LM_SNS_TIME, probe);
+    tb.commit();
+    tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == 0, "legal after restore");
+  }
+
+  // Status words, field positions one at a time, then random records
+  const char* flags[] = {"alert", "filtered", "trip", "hold"};
+  for (unsigned r : {0u, NR - 1}) {
+    for (unsigned k = 0; k < 4; k++) {
+      for (auto& w : tb.in.alert.bits.w) w = 0;
+      tb.in.alert.set(flags[k], r, 1);
+      tb.idle(1);
+      tb.check(tb.read(LM_ALERT_RAIL(r)) == (1u << k), "ALERT_RAIL flag bit");
+    }
+    for (auto& w : tb.in.alert.bits.w) w = 0;
+    tb.in.alert_pub.set("ceiling", r, 0xA5u);
+    tb.idle(1);
+    tb.check(tb.read(LM_ALERT_RAIL(r)) == 0xA500u, "ALERT_RAIL ceiling");
+    tb.in.alert_pub.set("ceiling", r, 0);
+  }
+  for (unsigned round = 0; round < 6; round++) {
+    for (auto* rec : {&tb.in.alert, &tb.in.alert_pub}) {
+      for (auto& w : rec->bits.w) w = tb.rng();
+      if (rec->bits.n % 32) rec->bits.w.back() &= (1u << (rec->bits.n % 32)) - 1u;
+    }
+    tb.in.alert.bits.set(L_ALERT.at("trip_pulse").offset, NR, 0);
+    tb.idle(1);
+    for (unsigned r = 0; r < NR; r++) {
+      tb.read(LM_ALERT_RAIL(r));
+      tb.check(tb.apb(true, LM_ALERT_RAIL(r), 0).err, "ALERT_RAIL is read only");
+    }
+  }
+  for (auto* rec : {&tb.in.alert, &tb.in.alert_pub})
+    for (auto& w : rec->bits.w) w = 0;
+  tb.idle(1);
+
+  // Trip counters: one count per trip cycle, on its own rail, and the interrupt
+  tb.write(LM_IRQ_ENABLE, 1u << LM_IRQ_ALERT_TRIP_SHIFT);
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  const unsigned last = NR - 1;
+  for (unsigned k = 0; k < 3; k++) {
+    tb.in.alert.set("trip_pulse", last, 1);
+    tb.idle(1);
+    tb.in.alert.set("trip_pulse", last, 0);
+    tb.idle(5);
+  }
+  tb.check(tb.read(LM_ALERT_TRIPS(last)) == 3, "three trips counted");
+  if (NR > 1) tb.check(tb.read(LM_ALERT_TRIPS(0)) == 0, "other rail not counted");
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_ALERT_TRIP_SHIFT), "ALERT_TRIP interrupt");
+  tb.check(tb.top->lm_irq, "lm_irq from ALERT_TRIP");
+  tb.write(LM_IRQ_STATUS, 1u << LM_IRQ_ALERT_TRIP_SHIFT);
+  tb.idle(2);
+  tb.check(!tb.top->lm_irq && tb.read(LM_IRQ_STATUS) == 0, "ALERT_TRIP cleared");
+
+  // Every rail at once counts on every rail and sets the one source
+  for (unsigned r = 0; r < NR; r++) tb.in.alert.set("trip_pulse", r, 1);
+  tb.idle(1);
+  for (unsigned r = 0; r < NR; r++) tb.in.alert.set("trip_pulse", r, 0);
+  tb.idle(2);
+  for (unsigned r = 0; r < NR; r++) tb.read(LM_ALERT_TRIPS(r));
+  tb.check(tb.read(LM_ALERT_TRIPS(last)) == 4, "rail counted once more");
+  tb.check(tb.read(LM_IRQ_STATUS) == (1u << LM_IRQ_ALERT_TRIP_SHIFT), "one interrupt source");
+
+  // Any write clears, and a write in a trip cycle leaves that trip
+  tb.check(tb.write(LM_ALERT_TRIPS(last), 0x1234u), "ALERT_TRIPS write");
+  tb.check(tb.read(LM_ALERT_TRIPS(last)) == 0, "any write clears");
+  tb.check(!tb.write(LM_ALERT_TRIPS(last), 0, 0x3u), "partial strobe refused");
+  for (unsigned k = 0; k < 2; k++) {
+    tb.in.alert.set("trip_pulse", last, 1);
+    tb.idle(1);
+    tb.in.alert.set("trip_pulse", last, 0);
+    tb.idle(1);
+  }
+  bool fired = false;
+  tb.on_cycle = [&]() {
+    if (!fired && tb.top->apb_pready && tb.top->apb_pwrite) {
+      tb.in.alert.set("trip_pulse", last, 1);
+      fired = true;
+    } else {
+      tb.in.alert.set("trip_pulse", last, 0);
+    }
+  };
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  tb.check(tb.read(LM_ALERT_TRIPS(last)) == 3, "trip during another write counted");
+  fired = false;
+  tb.write(LM_ALERT_TRIPS(last), 0);
+  tb.on_cycle = nullptr;
+  tb.in.alert.set("trip_pulse", last, 0);
+  tb.check(fired && tb.read(LM_ALERT_TRIPS(last)) == 1, "clear in a trip cycle leaves 1");
+  tb.check(tb.read(LM_IRQ_STATUS) & (1u << LM_IRQ_ALERT_TRIP_SHIFT), "that trip interrupts");
+
+  // Saturation at 0xFFFF
+  tb.in.alert.set("trip_pulse", 0, 1);
+  tb.idle(0x10000u + 7);
+  tb.in.alert.set("trip_pulse", 0, 0);
+  tb.idle(1);
+  tb.check(tb.read(LM_ALERT_TRIPS(0)) == 0xFFFFu, "counter saturates");
+  tb.in.alert.set("trip_pulse", 0, 1);
+  tb.idle(3);
+  tb.in.alert.set("trip_pulse", 0, 0);
+  tb.check(tb.read(LM_ALERT_TRIPS(0)) == 0xFFFFu, "counter stays saturated");
+  tb.write(LM_ALERT_TRIPS(0), 0xFFFFFFFFu);
+  tb.check(tb.read(LM_ALERT_TRIPS(0)) == 0, "saturated counter cleared");
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+
+  // LOCK covers ALERT_ENABLE and not the other three or the counters
+  uint32_t locked_enable = enable_reset & ~1u;
+  tb.write(LM_ALERT_ENABLE, locked_enable);
+  tb.write(LM_COMMIT, 1);
+  tb.check(tb.write(LM_LOCK, 1), "LOCK set");
+  tb.check(!tb.write(LM_ALERT_ENABLE, enable_reset), "ALERT_ENABLE locked");
+  tb.check(tb.read(LM_ALERT_ENABLE) == locked_enable, "locked ALERT_ENABLE unchanged");
+  tb.check(tb.write(LM_ALERT_RESPONSE, response(2)), "ALERT_RESPONSE writable under LOCK");
+  tb.check(tb.write(LM_ALERT_HOLD, 5), "ALERT_HOLD writable under LOCK");
+  tb.check(tb.write(LM_ALERT_TIMEOUT, handoff(20)), "ALERT_TIMEOUT writable under LOCK");
+  tb.check(tb.write(LM_ALERT_TRIPS(0), 0), "ALERT_TRIPS writable under LOCK");
+  tb.settle();
+  tb.check(tb.read(LM_ACTIVE(LM_ALERT_ENABLE)) == locked_enable, "value written before LOCK applied");
+  tb.commit();
+  tb.check(tb.read(LM_ACTIVE(LM_ALERT_HOLD)) == 5, "unlocked register applied under LOCK");
+}
+
 // Random traffic against the register image of the model
 static void test_random(Tb& tb, unsigned transfers) {
   std::vector<uint32_t> mapped = tb.model.mapped_addresses();
@@ -1606,6 +1865,7 @@ int main(int argc, char** argv) {
   else if (test == "defer") test_defer(tb);
   else if (test == "safe") test_safe(tb);
   else if (test == "table") test_table(tb);
+  else if (test == "alert") test_alert(tb);
   else if (test == "random") test_random(tb, transfers);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());

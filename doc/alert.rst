@@ -194,78 +194,9 @@ The rail's current loop continues from where it stands.
 Registers
 ~~~~~~~~~
 
-.. list-table:: Configuration registers
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x0C80
-     - ``ALERT_ENABLE``
-     - RWL
-     - one bit per rail set
-     - ``enable`` [7:0], bit r for rail r
-   * - 0x0C84
-     - ``ALERT_RESPONSE``
-     - RW
-     - 0x00040401
-     - ``filter`` [3:0], ``level`` [10:8], ``step`` [23:16]
-   * - 0x0C88
-     - ``ALERT_HOLD``
-     - RW
-     - 0x00000008
-     - ``hold`` [7:0], intervals
-   * - 0x0C8C
-     - ``ALERT_TIMEOUT``
-     - RW
-     - 0x001003E8
-     - ``stuck_timeout`` [15:0], ``handoff_timeout`` [31:16], intervals
-
-.. list-table:: Status registers
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Fields and source
-   * - 0x8D00 + 4r
-     - ``ALERT_RAIL(r)``
-     - RO
-     - ``alert`` [0] (synchronized), ``filtered`` [1], ``trip`` [2],
-       ``hold`` [3], published ``ceiling[r]`` [15:8]
-   * - 0x8D20 + 4r
-     - ``ALERT_TRIPS(r)``
-     - RWC
-     - trips of rail r [15:0], saturating at 0xFFFF
-
-``ALERT_TRIPS(r)`` counts the cycles in which ``trip_pulse[r]`` is high. A
-write completing in such a cycle leaves the counter at 1, and otherwise at 0.
-Interrupt source 19, ``ALERT_TRIP``, is set when ``trip_pulse`` is high on
-any rail. ``SAFE_RAIL(r)`` gains ``ALERT_STUCK`` [5] and ``HANDOFF`` [6], both
-W1C.
-
-.. list-table:: Apply checks
-   :header-rows: 1
-
-   * - Check
-     - Name
-     - The apply is rejected unless
-   * - 30
-     - ``ALERT_FILTER``
-     - 1 <= ``filter`` <= 8
-   * - 31
-     - ``ALERT_HOLD``
-     - ``hold`` >= 4, the intervals of throttled telemetry that the current
-       loop still sees after the throttle ends
-   * - 32
-     - ``ALERT_STUCK``
-     - ``stuck_timeout`` >= 1
-   * - 33
-     - ``ALERT_HANDOFF``
-     - ``handoff_timeout`` >= 3 and (``handoff_timeout`` - 3) x
-       ``interval_cycles`` >= ``clk_timeout``
+The alert's registers, with fault bits 5 and 6 of ``SAFE_RAIL(r)``, are
+listed in the Interface document under Register map, and its apply checks 30
+to 33 and interrupt source 19 under Apply and COMMIT and Interrupts.
 
 Unit ports
 ~~~~~~~~~~

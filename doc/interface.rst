@@ -1,9 +1,11 @@
 Interface
 =========
 
-``lm_top`` has one clock, ``clk`` at 533 MHz, and every port is synchronous to
-it. The agents outside the block are assumed to be synchronized to ``clk``
-before they reach these ports. Vectors indexed by core run from core 0 in the
+``lm_top`` has one clock, ``clk`` at 533 MHz, and every port but
+``vr_lm_alert`` is synchronous to it. The agents outside the block are assumed
+to be synchronized to ``clk`` before they reach these ports. ``vr_lm_alert``
+is asynchronous, and each rail's bit passes a two-flop synchronizer inside
+the block (Regulator alert document). Vectors indexed by core run from core 0 in the
 least significant element, and likewise for rails.
 
 Ports
@@ -142,6 +144,10 @@ Ports
      - in
      - rails x 16
      - telemetry current, 1/32 A per LSB, read when valid
+   * - ``vr_lm_alert``
+     - in
+     - rails
+     - regulator over-current alert, a level, active high, asynchronous
    * - ``fuse_lm_vf_offset``
      - in
      - rails x 8
@@ -215,7 +221,8 @@ A transfer completes with ``apb_pslverr`` high, and changes nothing, when:
 An errored read returns zero. A read of a write-only command register returns
 zero and is not an error. Bits of a register that are not part of a field read
 as zero and ignore writes. Fields whose width follows a size parameter (the
-sensor range) are that wide, and the bits above read as zero.
+sensor range and the alert enables) are that wide, and the bits above read
+as zero.
 
 Register map
 ~~~~~~~~~~~~
@@ -277,12 +284,12 @@ this table.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [18:0], see Interrupts
+     - interrupt sources [19:0], see Interrupts
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per source [18:0]
+     - one enable per source [19:0]
    * - 0x0028
      - ``OVERRUN``
      - W1C
@@ -312,8 +319,8 @@ this table.
 Every configuration register has a shadow copy at the address below and an
 active copy, read only, at the address plus 0x4000. The fields are those of
 the ``lm_pkg`` records driven on ``regs_<unit>_cfg_q``, ``regs_units_ctrl_q``
-and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
-``regs_agb_cfg_q``.
+and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q``,
+``regs_agb_cfg_q`` and ``regs_valert_cfg_q``.
 
 .. list-table:: Configuration registers
    :header-rows: 1
@@ -583,6 +590,27 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q`` and
      - RWL
      - 0x0000E010
      - ``quiet_gap`` [7:0], ``residency`` [15:8]
+   * - 0x0C80
+     - ``ALERT_ENABLE``
+     - RWL
+     - one bit per rail set, 0x0000000F at the default size
+     - ``enable`` [NUM_RAILS-1:0], bit r for rail r
+   * - 0x0C84
+     - ``ALERT_RESPONSE``
+     - RW
+     - 0x00040401
+     - ``filter`` [3:0] in cycles, ``level`` [10:8], ``step`` [23:16]
+   * - 0x0C88
+     - ``ALERT_HOLD``
+     - RW
+     - 0x00000008
+     - ``hold`` [7:0] in intervals
+   * - 0x0C8C
+     - ``ALERT_TIMEOUT``
+     - RW
+     - 0x001003E8
+     - ``stuck_timeout`` [15:0], ``handoff_timeout`` [31:16], both in
+       intervals
 
 Status registers are read only unless noted. A read returns the value present
 on the status input of ``lm_regs`` in the first access cycle. Narrow fields
@@ -592,7 +620,10 @@ and bits [15:8] of ``AGB_RAIL(r)`` read zero. The sequencer registers its
 status before ``lm_regs``, so a vfseq field marked one cycle late below
 shows the sequencer's state of the cycle before the first access cycle
 (V-F sequencer document, Status and events). The intake does the same for
-its warm flags and own drop (Fast path, Status).
+its warm flags and own drop (Fast path, Status). The flags of
+``ALERT_RAIL(r)`` are flops of ``lm_valert`` (Regulator alert, Unit ports),
+and its ceiling is that of the record ``lm_valert`` published at the last
+tick.
 
 .. list-table:: Status registers
    :header-rows: 1
@@ -737,8 +768,8 @@ its warm flags and own drop (Fast path, Status).
      - ``core_fault[c]`` [3:0], ``core_failsafe[c]`` [8]
    * - 0x8B00 + 4r
      - ``SAFE_RAIL(r)``
-     - W1C [4:0], RO [8]
-     - ``rail_fault[r]`` [4:0], ``rail_failsafe[r]`` [8]
+     - W1C [6:0], RO [8]
+     - ``rail_fault[r]`` [6:0], ``rail_failsafe[r]`` [8]
    * - 0x8B20
      - ``SAFE_PKG``
      - W1C [4:0], RO [8]
@@ -765,12 +796,21 @@ its warm flags and own drop (Fast path, Status).
      - RO
      - snsif ``own_drop[c]`` [7:0] (u4.4), ``own_valid[c]`` [8] (one cycle
        late)
+   * - 0x8D00 + 4r
+     - ``ALERT_RAIL(r)``
+     - RO
+     - valert ``alert`` [0] (synchronized), ``filtered`` [1], ``trip`` [2],
+       ``hold`` [3], published ``ceiling[r]`` [15:8]
+   * - 0x8D20 + 4r
+     - ``ALERT_TRIPS(r)``
+     - RWC
+     - trips of rail r [15:0], saturating at 0xFFFF
 
 The supervision registers from 0x8A00 show ``safe_regs_stat_q``, the record
 published by ``lm_safe``. The fault bits of ``SAFE_CORE(c)`` are, from bit 0,
 ``CLK_TIMEOUT``, ``THERM``, ``CRIT`` and ``CLK_ACK``. Those of
-``SAFE_RAIL(r)`` are ``VR_TIMEOUT``, ``TEL_STALE``, ``BLIND``, ``WAKE_BOUND``
-and ``VR_ACK``, and those of ``SAFE_PKG`` are the overruns of therm, pmeter,
+``SAFE_RAIL(r)`` are ``VR_TIMEOUT``, ``TEL_STALE``, ``BLIND``, ``WAKE_BOUND``,
+``VR_ACK``, ``ALERT_STUCK`` and ``HANDOFF``, and those of ``SAFE_PKG`` are the overruns of therm, pmeter,
 limit, alloc and agb. Bit 8 of each is the fail-safe state. It is read only,
 and a write to it is ignored without ``apb_pslverr``. ``SAFE_LOG_STAMP`` and
 ``SAFE_LOG_ENTRY`` show the oldest entry of the fault log and read zero when
@@ -813,6 +853,12 @@ unit index.
    * - 10
      - ``CLK_ACK``
      - core
+   * - 11
+     - ``ALERT_STUCK``
+     - rail
+   * - 12
+     - ``HANDOFF``
+     - rail
 
 The reset values are chosen for a working block at the default size with
 every feature off. Each V-F table is monotonic with point p at ratio 8 + 7p
@@ -845,6 +891,12 @@ number of requesters on a rail, N = 2 x ``NUM_CORES`` / ``NUM_RAILS``. It is
 at 4 cores on one rail and 528 at 64 cores on one rail. The stagger reset
 (``incr_spacing`` 32, ``incr_step`` 32) is chosen by the sequencer notes
 from the power-delivery network.
+
+The alert is enabled on every rail at reset, and acts once ``en_block`` is
+set. Its reset filter of one cycle gives the latency bound of 5 cycles, and
+the hold of 8 intervals is twice the telemetry lag. The handoff timeout of
+16 intervals passes check 33 with the reset ``clk_timeout`` at every legal
+``interval_cycles``, since 13 x 384 is above 4096.
 
 Timebase
 ~~~~~~~~
@@ -1001,6 +1053,20 @@ tick that is not deferred, together with any later write.
    * - 29
      - ``SNS_L1_WINDOW``
      - ``l1_window`` <= 255
+   * - 30
+     - ``ALERT_FILTER``
+     - 1 <= ``filter`` <= 8
+   * - 31
+     - ``ALERT_HOLD``
+     - ``hold`` >= 4, the intervals of throttled telemetry that the current
+       loop still sees after the throttle ends
+   * - 32
+     - ``ALERT_STUCK``
+     - ``stuck_timeout`` >= 1
+   * - 33
+     - ``ALERT_HANDOFF``
+     - ``handoff_timeout`` >= 3 and (``handoff_timeout`` - 3) x
+       ``interval_cycles`` >= ``clk_timeout``
 
 In checks 22 to 24, C is the larger of ``cost[0]`` and ``cost[1]``, L is the
 grant latency ``DIDT_LATENCY`` = 2 and N is the number of requesters on a
@@ -1008,6 +1074,11 @@ rail, 2 x ``NUM_CORES`` / ``NUM_RAILS``. The arithmetic is exact, with no
 wrap. For example, with 16 requesters, costs of 10, a capacity of 10, a
 refill of 3 and ``wait_bound`` = 56, the apply is rejected with
 ``DIDT_CAPACITY``, and a capacity of 12 makes it legal.
+
+Check 33 is exact as well. At the reset ``interval_cycles`` of 533 and
+``clk_timeout`` of 4096, a ``handoff_timeout`` of 11 is legal and 10 is
+rejected (8 x 533 = 4264 and 7 x 533 = 3731). The three intervals are those
+until the stepped targets are taken (Regulator alert, Timers and faults).
 
 The four margins are compared as signed 8-bit values in checks 4, 5, 27 and
 28. Level 2 is never placed below need. With level 1 on need, checks 4, 5
@@ -1066,8 +1137,8 @@ LOCK
 
 Writing 1 to ``LOCK`` sets it until reset, and a write of 0 while it is clear
 does nothing. Once it is set, every write to ``LOCK``, ``SAFE``,
-``VF_TABLE``, ``VF_GUARD``, ``VF_VRANGE``, ``AGB_WINDOW``, ``AGB_TARGET`` and
-``AGB_BURST`` completes with ``apb_pslverr`` and changes nothing. The shadow and the
+``VF_TABLE``, ``VF_GUARD``, ``VF_VRANGE``, ``AGB_WINDOW``, ``AGB_TARGET``,
+``AGB_BURST`` and ``ALERT_ENABLE`` completes with ``apb_pslverr`` and changes nothing. The shadow and the
 active copies of ``SAFE`` (0x0780) are covered, and the supervision
 registers from 0x8A00 are not, so firmware can still clear faults and read
 the fault log. The droop margins and ``SNS_L1`` are not covered, since they
@@ -1120,6 +1191,10 @@ has been read.
 
 ``RESID(c)`` counts the cycles in which ``lm_core_throttle`` of core c is not
 zero, wraps at 2^32, and is cleared by any write.
+
+``ALERT_TRIPS(r)`` counts the cycles in which ``trip_pulse[r]`` of
+``valert_regs_stat_q`` is high, which is once per trip of rail r, re-trips
+included. It stops at 0xFFFF and is cleared by any write.
 
 After reset the counters start in the first cycle after reset, the cycle in
 which ``CYCLE`` is 0. The throttle outputs are already at the deepest level
@@ -1216,6 +1291,9 @@ state becomes blind again, and not by every reset.
    * - 18
      - ``FAILSAFE``
      - ``core_failsafe`` rises on any core
+   * - 19
+     - ``ALERT_TRIP``
+     - ``trip_pulse`` is high on any rail
 
 ``LOG_NOT_EMPTY`` compares ``log_count`` being nonzero with the previous
 cycle, so a count that steps from 1 to 2 raises nothing, and a log emptied by
@@ -1231,7 +1309,8 @@ transfer is accepted. Reset returns every shadow and active register to the
 reset value in the map, clears ``LOCK``, the pending flag, ``APPLY_STATUS``,
 ``IRQ_STATUS``, ``IRQ_ENABLE``, ``OVERRUN``, ``DONE_CYCLE``, the table
 dirty and pending flags of every rail, the energy
-accumulators and snapshots, the residency counters, ``CYCLE`` and ``STAMP``. A
+accumulators and snapshots, the residency and trip counters, ``CYCLE`` and
+``STAMP``. A
 transfer cut off by reset has no effect. A transfer whose setup cycle is the
 first cycle after reset completes normally, and so does a transfer whose
 ``apb_psel`` the master still holds after the reset, which the slave takes as
@@ -1252,6 +1331,9 @@ which firmware and hardware meet on one register in one cycle.
        which that source fires
      - the bit stays set
    * - ``RESID(c)`` write completing in a cycle in which core c is throttled
+     - the counter becomes 1, otherwise 0
+   * - ``ALERT_TRIPS(r)`` write completing in a cycle in which
+       ``trip_pulse[r]`` is high
      - the counter becomes 1, otherwise 0
    * - ``DONE_CYCLE(u)`` write completing in the done cycle of unit u
      - the register becomes that done cycle

@@ -499,7 +499,7 @@ Tests
      - ``regs_access_*``, ``regs_apply_*``, ``regs_reset_default``,
        ``regs_irq_*``, ``regs_counters_*``, ``regs_random_*``,
        ``regs_didt_agb_*``, ``regs_defer_*``, ``regs_table_*``,
-       ``regs_safe_*``
+       ``regs_safe_*``, ``regs_alert_*``
      - reset values and access rules through ``sw/lm_regs.h``, every
        PSLVERR case, shadow write and COMMIT in the tick cycle, every legality
        check rejected whole, reset in mid-transfer and an access in the first
@@ -516,7 +516,12 @@ Tests
        of the supervision window with its reset value and field positions
        and random records against the model. The testbench adopts a
        pending table after a delay, random in ``regs_random_*``, and sends
-       stray adopt pulses
+       stray adopt pulses. ``regs_alert_*`` checks the alert registers
+       against the header's reset values, each of checks 30 to 33 alone
+       and at its legal boundary (check 33 also where the product is zero
+       in 16 bits), LOCK on ``ALERT_ENABLE``, the ``ALERT_RAIL`` fields,
+       the trip counters with saturation and a clear in a trip cycle, and
+       interrupt 19
    * - sensor intake
      - ``snsif_default``, ``snsif_min``, ``snsif_wide1``, ``snsif_max``
      - baselines, thresholds, need propagation, range and stuck faults,

@@ -5,8 +5,8 @@ Interface
 ``vr_lm_alert`` is synchronous to it. The agents outside the block are assumed
 to be synchronized to ``clk`` before they reach these ports. ``vr_lm_alert``
 is asynchronous, and each rail's bit passes a two-flop synchronizer inside
-the block (Regulator alert document). Vectors indexed by core run from core 0 in the
-least significant element, and likewise for rails.
+the block (Regulator alert document). Vectors indexed by core run from core 0
+in the least significant element, and likewise for rails.
 
 Ports
 -----
@@ -810,8 +810,8 @@ The supervision registers from 0x8A00 show ``safe_regs_stat_q``, the record
 published by ``lm_safe``. The fault bits of ``SAFE_CORE(c)`` are, from bit 0,
 ``CLK_TIMEOUT``, ``THERM``, ``CRIT`` and ``CLK_ACK``. Those of
 ``SAFE_RAIL(r)`` are ``VR_TIMEOUT``, ``TEL_STALE``, ``BLIND``, ``WAKE_BOUND``,
-``VR_ACK``, ``ALERT_STUCK`` and ``HANDOFF``, and those of ``SAFE_PKG`` are the overruns of therm, pmeter,
-limit, alloc and agb. Bit 8 of each is the fail-safe state. It is read only,
+``VR_ACK``, ``ALERT_STUCK`` and ``HANDOFF``, and those of ``SAFE_PKG`` are
+the overruns of therm, pmeter, limit, alloc and agb. Bit 8 of each is the fail-safe state. It is read only,
 and a write to it is ignored without ``apb_pslverr``. ``SAFE_LOG_STAMP`` and
 ``SAFE_LOG_ENTRY`` show the oldest entry of the fault log and read zero when
 the log is empty. Each entry carries its fault code and the core, rail or
@@ -1138,8 +1138,8 @@ LOCK
 Writing 1 to ``LOCK`` sets it until reset, and a write of 0 while it is clear
 does nothing. Once it is set, every write to ``LOCK``, ``SAFE``,
 ``VF_TABLE``, ``VF_GUARD``, ``VF_VRANGE``, ``AGB_WINDOW``, ``AGB_TARGET``,
-``AGB_BURST`` and ``ALERT_ENABLE`` completes with ``apb_pslverr`` and changes nothing. The shadow and the
-active copies of ``SAFE`` (0x0780) are covered, and the supervision
+``AGB_BURST`` and ``ALERT_ENABLE`` completes with ``apb_pslverr`` and
+changes nothing. The shadow and the active copies of ``SAFE`` (0x0780) are covered, and the supervision
 registers from 0x8A00 are not, so firmware can still clear faults and read
 the fault log. The droop margins and ``SNS_L1`` are not covered, since they
 place the droop response relative to the rail and move no voltage. ``LOCK``
@@ -1310,8 +1310,7 @@ reset value in the map, clears ``LOCK``, the pending flag, ``APPLY_STATUS``,
 ``IRQ_STATUS``, ``IRQ_ENABLE``, ``OVERRUN``, ``DONE_CYCLE``, the table
 dirty and pending flags of every rail, the energy
 accumulators and snapshots, the residency and trip counters, ``CYCLE`` and
-``STAMP``. A
-transfer cut off by reset has no effect. A transfer whose setup cycle is the
+``STAMP``. A transfer cut off by reset has no effect. A transfer whose setup cycle is the
 first cycle after reset completes normally, and so does a transfer whose
 ``apb_psel`` the master still holds after the reset, which the slave takes as
 a new transfer and completes two cycles later.

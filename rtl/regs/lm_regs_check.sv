@@ -19,6 +19,8 @@ module lm_regs_check
   localparam int unsigned NEED_W = TOKEN_W + 1;
   localparam int unsigned RATE_W = WAIT_W + TOKEN_W;
   localparam int unsigned HANDOFF_W = ALERT_TIMER_W + CYCLE_W;  // handoff wait in cycles
+  localparam int unsigned INTERVAL_PART_W = CYCLE_W / 2;
+  localparam int unsigned HANDOFF_PART_W = ALERT_TIMER_W + INTERVAL_PART_W;
   localparam logic [GAIN_W-1:0] GAIN_INIT_MIN = 16'h2000;
   localparam logic [GAIN_W-1:0] GAIN_INIT_MAX = 16'h7FFF;
   localparam int unsigned SUST_SHIFT_MAX = 20;
@@ -75,19 +77,20 @@ module lm_regs_check
   } lm_check_compare_t;
 
   typedef struct packed {
-    lm_check_fail_t           fail;
-    logic                     gain_found;
-    logic [CHECK_INDEX_W-1:0] gain_index;
-    logic                     table_found;
-    logic [CHECK_INDEX_W-1:0] table_index;
-    logic                     vmean;
-    logic [NEED_W-1:0]        need;
-    logic [NEED_W-1:0]        capacity_slack;
-    logic                     bound;
-    logic [RATE_W-1:0]        rate_supply;
-    logic [RATE_W-1:0]        rate_demand;
-    logic                     handoff_low;
-    logic [HANDOFF_W-1:0]     handoff_cycles;
+    lm_check_fail_t            fail;
+    logic                      gain_found;
+    logic [CHECK_INDEX_W-1:0]  gain_index;
+    logic                      table_found;
+    logic [CHECK_INDEX_W-1:0]  table_index;
+    logic                      vmean;
+    logic [NEED_W-1:0]         need;
+    logic [NEED_W-1:0]         capacity_slack;
+    logic                      bound;
+    logic [RATE_W-1:0]         rate_supply;
+    logic [RATE_W-1:0]         rate_demand;
+    logic                      handoff_low;
+    logic [HANDOFF_PART_W-1:0] handoff_lo;
+    logic [HANDOFF_PART_W-1:0] handoff_hi;
   } lm_check_reduce_t;
 
   typedef struct packed {
@@ -253,8 +256,14 @@ module lm_regs_check
   assign reduce_d.rate_supply = RATE_W'(compare_q.bound_span) * RATE_W'(cfg.didt.refill);
   assign reduce_d.rate_demand = RATE_W'(WAKE_PER_RAIL) * RATE_W'(compare_q.cost_max);
   assign reduce_d.handoff_low = compare_q.handoff_low;
-  assign reduce_d.handoff_cycles = HANDOFF_W'(compare_q.handoff_span)
-      * HANDOFF_W'(cfg.ctrl.interval_cycles);
+
+  // The handoff product is formed as two 16 x 8 partial products, one per
+  // byte of interval_cycles, and stage 3 adds them. A whole 16 x 16 product
+  // synthesized about 0.3 ns slower at the slow corner.
+  assign reduce_d.handoff_lo = HANDOFF_PART_W'(compare_q.handoff_span)
+      * HANDOFF_PART_W'(cfg.ctrl.interval_cycles[INTERVAL_PART_W-1:0]);
+  assign reduce_d.handoff_hi = HANDOFF_PART_W'(compare_q.handoff_span)
+      * HANDOFF_PART_W'(cfg.ctrl.interval_cycles[CYCLE_W-1:INTERVAL_PART_W]);
 
   always_ff @(posedge stage_clk[1] or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,9 +274,14 @@ module lm_regs_check
   end
 
   // STAGE 3, CHECK VECTOR
+  logic [HANDOFF_W-1:0] handoff_cycles;
+
+  assign handoff_cycles = HANDOFF_W'(reduce_q.handoff_lo)
+      + (HANDOFF_W'(reduce_q.handoff_hi) << INTERVAL_PART_W);
+
   // Bit k-1 stands for check k, so the lowest set bit names the first failing check.
   assign select_d.fail_check = {
-    reduce_q.handoff_low || (reduce_q.handoff_cycles < HANDOFF_W'(cfg.vfseq.clk_timeout)),
+    reduce_q.handoff_low || (handoff_cycles < HANDOFF_W'(cfg.vfseq.clk_timeout)),
     reduce_q.fail.alert_stuck,
     reduce_q.fail.alert_hold,
     reduce_q.fail.alert_filter,

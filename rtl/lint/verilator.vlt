@@ -70,3 +70,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg.sv" -match "Bits of sig
 // The scalar read mux takes the set of one copy at a time and reads only its
 // scalar fields, since the arrays are read through their words.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg_read.sv" -match "Bits of signal are not used: 'cfg'*"
+
+// The alert handoff reads the ratios, the clock handshake flags and boot_done
+// of the sequencer status, and none of its voltage fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/valert/lm_valert.sv" -match "Bits of signal are not used: 'vfseq_valert_stat_q'*"

@@ -250,7 +250,7 @@ PNR_CORNERS := WC BC
 # Units in the order they are laid out, the largest at 8 x 2 first, and the
 # units whose RTL holds a clock gate
 PNR_UNITS := lm_regs lm_pmeter lm_vfseq lm_limit lm_alloc lm_snsif lm_therm lm_didt lm_safe \
-  lm_droop lm_agb
+  lm_droop lm_agb lm_valert
 PNR_GATED := $(foreach u,$(PNR_UNITS),$(if $(shell grep -l lm_clk_gate rtl/$(u:lm_%=%)/*.sv),$(u)))
 PNR_REPORT_FLAGS = --top $(PNR_TOP) $(if $(PNR_UNIT),--unit) \
   $(if $(filter $(PNR_TOP),lm_top $(PNR_GATED)),--gated)

@@ -11,6 +11,7 @@ rtl/safe/lm_safe_chk.sv
 rtl/safe/lm_safe_pick_chk.sv
 rtl/snsif/lm_snsif_chk.sv
 rtl/therm/lm_therm_chk.sv
+rtl/valert/lm_valert_chk.sv
 rtl/vfseq/lm_vfseq_chk.sv
 rtl/vfseq/lm_vfseq_stat_chk.sv
 rtl/agb/lm_agb_bind.sv
@@ -23,4 +24,5 @@ rtl/regs/lm_regs_bind.sv
 rtl/safe/lm_safe_bind.sv
 rtl/snsif/lm_snsif_bind.sv
 rtl/therm/lm_therm_bind.sv
+rtl/valert/lm_valert_bind.sv
 rtl/vfseq/lm_vfseq_bind.sv

@@ -4,6 +4,7 @@ rtl/lib/lm_clk_gate.sv
 rtl/lib/lm_clk_gate_bank.sv
 rtl/lib/lm_rst_sync.sv
 rtl/lib/lm_first_set.sv
+rtl/lib/lm_sync.sv
 rtl/regs/lm_regs_apb.sv
 rtl/regs/lm_regs_time.sv
 rtl/regs/lm_regs_cfg_decode.sv
@@ -54,4 +55,5 @@ rtl/safe/lm_safe_record.sv
 rtl/safe/lm_safe_pick.sv
 rtl/safe/lm_safe_log.sv
 rtl/safe/lm_safe.sv
+rtl/valert/lm_valert.sv
 rtl/top/lm_top.sv

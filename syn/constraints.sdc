@@ -120,6 +120,16 @@ if {[llength $test_ports] > 0} {
   set_false_path -from $test_ports
 }
 
+# REGULATOR ALERT
+# vr_lm_alert is asynchronous to clk. Each bit is sampled only by the first
+# flop of its two-flop synchronizer in lm_valert, so no timed path starts at
+# the port. The ports of lm_valert that face other units are all registered
+# at their source and take the flop share above.
+set alert_ports [get_ports -quiet vr_lm_alert*]
+if {[llength $alert_ports] > 0} {
+  set_false_path -from $alert_ports
+}
+
 # FUSES
 # The fuse values are loaded before rst_n is released and do not change until
 # the next power-up, so no path from them is exercised in mission mode. The

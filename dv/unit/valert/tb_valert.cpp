@@ -805,12 +805,16 @@ void test_random(Bench& b, long cycles) {
                                      : b.irand(0, 300);
         }
       }
-      // sequencer: ratios move, fewer increases while held
+      // sequencer: ratios move, and only down on a held rail
       for (int i = 0; i < kCores; ++i) {
-        if (b.chance(0.02)) in.ratio[i] = static_cast<unsigned>(b.irand(0, 255));
+        const bool held = b.hold_out(i / kPerRail);
+        if (b.chance(0.02)) {
+          const unsigned next = static_cast<unsigned>(b.irand(0, 255));
+          if (!held || next < in.ratio[i]) in.ratio[i] = next;
+        }
         if (b.chance(0.05) && in.ratio[i] > 0) --in.ratio[i];
-        if (b.chance(0.02)) in.busy[i] = !in.busy[i];
-        if (b.chance(0.001)) in.fault[i] = !in.fault[i];
+        if (b.chance(in.busy[i] ? 0.05 : 0.003)) in.busy[i] = !in.busy[i];
+        if (b.chance(in.fault[i] ? 0.002 : 0.00005)) in.fault[i] = !in.fault[i];
       }
       for (int r = 0; r < kRails; ++r) {
         if (b.chance(0.005)) in.lo[r] = static_cast<unsigned>(b.irand(0, 60));

@@ -11,4 +11,5 @@ bind tb_pmeter_top lm_cov_dump u_cov_dump ();
 bind tb_safe_top lm_cov_dump u_cov_dump ();
 bind tb_snsif_top lm_cov_dump u_cov_dump ();
 bind tb_therm_top lm_cov_dump u_cov_dump ();
+bind tb_valert_top lm_cov_dump u_cov_dump ();
 bind tb_vfseq_top lm_cov_dump u_cov_dump ();

@@ -3,15 +3,16 @@
 module lm_alloc
   import lm_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          test_mode,
-    input  logic          regs_units_tick_q,
-    input  lm_ctrl_cfg_t  regs_units_ctrl_q,
-    input  lm_alloc_cfg_t regs_alloc_cfg_q,
-    input  lm_limit_pub_t limit_alloc_pub_q,
-    output lm_alloc_pub_t alloc_units_pub_q,
-    output logic          alloc_regs_busy_q
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       test_mode,
+    input  logic                                       regs_units_tick_q,
+    input  lm_ctrl_cfg_t                               regs_units_ctrl_q,
+    input  lm_alloc_cfg_t                              regs_alloc_cfg_q,
+    input  lm_limit_pub_t                              limit_alloc_pub_q,
+    input  logic          [NUM_CORES-1:0][RATIO_W-1:0] valert_alloc_cap_q,
+    output lm_alloc_pub_t                              alloc_units_pub_q,
+    output logic                                       alloc_regs_busy_q
 );
 
   localparam int unsigned LANES = 8;
@@ -330,8 +331,15 @@ module lm_alloc
   assign alloc_regs_busy_q = busy_q;
 
   // OPERAND SELECT
-  // Lanes past the last core carry zero bounds, so they add nothing.
+  // Lanes past the last core carry zero bounds, so they add nothing. The
+  // three compares of a lane run side by side, so the lower bound takes the
+  // least of floor, cap and alert cap without a second compare in series.
+  logic [LANES-1:0][RATIO_W-1:0] cap_sel;
+  logic [LANES-1:0][RATIO_W-1:0] alert_sel;
   logic [LANES-1:0][RATIO_W-1:0] floor_sel;
+  logic [LANES-1:0] alert_below_cap;
+  logic [LANES-1:0] cap_below_floor;
+  logic [LANES-1:0] alert_below_floor;
 
   always_comb begin
     operand_d       = '0;
@@ -341,20 +349,35 @@ module lm_alloc
     operand_d.group = group_q;
     operand_d.first = (group_q == '0);
     operand_d.last  = last_group;
+    cap_sel         = '0;
+    alert_sel       = '0;
     floor_sel       = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
       if (group_q == group_t'(g)) begin
         for (int unsigned i = 0; i < LANES; i++) begin
           if (g * LANES + i < NUM_CORES) begin
             operand_d.weight[i] = regs_alloc_cfg_q.weight[g*LANES+i];
-            operand_d.hi[i]     = limit_alloc_pub_q.cap[g*LANES+i];
+            cap_sel[i]          = limit_alloc_pub_q.cap[g*LANES+i];
+            alert_sel[i]        = valert_alloc_cap_q[g*LANES+i];
             floor_sel[i]        = regs_alloc_cfg_q.floor[g*LANES+i];
           end
         end
       end
     end
+
+    // Upper and lower bounds
     for (int unsigned i = 0; i < LANES; i++) begin
-      operand_d.lo[i] = (operand_d.hi[i] < floor_sel[i]) ? operand_d.hi[i] : floor_sel[i];
+      alert_below_cap[i]   = alert_sel[i] < cap_sel[i];
+      cap_below_floor[i]   = cap_sel[i] < floor_sel[i];
+      alert_below_floor[i] = alert_sel[i] < floor_sel[i];
+      operand_d.hi[i]      = alert_below_cap[i] ? alert_sel[i] : cap_sel[i];
+      if (alert_below_cap[i] && alert_below_floor[i]) begin
+        operand_d.lo[i] = alert_sel[i];
+      end else if (!alert_below_cap[i] && cap_below_floor[i]) begin
+        operand_d.lo[i] = cap_sel[i];
+      end else begin
+        operand_d.lo[i] = floor_sel[i];
+      end
     end
   end
 

@@ -8,6 +8,7 @@ module lm_alloc_chk
     input logic                                       regs_units_tick_q,
     input logic          [NUM_CORES-1:0][RATIO_W-1:0] floor,
     input logic          [NUM_CORES-1:0][RATIO_W-1:0] cap,
+    input logic          [NUM_CORES-1:0][RATIO_W-1:0] alert_cap,
     input logic          [ BUDGET_W-1:0]              budget,
     input lm_alloc_pub_t                              alloc_units_pub_q,
     input logic                                       alloc_regs_busy_q,
@@ -21,6 +22,13 @@ module lm_alloc_chk
   logic pass_seen_q;
   logic pass_enabled_q;
   logic [BUDGET_W-1:0] target_sum;
+  logic [NUM_CORES-1:0][RATIO_W-1:0] upper;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      upper[c] = (alert_cap[c] < cap[c]) ? alert_cap[c] : cap[c];
+    end
+  end
 
   // PASS MODE
   // Targets after a reset come from no pass, so their bounds are not checked.
@@ -82,23 +90,32 @@ module lm_alloc_chk
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
     a_target_bounds :
     assert property (@(posedge clk) disable iff (!rst_n)
-      regs_units_tick_q && !alloc_regs_busy_q && pass_seen_q |-> target_q[c] <= cap[c]
-        && (target_q[c] >= floor[c] || target_q[c] == cap[c]));
+      regs_units_tick_q && !alloc_regs_busy_q && pass_seen_q |-> target_q[c] <= upper[c]
+        && (target_q[c] >= floor[c] || target_q[c] == upper[c]));
+
+    a_alert_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      regs_units_tick_q && !alloc_regs_busy_q && pass_seen_q |-> target_q[c] <= alert_cap[c]);
   end
 
   // COVER POINTS
   logic at_floor;
   logic at_cap;
+  logic alert_below_floor;
 
   always_comb begin
     at_floor = 1'b0;
-    at_cap   = 1'b0;
+    at_cap = 1'b0;
+    alert_below_floor = 1'b0;
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      if (floor[c] < cap[c] && target_q[c] == floor[c]) begin
+      if (floor[c] < upper[c] && target_q[c] == floor[c]) begin
         at_floor = 1'b1;
       end
-      if (floor[c] < cap[c] && target_q[c] == cap[c]) begin
+      if (floor[c] < upper[c] && target_q[c] == upper[c]) begin
         at_cap = 1'b1;
+      end
+      if (alert_cap[c] < floor[c] && alert_cap[c] < cap[c] && target_q[c] == alert_cap[c]) begin
+        alert_below_floor = 1'b1;
       end
     end
   end
@@ -111,5 +128,9 @@ module lm_alloc_chk
 
   c_floor_and_cap :
   cover property (@(posedge clk) disable iff (!rst_n) enable && !alloc_regs_busy_q && at_floor && at_cap);
+
+  c_alert_below_floor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    regs_units_tick_q && !alloc_regs_busy_q && pass_enabled_q && alert_below_floor);
 
 endmodule

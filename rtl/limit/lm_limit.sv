@@ -14,6 +14,7 @@ module lm_limit
     input  lm_pmeter_pub_t pmeter_limit_pub_q,
     input  lm_therm_pub_t  therm_limit_pub_q,
     input  lm_alloc_pub_t  alloc_limit_pub_q,
+    input  lm_valert_pub_t valert_limit_pub_q,
     output lm_limit_pub_t  limit_units_pub_q,
     output logic           limit_regs_busy_q
 );
@@ -157,6 +158,15 @@ module lm_limit
   logic wb_unclamped;
   logic wb_chase;
   logic wb_approach;
+
+  // Current-loop write-back under an alert
+  rail_t wb_rail;
+  ceil_state_t wb_rail_old;
+  logic [RATIO_W-1:0] wb_rail_ceiling;
+  logic wb_rail_lower;
+  ceil_state_t rail_wb_state;
+  logic rail_wb_chase;
+  logic rail_wb_approach;
 
   lm_limit_pub_t pub_d;
 
@@ -465,6 +475,9 @@ module lm_limit
         issue_setpoint = $signed(SETP_W'(regs_limit_cfg_q.curr_limit[issue_rail]));
         issue_state    = STATE_W'(rail_state_q[issue_rail]);
         issue_applied  = BUDGET_W'(rail_max_q[issue_rail]);
+        if (valert_limit_pub_q.freeze[issue_rail]) begin
+          issue_applied = BUDGET_W'(valert_limit_pub_q.ceiling[issue_rail]);
+        end
         issue_chase    = rail_chase_q[issue_rail];
         issue_approach = rail_approach_q[issue_rail];
       end
@@ -578,6 +591,33 @@ module lm_limit
     assign therm_prev_q[c]  = prev_q;
   end
 
+  // ALERT WRITE-BACK
+  // A reload replaces the rail's update and only ever lowers the ceiling. A
+  // frozen update keeps the lower of its result and the old state. The record
+  // holds through the pass, so it is read at the write-back.
+  assign wb_rail = rail_t'(wb_index - index_t'(NUM_CORES));
+  assign wb_rail_old = rail_state_q[wb_rail];
+  assign wb_rail_ceiling = valert_limit_pub_q.ceiling[wb_rail];
+  assign wb_rail_lower = wb_state[CEIL_STATE_W-1:0] < wb_rail_old;
+
+  always_comb begin
+    rail_wb_state    = wb_state[CEIL_STATE_W-1:0];
+    rail_wb_chase    = wb_chase;
+    rail_wb_approach = wb_approach;
+    if (valert_limit_pub_q.reload[wb_rail]) begin
+      rail_wb_state    = wb_rail_old;
+      rail_wb_chase    = rail_chase_q[wb_rail];
+      rail_wb_approach = rail_approach_q[wb_rail];
+      if (wb_rail_old[FRAC_W+:RATIO_W] > wb_rail_ceiling) begin
+        rail_wb_state    = {wb_rail_ceiling, FRAC_W'(0)};
+        rail_wb_chase    = 1'b0;
+        rail_wb_approach = 1'b0;
+      end
+    end else if (valert_limit_pub_q.freeze[wb_rail] && !wb_rail_lower) begin
+      rail_wb_state = wb_rail_old;
+    end
+  end
+
   // CURRENT LOOP STATES
   // A stale rail takes the fail-safe ceiling in place of its update. The
   // first pass loads both previous samples, so the next takes no stale zero.
@@ -626,9 +666,9 @@ module lm_limit
           chase_q    <= 1'b0;
           approach_q <= 1'b0;
         end else begin
-          state_q    <= wb_state[CEIL_STATE_W-1:0];
-          chase_q    <= wb_chase;
-          approach_q <= wb_approach;
+          state_q    <= rail_wb_state;
+          chase_q    <= rail_wb_chase;
+          approach_q <= rail_wb_approach;
         end
         prev_q  <= pmeter_limit_pub_q.tel_stale[r] ? pmeter_limit_pub_q.rail_curr[r] : rail_meas[r];
         last_q  <= pmeter_limit_pub_q.rail_curr[r];

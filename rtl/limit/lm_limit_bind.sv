@@ -21,7 +21,13 @@ bind lm_limit lm_limit_chk u_limit_chk (
     .sust_state_q     (sust_state_q),
     .burst_state_q    (burst_state_q),
     .rail_state_q     (rail_state_q),
-    .therm_state_q    (therm_state_q)
+    .therm_state_q    (therm_state_q),
+    .rail_write       (rail_write),
+    .clear            (clear),
+    .tel_stale        (pmeter_limit_pub_q.tel_stale),
+    .alert_reload     (valert_limit_pub_q.reload),
+    .alert_freeze     (valert_limit_pub_q.freeze),
+    .alert_ceiling    (valert_limit_pub_q.ceiling)
 );
 
 bind lm_limit_pi lm_limit_pi_chk #(

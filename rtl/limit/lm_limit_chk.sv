@@ -23,7 +23,13 @@ module lm_limit_chk
     input logic          [BUDGET_W+15:0]               sust_state_q,
     input logic          [BUDGET_W+15:0]               burst_state_q,
     input logic          [NUM_RAILS-1:0][RATIO_W+15:0] rail_state_q,
-    input logic          [NUM_CORES-1:0][RATIO_W+15:0] therm_state_q
+    input logic          [NUM_CORES-1:0][RATIO_W+15:0] therm_state_q,
+    input logic          [NUM_RAILS-1:0]               rail_write,
+    input logic                                        clear,
+    input logic          [NUM_RAILS-1:0]               tel_stale,
+    input logic          [NUM_RAILS-1:0]               alert_reload,
+    input logic          [NUM_RAILS-1:0]               alert_freeze,
+    input logic          [NUM_RAILS-1:0][ RATIO_W-1:0] alert_ceiling
 );
 
   localparam logic [RATIO_W+15:0] CEIL_STATE_MAX = {8'hff, 16'd0};
@@ -101,8 +107,55 @@ module lm_limit_chk
     regs_units_tick_q && !limit_regs_busy_q |-> (POWER_W + 2)'(trim_q) <= trim_limit
       && (POWER_W + 2)'(trim_q) >= -trim_limit);
 
+  // REGULATOR ALERT
+  // A stale rail takes the fail-safe ceiling, which may lie above the state.
+  logic [NUM_RAILS-1:0] rail_update;
+
+  assign rail_update = rail_write & {NUM_RAILS{!clear}};
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_alert
+    a_reload_never_raises :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rail_update[r] && alert_reload[r] && !tel_stale[r] |=>
+        rail_state_q[r] <= $past(
+        rail_state_q[r]
+    ) && (rail_state_q[r][RATIO_W+15:16] <= $past(
+        alert_ceiling[r]
+    ) || rail_state_q[r] == $past(
+        rail_state_q[r]
+    )));
+
+    a_frozen_never_rises :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rail_update[r] && alert_freeze[r] && !tel_stale[r] |=>
+        rail_state_q[r] <= $past(
+        rail_state_q[r]
+    ));
+  end
+
   // COVER POINTS
   logic therm_below_max;
+  logic reload_lowers;
+  logic frozen_update;
+  logic stale_reload;
+
+  always_comb begin
+    reload_lowers = 1'b0;
+    frozen_update = 1'b0;
+    stale_reload  = 1'b0;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      if (rail_update[r] && alert_reload[r] && !tel_stale[r]
+          && rail_state_q[r][RATIO_W+15:16] > alert_ceiling[r]) begin
+        reload_lowers = 1'b1;
+      end
+      if (rail_update[r] && alert_freeze[r] && !alert_reload[r] && !tel_stale[r]) begin
+        frozen_update = 1'b1;
+      end
+      if (rail_update[r] && alert_reload[r] && tel_stale[r]) begin
+        stale_reload = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     therm_below_max = 1'b0;
@@ -121,6 +174,15 @@ module lm_limit_chk
 
   c_burst_binds :
   cover property (@(posedge clk) disable iff (!rst_n) primed_q && pub_burst_budget < pub_sust_budget);
+
+  c_reload_lowers :
+  cover property (@(posedge clk) disable iff (!rst_n) reload_lowers);
+
+  c_frozen_update :
+  cover property (@(posedge clk) disable iff (!rst_n) frozen_update);
+
+  c_stale_reload :
+  cover property (@(posedge clk) disable iff (!rst_n) stale_reload);
 
   c_thermal_ceiling :
   cover property (@(posedge clk) disable iff (!rst_n) primed_q && therm_below_max);

@@ -18,19 +18,21 @@ class AllocModel {
  public:
   explicit AllocModel(int cores) : cores_(cores) {}
 
+  // alert_cap empty means no core is capped by an alert (all ones).
   AllocResult pass(bool enabled, uint32_t budget, const std::vector<uint32_t>& cap,
-                   const std::vector<uint32_t>& weight, const std::vector<uint32_t>& floor) const {
+                   const std::vector<uint32_t>& weight, const std::vector<uint32_t>& floor,
+                   const std::vector<uint32_t>& alert_cap = {}) const {
     AllocResult r;
     r.target.assign(cores_, 0);
-    if (!enabled) {
-      r.target = cap;
-      r.sum = total(r.target);
-      return r;
-    }
     std::vector<uint32_t> lo(cores_), hi(cores_);
     for (int c = 0; c < cores_; ++c) {
-      hi[c] = cap[c];
+      hi[c] = alert_cap.empty() ? cap[c] : std::min(cap[c], alert_cap[c]);
       lo[c] = std::min(floor[c], hi[c]);
+    }
+    if (!enabled) {
+      r.target = hi;
+      r.sum = total(r.target);
+      return r;
     }
     const uint32_t sum_lo = total(lo);
     const uint32_t sum_hi = total(hi);

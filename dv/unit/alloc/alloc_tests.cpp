@@ -14,6 +14,7 @@ struct Case {
   uint32_t budget;
   std::vector<uint32_t> cap, weight, floor;
   bool enabled = true;
+  std::vector<uint32_t> alert = {};  // alert cap, all ones when empty
 };
 
 // Properties of a published allocation that follow from the specification alone.
@@ -22,7 +23,7 @@ void check_properties(Bench& b, const Case& k) {
   std::vector<uint32_t> lo(n), hi(n), t(n);
   uint32_t sum_lo = 0, sum_hi = 0, sum = 0;
   for (int c = 0; c < n; ++c) {
-    hi[c] = k.cap[c];
+    hi[c] = k.alert.empty() ? k.cap[c] : std::min(k.cap[c], k.alert[c]);
     lo[c] = std::min(k.floor[c], hi[c]);
     t[c] = b.rtl_target(c);
     sum_lo += lo[c];
@@ -30,6 +31,7 @@ void check_properties(Bench& b, const Case& k) {
     sum += t[c];
   }
   b.check(b.rtl_sum() == sum, "published sum is not the sum of the targets");
+  for (int c = 0; c < n && !k.alert.empty(); ++c) b.check(t[c] <= k.alert[c], "target above the alert cap");
   if (!k.enabled) {
     for (int c = 0; c < n; ++c) b.check(t[c] == hi[c], "disabled allocator did not pass the cap through");
     return;
@@ -54,7 +56,8 @@ void check_properties(Bench& b, const Case& k) {
   }
 }
 
-void run_case(Bench& b, const Case& k) {
+void drive_case(Bench& b, const Case& k) {
+  b.alert_cap = k.alert.empty() ? std::vector<uint32_t>(b.cores(), 255) : k.alert;
   b.alloc_direct = true;
   b.direct_budget = k.budget;
   b.direct_cap = k.cap;
@@ -63,7 +66,11 @@ void run_case(Bench& b, const Case& k) {
   b.cfg.en_alloc = k.enabled;
   b.run_interval();
   check_properties(b, k);
+}
+
+void run_case(Bench& b, const Case& k) {
   const long before = b.errors;
+  drive_case(b, k);
   std::printf("  %-28s budget %5u -> level %5u sum %5u infeasible %d busy %d\n", k.name, k.budget,
               b.alloc_pub.level, b.alloc_pub.sum, int(b.alloc_pub.infeasible), b.last_timing.alloc_busy);
   if (b.errors != before) std::printf("  case %s failed\n", k.name);
@@ -227,12 +234,97 @@ bool test_early(Bench& b) {
   return b.verdict("alloc_early");
 }
 
+// ALERT CAP
+// The alert cap lowers the upper bound of a core, and the lower bound follows
+// it below the floor. An all-ones cap gives the allocation without it.
+bool test_alert(Bench& b) {
+  const int n = b.cores();
+  b.reset();
+  std::vector<Case> cases;
+  auto capped = [&](Case k, uint32_t value, int every) {
+    k.alert = fill(n, 255);
+    for (int c = 0; c < n; c += every) k.alert[c] = value;
+    return k;
+  };
+  const Case wide{"", uint32_t(150 * n), fill(n, 200), fill(n, 128), fill(n, 40)};
+  const Case tight{"", uint32_t(60 * n), fill(n, 200), fill(n, 128), fill(n, 40)};
+  const Case short_floor{"", uint32_t(30 * n), fill(n, 200), fill(n, 128), fill(n, 40)};
+  for (const Case* base : {&wide, &tight, &short_floor}) {
+    Case k = capped(*base, 20, 2);
+    k.name = "alert cap below the floor";
+    cases.push_back(k);
+    k = capped(*base, 0, 3);
+    k.name = "alert cap of zero";
+    cases.push_back(k);
+    k = capped(*base, 230, 1);
+    k.name = "alert cap above the cap";
+    cases.push_back(k);
+    k = capped(*base, 90, 2);
+    k.name = "alert cap between";
+    cases.push_back(k);
+    k = capped(*base, 255, 1);
+    k.name = "all-ones alert cap";
+    cases.push_back(k);
+  }
+  {
+    Case k = capped(tight, 20, 2);
+    k.name = "disabled, alert cap";
+    k.enabled = false;
+    cases.push_back(k);
+  }
+
+  AllocModel m(n);
+  for (const Case& k : cases) {
+    run_case(b, k);
+    bool above_cap = true, all_ones = true;
+    for (int c = 0; c < n; ++c) {
+      above_cap &= k.alert[c] >= k.cap[c];
+      all_ones &= k.alert[c] == 255;
+    }
+    // Cases where the alert cap must not change the allocation
+    if (above_cap || all_ones) {
+      const AllocResult plain = m.pass(k.enabled, k.budget, k.cap, k.weight, k.floor);
+      for (int c = 0; c < n; ++c) b.check(b.rtl_target(c) == plain.target[c], "alert cap above the cap changed a target");
+      b.check(b.rtl_sum() == plain.sum && b.rtl_infeasible() == plain.infeasible, "alert cap above the cap changed the result");
+    }
+    for (int c = 0; c < n; ++c) {
+      if (k.alert[c] < k.floor[c] && k.alert[c] < k.cap[c])
+        b.check(b.rtl_target(c) == k.alert[c], "alert cap below the floor did not win");
+    }
+  }
+
+  // Random caps, floors, weights, budgets and alert caps
+  for (int i = 0; i < 300; ++i) {
+    Case k{"random", 0, fill(n, 0), fill(n, 0), fill(n, 0)};
+    k.alert = fill(n, 255);
+    for (int c = 0; c < n; ++c) {
+      k.cap[c] = b.rand(60, 255);
+      k.weight[c] = b.rand(0, 255);
+      k.floor[c] = b.rand(0, 80);
+      if (b.rand(0, 2) == 0) k.alert[c] = b.rand(0, 255);
+    }
+    uint32_t s_lo = 0, s_hi = 0;
+    for (int c = 0; c < n; ++c) {
+      const uint32_t hi = std::min(k.cap[c], k.alert[c]);
+      s_lo += std::min(k.floor[c], hi);
+      s_hi += hi;
+    }
+    k.budget = b.rand(0, 7) == 0 ? b.rand(0, 65535) : b.rand(s_lo ? s_lo - 1 : 0, std::max(s_lo, s_hi));
+    k.enabled = b.rand(0, 15) != 0;
+    drive_case(b, k);
+  }
+  b.alert_cap = fill(n, 255);
+  b.cfg.en_alloc = true;
+  return b.verdict("alloc_alert");
+}
+
 }  // namespace
 
 bool run_alloc_test(const std::string& name, Bench& bench) {
   if (name == "alloc_directed") return test_directed(bench);
   if (name == "alloc_random") return test_random(bench);
   if (name == "alloc_early") return test_early(bench);
+  if (name == "alloc_alert") return test_alert(bench);
   std::printf("FAIL: unknown test %s\n", name.c_str());
   return false;
 }

@@ -11,6 +11,9 @@ $(eval $(call ALLOC_TEST_RULE,alloc_directed,64x8,13))
 $(eval $(call ALLOC_TEST_RULE,alloc_random,4x1,21))
 $(eval $(call ALLOC_TEST_RULE,alloc_random,32x4,22))
 $(eval $(call ALLOC_TEST_RULE,alloc_random,64x8,23))
+$(eval $(call ALLOC_TEST_RULE,alloc_alert,4x1,41))
+$(eval $(call ALLOC_TEST_RULE,alloc_alert,32x4,42))
+$(eval $(call ALLOC_TEST_RULE,alloc_alert,64x8,43))
 
 # Early ticks overrun on purpose, so the no-overrun assertion is turned off.
 define ALLOC_EARLY_TEST_RULE

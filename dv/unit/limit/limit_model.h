@@ -28,6 +28,9 @@ struct LimitIn {
   std::vector<bool> tel_stale;
   std::vector<uint32_t> temp;
   bool applied = false;
+  // Alert record published at the tick that starts the pass
+  std::vector<bool> reload, freeze;
+  std::vector<uint32_t> ceiling;
 };
 
 struct LimitPub {
@@ -133,15 +136,32 @@ class LimitModel {
       int64_t u = int64_t(cfg.failsafe_ratio) << 16, prev = sample;
       bool chase = false;
       bool approach = false;
+      const bool reload = !in.reload.empty() && in.reload[r];
+      const bool freeze = !in.freeze.empty() && in.freeze[r];
+      const int64_t ceiling = in.ceiling.empty() ? 0 : in.ceiling[r];
       if (!in.tel_stale[r]) {
         u = rail_u_[r];
         prev = rail_prev_[r];
         chase = rail_chase_[r];
         approach = rail_approach_[r];
-        uint32_t high = 0;
-        for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
-        update(u, prev, measure, cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki, high, cfg.aw_margin,
-               255, true, true, &chase, &approach);
+        if (reload) {
+          // Loaded to the alert ceiling unless already at or below it, no PI update
+          if ((u >> 16) > ceiling) {
+            u = ceiling << 16;
+            chase = false;
+            approach = false;
+          }
+          prev = measure;
+        } else {
+          uint32_t high = 0;
+          for (int c = r * cpr; c < (r + 1) * cpr; ++c) high = std::max(high, target[c]);
+          // Frozen: window centred on the alert ceiling, and the state never rises
+          const int64_t applied = freeze ? ceiling : int64_t(high);
+          const int64_t old = u;
+          update(u, prev, measure, cfg.curr_limit[r], cfg.curr_kp, cfg.curr_ki, applied, cfg.aw_margin,
+                 255, true, true, &chase, &approach);
+          if (freeze) u = std::min(u, old);
+        }
       }
       if (kept(cores_ + 1 + r)) {
         rail_u_[r] = u;

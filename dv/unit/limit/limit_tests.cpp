@@ -630,6 +630,188 @@ bool test_thermal(Bench& b) {
   return b.verdict("limit_thermal");
 }
 
+// REGULATOR ALERT
+// The reloaded ceiling of a rail from the ratios acknowledged at the trip
+uint32_t reloaded_ceiling(const std::vector<uint32_t>& acked, uint32_t step, uint32_t lo) {
+  uint32_t high = 0;
+  for (uint32_t a : acked) high = std::max(high, a);
+  return std::max(high > step ? high - step : 0u, lo);
+}
+
+void set_alert(Bench& b, bool reload, bool freeze, const std::vector<uint32_t>& ceiling) {
+  b.in.reload.assign(b.rails(), reload);
+  b.in.freeze.assign(b.rails(), freeze);
+  b.in.ceiling = ceiling;
+}
+
+// One corner of margin and step. Rail samples are driven and the targets
+// follow the published caps, as the allocator would give them under a trip.
+// Phases: reload, frozen passes with throttled and with high telemetry, a
+// second reload, a reload on a stale rail, and the release.
+void alert_corner(Bench& b, uint32_t margin, uint32_t step) {
+  constexpr uint32_t kSetpoint = 6400;
+  constexpr uint32_t kLo = 12;
+  tuned_cfg(b);
+  const int cpr = b.cores() / b.rails();
+  b.cfg.curr_limit.assign(b.rails(), kSetpoint);
+  b.cfg.curr_kp = 64;
+  b.cfg.curr_ki = 4096;
+  b.cfg.aw_margin = margin;
+  b.cfg.sust_limit = full_power(b);
+  b.cfg.burst_limit = full_power(b);
+  b.limit_direct = true;
+  std::vector<uint32_t> base(b.cores());
+  for (int c = 0; c < b.cores(); ++c) base[c] = 100 + 4 * (c % cpr);
+  b.direct_target = base;
+  b.direct_target_sum = AllocModel::total(base);
+  b.in.pkg_power = full_power(b) / 2;
+  set_alert(b, false, false, std::vector<uint32_t>(b.rails(), 0));
+  b.reset();
+
+  char text[200];
+  const long errors_before = b.errors;
+  std::vector<uint32_t> ceiling(b.rails()), before(b.rails());
+  auto pass = [&](uint32_t sample) {
+    for (int c = 0; c < b.cores(); ++c) b.direct_target[c] = std::min(base[c], b.limit_pub.cap[c]);
+    b.direct_target_sum = AllocModel::total(b.direct_target);
+    before = b.limit_pub.rail_ceil;
+    b.in.rail_curr.assign(b.rails(), sample);
+    b.run_interval();
+    check_timing(b);
+  };
+  auto check_each = [&](const char* what, const std::function<bool(int, uint32_t, uint32_t)>& ok) {
+    for (int r = 0; r < b.rails(); ++r) {
+      const uint32_t now = b.limit_pub.rail_ceil[r];
+      std::snprintf(text, sizeof text, "margin %u step %u, %s: rail %d ceiling %u after %u", margin, step,
+                    what, r, now, before[r]);
+      b.check(ok(r, now, before[r]), text);
+    }
+  };
+  auto acked_of = [&](int r, int less) {
+    std::vector<uint32_t> a;
+    for (int c = r * cpr; c < (r + 1) * cpr; ++c) a.push_back(b.direct_target[c] > uint32_t(less) ? b.direct_target[c] - less : 0);
+    return a;
+  };
+
+  // Resting in the band, one margin above the targets at most
+  for (int i = 0; i < 4; ++i) pass(kSetpoint);
+
+  // Trip: the ceiling becomes the lower of R and what it was
+  for (int r = 0; r < b.rails(); ++r) ceiling[r] = reloaded_ceiling(acked_of(r, 0), step, kLo);
+  set_alert(b, true, true, ceiling);
+  pass(kSetpoint);
+  check_each("reload", [&](int r, uint32_t now, uint32_t old) { return now == std::min(old, ceiling[r]); });
+  const std::vector<uint32_t> reloaded = b.limit_pub.rail_ceil;
+
+  // Throttled telemetry: the update wants to rise, and only a state above
+  // the band's upper edge R + M moves, down to that edge
+  auto held = [&](int r, uint32_t now, uint32_t old) {
+    return now == std::min<uint32_t>(old, ceiling[r] + margin);
+  };
+  set_alert(b, false, true, ceiling);
+  for (int i = 0; i < 3; ++i) {
+    pass(kSetpoint / 2);
+    check_each("frozen, low telemetry", held);
+  }
+
+  // High telemetry: the band is centred on R, so the ceiling falls to R - M
+  // at most, and the targets play no part. The lowest of three samples
+  // sees the rise in the third pass.
+  for (int i = 0; i < 5; ++i) {
+    pass(kSetpoint + kSetpoint / 4);
+    check_each("frozen, high telemetry", [](int, uint32_t now, uint32_t old) { return now <= old; });
+  }
+  check_each("frozen, band", [&](int r, uint32_t now, uint32_t) {
+    const int64_t edge = std::max<int64_t>(int64_t(ceiling[r]) - margin, 0);
+    return now == uint32_t(std::min<int64_t>(reloaded[r], edge));
+  });
+
+  // A second trip during the freeze reloads from the ratios acknowledged then
+  for (int r = 0; r < b.rails(); ++r) ceiling[r] = reloaded_ceiling(acked_of(r, 10), step, kLo);
+  set_alert(b, true, true, ceiling);
+  pass(kSetpoint);
+  check_each("second reload", [&](int r, uint32_t now, uint32_t old) { return now == std::min(old, ceiling[r]); });
+
+  // A trip whose R lies above the ceiling leaves it where it is
+  std::vector<uint32_t> above(b.rails());
+  for (int r = 0; r < b.rails(); ++r) above[r] = std::min<uint32_t>(b.limit_pub.rail_ceil[r] + 20, 255);
+  set_alert(b, true, true, above);
+  pass(kSetpoint + kSetpoint / 4);
+  check_each("reload above the ceiling", [](int, uint32_t now, uint32_t old) { return now == old; });
+
+  // A reload on a stale rail gives the fail-safe ceiling
+  set_alert(b, true, true, ceiling);
+  b.in.tel_stale[0] = true;
+  pass(kSetpoint);
+  b.in.tel_stale[0] = false;
+  check_each("reload, rail 0 stale", [&](int r, uint32_t now, uint32_t old) {
+    return r == 0 ? now == b.cfg.failsafe_ratio : now == std::min(old, ceiling[r]);
+  });
+
+  // Freeze held with the telemetry at zero, then released under the rise bound
+  set_alert(b, false, true, ceiling);
+  for (int i = 0; i < 3; ++i) {
+    pass(0);
+    check_each("frozen, no current", held);
+  }
+  set_alert(b, false, false, ceiling);
+  const uint32_t rise = (b.cfg.curr_ki * (kSetpoint / 8) + 65535) / 65536;
+  const std::vector<uint32_t> frozen = b.limit_pub.rail_ceil;
+  for (int i = 0; i < 12; ++i) {
+    pass(0);
+    check_each("release", [&](int, uint32_t now, uint32_t old) { return now <= old + rise; });
+  }
+  if (margin > 0) {
+    check_each("release climbs", [&](int r, uint32_t now, uint32_t) { return now > frozen[r]; });
+  }
+  std::printf("  margin %5u step %3u: rail 0 reloaded %3u, released %3u -> %3u, %s\n", margin, step,
+              reloaded[0], frozen[0], b.limit_pub.rail_ceil[0],
+              b.errors == errors_before ? "ok" : "errors");
+}
+
+bool test_alert(Bench& b) {
+  for (uint32_t margin : {0u, 4u, 65535u}) {
+    for (uint32_t step : {0u, 8u, 255u}) alert_corner(b, margin, step);
+  }
+  return b.verdict("limit_alert");
+}
+
+// Random configurations and inputs with a random alert record, every
+// published value exact
+bool test_alert_random(Bench& b) {
+  tuned_cfg(b);
+  b.reset();
+  for (int i = 0; i < 800; ++i) {
+    if (i % 40 == 0 || b.rand(0, 15) == 0) random_cfg(b);
+    random_inputs(b);
+    const uint32_t style = b.rand(0, 3);
+    for (int r = 0; r < b.rails(); ++r) {
+      b.in.reload[r] = b.rand(0, 5) == 0;
+      b.in.freeze[r] = style != 0 && b.rand(0, 2) != 0;
+      b.in.ceiling[r] = b.rand(0, 3) == 0 ? b.rand(0, 255) : b.limit_pub.rail_ceil[r] - std::min<uint32_t>(b.limit_pub.rail_ceil[r], b.rand(0, 16));
+    }
+    for (auto& x : b.alert_cap) x = b.rand(0, 2) == 0 ? b.rand(0, 255) : 255;
+    b.run_interval(b.rand(0, 15) == 0);
+    check_timing(b);
+  }
+  for (int cut : {7, 30}) {
+    random_inputs(b);
+    b.run_partial(cut);
+    b.reset(2);
+    for (int i = 0; i < 20; ++i) {
+      random_inputs(b);
+      for (int r = 0; r < b.rails(); ++r) {
+        b.in.reload[r] = b.rand(0, 3) == 0;
+        b.in.freeze[r] = b.rand(0, 1) == 0;
+        b.in.ceiling[r] = b.rand(0, 255);
+      }
+      b.run_interval();
+      check_timing(b);
+    }
+  }
+  return b.verdict("limit_alert_random");
+}
+
 }  // namespace
 
 bool run_limit_test(const std::string& name, Bench& bench) {
@@ -642,6 +824,8 @@ bool run_limit_test(const std::string& name, Bench& bench) {
   if (name == "limit_current") return test_current(bench);
   if (name == "limit_thermal") return test_thermal(bench);
   if (name == "limit_early") return test_early(bench);
+  if (name == "limit_alert") return test_alert(bench);
+  if (name == "limit_alert_random") return test_alert_random(bench);
   std::printf("FAIL: unknown test %s\n", name.c_str());
   return false;
 }

@@ -70,6 +70,10 @@ class Bench {
     in.rail_curr.assign(rails, 0);
     in.tel_stale.assign(rails, false);
     in.temp.assign(cores, 0);
+    in.reload.assign(rails, false);
+    in.freeze.assign(rails, false);
+    in.ceiling.assign(rails, 0);
+    alert_cap.assign(cores, 255);
     direct_cap.assign(cores, 0);
     direct_target.assign(cores, 0);
   }
@@ -92,6 +96,7 @@ class Bench {
   bool limit_direct = false;
   uint32_t direct_target_sum = 0;
   std::vector<uint32_t> direct_target;
+  std::vector<uint32_t> alert_cap;  // allocator input, all ones when not capped
   int interval = 384;
 
   // Published values after the last tick, from the models
@@ -177,7 +182,7 @@ class Bench {
     const std::vector<uint32_t>& cap = alloc_direct ? direct_cap : limit_pub.cap;
     const bool limit_en = cfg.en_block && cfg.en_limit;
     const bool alloc_en = cfg.en_block && cfg.en_alloc;
-    AllocResult next_alloc = am_.pass(alloc_en, budget, cap, cfg.weight, cfg.floor);
+    AllocResult next_alloc = am_.pass(alloc_en, budget, cap, cfg.weight, cfg.floor, alert_cap);
     const bool limit_over = early > 0 && early <= limit_busy_cycles(limit_en);
     const bool alloc_over = early > 0 && early <= alloc_busy_cycles(alloc_en, next_alloc);
     lm_.pass(cfg, in, tgt, tsum, limit_over ? early : kWholePass);
@@ -322,6 +327,9 @@ class Bench {
       put(d.curr_limit, r * 16, 16, cfg.curr_limit[r]);
       put(d.rail_curr, r * 16, 16, in.rail_curr[r]);
       put(d.tel_stale, r, 1, in.tel_stale[r]);
+      put(d.alert_reload, r, 1, in.reload[r]);
+      put(d.alert_freeze, r, 1, in.freeze[r]);
+      put(d.alert_ceiling, r * 8, 8, in.ceiling[r]);
     }
     for (int c = 0; c < cores_; ++c) {
       put(d.temp_limit, c * 10, 10, cfg.temp_limit[c]);
@@ -332,6 +340,7 @@ class Bench {
       put(d.temp, c * 14, 14, in.temp[c]);
       put(d.direct_cap, c * 8, 8, direct_cap[c]);
       put(d.direct_target, c * 8, 8, direct_target[c]);
+      put(d.alert_cap, c * 8, 8, alert_cap[c]);
     }
   }
 

@@ -41,6 +41,12 @@ module tb_loops
     input logic [       NUM_RAILS-1:0] tel_stale,
     input logic [NUM_CORES*TEMP_W-1:0] temp,
 
+    // Alert record
+    input logic [        NUM_RAILS-1:0] alert_reload,
+    input logic [        NUM_RAILS-1:0] alert_freeze,
+    input logic [NUM_RAILS*RATIO_W-1:0] alert_ceiling,
+    input logic [NUM_CORES*RATIO_W-1:0] alert_cap,
+
     // Allocator configuration
     input logic [NUM_CORES*WEIGHT_W-1:0] weight,
     input logic [ NUM_CORES*RATIO_W-1:0] floor,
@@ -83,6 +89,7 @@ module tb_loops
   lm_limit_pub_t  limit_to_alloc;
   lm_alloc_pub_t  alloc_pub;
   lm_alloc_pub_t  alloc_to_limit;
+  lm_valert_pub_t valert_pub;
 
   // RECORDS
   always_comb begin
@@ -129,6 +136,12 @@ module tb_loops
     therm_pub               = '0;
     therm_pub.temp          = temp;
 
+    valert_pub              = '0;
+    valert_pub.reload       = alert_reload;
+    valert_pub.freeze       = alert_freeze;
+    valert_pub.ceiling      = alert_ceiling;
+    valert_pub.cap          = alert_cap;
+
     limit_to_alloc          = limit_pub;
     if (alloc_direct) begin
       limit_to_alloc.budget = direct_budget;
@@ -155,20 +168,22 @@ module tb_loops
       .pmeter_limit_pub_q   (pmeter_pub),
       .therm_limit_pub_q    (therm_pub),
       .alloc_limit_pub_q    (alloc_to_limit),
+      .valert_limit_pub_q   (valert_pub),
       .limit_units_pub_q    (limit_pub),
       .limit_regs_busy_q    (limit_busy)
   );
 
   lm_alloc u_alloc (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .test_mode        (test_mode),
-      .regs_units_tick_q(tick),
-      .regs_units_ctrl_q(ctrl),
-      .regs_alloc_cfg_q (alloc_cfg),
-      .limit_alloc_pub_q(limit_to_alloc),
-      .alloc_units_pub_q(alloc_pub),
-      .alloc_regs_busy_q(alloc_busy)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .test_mode         (test_mode),
+      .regs_units_tick_q (tick),
+      .regs_units_ctrl_q (ctrl),
+      .regs_alloc_cfg_q  (alloc_cfg),
+      .limit_alloc_pub_q (limit_to_alloc),
+      .valert_alloc_cap_q(valert_pub.cap),
+      .alloc_units_pub_q (alloc_pub),
+      .alloc_regs_busy_q (alloc_busy)
   );
 
   // OUTPUTS

@@ -48,6 +48,12 @@ $(eval $(call LOOPS_TEST_RULE,limit_current,64x8,183))
 $(eval $(call LOOPS_TEST_RULE,limit_thermal,4x1,151))
 $(eval $(call LOOPS_TEST_RULE,limit_thermal,32x4,152))
 $(eval $(call LOOPS_TEST_RULE,limit_thermal,64x8,153))
+$(eval $(call LOOPS_TEST_RULE,limit_alert,4x1,191))
+$(eval $(call LOOPS_TEST_RULE,limit_alert,32x4,192))
+$(eval $(call LOOPS_TEST_RULE,limit_alert,64x8,193))
+$(eval $(call LOOPS_TEST_RULE,limit_alert_random,4x1,195))
+$(eval $(call LOOPS_TEST_RULE,limit_alert_random,32x4,196))
+$(eval $(call LOOPS_TEST_RULE,limit_alert_random,64x8,197))
 
 # Early ticks overrun on purpose, so the no-overrun assertion is turned off.
 define EARLY_TEST_RULE

@@ -82,6 +82,11 @@ Ports
      - in
      - ``lm_alloc_pub_t``
      - ``target``, ``sum``
+   * - ``valert_limit_pub_q``
+     - ``lm_limit``
+     - in
+     - ``lm_valert_pub_t``
+     - ``reload``, ``freeze``, ``ceiling``
    * - ``limit_units_pub_q``
      - ``lm_limit``
      - out
@@ -102,6 +107,11 @@ Ports
      - in
      - ``lm_limit_pub_t``
      - ``budget``, ``cap``
+   * - ``valert_alloc_cap_q``
+     - ``lm_alloc``
+     - in
+     - ``NUM_CORES`` x 8
+     - alert cap of each core, all ones when not capped
    * - ``alloc_units_pub_q``
      - ``lm_alloc``
      - out
@@ -320,6 +330,38 @@ rail current moves on a loaded rail:
   approach started at the rise bound instead, the step up of 10% at the
   lower setpoint sometimes started it too, and at kp 96 and ki 288 the
   current then drifted through the band and settled only after 363 us.
+
+Regulator alert
+~~~~~~~~~~~~~~~
+
+``lm_valert`` publishes a ``reload``, a ``freeze`` and a ``ceiling`` entry
+per rail at every tick (Regulator alert, Published record), and the pass that
+follows reads them. They change the current loop of that rail only, in what
+its update tracks and in what is written back.
+
+- With ``reload[r]`` set the pass makes no PI update for rail r. When the
+  loop output ``u >> 16`` is above ``ceiling[r]`` the state is loaded with
+  ``ceiling[r] x 2^16`` and the chase and approach flags are cleared.
+  Otherwise the state and both flags are kept, so a reload never raises the
+  ceiling.
+- With ``freeze[r]`` set and ``reload[r]`` clear the update runs with
+  ``A = ceiling[r]`` in place of the highest target of the rail, so the
+  tracking window is centred on the reloaded value. The new state is the
+  lower of ``u3`` and the old ``u``. The ceiling can fall inside the window
+  but never rises, because the telemetry of throttled intervals understates
+  the load.
+- In both cases ``m_prev`` and the two previous samples move on as in any
+  enabled pass, so the first update after a reload takes its measurement step
+  from the reload pass.
+- A stale rail takes the fail-safe ceiling as before, which overrides both
+  rules.
+
+A state that a reload left below ``ceiling[r] - aw_margin`` stays where it is
+through the freeze, since the tracking clamp could only raise it. A state
+above ``ceiling[r] + aw_margin``, as after a stale pass with a high fail-safe
+ratio, falls to that edge in the next frozen pass. Once ``freeze[r]`` is
+clear the loop runs as before, and the rise bound limits how fast the ceiling
+climbs back.
 
 EWMAs
 ~~~~~
@@ -548,8 +590,13 @@ Other rails scale both gains with the inverse of their steps per code.
 Budget allocator
 ----------------
 
-For each core ``hi[c] = cap[c]`` and ``lo[c] = min(floor[c], hi[c])``, so a
-floor never lifts a core above its cap. With weight ``w[c]`` and a 16-bit level
+For each core ``hi[c] = min(cap[c], alert_cap[c])`` and
+``lo[c] = min(floor[c], hi[c])``, so a floor never lifts a core above its cap.
+``alert_cap[c]`` is ``valert_alloc_cap_q[c]``, the ratio the core had
+acknowledged at the trip of its rail while the rail is tripped or in its hold,
+and all ones otherwise. Like the current and thermal ceilings, which reach the
+allocator through ``cap``, the alert cap wins over the floor. Budget freed on
+one core of a tripped rail therefore cannot raise another core of that rail. With weight ``w[c]`` and a 16-bit level
 ``L``::
 
     share[c](L) = (w[c] x L) >> 8
@@ -568,7 +615,7 @@ then takes the first matching row.
      - ``level``
      - ``infeasible``
    * - ``en_block`` and ``en_alloc`` not both set
-     - ``cap[c]``
+     - ``hi[c]``
      - 0
      - 0
    * - ``sum_lo > B``
@@ -620,6 +667,14 @@ before the add, which leaves the clamped setpoint unchanged. The sustained
 update waits for the trim, which is ready after cycle 9, so it issues in cycle
 ``max(N, 10)``.
 
+The alert changes no stage of the datapath. The operand select takes
+``ceiling[r]`` as the applied value of a frozen rail, and the write-back of a
+current loop picks the PI result, the old state or the reloaded value. The
+write-back index selects one old state and one record entry, so the unit has
+one state compare for the freeze and one ratio compare for the reload,
+whatever the number of rails. The record is loaded at the tick and holds
+through the pass, so the write-back reads the same entry as the issue.
+
 The stage registers of the PI datapath, of the EWMA steps and of the trim
 and burst setpoint are loaded in every cycle of the pass without an enable.
 Each is read only in the cycle after it is formed, the PI stages only while
@@ -642,8 +697,9 @@ Inside the unit gate of ``lm_alloc``, the flops that are written together
 have gates of their own instead of hold multiplexers: each of the four
 pipeline stages, each group of eight targets (opened by the final sweep of
 that group) and the published record. The operand select picks a group's
-caps and floors before the floor is limited by the cap, so each lane has
-one compare. The target gates are also open while the unit gate is held
+caps, alert caps and floors, and the three compares of a lane (alert cap
+against cap, each of them against the floor) run side by side, so both bounds
+are one compare deep. The target gates are also open while the unit gate is held
 open for reset, and the targets then take zeros, because the pipeline flops
 have no reset.
 
@@ -760,7 +816,15 @@ hold these properties:
 - each published target lies in ``[lo[c], hi[c]]`` of its pass,
 - the published ``sum`` is the sum of the targets, and at most the budget
   unless ``infeasible`` is set or the allocator is disabled,
-- a published record changes only in the cycle after a tick.
+- a published record changes only in the cycle after a tick,
+- a reload never raises the state of a current loop, and leaves it at or
+  below ``ceiling[r]`` unless it kept the old state
+  (``a_reload_never_raises``), and the state of a frozen loop never rises
+  (``a_frozen_never_rises``), both except on a stale rail,
+- no published target is above its alert cap (``a_alert_cap``).
+
+Cover points mark a reload that lowers a ceiling, a frozen update, a reload
+on a stale rail and a target held at an alert cap below its floor.
 
 The state bounds of the package loops and the trim, and the target and sum
 properties, are checked at the ticks that end a complete pass. A dropped pass
@@ -828,6 +892,21 @@ first-order thermal model per core.
      - a tick in each of the first 20 cycles of the allocator pass and at
        random cycles up to one past the longest pass, on random cases, each
        followed by a normal pass
+   * - ``limit_alert``
+     - at ``aw_margin`` 0, 4 and 65535 and an alert step of 0, 8 and 255
+       (``R`` at the bottom of the range): the reload gives the lower of
+       ``R`` and the old ceiling, frozen passes never raise it and stop at
+       ``R - aw_margin``, a second reload and one whose ``R`` lies above the
+       ceiling, a reload on a stale rail, and the release, which climbs by no
+       more than the rise bound per pass
+   * - ``limit_alert_random``
+     - random configurations and inputs with random ``reload``, ``freeze``
+       and ``ceiling`` entries and resets within a pass, every published value
+       exact
+   * - ``alloc_alert``
+     - alert caps below the floor, of zero, between floor and cap, above the
+       cap and all ones, at three budgets, a disabled allocator, and random
+       cases; a cap at or above ``cap[c]`` leaves the allocation unchanged
 
 Each test runs at 4 x 1, 32 x 4 and 64 x 8 on a fixed seed.
 

@@ -15,6 +15,7 @@ module lm_droop
     input  logic                                           vfseq_droop_ready_q,
     input  logic           [NUM_CORES-1:0][THROTTLE_W-1:0] therm_droop_level_q,
     input  logic           [NUM_CORES-1:0][THROTTLE_W-1:0] safe_droop_level_q,
+    input  logic           [NUM_RAILS-1:0][THROTTLE_W-1:0] valert_droop_level_q,
     output logic           [NUM_CORES-1:0]                 lm_core_stretch,
     output logic           [NUM_CORES-1:0][THROTTLE_W-1:0] lm_core_throttle,
     output logic           [NUM_RAILS-1:0]                 droop_units_rail_droop_q,
@@ -38,6 +39,17 @@ module lm_droop
     end
   end
 
+  // ENABLE HISTORY
+  logic droop_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      droop_en_q <= 1'b0;
+    end else begin
+      droop_en_q <= droop_en;
+    end
+  end
+
   // CORES
   logic [NUM_CORES-1:0][NUM_LEVELS-1:0] level_d;
   logic [NUM_CORES-1:0]                 stretch_d;
@@ -51,6 +63,7 @@ module lm_droop
         .rst_n        (rst_n),
         .droop_en     (droop_en),
         .protect_q    (protect_q),
+        .droop_en_q   (droop_en_q),
         .cfg          (regs_droop_cfg_q),
         .set_s1       (snsif_droop_set_s1[c]),
         .hold_s1      (snsif_droop_hold_s1[c]),
@@ -58,6 +71,7 @@ module lm_droop
         .rail_hold_s1 (snsif_droop_rail_hold_s1[RAIL]),
         .therm_level_q(therm_droop_level_q[c]),
         .safe_level_q (safe_droop_level_q[c]),
+        .alert_level_q(valert_droop_level_q[RAIL]),
         .level_d      (level_d[c]),
         .stretch_d    (stretch_d[c]),
         .stretch_q    (stretch_q[c]),

@@ -13,6 +13,7 @@ module lm_droop_chk
     input logic [ NUM_RAILS-1:0][NUM_LEVELS-1:0] rail_set_s1,
     input logic [ NUM_CORES-1:0][THROTTLE_W-1:0] therm_level_q,
     input logic [ NUM_CORES-1:0][THROTTLE_W-1:0] safe_level_q,
+    input logic [ NUM_RAILS-1:0][THROTTLE_W-1:0] alert_level_q,
     input logic [ NUM_CORES-1:0]                 stretch_s2,
     input logic [ NUM_CORES-1:0][THROTTLE_W-1:0] throttle_s3,
     input logic [ NUM_RAILS-1:0]                 rail_droop_q,
@@ -44,6 +45,7 @@ module lm_droop_chk
   logic [THROTTLE_W-1:0]                 throttle_l2_q2;
   logic [ NUM_CORES-1:0][THROTTLE_W-1:0] therm_past_q;
   logic [ NUM_CORES-1:0][THROTTLE_W-1:0] safe_past_q;
+  logic [ NUM_RAILS-1:0][THROTTLE_W-1:0] alert_past_q;
   logic                                  protect_past_q;
   logic [ NUM_RAILS-1:0]                 rail_assert_q;
   logic                                  disabled_q;
@@ -66,6 +68,7 @@ module lm_droop_chk
     throttle_l2_q2 <= throttle_l2_q;
     therm_past_q   <= therm_level_q;
     safe_past_q    <= safe_level_q;
+    alert_past_q   <= alert_level_q;
     protect_past_q <= protect_q;
     disabled_q     <= !droop_en;
     l1_past_q      <= l1_events_q;
@@ -115,6 +118,16 @@ module lm_droop_chk
         past_valid_q[0] |-> throttle_s3[c] >= therm_past_q[c] && throttle_s3[c] >= safe_past_q[c]);
   end
 
+  // REGULATOR ALERT
+  // The alert level reaches the output flop one edge after its own flop.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_alert
+    localparam int unsigned RAIL = c / CORES_PER_RAIL;
+
+    a_alert_one_edge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_valid_q[0] |-> throttle_s3[c] >= alert_past_q[RAIL]);
+  end
+
   // PER RAIL
   for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
     a_rail_droop_vote :
@@ -133,6 +146,22 @@ module lm_droop_chk
   end
 
   // COVER POINTS
+  c_alert_level :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q[0] && !protect_past_q && alert_past_q != '0);
+
+  c_alert_release :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q[0] && !protect_past_q && alert_past_q != '0 && alert_level_q == '0);
+
+  c_alert_droop_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q[0] && disabled_q && alert_past_q != '0);
+
+  c_alert_in_droop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q[0] && alert_past_q != '0 && rail_assert_q != '0);
+
   c_rail_vote :
   cover property (@(posedge clk) disable iff (!rst_n) past_valid_q[0] && rail_assert_q != '0);
 

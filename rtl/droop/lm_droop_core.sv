@@ -7,6 +7,7 @@ module lm_droop_core
     input  logic                           rst_n,
     input  logic                           droop_en,
     input  logic                           protect_q,
+    input  logic                           droop_en_q,
     input  lm_droop_cfg_t                  cfg,
     input  logic          [NUM_LEVELS-1:0] set_s1,
     input  logic          [NUM_LEVELS-1:0] hold_s1,
@@ -14,6 +15,7 @@ module lm_droop_core
     input  logic          [NUM_LEVELS-1:0] rail_hold_s1,
     input  logic          [THROTTLE_W-1:0] therm_level_q,
     input  logic          [THROTTLE_W-1:0] safe_level_q,
+    input  logic          [THROTTLE_W-1:0] alert_level_q,
     output logic          [NUM_LEVELS-1:0] level_d,
     output logic                           stretch_d,
     output logic                           stretch_q,
@@ -75,14 +77,20 @@ module lm_droop_core
   logic [   DWELL_W-1:0] dwell_q;
   logic [   DWELL_W-1:0] dwell_d;
 
-  assign target_l1 = level_d[0] ? cfg.throttle_l1 : '0;
-  assign target_l2 = level_d[1] ? cfg.throttle_l2 : '0;
-  assign target    = (target_l1 > target_l2) ? target_l1 : target_l2;
-  assign rise      = (level_d & ~level_q) != '0;
+  logic [THROTTLE_W-1:0] target_droop;
 
+  assign target_l1    = level_d[0] ? cfg.throttle_l1 : '0;
+  assign target_l2    = level_d[1] ? cfg.throttle_l2 : '0;
+  assign target_droop = (target_l1 > target_l2) ? target_l1 : target_l2;
+  assign target       = (alert_level_q > target_droop) ? alert_level_q : target_droop;
+  assign rise         = (level_d & ~level_q) != '0;
+
+  // The ramp keeps running with the droop response off, so an alert level
+  // still leaves through it. Only the cycle that switches the response off
+  // drops the droop part at once.
   always_comb begin
-    if (!droop_en) begin
-      ramp_d  = '0;
+    if (!droop_en && droop_en_q) begin
+      ramp_d  = alert_level_q;
       dwell_d = '0;
     end else if (target >= ramp_q || rise) begin
       ramp_d  = (target > ramp_q) ? target : ramp_q;
@@ -117,6 +125,9 @@ module lm_droop_core
     end
     if (safe_level_q > level_max) begin
       level_max = safe_level_q;
+    end
+    if (alert_level_q > level_max) begin
+      level_max = alert_level_q;
     end
   end
 

@@ -13,7 +13,8 @@ module lm_droop_core_chk
     input logic                  stretch_q,
     input logic [THROTTLE_W-1:0] ramp_q,
     input logic [   CYCLE_W-1:0] dwell_q,
-    input logic [THROTTLE_W-1:0] target
+    input logic [THROTTLE_W-1:0] target,
+    input logic [THROTTLE_W-1:0] alert_level_q
 );
 
   localparam int unsigned LEN_W = 9;
@@ -29,6 +30,7 @@ module lm_droop_core_chk
   logic [THROTTLE_W-1:0] target_q;
   logic                  raise_q;
   logic [           7:0] hold_start_q;  // stretch_hold seen when the stretch started
+  logic [THROTTLE_W-1:0] alert_past_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,6 +56,7 @@ module lm_droop_core_chk
     dwelling_q     <= droop_en && ramp_q > target && (level_d & ~level_q) == '0
         && (CYCLE_W + 1)'(dwell_q) + 1'b1 < (CYCLE_W + 1)'(ramp_dwell);
     ramp_past_q <= ramp_q;
+    alert_past_q <= alert_level_q;
     target_q <= target;
     raise_q <= droop_en && target >= ramp_q;
   end
@@ -81,7 +84,16 @@ module lm_droop_core_chk
   a_ramp_reaches_target :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && raise_q |-> ramp_q == target_q);
 
+  // The ramp never sits below the alert level of the cycle before, whatever
+  // the enables, so a cleared trip leaves through the ramp.
+  a_ramp_alert_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> ramp_q >= alert_past_q);
+
   // COVER POINTS
+  c_ramp_from_alert :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_valid_q && alert_level_q == '0 && ramp_q == alert_past_q && alert_past_q != '0);
+
   c_stretch_hold :
   cover property (@(posedge clk) disable iff (!rst_n) past_valid_q && must_stretch_q && !level2_q);
 

@@ -32,6 +32,7 @@ struct Inputs {
   bool rail_set[kRails][kLevels] = {}, rail_hold[kRails][kLevels] = {};
   bool snsif_ready = false, vfseq_ready = false;
   unsigned therm[kCores] = {}, safe[kCores] = {};
+  unsigned alert[kRails] = {};
   bool en() const { return en_block && en_droop; }
 };
 
@@ -43,6 +44,7 @@ class Model {
   bool stretch_out[kCores];
   unsigned throttle_out[kCores];
   bool prot;
+  bool en_prev;
   bool rl[kRails][kLevels];
   bool rail_droop[kRails], agb_stretch[kRails], mitig[kRails];
   bool any[kRails][kLevels], any_prev[kRails][kLevels];
@@ -61,6 +63,7 @@ class Model {
       throttle_out[c] = kThrottleMax;
     }
     prot = true;
+    en_prev = false;
     std::memset(rl, 0, sizeof rl);
     std::memset(rail_droop, 0, sizeof rail_droop);
     std::memset(agb_stretch, 0, sizeof agb_stretch);
@@ -95,10 +98,13 @@ class Model {
         str_n[c] = lv_n[c][1] || left[c] != 0;
         left_n[c] = left[c] ? left[c] - 1 : 0;
       }
-      // throttle ramp
-      unsigned tgt = std::max(lv_n[c][0] ? in.tl1 : 0u, lv_n[c][1] ? in.tl2 : 0u);
-      if (!en) {
-        thr_n[c] = 0;
+      // throttle ramp, with the rail's alert level in its target; with the
+      // response off the droop levels are zero and the ramp runs on the
+      // alert level alone, and the cycle that turns it off drops the ramp
+      // to the alert level
+      unsigned tgt = std::max({lv_n[c][0] ? in.tl1 : 0u, lv_n[c][1] ? in.tl2 : 0u, in.alert[r]});
+      if (!en && en_prev) {
+        thr_n[c] = in.alert[r];
         dwell_n[c] = 0;
       } else if (tgt >= thr[c] || rise) {
         thr_n[c] = std::max(tgt, thr[c]);
@@ -115,7 +121,7 @@ class Model {
     unsigned to_n[kCores];
     for (int c = 0; c < kCores; ++c) {
       so_n[c] = prot || str_n[c];
-      to_n[c] = prot ? kThrottleMax : std::max({thr[c], in.therm[c], in.safe[c]});
+      to_n[c] = prot ? kThrottleMax : std::max({thr[c], in.therm[c], in.safe[c], in.alert[c / kPerRail]});
     }
     bool rl_n[kRails][kLevels], rd_n[kRails], as_n[kRails], mi_n[kRails], any_n[kRails][kLevels];
     for (int r = 0; r < kRails; ++r) {
@@ -138,6 +144,7 @@ class Model {
     }
     // commit
     prot = prot && !(in.vfseq_ready && in.snsif_ready);
+    en_prev = en;
     std::memcpy(lv, lv_n, sizeof lv);
     std::memcpy(str, str_n, sizeof str);
     std::memcpy(left, left_n, sizeof left);
@@ -162,7 +169,7 @@ class Bench {
   std::mt19937 rng;
   int64_t cycle = 0, checks = 0, errors = 0;
   bool in_reset = false;
-  int64_t n_stretch = 0, n_ramp = 0, n_events = 0;
+  int64_t n_stretch = 0, n_ramp = 0, n_events = 0, n_alert = 0;
   uint64_t last_events = 0;
 
   Bench(Vtb_droop_top* d, unsigned seed) : dut(d), rng(seed) {}
@@ -192,6 +199,7 @@ class Bench {
         put_bits(dut->rail_set_s1, r * 2 + l, 1, in.rail_set[r][l]);
         put_bits(dut->rail_hold_s1, r * 2 + l, 1, in.rail_hold[r][l]);
       }
+      put_bits(dut->alert_level, r * 3, 3, in.alert[r]);
     }
   }
 
@@ -228,6 +236,7 @@ class Bench {
       n_stretch += stretch(c) && !m.prot;
       n_ramp += throttle(c) > 0 && throttle(c) < kThrottleMax;
     }
+    for (int r = 0; r < kRails; ++r) n_alert += in.alert[r] != 0 && !m.prot;
     for (int r = 0; r < kRails; ++r) {
       bool rd = get_bits(dut->rail_droop, r, 1);
       bool mi = get_bits(dut->mitig, r, 1);
@@ -471,6 +480,130 @@ void directed_reset_mid_droop(Bench& b) {
            "counters restart from zero after reset");
 }
 
+// The alert level of a rail reaches every core of that rail one edge after
+// its input flop, and nothing else: no stretch, rail droop, counters or
+// outputs to the guardband loop.
+void directed_alert_latency(Bench& b) {
+  b.reset(2);
+  b.bring_up();
+  b.in.ramp_dwell = 1;
+  for (int r = 0; r < kRails; ++r) {
+    for (unsigned level = 1; level <= kThrottleMax; level += 3) {
+      b.in.alert[r] = level;
+      b.step();
+      bool ok = true;
+      for (int c = 0; c < kCores; ++c) ok = ok && b.throttle(c) == (c / kPerRail == r ? level : 0u);
+      b.expect(ok, "alert level on every core of its rail one edge after the input, other rails free");
+      b.run(5);
+      bool quiet = true;
+      for (int c = 0; c < kCores; ++c) quiet = quiet && !b.stretch(c);
+      for (int q = 0; q < kRails; ++q) {
+        quiet = quiet && !get_bits(b.dut->rail_droop, q, 1) && !get_bits(b.dut->mitig, q, 1) &&
+                !get_bits(b.dut->rail_stretch, q, 1) && b.counter(b.dut->l1_events, q) == 0 &&
+                b.counter(b.dut->l2_events, q) == 0 && b.counter(b.dut->stretch_cycles, q) == 0;
+      }
+      b.expect(quiet, "the alert is not a droop event");
+      b.in.alert[r] = 0;
+      b.run(12);
+    }
+  }
+  // every rail at once
+  for (int r = 0; r < kRails; ++r) b.in.alert[r] = 4;
+  b.step();
+  bool all = true;
+  for (int c = 0; c < kCores; ++c) all = all && b.throttle(c) == 4;
+  b.expect(all, "every rail at once");
+  for (int r = 0; r < kRails; ++r) b.in.alert[r] = 0;
+  b.run(10);
+}
+
+// With F the first cycle of a zero alert level, the ramp register holds
+// max(0, L - k / dwell) in cycle F + k and the output shows it one cycle
+// later, as after a droop. The same holds with the droop response off.
+void directed_alert_release(Bench& b) {
+  b.reset(2);
+  b.bring_up();
+  const int r = kRails - 1;
+  const int c = r * kPerRail + kPerRail / 2;
+  for (int pass = 0; pass < 2; ++pass) {
+    b.in.en_droop = pass == 0;
+    const unsigned level = pass == 0 ? 5 : 6;
+    const int dwell = pass == 0 ? 4 : 7;
+    b.in.ramp_dwell = unsigned(dwell);
+    b.in.alert[r] = level;
+    b.run(30);
+    b.expect(b.throttle(c) == level, "alert level held while the level input is set");
+    b.in.alert[r] = 0;
+    bool ramp_ok = true;
+    for (int k = 0; k < 60; ++k) {
+      b.step();
+      unsigned want = unsigned(std::max(0, int(level) - k / dwell));
+      if (b.throttle(c) != want) ramp_ok = false;
+    }
+    b.expect(ramp_ok, pass == 0 ? "release through the ramp from the alert level"
+                                : "release through the ramp from the alert level with en_droop low");
+  }
+  b.in.en_droop = true;
+
+  // An alert under a deeper droop: the ramp falls to the alert level and
+  // holds it, and leaves from it once the alert ends.
+  b.in.ramp_dwell = 2;
+  b.in.tl2 = 7;
+  b.in.set[c][1] = true;
+  b.in.alert[r] = 3;
+  b.step();
+  b.in.set[c][1] = false;
+  b.run(40);
+  b.expect(b.throttle(c) == 3, "after a droop the ramp stops at the alert level");
+  b.in.alert[r] = 0;
+  b.run(2 * 3 + 3);
+  b.expect(b.throttle(c) == 0, "and leaves it once the alert ends");
+
+  // Switching the droop response off drops a droop level at once, down to
+  // the alert level, which then leaves through the ramp.
+  b.in.ramp_dwell = 3;
+  b.in.set[c][1] = b.in.hold[c][1] = true;
+  b.in.alert[r] = 2;
+  b.step();
+  b.in.set[c][1] = false;
+  b.run(5);
+  b.expect(b.throttle(c) == 7, "droop level above the alert level");
+  b.in.en_droop = false;
+  b.step();
+  b.expect(b.throttle(c) == 7, "output shows the ramp of the last enabled cycle");
+  b.step();
+  b.expect(b.throttle(c) == 2, "response off: the droop part leaves at once");
+  b.in.alert[r] = 0;
+  b.run(2);
+  b.expect(b.throttle(c) == 2, "then the alert level stays for the dwell");
+  b.run(8);
+  b.expect(b.throttle(c) == 0, "and ramps out");
+  b.in.hold[c][1] = false;
+  b.in.en_droop = true;
+  b.run(5);
+}
+
+// The reset protection still shows 7 with an alert, and an alert in the
+// first cycle after reset is taken at once.
+void directed_alert_reset(Bench& b) {
+  b.reset(2);
+  for (int r = 0; r < kRails; ++r) b.in.alert[r] = 3;
+  b.in.snsif_ready = false;
+  b.run(10);
+  bool held = true;
+  for (int c = 0; c < kCores; ++c) held = held && b.throttle(c) == kThrottleMax;
+  b.expect(held, "protection holds 7 with an alert");
+  b.bring_up();
+  held = true;
+  for (int c = 0; c < kCores; ++c) held = held && b.throttle(c) == 3;
+  b.expect(held, "alert level once the protection ends");
+  b.reset(2);
+  b.bring_up();
+  b.run(2);
+  for (int r = 0; r < kRails; ++r) b.in.alert[r] = 0;
+  b.run(40);
+}
+
 void random_run(Bench& b, int cycles) {
   b.reset(3);
   b.in.snsif_ready = false;
@@ -508,6 +641,11 @@ void random_run(Bench& b, int cycles) {
         b.in.rail_hold[r][l] = b.in.rail_set[r][l] || (b.in.rail_hold[r][l] && b.chance(0.7));
       }
     }
+    // alert trips per rail, each a level held for a while
+    for (int r = 0; r < kRails; ++r) {
+      if (b.in.alert[r] == 0 && b.chance(1.0 / 4000)) b.in.alert[r] = unsigned(b.irand(1, 7));
+      else if (b.in.alert[r] != 0 && b.chance(1.0 / 300)) b.in.alert[r] = b.chance(0.1) ? unsigned(b.irand(1, 7)) : 0;
+    }
     if (b.chance(1.0 / 30000)) {
       b.reset(b.irand(1, 3));
       b.in.snsif_ready = false;
@@ -537,6 +675,8 @@ int main(int argc, char** argv) {
       {"protect", directed_protect},     {"latency", directed_latency},
       {"ramp", directed_hysteresis_ramp}, {"stretch_hold", directed_stretch_hold},
       {"counters", directed_counters},   {"reset", directed_reset_mid_droop},
+      {"alert_latency", directed_alert_latency}, {"alert_release", directed_alert_release},
+      {"alert_reset", directed_alert_reset},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;
@@ -548,9 +688,10 @@ int main(int argc, char** argv) {
   random_run(b, cycles);
   std::printf("scenario %-12s %s at cycle %lld\n", "random", b.errors == errors ? "ok" : "FAILED",
               (long long)b.cycle);
-  std::printf("activity: %lld core stretch cycles, %lld core ramp cycles, %lld counted events\n",
-              (long long)b.n_stretch, (long long)b.n_ramp, (long long)b.n_events);
-  bool exercised = b.n_stretch > 0 && b.n_ramp > 0 && b.n_events > 0;
+  std::printf("activity: %lld core stretch cycles, %lld core ramp cycles, %lld counted events, "
+              "%lld rail alert cycles\n",
+              (long long)b.n_stretch, (long long)b.n_ramp, (long long)b.n_events, (long long)b.n_alert);
+  bool exercised = b.n_stretch > 0 && b.n_ramp > 0 && b.n_events > 0 && b.n_alert > 0;
   if (!exercised) std::printf("stimulus did not reach every behaviour\n");
   dut->final();
   delete dut;

@@ -21,6 +21,7 @@ module lm_vfseq_formal
     input logic          [NUM_CORES-1:0]               safe_vfseq_force_q,
     input logic          [NUM_RAILS-1:0]               safe_vfseq_rail_q,
     input logic          [NUM_RAILS-1:0]               droop_units_rail_droop_q,
+    input logic          [NUM_RAILS-1:0]               valert_vfseq_hold_q,
     input logic          [NUM_RAILS-1:0][ VCODE_W-1:0] snsif_vfseq_need_q,
     input logic          [NUM_CORES-1:0]               clk_lm_ack,
     input logic          [NUM_RAILS-1:0]               vr_lm_ack
@@ -45,7 +46,8 @@ module lm_vfseq_formal
   // Configuration and fuses are constant and pass the apply checks. The
   // tables, the guardband, the code range, the timeouts and the fused
   // offsets are otherwise free. Targets, forces, the adaptive offset, ticks,
-  // droop, need and the acknowledge timing are free in every cycle.
+  // droop, the alert hold, need and the acknowledge timing are free in every
+  // cycle.
   lm_vfseq_cfg_t                               cfg_q;
   lm_vf_table_t                                table_q;
   lm_safe_cfg_t                                safe_cfg_q;
@@ -103,24 +105,24 @@ module lm_vfseq_formal
   end
 
   // DESIGN
-  logic           [NUM_CORES-1:0][ RATIO_W-1:0] lm_clk_ratio;
-  logic           [NUM_CORES-1:0]               lm_clk_req;
-  logic           [NUM_RAILS-1:0][ VCODE_W-1:0] lm_vr_code;
-  logic           [NUM_RAILS-1:0][  SLEW_W-1:0] lm_vr_slew;
-  logic           [NUM_RAILS-1:0]               lm_vr_req;
-  logic           [NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_snsif_vmodel_q;
-  logic           [NUM_RAILS-1:0]               vfseq_snsif_valid_q;
-  logic           [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_need_q;
-  logic           [NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_pmeter_vmean_q;
-  logic                                         vfseq_droop_ready_q;
-  lm_vfseq_stat_t                               vfseq_regs_stat_q;
-  logic           [NUM_RAILS-1:0]               vfseq_units_vr_fault_q;
-  logic           [NUM_CORES-1:0]               vfseq_safe_clk_fault_q;
-  logic           [NUM_RAILS-1:0]               vfseq_snsif_busy;
-  logic           [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_req_q;
-  lm_vfseq_evt_t                                vfseq_units_evt_q;
-  lm_vfseq_table_t                              vf_tables;
-  logic           [NUM_RAILS-1:0]               vfseq_regs_adopt;
+  logic            [NUM_CORES-1:0][ RATIO_W-1:0] lm_clk_ratio;
+  logic            [NUM_CORES-1:0]               lm_clk_req;
+  logic            [NUM_RAILS-1:0][ VCODE_W-1:0] lm_vr_code;
+  logic            [NUM_RAILS-1:0][  SLEW_W-1:0] lm_vr_slew;
+  logic            [NUM_RAILS-1:0]               lm_vr_req;
+  logic            [NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_snsif_vmodel_q;
+  logic            [NUM_RAILS-1:0]               vfseq_snsif_valid_q;
+  logic            [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_need_q;
+  logic            [NUM_RAILS-1:0][VMODEL_W-1:0] vfseq_pmeter_vmean_q;
+  logic                                          vfseq_droop_ready_q;
+  lm_vfseq_stat_t                                vfseq_regs_stat_q;
+  logic            [NUM_RAILS-1:0]               vfseq_units_vr_fault_q;
+  logic            [NUM_CORES-1:0]               vfseq_safe_clk_fault_q;
+  logic            [NUM_RAILS-1:0]               vfseq_snsif_busy;
+  logic            [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_req_q;
+  lm_vfseq_evt_t                                 vfseq_units_evt_q;
+  lm_vfseq_table_t                               vf_tables;
+  logic            [NUM_RAILS-1:0]               vfseq_regs_adopt;
 
   // The register file's shadow tables equal the constant active ones and no
   // rail is ever pending, so no adoption changes a table.
@@ -144,6 +146,7 @@ module lm_vfseq_formal
       .safe_vfseq_force_q      (safe_vfseq_force_q),
       .safe_vfseq_rail_q       (safe_vfseq_rail_q),
       .droop_units_rail_droop_q(droop_units_rail_droop_q),
+      .valert_vfseq_hold_q     (valert_vfseq_hold_q),
       .snsif_vfseq_need_q      (snsif_vfseq_need_q),
       .lm_clk_ratio            (lm_clk_ratio),
       .lm_clk_req              (lm_clk_req),
@@ -247,7 +250,8 @@ module lm_vfseq_formal
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       safe_fmax[r] = '0;
       for (int unsigned p = 0; p < VF_POINTS; p++) begin
-        sum  = $signed({2'b00, regs_vf_table_q.vf_vcode[r][p]}) + SUM_W'($signed(fuse_lm_vf_offset[r]));
+        sum = $signed({2'b00, regs_vf_table_q.vf_vcode[r][p]}) +
+            SUM_W'($signed(fuse_lm_vf_offset[r]));
         need = (sum < 0) ? '0 : ((sum > 255) ? '1 : sum[VCODE_W-1:0]);
         if (need <= safe_vcode[r]) begin
           safe_fmax[r] = regs_vf_table_q.vf_ratio[r][p];

@@ -19,6 +19,7 @@ bind lm_vfseq_rail lm_vfseq_chk u_vfseq_chk (
     .lm_vr_req        (lm_vr_req),
     .vr_lm_ack        (vr_lm_ack),
     .rail_droop       (rail_droop),
+    .alert_hold       (alert_hold),
     .snsif_need       (snsif_need),
     .incr_spacing     (incr_spacing),
     .incr_step        (incr_step),

@@ -21,6 +21,7 @@ module lm_vfseq_chk
     input logic                                   lm_vr_req,
     input logic                                   vr_lm_ack,
     input logic                                   rail_droop,
+    input logic                                   alert_hold,
     input logic [       VCODE_W-1:0]              snsif_need,
     input logic [       CYCLE_W-1:0]              incr_spacing,
     input logic [       RATIO_W-1:0]              incr_step,
@@ -220,6 +221,13 @@ module lm_vfseq_chk
         rail_droop
     ));
 
+    a_clk_increase_alert :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        lm_clk_req[c]
+    ) && increase |-> !$past(
+        alert_hold
+    ));
+
     a_clk_increase_need :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         lm_clk_req[c]
@@ -302,6 +310,16 @@ module lm_vfseq_chk
 
   c_droop_in_clk_request :
   cover property (@(posedge clk) disable iff (!rst_n) rail_droop && lm_clk_req != '0);
+
+  c_alert_hold_in_clk_request :
+  cover property (@(posedge clk) disable iff (!rst_n) alert_hold && lm_clk_req != '0);
+
+  c_alert_hold_vr_decrease :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      lm_vr_req
+  ) && volt_known_q && (lm_vr_code < vcode_ack_q) && $past(
+      alert_hold
+  ));
 
   c_vr_ack :
   cover property (@(posedge clk) disable iff (!rst_n) lm_vr_req && vr_lm_ack);

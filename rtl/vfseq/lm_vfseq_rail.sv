@@ -33,6 +33,7 @@ module lm_vfseq_rail
     input  logic [       VCODE_W-1:0]              failsafe_vcode,
     input  logic                                   safe_rail,
     input  logic                                   rail_droop,
+    input  logic                                   alert_hold,             // no frequency increase
     input  logic [       VCODE_W-1:0]              snsif_need,
     input  logic [CORES_PER_RAIL-1:0]              clk_lm_ack,
     input  logic                                   vr_lm_ack,
@@ -321,7 +322,8 @@ module lm_vfseq_rail
 
   // INCREASE QUEUE
   // A need still being looked up holds the queue like a need not yet covered.
-  assign up_held = rail_droop || !need_valid || (snsif_need < need_q);
+  // The alert hold stops increases only, so it stays out of the voltage steps.
+  assign up_held = rail_droop || alert_hold || !need_valid || (snsif_need < need_q);
 
   lm_vfseq_stagger u_stagger (
       .clk         (clk),

@@ -211,6 +211,7 @@ class Bench {
   bool therm_force_[kCores];
   bool safe_force_[kCores];
   bool droop_[kRails] = {};
+  bool alert_hold_[kRails] = {};
   bool safe_rail_[kRails] = {};
   int snsif_lag_[kRails] = {};
   int snsif_hold_[kRails] = {};  // -1 follows the need with a lag, otherwise a fixed value
@@ -226,6 +227,7 @@ class Bench {
   bool rst_applied_ = false;
   bool random_droop_ = false;
   double droop_rate_ = 0.0;
+  bool random_hold_ = false;
   double spurious_rate_ = 0.0;
   ClkAgent clk_[kCores];
   VrAgent vr_[kRails];
@@ -236,6 +238,8 @@ class Bench {
   long ticks_ = 0;
   long release_cycle_ = -1000000;
   long clk_increases_ = 0;
+  long hold_cycles_ = 0;
+  long hold_vr_decreases_ = 0;
   long vr_decreases_ = 0;
   long clk_timeouts_ = 0;
   int late_core_ = -1;  // silent until its request times out, then late
@@ -383,7 +387,19 @@ class Bench {
         }
       }
     }
+    if (random_hold_) {
+      for (int r = 0; r < kRails; r++) {
+        if (alert_hold_[r]) {
+          if (chance(0.002)) alert_hold_[r] = false;
+        } else if (chance(0.0004)) {
+          alert_hold_[r] = true;
+        }
+      }
+    }
     for (int r = 0; r < kRails; r++) {
+      put(t->alert_hold, r, 1, alert_hold_[r]);
+      hold_applied_[r] = alert_hold_[r];
+      hold_cycles_ += alert_hold_[r];
       put(t->droop, r, 1, droop_[r]);
       put(t->safe_rail, r, 1, safe_rail_[r]);
       droop_applied_[r] = droop_[r];
@@ -648,6 +664,7 @@ class Bench {
   std::vector<int> need_hist_[kRails];
   bool rst_prev_ = false;
   bool droop_applied_[kRails] = {};
+  bool hold_applied_[kRails] = {};
   int slew_prev_ = 0;
   int incr_spacing_prev_ = 0;
   int incr_step_prev_ = 0;
@@ -880,6 +897,7 @@ class Bench {
                   core_target(c));
           }
           check(!droop_applied_[r], "clock increase after droop cycle", c, droop_applied_[r], 0);
+          check(!hold_applied_[r], "clock increase after alert hold cycle", c, hold_applied_[r], 0);
           const int need = need_of(in_use_[r], ratio);
           check(snsif_in_[r] >= need, "clock increase needs snsif need", c, snsif_in_[r],
                 need);
@@ -920,6 +938,7 @@ class Bench {
             if (q.open && cycle_ - q.rise <= cfg_.clk_timeout) vr_decrease_clock_open_[r]++;
           }
           check(!droop_applied_[r], "voltage decrease after droop cycle", r, droop_applied_[r], 0);
+          hold_vr_decreases_ += hold_applied_[r];
         }
         if (!vm_synced_[r] && rst_n_) {
           vm_synced_[r] = true;
@@ -1160,8 +1179,10 @@ bool test_random(Bench& b) {
   }
   // Settle without droop and with the need following, then compare.
   b.random_droop_ = false;
+  b.random_hold_ = false;
   for (int r = 0; r < kRails; r++) {
     b.droop_[r] = false;
+    b.alert_hold_[r] = false;
     b.cfg_.agb[r] = std::max(0, b.cfg_.agb[r]);
   }
   b.spurious_rate_ = 0.0;
@@ -1220,6 +1241,61 @@ bool test_droop(Bench& b) {
   to_tick(b);
   if (!b.settle(20000)) b.error("droop: no settle");
   b.check_settled("droop settled ratio");
+  return b.errors_ == 0;
+}
+
+// The random run with the alert hold raised and dropped on every rail.
+bool test_alert_random(Bench& b) {
+  b.random_hold_ = true;
+  const bool ok = test_random(b);
+  std::printf("alert_random: %ld rail hold cycles, %ld voltage decreases after a hold cycle\n",
+              b.hold_cycles_, b.hold_vr_decreases_);
+  if (b.hold_cycles_ < 1000 || b.hold_vr_decreases_ < 1) b.error("alert_random: too little hold traffic");
+  return ok && b.errors_ == 0;
+}
+
+// The alert hold arrives while a frequency change is in flight. It holds
+// every increase, and serves frequency and voltage decreases.
+bool test_alert_hold(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 3;
+  bring_up(b);
+  for (int c = 0; c < kCores; c++) b.clk_[c].lat_min = 40, b.clk_[c].lat_max = 80;
+  set_targets_random(b, 100, 130);
+  to_tick(b);
+  long guard = 0;
+  while (guard++ < 4000) {
+    b.step();
+    bool any = false;
+    for (int c = 0; c < kPerRail; c++) any = any || (b.clk_[c].busy && b.clk_[c].next > b.clk_[c].cur);
+    if (any) break;
+  }
+  if (guard >= 4000) b.error("alert_hold: no increase seen");
+  for (int r = 0; r < kRails; r++) b.alert_hold_[r] = true;
+  // An increase decided in the last cycle without the hold may still rise once.
+  b.step();
+  const long inc_before = b.clk_increases_;
+  b.run(1500);
+  if (b.clk_increases_ != inc_before) b.error("alert_hold: increase issued during the hold");
+  // Decreases of frequency and voltage go on during the hold.
+  for (int c = 0; c < kCores; c++) b.target_[c] = 8;
+  const long vdec_before = b.vr_decreases_;
+  to_tick(b);
+  b.run(3000);
+  for (int c = 0; c < kCores; c++) {
+    b.check(b.clk_[c].cur == b.core_target(c), "decrease during the hold", c, b.clk_[c].cur,
+            b.core_target(c));
+  }
+  if (b.vr_decreases_ < vdec_before + kRails) b.error("alert_hold: no voltage decrease during the hold");
+  // Raised targets wait for the end of the hold.
+  const long inc_held = b.clk_increases_;
+  set_targets_random(b, 60, 130);
+  to_tick(b);
+  b.run(2000);
+  if (b.clk_increases_ != inc_held) b.error("alert_hold: increase to new targets during the hold");
+  for (int r = 0; r < kRails; r++) b.alert_hold_[r] = false;
+  if (!b.settle(20000)) b.error("alert_hold: no settle");
+  if (b.clk_increases_ == inc_held) b.error("alert_hold: no increase after the hold");
+  b.check_settled("alert_hold settled ratio");
   return b.errors_ == 0;
 }
 
@@ -1645,6 +1721,40 @@ bool test_stagger_droop(Bench& b) {
   to_tick(b);
   if (!b.settle(60000)) b.error("stagger_droop: no settle");
   b.check_settled("stagger_droop settled ratio");
+  return b.errors_ == 0;
+}
+
+// The hold on one rail stops a staggered climb there, which resumes at the
+// next core, while the other rails climb on.
+bool test_alert_stagger(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  bring_up(b);
+  settle_low(b);
+  for (int c = 0; c < kCores; c++) b.clk_[c].lat_min = 5, b.clk_[c].lat_max = 10;
+  b.cfg_.incr_spacing = 40;
+  b.cfg_.incr_step = 16;
+  for (int c = 0; c < kCores; c++) b.target_[c] = 120;
+  clear_logs(b);
+  to_tick(b);
+  if (!wait_increases(b, 3, 4000)) b.error("alert_stagger: no climb seen");
+  const IncreaseRise last = b.increase_log_[0].back();
+  b.alert_hold_[0] = true;
+  b.step();
+  const size_t held = b.increase_log_[0].size();
+  std::vector<size_t> others(kRails);
+  for (int r = 1; r < kRails; r++) others[r] = b.increase_log_[r].size();
+  b.run(800);
+  b.check(b.increase_log_[0].size() == held, "no increase on the held rail", 0,
+          static_cast<long>(b.increase_log_[0].size()), static_cast<long>(held));
+  for (int r = 1; r < kRails; r++) {
+    if (b.increase_log_[r].size() <= others[r]) b.error("alert_stagger: rail %d stopped without a hold", r);
+  }
+  b.alert_hold_[0] = false;
+  if (!wait_increases(b, held + 1, 2000)) b.error("alert_stagger: no increase after the hold");
+  const IncreaseRise next = b.increase_log_[0][held];
+  b.check(next.core == last.core + 1, "climb resumes at the next core", 0, next.core, last.core + 1);
+  if (!b.settle(60000)) b.error("alert_stagger: no settle");
+  b.check_settled("alert_stagger settled ratio");
   return b.errors_ == 0;
 }
 
@@ -2457,6 +2567,9 @@ int main(int argc, char** argv) {
   else if (test == "enable_bringup") ok = test_enable_bringup(b);
   else if (test == "failsafe_droop") ok = test_failsafe_droop(b);
   else if (test == "vr_boot_timeout") ok = test_vr_boot_timeout(b);
+  else if (test == "alert_hold") ok = test_alert_hold(b);
+  else if (test == "alert_stagger") ok = test_alert_stagger(b);
+  else if (test == "alert_random") ok = test_alert_random(b);
   else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 2;

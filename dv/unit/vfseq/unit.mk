@@ -5,6 +5,8 @@ VFSEQ_SCENARIOS := random droop table vr_never vr_late clk_dead reset reset_wait
   lookup_table lookup_offset lookup_target late_agents adopt_refuse adopt_stray
 # Regulator faults in a decrease, under droop and at bring-up, and the enable dropped in bring-up
 VFSEQ_SCENARIOS += vr_down_timeout enable_bringup failsafe_droop vr_boot_timeout
+# Regulator alert hold: increases held, decreases served, a held climb resumes
+VFSEQ_SCENARIOS += alert_hold alert_stagger alert_random
 # The runs are short, so the C++ is built without optimization.
 VFSEQ_COPT ?= -O0
 VFSEQ_RTL := rtl/common/lm_pkg.sv rtl/lib/lm_first_set.sv rtl/vfseq/lm_vfseq_hs.sv \

@@ -16,6 +16,9 @@ module lm_safe_log_formal
   localparam int unsigned RAIL_FLAGS = SAFE_RAIL_KINDS * NUM_RAILS;
   localparam int unsigned CORE_FLAGS = SAFE_CORE_KINDS * NUM_CORES;
   localparam int unsigned NUM_FLAGS = SAFE_UNITS + RAIL_FLAGS + CORE_FLAGS;
+  // The alert rail faults have codes above the core faults.
+  localparam int unsigned CORE_BASE = SAFE_UNITS + RAIL_FAULT_ALERT_STUCK * NUM_RAILS;
+  localparam int unsigned ALERT_BASE = CORE_BASE + CORE_FLAGS;
   localparam int unsigned SLOT_W = $clog2(LOG_DEPTH);
   localparam logic [LOG_COUNT_W-1:0] LOG_FULL = LOG_COUNT_W'(LOG_DEPTH);
 
@@ -81,7 +84,7 @@ module lm_safe_log_formal
       flag_code[u]  = FAULT_OVERRUN;
       flag_index[u] = FAULT_INDEX_W'(u);
     end
-    for (int unsigned k = 0; k < SAFE_RAIL_KINDS; k++) begin
+    for (int unsigned k = 0; k < RAIL_FAULT_ALERT_STUCK; k++) begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
         raise[SAFE_UNITS+k*NUM_RAILS+r]      = rail_raise[r][k];
         flag_code[SAFE_UNITS+k*NUM_RAILS+r]  = FAULT_VR_TIMEOUT + FAULT_CODE_W'(k);
@@ -90,9 +93,17 @@ module lm_safe_log_formal
     end
     for (int unsigned k = 0; k < SAFE_CORE_KINDS; k++) begin
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        raise[SAFE_UNITS+RAIL_FLAGS+k*NUM_CORES+c]      = core_raise[c][k];
-        flag_code[SAFE_UNITS+RAIL_FLAGS+k*NUM_CORES+c]  = FAULT_CLK_TIMEOUT + FAULT_CODE_W'(k);
-        flag_index[SAFE_UNITS+RAIL_FLAGS+k*NUM_CORES+c] = FAULT_INDEX_W'(c);
+        raise[CORE_BASE+k*NUM_CORES+c]      = core_raise[c][k];
+        flag_code[CORE_BASE+k*NUM_CORES+c]  = FAULT_CLK_TIMEOUT + FAULT_CODE_W'(k);
+        flag_index[CORE_BASE+k*NUM_CORES+c] = FAULT_INDEX_W'(c);
+      end
+    end
+    for (int unsigned k = RAIL_FAULT_ALERT_STUCK; k < SAFE_RAIL_KINDS; k++) begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        raise[ALERT_BASE+(k-RAIL_FAULT_ALERT_STUCK)*NUM_RAILS+r] = rail_raise[r][k];
+        flag_code[ALERT_BASE+(k-RAIL_FAULT_ALERT_STUCK)*NUM_RAILS+r]  = FAULT_ALERT_STUCK
+            + FAULT_CODE_W'(k - RAIL_FAULT_ALERT_STUCK);
+        flag_index[ALERT_BASE+(k-RAIL_FAULT_ALERT_STUCK)*NUM_RAILS+r] = FAULT_INDEX_W'(r);
       end
     end
   end

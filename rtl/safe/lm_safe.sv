@@ -18,6 +18,8 @@ module lm_safe
     input  logic          [NUM_RAILS-1:0]                 vfseq_safe_vr_fault_q,
     input  logic          [NUM_CORES-1:0]                 vfseq_safe_clk_fault_q,
     input  logic          [NUM_RAILS-1:0]                 didt_safe_flag_q,
+    input  logic          [NUM_RAILS-1:0]                 valert_safe_stuck_q,
+    input  logic          [NUM_RAILS-1:0]                 valert_safe_handoff_q,
     input  logic                                          therm_safe_busy_q,
     input  logic                                          pmeter_safe_busy_q,
     input  logic                                          limit_safe_busy_q,
@@ -57,11 +59,13 @@ module lm_safe
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      rail_cause[r][RAIL_FAULT_VR_TIMEOUT] = vfseq_safe_vr_fault_q[r];
-      rail_cause[r][RAIL_FAULT_TEL_STALE]  = pmeter_safe_stale_q[r];
-      rail_cause[r][RAIL_FAULT_BLIND]      = rail_blind[r];
-      rail_cause[r][RAIL_FAULT_WAKE_BOUND] = didt_safe_flag_q[r];
-      rail_cause[r][RAIL_FAULT_VR_ACK]     = vfseq_safe_evt_q.vr_unexpected_ack[r];
+      rail_cause[r][RAIL_FAULT_VR_TIMEOUT]  = vfseq_safe_vr_fault_q[r];
+      rail_cause[r][RAIL_FAULT_TEL_STALE]   = pmeter_safe_stale_q[r];
+      rail_cause[r][RAIL_FAULT_BLIND]       = rail_blind[r];
+      rail_cause[r][RAIL_FAULT_WAKE_BOUND]  = didt_safe_flag_q[r];
+      rail_cause[r][RAIL_FAULT_VR_ACK]      = vfseq_safe_evt_q.vr_unexpected_ack[r];
+      rail_cause[r][RAIL_FAULT_ALERT_STUCK] = valert_safe_stuck_q[r];
+      rail_cause[r][RAIL_FAULT_HANDOFF]     = valert_safe_handoff_q[r];
     end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       core_cause[c][CORE_FAULT_CLK_TIMEOUT] = vfseq_safe_clk_fault_q[c];

@@ -86,7 +86,7 @@ module lm_safe_chk
 
   a_write_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_valid_q |-> pick_code_q >= FAULT_OVERRUN && pick_code_q <= FAULT_CLK_ACK);
+      pick_valid_q |-> pick_code_q >= FAULT_OVERRUN && pick_code_q <= FAULT_HANDOFF);
 
   // DROP AND OVERFLOW
   a_drop_full :
@@ -254,7 +254,9 @@ module lm_safe_chk
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       rail_hold[r] = pkg_hold || (en_past_q
           && (rail_fault_past_q[r][RAIL_FAULT_VR_TIMEOUT] || rail_fault_past_q[r][RAIL_FAULT_WAKE_BOUND]
-          || rail_cause_past_q[r][RAIL_FAULT_VR_TIMEOUT] || rail_cause_past_q[r][RAIL_FAULT_WAKE_BOUND]));
+          || rail_cause_past_q[r][RAIL_FAULT_VR_TIMEOUT] || rail_cause_past_q[r][RAIL_FAULT_WAKE_BOUND]
+          || rail_fault_past_q[r][RAIL_FAULT_ALERT_STUCK] || rail_fault_past_q[r][RAIL_FAULT_HANDOFF]
+          || rail_cause_past_q[r][RAIL_FAULT_ALERT_STUCK] || rail_cause_past_q[r][RAIL_FAULT_HANDOFF]));
     end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       core_hold[c] = rail_hold[rail_of_core(c)] ||
@@ -295,6 +297,36 @@ module lm_safe_chk
 
   c_rail_failsafe :
   cover property (@(posedge clk) disable iff (!rst_n) rail_failsafe_q != '0);
+
+  // Regulator alert faults, and a clear that meets its cause still present
+  logic alert_stuck_raise;
+  logic handoff_raise;
+  logic alert_reraise;
+
+  always_comb begin
+    alert_stuck_raise = 1'b0;
+    handoff_raise     = 1'b0;
+    alert_reraise     = 1'b0;
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      alert_stuck_raise = alert_stuck_raise
+          || (rail_fault_q[r][RAIL_FAULT_ALERT_STUCK] && !rail_fault_past_q[r][RAIL_FAULT_ALERT_STUCK]);
+      handoff_raise = handoff_raise
+          || (rail_fault_q[r][RAIL_FAULT_HANDOFF] && !rail_fault_past_q[r][RAIL_FAULT_HANDOFF]);
+      for (int unsigned k = RAIL_FAULT_ALERT_STUCK; k <= RAIL_FAULT_HANDOFF; k++) begin
+        alert_reraise = alert_reraise || (safe_en && cmd_past_q.rail_clr[r][k]
+            && rail_fault_past_q[r][k] && !rail_fault_q[r][k] && rail_cause[r][k]);
+      end
+    end
+  end
+
+  c_alert_stuck_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q && alert_stuck_raise);
+
+  c_handoff_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q && handoff_raise);
+
+  c_alert_fault_reraise :
+  cover property (@(posedge clk) disable iff (!rst_n) past_valid_q && alert_reraise);
 
   c_package_failsafe :
   cover property (@(posedge clk) disable iff (!rst_n) pkg_failsafe_q);

@@ -15,19 +15,28 @@ module lm_safe_pick
 );
 
   // Group g of the picker holds fault code g + 1. The package group comes
-  // first, then one group per rail record bit and one per core record bit, so
-  // the group order is the code order only while the codes follow the record
-  // bit order.
+  // first, then one group per rail record bit up to the regulator
+  // acknowledge, one per core record bit and one per alert rail bit, so the
+  // group order is the code order only while the codes follow this order.
   localparam int unsigned RAIL_GROUP = 1;
-  localparam int unsigned CORE_GROUP = RAIL_GROUP + SAFE_RAIL_KINDS;
-  localparam int unsigned NUM_GROUPS = CORE_GROUP + SAFE_CORE_KINDS;
+  localparam int unsigned RAIL_EARLY_KINDS = RAIL_FAULT_ALERT_STUCK;  // rail bits ahead of the cores
+  localparam int unsigned CORE_GROUP = RAIL_GROUP + RAIL_EARLY_KINDS;
+  localparam int unsigned ALERT_GROUP = CORE_GROUP + SAFE_CORE_KINDS;
+  localparam int unsigned NUM_GROUPS = ALERT_GROUP + SAFE_RAIL_KINDS - RAIL_EARLY_KINDS;
   localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
+
+  function automatic int unsigned rail_group(int unsigned kind);
+    return (kind < RAIL_EARLY_KINDS) ? RAIL_GROUP + kind : ALERT_GROUP + kind - RAIL_EARLY_KINDS;
+  endfunction
 
   if (FAULT_OVERRUN != 1 || FAULT_VR_TIMEOUT != FAULT_CODE_W'(RAIL_GROUP + 1)
       || FAULT_VR_ACK != FAULT_CODE_W'(RAIL_GROUP + 1 + RAIL_FAULT_VR_ACK)
       || FAULT_WAKE_BOUND != FAULT_CODE_W'(RAIL_GROUP + 1 + RAIL_FAULT_WAKE_BOUND)
       || FAULT_CLK_TIMEOUT != FAULT_CODE_W'(CORE_GROUP + 1)
-      || FAULT_CLK_ACK != FAULT_CODE_W'(CORE_GROUP + 1 + CORE_FAULT_CLK_ACK)) begin : g_code_order
+      || FAULT_CLK_ACK != FAULT_CODE_W'(CORE_GROUP + 1 + CORE_FAULT_CLK_ACK)
+      || FAULT_ALERT_STUCK != FAULT_CODE_W'(ALERT_GROUP + 1)
+      || FAULT_HANDOFF != FAULT_CODE_W'(ALERT_GROUP + 1 + RAIL_FAULT_HANDOFF - RAIL_FAULT_ALERT_STUCK)
+      || FAULT_CODE_W'(NUM_GROUPS) != FAULT_HANDOFF) begin : g_code_order
     $error("lm_safe_pick: fault codes do not follow the record bit order");
   end
 
@@ -103,8 +112,8 @@ module lm_safe_pick
         .INDEX_W(FAULT_INDEX_W)
     ) u_first (
         .bits (rail_column[k]),
-        .found(group_found[RAIL_GROUP+k]),
-        .index(group_index[RAIL_GROUP+k])
+        .found(group_found[rail_group(k)]),
+        .index(group_index[rail_group(k)])
     );
   end
 
@@ -144,8 +153,8 @@ module lm_safe_pick
     end
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       for (int unsigned k = 0; k < SAFE_RAIL_KINDS; k++) begin
-        rail_taken[r][k] = pick_take && pick_group == GROUP_IDX_W'(RAIL_GROUP + k)
-            && pick_index == FAULT_INDEX_W'(r);
+        rail_taken[r][k] = pick_take && pick_group == GROUP_IDX_W'(rail_group(k)) &&
+            pick_index == FAULT_INDEX_W'(r);
       end
     end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin

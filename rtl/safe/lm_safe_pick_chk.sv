@@ -28,6 +28,30 @@ module lm_safe_pick_chk
     end
   end
 
+  // CODES
+  function automatic logic [FAULT_CODE_W-1:0] rail_code(int unsigned kind);
+    case (kind)
+      RAIL_FAULT_VR_TIMEOUT:  return FAULT_VR_TIMEOUT;
+      RAIL_FAULT_TEL_STALE:   return FAULT_TEL_STALE;
+      RAIL_FAULT_BLIND:       return FAULT_BLIND;
+      RAIL_FAULT_WAKE_BOUND:  return FAULT_WAKE_BOUND;
+      RAIL_FAULT_VR_ACK:      return FAULT_VR_ACK;
+      RAIL_FAULT_ALERT_STUCK: return FAULT_ALERT_STUCK;
+      RAIL_FAULT_HANDOFF:     return FAULT_HANDOFF;
+      default:                return '0;
+    endcase
+  endfunction
+
+  function automatic logic [FAULT_CODE_W-1:0] core_code(int unsigned kind);
+    case (kind)
+      CORE_FAULT_CLK_TIMEOUT: return FAULT_CLK_TIMEOUT;
+      CORE_FAULT_THERM:       return FAULT_THERM;
+      CORE_FAULT_CRIT:        return FAULT_CRIT;
+      CORE_FAULT_CLK_ACK:     return FAULT_CLK_ACK;
+      default:                return '0;
+    endcase
+  endfunction
+
   // LOWEST PENDING FLAG
   // A plain search in code order, then index order, over every flag.
   logic                     lowest_found;
@@ -38,28 +62,30 @@ module lm_safe_pick_chk
     lowest_found = 1'b0;
     lowest_code  = '0;
     lowest_index = '0;
-    for (int unsigned u = 0; u < SAFE_UNITS; u++) begin
-      if (!lowest_found && pkg_pending_q[u]) begin
-        lowest_found = 1'b1;
-        lowest_code  = FAULT_OVERRUN;
-        lowest_index = FAULT_INDEX_W'(u);
-      end
-    end
-    for (int unsigned k = 0; k < SAFE_RAIL_KINDS; k++) begin
-      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        if (!lowest_found && rail_pending_q[r][k]) begin
+    for (int unsigned code = 1; code <= FAULT_HANDOFF; code++) begin
+      for (int unsigned u = 0; u < SAFE_UNITS; u++) begin
+        if (!lowest_found && code == FAULT_OVERRUN && pkg_pending_q[u]) begin
           lowest_found = 1'b1;
-          lowest_code  = FAULT_VR_TIMEOUT + FAULT_CODE_W'(k);
-          lowest_index = FAULT_INDEX_W'(r);
+          lowest_code  = FAULT_OVERRUN;
+          lowest_index = FAULT_INDEX_W'(u);
         end
       end
-    end
-    for (int unsigned k = 0; k < SAFE_CORE_KINDS; k++) begin
-      for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        if (!lowest_found && core_pending_q[c][k]) begin
-          lowest_found = 1'b1;
-          lowest_code  = FAULT_CLK_TIMEOUT + FAULT_CODE_W'(k);
-          lowest_index = FAULT_INDEX_W'(c);
+      for (int unsigned k = 0; k < SAFE_RAIL_KINDS; k++) begin
+        for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+          if (!lowest_found && code == rail_code(k) && rail_pending_q[r][k]) begin
+            lowest_found = 1'b1;
+            lowest_code  = rail_code(k);
+            lowest_index = FAULT_INDEX_W'(r);
+          end
+        end
+      end
+      for (int unsigned k = 0; k < SAFE_CORE_KINDS; k++) begin
+        for (int unsigned c = 0; c < NUM_CORES; c++) begin
+          if (!lowest_found && code == core_code(k) && core_pending_q[c][k]) begin
+            lowest_found = 1'b1;
+            lowest_code  = core_code(k);
+            lowest_index = FAULT_INDEX_W'(c);
+          end
         end
       end
     end
@@ -122,15 +148,13 @@ module lm_safe_pick_chk
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       for (int unsigned k = 0; k < SAFE_RAIL_KINDS; k++) begin
         rail_expect[r][k] = rail_raise_past_q[r][k] || (rail_pending_past_q[r][k] && !(take_past
-            && code_past_q == FAULT_VR_TIMEOUT + FAULT_CODE_W'(k)
-            && index_past_q == FAULT_INDEX_W'(r)));
+            && code_past_q == rail_code(k) && index_past_q == FAULT_INDEX_W'(r)));
       end
     end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       for (int unsigned k = 0; k < SAFE_CORE_KINDS; k++) begin
         core_expect[c][k] = core_raise_past_q[c][k] || (core_pending_past_q[c][k] && !(take_past
-            && code_past_q == FAULT_CLK_TIMEOUT + FAULT_CODE_W'(k)
-            && index_past_q == FAULT_INDEX_W'(c)));
+            && code_past_q == core_code(k) && index_past_q == FAULT_INDEX_W'(c)));
       end
     end
   end
@@ -143,5 +167,12 @@ module lm_safe_pick_chk
 
   a_pending_core :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid_q |-> core_pending_q == core_expect);
+
+  // COVER POINTS
+  c_pick_alert_stuck :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_valid_q && pick_code_q == FAULT_ALERT_STUCK);
+
+  c_pick_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n) pick_valid_q && pick_code_q == FAULT_HANDOFF);
 
 endmodule

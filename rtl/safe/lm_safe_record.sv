@@ -111,7 +111,7 @@ module lm_safe_record
     pkg_hold  = pkg_held != '0;
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
       rail_hold[r] = rail_held[r][RAIL_FAULT_VR_TIMEOUT] || rail_held[r][RAIL_FAULT_WAKE_BOUND]
-          || pkg_hold;
+          || rail_held[r][RAIL_FAULT_ALERT_STUCK] || rail_held[r][RAIL_FAULT_HANDOFF] || pkg_hold;
     end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       core_hold[c] = core_held[c][CORE_FAULT_CLK_TIMEOUT] || core_held[c][CORE_FAULT_THERM]

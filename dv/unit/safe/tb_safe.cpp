@@ -26,7 +26,7 @@ constexpr int kCores = LM_NUM_CORES;
 constexpr int kRails = LM_NUM_RAILS;
 constexpr int kPerRail = kCores / kRails;
 constexpr int kCoreKinds = 4;
-constexpr int kRailKinds = 5;
+constexpr int kRailKinds = 7;
 constexpr int kUnits = 5;
 constexpr int kDepth = 16;
 constexpr unsigned kOverflowMax = 0xFFFF;
@@ -42,10 +42,20 @@ enum Code {
   kClkTimeout = 7,
   kTherm = 8,
   kCrit = 9,
-  kClkAck = 10
+  kClkAck = 10,
+  kAlertStuck = 11,
+  kHandoff = 12
 };
 enum CoreBit { kCoreClkTimeout = 0, kCoreTherm = 1, kCoreCrit = 2, kCoreClkAck = 3 };
-enum RailBit { kRailVrTimeout = 0, kRailTelStale = 1, kRailBlind = 2, kRailWakeBound = 3, kRailVrAck = 4 };
+enum RailBit {
+  kRailVrTimeout = 0,
+  kRailTelStale = 1,
+  kRailBlind = 2,
+  kRailWakeBound = 3,
+  kRailVrAck = 4,
+  kRailAlertStuck = 5,
+  kRailHandoff = 6
+};
 
 int rail_of(int core) { return core / kPerRail; }
 
@@ -60,6 +70,7 @@ struct Inputs {
   bool tel_stale[kRails] = {}, vr_timeout_evt[kRails] = {}, clk_timeout_evt[kCores] = {};
   bool vr_ack[kRails] = {}, clk_ack[kCores] = {};
   bool vr_fault[kRails] = {}, clk_fault[kCores] = {}, didt_flag[kRails] = {};
+  bool alert_stuck[kRails] = {}, alert_handoff[kRails] = {};
   bool busy[kUnits] = {};
   bool en() const { return en_block && en_safe; }
 
@@ -79,6 +90,8 @@ struct Inputs {
     std::memset(vr_fault, 0, sizeof vr_fault);
     std::memset(clk_fault, 0, sizeof clk_fault);
     std::memset(didt_flag, 0, sizeof didt_flag);
+    std::memset(alert_stuck, 0, sizeof alert_stuck);
+    std::memset(alert_handoff, 0, sizeof alert_handoff);
     std::memset(busy, 0, sizeof busy);
     tick = false;
   }
@@ -106,7 +119,7 @@ class Model {
   unsigned overflow;
   bool drop;
   // bookkeeping for coverage
-  int64_t raises_by_code[11] = {}, writes = 0, drops = 0, full_write_pop = 0, empty_pops = 0,
+  int64_t raises_by_code[kHandoff + 1] = {}, writes = 0, drops = 0, full_write_pop = 0, empty_pops = 0,
           clear_raise = 0, merged = 0, take_raise = 0, saturated = 0, clr_drop = 0;
 
   Model() { reset(); }
@@ -150,12 +163,20 @@ class Model {
       case kRailTelStale: return in.tel_stale[r];
       case kRailBlind: return blind(in, r);
       case kRailWakeBound: return in.didt_flag[r];
+      case kRailAlertStuck: return in.alert_stuck[r];
+      case kRailHandoff: return in.alert_handoff[r];
       default: return in.vr_ack[r];
     }
   }
 
+  // The alert rail faults take the codes after the core faults.
   static unsigned core_code(int k) { return kClkTimeout + k; }
-  static unsigned rail_code(int k) { return kVrTimeout + k; }
+  static unsigned rail_code(int k) { return k >= kRailAlertStuck ? kAlertStuck + (k - kRailAlertStuck) : kVrTimeout + k; }
+  static bool is_core_code(unsigned code) { return code >= kClkTimeout && code <= kClkAck; }
+  static int kind_of(unsigned code) {
+    if (is_core_code(code)) return int(code - kClkTimeout);
+    return code >= kAlertStuck ? kRailAlertStuck + int(code - kAlertStuck) : int(code - kVrTimeout);
+  }
 
   void edge(const Inputs& in) {
     const bool en = in.en();
@@ -166,8 +187,9 @@ class Model {
     for (int u = 0; u < kUnits; ++u) pkg_hold = pkg_hold || pkg[u] || (en && in.tick && in.busy[u]);
     bool rail_hold[kRails];
     for (int r = 0; r < kRails; ++r) {
-      rail_hold[r] = rail[r][kRailVrTimeout] || rail[r][kRailWakeBound] || pkg_hold ||
-                     (en && (in.vr_fault[r] || in.didt_flag[r]));
+      rail_hold[r] = rail[r][kRailVrTimeout] || rail[r][kRailWakeBound] || rail[r][kRailAlertStuck] ||
+                     rail[r][kRailHandoff] || pkg_hold ||
+                     (en && (in.vr_fault[r] || in.didt_flag[r] || in.alert_stuck[r] || in.alert_handoff[r]));
     }
     for (int c = 0; c < kCores; ++c) {
       bool hold = core[c][kCoreClkTimeout] || core[c][kCoreTherm] || rail_hold[rail_of(c)] ||
@@ -212,10 +234,10 @@ class Model {
     for (auto& f : raised) {
       if (f.first == kOverrun) {
         pkg[f.second] = true;
-      } else if (f.first < kClkTimeout) {
-        rail[f.second][f.first - kVrTimeout] = true;
+      } else if (!is_core_code(f.first)) {
+        rail[f.second][kind_of(f.first)] = true;
       } else {
-        core[f.second][f.first - kClkTimeout] = true;
+        core[f.second][kind_of(f.first)] = true;
       }
       raises_by_code[f.first]++;
     }
@@ -305,6 +327,8 @@ class Bench {
       put_bits(dut->vr_ack_evt, r, 1, in.vr_ack[r]);
       put_bits(dut->vr_fault, r, 1, in.vr_fault[r]);
       put_bits(dut->didt_flag, r, 1, in.didt_flag[r]);
+      put_bits(dut->alert_stuck, r, 1, in.alert_stuck[r]);
+      put_bits(dut->alert_handoff, r, 1, in.alert_handoff[r]);
     }
     for (int u = 0; u < kUnits; ++u) {
       put_bits(dut->pkg_clr, u, 1, in.pkg_clr[u]);
@@ -457,7 +481,7 @@ class Bench {
 void directed_each_code(Bench& b) {
   b.start();
   int core = kCores - 1, rail = kRails - 1, unit = 0;
-  for (unsigned code = kOverrun; code <= kClkAck; ++code) {
+  for (unsigned code = kOverrun; code <= kHandoff; ++code) {
     unsigned index = 0;
     switch (code) {
       case kOverrun:
@@ -479,15 +503,17 @@ void directed_each_code(Bench& b) {
       case kClkTimeout: b.in.clk_fault[core] = true; index = core; break;
       case kTherm: b.in.therm_fault[core] = true; index = core; break;
       case kCrit: b.in.therm_crit[core] = true; index = core; break;
+      case kAlertStuck: b.in.alert_stuck[rail] = true; index = rail; break;
+      case kHandoff: b.in.alert_handoff[rail] = true; index = rail; break;
       default: b.in.clk_ack[core] = true; index = core; break;
     }
     uint32_t stamp_write = b.in.stamp + 2;
     unsigned before = b.count();
     b.step();
     b.expect(b.dut->raise, "raise pulse in the cycle after the cause");
-    bool bit = code == kOverrun ? b.pkg_fault(index)
-               : code < kClkTimeout ? b.rail_fault(index, code - kVrTimeout)
-                                    : b.core_fault(index, code - kClkTimeout);
+    bool bit = code == kOverrun                ? b.pkg_fault(index)
+               : !Model::is_core_code(code) ? b.rail_fault(index, Model::kind_of(code))
+                                            : b.core_fault(index, Model::kind_of(code));
     b.expect(bit, "record bit set in the cycle after the cause");
     b.step();
     b.expect(!b.dut->raise, "raise is a one-cycle pulse");
@@ -631,6 +657,72 @@ void directed_clear(Bench& b) {
   b.run(2);
 }
 
+// The two alert rail faults: response of a regulator timeout on their own
+// rail only, sticky, logged with their code and the rail index, and raised
+// again by a clear that meets the cause.
+void directed_alert(Bench& b) {
+  b.start();
+  b.in.throttle = 5;
+  for (int kind = kRailAlertStuck; kind <= kRailHandoff; ++kind) {
+    const unsigned code = kind == kRailAlertStuck ? kAlertStuck : kHandoff;
+    const int r0 = kind == kRailAlertStuck ? 0 : kRails - 1;
+    bool& cause = kind == kRailAlertStuck ? b.in.alert_stuck[r0] : b.in.alert_handoff[r0];
+    uint32_t stamp_write = b.in.stamp + 2;
+    cause = true;
+    b.step();
+    b.expect(b.rail_fault(r0, kind) && b.dut->raise, "alert fault recorded in the cycle after the cause");
+    for (int c = 0; c < kCores; ++c) {
+      const bool want = rail_of(c) == r0;
+      b.check(b.force(c) == want, "alert fault force", c, want, b.force(c));
+      b.check(b.level(c) == (want ? 5u : 0u), "alert fault throttle", c, want ? 5 : 0, b.level(c));
+    }
+    for (int r = 0; r < kRails; ++r) {
+      b.check(b.vfseq_rail(r) == (r == r0), "alert fault rail fail-safe", r, r == r0, b.vfseq_rail(r));
+      b.check(b.agb_hold(r) == (r == r0), "alert fault agb hold", r, r == r0, b.agb_hold(r));
+    }
+    b.expect(!b.dut->pkg_failsafe, "an alert fault is not a package fail-safe");
+    cause = false;
+    b.run(4);
+    b.expect(b.rail_fault(r0, kind) && b.vfseq_rail(r0), "alert fault sticky after its cause falls");
+    std::vector<Entry> seen = b.drain();
+    b.expect(seen.size() == 1 && seen[0] == (Entry{stamp_write, code, unsigned(r0)}),
+             "alert fault logged with its code and the rail index");
+
+    // clear with the cause present: low for one cycle, raised and logged again
+    cause = true;
+    b.in.rail_clr[r0][kind] = true;
+    b.step();
+    b.expect(!b.rail_fault(r0, kind) && b.vfseq_rail(r0), "bit low after the clear, rail still forced");
+    b.step();
+    b.expect(b.rail_fault(r0, kind) && b.dut->raise, "raised again with the cause present");
+    b.run(2);
+    seen = b.drain();
+    b.expect(seen.size() == 1 && seen[0].code == code && seen[0].index == unsigned(r0),
+             "the raise after the clear is logged again");
+    cause = false;
+    b.in.rail_clr[r0][kind] = true;
+    b.step();
+    b.expect(b.vfseq_rail(r0), "still forced in the cycle after the clear");
+    b.step();
+    b.expect(!b.vfseq_rail(r0) && !b.force(r0 * kPerRail) && b.level(r0 * kPerRail) == 0,
+             "released two cycles after the clear with the cause gone");
+  }
+
+  // both faults of one rail in one cycle: code 11 before code 12
+  const int r1 = kRails / 2;
+  b.in.alert_stuck[r1] = b.in.alert_handoff[r1] = true;
+  b.step();
+  b.in.alert_stuck[r1] = b.in.alert_handoff[r1] = false;
+  b.run(3);
+  std::vector<Entry> seen = b.drain();
+  b.expect(seen.size() == 2 && seen[0].code == kAlertStuck && seen[1].code == kHandoff &&
+               seen[0].index == unsigned(r1) && seen[1].index == unsigned(r1),
+           "both alert faults logged in code order");
+  b.in.rail_clr[r1][kRailAlertStuck] = b.in.rail_clr[r1][kRailHandoff] = true;
+  b.run(3);
+  b.expect(b.outputs_zero(), "every record cleared after the alert faults");
+}
+
 // Fail-safe throttle follows the configuration, enable gating of the outputs.
 void directed_failsafe(Bench& b) {
   b.start();
@@ -668,16 +760,19 @@ void directed_log_order(Bench& b) {
   b.start();
   std::vector<std::pair<unsigned, unsigned>> order;
   for (int u = 0; u < kUnits; ++u) order.push_back({kOverrun, unsigned(u)});
-  for (int k = 0; k < kRailKinds; ++k)
+  for (int k = 0; k < kRailAlertStuck; ++k)
     for (int r = 0; r < kRails; ++r) order.push_back({unsigned(kVrTimeout + k), unsigned(r)});
   for (int k = 0; k < kCoreKinds; ++k)
     for (int c = 0; c < kCores; ++c) order.push_back({unsigned(kClkTimeout + k), unsigned(c)});
+  for (unsigned code = kAlertStuck; code <= kHandoff; ++code)
+    for (int r = 0; r < kRails; ++r) order.push_back({code, unsigned(r)});
 
   auto raise_all = [&b]() {
     b.in.tick = true;
     for (int u = 0; u < kUnits; ++u) b.in.busy[u] = true;
     for (int r = 0; r < kRails; ++r) {
       b.in.vr_fault[r] = b.in.tel_stale[r] = b.in.didt_flag[r] = b.in.vr_ack[r] = true;
+      b.in.alert_stuck[r] = b.in.alert_handoff[r] = true;
     }
     for (int c = 0; c < kCores; ++c) {
       b.in.sensor_bad[c] = b.in.clk_fault[c] = b.in.therm_fault[c] = true;
@@ -941,6 +1036,8 @@ void random_run(Bench& b, int cycles) {
       flip(in.vr_fault[r], rate, 0.01);
       flip(in.tel_stale[r], rate, 0.01);
       flip(in.didt_flag[r], rate, 0.005);
+      flip(in.alert_stuck[r], rate, 0.005);
+      flip(in.alert_handoff[r], rate, 0.01);
       in.vr_ack[r] = b.chance(rate);
       in.vr_timeout_evt[r] = b.chance(0.01);
     }
@@ -994,7 +1091,7 @@ int main(int argc, char** argv) {
       {"clear", directed_clear},         {"failsafe", directed_failsafe},
       {"log_order", directed_log_order}, {"pop", directed_pop},
       {"overflow", directed_overflow},   {"disabled", directed_disabled},
-      {"reset", directed_reset},
+      {"reset", directed_reset},         {"alert", directed_alert},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;
@@ -1015,7 +1112,7 @@ int main(int argc, char** argv) {
               (long long)m.clr_drop);
   bool exercised = m.writes > 0 && m.drops > 0 && m.full_write_pop > 0 && m.empty_pops > 0 &&
                    m.clear_raise > 0 && m.merged > 0 && m.take_raise > 0 && m.saturated > 0 && m.clr_drop > 0;
-  for (int code = kOverrun; code <= kClkAck; ++code) {
+  for (int code = kOverrun; code <= kHandoff; ++code) {
     std::printf("raises of code %2d: %lld\n", code, (long long)m.raises_by_code[code]);
     exercised = exercised && m.raises_by_code[code] > 0;
   }

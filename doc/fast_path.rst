@@ -851,6 +851,10 @@ Ports
      - in
      - cores x 3
      - thermal emergency and fail-safe throttle levels
+   * - ``valert_droop_level_q``
+     - in
+     - rails x 3
+     - regulator alert throttle level of each rail, 0 when not tripped
    * - ``lm_core_stretch``
      - out
      - cores
@@ -881,8 +885,8 @@ Core droop state
 
 All rules in this section give the next value at the end of cycle ``t`` from
 values in cycle ``t``. When ``droop_en`` is clear, every core and rail state
-below, the ramp and the stretch timers go to zero. The counters keep their
-values.
+below and the stretch timers go to zero, and the ramp follows the alert level
+alone (Throttle ramp). The counters keep their values.
 
 Core ``c`` on rail ``r`` has one droop bit per level. It is set by the core's
 own set flag or by the rail's set flag, and held while either hold flag is
@@ -914,20 +918,33 @@ an 8-bit timer:
 Throttle ramp
 ~~~~~~~~~~~~~
 
-The target level is ``tgt = max(lv'[c][0] ? throttle_l1 : 0,
-lv'[c][1] ? throttle_l2 : 0)``. A rise is a cycle in which either level bit
-goes from 0 to 1. With ``thr`` the droop throttle level and ``dwell`` a 16-bit
-counter:
+The target level takes the regulator alert level ``al[r] =
+valert_droop_level_q[r](t)`` of the core's rail beside the two droop levels,
+``tgt = max(lv'[c][0] ? throttle_l1 : 0, lv'[c][1] ? throttle_l2 : 0,
+al[r])``. A rise is a cycle in which either level bit goes from 0 to 1. With
+``thr`` the throttle ramp level, ``dwell`` a 16-bit counter and ``den`` the
+value of ``droop_en`` in the cycle before (0 after reset):
 
 .. code-block:: text
 
-   if tgt >= thr or rise:            thr' = max(tgt, thr),  dwell' = 0
+   if !droop_en and den:             thr' = al[r],          dwell' = 0
+   else if tgt >= thr or rise:       thr' = max(tgt, thr),  dwell' = 0
    else if dwell + 1 >= ramp_dwell:  thr' = thr - 1,        dwell' = 0
    else:                             thr' = thr,            dwell' = dwell + 1
 
 So the level jumps up at once, and on release it steps down by one every
 ``ramp_dwell`` cycles (every cycle when ``ramp_dwell`` is 0 or 1) until it
 reaches the target. A new assert restarts the dwell.
+
+The alert level enters the ramp so that a cleared trip leaves the same way
+as a droop. While the rail is tripped the ramp is held at least at the alert
+level, and when the level input falls to 0 the ramp starts from it and steps
+down. The ramp also runs while ``droop_en`` is clear. The level bits are then
+zero, so the target is the alert level alone. Only the first cycle with
+``droop_en`` clear loads the ramp with the alert level, which drops a droop
+level at once, as before, and keeps the alert level. A trip whose ramp is
+still stepping down in that cycle loses the rest of its ramp. The enables
+change only at an apply, so we accept this.
 
 Output stage
 ~~~~~~~~~~~~
@@ -942,11 +959,13 @@ do.
    lm_core_stretch[c](t+1)  = prot(t) | str'[c]                  edge 2
    lm_core_throttle[c](t+1) = prot(t) ? 7 :                       edge 3
                               max(thr[c](t), therm_droop_level_q[c](t),
-                                  safe_droop_level_q[c](t))
+                                  safe_droop_level_q[c](t), al[r](t))
 
 A code crossing an assert threshold at the input flop in cycle ``t`` sets the
 flag in ``t+1``, the stretch output in ``t+2`` and the throttle output in
-``t+3``. Both outputs are 1 and 7 from reset until the protection ends.
+``t+3``. Both outputs are 1 and 7 from reset until the protection ends. An
+alert level in its flop in cycle ``t`` is at the throttle output of every
+core of the rail in ``t+1``.
 
 Rail state and outputs to the guardband loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -961,7 +980,9 @@ The rail has its own level bits that follow the votes alone:
    droop_agb_mitig_q[r](t+1)        = OR over cores c of r of (str'[c] & !str[c])
 
 ``droop_agb_stretch_q`` and ``droop_agb_mitig_q`` see only droop stretches, not
-the reset protection.
+the reset protection. The regulator alert is not a droop event. It reaches
+neither the level bits, the stretch, the rail state, these outputs nor the
+counters below.
 
 Counters
 ~~~~~~~~
@@ -1021,6 +1042,8 @@ Bound checker modules hold these properties as concurrent assertions:
   Vnet and never lies more than 255/16 codes below it;
 - the throttle ramp steps down by at most one level per cycle, and only
   after the dwell;
+- a core's throttle output is at least its rail's alert level of the cycle
+  before, and the ramp never sits below that level, whatever the enables;
 - a stretch lasts at least ``stretch_hold`` cycles, and the outputs are 1 and
   7 while the reset protection is on.
 
@@ -1068,7 +1091,12 @@ faults and clears, with resets in between.
 The ``lm_droop`` testbench covers the reset protection, the two- and
 three-edge latency on every core, hysteresis through own and rail hold flags,
 the exact ramp timing, the stretch hold, the counters and a reset in the
-middle of a droop, followed by a random part.
+middle of a droop. For the alert level it covers the one-edge latency on
+every core of each rail and on every rail at once, with no droop event, the
+release ramp from the alert level with ``en_droop`` set and clear, an alert
+under a deeper droop, the droop response switched off above an alert level,
+and an alert under the reset protection. A random part follows, with alert
+levels raised and dropped per rail.
 
 .. list-table::
    :header-rows: 1

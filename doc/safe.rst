@@ -77,6 +77,10 @@ Ports
      - in
      - rails
      - ``didt_regs_stat_q.violation``
+   * - ``valert_safe_stuck_q``, ``valert_safe_handoff_q``
+     - in
+     - rails each
+     - stuck regulator alert and handoff timeout of ``lm_valert``
    * - ``therm_safe_busy_q``, ``pmeter_safe_busy_q``, ``limit_safe_busy_q``,
        ``alloc_safe_busy_q``, ``agb_safe_busy_q``
      - in
@@ -185,6 +189,18 @@ for many cycles, or an event, which is a single-cycle condition.
      - core c
      - event, ``vfseq_safe_evt_q.clk_unexpected_ack[c]``
      - record and log
+   * - 11
+     - ``ALERT_STUCK``
+     - rail, bit 5
+     - rail r
+     - level, ``valert_safe_stuck_q[r]``
+     - rail fail-safe
+   * - 12
+     - ``HANDOFF``
+     - rail, bit 6
+     - rail r
+     - level, ``valert_safe_handoff_q[r]``
+     - rail fail-safe
 
 The faults that are only recorded already have a response elsewhere:
 ``lm_limit`` lowers the ceiling of a rail with stale telemetry, ``lm_agb``
@@ -193,6 +209,19 @@ critical core, and an unexpected acknowledge is ignored by ``lm_vfseq``.
 The ``THERM`` and ``WAKE_BOUND`` causes are themselves sticky in ``lm_therm``
 and ``lm_didt``, so firmware clears them there (``THERM_FAULT_CLR``,
 ``DIDT_CLR``) before it clears the record here.
+
+The two alert faults come from ``lm_valert`` (Regulator alert, Timers and
+faults). ``ALERT_STUCK`` is high while a rail's filtered alert has stayed
+high past ``stuck_timeout`` intervals, and ``HANDOFF`` while a tripped rail
+has waited more than ``handoff_timeout`` intervals for its handoff with some
+core still not done. They take the codes after the core faults, so the codes
+1 to 10 keep their meaning, and they are answered as a regulator timeout is.
+The rail goes to the fail-safe ratio and code, its cores take the fail-safe
+throttle, and ``lm_agb`` holds its offset. Both causes are levels, so a clear
+with the cause still present raises the fault again, as for any level cause.
+For ``HANDOFF`` that cause is a core that the sequencer still waits for. The
+rail in fail-safe does not follow normal targets, so its trip stays set in
+``lm_valert`` until firmware clears the fault.
 
 The overrun check is the one ``lm_regs`` uses for its ``OVERRUN`` register,
 with ``lm_agb`` added as unit 4.
@@ -232,8 +261,8 @@ counts as set when its record bit is set or when it is raised in the same
 cycle:
 
 - The package is in fail-safe while any ``OVERRUN`` bit is set.
-- Rail ``r`` is in fail-safe while its ``VR_TIMEOUT`` or ``WAKE_BOUND`` bit is
-  set, or the package is in fail-safe.
+- Rail ``r`` is in fail-safe while its ``VR_TIMEOUT``, ``WAKE_BOUND``,
+  ``ALERT_STUCK`` or ``HANDOFF`` bit is set, or the package is in fail-safe.
 - Core ``c`` is in fail-safe while its ``CLK_TIMEOUT`` or ``THERM`` bit is set,
   or its rail ``c / CORES_PER_RAIL`` is in fail-safe.
 
@@ -285,8 +314,11 @@ when the log is empty, and ``stat.log_count`` is the number of entries, 0 to
 16.
 
 Raises reach the log through the pending flags, one per code and index
-(``5 + 5 x NUM_RAILS + 4 x NUM_CORES`` flags, 153 at 32 x 4 and 301 at
-64 x 8). In every enabled cycle the picker takes the pending flag with the
+(``5 + 7 x NUM_RAILS + 4 x NUM_CORES`` flags, 161 at 32 x 4 and 317 at
+64 x 8). The picker keeps one lowest-set tree per code. The rail record bits
+0 to 4 feed codes 2 to 6 and bits 5 and 6 codes 11 and 12, so the group of
+each record bit is chosen for its code and the tree over the groups stays in
+code order. In every enabled cycle the picker takes the pending flag with the
 lowest code and, within that code, the lowest index, clears it and places it
 in a pick register. In the next enabled cycle the pick register is written
 into the log with the value of ``regs_units_stamp_q`` in that cycle. The log
@@ -314,7 +346,7 @@ and the unit enabled throughout, the ``n``-th of them in order (from 0) is
 written in ``t+2+n``. A raise of a lower code meanwhile goes ahead of the
 flags still pending.
 
-We register the pick so that the lowest-set tree over up to 301 flags and
+We register the pick so that the lowest-set tree over up to 317 flags and
 the log write never share a path. The extra cycle costs latency only, not
 throughput. The remaining loop runs from the pending flags through the two
 lowest-set trees and the decode of the taken flag back into the pending
@@ -421,8 +453,12 @@ The bound checker ``lm_safe_chk`` keeps its own past values and asserts:
   raises, enable and throttle of the previous cycle, and all are low after a
   disabled cycle.
 
-A second checker, ``lm_safe_pick_chk``, sits on the picker. It searches the
-pending flags in code and index order and asserts that every enabled cycle
+The checker also holds cover points for a raise of ``ALERT_STUCK``, a raise
+of ``HANDOFF`` and a clear of either that meets its cause.
+
+A second checker, ``lm_safe_pick_chk``, sits on the picker. It maps every
+record bit to its code from the package constants, searches the pending flags
+in code and index order and asserts that every enabled cycle
 takes exactly the lowest flag into the pick register, that a disabled cycle
 leaves the pick register as it was, and that a pending flag clears only when
 it is taken and stays set when it is raised.
@@ -435,8 +471,10 @@ wrapper at 4 x 1, 32 x 4 and 64 x 8 with random initial state, fixed seeds and
 the checker bound. Its model is written from this document and compares every
 output in every cycle. Directed scenarios cover each fault code, the
 containment of core, rail and package faults, raise after a clear, clear and
-raise together, fail-safe entry and exit with the throttle value, log order
-with every fault raised in one cycle, pop of an empty log, write and pop with
+raise together, fail-safe entry and exit with the throttle value, the two
+alert faults (response on their own rail only, sticky, logged with code and
+rail index, raised again by a clear with the cause present, both in one
+cycle logged in code order), log order with every fault raised in one cycle, pop of an empty log, write and pop with
 the log full, overflow with its saturation and clear, the disabled unit, and
 a reset in the middle of traffic. A random phase then drives all inputs at
 several fault rates. The tests are ``safe_min``, ``safe_default`` and

@@ -89,6 +89,11 @@ Ports
      - in
      - rails
      - the rail is in droop
+   * - ``valert_vfseq_hold_q``
+     - in
+     - rails
+     - the rail is tripped by its regulator alert or in its hold, no frequency
+       increase
    * - ``snsif_vfseq_need_q``
      - in
      - rails x 8
@@ -421,8 +426,8 @@ An increase request is a clock request whose ratio is above the core's known
 ratio. The queue of an increase phase is served as follows.
 
 - A request goes out only while the unit is enabled, in a cycle that follows
-  a cycle in which the rail was not in droop at either level, ``need(M)``
-  was valid and ``snsif_vfseq_need_q[r]`` was at least
+  a cycle in which the rail was not in droop at either level, its alert hold
+  was low, ``need(M)`` was valid and ``snsif_vfseq_need_q[r]`` was at least
   ``vfseq_snsif_need_q[r]``. Only the levels on need take part in this
   refresh rule. Level 2 is always on need, and a level-1 threshold on Vnet
   does not depend on need.
@@ -462,8 +467,8 @@ counted from the last request before the droop.
 A change of targets, or a table that becomes pending, in the middle of a
 climb is handled as follows.
 
-- While the queue is held by a droop or by the need, the rail abandons the
-  queue in the first such cycle, waits for its open requests and starts over
+- While the queue is held by a droop, the alert hold or the need, the rail
+  abandons the queue in the first such cycle, waits for its open requests and starts over
   at the boundary with the new targets. Decreases are therefore served
   during a long droop.
 - Otherwise the queue goes on. Each queued core's request is limited to its
@@ -549,6 +554,25 @@ with switching clock generators, and climbs from ratio 40 to 140 and then to
 and the reset guardband. Every core must reach its target within the bound
 above plus the climb at the reset pacing and 20,000 cycles, with no timing
 failure.
+
+Increases under the alert hold
+------------------------------
+
+``valert_vfseq_hold_q[r]`` is high while rail ``r`` is tripped by its
+regulator alert and for the hold intervals after the trip clears (Regulator
+alert, Sequencer). It holds the increase queue of the rail exactly as a
+droop does, and nothing else. Requests already out complete, no increase
+request rises in the cycle after a hold cycle, and a climb that was held
+resumes at the next queued core with the spacing still counted from the last
+request. A change of targets during the hold abandons the queue, so the
+decreases of the new targets are served at once.
+
+Unlike a droop, the hold does not delay a voltage decrease, a fail-safe
+voltage step, a table adoption or the bring-up. The trip itself lowers the
+rail's targets through the current loop, and the rail should take the lower
+voltage that goes with them. The hold ends after the handoff, which waits for
+the rail's cores to acknowledge the stepped targets, so an increase after it
+starts from ratios at or below the reloaded ceiling.
 
 Table changes
 -------------
@@ -807,6 +831,8 @@ Checker
 - the rail issues a clock request only to a core with no transfer open,
 - a clock increase request does not rise in the cycle after one in which
   the rail was in droop, and a voltage decrease likewise,
+- a clock increase request does not rise in the cycle after one in which
+  the rail's alert hold was high,
 - a clock increase request rises only when ``snsif_vfseq_need_q`` of the
   previous cycle covers the need of the new ratio,
 - while ``incr_spacing`` of the previous cycle is nonzero, at most one
@@ -834,7 +860,7 @@ clock-generator agent per core and a regulator agent per rail, each
 acknowledging after a random latency. The agents keep their state across a
 block reset. The testbench checks the invariant on the agents' own state (the
 larger of old and new ratio against ``fmax`` of the lower of the last reached
-and requested codes), the handshake rules, the droop and need rules of every
+and requested codes), the handshake rules, the droop, alert hold and need rules of every
 increase and voltage decrease, the modelled voltage and its mean cycle by
 cycle, every event pulse, the bring-up order and the settled state computed
 from this specification. The table in use is taken to change when
@@ -987,5 +1013,15 @@ and then.
      - a regulator silent on the boot code of rail 0, the enable dropped in
        the cycle after bring-up starts and toggled every 5 cycles after the
        late acknowledge, then a climb to random targets
+   * - ``vfseq_alert_hold``
+     - the alert hold on every rail while increases are in flight, where no
+       increase may rise during the hold, frequency and voltage decreases
+       must be served during it and raised targets wait for its end
+   * - ``vfseq_alert_stagger``
+     - the alert hold on rail 0 in the middle of a staggered climb, where the
+       other rails climb on and rail 0 resumes at the next core
+   * - ``vfseq_alert_random``
+     - ``vfseq_random`` with the alert hold raised and dropped on every rail,
+       with at least one voltage decrease right after a hold cycle
 
 Every test runs on a fixed seed from random initial state in ``make test``.

@@ -96,6 +96,7 @@ TopInputs::TopInputs()
       vr_lm_tel_valid(kNumRails, 0),
       vr_lm_tel_volt(kNumRails, 0),
       vr_lm_tel_curr(kNumRails, 0),
+      vr_lm_alert(kNumRails, 0),
       fuse_lm_vf_offset(kNumRails, 0),
       fuse_lm_agb_min(kNumRails, 0),
       fuse_lm_agb_max(kNumRails, 0) {}
@@ -112,7 +113,8 @@ TopOutputs::TopOutputs()
 
 // CONSTRUCTION
 Harness::Harness(int argc, char** argv)
-    : context_(new VerilatedContext), top_(nullptr) {
+    : context_(new VerilatedContext), top_(nullptr), alert_(kNumRails) {
+  set_alert_seed(1);
   context_->commandArgs(argc, argv);
   // Assertion failures are counted and reported in the verdict rather than
   // stopping the run at the first one.
@@ -164,6 +166,7 @@ void Harness::apply_inputs() {
   put_vector(t.vr_lm_tel_valid, inputs_.vr_lm_tel_valid, 1);
   put_vector(t.vr_lm_tel_volt, inputs_.vr_lm_tel_volt, kTelW);
   put_vector(t.vr_lm_tel_curr, inputs_.vr_lm_tel_curr, kTelW);
+  put_vector(t.vr_lm_alert, inputs_.vr_lm_alert, 1);
   put_vector(t.fuse_lm_vf_offset, inputs_.fuse_lm_vf_offset, 8);
   put_vector(t.fuse_lm_agb_min, inputs_.fuse_lm_agb_min, 8);
   put_vector(t.fuse_lm_agb_max, inputs_.fuse_lm_agb_max, 8);
@@ -192,6 +195,7 @@ void Harness::sample_outputs() {
 void Harness::step(uint64_t cycles) {
   for (uint64_t n = 0; n < cycles; ++n) {
     apb_before_edge();
+    drive_alert();
     apply_inputs();
     top_->eval();
     if (!pre_edge_callbacks_.empty()) {
@@ -225,6 +229,7 @@ void Harness::step(uint64_t cycles) {
     }
     context_->timeInc(1);
     sample_outputs();
+    if (outputs_.lm_core_act_snap) last_tick_cycle_ = cycle_;
     top_->clk = 0;
     top_->eval();
     context_->timeInc(1);
@@ -279,6 +284,53 @@ bool Harness::step_to_tick(uint64_t limit) {
   if (!step_until([this] { return tick(); }, limit)) return false;
   step();
   return true;
+}
+
+// REGULATOR ALERT
+void Harness::set_alert_delay_all(AlertDelay delay) {
+  for (AlertRail& rail : alert_) rail.delay = delay;
+}
+
+void Harness::set_alert_seed(uint64_t seed) {
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    std::seed_seq sequence{seed, static_cast<uint64_t>(r)};
+    alert_[r].draw.seed(sequence);
+  }
+}
+
+void Harness::alert_pulse(unsigned rail, uint64_t first_cycle, uint64_t cycles) {
+  const uint64_t end = (cycles > ~0ull - first_cycle) ? ~0ull : first_cycle + cycles;
+  alert_[rail].pulses.push_back(AlertPulse{first_cycle, end});
+}
+
+void Harness::clear_alert_edges() {
+  for (AlertRail& rail : alert_) rail.edges.clear();
+}
+
+// An edge is delayed by holding the port at the old level for its first
+// cycle. A delayed rise followed at once by a fall therefore never reaches
+// the port, as a pulse of one cycle may be missed by a synchronizer.
+void Harness::drive_alert() {
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    AlertRail& rail = alert_[r];
+    bool level = rail.source == AlertSource::kHigh ||
+                 (rail.source == AlertSource::kPlant && rail.plant);
+    auto& pulses = rail.pulses;
+    pulses.erase(std::remove_if(pulses.begin(), pulses.end(),
+                                [this](const AlertPulse& pulse) { return pulse.end <= cycle_; }),
+                 pulses.end());
+    for (const AlertPulse& pulse : pulses) level |= pulse.first <= cycle_;
+
+    bool port = level;
+    if (level != rail.level) {
+      bool delayed = rail.delay == AlertDelay::kAlways;
+      if (rail.delay == AlertDelay::kRandom) delayed = (rail.draw() >> 63) != 0;
+      rail.edges.push_back(AlertEdge{cycle_, level, delayed});
+      if (delayed) port = rail.level;
+    }
+    rail.level = level;
+    inputs_.vr_lm_alert[r] = port;
+  }
 }
 
 // CALLBACKS

@@ -5,6 +5,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -73,6 +74,7 @@ struct TopInputs {
   std::vector<uint32_t> vr_lm_tel_valid;    // rail
   std::vector<uint32_t> vr_lm_tel_volt;     // rail, 1/32 mV
   std::vector<uint32_t> vr_lm_tel_curr;     // rail, 1/32 A
+  std::vector<uint32_t> vr_lm_alert;        // rail, written by the harness
   std::vector<int32_t> fuse_lm_vf_offset;   // rail, signed codes
   std::vector<int32_t> fuse_lm_agb_min;     // rail, signed codes
   std::vector<int32_t> fuse_lm_agb_max;     // rail, signed codes
@@ -116,6 +118,21 @@ struct ApbTransfer {
   uint32_t rdata = 0;
   uint64_t setup_cycle = 0;     // cycle of the setup phase
   uint64_t complete_cycle = 0;  // cycle whose closing edge samples pready high
+};
+
+// REGULATOR ALERT
+// The harness drives vr_lm_alert itself. Each rail's level before the delay
+// comes from the plant's comparator or is forced by a test, and a pulse
+// raises it over either. An edge of that level reaches the port in its own
+// cycle, or one cycle later when it is delayed, which is how the first
+// synchronizer flop sees an edge in its setup window.
+enum class AlertSource { kPlant, kLow, kHigh };
+enum class AlertDelay { kRandom, kNever, kAlways };
+
+struct AlertEdge {
+  uint64_t cycle = 0;  // first cycle of the new level before the delay
+  bool level = false;
+  bool delayed = false;  // the port took the level one cycle later
 };
 
 // CALLBACK ORDER
@@ -166,6 +183,33 @@ class Harness {
   // Step until the cycle after the next tick cycle.
   bool step_to_tick(uint64_t limit = 1u << 20);
 
+  // Cycle of the last tick seen at the ports, 0 before the first one.
+  uint64_t last_tick_cycle() const { return last_tick_cycle_; }
+
+  // REGULATOR ALERT
+  // The level of cycle n is decided just before edge n+1, after every edge
+  // callback of edge n, so a source, pulse or delay set from a callback or
+  // between two steps takes effect in the cycle cycle(). Edge callbacks see
+  // in().vr_lm_alert of the previous cycle, and pre-edge callbacks see the
+  // port value of their own cycle.
+  void set_alert_source(unsigned rail, AlertSource source) { alert_[rail].source = source; }
+  void set_alert_delay(unsigned rail, AlertDelay delay) { alert_[rail].delay = delay; }
+  void set_alert_delay_all(AlertDelay delay);
+  // Reseeds every rail's delay draw, each rail from its own stream.
+  void set_alert_seed(uint64_t seed);
+  // Comparator output of the plant for this cycle.
+  void set_plant_alert(unsigned rail, bool level) { alert_[rail].plant = level; }
+  // High before the delay for the given cycles from first_cycle on, over any
+  // source. Pulses of a rail may overlap.
+  void alert_pulse(unsigned rail, uint64_t first_cycle, uint64_t cycles);
+  void clear_alert_pulses(unsigned rail) { alert_[rail].pulses.clear(); }
+  // Level before the delay and at the port, of the last cycle decided.
+  bool alert_level(unsigned rail) const { return alert_[rail].level; }
+  bool alert_port(unsigned rail) const { return inputs_.vr_lm_alert[rail] != 0; }
+  // Every edge before the delay since construction or the last clear.
+  const std::vector<AlertEdge>& alert_edges(unsigned rail) const { return alert_[rail].edges; }
+  void clear_alert_edges();
+
   // CALLBACKS
   int add_callback(Stage stage, Callback callback);
   int add_pre_edge_callback(Callback callback);
@@ -204,6 +248,7 @@ class Harness {
   void sample_outputs();
   void apb_before_edge();
   void apb_after_edge();
+  void drive_alert();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vlm_top> top_;
@@ -226,6 +271,22 @@ class Harness {
   bool apb_completing_ = false;
   unsigned apb_wait_ = 0;
   unsigned apb_timeout_ = 64;
+
+  struct AlertPulse {
+    uint64_t first = 0;
+    uint64_t end = 0;
+  };
+  struct AlertRail {
+    AlertSource source = AlertSource::kPlant;
+    AlertDelay delay = AlertDelay::kRandom;
+    bool plant = false;
+    bool level = false;
+    std::vector<AlertPulse> pulses;
+    std::vector<AlertEdge> edges;
+    std::mt19937_64 draw;
+  };
+  std::vector<AlertRail> alert_;
+  uint64_t last_tick_cycle_ = 0;
 
   uint64_t checks_ = 0;
   uint64_t failures_ = 0;

@@ -267,6 +267,7 @@ void Plant::on_edge() {
   }
   run_activity_port(out);
   run_telemetry();
+  run_alert();
 }
 
 // REGULATOR AND CLOCK AGENTS
@@ -449,6 +450,7 @@ void Plant::run_physics(const TopOutputs& out) {
     const RailParams& p = params_.rails[r];
     const double target = rail.code_target * kMvPerCode * 1e-3;
     rail.v_min_cycle = rail.v_die;
+    rail.i_peak = rail.i_l;
     for (int s = 0; s < params_.substeps; ++s) {
       const double extra_step = extra_ramp_[r] * dt_ns;
       double& extra = extra_amps_[r];
@@ -471,6 +473,7 @@ void Plant::run_physics(const TopOutputs& out) {
       rail.i_l += (rail.v_reg - rail.v_die - p.r_ohm * rail.i_l) / p.l_h * dt_s;
       rail.v_die += (rail.i_l - rail_amps[r] - extra) / p.c_f * dt_s;
       rail.v_min_cycle = std::min(rail.v_min_cycle, rail.v_die);
+      rail.i_peak = std::max(rail.i_peak, rail.i_l);
     }
     if (rail.busy && rail.v_reg == target) rail.arrived = true;
     rail.tel_v_sum += rail.v_die;
@@ -655,6 +658,34 @@ void Plant::run_telemetry() {
       in.vr_lm_tel_curr[r] = rail.tel_pending.front().second.second;
       rail.tel_pending.erase(rail.tel_pending.begin());
     }
+  }
+}
+
+// REGULATOR ALERT
+// The comparator sees the peak inductor current of the cycle, as a fast
+// analog comparator would, and runs whether or not the block is in reset.
+void Plant::run_alert() {
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    RailState& rail = rails_[r];
+    const RailParams& p = params_.rails[r];
+    if (!rail.alert_compare && rail.i_peak > p.alert_amps) {
+      rail.alert_compare = true;
+    } else if (rail.alert_compare && rail.i_peak < p.alert_amps - p.alert_hysteresis_amps) {
+      rail.alert_compare = false;
+    }
+
+    bool level = rail.alert_compare;
+    if (p.alert_delay_cycles > 0) {
+      rail.alert_line.push_back(rail.alert_compare);
+      level = false;
+      while (rail.alert_line.size() > p.alert_delay_cycles) {
+        level = rail.alert_line.front();
+        rail.alert_line.pop_front();
+      }
+    }
+    rail.alert_rises += level && !rail.alert;
+    rail.alert = level;
+    harness_.set_plant_alert(r, level);
   }
 }
 

@@ -5,6 +5,8 @@
 #include <array>
 #include <cmath>
 #include <cstdint>
+#include <deque>
+#include <limits>
 #include <random>
 #include <string>
 #include <vector>
@@ -36,6 +38,14 @@ struct RailParams {
   double r_ohm = 0.2e-3;  // regulator to die, for a rail of eight cores
   double l_h = 1.0e-12;
   double c_f = 2.5e-6;  // resonance near 100 MHz
+
+  // Fast over-current alert of the regulator, on the inductor current. It
+  // rises above the threshold, falls below the threshold less the
+  // hysteresis, and reaches vr_lm_alert after the comparator delay. The
+  // threshold at the maximum turns it off.
+  double alert_amps = std::numeric_limits<double>::max();
+  double alert_hysteresis_amps = 2.0;
+  unsigned alert_delay_cycles = 4;
 
   double resonance_mhz() const { return 1e-6 / (2.0 * M_PI * std::sqrt(l_h * c_f)); }
   // Moves the resonance and keeps the characteristic impedance and the
@@ -178,6 +188,12 @@ class Plant {
   void set_interval_cycles(unsigned cycles) { params_.tel_period = cycles; }
   void set_clk_mode(ClkMode mode) { params_.clk_mode = mode; }
   void set_resonance(unsigned rail, double mhz) { params_.rails[rail].set_resonance(mhz); }
+  void set_alert(unsigned rail, double amps, double hysteresis_amps, unsigned delay_cycles) {
+    params_.rails[rail].alert_amps = amps;
+    params_.rails[rail].alert_hysteresis_amps = hysteresis_amps;
+    params_.rails[rail].alert_delay_cycles = delay_cycles;
+  }
+  void set_alert_off(unsigned rail) { params_.rails[rail].alert_amps = std::numeric_limits<double>::max(); }
   const PlantParams& params() const { return params_; }
   // Extra load current per rail, in A, on top of the cores, reached by a
   // linear ramp over the given time.
@@ -214,6 +230,13 @@ class Plant {
   uint32_t vr_acked_code(unsigned rail) const { return rails_[rail].code_acked; }
   uint32_t vr_target_code(unsigned rail) const { return rails_[rail].code_target; }
   bool vr_busy(unsigned rail) const { return rails_[rail].busy; }
+  // Regulator output current at the end of the last cycle and its peak in it
+  double rail_amps(unsigned rail) const { return rails_[rail].i_l; }
+  double rail_peak_amps(unsigned rail) const { return rails_[rail].i_peak; }
+  // Comparator state and the alert after the comparator delay
+  bool alert_compare(unsigned rail) const { return rails_[rail].alert_compare; }
+  bool alert(unsigned rail) const { return rails_[rail].alert; }
+  uint64_t alert_rises(unsigned rail) const { return rails_[rail].alert_rises; }
   uint64_t vr_requests(unsigned rail) const { return rails_[rail].requests; }
   uint64_t vr_acks(unsigned rail) const { return rails_[rail].acks; }
   uint64_t clk_requests(unsigned core) const { return cores_[core].clk_requests; }
@@ -310,6 +333,11 @@ class Plant {
     double v_die = 0.9;
     double i_l = 0.0;
     double v_min_cycle = 0.9;
+    double i_peak = 0.0;
+    bool alert_compare = false;
+    bool alert = false;
+    std::deque<bool> alert_line;  // comparator delay
+    uint64_t alert_rises = 0;
     uint32_t code_acked = 180;
     uint32_t code_target = 180;
     uint32_t code_requested = 180;
@@ -368,6 +396,7 @@ class Plant {
   void run_activity_port(const TopOutputs& out);
   void run_wake(const TopOutputs& out);
   void run_telemetry();
+  void run_alert();
   void close_interval();
   double leak_amps(unsigned core, double v, double t) const;
   uint32_t count_events(CoreState& core, unsigned event, uint64_t events);

@@ -85,7 +85,98 @@ int alert_drive(const TestArgs& args) {
   return h.finish("alert_drive");
 }
 
+// PLANT COMPARATOR
+// Each rail in turn takes a load ramp over its threshold, a fall into the
+// hysteresis band and a fall below it, with the block held in reset. The
+// comparator is recomputed from the recorded peak currents and compared
+// cycle by cycle with the plant's alert and with the port.
+int alert_plant(const TestArgs& args) {
+  Harness h(args.argc, args.argv);
+  PlantParams params;
+  params.scale_sensors_to_width(kSensorW);
+  Plant plant(h, params, args.seed);
+  plant.init(std::vector<uint32_t>(kNumRails, 170), std::vector<uint32_t>(kNumCores, 40), 60.0);
+  plant.attach();
+  h.set_reset(true);
+  h.set_alert_delay_all(AlertDelay::kNever);
+  h.step(2000);
+
+  // Off by default, also far above any load of the tests
+  for (unsigned r = 0; r < kNumRails; ++r) plant.set_rail_extra_current(r, 400.0, 100.0);
+  h.step(3000);
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    h.check(plant.alert_rises(r) == 0 && !h.alert_port(r), "rail %u alert without a threshold", r);
+    plant.set_rail_extra_current(r, 0.0, 100.0);
+  }
+  h.step(3000);
+
+  std::vector<double> peak;
+  std::vector<bool> alert, port, level;
+  unsigned rail = 0;
+  h.add_callback(Stage::kChecker, [&](Harness&) {
+    peak.push_back(plant.rail_peak_amps(rail));
+    alert.push_back(plant.alert(rail));
+  });
+  h.add_pre_edge_callback([&](Harness& harness) {
+    port.push_back(harness.alert_port(rail));
+    level.push_back(harness.alert_level(rail));
+  });
+
+  const double hysteresis = 5.0;
+  for (rail = 0; rail < kNumRails; ++rail) {
+    const unsigned delay = 2 + 3 * rail;
+    const double base = plant.rail_amps(rail);
+    const double threshold = base + 20.0;
+    plant.set_alert(rail, threshold, hysteresis, delay);
+    peak.clear();
+    alert.clear();
+    port.clear();
+    level.clear();
+
+    plant.set_rail_extra_current(rail, 30.0, 200.0);
+    h.step(1500);
+    plant.set_rail_extra_current(rail, 17.5, 200.0);
+    h.step(1500);
+    const bool held = plant.alert(rail);
+    plant.set_rail_extra_current(rail, 0.0, 200.0);
+    h.step(1500);
+    plant.set_alert_off(rail);
+    h.step(delay + 2);
+
+    // Reference comparator on the recorded peaks
+    bool compare = false;
+    std::vector<bool> expected(peak.size(), false);
+    unsigned mismatches = 0, rises = 0;
+    for (size_t n = 0; n + 2 + delay < peak.size(); ++n) {
+      if (!compare && peak[n] > threshold) compare = true;
+      if (compare && peak[n] < threshold - hysteresis) compare = false;
+      if (n + delay < expected.size()) expected[n + delay] = compare;
+    }
+    for (size_t n = 0; n + 2 < peak.size(); ++n) {
+      mismatches += expected[n] != alert[n];
+      rises += n > 0 && alert[n] && !alert[n - 1];
+    }
+    // The edge callback of edge n sees cycle n, whose port value the
+    // pre-edge callback of the next step records.
+    unsigned port_mismatches = 0;
+    for (size_t n = 0; n + 1 < port.size() && n < alert.size(); ++n) {
+      port_mismatches += port[n + 1] != alert[n] || level[n + 1] != alert[n];
+    }
+    h.check(mismatches == 0, "rail %u: %u cycles where the alert differs from the comparator", rail,
+            mismatches);
+    h.check(rises == 1, "rail %u: %u alert rises, expected 1", rail, rises);
+    h.check(held, "rail %u: alert fell inside the hysteresis band", rail);
+    h.check(!plant.alert(rail), "rail %u: alert still high below the band", rail);
+    h.check(port_mismatches == 0, "rail %u: %u cycles where the port differs from the plant", rail,
+            port_mismatches);
+    std::printf("rail %u: threshold %.1f A, delay %u, %zu cycles, %u rise\n", rail, threshold, delay,
+                peak.size(), rises);
+  }
+  return h.finish("alert_plant");
+}
+
 RegisterTest register_alert_drive("alert_drive", alert_drive);
+RegisterTest register_alert_plant("alert_plant", alert_plant);
 
 }  // namespace
 

@@ -30,7 +30,8 @@ port_in::port_in(const model_size& size)
       tel_curr(size.rails, 0),
       fuse_vf_offset(size.rails, 0),
       fuse_agb_min(size.rails, 0),
-      fuse_agb_max(size.rails, 0) {}
+      fuse_agb_max(size.rails, 0),
+      vr_alert(size.rails, false) {}
 
 port_out::port_out(const model_size& size)
     : throttle(size.cores, 0),
@@ -62,6 +63,7 @@ config::config(const model_size& size) {
   vfseq.vf_ratio.assign(size.rails, std::vector<uint32_t>(32, 0));
   vfseq.vf_vcode.assign(size.rails, std::vector<uint32_t>(32, 0));
   vfseq.guardband.assign(size.rails, 0);
+  valert.enable.assign(size.rails, true);
 }
 
 std::string indexed(const char* name, int index) {
@@ -85,6 +87,7 @@ void model_impl::reset_all() {
   didt.reset(size);
   agb.reset(size);
   safe.reset(size);
+  valert.reset(size);
   fuses_loaded = false;
   table_pending_before.assign(size.rails, false);
   table_write_rail = -1;
@@ -666,6 +669,9 @@ const droop_stat& model::droop() const { return impl_->fast.droop; }
 const vfseq_stat& model::vfseq() const { return impl_->vfseq.stat; }
 const didt_stat& model::didt() const { return impl_->didt.stat; }
 const agb_stat& model::agb() const { return impl_->agb.stat; }
+const valert_pub& model::valert() const { return impl_->valert.pub; }
+const valert_stat& model::valert_status() const { return impl_->valert.stat; }
+uint32_t model::expected_alert_level(int rail) const { return impl_->valert.droop_level[rail]; }
 uint32_t model::expected_grant(int core) const { return impl_->didt.grant_q[core]; }
 uint32_t model::expected_stretch(int core) const { return impl_->fast.stretch_q[core]; }
 uint32_t model::expected_throttle(int core) const { return impl_->fast.throttle_q[core]; }

@@ -60,6 +60,7 @@ struct port_in {
   std::vector<int32_t> fuse_vf_offset;   // rails, signed
   std::vector<int32_t> fuse_agb_min;     // rails, signed
   std::vector<int32_t> fuse_agb_max;     // rails, signed
+  std::vector<bool> vr_alert;            // rails, asynchronous
 
   explicit port_in(const model_size& size = model_size());
 };
@@ -191,6 +192,16 @@ struct safe_cfg {
   uint32_t failsafe_throttle = 0;
 };
 
+struct valert_cfg {
+  std::vector<bool> enable;              // rails
+  uint32_t filter = 1;                   // cycles
+  uint32_t level = 4;
+  uint32_t step = 4;
+  uint32_t hold = 8;                     // intervals
+  uint32_t stuck_timeout = 1000;         // intervals
+  uint32_t handoff_timeout = 16;         // intervals
+};
+
 struct config {
   ctrl_cfg ctrl;
   snsif_cfg snsif;
@@ -203,6 +214,7 @@ struct config {
   safe_cfg safe;
   didt_cfg didt;
   agb_cfg agb;
+  valert_cfg valert;
 
   explicit config(const model_size& size = model_size());
 };
@@ -239,6 +251,13 @@ struct alloc_pub {
   bool infeasible = false;
 };
 
+struct valert_pub {
+  std::vector<bool> reload;              // rails, a trip belongs to the interval that ended
+  std::vector<bool> freeze;              // rails, tripped or in hold at the tick
+  std::vector<uint32_t> ceiling;         // rails, reloaded ceiling R
+  std::vector<uint32_t> cap;             // cores, all ones when not capped
+};
+
 struct snsif_stat {
   std::vector<bool> bad, warm;
   std::vector<bool> blind;               // rails
@@ -257,6 +276,13 @@ struct vfseq_stat {
   std::vector<uint32_t> vmodel, vmean;   // u8.4
   std::vector<bool> vr_busy, vr_fault, table_pending;
   bool boot_done = false;
+};
+
+struct valert_stat {
+  std::vector<bool> alert;               // second synchronizer flop
+  std::vector<bool> filtered;            // filtered alert of the previous cycle
+  std::vector<bool> trip, hold;
+  std::vector<bool> trip_pulse;          // cycle after each trip
 };
 
 struct didt_stat {
@@ -361,6 +387,9 @@ class model {
   const vfseq_stat& vfseq() const;
   const didt_stat& didt() const;
   const agb_stat& agb() const;
+  const valert_pub& valert() const;       // valert_units_pub_q
+  const valert_stat& valert_status() const;
+  uint32_t expected_alert_level(int rail) const;  // valert_droop_level_q
   uint32_t expected_grant(int core) const;
   uint32_t expected_stretch(int core) const;
   uint32_t expected_throttle(int core) const;

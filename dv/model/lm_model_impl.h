@@ -53,10 +53,11 @@ inline int32_t sext(uint32_t value, int bits) {
 
 // SUPERVISION CONSTANTS
 constexpr int kSafeCoreKinds = 4;
-constexpr int kSafeRailKinds = 5;
+constexpr int kSafeRailKinds = 7;
 constexpr int kSafeUnits = 5;
 constexpr int kCoreClkTimeout = 0, kCoreTherm = 1, kCoreCrit = 2, kCoreClkAck = 3;
 constexpr int kRailVrTimeout = 0, kRailTelStale = 1, kRailBlind = 2, kRailWakeBound = 3, kRailVrAck = 4;
+constexpr int kRailAlertStuck = 5, kRailHandoff = 6;
 constexpr uint32_t kIrqFault = 15, kIrqLogNotEmpty = 16, kIrqLogOverflow = 17, kIrqFailsafe = 18;
 constexpr uint32_t kIrqSafeMask = 0xfu << kIrqFault;
 constexpr uint32_t kIrqAllMask = 0x7ffff;
@@ -575,6 +576,58 @@ class agb_model {
   std::vector<rail_state> rail_;
 };
 
+// Regulator alert, cycle by cycle. The inputs are the values lm_valert
+// sees in the cycle: the port, the sequencer status one cycle late and the
+// supervisor's rail force.
+struct valert_inputs {
+  bool tick = false;
+  std::vector<bool> port;                // vr_lm_alert
+  std::vector<uint32_t> lo;              // regs_valert_lo_q
+  std::vector<uint32_t> ratio;           // vfseq_valert_stat_q, cores
+  std::vector<bool> clk_busy, clk_fault; // cores
+  std::vector<bool> core_known;          // cores whose status is decided
+  bool boot_done = false, boot_known = true;
+  std::vector<int> safe_rail;            // safe_valert_rail_q, 2 while undecided
+};
+
+class valert_model {
+ public:
+  struct rail_state {
+    bool sync1 = false, sync2 = false;   // synchronizer flops
+    uint32_t count = 0;                  // cycles of the synchronized alert, saturating at 8
+    bool filtered = false;               // filtered alert of the last cycle
+    bool trip = false;
+    bool trip_pulse = false;
+    uint32_t level = 0;                  // valert_droop_level_q
+    uint32_t lo = 0;                     // lo of the last capture
+    uint32_t ceiling = 0;                // R of the last capture
+    bool reload = false;                 // a trip waits for the next record
+    uint32_t ticks = 0;                  // ticks since the last trip, saturating
+    uint32_t hold = 0;                   // hold counter, intervals
+    uint32_t stuck_timer = 0, handoff_timer = 0;
+    bool stuck = false, handoff = false; // valert_safe_stuck_q, valert_safe_handoff_q
+    bool known = true;                   // a handoff condition was never undecided
+  };
+
+  valert_pub pub;                        // valert_units_pub_q
+  valert_stat stat;                      // valert_regs_stat_q
+  std::vector<rail_state> rail;
+  std::vector<uint32_t> captured;        // A[c]
+  std::vector<uint32_t> droop_level;     // valert_droop_level_q
+  std::vector<bool> vfseq_hold;          // valert_vfseq_hold_q
+  std::vector<bool> safe_stuck, safe_handoff;
+  std::vector<bool> known;               // rails whose outputs are decided
+
+  void reset(const model_size& size);
+  void cycle(const config& cfg, const valert_inputs& in);
+  bool active(const config& cfg, int rail) const;
+  bool core_done(int core, const valert_inputs& in, int& known) const;
+
+ private:
+  void outputs();
+  model_size size_;
+};
+
 // Supervision. Some fault causes reach lm_safe at a cycle the documents bound
 // but do not fix (the sequencer's fault flags around a timeout), so the model
 // keeps every state that a legal timing could have produced. A register read
@@ -733,6 +786,7 @@ class model_impl {
   didt_model didt;
   agb_model agb;
   safe_model safe;
+  valert_model valert;
 
   bool in_reset = true;
   int sync_count = 0;

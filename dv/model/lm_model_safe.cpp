@@ -22,10 +22,11 @@ constexpr int kMaxUnknown = 4;
 
 // Record bits and their fault codes, in logging priority
 constexpr uint32_t kCoreCode[kSafeCoreKinds] = {7, 8, 9, 10};
-constexpr uint32_t kRailCode[kSafeRailKinds] = {2, 3, 4, 5, 6};
+constexpr uint32_t kRailCode[kSafeRailKinds] = {2, 3, 4, 5, 6, 11, 12};
 constexpr uint32_t kPkgCode = 1;
 constexpr uint8_t kCoreFailsafeBits = (1u << kCoreClkTimeout) | (1u << kCoreTherm);
-constexpr uint8_t kRailFailsafeBits = (1u << kRailVrTimeout) | (1u << kRailWakeBound);
+constexpr uint8_t kRailFailsafeBits = (1u << kRailVrTimeout) | (1u << kRailWakeBound) | (1u << kRailAlertStuck) |
+                                     (1u << kRailHandoff);
 
 }  // namespace
 

@@ -96,6 +96,7 @@ TopInputs::TopInputs()
       vr_lm_tel_valid(kNumRails, 0),
       vr_lm_tel_volt(kNumRails, 0),
       vr_lm_tel_curr(kNumRails, 0),
+      vr_lm_alert(kNumRails, 0),
       fuse_lm_vf_offset(kNumRails, 0),
       fuse_lm_agb_min(kNumRails, 0),
       fuse_lm_agb_max(kNumRails, 0) {}

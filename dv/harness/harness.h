@@ -73,6 +73,7 @@ struct TopInputs {
   std::vector<uint32_t> vr_lm_tel_valid;    // rail
   std::vector<uint32_t> vr_lm_tel_volt;     // rail, 1/32 mV
   std::vector<uint32_t> vr_lm_tel_curr;     // rail, 1/32 A
+  std::vector<uint32_t> vr_lm_alert;        // rail, written by the harness
   std::vector<int32_t> fuse_lm_vf_offset;   // rail, signed codes
   std::vector<int32_t> fuse_lm_agb_min;     // rail, signed codes
   std::vector<int32_t> fuse_lm_agb_max;     // rail, signed codes

@@ -48,6 +48,7 @@ class ModelHook {
       in_.fuse_vf_offset[r] = i.fuse_lm_vf_offset[r];
       in_.fuse_agb_min[r] = i.fuse_lm_agb_min[r];
       in_.fuse_agb_max[r] = i.fuse_lm_agb_max[r];
+      in_.vr_alert[r] = i.vr_lm_alert[r] != 0;
       out_.vr_code[r] = o.lm_vr_code[r];
       out_.vr_slew[r] = o.lm_vr_slew[r];
       out_.vr_req[r] = o.lm_vr_req[r] != 0;

@@ -1,4 +1,5 @@
 // Reference model core: reset, timebase, tick sequencing and port checks.
+#include <algorithm>
 #include <cstdio>
 #include <sstream>
 
@@ -185,6 +186,32 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
     safe_hold_known[r] = known;
     vfseq.safe_rail[r] = known ? (hold ? 1 : 0) : 2;
   }
+  // Alert levels and holds of this cycle. The alert unit reads the
+  // sequencer status of the last cycle, so its inputs are taken before the
+  // sequencer steps.
+  for (int c = 0; c < size.cores; c++) {
+    const int r = size.rail_of(c);
+    therm_level[c] = std::max(therm_level[c], valert.droop_level[r]);
+    if (!valert.known[r]) fast.level_unknown[c] = true;
+  }
+  fast.alert_level = valert.droop_level;
+  for (int r = 0; r < size.rails; r++) {
+    vfseq.alert_hold[r] = valert.known[r] && valert.hold_known[r] ? (valert.vfseq_hold[r] ? 1 : 0) : 2;
+  }
+  valert_inputs alert_in;
+  alert_in.tick = is_tick;
+  alert_in.port = in.vr_alert;
+  alert_in.lo.assign(size.rails, 0);
+  for (int r = 0; r < size.rails; r++) alert_in.lo[r] = cfg.vfseq.vf_ratio[r][0];
+  alert_in.ratio = vfseq.stat.ratio;
+  alert_in.clk_busy = vfseq.stat.clk_busy;
+  alert_in.clk_fault = vfseq.stat.clk_fault;
+  alert_in.core_known.assign(size.cores, true);
+  for (int c = 0; c < size.cores; c++) alert_in.core_known[c] = vfseq.core_status_known(c);
+  alert_in.boot_done = vfseq.stat.boot_done;
+  alert_in.boot_known = vfseq.boot_done_known;
+  alert_in.safe_rail = vfseq.safe_rail;
+
   const std::vector<bool> blind = fast.snsif.blind;
   const std::vector<bool> bad = fast.snsif.bad;
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
@@ -261,6 +288,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
 
   // Supervisor, from the unit outputs of this cycle
   safe_cycle(cfg, effect, irq_enable_before, bad_now, bad_known, violation_now);
+  valert.cycle(cfg, alert_in);
 
   // Register file counters and events
   regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before, bad, blind);
@@ -399,6 +427,9 @@ void model_impl::safe_cycle(const config& cfg, const write_effect& effect, uint3
     if (!bad_known) unknown |= 1u << kRailBlind;
     if (violation[r]) cause |= 1u << kRailWakeBound;
     if (vfseq.evt_vr_ack[r]) cause |= 1u << kRailVrAck;
+    if (valert.safe_stuck[r]) cause |= 1u << kRailAlertStuck;
+    if (valert.safe_handoff[r]) cause |= 1u << kRailHandoff;
+    if (!valert.handoff_known[r]) unknown |= 1u << kRailHandoff;
     s.rail_cause[r] = cause;
     s.rail_unknown[r] = unknown;
   }

@@ -44,6 +44,7 @@ void fast_model::reset(const model_size& size) {
   rail_set_s1_.assign(size.rails, flag2());
   rail_hold_s1_.assign(size.rails, flag2());
   core_.assign(size.cores, core_state());
+  alert_level.assign(size.rails, 0);
   cands_.assign(size.cores, std::vector<core_cand>());
   rail_level_.assign(size.rails, 0);
   any_q_.assign(size.rails, 0);
@@ -124,23 +125,29 @@ uint32_t fast_model::threshold(int64_t base, int64_t offset) const {
 
 // Next droop state of one core from its set and hold bits (own or rail)
 fast_model::core_state fast_model::step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold,
-                                             bool droop_en) const {
-  core_state next = now;
-  if (!droop_en) return core_state();
+                                             bool droop_en, uint32_t alert) const {
+  // The alert level is a ramp target of its own, so the ramp keeps running
+  // with the droop levels off.
+  core_state next;
+  next.thr = now.thr;
+  next.dwell = now.dwell;
   uint8_t lv = 0;
-  for (int l = 0; l < 2; l++) {
-    if ((set >> l & 1) || ((now.lv >> l & 1) && (hold >> l & 1))) lv |= 1 << l;
+  if (droop_en) {
+    for (int l = 0; l < 2; l++) {
+      if ((set >> l & 1) || ((now.lv >> l & 1) && (hold >> l & 1))) lv |= 1 << l;
+    }
+    const bool deep = lv >> 1 & 1;
+    if (!now.str) {
+      next.str = deep;
+      next.left = deep ? (cfg.droop.stretch_hold > 0 ? cfg.droop.stretch_hold - 1 : 0) : 0;
+    } else {
+      next.str = deep || now.left != 0;
+      next.left = now.left > 0 ? now.left - 1 : 0;
+    }
   }
   next.lv = lv;
-  const bool deep = lv >> 1 & 1;
-  if (!now.str) {
-    next.str = deep;
-    next.left = deep ? (cfg.droop.stretch_hold > 0 ? cfg.droop.stretch_hold - 1 : 0) : 0;
-  } else {
-    next.str = deep || now.left != 0;
-    next.left = now.left > 0 ? now.left - 1 : 0;
-  }
-  const uint32_t target = std::max((lv & 1) ? cfg.droop.throttle_l1 : 0u, (lv & 2) ? cfg.droop.throttle_l2 : 0u);
+  const uint32_t target = std::max({(lv & 1) ? cfg.droop.throttle_l1 : 0u, (lv & 2) ? cfg.droop.throttle_l2 : 0u,
+                                    alert});
   const bool rise = (lv & ~now.lv) != 0;
   if (target >= now.thr || rise) {
     next.thr = std::max(target, now.thr);
@@ -238,7 +245,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       else if ((hold_s1_[c].unk | rail_hold_s1_[r].unk) >> l & 1) hold_unk |= 1 << l;
     }
     const bool undecided = (set_unk | hold_unk) != 0;
-    next = step_core(cfg, now, set_val, hold_val, droop_en);
+    next = step_core(cfg, now, set_val, hold_val, droop_en, alert_level[r]);
     core_unknown[c] = undecided;
 
     const bool track = core_known[c] ? undecided : !cands_[c].empty();
@@ -253,7 +260,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
           const uint8_t set = set_val | (combo & 3);
           const uint8_t hold = hold_val | (combo >> 2 & 3);
           core_cand cand;
-          cand.state = step_core(cfg, parent.state, set, hold, droop_en);
+          cand.state = step_core(cfg, parent.state, set, hold, droop_en, alert_level[r]);
           cand.stretch = cand.state.str;
           cand.throttle = std::max(parent.state.thr, therm_level[c]);
           out.push_back(cand);

@@ -258,6 +258,7 @@ class fast_model {
   std::vector<bool> baseline_known;   // the sensor's baseline is a single value
   std::vector<bool> state_known;      // the sensor's state is a single one
   std::vector<bool> blind_known;      // rails whose blind flag is decided
+  std::vector<uint32_t> alert_level;  // valert_droop_level_q, rails, this cycle
   bool blind_unsure = false;          // a blind flag was undecided at some time
 
   void reset(const model_size& size);
@@ -350,7 +351,8 @@ class fast_model {
   std::vector<sensor_state> sensor_;
   std::vector<uint32_t> code_q_, code_prev_;
   std::vector<flag2> set_s1_, hold_s1_, rail_set_s1_, rail_hold_s1_;
-  core_state step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold, bool droop_en) const;
+  core_state step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold, bool droop_en,
+                       uint32_t alert) const;
 
   std::vector<core_state> core_;
   std::vector<std::vector<core_cand>> cands_;
@@ -397,6 +399,7 @@ class vfseq_model {
   bool evt_vr_timeout = false, evt_clk_timeout = false, evt_unexpected = false;
   std::vector<bool> evt_vr_ack, evt_clk_ack;   // unexpected acknowledges, per rail and core
   std::vector<int> safe_rail;                  // safe_vfseq_rail_q: 0, 1, or 2 while undecided
+  std::vector<int> alert_hold;                 // valert_vfseq_hold_q: 0, 1, or 2 while undecided
 
   std::vector<bool> adopted;                   // rails whose new table was taken this cycle
   std::vector<bool> regs_pending_q;            // lm_regs pending flags of the last cycle
@@ -499,6 +502,7 @@ class vfseq_model {
   std::vector<uint32_t> vmean_count_, vmodel_tick_;
   std::vector<std::vector<uint32_t>> need_hist_lo_, need_hist_hi_;
   std::vector<bool> droop_prev_, droop_known_prev_;
+  std::vector<int> alert_prev_;
   std::vector<uint64_t> quiet_, work_;
   std::vector<uint32_t> step_bound_;
   std::vector<uint64_t> idle_;          // cycles without an open handshake on the rail
@@ -606,7 +610,14 @@ class valert_model {
     uint32_t hold = 0;                   // hold counter, intervals
     uint32_t stuck_timer = 0, handoff_timer = 0;
     bool stuck = false, handoff = false; // valert_safe_stuck_q, valert_safe_handoff_q
-    bool known = true;                   // a handoff condition was never undecided
+    bool capture_known = true;           // every captured ratio was decided
+    bool handoff_known = true;           // the handoff cause is decided
+    bool unsure = false;                 // the clear of this trip was undecided in some cycle
+    bool known = true;                   // trip and level decided
+    bool hold_known = true;              // hold counter decided
+    uint64_t clear_at = 0;               // cycle of a clear the model could not place
+    uint32_t settle = 0;                 // cycles since that clear
+    uint32_t hold_ticks = 0;             // ticks since an undecided hold ran out
   };
 
   valert_pub pub;                        // valert_units_pub_q
@@ -616,16 +627,20 @@ class valert_model {
   std::vector<uint32_t> droop_level;     // valert_droop_level_q
   std::vector<bool> vfseq_hold;          // valert_vfseq_hold_q
   std::vector<bool> safe_stuck, safe_handoff;
-  std::vector<bool> known;               // rails whose outputs are decided
+  std::vector<bool> known;               // rails whose trip, hold and level are decided
+  std::vector<bool> pub_known;           // rails whose ceiling and caps in pub are decided
+  std::vector<bool> handoff_known;       // rails whose handoff cause is decided
+  std::vector<bool> hold_known;          // rails whose hold and freeze are decided
 
   void reset(const model_size& size);
   void cycle(const config& cfg, const valert_inputs& in);
   bool active(const config& cfg, int rail) const;
-  bool core_done(int core, const valert_inputs& in, int& known) const;
+  static bool core_done(int core, const valert_inputs& in, uint32_t ceiling);
 
  private:
   void outputs();
   model_size size_;
+  uint64_t cycles_ = 0, last_tick_ = 0;
 };
 
 // Supervision. Some fault causes reach lm_safe at a cycle the documents bound

@@ -130,16 +130,17 @@ void safe_model::step(safe_state& s, const safe_inputs& in, const std::vector<ui
       }
     }
   }
-  for (int f = 0; f < kSafeRailKinds && pick_code == 0 && in.enabled; f++) {
-    for (int r = 0; r < size_.rails; r++) {
+  // Lowest code first: the alert rail faults (11, 12) come after the core faults
+  auto pick_rail = [&](int f) {
+    for (int r = 0; r < size_.rails && pick_code == 0; r++) {
       if (s.rail_pend[r] >> f & 1) {
         pick_code = kRailCode[f];
         pick_index = r;
         s.rail_pend[r] &= uint8_t(~(1u << f));
-        break;
       }
     }
-  }
+  };
+  for (int f = 0; f < kRailAlertStuck && pick_code == 0 && in.enabled; f++) pick_rail(f);
   for (int f = 0; f < kSafeCoreKinds && pick_code == 0 && in.enabled; f++) {
     for (int c = 0; c < size_.cores; c++) {
       if (s.core_pend[c] >> f & 1) {
@@ -150,6 +151,7 @@ void safe_model::step(safe_state& s, const safe_inputs& in, const std::vector<ui
       }
     }
   }
+  for (int f = kRailAlertStuck; f < kSafeRailKinds && pick_code == 0 && in.enabled; f++) pick_rail(f);
   if (!in.enabled) {
     // held
   } else if (kSafePickStages == 0) {

@@ -96,6 +96,8 @@ void vfseq_model::reset(const model_size& size) {
   need_hist_lo_.assign(size.rails, std::vector<uint32_t>());
   need_hist_hi_.assign(size.rails, std::vector<uint32_t>());
   droop_prev_.assign(size.rails, false);
+  alert_hold.assign(size.rails, 0);
+  alert_prev_.assign(size.rails, 0);
   droop_known_prev_.assign(size.rails, true);
   quiet_.assign(size.rails, 0);
   work_.assign(size.rails, 0);
@@ -455,6 +457,9 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
         if (droop_known_prev_[r]) {
           check.rule(check_group::vfseq, "frequency increase after a droop cycle", c, !droop_prev_[r]);
         }
+        if (alert_prev_[r] != 2) {
+          check.rule(check_group::vfseq, "frequency increase after an alert hold cycle", c, alert_prev_[r] == 0);
+        }
         check.rule(check_group::vfseq, "frequency increase during a regulator fault", c, !rail_[r].fault);
         check.rule(check_group::vfseq, indexed("frequency increase with the regulator request open", c),
                    !rail_[r].open);
@@ -665,10 +670,12 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     uint32_t vreq = std::max(vt, rail_floor(cfg, r, m));
     if (safe_held_[r] > 2) vreq = std::max(vreq, failsafe_floor(cfg, r, in));
     const uint32_t fmax = vf_fmax(table_, r, offset_[r], rail_[r].ack_code);
+    // A rail under the alert hold has no increase to make
+    const bool held = alert_hold[r] != 0 || alert_prev_[r] != 0;
     int core_work = -1;
     for (int c = r * per_rail; c < (r + 1) * per_rail && core_work < 0; c++) {
       const uint32_t t = core_target(cfg, c, tick_target, force);
-      if (t < core_[c].ratio || std::min(t, fmax) > core_[c].ratio) core_work = c;
+      if (t < core_[c].ratio || (!held && std::min(t, fmax) > core_[c].ratio)) core_work = c;
     }
     // New targets at a tick end a wait for the need or the droop, and the
     // rail starts its step over, so the count starts again.
@@ -702,6 +709,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
 
   droop_prev_ = rail_droop;
   droop_known_prev_ = droop_known;
+  alert_prev_ = alert_hold;
   slew_prev_ = cfg.vfseq.slew;
   spacing_prev_ = cfg.vfseq.incr_spacing;
   step_prev_ = cfg.vfseq.incr_step;

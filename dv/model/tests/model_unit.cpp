@@ -1255,6 +1255,438 @@ void test_safe() {
          safe.observe_read(lm::kSafeRailBase, 0xffffffffu, safe.read(safe.states.front(), lm::kSafeRailBase)));
 }
 
+// REGULATOR ALERT
+// Two rails of two cores, ticks every 10 cycles (cycle 9, 19, ...). An
+// alert at the port in cycle t reaches the second synchronizer flop in
+// t + 2, the filtered alert in t + N + 1 and the trip flop and level in
+// t + N + 2. After a step the outputs are those of the next cycle.
+struct alert_bench {
+  lm::model_size size;
+  lm::config cfg;
+  lm::valert_model unit;
+  lm::valert_inputs in;
+  int cycle = 0;
+
+  alert_bench() : size(make_size()), cfg(reset_config(size)) {
+    cfg.ctrl.en_block = cfg.ctrl.en_vfseq = true;
+    unit.reset(size);
+    in.port.assign(2, false);
+    in.lo = {8, 8};
+    in.ratio = {30, 26, 20, 20};
+    in.clk_busy.assign(4, false);
+    in.clk_fault.assign(4, false);
+    in.core_known.assign(4, true);
+    in.boot_done = true;
+    in.safe_rail.assign(2, 0);
+  }
+  static lm::model_size make_size() {
+    lm::model_size s;
+    s.cores = 4;
+    s.rails = 2;
+    return s;
+  }
+  void step(int cycles = 1) {
+    for (int k = 0; k < cycles; k++) {
+      in.tick = cycle % 10 == 9;
+      unit.cycle(cfg, in);
+      cycle++;
+    }
+  }
+  // Steps until the coming cycle is the given one
+  void to(int target) { step(target - cycle); }
+};
+
+void test_alert_latency() {
+  for (uint32_t filter = 1; filter <= 8; filter++) {
+    alert_bench b;
+    b.cfg.valert.filter = filter;
+    const std::string at = " at filter " + std::to_string(filter);
+    b.to(3);
+    b.in.port[0] = true;                       // t = 3
+    b.to(5);
+    expect("synchronized alert in t + 2" + at, 1, b.unit.stat.alert[0]);
+    b.to(3 + filter + 1);
+    expect("no level in t + N + 1" + at, 0, b.unit.droop_level[0]);
+    expect("no trip in t + N + 1" + at, 0, b.unit.stat.trip[0]);
+    b.step();
+    expect("level in t + N + 2" + at, 4, b.unit.droop_level[0]);
+    expect("trip pulse in the first trip cycle" + at, 1, b.unit.stat.trip_pulse[0]);
+    expect("filtered shows the cycle before" + at, 1, b.unit.stat.filtered[0]);
+    expect("no increase on the tripped rail" + at, 1, b.unit.vfseq_hold[0]);
+    expect("other rail untouched" + at, 0, b.unit.droop_level[1]);
+    b.step();
+    expect("trip pulse for one cycle" + at, 0, b.unit.stat.trip_pulse[0]);
+    expect("trip held" + at, 1, b.unit.stat.trip[0]);
+
+    // A glitch seen for N - 1 cycles trips nothing, N cycles trip
+    alert_bench g;
+    g.cfg.valert.filter = filter;
+    g.to(2);
+    if (filter > 1) {
+      g.in.port[1] = true;
+      g.step(filter - 1);
+      g.in.port[1] = false;
+      g.step(filter + 4);
+      expect("glitch shorter than the filter" + at, 0, g.unit.stat.trip[1]);
+      expect("glitch counted no trip" + at, 0, g.unit.stat.trip_pulse[1]);
+    }
+    g.to(40);
+    g.in.port[1] = true;
+    g.step(filter);
+    g.in.port[1] = false;
+    g.to(40 + filter + 2);
+    expect("pulse of exactly N cycles trips" + at, 4, g.unit.droop_level[1]);
+  }
+}
+
+void test_alert_capture() {
+  alert_bench b;
+
+  // Trip in interval 1 (trip flop first high in cycle 5): R = 30 - 4 = 26
+  b.to(2);
+  b.in.port[0] = true;                         // filtered in 4, trip in 5
+  b.to(8);
+  b.in.ratio = {34, 34, 20, 20};               // later ratios are not captured
+  b.to(10);
+  expect("reload at the tick of the trip's interval", 1, b.unit.pub.reload[0]);
+  expect("no reload on the other rail", 0, b.unit.pub.reload[1]);
+  expect("freeze at that tick", 1, b.unit.pub.freeze[0]);
+  expect("reloaded ceiling", 26, b.unit.pub.ceiling[0]);
+  expect("cap of core 0 at its ratio of the trip", 30, b.unit.pub.cap[0]);
+  expect("cap of core 1 at its ratio of the trip", 26, b.unit.pub.cap[1]);
+  expect("no cap on the other rail", 0xff, b.unit.pub.cap[2]);
+  b.to(20);
+  expect("reload for one record", 0, b.unit.pub.reload[0]);
+  expect("freeze while tripped", 1, b.unit.pub.freeze[0]);
+
+  // Alert falls in 25. Tick 3 after the trip (cycle 29) has passed at 30,
+  // but core 0 still shows 34 and core 1 is busy.
+  b.to(23);
+  b.in.port[0] = false;
+  b.in.ratio = {26, 20, 20, 20};
+  b.in.clk_busy[1] = true;
+  b.to(35);
+  expect("trip held while a core is busy", 1, b.unit.stat.trip[0]);
+  b.in.clk_busy[1] = false;                    // done from cycle 35
+  b.step();
+  expect("trip clears at the end of the first done cycle", 0, b.unit.stat.trip[0]);
+  expect("level off with the trip", 0, b.unit.droop_level[0]);
+  expect("hold after the clear", 1, b.unit.stat.hold[0]);
+  expect("no increase during the hold", 1, b.unit.vfseq_hold[0]);
+
+  // Hold of 8 counts the ticks 39 ... 109
+  b.to(40);
+  expect("freeze in the hold", 1, b.unit.pub.freeze[0]);
+  expect("cap kept in the hold", 30, b.unit.pub.cap[0]);
+  b.to(109);
+  expect("hold before its eighth tick", 1, b.unit.vfseq_hold[0]);
+  b.step();
+  expect("hold ends at its eighth tick", 0, b.unit.vfseq_hold[0]);
+  expect("freeze published at that tick", 1, b.unit.pub.freeze[0]);
+  b.to(120);
+  expect("freeze clear after the hold", 0, b.unit.pub.freeze[0]);
+  expect("caps released after the hold", 0xff, b.unit.pub.cap[0]);
+  expect("ceiling kept from the last capture", 26, b.unit.pub.ceiling[0]);
+
+  // Step below the lowest ratio clamps at lo
+  alert_bench low;
+  low.cfg.valert.step = 40;
+  low.in.lo = {12, 8};
+  low.to(2);
+  low.in.port[0] = true;
+  low.to(10);
+  expect("ceiling clamped at the table's lowest ratio", 12, low.unit.pub.ceiling[0]);
+}
+
+void test_alert_tick_cycle() {
+  // Filter 1: a port rise in 7 is filtered in 9, the tick cycle, so the trip
+  // belongs to interval 2 and reloads at tick 19.
+  alert_bench b;
+  b.to(7);
+  b.in.port[0] = true;
+  b.to(10);
+  expect("trip flop set after the tick cycle", 1, b.unit.stat.trip[0]);
+  expect("no reload at the tick cycle of the trip", 0, b.unit.pub.reload[0]);
+  expect("no freeze at that tick", 0, b.unit.pub.freeze[0]);
+  expect("that tick publishes the capture before the trip", 0, b.unit.pub.ceiling[0]);
+  b.to(20);
+  expect("reload at the next tick", 1, b.unit.pub.reload[0]);
+  expect("ceiling of that capture", 26, b.unit.pub.ceiling[0]);
+
+  // Ticks 19, 29 and 39 count, so the earliest clear is at the end of 40
+  b.in.port[0] = false;
+  b.in.ratio = {20, 20, 20, 20};
+  b.to(40);
+  expect("trip held to the third tick", 1, b.unit.stat.trip[0]);
+  b.step();
+  expect("trip clear after the third tick", 0, b.unit.stat.trip[0]);
+}
+
+void test_alert_retrip() {
+  alert_bench b;
+  b.to(2);
+  b.in.port[0] = true;                         // trip in 5, interval 1
+  b.to(13);
+  b.in.port[0] = false;                        // filtered low from 15
+  b.to(16);
+  b.in.ratio = {22, 28, 20, 20};
+  b.in.port[0] = true;                         // filtered again in 18
+  b.to(19);
+  expect("a re-trip pulses", 1, b.unit.stat.trip_pulse[0]);
+  expect("trip stays set", 1, b.unit.stat.trip[0]);
+  b.to(20);
+  expect("reload of the re-trip", 1, b.unit.pub.reload[0]);
+  expect("ceiling captured again", 24, b.unit.pub.ceiling[0]);
+  expect("cap captured again", 22, b.unit.pub.cap[0]);
+
+  // The re-trip restarts the three ticks: 19, 29, 39
+  b.in.port[0] = false;
+  b.in.ratio = {20, 20, 20, 20};
+  b.to(40);
+  expect("re-trip restarts the target ticks", 1, b.unit.stat.trip[0]);
+  b.step();
+  expect("clear after the re-trip's third tick", 0, b.unit.stat.trip[0]);
+
+  // A trip during the hold clears the counter
+  b.to(52);
+  expect("in the hold", 1, b.unit.stat.hold[0]);
+  b.in.port[0] = true;
+  b.to(55);
+  expect("trip during the hold", 1, b.unit.stat.trip[0]);
+  expect("hold counter cleared by the trip", 0, b.unit.stat.hold[0]);
+}
+
+void test_alert_handoff() {
+  // A core that the sequencer has timed out is not waited for
+  alert_bench b;
+  b.to(2);
+  b.in.port[0] = true;
+  b.to(12);
+  b.in.port[0] = false;
+  b.in.ratio = {40, 20, 20, 20};
+  b.in.clk_busy[0] = true;
+  b.to(33);
+  expect("waits for a busy core", 1, b.unit.stat.trip[0]);
+  b.in.clk_fault[0] = true;
+  b.step();
+  expect("a core fault is not waited for", 0, b.unit.stat.trip[0]);
+
+  // No handoff and no handoff timer before the rail follows normal targets
+  alert_bench boot;
+  boot.cfg.valert.handoff_timeout = 3;
+  boot.in.boot_done = false;
+  boot.in.port[0] = true;
+  boot.to(12);
+  boot.in.port[0] = false;
+  boot.in.ratio = {20, 20, 20, 20};
+  boot.to(100);
+  expect("no clear before boot_done", 1, boot.unit.stat.trip[0]);
+  expect("no handoff fault before boot_done", 0, boot.unit.safe_handoff[0]);
+  boot.in.boot_done = true;
+  boot.step();
+  expect("clear once the rail follows normal targets", 0, boot.unit.stat.trip[0]);
+
+  // The supervisor's rail force holds the trip as well
+  alert_bench forced;
+  forced.in.port[0] = true;
+  forced.to(12);
+  forced.in.port[0] = false;
+  forced.in.ratio = {20, 20, 20, 20};
+  forced.in.safe_rail[0] = 1;
+  forced.to(60);
+  expect("trip held under the rail force", 1, forced.unit.stat.trip[0]);
+}
+
+// A handoff resting on a status the model has not decided leaves the level
+// undecided until the ramp has run out, and the hold with it when the clear
+// lies next to a tick
+void test_alert_undecided() {
+  alert_bench b;
+  b.cfg.droop.ramp_dwell = 1;
+  b.in.port[0] = true;
+  b.to(12);
+  b.in.port[0] = false;
+  b.in.ratio = {20, 20, 20, 20};
+  b.in.core_known[1] = false;
+  b.to(30);
+  expect("level decided before the target ticks", 1, b.unit.known[0]);
+  b.step();
+  expect("level undecided while the clear is", 0, b.unit.known[0]);
+  expect("the model clears on its own status", 0, b.unit.stat.trip[0]);
+  expect("hold undecided for a clear next to a tick", 0, b.unit.hold_known[0]);
+  b.in.core_known[1] = true;
+  b.to(31 + 8 + 16);
+  expect("level decided again after the ramp", 1, b.unit.known[0]);
+  b.to(100);
+  expect("hold still undecided in the hold", 0, b.unit.hold_known[0]);
+  b.to(300);
+  expect("hold decided a tick after it ran out", 1, b.unit.hold_known[0]);
+
+  // A decided core that is not done holds the clear off whatever the others show
+  alert_bench d;
+  d.in.port[0] = true;
+  d.to(12);
+  d.in.port[0] = false;
+  d.in.ratio = {40, 20, 20, 20};
+  d.in.core_known[1] = false;
+  d.to(60);
+  expect("an undecided core behind a decided wait", 1, d.unit.known[0]);
+}
+
+void test_alert_timers() {
+  // Stuck: timer above 2 after the third tick with the alert filtered, the
+  // cause one cycle later. Filter 1, port from 0, filtered from 2, ticks 9,
+  // 19 and 29 take the timer to 3 in cycle 30.
+  alert_bench b;
+  b.cfg.valert.stuck_timeout = 2;
+  b.in.port[1] = true;
+  b.to(30);
+  expect("no stuck cause at the third tick", 0, b.unit.safe_stuck[1]);
+  b.step();
+  expect("stuck cause the cycle after the timer passes", 1, b.unit.safe_stuck[1]);
+  b.in.port[1] = false;                        // filtered low in 33
+  b.to(33);
+  expect("stuck cause held while filtered", 1, b.unit.safe_stuck[1]);
+  b.step();
+  expect("stuck cause falls with the filtered alert", 0, b.unit.safe_stuck[1]);
+
+  // Handoff: alert down from cycle 4 (filtered low from 6), core 0 never
+  // done. The timer counts ticks 9, 19, 29, 39 to 4 in cycle 40, above 3.
+  alert_bench h;
+  h.cfg.valert.handoff_timeout = 3;
+  h.in.port[0] = true;
+  h.to(4);
+  h.in.port[0] = false;
+  h.in.ratio = {40, 20, 20, 20};
+  h.to(40);
+  expect("no handoff cause at the timeout", 0, h.unit.safe_handoff[0]);
+  h.step();
+  expect("handoff cause after the timeout", 1, h.unit.safe_handoff[0]);
+  expect("trip held through the handoff fault", 1, h.unit.stat.trip[0]);
+  h.in.clk_fault[0] = true;
+  h.step();
+  expect("handoff completes once the core is a core fault", 0, h.unit.stat.trip[0]);
+  expect("handoff cause goes with the core fault", 0, h.unit.safe_handoff[0]);
+}
+
+void test_alert_enable() {
+  alert_bench b;
+  b.cfg.valert.enable = {true, false};
+  b.in.port = {true, true};
+  b.to(20);
+  expect("synchronizer runs on a disabled rail", 1, b.unit.stat.alert[1]);
+  expect("no trip on a disabled rail", 0, b.unit.stat.trip[1]);
+  expect("no filtered alert on a disabled rail", 0, b.unit.stat.filtered[1]);
+  expect("trip on the enabled rail", 1, b.unit.stat.trip[0]);
+
+  // Disabling the tripped rail clears trip, hold, caps and timers
+  b.cfg.valert.enable = {false, false};
+  b.step();
+  expect("disable clears the trip", 0, b.unit.stat.trip[0]);
+  expect("disable clears the level", 0, b.unit.droop_level[0]);
+  expect("disable leaves no hold", 0, b.unit.vfseq_hold[0]);
+  b.to(30);
+  expect("caps released after the disable", 0xff, b.unit.pub.cap[0]);
+  expect("no freeze after the disable", 0, b.unit.pub.freeze[0]);
+  b.cfg.valert.enable = {true, true};
+  b.to(34);
+  expect("an alert held across the enable trips", 1, b.unit.stat.trip[0]);
+}
+
+// The alert level in the throttle maximum and the release ramp, with the
+// droop levels off
+void test_alert_ramp() {
+  lm::model_size size;
+  size.cores = 2;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = true;
+  cfg.ctrl.en_droop = false;
+  cfg.droop.ramp_dwell = 3;
+  lm::fast_model fast;
+  fast.reset(size);
+  fast.prot = 0;
+  lm::port_in in(size);
+  const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0);
+  const std::vector<bool> clear(2, false);
+  const std::vector<int> valid(1, 1);
+  const std::vector<lm::rail_hold> free(1);
+  auto step = [&](uint32_t alert) {
+    fast.alert_level.assign(1, alert);
+    const std::vector<uint32_t> level(2, alert);
+    fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, free);
+  };
+  step(0);
+  expect("no throttle before the alert", 0, fast.throttle_q[0]);
+  step(5);
+  expect("alert level at the output the cycle after", 5, fast.throttle_q[1]);
+  step(5);
+  step(0);
+  expect("ramp starts from the alert level", 5, fast.throttle_q[0]);
+  step(0);
+  expect("ramp dwell", 5, fast.throttle_q[0]);
+  step(0);
+  expect("ramp dwell, second cycle", 5, fast.throttle_q[0]);
+  step(0);
+  expect("ramp first step", 4, fast.throttle_q[0]);
+  for (int k = 0; k < 2; k++) step(0);
+  expect("ramp holds the dwell after its first step", 4, fast.throttle_q[0]);
+  step(0);
+  expect("ramp second step", 3, fast.throttle_q[0]);
+}
+
+void test_alert_faults() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 2;
+  lm::safe_model safe;
+  safe.reset(size);
+  lm::safe_inputs in;
+  in.enabled = true;
+  in.throttle = 6;
+  in.stamp = 3;
+  in.core_cause.assign(size.cores, 0);
+  in.core_unknown.assign(size.cores, 0);
+  in.rail_cause.assign(size.rails, 0);
+  in.rail_unknown.assign(size.rails, 0);
+  in.core_clr.assign(size.cores, 0);
+  in.rail_clr.assign(size.rails, 0);
+  const uint8_t stuck = 1u << lm::kRailAlertStuck, handoff = 1u << lm::kRailHandoff;
+
+  // A handoff fault on rail 1 and a clock timeout on core 0 in one cycle:
+  // code 7 is logged before code 12
+  in.rail_cause[1] = handoff;
+  in.core_cause[0] = 1u << lm::kCoreClkTimeout;
+  safe.cycle(in);
+  in.core_cause[0] = 0;
+  lm::safe_view v = safe.view(safe.states.front());
+  expect("handoff fault recorded", handoff, v.rail_fault[1]);
+  expect("handoff fault puts the rail in fail-safe", 1, v.rail_failsafe[1]);
+  expect("its cores take the fail-safe throttle", 1, v.core_failsafe[3]);
+  for (int k = 0; k < 4; k++) safe.cycle(in);
+  v = safe.view(safe.states.front());
+  expect("two entries logged", 2, v.count);
+  expect("clock timeout first", 7, safe.states.front().log[0].code);
+  expect("handoff second", 12, safe.states.front().log[1].code);
+  expect("handoff entry index", 1, safe.states.front().log[1].index);
+
+  // Cleared with the cause present, raised again
+  in.rail_clr[1] = handoff;
+  safe.cycle(in);
+  in.rail_clr[1] = 0;
+  safe.cycle(in);
+  v = safe.view(safe.states.front());
+  expect("handoff raised again while its cause holds", handoff, v.rail_fault[1]);
+
+  // Stuck alert on rail 0, code 11
+  in.rail_cause[0] = stuck;
+  for (int k = 0; k < 4; k++) safe.cycle(in);
+  v = safe.view(safe.states.front());
+  expect("stuck alert recorded", stuck, v.rail_fault[0]);
+  expect("stuck alert puts the rail in fail-safe", 1, v.rail_failsafe[0]);
+  expect("stuck alert logged with code 11", 11, safe.states.front().log.back().code);
+}
+
 int main() {
   test_table();
   test_alloc();
@@ -1271,6 +1703,16 @@ int main() {
   test_margin_checks();
   test_table_adoption();
   test_safe();
+  test_alert_latency();
+  test_alert_capture();
+  test_alert_tick_cycle();
+  test_alert_retrip();
+  test_alert_handoff();
+  test_alert_undecided();
+  test_alert_timers();
+  test_alert_enable();
+  test_alert_ramp();
+  test_alert_faults();
   if (failures == 0 && checks > 0) {
     std::printf("PASS model_unit: %d checks\n", checks);
     return 0;

@@ -399,6 +399,14 @@ regulator per rail and a clock generator per core. Workloads are in
 - A clock generator either ramps its frequency over its 40-cycle lock time or
   switches to the larger of the old and new ratios at the request, the worst
   the interface allows.
+- Each rail's regulator raises its alert while its output current is above
+  its alert threshold. The comparator takes the highest inductor current of
+  each cycle, releases once it is below the threshold less a hysteresis,
+  and reaches ``vr_lm_alert`` after a delay of whole cycles
+  (``alert_amps``, ``alert_hysteresis_amps`` and ``alert_delay_cycles`` of
+  the rail's parameters). The threshold is at the largest value by default,
+  which turns the alert off, so every test written before the alert sees the
+  port low.
 - The resonant-droop workloads (``resonant_droop_50``, ``_100`` and ``_150``)
   run scalar code on every core and, once every 2,132 cycles (four
   intervals), swing every core between vector issue and scalar code at the
@@ -873,6 +881,66 @@ from 3 C below to 1 C above the limit for temperature. The mean after
 settling must lie in the same band. Power is the plant's true package
 energy per interval, current the plant's rail current and temperature the
 plant's core temperature, each averaged over the interval.
+
+Regulator alert
+~~~~~~~~~~~~~~~
+
+The harness drives ``vr_lm_alert`` itself. A rail's level comes from the
+plant's comparator, or a test forces it low or high, or raises a pulse of a
+given length in a given cycle over either. Each rising and falling edge of
+that level reaches the port either in its own cycle or one cycle later, as
+when the edge lands in the setup window of the first synchronizer flop. The
+choice is drawn per edge from a fixed seed, and a test can also take it
+always or never. The harness records the cycle of every edge before the
+delay and whether it was delayed. ``top_alert_drive`` checks the drive
+against that record for pulses of 1 to 12 cycles and a level held across a
+reset, and ``top_alert_plant`` checks the comparator, its delay and its
+hysteresis against a recomputation from the plant's currents.
+
+``make alert`` runs both checks and then the two alert runs, each compared
+with the reference model in every cycle. It writes the figures to
+``build/alert/report.txt`` and fails when a run fails.
+
+- The latency run (``alert_latency``) is made at 32 x 4 and at 64 x 1. With
+  the loops on and a light load, each rail trips on its own after a random
+  quiet gap, so the rises fall in every phase of the interval, and waits for
+  the handoff and the release ramp before the next trip. It makes 24 trips
+  per rail at every filter setting from 1 to 8 (12 at 64 x 1), with the
+  throttle level changed with the filter. The latency of a core runs from
+  the undelayed rise at the port to the first cycle its throttle output
+  shows at least the alert level. The run fails when the latency of any core
+  exceeds N + 4. It also fails when a latency differs from the count of the
+  Regulator alert document, N + 3 for an edge taken in its own cycle and
+  N + 4 for a delayed one, or when ``ALERT_TRIPS`` differs from the trips
+  seen. The report gives the worst latency and the distribution per filter
+  setting.
+- The closed-loop run (``alert_closed_loop``) puts rail 0 on the vector
+  workload at ratio 164 with the package limits lifted. It measures the
+  rail's mean and peak current, sets the current limit 8 A above the mean
+  and the alert threshold 12 A above the peak (hysteresis 2 A, comparator
+  delay 32 cycles), and then steps a load of 16 A onto the rail outside the
+  cores. The alert step is 8 ratio codes, which takes about 7 A off the
+  rail, so the current after the handoff lies below the threshold. The run
+  passes when ``ALERT_TRIPS`` reads exactly one over the 200 intervals of
+  the step, the trip has cleared, and neither ``ALERT_STUCK`` nor
+  ``HANDOFF`` is set. The load then drops, and the current loop must
+  release within 200 us.
+
+The current loop has released once it no longer limits the rail, that is
+when the rail ceiling (``LIM_RAIL_CEIL``) is at or above the cores' request
+and every core of the rail has its request as its allocation target. The
+release time runs from the load drop to the end of the first interval from
+which this holds in every interval up to the end of the 256 intervals of
+the run. A ceiling that is reloaded by the trip and then frozen through the
+hold cannot meet this before the hold has ended, so the time includes the
+hold and the rise bound of the current loop.
+
+The size sweep raises the alert on every rail during the wait in which the
+allocator bisects, one rail every 61 cycles, with the reset configuration.
+Every rail must show the alert level on each of its cores within 5 cycles,
+count exactly one trip and have handed off by the end of the wait. The
+sweep runs at 4 x 1, 64 x 8, 64 x 1 and 40 x 8, so every rail of 1 and of 8
+trips, and its run time is unchanged.
 
 Figures of the shipped tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

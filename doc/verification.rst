@@ -931,9 +931,7 @@ when the rail ceiling (``LIM_RAIL_CEIL``) is at or above the cores' request
 and every core of the rail has its request as its allocation target. The
 release time runs from the load drop to the end of the first interval from
 which this holds in every interval up to the end of the 256 intervals of
-the run. A ceiling that is reloaded by the trip and then frozen through the
-hold cannot meet this before the hold has ended, so the time includes the
-hold and the rise bound of the current loop.
+the run.
 
 The size sweep raises the alert on every rail during the wait in which the
 allocator bisects, one rail every 61 cycles, with the reset configuration.

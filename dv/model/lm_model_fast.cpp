@@ -45,6 +45,7 @@ void fast_model::reset(const model_size& size) {
   rail_hold_s1_.assign(size.rails, flag2());
   core_.assign(size.cores, core_state());
   alert_level.assign(size.rails, 0);
+  droop_en_prev_ = false;
   cands_.assign(size.cores, std::vector<core_cand>());
   rail_level_.assign(size.rails, 0);
   any_q_.assign(size.rails, 0);
@@ -127,7 +128,8 @@ uint32_t fast_model::threshold(int64_t base, int64_t offset) const {
 fast_model::core_state fast_model::step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold,
                                              bool droop_en, uint32_t alert) const {
   // The alert level is a ramp target of its own, so the ramp keeps running
-  // with the droop levels off.
+  // with the droop levels off. The first cycle with them off loads the ramp
+  // with the alert level, which drops a droop level at once.
   core_state next;
   next.thr = now.thr;
   next.dwell = now.dwell;
@@ -149,7 +151,10 @@ fast_model::core_state fast_model::step_core(const config& cfg, const core_state
   const uint32_t target = std::max({(lv & 1) ? cfg.droop.throttle_l1 : 0u, (lv & 2) ? cfg.droop.throttle_l2 : 0u,
                                     alert});
   const bool rise = (lv & ~now.lv) != 0;
-  if (target >= now.thr || rise) {
+  if (!droop_en && droop_en_prev_) {
+    next.thr = alert;
+    next.dwell = 0;
+  } else if (target >= now.thr || rise) {
     next.thr = std::max(target, now.thr);
     next.dwell = 0;
   } else if (now.dwell + 1 >= cfg.droop.ramp_dwell) {
@@ -292,6 +297,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
     if (next.str) next_agb[r] = true;
     if (next.str && !now.str) next_mitig[r] = true;
   }
+
+  droop_en_prev_ = droop_en;
 
   // Outputs registered at this edge
   for (int c = 0; c < n; c++) {

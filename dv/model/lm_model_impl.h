@@ -348,6 +348,7 @@ class fast_model {
 
   model_size size_;
   bool intake_en_ = false;
+  bool droop_en_prev_ = false;        // droop_en of the last cycle
   std::vector<sensor_state> sensor_;
   std::vector<uint32_t> code_q_, code_prev_;
   std::vector<flag2> set_s1_, hold_s1_, rail_set_s1_, rail_hold_s1_;

@@ -54,6 +54,7 @@ void model_bench::on_edge() {
     pin.fuse_vf_offset[r] = in.fuse_lm_vf_offset[r];
     pin.fuse_agb_min[r] = in.fuse_lm_agb_min[r];
     pin.fuse_agb_max[r] = in.fuse_lm_agb_max[r];
+    pin.vr_alert[r] = in.vr_lm_alert[r] != 0;
   }
 
   const TopOutputs& out = harness_.out();

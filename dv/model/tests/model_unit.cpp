@@ -1633,6 +1633,18 @@ void test_alert_ramp() {
   expect("ramp holds the dwell after its first step", 4, fast.throttle_q[0]);
   step(0);
   expect("ramp second step", 3, fast.throttle_q[0]);
+
+  // The first cycle with en_droop clear loads the ramp with the alert level,
+  // so a ramp still stepping down loses the rest of it
+  cfg.ctrl.en_droop = true;
+  step(5);
+  step(0);
+  expect("ramp from the alert level with en_droop set", 5, fast.throttle_q[0]);
+  cfg.ctrl.en_droop = false;
+  step(0);
+  expect("output of the ramp before the load", 5, fast.throttle_q[0]);
+  step(0);
+  expect("ramp loaded with the alert level in the first cycle with en_droop clear", 0, fast.throttle_q[0]);
 }
 
 void test_alert_faults() {

@@ -88,6 +88,9 @@ void model_impl::reset_all() {
   agb.reset(size);
   safe.reset(size);
   valert.reset(size);
+  alert_stat_q = valert.stat;
+  alert_pub_q = valert.pub;
+  alert_known_q = valert.known;
   fuses_loaded = false;
   table_pending_before.assign(size.rails, false);
   table_write_rail = -1;
@@ -276,6 +279,10 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   regs.irq_status |= regs.irq_set;
   regs.irq_set = 0;
 
+  alert_stat_q = valert.stat;
+  alert_pub_q = valert.pub;
+  alert_known_q = valert.known;
+
   cycles++;
   count = is_tick ? 0 : count + 1;
 }
@@ -318,6 +325,8 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (!throttle_known[c]) regs.resid_known[c] = false;
   }
 
+  const bool alert_trip = regs.count_trips(alert_stat_q.trip_pulse, effect.trips_clear);
+
   // Energy accumulators add the record published at the last tick
   if (count == 1) {
     regs.energy_pkg += pmeter.pub.pkg_power;
@@ -349,6 +358,7 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
   for (int r = 0; r < size.rails; r++) {
     if (rising(prev_violation, r, didt.violation_q[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   }
+  if (alert_trip) events |= 1u << kIrqAlertTrip;
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;
   if (vfseq.evt_unexpected) events |= 1u << LM_IRQ_UNEXPECTED_ACK_SHIFT;
@@ -446,8 +456,8 @@ void model_impl::take_tick(const port_in& in) {
   vfseq.take_targets(cfg, alloc.pub, stamp + 1);
   therm.start_pass(cfg, in.therm_code);
   pmeter.start_pass(cfg, in, vfseq.vmean_pub, therm.pub);
-  limit.start_pass(cfg, regs.applied_pulse, pmeter.pub, therm.pub, alloc.pub);
-  alloc.start_pass(cfg, limit.pub);
+  limit.start_pass(cfg, regs.applied_pulse, pmeter.pub, therm.pub, alloc.pub, valert.pub);
+  alloc.start_pass(cfg, limit.pub, valert.pub);
   meter_enabled = cfg.ctrl.en_block && cfg.ctrl.en_pmeter;
   meter_pass_cycle = 0;
   stamp++;

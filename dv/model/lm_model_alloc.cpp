@@ -52,10 +52,11 @@ alloc_pub alloc_model::fill(const model_size& size, const std::vector<uint32_t>&
   return result;
 }
 
-void alloc_model::start_pass(const config& cfg, const limit_pub& limit) {
+// The alert cap bounds a core like the limit's cap, so it wins over the floor
+void alloc_model::start_pass(const config& cfg, const limit_pub& limit, const valert_pub& alert) {
   std::vector<uint32_t> lo(size_.cores), hi(size_.cores);
   for (int c = 0; c < size_.cores; c++) {
-    hi[c] = limit.cap[c];
+    hi[c] = std::min(limit.cap[c], alert.cap[c]);
     lo[c] = std::min(cfg.alloc.floor[c], hi[c]);
   }
   if (!(cfg.ctrl.en_block && cfg.ctrl.en_alloc)) {

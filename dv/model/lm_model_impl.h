@@ -60,11 +60,27 @@ constexpr int kRailVrTimeout = 0, kRailTelStale = 1, kRailBlind = 2, kRailWakeBo
 constexpr int kRailAlertStuck = 5, kRailHandoff = 6;
 constexpr uint32_t kIrqFault = 15, kIrqLogNotEmpty = 16, kIrqLogOverflow = 17, kIrqFailsafe = 18;
 constexpr uint32_t kIrqSafeMask = 0xfu << kIrqFault;
-constexpr uint32_t kIrqAllMask = 0x7ffff;
+constexpr uint32_t kIrqAllMask = 0xfffff;
 constexpr int kSafePickStages = 1;     // pick register between the picker and the log write
 constexpr uint32_t kSafeCoreBase = 0x8A00, kSafeRailBase = 0x8B00, kSafePkgAddr = 0x8B20;
 constexpr uint32_t kSafeLogStampAddr = 0x8B24, kSafeLogEntryAddr = 0x8B28, kSafeLogPopAddr = 0x8B2C;
 constexpr uint32_t kSafeLogOverflowAddr = 0x8B30;
+
+// REGULATOR ALERT REGISTERS
+// Taken from the Regulator alert document rather than the register header,
+// so the header is checked against it by the unit tests.
+constexpr uint32_t kAlertEnableAddr = 0x0C80, kAlertResponseAddr = 0x0C84;
+constexpr uint32_t kAlertHoldAddr = 0x0C88, kAlertTimeoutAddr = 0x0C8C;
+constexpr uint32_t kAlertResponseMask = 0x00ff070f, kAlertResponseReset = 0x00040401;
+constexpr uint32_t kAlertHoldMask = 0xff, kAlertHoldReset = 0x8;
+constexpr uint32_t kAlertTimeoutMask = 0xffffffff, kAlertTimeoutReset = 0x001003E8;
+constexpr uint32_t kAlertRailBase = 0x8D00, kAlertTripsBase = 0x8D20;
+constexpr uint32_t kAlertTripsMax = 0xffff;
+constexpr uint32_t kIrqAlertTrip = 19;
+constexpr uint32_t kCheckAlertFilter = 30, kCheckAlertHold = 31, kCheckAlertStuck = 32, kCheckAlertHandoff = 33;
+constexpr uint32_t kAlertFilterMax = 8;
+constexpr uint32_t kAlertTelLag = 4;       // intervals of throttled telemetry in the current loop
+constexpr uint32_t kAlertTargetTicks = 3;  // the stepped targets are taken at tick k + 2
 
 // REPORTING
 class checker {
@@ -189,7 +205,7 @@ class limit_model {
 
   void reset(const model_size& size, const config& cfg);
   void start_pass(const config& cfg, bool applied, const pmeter_pub& power, const therm_pub& therm,
-                  const alloc_pub& alloc);
+                  const alloc_pub& alloc, const valert_pub& alert);
   void publish(const config& cfg);
 
  private:
@@ -217,7 +233,7 @@ class alloc_model {
   alloc_pub pub;
 
   void reset(const model_size& size);
-  void start_pass(const config& cfg, const limit_pub& limit);
+  void start_pass(const config& cfg, const limit_pub& limit, const valert_pub& alert);
   void publish();
   static alloc_pub fill(const model_size& size, const std::vector<uint32_t>& weight,
                         const std::vector<uint32_t>& lo, const std::vector<uint32_t>& hi,
@@ -716,6 +732,7 @@ struct write_effect {
   uint32_t overrun_clear = 0;
   uint32_t done_clear = 0;
   int resid_clear = 0;               // core + 1, 0 for none
+  int trips_clear = 0;               // rail + 1, 0 for none
 };
 
 class regs_model {
@@ -733,6 +750,7 @@ class regs_model {
   std::vector<uint64_t> energy_rail, energy_rail_snap;
   std::vector<uint32_t> resid;
   std::vector<bool> resid_known;
+  std::vector<uint32_t> alert_trips;                  // ALERT_TRIPS(r)
 
   std::vector<bool> snsif_bad_clr, therm_fault_clr;  // command pulses of this cycle
   std::vector<bool> bad_clr_next, fault_clr_next;
@@ -754,6 +772,7 @@ class regs_model {
   bool is_config(uint32_t addr) const;
   int table_rail(uint32_t addr) const;  // rail of a VF_TABLE shadow word, else -1
   void adopt(int rail);
+  bool count_trips(const std::vector<bool>& pulse, int clear);
   bool apply();
   config decode(bool use_shadow) const;
   uint32_t check_config(const config& cfg, uint32_t& index) const;
@@ -787,6 +806,9 @@ class model_impl {
   agb_model agb;
   safe_model safe;
   valert_model valert;
+  valert_stat alert_stat_q;                 // valert_regs_stat_q as lm_regs sees it in this cycle
+  valert_pub alert_pub_q;                   // valert_units_pub_q, likewise
+  std::vector<bool> alert_known_q;
 
   bool in_reset = true;
   int sync_count = 0;

@@ -82,7 +82,7 @@ int64_t limit_model::burst_setpoint(const limit_cfg& lim) const {
 }
 
 void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& power,
-                             const therm_pub& therm, const alloc_pub& alloc) {
+                             const therm_pub& therm, const alloc_pub& alloc, const valert_pub& alert) {
   if (!(cfg.ctrl.en_block && cfg.ctrl.en_limit)) {
     clear_states();
     return;
@@ -125,6 +125,30 @@ void limit_model::start_pass(const config& cfg, bool applied, const pmeter_pub& 
       curr_[r].approach = false;
       continue;
     }
+
+    // Alert reload: the ceiling drops to the published value and never rises
+    const int64_t alert_ceiling = alert.ceiling[r];
+    if (alert.reload[r]) {
+      if ((curr_[r].u >> 16) > alert_ceiling) {
+        curr_[r].u = alert_ceiling << 16;
+        curr_[r].chase = false;
+        curr_[r].approach = false;
+      }
+      curr_[r].m_prev = measure;
+      continue;
+    }
+
+    // Through trip and hold the window is centred on the reloaded ceiling,
+    // and the state may fall but not rise, because throttled telemetry
+    // understates the load
+    if (alert.freeze[r]) {
+      const int64_t before = curr_[r].u;
+      update(curr_[r], measure, lim.curr_limit[r], lim.curr_kp, lim.curr_ki, alert_ceiling, lim.aw_margin, 255,
+             first, true, true);
+      curr_[r].u = std::min(curr_[r].u, before);
+      continue;
+    }
+
     int64_t highest = 0;
     for (int c = r * per_rail; c < (r + 1) * per_rail; c++) highest = std::max<int64_t>(highest, alloc.target[c]);
     update(curr_[r], measure, lim.curr_limit[r], lim.curr_kp, lim.curr_ki, highest, lim.aw_margin, 255,

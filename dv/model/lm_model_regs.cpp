@@ -71,6 +71,10 @@ void regs_model::build_map() {
   for (int r = 0; r < size_.rails; r++) {
     for (int p = 0; p < 32; p++) add(LM_VF_TABLE(r, p), 0xffff, LM_VF_TABLE_RESET(p), true);
   }
+  add(kAlertEnableAddr, mask(size_.rails), mask(size_.rails), true);
+  add(kAlertResponseAddr, kAlertResponseMask, kAlertResponseReset, false);
+  add(kAlertHoldAddr, kAlertHoldMask, kAlertHoldReset, false);
+  add(kAlertTimeoutAddr, kAlertTimeoutMask, kAlertTimeoutReset, false);
   for (auto& entry : map_) {
     entry.second.shadow = entry.second.reset;
     entry.second.active = entry.second.reset;
@@ -219,6 +223,15 @@ config regs_model::decode(bool use_shadow) const {
   cfg.safe.failsafe_ratio = field(safe, 0, 8);
   cfg.safe.failsafe_vcode = field(safe, 8, 8);
   cfg.safe.failsafe_throttle = field(safe, 16, 3);
+
+  for (int r = 0; r < size_.rails; r++) cfg.valert.enable[r] = (word(kAlertEnableAddr) >> r) & 1;
+  const uint32_t response = word(kAlertResponseAddr);
+  cfg.valert.filter = field(response, 0, 4);
+  cfg.valert.level = field(response, 8, 3);
+  cfg.valert.step = field(response, 16, 8);
+  cfg.valert.hold = field(word(kAlertHoldAddr), 0, 8);
+  cfg.valert.stuck_timeout = field(word(kAlertTimeoutAddr), 0, 16);
+  cfg.valert.handoff_timeout = field(word(kAlertTimeoutAddr), 16, 16);
   return cfg;
 }
 
@@ -299,6 +312,17 @@ uint32_t regs_model::check_config(const config& cfg, uint32_t& index) const {
     return LM_CHECK_SNS_L1_VNET;
   }
   if (cfg.snsif.l1_window > LM_SNS_L1_WINDOW_MAX) return LM_CHECK_SNS_L1_WINDOW;
+
+  // Regulator alert: the hold covers the throttled telemetry, and the
+  // handoff timeout the stepped targets and a clock-handshake timeout
+  const valert_cfg& alert = cfg.valert;
+  if (alert.filter < 1 || alert.filter > kAlertFilterMax) return kCheckAlertFilter;
+  if (alert.hold < kAlertTelLag) return kCheckAlertHold;
+  if (alert.stuck_timeout < 1) return kCheckAlertStuck;
+  if (alert.handoff_timeout < kAlertTargetTicks ||
+      uint64_t(alert.handoff_timeout - kAlertTargetTicks) * cfg.ctrl.interval_cycles < cfg.vfseq.clk_timeout) {
+    return kCheckAlertHandoff;
+  }
   return LM_CHECK_NONE;
 }
 
@@ -353,6 +377,7 @@ void regs_model::reset(const model_size& size) {
   energy_rail_snap.assign(size.rails, 0);
   resid.assign(size.cores, 0);
   resid_known.assign(size.cores, true);
+  alert_trips.assign(size.rails, 0);
 }
 
 bool regs_model::is_config(uint32_t addr) const { return map_.count(addr) != 0; }
@@ -421,6 +446,10 @@ bool regs_model::write(uint32_t addr, uint32_t data, uint32_t strobe, write_effe
       return true;
     }
   }
+  if (addr >= kAlertTripsBase && addr < kAlertTripsBase + 4u * uint32_t(size_.rails)) {
+    effect.trips_clear = int((addr - kAlertTripsBase) / 4) + 1;
+    return true;
+  }
 
   // Supervision: W1C records, log pop and overflow clear, pulsed in the next cycle
   if (addr >= kSafeCoreBase && addr < kSafeCoreBase + 4u * uint32_t(size_.cores)) {
@@ -470,6 +499,21 @@ bool regs_model::apply() {
   apply_count = (apply_count + 1) & 0xffff;
   irq_set |= 1u << LM_IRQ_APPLY_DONE_SHIFT;
   return true;
+}
+
+// A clear completing in a cycle with a trip leaves the counter at 1.
+// Returns whether any rail tripped, the interrupt source.
+bool regs_model::count_trips(const std::vector<bool>& pulse, int clear) {
+  bool any = false;
+  for (int r = 0; r < size_.rails; r++) {
+    any = any || pulse[r];
+    if (clear == r + 1) {
+      alert_trips[r] = pulse[r] ? 1 : 0;
+    } else if (pulse[r] && alert_trips[r] < kAlertTripsMax) {
+      alert_trips[r]++;
+    }
+  }
+  return any;
 }
 
 int regs_model::table_rail(uint32_t addr) const {

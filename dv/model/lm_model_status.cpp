@@ -269,6 +269,16 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
     data = vfseq.vmodel[i] | (vfseq.vmean_pub[i] << 16);
     return true;
   }
+  if (in_array(addr, kAlertRailBase, size.rails, i)) {
+    data = bit(alert_stat_q.alert[i], 0) | bit(alert_stat_q.filtered[i], 1) | bit(alert_stat_q.trip[i], 2) |
+           bit(alert_stat_q.hold[i], 3) | (alert_pub_q.ceiling[i] << 8);
+    known = alert_known_q[i] ? 0xffffffffu : 0xffff00f3u;
+    return true;
+  }
+  if (in_array(addr, kAlertTripsBase, size.rails, i)) {
+    data = regs.alert_trips[i];
+    return true;
+  }
   if (in_array(addr, LM_ENERGY_RAIL_LO(0), size.rails, i)) {
     data = uint32_t(regs.energy_rail[i]);
     if (effects) regs.energy_rail_snap[i] = regs.energy_rail[i] >> 32;

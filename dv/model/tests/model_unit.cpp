@@ -30,6 +30,16 @@ lm::config reset_config(const lm::model_size& size) {
   return cfg;
 }
 
+// Alert record of an interval with no trip and no hold
+lm::valert_pub idle_alert(const lm::model_size& size) {
+  lm::valert_pub pub;
+  pub.reload.assign(size.rails, false);
+  pub.freeze.assign(size.rails, false);
+  pub.ceiling.assign(size.rails, 0);
+  pub.cap.assign(size.cores, 0xff);
+  return pub;
+}
+
 // V-F TABLE
 void test_table() {
   const lm::model_size size;
@@ -132,7 +142,7 @@ void test_limit() {
   alloc.sum = 0;
 
   // First pass: dm = 0, the tracking clamp pulls every loop to the margin
-  limit.start_pass(cfg, false, power, therm, alloc);
+  limit.start_pass(cfg, false, power, therm, alloc, idle_alert(size));
   limit.publish(cfg);
   expect("thermal ceiling after the first pass", 16, limit.pub.therm_ceil[0]);
   expect("sustained EWMA primed", 5000, limit.pub.sust_ewma);
@@ -144,20 +154,20 @@ void test_limit() {
   // stays inside 20 +- 16, so the ceiling reads 16
   alloc.target.assign(4, 20);
   alloc.sum = 80;
-  limit.start_pass(cfg, false, power, therm, alloc);
+  limit.start_pass(cfg, false, power, therm, alloc, idle_alert(size));
   limit.publish(cfg);
   expect("thermal ceiling integrates", 16, limit.pub.therm_ceil[0]);
 
   // Targets at 40 pull the state up to the lower edge of the window, 24
   alloc.target.assign(4, 40);
   alloc.sum = 160;
-  limit.start_pass(cfg, false, power, therm, alloc);
+  limit.start_pass(cfg, false, power, therm, alloc, idle_alert(size));
   limit.publish(cfg);
   expect("thermal ceiling held one margin below the target", 24, limit.pub.therm_ceil[0]);
 
   // Disabled pass returns the reset states
   cfg.ctrl.en_limit = false;
-  limit.start_pass(cfg, false, power, therm, alloc);
+  limit.start_pass(cfg, false, power, therm, alloc, idle_alert(size));
   limit.publish(cfg);
   expect("disabled budget is pkg_max", 0xffff, limit.pub.budget);
   expect("disabled cap", 225, limit.pub.cap[1]);
@@ -233,7 +243,7 @@ void test_current_loop() {
   };
   for (const Pass& pass : passes) {
     power.rail_curr.assign(1, pass.sample);
-    limit.start_pass(cfg, false, power, therm, alloc);
+    limit.start_pass(cfg, false, power, therm, alloc, idle_alert(size));
     limit.publish(cfg);
     expect(pass.what, pass.ceiling, limit.pub.rail_ceil[0]);
   }
@@ -1060,6 +1070,432 @@ void test_table_adoption() {
   expect("table_rail of the last word", size.rails - 1, regs.table_rail(LM_VF_TABLE(size.rails - 1, 31)));
 }
 
+
+// REGULATOR ALERT REGISTERS
+// Reset values, masks, LOCK and checks 30 to 33 of the Regulator alert
+// document, in the order of the existing checks
+void test_alert_regs() {
+  lm::model_size size;
+  lm::regs_model regs;
+  regs.reset(size);
+  lm::write_effect effect;
+  uint32_t data = 0, index = 0;
+
+  const uint32_t resets[][2] = {{lm::kAlertEnableAddr, 0xf},
+                                {lm::kAlertResponseAddr, 0x00040401},
+                                {lm::kAlertHoldAddr, 0x00000008},
+                                {lm::kAlertTimeoutAddr, 0x001003E8}};
+  for (const auto& reg : resets) {
+    data = 0;
+    expect("alert shadow reset " + std::to_string(reg[0]), 1, regs.config_read(reg[0], data));
+    expect("alert shadow reset value " + std::to_string(reg[0]), reg[1], data);
+    data = 0;
+    expect("alert active reset " + std::to_string(reg[0]), 1, regs.config_read(LM_ACTIVE(reg[0]), data));
+    expect("alert active reset value " + std::to_string(reg[0]), reg[1], data);
+  }
+  const lm::config reset = regs.decode(false);
+  for (int r = 0; r < size.rails; r++) expect("alert enabled at reset, rail " + std::to_string(r), 1, reset.valert.enable[r]);
+  expect("reset filter", 1, reset.valert.filter);
+  expect("reset level", 4, reset.valert.level);
+  expect("reset step", 4, reset.valert.step);
+  expect("reset hold", 8, reset.valert.hold);
+  expect("reset stuck timeout", 1000, reset.valert.stuck_timeout);
+  expect("reset handoff timeout", 16, reset.valert.handoff_timeout);
+  expect("reset alert configuration legal", 0, regs.check_config(reset, index));
+
+  // Bits outside the fields read as zero
+  regs.write(lm::kAlertEnableAddr, 0xffffffffu, 0xf, effect, 10);
+  regs.config_read(lm::kAlertEnableAddr, data);
+  expect("ALERT_ENABLE keeps one bit per rail", 0xf, data);
+  regs.write(lm::kAlertResponseAddr, 0xffffffffu, 0xf, effect, 11);
+  regs.config_read(lm::kAlertResponseAddr, data);
+  expect("ALERT_RESPONSE keeps filter, level and step", 0x00ff070f, data);
+  regs.write(lm::kAlertHoldAddr, 0xffffffffu, 0xf, effect, 12);
+  regs.config_read(lm::kAlertHoldAddr, data);
+  expect("ALERT_HOLD keeps hold", 0xff, data);
+  regs.write(lm::kAlertTimeoutAddr, 0x00030001u, 0xf, effect, 13);
+  regs.write(lm::kAlertEnableAddr, 0x5, 0xf, effect, 14);
+  lm::config cfg = regs.decode(true);
+  expect("enable of rail 0", 1, cfg.valert.enable[0]);
+  expect("enable of rail 1", 0, cfg.valert.enable[1]);
+  expect("filter 15 decoded", 15, cfg.valert.filter);
+  expect("level decoded", 7, cfg.valert.level);
+  expect("step decoded", 255, cfg.valert.step);
+  expect("stuck timeout decoded", 1, cfg.valert.stuck_timeout);
+  expect("handoff timeout decoded", 3, cfg.valert.handoff_timeout);
+  expect("shadow only until an apply", 0xf, [&] {
+    regs.config_read(LM_ACTIVE(lm::kAlertEnableAddr), data);
+    return data;
+  }());
+  expect("a write to an active copy is not a shadow write", 0,
+         regs.write(LM_ACTIVE(lm::kAlertEnableAddr), 0, 0xf, effect, 15));
+  expect("partial strobe refused", 0, regs.write(lm::kAlertHoldAddr, 0, 0x3, effect, 16));
+
+  // Checks 30 to 33, each on the reset configuration
+  lm::config bad = reset;
+  bad.valert.filter = 0;
+  expect("filter 0", lm::kCheckAlertFilter, regs.check_config(bad, index));
+  expect("filter check has no index", 0, index);
+  bad.valert.filter = 9;
+  expect("filter 9", lm::kCheckAlertFilter, regs.check_config(bad, index));
+  bad.valert.filter = 8;
+  expect("filter 8 legal", 0, regs.check_config(bad, index));
+  bad = reset;
+  bad.valert.hold = 3;
+  expect("hold 3, below the telemetry lag", lm::kCheckAlertHold, regs.check_config(bad, index));
+  bad.valert.hold = 4;
+  expect("hold 4 legal", 0, regs.check_config(bad, index));
+  bad = reset;
+  bad.valert.stuck_timeout = 0;
+  expect("stuck timeout 0", lm::kCheckAlertStuck, regs.check_config(bad, index));
+  bad.valert.stuck_timeout = 1;
+  expect("stuck timeout 1 legal", 0, regs.check_config(bad, index));
+
+  // (T - 3) x 533 >= 4096 needs T >= 11 at the reset interval and clock timeout
+  bad = reset;
+  bad.valert.handoff_timeout = 10;
+  expect("handoff 10: 7 x 533 below 4096", lm::kCheckAlertHandoff, regs.check_config(bad, index));
+  bad.valert.handoff_timeout = 11;
+  expect("handoff 11: 8 x 533 covers 4096", 0, regs.check_config(bad, index));
+  bad.valert.handoff_timeout = 2;
+  bad.vfseq.clk_timeout = 0;
+  expect("handoff below the three target ticks", lm::kCheckAlertHandoff, regs.check_config(bad, index));
+  bad.valert.handoff_timeout = 3;
+  expect("handoff 3 with no clock timeout legal", 0, regs.check_config(bad, index));
+  bad = reset;
+  bad.ctrl.interval_cycles = 384;
+  bad.vfseq.vmean_spacing = 16;
+  bad.vfseq.vmean_log2 = 4;
+  bad.valert.handoff_timeout = 13;
+  expect("handoff 13 at 384 cycles: 3840 below 4096", lm::kCheckAlertHandoff, regs.check_config(bad, index));
+  bad.valert.handoff_timeout = 14;
+  expect("handoff 14 at 384 cycles", 0, regs.check_config(bad, index));
+  bad = reset;
+  bad.vfseq.clk_timeout = 0xffff;
+  expect("reset handoff against the largest clock timeout", lm::kCheckAlertHandoff, regs.check_config(bad, index));
+  bad.valert.handoff_timeout = 0xffff;
+  expect("largest handoff against the largest clock timeout", 0, regs.check_config(bad, index));
+
+  // The first failing check is reported
+  bad = reset;
+  bad.valert.filter = 0;
+  bad.valert.hold = 0;
+  bad.valert.stuck_timeout = 0;
+  bad.valert.handoff_timeout = 0;
+  expect("every alert check failing reports 30", lm::kCheckAlertFilter, regs.check_config(bad, index));
+  bad.valert.filter = 1;
+  expect("then 31", lm::kCheckAlertHold, regs.check_config(bad, index));
+  bad.valert.hold = 4;
+  expect("then 32", lm::kCheckAlertStuck, regs.check_config(bad, index));
+  bad.valert.stuck_timeout = 1;
+  expect("then 33", lm::kCheckAlertHandoff, regs.check_config(bad, index));
+  bad.snsif.l1_window = 256;
+  expect("check 29 before the alert checks", LM_CHECK_SNS_L1_WINDOW, regs.check_config(bad, index));
+  bad.snsif.l1_window = 0;
+  bad.ctrl.interval_cycles = 100;
+  expect("check 1 before the alert checks", LM_CHECK_INTERVAL, regs.check_config(bad, index));
+
+  // A rejected apply changes no active register, a legal one takes them all
+  regs.reset(size);
+  regs.write(lm::kAlertResponseAddr, 0x00080903u, 0xf, effect, 20);
+  regs.write(lm::kAlertHoldAddr, 2, 0xf, effect, 21);
+  regs.write(lm::kAlertEnableAddr, 0x2, 0xf, effect, 22);
+  expect("hold 2 rejected", 0, regs.apply());
+  expect("APPLY_STATUS.CHECK 31", lm::kCheckAlertHold, regs.apply_check);
+  expect("APPLY_STATUS.INDEX 0", 0, regs.apply_index);
+  regs.config_read(LM_ACTIVE(lm::kAlertResponseAddr), data);
+  expect("rejected apply leaves ALERT_RESPONSE", 0x00040401, data);
+  expect("rejected apply leaves the enables", 1, regs.active.valert.enable[0]);
+  regs.write(lm::kAlertHoldAddr, 4, 0xf, effect, 23);
+  expect("hold 4 applied", 1, regs.apply());
+  regs.config_read(LM_ACTIVE(lm::kAlertResponseAddr), data);
+  expect("active ALERT_RESPONSE after the apply", 0x00080103, data);
+  expect("active filter", 3, regs.active.valert.filter);
+  expect("active level", 1, regs.active.valert.level);
+  expect("active step", 8, regs.active.valert.step);
+  expect("active hold", 4, regs.active.valert.hold);
+  expect("rail 0 disabled by the apply", 0, regs.active.valert.enable[0]);
+  expect("rail 1 still enabled", 1, regs.active.valert.enable[1]);
+
+  // LOCK covers ALERT_ENABLE alone
+  expect("LOCK written", 1, regs.write(LM_LOCK, 1, 0xf, effect, 30));
+  expect("ALERT_ENABLE locked", 0, regs.write(lm::kAlertEnableAddr, 0xf, 0xf, effect, 31));
+  regs.config_read(lm::kAlertEnableAddr, data);
+  expect("locked write changes nothing", 0x2, data);
+  expect("locked write is not a shadow write", 23, regs.last_config_write);
+  expect("ALERT_RESPONSE still writable", 1, regs.write(lm::kAlertResponseAddr, 0x00040401, 0xf, effect, 32));
+  expect("ALERT_HOLD still writable", 1, regs.write(lm::kAlertHoldAddr, 8, 0xf, effect, 33));
+  expect("ALERT_TIMEOUT still writable", 1, regs.write(lm::kAlertTimeoutAddr, 0x001003E8, 0xf, effect, 34));
+
+  // Trip counters: any write clears, a trip in the write's cycle leaves 1
+  expect("ALERT_TRIPS(1) write", 1, regs.write(lm::kAlertTripsBase + 4, 0, 0xf, effect, 40));
+  expect("ALERT_TRIPS(1) clear", 2, effect.trips_clear);
+  expect("ALERT_TRIPS write is not a shadow write", 34, regs.last_config_write);
+  expect("ALERT_TRIPS above the rails", 0,
+         regs.write(lm::kAlertTripsBase + 4u * uint32_t(size.rails), 0, 0xf, effect, 41));
+  expect("ALERT_RAIL is read only", 0, regs.write(lm::kAlertRailBase, 0, 0xf, effect, 42));
+  std::vector<bool> pulse(size.rails, false), none(size.rails, false);
+  pulse[1] = true;
+  expect("a trip raises the interrupt source", 1, regs.count_trips(pulse, 0));
+  regs.count_trips(pulse, 0);
+  expect("two trips counted", 2, regs.alert_trips[1]);
+  expect("other rails unchanged", 0, regs.alert_trips[0]);
+  expect("no trip, no interrupt source", 0, regs.count_trips(none, 0));
+  regs.count_trips(pulse, 2);
+  expect("clear in a trip cycle leaves 1", 1, regs.alert_trips[1]);
+  regs.count_trips(pulse, 0);
+  regs.count_trips(none, 2);
+  expect("clear without a trip leaves 0", 0, regs.alert_trips[1]);
+  regs.alert_trips[1] = 0xfffe;
+  regs.count_trips(pulse, 0);
+  regs.count_trips(pulse, 0);
+  expect("counter saturates", 0xffff, regs.alert_trips[1]);
+  pulse[0] = true;
+  regs.count_trips(pulse, 1);
+  expect("clear of rail 0 in its trip cycle", 1, regs.alert_trips[0]);
+  expect("rail 1 stays saturated", 0xffff, regs.alert_trips[1]);
+
+  // The supervisor's two alert faults are write-one-to-clear bits 5 and 6
+  regs.write(lm::kSafeRailBase + 4, 0xffffffffu, 0xf, effect, 50);
+  expect("SAFE_RAIL(1) clears bits 0 to 6", 0x7f, regs.safe_rail_clr_next[1]);
+  regs.safe_rail_clr_next[1] = 0;
+  regs.write(lm::kSafeRailBase + 4, 0x60, 0xf, effect, 51);
+  expect("SAFE_RAIL(1) ALERT_STUCK and HANDOFF", 0x60, regs.safe_rail_clr_next[1]);
+
+  // Interrupt registers take bit 19
+  regs.write(LM_IRQ_ENABLE, 0xffffffffu, 0xf, effect, 52);
+  expect("IRQ_ENABLE keeps 20 sources", 0xfffff, regs.irq_enable);
+  regs.write(LM_IRQ_STATUS, 0xffffffffu, 0xf, effect, 53);
+  expect("IRQ_STATUS clears 20 sources", 0xfffff, effect.irq_clear);
+
+#ifdef LM_ALERT_ENABLE
+  expect("header ALERT_ENABLE address", lm::kAlertEnableAddr, LM_ALERT_ENABLE);
+#endif
+#ifdef LM_ALERT_RESPONSE
+  expect("header ALERT_RESPONSE address", lm::kAlertResponseAddr, LM_ALERT_RESPONSE);
+#endif
+#ifdef LM_ALERT_RESPONSE_RESET
+  expect("header ALERT_RESPONSE reset", lm::kAlertResponseReset, LM_ALERT_RESPONSE_RESET);
+#endif
+#ifdef LM_ALERT_HOLD
+  expect("header ALERT_HOLD address", lm::kAlertHoldAddr, LM_ALERT_HOLD);
+#endif
+#ifdef LM_ALERT_HOLD_RESET
+  expect("header ALERT_HOLD reset", lm::kAlertHoldReset, LM_ALERT_HOLD_RESET);
+#endif
+#ifdef LM_ALERT_TIMEOUT
+  expect("header ALERT_TIMEOUT address", lm::kAlertTimeoutAddr, LM_ALERT_TIMEOUT);
+#endif
+#ifdef LM_ALERT_TIMEOUT_RESET
+  expect("header ALERT_TIMEOUT reset", lm::kAlertTimeoutReset, LM_ALERT_TIMEOUT_RESET);
+#endif
+#ifdef LM_ALERT_RAIL
+  expect("header ALERT_RAIL(1) address", lm::kAlertRailBase + 4, LM_ALERT_RAIL(1));
+#endif
+#ifdef LM_ALERT_TRIPS
+  expect("header ALERT_TRIPS(1) address", lm::kAlertTripsBase + 4, LM_ALERT_TRIPS(1));
+#endif
+#ifdef LM_IRQ_ALERT_TRIP_SHIFT
+  expect("header ALERT_TRIP interrupt bit", lm::kIrqAlertTrip, LM_IRQ_ALERT_TRIP_SHIFT);
+#endif
+#ifdef LM_CHECK_ALERT_FILTER
+  expect("header check ALERT_FILTER", lm::kCheckAlertFilter, LM_CHECK_ALERT_FILTER);
+#endif
+#ifdef LM_CHECK_ALERT_HOLD
+  expect("header check ALERT_HOLD", lm::kCheckAlertHold, LM_CHECK_ALERT_HOLD);
+#endif
+#ifdef LM_CHECK_ALERT_STUCK
+  expect("header check ALERT_STUCK", lm::kCheckAlertStuck, LM_CHECK_ALERT_STUCK);
+#endif
+#ifdef LM_CHECK_ALERT_HANDOFF
+  expect("header check ALERT_HANDOFF", lm::kCheckAlertHandoff, LM_CHECK_ALERT_HANDOFF);
+#endif
+}
+
+// Reads of the alert registers and of the unmapped words around them
+void test_alert_status() {
+  lm::model_size size;
+  lm::model_impl model(size);
+  uint32_t data = 0, known = 0;
+  const uint32_t unmapped[] = {0x0C7C, 0x0C90, LM_ACTIVE(0x0C7C), LM_ACTIVE(0x0C90), 0x8CFC,
+                               lm::kAlertRailBase + 4u * uint32_t(size.rails), lm::kAlertRailBase + 2,
+                               lm::kAlertTripsBase + 4u * uint32_t(size.rails), 0x8D40, 0x8D3C};
+  for (uint32_t addr : unmapped) {
+    expect("unmapped read " + std::to_string(addr), 0, model.read_register(addr, data, known, false));
+  }
+  expect("ALERT_RAIL(last) mapped", 1,
+         model.read_register(lm::kAlertRailBase + 4u * uint32_t(size.rails - 1), data, known, false));
+  expect("ALERT_RAIL after reset", 0, data);
+  expect("ALERT_RAIL decided after reset", 0xffffffffu, known);
+  expect("ALERT_TRIPS(0) mapped", 1, model.read_register(lm::kAlertTripsBase, data, known, false));
+  expect("ALERT_TRIPS after reset", 0, data);
+  expect("ALERT_TIMEOUT active copy", 1, model.read_register(LM_ACTIVE(lm::kAlertTimeoutAddr), data, known, false));
+  expect("ALERT_TIMEOUT active reset", 0x001003E8, data);
+
+  // The rail word shows the published ceiling and the status flops
+  model.alert_stat_q.alert[1] = true;
+  model.alert_stat_q.trip[1] = true;
+  model.alert_stat_q.hold[1] = true;
+  model.alert_pub_q.ceiling[1] = 0x5a;
+  model.read_register(lm::kAlertRailBase + 4, data, known, false);
+  expect("ALERT_RAIL(1) fields", 0x5a0d, data);
+}
+
+// CURRENT LOOP UNDER AN ALERT
+// The setup of test_current_loop: kp 0 and ki 4096 move the ceiling by e / 16
+// codes per pass, targets at 128, limit 6400, dead band 100 below and 50
+// above, settle margin 25, approach threshold 1600, rise bound 800.
+void test_alert_loop() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_limit = true;
+  cfg.limit.aw_margin = 255;
+  cfg.limit.pkg_max = 0xffff;
+  cfg.limit.sust_limit = 100000;
+  cfg.limit.burst_limit = 100000;
+  cfg.limit.curr_limit.assign(1, 6400);
+  cfg.limit.curr_kp = 0;
+  cfg.limit.curr_ki = 4096;
+  cfg.safe.failsafe_ratio = 40;
+  for (int c = 0; c < 4; c++) {
+    cfg.limit.temp_limit[c] = 1023;
+    cfg.limit.core_max[c] = 255;
+    cfg.limit.request[c] = 255;
+  }
+  lm::limit_model limit;
+  limit.reset(size, cfg);
+  lm::pmeter_pub power;
+  power.core_power.assign(4, 0);
+  power.rail_power.assign(1, 0);
+  power.pkg_power = 5000;
+  power.tel_stale.assign(1, false);
+  power.gain.assign(1, 0x4000);
+  lm::therm_pub therm;
+  therm.temp.assign(4, 4096);
+  therm.warn.assign(4, false);
+  therm.high.assign(4, false);
+  therm.crit.assign(4, false);
+  therm.fault.assign(4, false);
+  lm::alloc_pub alloc;
+  alloc.target.assign(4, 128);
+  alloc.sum = 512;
+
+  enum kind { none, reload, freeze, stale_reload };
+  struct Pass {
+    const char* what;
+    kind alert;
+    uint32_t ceiling, margin, sample, expected;
+  };
+  const Pass passes[] = {
+      {"first pass at the limit", none, 0, 255, 6400, 255},
+      {"reload to 200 from 255", reload, 200, 255, 6400, 200},
+      {"re-trip reload to 230 never raises", reload, 230, 255, 6400, 200},
+      // 200 + min(1400, 800) / 16 = 250, and the state may not rise
+      {"frozen below the limit", freeze, 200, 255, 5000, 200},
+      {"frozen, older samples lower", freeze, 200, 255, 7000, 200},
+      {"frozen, older sample lower", freeze, 200, 255, 7000, 200},
+      // 200 - 600 / 16 = 162.5, inside 200 +- 255
+      {"frozen above the limit falls", freeze, 200, 255, 7000, 162},
+      // Chasing: 162.5 - 37.5 = 125, the window 184 to 216 lifts it, the freeze keeps 162.5
+      {"frozen at margin 16, window above the state", freeze, 200, 16, 7000, 162},
+      {"frozen at margin 0", freeze, 200, 0, 7000, 162},
+      // Released: 162.5 + 800 / 16 at the rise bound
+      {"after the hold the rise bound applies", none, 0, 255, 5000, 212},
+      {"stale telemetry overrides the reload", stale_reload, 100, 255, 5000, 40},
+      {"reload above a fail-safe ceiling leaves it", reload, 100, 255, 5000, 40},
+      {"reload to 0", reload, 0, 255, 5000, 0},
+      // 0 + 50 inside 0 +- 255, frozen at 0
+      {"frozen at a ceiling of 0", freeze, 0, 255, 5000, 0},
+  };
+  for (const Pass& pass : passes) {
+    lm::valert_pub alert = idle_alert(size);
+    alert.reload[0] = pass.alert == reload || pass.alert == stale_reload;
+    alert.freeze[0] = pass.alert != none;
+    alert.ceiling[0] = pass.ceiling;
+    power.tel_stale[0] = pass.alert == stale_reload;
+    cfg.limit.aw_margin = pass.margin;
+    power.rail_curr.assign(1, pass.sample);
+    limit.start_pass(cfg, false, power, therm, alloc, alert);
+    limit.publish(cfg);
+    expect(pass.what, pass.expected, limit.pub.rail_ceil[0]);
+  }
+
+  // The first pass after reset reloads as well
+  lm::limit_model fresh;
+  fresh.reset(size, cfg);
+  lm::valert_pub alert = idle_alert(size);
+  alert.reload[0] = alert.freeze[0] = true;
+  alert.ceiling[0] = 100;
+  power.tel_stale[0] = false;
+  fresh.start_pass(cfg, false, power, therm, alloc, alert);
+  fresh.publish(cfg);
+  expect("reload in the first pass", 100, fresh.pub.rail_ceil[0]);
+  expect("cap follows the reloaded ceiling", 100, fresh.pub.cap[3]);
+}
+
+// ALLOCATION UNDER AN ALERT
+// The package budget of 120 binds on one rail of weights 2, 1, 1, 1, so the
+// targets are 48, 24, 24, 24. A rail ceiling of 40 alone lets water-filling
+// refill the others to 26, and the alert caps keep them at 24.
+void test_alert_alloc() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_alloc = true;
+  cfg.alloc.weight = {128, 64, 64, 64};
+  cfg.alloc.floor = {0, 0, 0, 0};
+  lm::limit_pub limit;
+  limit.cap.assign(4, 255);
+  limit.budget = 120;
+  lm::alloc_model alloc;
+  alloc.reset(size);
+  lm::valert_pub alert = idle_alert(size);
+
+  alloc.start_pass(cfg, limit, alert);
+  alloc.publish();
+  expect("dominant core before the trip", 48, alloc.pub.target[0]);
+  expect("other core before the trip", 24, alloc.pub.target[1]);
+  expect("sum before the trip", 120, alloc.pub.sum);
+
+  limit.cap.assign(4, 40);
+  alloc.start_pass(cfg, limit, alert);
+  alloc.publish();
+  expect("ceiling alone: dominant core", 40, alloc.pub.target[0]);
+  expect("ceiling alone: refilled core", 26, alloc.pub.target[1]);
+  expect("ceiling alone: level", 107, alloc.pub.level);
+  expect("ceiling alone: sum", 118, alloc.pub.sum);
+
+  alert.freeze[0] = true;
+  alert.cap = {48, 24, 24, 24};
+  alloc.start_pass(cfg, limit, alert);
+  alloc.publish();
+  expect("alert cap: dominant core at the ceiling", 40, alloc.pub.target[0]);
+  expect("alert cap: other core at its ratio", 24, alloc.pub.target[3]);
+  expect("alert cap: every bound fits", 65535, alloc.pub.level);
+  expect("alert cap: sum", 112, alloc.pub.sum);
+
+  // The alert cap wins over a floor: lo = min(30, 24)
+  cfg.alloc.floor = {0, 30, 0, 0};
+  limit.budget = 60;
+  alloc.start_pass(cfg, limit, alert);
+  alloc.publish();
+  expect("floor 30 above an alert cap of 24", 24, alloc.pub.target[1]);
+  expect("floor case level", 37, alloc.pub.level);
+  expect("floor case dominant core", 18, alloc.pub.target[0]);
+  expect("floor case other core", 9, alloc.pub.target[2]);
+  expect("floor case sum", 60, alloc.pub.sum);
+
+  // A disabled allocator passes the lower of the two caps
+  cfg.ctrl.en_alloc = false;
+  alloc.start_pass(cfg, limit, alert);
+  alloc.publish();
+  expect("disabled allocator, dominant core", 40, alloc.pub.target[0]);
+  expect("disabled allocator, other core", 24, alloc.pub.target[2]);
+  expect("disabled allocator sum", 112, alloc.pub.sum);
+}
 }  // namespace
 
 
@@ -1271,6 +1707,10 @@ int main() {
   test_margin_checks();
   test_table_adoption();
   test_safe();
+  test_alert_regs();
+  test_alert_status();
+  test_alert_loop();
+  test_alert_alloc();
   if (failures == 0 && checks > 0) {
     std::printf("PASS model_unit: %d checks\n", checks);
     return 0;

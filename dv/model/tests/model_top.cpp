@@ -729,6 +729,15 @@ int test_regrand(model_bench& bench, const options& opt) {
   addrs.push_back(0x0102);
   addrs.push_back(0x9000);
 
+  // Regulator alert, its status and the unmapped words beside them
+  const uint32_t alert_regs[] = {lm::kAlertEnableAddr, lm::kAlertResponseAddr, lm::kAlertHoldAddr,
+                                 lm::kAlertTimeoutAddr, 0x0C7C, 0x0C90, 0x8D40, lm::kSafeRailBase};
+  for (uint32_t addr : alert_regs) addrs.push_back(addr);
+  for (int r = 0; r < 8; r++) {
+    addrs.push_back(lm::kAlertRailBase + 4u * uint32_t(r));
+    addrs.push_back(lm::kAlertTripsBase + 4u * uint32_t(r));
+  }
+
   // Writing back the reset value of every register an apply check reads
   // makes the shadow set legal again, so some applies are taken.
   auto repair = [&]() {
@@ -738,7 +747,10 @@ int test_regrand(model_bench& bench, const options& opt) {
                                  {LM_THERM_WARN, LM_THERM_WARN_RESET}, {LM_THERM_HIGH, LM_THERM_HIGH_RESET},
                                  {LM_THERM_CRIT, LM_THERM_CRIT_RESET}, {LM_THERM_RANGE, LM_THERM_RANGE_RESET},
                                  {LM_LIM_SHIFT, LM_LIM_SHIFT_RESET},   {LM_VF_VRANGE, LM_VF_VRANGE_RESET},
-                                 {LM_VF_VMEAN, LM_VF_VMEAN_RESET},     {LM_SAFE, LM_SAFE_RESET}};
+                                 {LM_VF_VMEAN, LM_VF_VMEAN_RESET},     {LM_SAFE, LM_SAFE_RESET},
+                                 {lm::kAlertResponseAddr, lm::kAlertResponseReset},
+                                 {lm::kAlertHoldAddr, lm::kAlertHoldReset},
+                                 {lm::kAlertTimeoutAddr, lm::kAlertTimeoutReset}};
     for (const auto& reg : fixed) bench.write(reg[0], reg[1]);
     bench.write(LM_SNS_RANGE, LM_SNS_RANGE_RESET(kSize.sensor_w));
     for (int r = 0; r < kSize.rails; r++) {
@@ -789,6 +801,108 @@ int test_regrand(model_bench& bench, const options& opt) {
   return bench.finish("model_regrand");
 }
 
+
+// Regulator alert: trips on random rails while the loops are in control.
+// Every published value, the alert status, the trip counters and the
+// throttle outputs are compared, through glitches, re-trips, counter clears
+// near a trip, an apply that disables a tripped rail, and the step and
+// margin extremes.
+int test_alertloop(model_bench& bench, const options& opt) {
+  std::mt19937& rng = bench.rng();
+  lm::Harness& h = bench.h();
+  auto pick = [&](uint32_t lo, uint32_t hi) { return std::uniform_int_distribution<uint32_t>(lo, hi)(rng); };
+  bench.reset();
+  h.set_alert_delay_all(lm::AlertDelay::kRandom);
+  h.set_alert_seed(opt.seed);
+  base_config(bench, rng, true);
+  drive_telemetry(bench, rng);
+  drive_therm(bench, rng, 500);
+  drive_activity(bench, rng, 2000);
+  uint32_t filter = pick(1, 8);
+  bench.write(lm::kAlertResponseAddr, (pick(0, 16) << 16) | (pick(1, 7) << 8) | filter);
+  bench.write(lm::kAlertHoldAddr, pick(4, 12));
+  bench.write(lm::kAlertTimeoutAddr, (40u << 16) | 400u);
+  bench.write(LM_IRQ_ENABLE, 1u << lm::kIrqAlertTrip);
+  bench.write(LM_CTRL, ctrl_bits(pick(0, 1), true, true, true, true, true, true));
+  commit(bench);
+  bench.h().check(wait_boot(bench), "bring-up finished");
+
+  auto read_alert = [&]() {
+    for (int r = 0; r < kSize.rails; r++) {
+      bench.read(lm::kAlertRailBase + 4u * uint32_t(r));
+      bench.read(lm::kAlertTripsBase + 4u * uint32_t(r));
+    }
+    bench.read(LM_IRQ_STATUS);
+  };
+
+  const uint32_t intervals = opt.intervals ? opt.intervals : 80;
+  uint32_t enable = (1u << kSize.rails) - 1;
+  for (uint32_t i = 0; i < intervals; i++) {
+    if (i % 4 == 0) drive_activity(bench, rng, pick(200, 8000));
+    if (i % 5 == 0) drive_telemetry(bench, rng);
+    const uint32_t event = i % 8;
+    const int rail = int(rng() % kSize.rails);
+    if (event == 1) {
+      // A trip held for part of an interval or several
+      h.alert_pulse(unsigned(rail), h.cycle() + pick(0, 300), pick(filter + 2, 1600));
+    } else if (event == 3) {
+      // A glitch shorter than the filter, which a delayed edge may shorten further
+      h.alert_pulse(unsigned(rail), h.cycle() + pick(0, 300), pick(1, filter));
+    } else if (event == 5) {
+      // A counter clear aimed at the cycle of a trip
+      const uint64_t start = h.cycle() + 20;
+      h.alert_pulse(unsigned(rail), start, pick(filter + 2, 400));
+      bench.step(20 + filter + pick(0, 4));
+      bench.write(lm::kAlertTripsBase + 4u * uint32_t(rail), 0);
+    } else if (event == 7 && i % 16 == 7) {
+      // Every rail at once, one of them tripping again while still tripped
+      for (int r = 0; r < kSize.rails; r++) h.alert_pulse(unsigned(r), h.cycle() + 10, pick(filter + 2, 900));
+      h.alert_pulse(unsigned(rail), h.cycle() + 1000, pick(filter + 2, 100));
+    }
+    if (i == intervals / 3) {
+      // An apply that disables a rail while it is tripped
+      h.alert_pulse(0, h.cycle() + 10, 3000);
+      bench.step(200);
+      enable &= ~1u;
+      bench.write(lm::kAlertEnableAddr, enable);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == intervals / 3 + 6) {
+      enable |= 1u;
+      bench.write(lm::kAlertEnableAddr, enable);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == intervals / 2) {
+      // Step and margin extremes: the step takes the ceiling to the table's
+      // lowest ratio, and a margin of 0 pins the frozen loop to the ceiling
+      filter = pick(1, 8);
+      bench.write(lm::kAlertResponseAddr, (255u << 16) | (7u << 8) | filter);
+      bench.write(LM_LIM_PKG, 0xffffu << 16);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == 3 * intervals / 4) {
+      filter = pick(1, 8);
+      bench.write(lm::kAlertResponseAddr, (1u << 16) | (1u << 8) | filter);
+      bench.write(LM_LIM_PKG, (0xffffu << 16) | 255u);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i % 3 == 2) bench.write(LM_IRQ_STATUS, 1u << lm::kIrqAlertTrip);
+    read_published(bench, i);
+    read_alert();
+    if (i % 8 == 0) {
+      std::printf("interval %llu: ceilings", (unsigned long long)bench.ref().stamp());
+      for (int r = 0; r < kSize.rails; r++) {
+        std::printf(" %u%s", bench.ref().limit().rail_ceil[r], bench.ref().valert_status().trip[r] ? "*" : "");
+      }
+      std::printf(", trips");
+      for (int r = 0; r < kSize.rails; r++) std::printf(" %u", bench.read(lm::kAlertTripsBase + 4u * uint32_t(r)));
+      std::printf("\n");
+    }
+    bench.step_to_tick();
+    if (!bench.model_ok()) break;
+  }
+  return bench.finish("model_alertloop");
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -803,6 +917,7 @@ int main(int argc, char** argv) {
   if (opt.test == "fastvnet") return test_fastvnet(bench, opt);
   if (opt.test == "tables") return test_tables(bench, opt);
   if (opt.test == "fastown") return test_fastown(bench, opt);
+  if (opt.test == "alertloop") return test_alertloop(bench, opt);
   std::printf("FAIL unknown test '%s'\n", opt.test.c_str());
   return 1;
 }

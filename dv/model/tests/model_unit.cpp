@@ -1401,8 +1401,11 @@ void test_alert_loop() {
       // Chasing: 162.5 - 37.5 = 125, the window 184 to 216 lifts it, the freeze keeps 162.5
       {"frozen at margin 16, window above the state", freeze, 200, 16, 7000, 162},
       {"frozen at margin 0", freeze, 200, 0, 7000, 162},
-      // Released: 162.5 + 800 / 16 at the rise bound
-      {"after the hold the rise bound applies", none, 0, 255, 5000, 212},
+      // An output already at the ceiling keeps its state, fraction included: 162.5 - 37.5
+      {"reload to the output itself", reload, 162, 255, 7000, 162},
+      {"frozen fall keeps the fraction", freeze, 162, 255, 7000, 125},
+      // Released: 125 + 800 / 16 at the rise bound
+      {"after the hold the rise bound applies", none, 0, 255, 5000, 175},
       {"stale telemetry overrides the reload", stale_reload, 100, 255, 5000, 40},
       {"reload above a fail-safe ceiling leaves it", reload, 100, 255, 5000, 40},
       {"reload to 0", reload, 0, 255, 5000, 0},

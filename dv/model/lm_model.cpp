@@ -92,6 +92,8 @@ void model_impl::reset_all() {
   alert_stat_q = valert.stat;
   alert_pub_q = valert.pub;
   alert_known_q = valert.known;
+  alert_hold_known_q = valert.hold_known;
+  alert_pub_known_q = valert.pub_known;
   fuses_loaded = false;
   table_pending_before.assign(size.rails, false);
   table_write_rail = -1;
@@ -310,6 +312,8 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   alert_stat_q = valert.stat;
   alert_pub_q = valert.pub;
   alert_known_q = valert.known;
+  alert_hold_known_q = valert.hold_known;
+  alert_pub_known_q = valert.pub_known;
 
   cycles++;
   count = is_tick ? 0 : count + 1;
@@ -487,6 +491,9 @@ void model_impl::take_tick(const port_in& in) {
   vfseq.take_targets(cfg, alloc.pub, stamp + 1);
   therm.start_pass(cfg, in.therm_code);
   pmeter.start_pass(cfg, in, vfseq.vmean_pub, therm.pub);
+  for (int r = 0; r < size.rails; r++) {
+    if ((valert.pub.reload[r] || valert.pub.freeze[r]) && !valert.pub_known[r]) alert_undecided_passes++;
+  }
   limit.start_pass(cfg, regs.applied_pulse, pmeter.pub, therm.pub, alloc.pub, valert.pub);
   alloc.start_pass(cfg, limit.pub, valert.pub);
   meter_enabled = cfg.ctrl.en_block && cfg.ctrl.en_pmeter;
@@ -694,6 +701,7 @@ bool model::expect_read(uint32_t addr, uint32_t& data, uint32_t& known_mask) con
   return impl_->read_register(addr, data, known_mask, false);
 }
 uint64_t model::unchecked_reads() const { return impl_->unchecked_reads; }
+uint64_t model::alert_undecided_passes() const { return impl_->alert_undecided_passes; }
 uint64_t model::fast_skipped() const { return impl_->fast_skipped; }
 uint64_t model::fast_skipped(skip_kind kind) const { return impl_->fast_skipped_kind[int(kind)]; }
 uint64_t model::fast_ambiguous() const { return impl_->fast_ambiguous; }

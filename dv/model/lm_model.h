@@ -370,6 +370,7 @@ class model {
   // completes with PSLVERR. Only the bits set in known_mask are predicted.
   bool expect_read(uint32_t addr, uint32_t& data, uint32_t& known_mask) const;
   uint64_t unchecked_reads() const;
+  uint64_t alert_undecided_passes() const;  // limit and alloc passes that took an undecided alert record
   uint64_t fast_skipped() const;           // core-cycles whose outputs the model could not decide
   uint64_t fast_skipped(skip_kind kind) const;
   uint64_t fast_ambiguous() const;         // core-cycles checked against more than one droop state

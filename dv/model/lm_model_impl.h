@@ -824,7 +824,8 @@ class model_impl {
   valert_model valert;
   valert_stat alert_stat_q;                 // valert_regs_stat_q as lm_regs sees it in this cycle
   valert_pub alert_pub_q;                   // valert_units_pub_q, likewise
-  std::vector<bool> alert_known_q;
+  std::vector<bool> alert_known_q, alert_hold_known_q, alert_pub_known_q;
+  uint64_t alert_undecided_passes = 0;      // passes that took an undecided alert record
 
   bool in_reset = true;
   int sync_count = 0;

@@ -272,7 +272,8 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
   if (in_array(addr, kAlertRailBase, size.rails, i)) {
     data = bit(alert_stat_q.alert[i], 0) | bit(alert_stat_q.filtered[i], 1) | bit(alert_stat_q.trip[i], 2) |
            bit(alert_stat_q.hold[i], 3) | (alert_pub_q.ceiling[i] << 8);
-    known = alert_known_q[i] ? 0xffffffffu : 0xffff00f3u;
+    known = 0xffff00f3u | (alert_known_q[i] ? 0x4u : 0u) | (alert_known_q[i] && alert_hold_known_q[i] ? 0x8u : 0u) |
+            (alert_pub_known_q[i] ? 0xff00u : 0u);
     return true;
   }
   if (in_array(addr, kAlertTripsBase, size.rails, i)) {

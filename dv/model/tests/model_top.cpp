@@ -901,6 +901,8 @@ int test_alertloop(model_bench& bench, const options& opt) {
     bench.step_to_tick();
     if (!bench.model_ok()) break;
   }
+  std::printf("passes on an undecided alert record: %llu\n",
+              (unsigned long long)bench.ref().alert_undecided_passes());
   return bench.finish("model_alertloop");
 }
 }  // namespace

@@ -54,8 +54,10 @@ otherwise. ``lm_droop`` puts it into each core's output maximum beside the
 thermal-emergency and fail-safe levels, and also into the target of the
 staged release ramp. When the trip clears, the ramp starts from the alert
 level and steps down by one every ``ramp_dwell`` cycles, as after a droop.
-This holds with ``en_droop`` low as well: the droop levels are then off, and
-the ramp follows the alert level alone. The alert is not a droop event. It
+The ramp also runs with ``en_droop`` low. The droop levels are then off, the
+first cycle with ``en_droop`` clear loads the ramp with the alert level, and
+from then on the ramp follows the alert level alone (Fast path, Throttle
+ramp). The alert is not a droop event. It
 does not reach ``rail_droop``, the droop event counters, the stretch or
 ``lm_agb``.
 
@@ -142,9 +144,14 @@ The trip clears at the end of a cycle in which all of the following hold:
   trip of interval k, when ``lm_vfseq`` has taken the stepped targets;
 - the rail follows normal targets: ``boot_done`` of the sequencer status is
   set, ``en_vfseq`` is set and ``safe_vfseq_rail_q[r]`` is low;
-- every core of the rail is done, where core c is done when
-  ``vfseq_regs_stat_q.clk_fault[c]`` is set, or when ``clk_busy[c]`` is clear
-  and ``ratio[c] <= ceiling[r]`` of the published record.
+- every core of the rail was done in the cycle before, where core c is done
+  when ``vfseq_regs_stat_q.clk_fault[c]`` is set, or when ``clk_busy[c]`` is
+  clear and ``ratio[c] <= ceiling[r]`` of the published record.
+
+The per-core compare and the AND over the rail are registered, because a rail
+can hold 64 cores. The trip therefore clears one cycle after the sequencer
+status first shows every core done, and the handoff cause below uses the same
+registered term.
 
 A core already timed out as a core fault is not waited for. It stays bounded
 by its voltage floor and the fail-safe rule. When the trip clears the hold
@@ -165,7 +172,10 @@ Both timers count ticks, saturate at 65535 and belong to active rails only.
   alert is low and it follows normal targets. It is cleared at a trip and
   when the trip clears. ``valert_safe_handoff_q[r]`` is high while the rail
   is tripped, the timer is above ``handoff_timeout`` and some core of the
-  rail is not done.
+  rail was not done in the cycle before.
+
+Both causes are flops of the condition in the cycle before, with the timer
+value that the cycle loads.
 
 ``lm_safe`` records them as the rail faults ``ALERT_STUCK`` and ``HANDOFF``,
 logs them with codes 11 and 12 and the rail index, and answers both as it
@@ -186,10 +196,12 @@ never acknowledges is timed out as a core fault before the handoff times out.
 Enable and apply
 ~~~~~~~~~~~~~~~~
 
-The configuration is shadowed and applied at a tick like every other. An
-apply that clears the enable of a tripped rail clears the trip, the hold, the
-caps and both timers at the tick, and the throttle leaves through the ramp.
-The rail's current loop continues from where it stands.
+The configuration is shadowed and applied at a tick like every other, and
+``lm_valert`` sees the new values from the cycle after the tick. An apply that
+clears the enable of a tripped rail clears the trip, the hold, the filter, the
+captures and both timers at the end of that cycle, and the throttle leaves
+through the ramp. The published record still shows the rail's freeze and caps
+until the next tick. The rail's current loop continues from where it stands.
 
 Registers
 ~~~~~~~~~

@@ -1,6 +1,7 @@
-# SymbiYosys proofs of the di/dt scheduler, the supervisor log and the sequencer invariant.
+# SymbiYosys proofs of the di/dt scheduler, the supervisor log, the alert unit and the sequencer invariant.
 
 FORMAL_PROOFS := dv/formal/lm_didt.sby:order dv/formal/lm_safe_log.sby dv/formal/lm_didt.sby:wait_n2 \
+  dv/formal/lm_valert.sby \
   dv/formal/lm_vfseq.sby:bmc dv/formal/lm_didt.sby:wait_n2_bmc dv/formal/lm_didt.sby:wait_n8_bmc
 # The sequencer run on the ports took 371 s of CPU to depth 24, against
 # 122 s for the earlier wrapper on the unit's internals, so the limit per

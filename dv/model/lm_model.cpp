@@ -1,4 +1,5 @@
 // Reference model core: reset, timebase, tick sequencing and port checks.
+#include <algorithm>
 #include <cstdio>
 #include <sstream>
 
@@ -30,7 +31,8 @@ port_in::port_in(const model_size& size)
       tel_curr(size.rails, 0),
       fuse_vf_offset(size.rails, 0),
       fuse_agb_min(size.rails, 0),
-      fuse_agb_max(size.rails, 0) {}
+      fuse_agb_max(size.rails, 0),
+      vr_alert(size.rails, false) {}
 
 port_out::port_out(const model_size& size)
     : throttle(size.cores, 0),
@@ -62,6 +64,7 @@ config::config(const model_size& size) {
   vfseq.vf_ratio.assign(size.rails, std::vector<uint32_t>(32, 0));
   vfseq.vf_vcode.assign(size.rails, std::vector<uint32_t>(32, 0));
   vfseq.guardband.assign(size.rails, 0);
+  valert.enable.assign(size.rails, true);
 }
 
 std::string indexed(const char* name, int index) {
@@ -85,6 +88,12 @@ void model_impl::reset_all() {
   didt.reset(size);
   agb.reset(size);
   safe.reset(size);
+  valert.reset(size);
+  alert_stat_q = valert.stat;
+  alert_pub_q = valert.pub;
+  alert_known_q = valert.known;
+  alert_hold_known_q = valert.hold_known;
+  alert_pub_known_q = valert.pub_known;
   fuses_loaded = false;
   table_pending_before.assign(size.rails, false);
   table_write_rail = -1;
@@ -182,6 +191,32 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
     safe_hold_known[r] = known;
     vfseq.safe_rail[r] = known ? (hold ? 1 : 0) : 2;
   }
+  // Alert levels and holds of this cycle. The alert unit reads the
+  // sequencer status of the last cycle, so its inputs are taken before the
+  // sequencer steps.
+  for (int c = 0; c < size.cores; c++) {
+    const int r = size.rail_of(c);
+    therm_level[c] = std::max(therm_level[c], valert.droop_level[r]);
+    if (!valert.known[r]) fast.level_unknown[c] = true;
+  }
+  fast.alert_level = valert.droop_level;
+  for (int r = 0; r < size.rails; r++) {
+    vfseq.alert_hold[r] = valert.known[r] && valert.hold_known[r] ? (valert.vfseq_hold[r] ? 1 : 0) : 2;
+  }
+  valert_inputs alert_in;
+  alert_in.tick = is_tick;
+  alert_in.port = in.vr_alert;
+  alert_in.lo.assign(size.rails, 0);
+  for (int r = 0; r < size.rails; r++) alert_in.lo[r] = cfg.vfseq.vf_ratio[r][0];
+  alert_in.ratio = vfseq.stat.ratio;
+  alert_in.clk_busy = vfseq.stat.clk_busy;
+  alert_in.clk_fault = vfseq.stat.clk_fault;
+  alert_in.core_known.assign(size.cores, true);
+  for (int c = 0; c < size.cores; c++) alert_in.core_known[c] = vfseq.core_status_known(c);
+  alert_in.boot_done = vfseq.stat.boot_done;
+  alert_in.boot_known = vfseq.boot_done_known;
+  alert_in.safe_rail = vfseq.safe_rail;
+
   const std::vector<bool> blind = fast.snsif.blind;
   const std::vector<bool> bad = fast.snsif.bad;
   const std::vector<bool> agb_mitig = fast.agb_mitig_q;
@@ -258,6 +293,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
 
   // Supervisor, from the unit outputs of this cycle
   safe_cycle(cfg, effect, irq_enable_before, bad_now, bad_known, violation_now);
+  valert.cycle(cfg, alert_in);
 
   // Register file counters and events
   regs_cycle(in, effect, throttle_now, throttle_known, irq_enable_before, bad, blind);
@@ -272,6 +308,12 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   // The apply sets its status bit at the end of the tick cycle itself
   regs.irq_status |= regs.irq_set;
   regs.irq_set = 0;
+
+  alert_stat_q = valert.stat;
+  alert_pub_q = valert.pub;
+  alert_known_q = valert.known;
+  alert_hold_known_q = valert.hold_known;
+  alert_pub_known_q = valert.pub_known;
 
   cycles++;
   count = is_tick ? 0 : count + 1;
@@ -315,6 +357,8 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (!throttle_known[c]) regs.resid_known[c] = false;
   }
 
+  const bool alert_trip = regs.count_trips(alert_stat_q.trip_pulse, effect.trips_clear);
+
   // Energy accumulators add the record published at the last tick
   if (count == 1) {
     regs.energy_pkg += pmeter.pub.pkg_power;
@@ -346,6 +390,7 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
   for (int r = 0; r < size.rails; r++) {
     if (rising(prev_violation, r, didt.violation_q[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   }
+  if (alert_trip) events |= 1u << kIrqAlertTrip;
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;
   if (vfseq.evt_unexpected) events |= 1u << LM_IRQ_UNEXPECTED_ACK_SHIFT;
@@ -396,6 +441,9 @@ void model_impl::safe_cycle(const config& cfg, const write_effect& effect, uint3
     if (!bad_known) unknown |= 1u << kRailBlind;
     if (violation[r]) cause |= 1u << kRailWakeBound;
     if (vfseq.evt_vr_ack[r]) cause |= 1u << kRailVrAck;
+    if (valert.safe_stuck[r]) cause |= 1u << kRailAlertStuck;
+    if (valert.safe_handoff[r]) cause |= 1u << kRailHandoff;
+    if (!valert.handoff_known[r]) unknown |= 1u << kRailHandoff;
     s.rail_cause[r] = cause;
     s.rail_unknown[r] = unknown;
   }
@@ -443,8 +491,11 @@ void model_impl::take_tick(const port_in& in) {
   vfseq.take_targets(cfg, alloc.pub, stamp + 1);
   therm.start_pass(cfg, in.therm_code);
   pmeter.start_pass(cfg, in, vfseq.vmean_pub, therm.pub);
-  limit.start_pass(cfg, regs.applied_pulse, pmeter.pub, therm.pub, alloc.pub);
-  alloc.start_pass(cfg, limit.pub);
+  for (int r = 0; r < size.rails; r++) {
+    if ((valert.pub.reload[r] || valert.pub.freeze[r]) && !valert.pub_known[r]) alert_undecided_passes++;
+  }
+  limit.start_pass(cfg, regs.applied_pulse, pmeter.pub, therm.pub, alloc.pub, valert.pub);
+  alloc.start_pass(cfg, limit.pub, valert.pub);
   meter_enabled = cfg.ctrl.en_block && cfg.ctrl.en_pmeter;
   meter_pass_cycle = 0;
   stamp++;
@@ -650,6 +701,7 @@ bool model::expect_read(uint32_t addr, uint32_t& data, uint32_t& known_mask) con
   return impl_->read_register(addr, data, known_mask, false);
 }
 uint64_t model::unchecked_reads() const { return impl_->unchecked_reads; }
+uint64_t model::alert_undecided_passes() const { return impl_->alert_undecided_passes; }
 uint64_t model::fast_skipped() const { return impl_->fast_skipped; }
 uint64_t model::fast_skipped(skip_kind kind) const { return impl_->fast_skipped_kind[int(kind)]; }
 uint64_t model::fast_ambiguous() const { return impl_->fast_ambiguous; }
@@ -666,6 +718,9 @@ const droop_stat& model::droop() const { return impl_->fast.droop; }
 const vfseq_stat& model::vfseq() const { return impl_->vfseq.stat; }
 const didt_stat& model::didt() const { return impl_->didt.stat; }
 const agb_stat& model::agb() const { return impl_->agb.stat; }
+const valert_pub& model::valert() const { return impl_->valert.pub; }
+const valert_stat& model::valert_status() const { return impl_->valert.stat; }
+uint32_t model::expected_alert_level(int rail) const { return impl_->valert.droop_level[rail]; }
 uint32_t model::expected_grant(int core) const { return impl_->didt.grant_q[core]; }
 uint32_t model::expected_stretch(int core) const { return impl_->fast.stretch_q[core]; }
 uint32_t model::expected_throttle(int core) const { return impl_->fast.throttle_q[core]; }

@@ -66,11 +66,16 @@ module lm_valert
   end
 
   // FILTER
-  logic [NUM_RAILS-1:0][ALERT_FILTER_W-1:0] run_q;
-  logic [NUM_RAILS-1:0][ALERT_FILTER_W-1:0] run_d;
-  logic [NUM_RAILS-1:0]                     filtered;
-  logic [NUM_RAILS-1:0]                     filtered_q;
-  logic [NUM_RAILS-1:0]                     trip_start;
+  logic [     NUM_RAILS-1:0][ALERT_FILTER_W-1:0] run_q;
+  logic [     NUM_RAILS-1:0][ALERT_FILTER_W-1:0] run_d;
+  logic [     NUM_RAILS-1:0]                     filtered;
+  logic [     NUM_RAILS-1:0]                     filtered_q;
+  logic [     NUM_RAILS-1:0]                     trip_start;
+  logic [ALERT_FILTER_W-1:0]                     filter_length;
+
+  // An out-of-range filter acts as the nearest legal one, so the alert is
+  // never ignored, although the apply check keeps such values out.
+  assign filter_length = (regs_valert_cfg_q.filter > RUN_MAX) ? RUN_MAX : regs_valert_cfg_q.filter;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
@@ -81,7 +86,7 @@ module lm_valert
       end else begin
         run_d[r] = run_q[r] + 1'b1;
       end
-      filtered[r]   = active[r] && alert_sync[r] && run_d[r] >= regs_valert_cfg_q.filter;
+      filtered[r]   = active[r] && alert_sync[r] && run_d[r] >= filter_length;
       trip_start[r] = filtered[r] && !filtered_q[r];
     end
   end

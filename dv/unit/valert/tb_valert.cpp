@@ -118,7 +118,9 @@ class Model {
       const bool active = cfg.en_block && cfg.enable[r];
       const bool alert = s.sync_second;
       const unsigned run = (active && alert) ? std::min(s.run + 1, 255u) : 0;
-      const bool filtered = active && alert && run >= cfg.filter;
+      // values outside 1 to 8 act as the nearest legal one
+      const unsigned length = std::clamp(cfg.filter, 1u, 8u);
+      const bool filtered = active && alert && run >= length;
       const bool rise = filtered && !s.filtered_before;
       const bool normal = in.boot_done && cfg.en_vfseq && !in.safe[r];
       bool done = true;
@@ -415,6 +417,22 @@ void test_latency(Bench& b) {
         b.expect(!b.pulse(r), "one trip pulse");
       }
     }
+  }
+}
+
+// Filter values that the apply rejects act as the nearest legal one.
+void test_filter_range(Bench& b) {
+  const unsigned values[] = {0, 9, 12, 15};
+  for (unsigned f : values) {
+    Config c;
+    c.filter = f;
+    b.restart(c);
+    const long edge = b.cycle;
+    b.in.alert[0] = true;
+    while (b.level(0) == 0 && b.cycle - edge < 20) b.step();
+    const long expected = std::clamp(f, 1u, 8u) + 2;
+    b.check(b.cycle - edge == expected, "latency of an out-of-range filter", static_cast<int>(f), expected,
+            b.cycle - edge);
   }
 }
 
@@ -830,7 +848,7 @@ void test_random(Bench& b, long cycles) {
       // configuration applied at the tick
       if (b.phase == b.interval - 1 && b.chance(0.1)) {
         b.step();
-        in.cfg.filter = static_cast<unsigned>(b.irand(1, 8));
+        in.cfg.filter = static_cast<unsigned>(b.chance(0.05) ? b.irand(0, 15) : b.irand(1, 8));
         in.cfg.level = static_cast<unsigned>(b.irand(0, 7));
         in.cfg.step = static_cast<unsigned>(b.irand(0, 12));
         in.cfg.hold = static_cast<unsigned>(b.irand(0, 6));
@@ -883,6 +901,7 @@ int main(int argc, char** argv) {
     std::function<void(Bench&)> fn;
   } tests[] = {
       {"latency", test_latency},
+      {"filter_range", test_filter_range},
       {"glitch", test_glitch},
       {"tick_cycle", test_tick_cycle},
       {"capture", test_capture},

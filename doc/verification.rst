@@ -569,6 +569,17 @@ Tests
        every fault raised in one cycle, pop of an empty log, write and pop on
        a full log, overflow saturation and clear, the disabled unit, reset in
        traffic and the first cycle after it, random runs
+   * - regulator alert unit
+     - ``valert_default``, ``valert_min``, ``valert_max``, ``valert_wide1``
+     - every output against the unit model in every cycle, the latency at
+       every filter setting with and without the extra synchronizer cycle,
+       filter values outside 1 to 8, a glitch one cycle shorter than the
+       filter, a rise in the tick cycle and in the cycle before it, the
+       capture and the ceiling at ``lo``, the handoff after tick k + 2 with
+       a busy, a raised and a faulted core, no handoff off normal targets
+       (boot, ``en_vfseq``, fail-safe), a re-trip while tripped and in the
+       hold, both timers, a disable by apply while tripped, reset with the
+       alert high, random runs
    * - sequencer
      - ``vfseq_*`` (37 tests)
      - random agent latency, droop during a change, table commit during a
@@ -2560,6 +2571,16 @@ place the ``dead_ramp`` check that a late request masks level 1 on Vnet
 still passed, so that check alone is weak against this fault. The
 transient-window mask may already cover those cycles, which was not
 checked further.
+
+The eight rows of ``lm_valert`` (113 to 120) were drawn when its unit tests
+first passed, with ``valert_default`` as the catching test. Row 113 lost its
+line when the two fault causes became flops of the timer values before the
+tick's step, and moved to ``dropped.csv``. Its replacement, row 128, lets the
+filter's run count reach 9 before it saturates at 8, and row 118 takes the
+subtracting branch for a step equal to the rail maximum. Both are proved
+equivalent by eqy at 4 x 1, row 128 with ``run_q`` and ``run_d`` left out of
+the match, because a run of 8 or 9 cycles meets every filter length once the
+filter is clamped to 8. ``make mutants UNITS=valert`` killed the other six.
 
 Mutant results
 ~~~~~~~~~~~~~~

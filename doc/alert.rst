@@ -28,7 +28,8 @@ Filter and trip
 The filter counts consecutive cycles of the synchronized alert. The filtered
 alert is high in the cycle in which the synchronized alert has been high for
 ``filter`` consecutive cycles (1 to 8, reset 1), and in every later cycle in
-which it is still high. A trip is the rise of the filtered alert on an active
+which it is still high. A ``filter`` outside 1 to 8, which an apply
+rejects, acts as the nearest legal value. A trip is the rise of the filtered alert on an active
 rail. It sets the rail's trip flop at the end of that cycle, and the rail's
 throttle level register at the same edge, so every core of the rail shows
 ``level`` at ``lm_core_throttle`` one cycle later.
@@ -174,8 +175,9 @@ Both timers count ticks, saturate at 65535 and belong to active rails only.
   is tripped, the timer is above ``handoff_timeout`` and some core of the
   rail was not done in the cycle before.
 
-Both causes are flops of the condition in the cycle before, with the timer
-value that the cycle loads.
+Both causes are flops of the condition in the cycle before, taken with the
+timer value held in that cycle, so a cause rises one cycle after the tick
+that steps its timer past the timeout.
 
 ``lm_safe`` records them as the rail faults ``ALERT_STUCK`` and ``HANDOFF``,
 logs them with codes 11 and 12 and the rail index, and answers both as it

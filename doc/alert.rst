@@ -147,7 +147,13 @@ The trip clears at the end of a cycle in which all of the following hold:
   set, ``en_vfseq`` is set and ``safe_vfseq_rail_q[r]`` is low;
 - every core of the rail was done in the cycle before, where core c is done
   when ``vfseq_regs_stat_q.clk_fault[c]`` is set, or when ``clk_busy[c]`` is
-  clear and ``ratio[c] <= ceiling[r]`` of the published record.
+  clear and ``ratio[c] <= max(ceiling[r], lo[r])``, with ``ceiling[r]`` of
+  the published record and ``lo[r]`` of the table in use in that cycle.
+
+A core never runs below ``lo[r]``, so a core at the lowest point of its table
+is done. This matters for a trip before bring-up. Its captured ratios are 0
+and ``lo[r]`` comes from the reset table, while the cores come up at the
+lowest point of the table that the rail adopts at bring-up.
 
 The per-core compare and the AND over the rail are registered, because a rail
 can hold 64 cores. The trip therefore clears one cycle after the sequencer

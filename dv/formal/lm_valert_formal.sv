@@ -92,8 +92,9 @@ module lm_valert_formal
       core_done_rail[r] = 1'b1;
       for (int unsigned i = 0; i < CORES_PER_RAIL; i++) begin
         if (!vfseq_valert_stat_q.clk_fault[r*CORES_PER_RAIL+i] && (vfseq_valert_stat_q.clk_busy[
-            r*CORES_PER_RAIL+i] || vfseq_valert_stat_q.ratio[r*CORES_PER_RAIL+i]
-            > valert_units_pub_q.ceiling[r])) begin
+            r*CORES_PER_RAIL+i] || (vfseq_valert_stat_q.ratio[r*CORES_PER_RAIL+i]
+            > valert_units_pub_q.ceiling[r] && vfseq_valert_stat_q.ratio[r*CORES_PER_RAIL+i]
+            > regs_valert_lo_q[r]))) begin
           core_done_rail[r] = 1'b0;
         end
       end

@@ -172,14 +172,22 @@ module lm_valert
 
   // HANDOFF
   // Each core's compare and the rail's AND are registered, so the trip
-  // clears one cycle after the sequencer status shows every core done.
-  logic [NUM_CORES-1:0] core_done;
-  logic [NUM_RAILS-1:0] rail_done_q;
+  // clears one cycle after the sequencer status shows every core done. A
+  // core never runs below the lowest point of its table, so the bound is at
+  // least that point. This covers a trip before bring-up, whose captured
+  // ratios are 0 and whose table is adopted later.
+  logic [NUM_RAILS-1:0][RATIO_W-1:0] done_bound;
+  logic [NUM_CORES-1:0]              core_done;
+  logic [NUM_RAILS-1:0]              rail_done_q;
 
   always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      done_bound[r] = (regs_valert_lo_q[r] > valert_units_pub_q.ceiling[r]) ? regs_valert_lo_q[r]
+          : valert_units_pub_q.ceiling[r];
+    end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       core_done[c] = vfseq_valert_stat_q.clk_fault[c] || (!vfseq_valert_stat_q.clk_busy[c]
-          && vfseq_valert_stat_q.ratio[c] <= valert_units_pub_q.ceiling[c/CORES_PER_RAIL]);
+          && vfseq_valert_stat_q.ratio[c] <= done_bound[c/CORES_PER_RAIL]);
     end
   end
 

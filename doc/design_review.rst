@@ -409,6 +409,99 @@ characterization, and the Verification document gives what its runs found.
      - ``make guardband_sweep`` (product path, edge 0 and edge 1 per
        setting and resonance on two dies other than the judged one)
 
+Review of the regulator alert
+-----------------------------
+
+The plan for the fast regulator alert was reviewed against the requirements
+and the whole plan before the RTL. The rows below are the faults shown, each
+fixed in the plan and built as the Regulator alert document describes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-15
+     - The reload took the highest target on the rail. A rail running at 30
+       with targets of 36 and 40 on their way and a step of 4 was reloaded to
+       32. The sequencer still raised the rail to 36 and 40 before the
+       stepped targets arrived, the handoff completed at 32, and the rail
+       left the trip faster than it entered it and tripped again.
+     - high
+     - The reload starts from the highest ratio acknowledged on the rail at
+       the trip, less the step. A tripped rail or a rail in its hold issues
+       no frequency increase, and the handoff compares each core with the
+       reloaded ceiling.
+     - ``top_alert_rising_targets`` (rail 0 released from a current limit
+       that held it at its lowest ratio, the alert while increases are in
+       flight, the published ceiling from the acknowledged ratios, no
+       increase request from the trip to the end of the hold, one trip, the
+       invariant checker and the model on). ``top_alert_during_increase``
+   * - RV-16
+     - With the package budget binding on four cores of weights 2, 1, 1 and
+       1 (targets 48, 24, 24 and 24), a rail ceiling of 40 let water-filling
+       refill the other three to 26. The rail's sum fell by 1.7% instead of
+       6.7%, and three trips were needed to bring the current down.
+     - high
+     - Through trip and hold every core of the rail is capped at the lower
+       of its own ratio acknowledged at the trip and the rail ceiling.
+     - ``top_alert_dominant_core`` (budget binding through ``pkg_max`` with
+       one core of weight 2 on rail 0, a load step over the alert threshold
+       of a comparator on the plant's current, no increase on the rail from
+       the trip to the end of the hold, the rail's sum down by at least the
+       step, one trip over 40 more intervals of the load).
+       ``alloc_alert_*`` (the cap against floors and caps)
+   * - RV-17
+     - An anti-windup margin of 4 under a step of 8 either swallowed half of
+       the step or pulled the integrator back up in the next pass. The
+       telemetry of throttled intervals also let the loop climb to the
+       reloaded value plus its margin during the hold, so the ceiling rose by
+       the margin when the hold ended and the rail tripped again.
+     - high
+     - Through trip and hold the band is centred on the reloaded value and
+       upward integration is frozen, until the telemetry lag after the
+       throttle has passed. An apply rejects a hold shorter than that lag.
+       After the hold the loop rises by at most its rise bound per interval.
+     - ``limit_alert_*`` and ``limit_alert_random_*`` (reload, band and
+       freeze at the margin and step extremes). ``top_alert_loop_status``
+       (``LIM_RAIL_CEIL`` and the published ceiling at steps 0, 8 and 255
+       and margins 0 and 16, held through trip and hold, then at most the
+       rise bound per interval). ``top_alert_apply_checks`` (check 31).
+       The closed-loop run of ``make alert``
+   * - RV-18
+     - A clock generator that never acknowledges during the handoff is
+       timed out by the sequencer and left waiting for a late acknowledge,
+       so a condition of no clock handshake open never held. The handoff
+       timeout then turned a core fault into a rail fault, sent every core
+       of the rail to the fail-safe ratio under the alert throttle, and was
+       raised again after every clear. An alert held across a reset hit the
+       same timeout during the bring-up.
+     - high
+     - The handoff waits only for the cores that the sequencer still waits
+       for. The handoff timer runs only while the rail follows normal
+       targets. An apply rejects a handoff timeout below three intervals
+       plus the clock-handshake timeout.
+     - ``top_alert_clk_noack`` (one clock generator of rail 0 silent, the
+       handoff complete on the other cores after the clock timeout, a
+       ``CLK_TIMEOUT`` core fault and nothing else, at the lowest legal
+       handoff timeout). ``top_alert_across_reset`` (alert high through a
+       reset and the wait after it, no ``HANDOFF`` fault).
+       ``top_alert_apply_checks`` (check 33 at its boundary)
+   * - RV-19
+     - The latency of 4 cycles left out an alert edge that lands in the
+       setup window of the first synchronizer flop and is seen one edge
+       later.
+     - medium
+     - The bound is N + 4 cycles for a filter of N, 5 at the reset filter,
+       measured from the undelayed edge at the port. The harness adds the
+       extra cycle at random to each edge.
+     - The latency run of ``make alert`` (every core of every rail, every
+       filter setting, from the undelayed edge)
+
 Faults found in simulation
 --------------------------
 

@@ -724,6 +724,50 @@ Tests
        commit during a voltage decrease with one regulator silent and one
        late under a strict invariant on the table in use, and a reset with
        faults active followed by an access in the first cycle after it
+   * - regulator alert
+     - ``top_alert_rising_targets``, ``top_alert_dominant_core``,
+       ``top_alert_loop_status``, ``top_alert_tick_cycle``,
+       ``top_alert_glitch``, ``top_alert_every_rail``,
+       ``top_alert_during_droop``, ``top_alert_during_increase``,
+       ``top_alert_clk_noack``, ``top_alert_across_reset``,
+       ``top_alert_first_cycle``, ``top_alert_stuck``,
+       ``top_alert_handoff_timeout``, ``top_alert_disable_tripped``,
+       ``top_alert_apply_checks``
+     - the alert driven by the test through the harness, except in
+       ``top_alert_dominant_core``, where a comparator on the plant's rail
+       current drives it. A trip while rail 0 climbs behind a released
+       current loop and one during a commanded increase, each with
+       increases in flight (the published ceiling from the ratios
+       acknowledged at the trip, no increase request from the trip to the
+       end of the hold, one trip). A load step over the alert threshold with
+       the package budget binding through ``pkg_max`` and one core of rail 0
+       at twice the weight of the others (no increase on the rail through
+       trip and hold, the rail's sum down by at least the step, one trip in
+       40 more intervals of the load). ``LIM_RAIL_CEIL`` and the published
+       ceiling at steps 0, 8 and 255 (reloaded in the pass after the tick
+       of the trip's interval, held through trip and hold, then at most the
+       rise bound per interval with ``curr_kp`` at 0). A filtered alert
+       rising in the cycle before a tick and in the tick cycle, the second
+       reloading one tick later. Pulses of N - 1 cycles without and N - 2
+       with the extra synchronizer cycle at filters 2, 5 and 8 (no trip), and
+       of N cycles (a trip). Every rail at once (each trips, hands off and
+       releases through the ramp, ``ALERT_TRIP`` raised). An alert alone
+       (no droop event) and during a plant droop. A clock generator that
+       never acknowledges during the handoff at the lowest legal handoff
+       timeout (the handoff completes after the clock timeout, one
+       ``CLK_TIMEOUT`` and no rail fault). An alert held across a reset into
+       the wait after it (the trip held until ``boot_done``, no
+       ``HANDOFF``). An alert in the first cycle after reset (no trip while
+       the block is disabled). A stuck alert (``ALERT_STUCK`` after more
+       than ``stuck_timeout`` ticks, code 11, fail-safe, raised again by a
+       clear with the alert high, the trip held until the last clear). A
+       handoff that cannot complete with the current loop off
+       (``HANDOFF`` after more than ``handoff_timeout`` ticks, code 12,
+       the trip held until the clear). An apply that disables a tripped
+       rail (trip cleared at the tick, release through the ramp, a new trip
+       when enabled again), the release with ``en_droop`` low, and checks 30
+       to 33 each alone with their legal boundaries, rejected whole. Every
+       test is compared with the model every cycle
    * - model comparison
      - ``model_*`` (16 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,

@@ -154,6 +154,14 @@ int alert_dominant_core(const TestArgs& args) {
   env.cfg.pkg_max = (kNumCores - kCoresPerRail) * pinned + (kCoresPerRail + 1) * share;
   if (!b.start(kAlertEnables)) return b.finish();
 
+  // Steady compute load, brought in core by core
+  Workload compute;
+  if (!env.load_workload("compute", compute)) return b.finish();
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    env.plant->set_core_workload(c, &compute);
+    h.step(32);
+  }
+
   // Settled on the budget: targets steady and taken
   std::vector<uint32_t> targets(kCoresPerRail, 0);
   unsigned steady = 0;
@@ -190,7 +198,7 @@ int alert_dominant_core(const TestArgs& args) {
   h.note("rail 0 at %.2f A, alert above %.2f A and below %.2f A, current limit %u", amps, threshold, release,
          env.cfg.curr_limit[0]);
 
-  // Comparator on the mean of the last 32 cycles
+  // Comparator on the mean of the last 128 cycles
   double extra = 0;
   std::deque<double> recent;
   double sum = 0;
@@ -200,7 +208,7 @@ int alert_dominant_core(const TestArgs& args) {
     for (unsigned c = 0; c < kCoresPerRail; ++c) now += env.plant->core_amps(c);
     recent.push_back(now);
     sum += now;
-    if (recent.size() > 32) {
+    if (recent.size() > 128) {
       sum -= recent.front();
       recent.pop_front();
     }

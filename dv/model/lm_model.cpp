@@ -89,6 +89,11 @@ void model_impl::reset_all() {
   agb.reset(size);
   safe.reset(size);
   valert.reset(size);
+  alert_stat_q = valert.stat;
+  alert_pub_q = valert.pub;
+  alert_known_q = valert.known;
+  alert_hold_known_q = valert.hold_known;
+  alert_pub_known_q = valert.pub_known;
   fuses_loaded = false;
   table_pending_before.assign(size.rails, false);
   table_write_rail = -1;
@@ -304,6 +309,12 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   regs.irq_status |= regs.irq_set;
   regs.irq_set = 0;
 
+  alert_stat_q = valert.stat;
+  alert_pub_q = valert.pub;
+  alert_known_q = valert.known;
+  alert_hold_known_q = valert.hold_known;
+  alert_pub_known_q = valert.pub_known;
+
   cycles++;
   count = is_tick ? 0 : count + 1;
 }
@@ -346,6 +357,8 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
     if (!throttle_known[c]) regs.resid_known[c] = false;
   }
 
+  const bool alert_trip = regs.count_trips(alert_stat_q.trip_pulse, effect.trips_clear);
+
   // Energy accumulators add the record published at the last tick
   if (count == 1) {
     regs.energy_pkg += pmeter.pub.pkg_power;
@@ -377,6 +390,7 @@ void model_impl::regs_cycle(const port_in& in, const write_effect& effect,
   for (int r = 0; r < size.rails; r++) {
     if (rising(prev_violation, r, didt.violation_q[r])) events |= 1u << LM_IRQ_DIDT_VIOLATION_SHIFT;
   }
+  if (alert_trip) events |= 1u << kIrqAlertTrip;
   if (vfseq.evt_vr_timeout) events |= 1u << LM_IRQ_VR_TIMEOUT_SHIFT;
   if (vfseq.evt_clk_timeout) events |= 1u << LM_IRQ_CLK_TIMEOUT_SHIFT;
   if (vfseq.evt_unexpected) events |= 1u << LM_IRQ_UNEXPECTED_ACK_SHIFT;
@@ -477,8 +491,11 @@ void model_impl::take_tick(const port_in& in) {
   vfseq.take_targets(cfg, alloc.pub, stamp + 1);
   therm.start_pass(cfg, in.therm_code);
   pmeter.start_pass(cfg, in, vfseq.vmean_pub, therm.pub);
-  limit.start_pass(cfg, regs.applied_pulse, pmeter.pub, therm.pub, alloc.pub);
-  alloc.start_pass(cfg, limit.pub);
+  for (int r = 0; r < size.rails; r++) {
+    if ((valert.pub.reload[r] || valert.pub.freeze[r]) && !valert.pub_known[r]) alert_undecided_passes++;
+  }
+  limit.start_pass(cfg, regs.applied_pulse, pmeter.pub, therm.pub, alloc.pub, valert.pub);
+  alloc.start_pass(cfg, limit.pub, valert.pub);
   meter_enabled = cfg.ctrl.en_block && cfg.ctrl.en_pmeter;
   meter_pass_cycle = 0;
   stamp++;
@@ -684,6 +701,7 @@ bool model::expect_read(uint32_t addr, uint32_t& data, uint32_t& known_mask) con
   return impl_->read_register(addr, data, known_mask, false);
 }
 uint64_t model::unchecked_reads() const { return impl_->unchecked_reads; }
+uint64_t model::alert_undecided_passes() const { return impl_->alert_undecided_passes; }
 uint64_t model::fast_skipped() const { return impl_->fast_skipped; }
 uint64_t model::fast_skipped(skip_kind kind) const { return impl_->fast_skipped_kind[int(kind)]; }
 uint64_t model::fast_ambiguous() const { return impl_->fast_ambiguous; }

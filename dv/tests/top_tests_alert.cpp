@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <string>
 
 #include "lm_regs.h"
 #include "top_alert_bench.h"
@@ -13,8 +14,7 @@ namespace {
 
 uint64_t interval(const AlertBench& b) { return b.env.cfg.interval_cycles; }
 
-// An increase request open on the rail with the rail already above its
-// lowest ratio. Returns the highest requested ratio, or 0.
+// Highest ratio of an increase request open on the rail, or 0.
 uint32_t increase_in_flight(AlertBench& b, unsigned rail) {
   uint32_t to = 0;
   for (unsigned c = first_core(rail); c < first_core(rail) + kCoresPerRail; ++c) {
@@ -87,13 +87,15 @@ int alert_rising_targets(const TestArgs& args) {
   env.cfg.curr_limit[0] = 0xFFFF;
   env.write(LM_LIM_CURR_LIMIT(0), 0xFFFF);
   env.commit();
+  // The rail's voltage rises for the new targets first. The alert comes at
+  // the first request of the second step, which no core has taken yet.
   uint32_t in_flight = 0;
   const bool climbing = h.step_until(
       [&] {
         in_flight = increase_in_flight(b, 0);
-        return in_flight != 0 && b.acked_max_now(0) > b.lo(0);
+        return in_flight > b.acked_max_now(0) && b.acked_max_now(0) > b.lo(0);
       },
-      20 * interval(b));
+      80 * interval(b));
   if (!h.check(climbing, "rail 0 climbing behind its released ceiling")) return b.finish();
 
   env.write(LM_IRQ_STATUS, 0xFFFFFFFFu);
@@ -107,11 +109,12 @@ int alert_rising_targets(const TestArgs& args) {
   const TripWindow w = b.follow(0, (b.alert.hold + 40) * interval(b));
   if (!check_window(b, w, "trip during the climb")) return b.finish();
   const uint32_t ceiling = w.ceiling;
+  h.note("published ceiling %u", ceiling);
   h.check(one_of(ceiling, candidates),
           "published ceiling %u is the highest ratio acknowledged at the trip less the step", ceiling);
-  if (acked_at_trip < in_flight) {
-    h.check(ceiling + b.alert.step < in_flight, "ceiling %u not taken from the target %u in flight", ceiling, in_flight);
-  }
+  h.check(acked_at_trip < in_flight, "the increase to %u not yet acknowledged at the trip (%u)", in_flight,
+          acked_at_trip);
+  h.check(ceiling + b.alert.step < in_flight, "ceiling %u not taken from the target %u in flight", ceiling, in_flight);
   check_no_rises(b, 0, w, "trip during the climb");
   h.check(w.acked_in_hold <= ceiling, "rail 0 at most at the ceiling %u in the hold (%u)", ceiling, w.acked_in_hold);
 
@@ -220,9 +223,11 @@ int alert_dominant_core(const TestArgs& args) {
   std::vector<uint32_t> at_trip(kCoresPerRail);
   extra = step_amps;
   env.plant->set_rail_extra_current(0, step_amps);
+  const uint64_t step_cycle = h.cycle();
   const uint64_t throttled = b.wait_throttled(0, 4 * interval(b));
   if (!h.check(throttled != 0, "the load step trips rail 0")) return b.finish();
   for (unsigned c = 0; c < kCoresPerRail; ++c) at_trip[c] = b.acked(c);
+  h.note("rail 0 throttled %llu cycles after the load step", static_cast<unsigned long long>(throttled - step_cycle));
 
   const TripWindow w = b.follow(0, (b.alert.hold + 40) * interval(b));
   if (!check_window(b, w, "trip on the budget")) return b.finish();
@@ -236,11 +241,13 @@ int alert_dominant_core(const TestArgs& args) {
     h.check(b.acked(c) <= std::min(at_trip[c], ceiling), "core %u at %u after the hold, at most min(%u, %u)", c,
             b.acked(c), at_trip[c], ceiling);
   }
+  h.note("rail 0 sum %u at the trip and %u at the end of the hold, ceiling %u", sum_trip, sum_hold, w.ceiling);
   h.check(sum_hold + b.alert.step <= sum_trip, "rail 0 sum down by at least the step: %u from %u", sum_hold,
           sum_trip);
 
   // The step stays, and the rail does not trip again
   for (unsigned n = 0; n < 40; ++n) next_interval(h);
+  h.note("rail 0 at %.2f A at the end, %u trips", probe.rail_amps(0) + extra, b.trips(0));
   h.check(b.trips(0) == 1, "one trip on rail 0 with the load step held (%u)", b.trips(0));
   h.check(!high, "rail 0 below the alert release at the end");
   h.remove_callback(comparator);
@@ -311,6 +318,9 @@ int alert_loop_status(const TestArgs& args) {
       was_frozen = frozen;
       frozen = seen.back().alert.trip || seen.back().alert.hold;
     }
+    std::string trace;
+    for (const Published& p : seen) trace += " " + std::to_string(p.limit_ceiling);
+    h.note("%s: ceiling %u before the trip, then%s", what, before, trace.c_str());
     h.check(seen.size() >= b.alert.hold + 2, "%s: %zu intervals of trip and hold", what, seen.size());
     if (seen.size() < 3) continue;
     const uint32_t reloaded = std::min(reload, before);
@@ -333,6 +343,7 @@ int alert_loop_status(const TestArgs& args) {
       rose = rose || now > last;
       last = now;
     }
+    h.note("%s: ceiling %u ten intervals after the freeze", what, last);
     if (k.margin > 0 && reloaded < before) h.check(rose, "%s: ceiling climbs after the hold", what);
     h.check(b.trips(0) == 1, "%s: one trip (%u)", what, b.trips(0));
     env.write(alert_trips_reg(0), 0);
@@ -565,6 +576,7 @@ int alert_during_increase(const TestArgs& args) {
       },
       20 * interval(b));
   if (!h.check(seen, "an increase in flight on rail 0")) return b.finish();
+  h.note("alert with an increase to %u in flight, rail 0 at most at %u", in_flight, b.acked_max_now(0));
   b.pulse(0, 20);
   const uint64_t throttled = b.wait_throttled(0, 64);
   h.check(throttled != 0, "rail 0 throttled");

@@ -103,6 +103,9 @@ int alert_across_reset(const TestArgs& args) {
   }
   h.check(boot, "bring-up finished");
   h.check(early == 0, "trip held until the bring-up finished (%u reads clear before)", early);
+  h.step(interval(b));
+  h.note("after the bring-up: published ceiling %u, rail 0 at %u to %u", b.status(0).ceiling, b.acked(0),
+         b.acked_max_now(0));
   const TripWindow w = b.follow(0, (b.alert.hold + 40) * interval(b));
   h.check(w.cleared && w.hold_ended, "trip handed off after the bring-up and its hold ended");
   step_ticks(h, b.alert.handoff_timeout + 4);

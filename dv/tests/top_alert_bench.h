@@ -134,8 +134,8 @@ class AlertBench {
     return (env.read(LM_CORE_RATIO(core)) & LM_CORE_RATIO_ALLOC_TARGET_MASK) >> LM_CORE_RATIO_ALLOC_TARGET_SHIFT;
   }
 
-  // Alert of a rail held at a level from this cycle on, or left to the
-  // plant's comparator.
+  // Alert of a rail held high or low from this cycle on, over the plant's
+  // comparator. A pulse is high over either.
   void force(unsigned rail, bool high) {
     h.set_alert_source(rail, high ? AlertSource::kHigh : AlertSource::kLow);
   }
@@ -154,10 +154,6 @@ class AlertBench {
 
   // Port watch of every rail, from the first call on
   void watch();
-  const std::vector<Rise>& rises(unsigned rail) const { return rises_[rail]; }
-  void clear_rises() {
-    for (auto& list : rises_) list.clear();
-  }
   // Rises on the rail whose request rose in [first, last]
   std::vector<Rise> rises_between(unsigned rail, uint64_t first, uint64_t last) const;
   // Highest acknowledged ratio on the rail in a cycle of the last 64, as the

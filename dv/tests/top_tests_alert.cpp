@@ -27,6 +27,9 @@ bool one_of(uint32_t value, const std::vector<uint32_t>& values) {
   return std::find(values.begin(), values.end(), value) != values.end();
 }
 
+// Status reads trail the flops by a few cycles, so the window starts two
+// cycles after the first read that shows the trip and ends four before the
+// last read that shows the hold.
 void check_no_rises(AlertBench& b, unsigned rail, const TripWindow& w, const char* what) {
   const std::vector<Rise> rises = b.rises_between(rail, w.first_trip + 2, w.last_hold - 4);
   for (size_t k = 0; k < std::min<size_t>(rises.size(), 4); ++k) {

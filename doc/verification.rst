@@ -742,7 +742,7 @@ Tests
        ``top_alert_loop_status``, ``top_alert_tick_cycle``,
        ``top_alert_glitch``, ``top_alert_every_rail``,
        ``top_alert_during_droop``, ``top_alert_during_increase``,
-       ``top_alert_clk_noack``, ``top_alert_across_reset``,
+       ``top_alert_retrip``, ``top_alert_clk_noack``, ``top_alert_across_reset``,
        ``top_alert_first_cycle``, ``top_alert_stuck``,
        ``top_alert_handoff_timeout``, ``top_alert_disable_tripped``,
        ``top_alert_apply_checks``
@@ -764,7 +764,10 @@ Tests
        reloading one tick later. Pulses of N - 1 cycles without and N - 2
        with the extra synchronizer cycle at filters 2, 5 and 8 (no trip), and
        of N cycles (a trip). Every rail at once (each trips, hands off and
-       releases through the ramp, ``ALERT_TRIP`` raised). An alert alone
+       releases through the ramp, ``ALERT_TRIP`` raised). An alert again
+       while the rail is tripped and once more in the hold (a trip counted
+       each time, the last reload from the ratios of the hold, the hold
+       started again). An alert alone
        (no droop event) and during a plant droop. A clock generator that
        never acknowledges during the handoff at the lowest legal handoff
        timeout (the handoff completes after the clock timeout, one
@@ -781,7 +784,7 @@ Tests
        when enabled again), the release with ``en_droop`` low, and checks 30
        to 33 each alone with their legal boundaries, rejected whole. Every
        test is compared with the model every cycle. On the integrated
-       block 13 of the 15 pass. ``top_alert_across_reset`` fails: the trip
+       block 14 of the 16 pass. ``top_alert_across_reset`` fails: the trip
        in the wait after reset captures no acknowledged ratio and the lowest
        ratio of the reset table (8), so the published ceiling is 8, the cores
        run at 40 after the bring-up and ``HANDOFF`` is raised, as the

@@ -596,6 +596,52 @@ int alert_during_increase(const TestArgs& args) {
   return b.finish();
 }
 
+// RE-TRIPS
+// A second alert while the rail is still tripped is a new trip. A third in
+// the hold reloads from the ratios acknowledged then, and the hold starts
+// again when that trip clears.
+int alert_retrip(const TestArgs& args) {
+  AlertBench b(args);
+  TopEnv& env = b.env;
+  Harness& h = b.h;
+  b.alert.step = 8;
+  b.alert.hold = 6;
+  env.cfg.request = rail_requests(0, 120, 80);
+  if (!b.start(kAlertEnables)) return b.finish();
+  if (!b.settle(env.cfg.request)) return b.finish();
+
+  b.pulse(0, 10);
+  h.check(b.wait_throttled(0, 64) != 0, "first trip");
+  h.step(40);
+  h.check(b.status(0).trip, "still tripped after the alert fell");
+  b.pulse(0, 10);
+  h.step(20);
+  h.check(b.trips(0) == 2, "alert again while tripped: a second trip (%u)", b.trips(0));
+  const uint32_t first = b.reloaded(0, 120);
+  const bool in_hold = h.step_until([&] { return b.status(0).hold; }, 20 * interval(b));
+  if (!h.check(in_hold, "handed off into the hold")) return b.finish();
+  h.check(b.status(0).ceiling == first, "ceiling %u after the re-trip", first);
+  h.check(b.acked_max_now(0) == first, "rail 0 at %u (%u)", first, b.acked_max_now(0));
+
+  h.step_to_tick();
+  h.step_to_tick();
+  h.check(b.status(0).hold, "two ticks into the hold");
+  b.pulse(0, 10);
+  h.check(b.wait_throttled(0, 64) != 0, "third trip in the hold");
+  const uint32_t second = b.reloaded(0, first);
+  const TripWindow w = b.follow(0, (b.alert.hold + 30) * interval(b));
+  if (!check_window(b, w, "trip in the hold")) return b.finish();
+  h.check(b.trips(0) == 3, "three trips (%u)", b.trips(0));
+  h.check(w.ceiling == second, "ceiling %u from the ratios of the hold (%u)", second, w.ceiling);
+  h.check(w.acked_in_hold <= second, "rail 0 at most at %u in the new hold (%u)", second, w.acked_in_hold);
+  const uint64_t held = w.last_hold - w.last_trip;
+  h.check(held + 16 >= (b.alert.hold - 1) * interval(b) && held <= b.alert.hold * interval(b) + 16,
+          "hold of %u intervals again after the last trip (%llu cycles)", b.alert.hold,
+          static_cast<unsigned long long>(held));
+  h.check(env.wait_settled(100 * interval(b)), "rail 0 back at 120");
+  return b.finish();
+}
+
 RegisterTest register_rising_targets("alert_rising_targets", alert_rising_targets);
 RegisterTest register_dominant_core("alert_dominant_core", alert_dominant_core);
 RegisterTest register_loop_status("alert_loop_status", alert_loop_status);
@@ -604,6 +650,7 @@ RegisterTest register_glitch("alert_glitch", alert_glitch);
 RegisterTest register_every_rail("alert_every_rail", alert_every_rail);
 RegisterTest register_during_droop("alert_during_droop", alert_during_droop);
 RegisterTest register_during_increase("alert_during_increase", alert_during_increase);
+RegisterTest register_retrip("alert_retrip", alert_retrip);
 
 }  // namespace
 }  // namespace lm

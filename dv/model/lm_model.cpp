@@ -117,6 +117,11 @@ void model_impl::reset_all() {
   prev_stale.assign(size.rails, false);
   prev_infeasible.assign(1, false);
   prev_violation.assign(size.rails, false);
+  status_ratio.assign(size.cores, 0);
+  status_busy.assign(size.cores, false);
+  state_ratio.assign(size.cores, 0);
+  port_req_q.assign(size.cores, false);
+  port_ratio_q.assign(size.cores, 0);
 }
 
 bool model_impl::tick() const {
@@ -208,11 +213,12 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   alert_in.port = in.vr_alert;
   alert_in.lo.assign(size.rails, 0);
   for (int r = 0; r < size.rails; r++) alert_in.lo[r] = cfg.vfseq.vf_ratio[r][0];
-  alert_in.ratio = vfseq.stat.ratio;
-  alert_in.clk_busy = vfseq.stat.clk_busy;
+  take_clock_status(out);
+  alert_in.ratio = status_ratio;
+  alert_in.clk_busy = status_busy;
   alert_in.clk_fault = vfseq.stat.clk_fault;
   alert_in.core_known.assign(size.cores, true);
-  for (int c = 0; c < size.cores; c++) alert_in.core_known[c] = vfseq.core_status_known(c);
+  for (int c = 0; c < size.cores; c++) alert_in.core_known[c] = vfseq.clk_fault_known(c);
   alert_in.boot_done = vfseq.stat.boot_done;
   alert_in.boot_known = vfseq.boot_done_known;
   alert_in.safe_rail = vfseq.safe_rail;
@@ -317,6 +323,19 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
 
   cycles++;
   count = is_tick ? 0 : count + 1;
+}
+
+// Clock fields of the sequencer status from the ports. A request falls in
+// the second cycle after its acknowledge, the ratio and busy state change at
+// that edge, and the status shows them a cycle later.
+void model_impl::take_clock_status(const port_out& out) {
+  for (int c = 0; c < size.cores; c++) {
+    status_ratio[c] = state_ratio[c];
+    status_busy[c] = port_req_q[c];
+    if (port_req_q[c] && !out.clk_req[c]) state_ratio[c] = port_ratio_q[c];
+    port_req_q[c] = out.clk_req[c];
+    port_ratio_q[c] = out.clk_ratio[c];
+  }
 }
 
 void model_impl::regs_cycle(const port_in& in, const write_effect& effect,

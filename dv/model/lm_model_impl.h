@@ -626,6 +626,8 @@ class valert_model {
     uint32_t ticks = 0;                  // ticks since the last trip, saturating
     uint32_t hold = 0;                   // hold counter, intervals
     uint32_t stuck_timer = 0, handoff_timer = 0;
+    bool done = false;                   // every core done in the last cycle, registered
+    bool done_open = false;              // that term rests on a status the model has not decided
     bool stuck = false, handoff = false; // valert_safe_stuck_q, valert_safe_handoff_q
     bool capture_known = true;           // every captured ratio was decided
     bool handoff_known = true;           // the handoff cause is decided
@@ -854,6 +856,13 @@ class model_impl {
   bool table_write_refused = false;
   bool table_write_undecided = false;
 
+  // Clock fields of the sequencer status as lm_valert sees them this cycle
+  std::vector<uint32_t> status_ratio;
+  std::vector<bool> status_busy;
+  std::vector<uint32_t> state_ratio;        // ratio of the last acknowledged transfer
+  std::vector<bool> port_req_q;             // lm_clk_req of the last cycle
+  std::vector<uint32_t> port_ratio_q;
+
   void cycle(const port_in& in, const port_out& out);
   bool tick() const;
   void reset_all();
@@ -868,6 +877,7 @@ class model_impl {
                   const std::vector<bool>& throttle_known, uint32_t irq_enable,
                   const std::vector<bool>& sensor_bad, const std::vector<bool>& rail_blind);
   void take_tick(const port_in& in);
+  void take_clock_status(const port_out& out);
   void safe_cycle(const config& cfg, const write_effect& effect, uint32_t irq_enable, const std::vector<bool>& bad,
                   bool bad_known, const std::vector<bool>& violation);
 };

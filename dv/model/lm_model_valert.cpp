@@ -77,23 +77,26 @@ void valert_model::cycle(const config& cfg, const valert_inputs& in) {
       next.filtered = filtered;
       const bool rise = filtered && !now.filtered;
 
-      // Handoff conditions. A condition the model cannot decide leaves the
-      // clear undecided unless a decided one already holds it off.
-      bool blocked = false, open = false, cores_blocked = false, cores_open = false;
+      // Handoff conditions. The per-core compare and the AND over the rail
+      // are registered, so the clear and the handoff cause see done of the
+      // cycle before. A condition the model cannot decide leaves the clear
+      // undecided unless a decided one already holds it off.
       const bool normal = in.boot_done && cfg.ctrl.en_vfseq && in.safe_rail[r] == 0;
-      if (!cfg.ctrl.en_vfseq || in.safe_rail[r] == 1 || (in.boot_known && !in.boot_done)) blocked = true;
-      if (!in.boot_known || in.safe_rail[r] == 2) open = true;
-      bool all_done = true;
+      bool blocked = !cfg.ctrl.en_vfseq || in.safe_rail[r] == 1 || (in.boot_known && !in.boot_done);
+      bool open = !in.boot_known || in.safe_rail[r] == 2;
+      bool all_done = true, cores_open = false, cores_blocked = false;
       for (int c = first; c < last; c++) {
         const bool done = core_done(c, in, pub.ceiling[r]);
         all_done = all_done && done;
         if (!in.core_known[c] || !pub_known[r]) cores_open = true;
         else if (!done) cores_blocked = true;
       }
-      blocked = blocked || cores_blocked;
-      open = open || cores_open;
+      next.done = all_done;
+      next.done_open = cores_open && !cores_blocked;
+      blocked = blocked || (!now.done && !now.done_open);
+      open = open || now.done_open;
       const bool waiting = now.trip && !filtered && now.ticks >= kTargetTicks;
-      const bool clear = waiting && normal && all_done;
+      const bool clear = waiting && normal && now.done;
       if (waiting && open && !blocked) next.unsure = true;
 
       // Capture at the trip
@@ -141,9 +144,10 @@ void valert_model::cycle(const config& cfg, const valert_inputs& in) {
       // Timers and fault causes
       if (!filtered) next.stuck_timer = 0;
       else if (in.tick) next.stuck_timer = std::min(now.stuck_timer + 1, kTimerMax);
-      next.stuck = filtered && now.stuck_timer > cfg.valert.stuck_timeout;
-      next.handoff = now.trip && now.handoff_timer > cfg.valert.handoff_timeout && !all_done;
-      next.handoff_known = !(now.trip && now.handoff_timer > cfg.valert.handoff_timeout && cores_open && !cores_blocked);
+      next.stuck = filtered && next.stuck_timer > cfg.valert.stuck_timeout;
+      const bool overdue = now.trip && next.handoff_timer > cfg.valert.handoff_timeout;
+      next.handoff = overdue && !now.done;
+      next.handoff_known = !(overdue && now.done_open);
       next.level = next.trip ? cfg.valert.level : 0;
     }
 

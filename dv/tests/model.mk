@@ -31,10 +31,10 @@ model_run = $(BUILD)/model/$(1)/model_tb +verilator+rand+reset+2 +verilator+seed
   --seed $(3) --test $(2)
 
 MODEL_TOP_TESTS := model_pipeline model_randcfg model_fastrand model_regrand model_faults model_fastvnet \
-  model_tables model_fastown model_alertloop
+  model_tables model_fastown model_alertloop model_alert
 
 TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_randcfg_min \
-  model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min
+  model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min model_alert_seed2
 
 $(BUILD)/results/model_unit.res: $(BUILD)/model/model_unit
 	$(call run_test,model_unit,$(BUILD)/model/model_unit)
@@ -44,6 +44,9 @@ $(addprefix $(BUILD)/results/,$(addsuffix .res,$(MODEL_TOP_TESTS))): $(BUILD)/re
 
 $(BUILD)/results/model_randcfg_seed2.res: $(BUILD)/model/default/model_tb
 	$(call run_test,model_randcfg_seed2,$(call model_run,default,randcfg,2))
+
+$(BUILD)/results/model_alert_seed2.res: $(BUILD)/model/default/model_tb
+	$(call run_test,model_alert_seed2,$(call model_run,default,alert,2))
 
 $(BUILD)/results/model_randcfg_seed3.res: $(BUILD)/model/default/model_tb
 	$(call run_test,model_randcfg_seed3,$(call model_run,default,randcfg,3))

@@ -697,6 +697,92 @@ int test_faults(model_bench& bench, const options& opt) {
   return bench.finish("model_faults");
 }
 
+// Regulator alert: pulses around every filter length, trips at random
+// cycles and in the tick cycle, long alerts that reach the stuck timeout,
+// each compared with the model cycle by cycle
+
+int test_alert(model_bench& bench, const options& opt) {
+  std::mt19937& rng = bench.rng();
+  auto pick = [&](uint32_t lo, uint32_t hi) { return std::uniform_int_distribution<uint32_t>(lo, hi)(rng); };
+  bench.reset();
+  bench.h().set_alert_seed(opt.seed);
+  bench.h().set_alert_delay_all(lm::AlertDelay::kRandom);
+  base_config(bench, rng, true);
+  drive_telemetry(bench, rng);
+  drive_therm(bench, rng, 400);
+  drive_activity(bench, rng, 2000);
+  const bool droop = opt.seed % 2 == 0;
+  const uint32_t ramp_dwell = pick(0, 24);
+  bench.write(LM_DROOP_CTRL, (LM_DROOP_CTRL_RESET & ~LM_DROOP_CTRL_RAMP_DWELL_MASK) |
+                                 (ramp_dwell << LM_DROOP_CTRL_RAMP_DWELL_SHIFT));
+
+  // Clock timeout 4096 cycles and intervals of at least 400 need a handoff
+  // timeout of at least 14 intervals
+  uint32_t filter = pick(1, 8);
+  const uint32_t level = pick(1, 7), step = pick(0, 16), hold = pick(4, 12);
+  const uint32_t stuck = pick(3, 8), handoff = pick(14, 30);
+  auto response = [&]() { return filter | (level << 8) | (step << 16); };
+  bench.write(LM_ALERT_RESPONSE, response());
+  bench.write(LM_ALERT_HOLD, hold);
+  bench.write(LM_ALERT_TIMEOUT, stuck | (handoff << 16));
+  bench.write(LM_CTRL, ctrl_bits(droop, true, true, false, true, true, true) | (1u << 10));
+  commit(bench);
+  bench.h().check(wait_boot(bench), "bring-up finished");
+  std::printf("alert: droop %d ramp_dwell %u filter %u level %u step %u hold %u stuck %u handoff %u\n", droop,
+              ramp_dwell, filter, level, step, hold, stuck, handoff);
+
+  uint64_t trips = 0, pulses = 0, tick_pulses = 0;
+  const int watch = bench.h().add_callback(lm::Stage::kChecker, [&](lm::Harness&) {
+    for (int r = 0; r < kSize.rails; r++) trips += bench.ref().valert_status().trip_pulse[r];
+  });
+  const uint32_t intervals = opt.intervals ? opt.intervals : 60;
+  for (uint32_t i = 0; i < intervals; i++) {
+    const uint32_t interval = bench.ref().active().ctrl.interval_cycles;
+    const uint64_t tick = bench.h().cycle() + interval - 1 - bench.ref().cycle_in_interval();
+    for (int r = 0; r < kSize.rails; r++) {
+      const uint32_t kind = pick(0, 9);
+      uint64_t first = bench.h().cycle() + pick(0, interval - 1);
+      uint64_t length = pick(1, 2 * filter + 2);
+      if (kind == 0) {
+        first = tick - filter - 1 - pick(0, 1);    // filtered alert in or next to the tick cycle
+        length = pick(filter, 3 * interval);
+        tick_pulses++;
+      } else if (kind < 4) {
+        length = pick(20, 2 * interval);
+      } else if (kind == 4 && i % 20 == 5) {
+        length = (stuck + 2) * interval;          // reaches the stuck timeout
+      } else if (kind > 6) {
+        continue;
+      }
+      bench.h().alert_pulse(r, first, length);
+      pulses++;
+    }
+
+    // A new filter now and then, and the alert rail faults cleared to be raised again
+    if (i % 15 == 7) {
+      filter = pick(1, 8);
+      bench.write(LM_ALERT_RESPONSE, response());
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i % 10 == 9) {
+      for (int r = 0; r < kSize.rails; r++) bench.write(LM_SAFE_RAIL(r), 0x60);
+    }
+    for (int r = 0; r < kSize.rails; r++) {
+      bench.read(LM_ALERT_RAIL(r));
+      bench.read(LM_ALERT_TRIPS(r));
+      bench.read(LM_SAFE_RAIL(r));
+    }
+    read_published(bench, i);
+    bench.step_to_tick();
+    if (!bench.model_ok()) break;
+  }
+  bench.h().remove_callback(watch);
+  std::printf("alert: %llu pulses, %llu next to a tick, %llu trips in the model\n", (unsigned long long)pulses,
+              (unsigned long long)tick_pulses, (unsigned long long)trips);
+  bench.h().check(trips > intervals / 2, "alert pulses tripped rails (%llu trips)", (unsigned long long)trips);
+  return bench.finish("model_alert");
+}
+
 // Register file: random traffic, errors, commits at random times
 int test_regrand(model_bench& bench, const options& opt) {
   std::mt19937& rng = bench.rng();
@@ -920,6 +1006,7 @@ int main(int argc, char** argv) {
   if (opt.test == "tables") return test_tables(bench, opt);
   if (opt.test == "fastown") return test_fastown(bench, opt);
   if (opt.test == "alertloop") return test_alertloop(bench, opt);
+  if (opt.test == "alert") return test_alert(bench, opt);
   std::printf("FAIL unknown test '%s'\n", opt.test.c_str());
   return 1;
 }

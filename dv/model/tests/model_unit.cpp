@@ -1806,9 +1806,11 @@ void test_alert_capture() {
   b.in.clk_busy[1] = true;
   b.to(35);
   expect("trip held while a core is busy", 1, b.unit.stat.trip[0]);
-  b.in.clk_busy[1] = false;                    // done from cycle 35
+  b.in.clk_busy[1] = false;                    // done from cycle 35, registered in 36
   b.step();
-  expect("trip clears at the end of the first done cycle", 0, b.unit.stat.trip[0]);
+  expect("trip held while the done term is registered", 1, b.unit.stat.trip[0]);
+  b.step();
+  expect("trip clears a cycle after the first done cycle", 0, b.unit.stat.trip[0]);
   expect("level off with the trip", 0, b.unit.droop_level[0]);
   expect("hold after the clear", 1, b.unit.stat.hold[0]);
   expect("no increase during the hold", 1, b.unit.vfseq_hold[0]);
@@ -1907,7 +1909,7 @@ void test_alert_handoff() {
   b.to(33);
   expect("waits for a busy core", 1, b.unit.stat.trip[0]);
   b.in.clk_fault[0] = true;
-  b.step();
+  b.step(2);
   expect("a core fault is not waited for", 0, b.unit.stat.trip[0]);
 
   // No handoff and no handoff timer before the rail follows normal targets
@@ -1973,36 +1975,38 @@ void test_alert_undecided() {
 }
 
 void test_alert_timers() {
-  // Stuck: timer above 2 after the third tick with the alert filtered, the
-  // cause one cycle later. Filter 1, port from 0, filtered from 2, ticks 9,
-  // 19 and 29 take the timer to 3 in cycle 30.
+  // Stuck: the cause flop takes the timer value loaded at the tick. Filter
+  // 1, port from 0, filtered from 2, ticks 9, 19 and 29 load 1, 2 and 3.
   alert_bench b;
   b.cfg.valert.stuck_timeout = 2;
   b.in.port[1] = true;
-  b.to(30);
-  expect("no stuck cause at the third tick", 0, b.unit.safe_stuck[1]);
+  b.to(29);
+  expect("no stuck cause before the third tick", 0, b.unit.safe_stuck[1]);
   b.step();
-  expect("stuck cause the cycle after the timer passes", 1, b.unit.safe_stuck[1]);
-  b.in.port[1] = false;                        // filtered low in 33
-  b.to(33);
+  expect("stuck cause after the tick that passes the timeout", 1, b.unit.safe_stuck[1]);
+  b.in.port[1] = false;                        // filtered low in 32
+  b.to(32);
   expect("stuck cause held while filtered", 1, b.unit.safe_stuck[1]);
   b.step();
   expect("stuck cause falls with the filtered alert", 0, b.unit.safe_stuck[1]);
 
   // Handoff: alert down from cycle 4 (filtered low from 6), core 0 never
-  // done. The timer counts ticks 9, 19, 29, 39 to 4 in cycle 40, above 3.
+  // done. The timer counts ticks 9, 19, 29, 39 and loads 4, above 3, at 39.
   alert_bench h;
   h.cfg.valert.handoff_timeout = 3;
   h.in.port[0] = true;
   h.to(4);
   h.in.port[0] = false;
   h.in.ratio = {40, 20, 20, 20};
-  h.to(40);
-  expect("no handoff cause at the timeout", 0, h.unit.safe_handoff[0]);
+  h.to(39);
+  expect("no handoff cause before the timeout", 0, h.unit.safe_handoff[0]);
   h.step();
-  expect("handoff cause after the timeout", 1, h.unit.safe_handoff[0]);
+  expect("handoff cause after the tick that passes the timeout", 1, h.unit.safe_handoff[0]);
   expect("trip held through the handoff fault", 1, h.unit.stat.trip[0]);
-  h.in.clk_fault[0] = true;
+  h.in.clk_fault[0] = true;                    // done in 40, registered in 41
+  h.step();
+  expect("handoff cause held while done is registered", 1, h.unit.safe_handoff[0]);
+  expect("trip held while done is registered", 1, h.unit.stat.trip[0]);
   h.step();
   expect("handoff completes once the core is a core fault", 0, h.unit.stat.trip[0]);
   expect("handoff cause goes with the core fault", 0, h.unit.safe_handoff[0]);

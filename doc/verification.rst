@@ -784,14 +784,11 @@ Tests
        when enabled again), the release with ``en_droop`` low, and checks 30
        to 33 each alone with their legal boundaries, rejected whole. Every
        test is compared with the model every cycle. On the integrated
-       block 14 of the 16 pass. ``top_alert_across_reset`` fails: the trip
+       block 15 of the 16 pass. ``top_alert_across_reset`` fails: the trip
        in the wait after reset captures no acknowledged ratio and the lowest
        ratio of the reset table (8), so the published ceiling is 8, the cores
        run at 40 after the bring-up and ``HANDOFF`` is raised, as the
-       Regulator alert document's capture rule gives and against row RV-18.
-       ``top_alert_stuck`` passes its own checks, and the model expects the
-       fail-safe throttle of the ``ALERT_STUCK`` response one cycle later
-       than the block gives it
+       Regulator alert document's capture rule gives and against row RV-18
    * - model comparison
      - ``model_*`` (16 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,

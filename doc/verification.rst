@@ -799,7 +799,11 @@ Tests
        in the wait after reset captures no acknowledged ratio and the lowest
        ratio of the reset table (8), so the published ceiling is 8, the cores
        run at 40 after the bring-up and ``HANDOFF`` is raised, as the
-       Regulator alert document's capture rule gives and against row RV-18
+       Regulator alert document's capture rule gives and against row RV-18.
+       ``top_alert_stuck`` passes against the model of the integrated tree
+       and fails one cycle of the comparison against the model with its
+       causes on the timer after the tick's step, which the document no
+       longer gives
    * - model comparison
      - ``model_*`` (16 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,

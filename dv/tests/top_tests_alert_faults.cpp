@@ -103,11 +103,16 @@ int alert_across_reset(const TestArgs& args) {
   }
   h.check(boot, "bring-up finished");
   h.check(early == 0, "trip held until the bring-up finished (%u reads clear before)", early);
-  h.step(interval(b));
+  // The rail's cores come up at the lowest point of their table, so the
+  // handoff may complete within a few cycles of the bring-up. The trip and
+  // the hold are therefore only required to be over, not seen to end.
   h.note("after the bring-up: published ceiling %u, rail 0 at %u to %u", b.status(0).ceiling, b.acked(0),
          b.acked_max_now(0));
-  const TripWindow w = b.follow(0, (b.alert.hold + 40) * interval(b));
-  h.check(w.cleared && w.hold_ended, "trip handed off after the bring-up and its hold ended");
+  const bool over = h.step_until([&] {
+    const AlertStatus s = b.status(0);
+    return !s.trip && !s.hold;
+  }, (b.alert.hold + 40) * interval(b));
+  h.check(over, "trip handed off after the bring-up and its hold ended");
   step_ticks(h, b.alert.handoff_timeout + 4);
 
   h.check((env.read(safe_rail_reg(0)) & kSafeHandoff) == 0, "no HANDOFF fault on rail 0 (0x%08x)",

@@ -104,7 +104,9 @@ class Model {
   }
 
   bool core_done(const Inputs& in, int c) const {
-    return in.fault[c] || (!in.busy[c] && in.ratio[c] <= pub.ceiling[c / kPerRail]);
+    // A core at the lowest point of its table in use is done as well
+    const unsigned bound = std::max(pub.ceiling[c / kPerRail], in.lo[c / kPerRail]);
+    return in.fault[c] || (!in.busy[c] && in.ratio[c] <= bound);
   }
 
   void edge(const Inputs& in) {

@@ -143,8 +143,8 @@ The trip clears at the end of a cycle in which all of the following hold:
 - the filtered alert is low;
 - the third tick after the last trip has passed, that is, tick k + 2 for a
   trip of interval k, when ``lm_vfseq`` has taken the stepped targets;
-- the rail follows normal targets: ``boot_done`` of the sequencer status is
-  set, ``en_vfseq`` is set and ``safe_vfseq_rail_q[r]`` is low;
+- the rail followed normal targets in the cycle before: ``boot_done`` of the
+  sequencer status set, ``en_vfseq`` set and ``safe_vfseq_rail_q[r]`` low;
 - every core of the rail was done in the cycle before, where core c is done
   when ``vfseq_regs_stat_q.clk_fault[c]`` is set, or when ``clk_busy[c]`` is
   clear and ``ratio[c] <= max(ceiling[r], lo[r])``, with ``ceiling[r]`` of
@@ -156,9 +156,10 @@ and ``lo[r]`` comes from the reset table, while the cores come up at the
 lowest point of the table that the rail adopts at bring-up.
 
 The per-core compare and the AND over the rail are registered, because a rail
-can hold 64 cores. The trip therefore clears one cycle after the sequencer
-status first shows every core done, and the handoff cause below uses the same
-registered term.
+can hold 64 cores. The normal-targets term is registered with them, so both
+describe the same cycle. The trip therefore clears one cycle after the
+sequencer status first shows every core done on a rail that follows normal
+targets, and the handoff cause below uses the same registered done term.
 
 A core already timed out as a core fault is not waited for. It stays bounded
 by its voltage floor and the fail-safe rule. When the trip clears the hold

@@ -84,6 +84,7 @@ module lm_valert_formal
   logic [NUM_RAILS-1:0]            trip_prev_q;
   logic [NUM_RAILS-1:0]            done_q;
   logic [NUM_RAILS-1:0]            done_prev_q;
+  logic [NUM_RAILS-1:0]            normal_q;
   logic [NUM_RAILS-1:0]            normal_prev_q;
   logic [NUM_RAILS-1:0]            core_done_rail;
 
@@ -109,6 +110,7 @@ module lm_valert_formal
       trip_prev_q   <= '0;
       done_q        <= '0;
       done_prev_q   <= '0;
+      normal_q      <= '0;
       normal_prev_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
@@ -122,13 +124,14 @@ module lm_valert_formal
         end else if (regs_units_tick_q && ticks_q[r] != TICKS_DONE) begin
           ticks_q[r] <= ticks_q[r] + 1'b1;
         end
-        normal_prev_q[r] <= vfseq_valert_stat_q.boot_done && regs_units_ctrl_q.en_vfseq
+        normal_q[r] <= vfseq_valert_stat_q.boot_done && regs_units_ctrl_q.en_vfseq
             && !safe_valert_rail_q[r];
       end
       ticks_prev_q <= ticks_q;
       trip_prev_q  <= valert_regs_stat_q.trip;
       done_q       <= core_done_rail;
       done_prev_q  <= done_q;
+      normal_prev_q <= normal_q;
     end
   end
 

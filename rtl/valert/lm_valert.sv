@@ -172,13 +172,15 @@ module lm_valert
 
   // HANDOFF
   // Each core's compare and the rail's AND are registered, so the trip
-  // clears one cycle after the sequencer status shows every core done. A
+  // clears one cycle after the sequencer status shows every core done, and
+  // the rail's normal flag is taken from that same cycle. A
   // core never runs below the lowest point of its table, so the bound is at
   // least that point. This covers a trip before bring-up, whose captured
   // ratios are 0 and whose table is adopted later.
   logic [NUM_RAILS-1:0][RATIO_W-1:0] done_bound;
   logic [NUM_CORES-1:0]              core_done;
   logic [NUM_RAILS-1:0]              rail_done_q;
+  logic [NUM_RAILS-1:0]              normal_q;  // of the cycle the done term was formed in
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
@@ -194,7 +196,9 @@ module lm_valert
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rail_done_q <= '0;
+      normal_q    <= '0;
     end else begin
+      normal_q <= normal;
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
         rail_done_q[r] <= &core_done[r*CORES_PER_RAIL+:CORES_PER_RAIL];
       end
@@ -213,7 +217,7 @@ module lm_valert
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      trip_clear[r] = trip_q[r] && !filtered[r] && ticks_q[r] == TICKS_DONE && normal[r]
+      trip_clear[r] = trip_q[r] && !filtered[r] && ticks_q[r] == TICKS_DONE && normal_q[r]
           && rail_done_q[r];
       trip_d[r] = active[r] && (trip_start[r] || (trip_q[r] && !trip_clear[r]));
 

@@ -38,6 +38,7 @@ module lm_valert_chk
   logic           [ NUM_RAILS-1:0]      trip_past_q;
   logic           [ NUM_RAILS-1:0]      active_past_q;
   logic           [ NUM_RAILS-1:0]      done_q;
+  logic           [ NUM_RAILS-1:0]      normal_past_q;
   logic           [ NUM_RAILS-1:0]      ready_q;
   logic           [ NUM_RAILS-1:0]      hold_past_q;
   logic           [ NUM_RAILS-1:0][1:0] ticks_q;
@@ -56,7 +57,7 @@ module lm_valert_chk
           rail_done[r] = 1'b0;
         end
       end
-      handoff_ready[r] = !filtered[r] && ticks_q[r] == 2'd3 && normal[r] && done_q[r];
+      handoff_ready[r] = !filtered[r] && ticks_q[r] == 2'd3 && normal_past_q[r] && done_q[r];
     end
   end
 
@@ -69,6 +70,7 @@ module lm_valert_chk
       trip_past_q     <= '0;
       active_past_q   <= '0;
       done_q          <= '0;
+      normal_past_q   <= '0;
       ready_q         <= '0;
       hold_past_q     <= '0;
       ticks_q         <= '0;
@@ -82,6 +84,7 @@ module lm_valert_chk
       trip_past_q     <= trip_q;
       active_past_q   <= active;
       done_q          <= rail_done;
+      normal_past_q   <= normal;
       ready_q         <= handoff_ready;
       level_past_q    <= level;
       pub_past_q      <= pub_q;

@@ -64,6 +64,7 @@ struct Rail {
   unsigned stuck = 0;
   unsigned handoff = 0;
   bool done_before = false;  // every core done, one cycle late
+  bool normal_before = false;  // normal targets, of the same cycle
   unsigned lo = 0;
   unsigned step = 0;
   // outputs
@@ -132,7 +133,7 @@ class Model {
         faulted = faulted || in.fault[r * kPerRail + i];
       }
       const bool clear =
-          s.trip && !filtered && s.ticks >= kTargetTicks && normal && s.done_before;
+          s.trip && !filtered && s.ticks >= kTargetTicks && s.normal_before && s.done_before;
 
       if (rise) {
         ++cov.trips;
@@ -144,9 +145,9 @@ class Model {
         ++cov.handoffs;
         if (faulted) ++cov.handoff_faulted;
       }
-      if (s.trip && !filtered && s.ticks >= kTargetTicks && normal && !s.done_before)
+      if (s.trip && !filtered && s.ticks >= kTargetTicks && s.normal_before && !s.done_before)
         ++cov.blocked_busy;
-      if (s.trip && !filtered && s.ticks >= kTargetTicks && !normal) ++cov.blocked_abnormal;
+      if (s.trip && !filtered && s.ticks >= kTargetTicks && !s.normal_before) ++cov.blocked_abnormal;
       if (s.trip && !active) ++cov.disabled_tripped;
 
       // published at the tick, from the state before this edge
@@ -215,6 +216,7 @@ class Model {
       s.stuck = stuck;
       s.handoff = handoff;
       s.done_before = done;
+      s.normal_before = normal;
       s.level_out = trip ? cfg.level : 0;
       s.hold_out = trip || hold > 0;
       s.sync_second = s.sync_first;
@@ -608,6 +610,34 @@ void test_handoff(Bench& b) {
   b.in.fault[r * kPerRail] = false;
 }
 
+// A trip before bring-up captures ratios of 0 and the reset table's lowest
+// point. The cores then come up at the lowest point of the adopted table,
+// above the published ceiling, and still count as done.
+void test_lowest_point(Bench& b) {
+  Config c;
+  c.step = 4;
+  b.restart(c);
+  const int r = 0;
+  b.rail_ratio(r, 0);
+  b.in.lo[r] = 8;
+  b.in.boot_done = false;
+  b.in.alert[r] = true;
+  b.run(3);
+  b.in.alert[r] = false;
+  b.expect(b.trip(r), "tripped before bring-up");
+  b.intervals(4);
+  b.expect(b.ceiling(r) == 8, "ceiling at the reset table's lowest point");
+  b.in.lo[r] = 40;
+  b.rail_ratio(r, 40);
+  b.in.ratio[r * kPerRail] = 41;
+  b.in.boot_done = true;
+  b.intervals(2);
+  b.expect(b.trip(r), "a core above the adopted lowest point holds the trip");
+  b.in.ratio[r * kPerRail] = 40;
+  b.run(2);
+  b.expect(!b.trip(r), "cores at the adopted lowest point hand off");
+}
+
 // The trip does not clear and the handoff timer does not run while the rail
 // does not follow normal targets.
 void test_not_normal(Bench& b) {
@@ -908,6 +938,7 @@ int main(int argc, char** argv) {
       {"tick_cycle", test_tick_cycle},
       {"capture", test_capture},
       {"handoff", test_handoff},
+      {"lowest_point", test_lowest_point},
       {"not_normal", test_not_normal},
       {"retrip", test_retrip},
       {"stuck", test_stuck},

@@ -2629,16 +2629,14 @@ transient-window mask may already cover those cycles, which was not
 checked further.
 
 The eight rows of ``lm_valert`` (113 to 120) were drawn when its unit tests
-first passed, with ``valert_default`` as the catching test. Row 113 moved to
-``dropped.csv`` with its line gone while the fault causes were taken from the
-timer values before the tick's step. The causes went back to the loaded timer
-values that Regulator alert gives, so the line is in the RTL again, and row
-128 stays as its replacement. Row 128 lets the filter's run count reach 9
-before it saturates at 8, and row 118 takes the subtracting branch for a step
-equal to the rail maximum. Both are proved equivalent by eqy at 4 x 1, row 128
-with ``run_q`` and ``run_d`` left out of the match, because a run of 8 or 9
-cycles meets every filter length once the filter is clamped to 8. ``make
-mutants UNITS=valert`` killed the other six.
+first passed, with ``valert_default`` as the catching test. Row 113 lost its
+line when the two fault causes became flops of the timer values before the
+tick's step, and moved to ``dropped.csv``. Its replacement, row 128, lets the
+filter's run count reach 9 before it saturates at 8, and row 118 takes the
+subtracting branch for a step equal to the rail maximum. Both are proved
+equivalent by eqy at 4 x 1, row 128 with ``run_q`` and ``run_d`` left out of
+the match, because a run of 8 or 9 cycles meets every filter length once the
+filter is clamped to 8. ``make mutants UNITS=valert`` killed the other six.
 
 Mutant results
 ~~~~~~~~~~~~~~

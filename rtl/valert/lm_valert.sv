@@ -321,9 +321,9 @@ module lm_valert
       stuck_q   <= stuck_d;
       handoff_q <= handoff_d;
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        valert_safe_stuck_q[r] <= filtered[r] && stuck_d[r] > regs_valert_cfg_q.stuck_timeout;
-        valert_safe_handoff_q[r] <= trip_q[r] && !rail_done_q[r]
-            && handoff_d[r] > regs_valert_cfg_q.handoff_timeout;
+        valert_safe_stuck_q[r] <= filtered[r] && stuck_q[r] > regs_valert_cfg_q.stuck_timeout;
+        valert_safe_handoff_q[r] <= active[r] && trip_q[r] && !rail_done_q[r]
+            && handoff_q[r] > regs_valert_cfg_q.handoff_timeout;
       end
     end
   end

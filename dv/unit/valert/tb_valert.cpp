@@ -191,9 +191,8 @@ class Model {
       if (!active || rise || clear) handoff = 0;
       else if (tick && s.trip && !filtered && normal) handoff = std::min(handoff + 1, kTimerMax);
 
-      // causes from the timer values this cycle loads
-      s.stuck_out = filtered && stuck > cfg.stuck_timeout;
-      s.handoff_out = s.trip && !s.done_before && handoff > cfg.handoff_timeout;
+      s.stuck_out = filtered && s.stuck > cfg.stuck_timeout;
+      s.handoff_out = active && s.trip && !s.done_before && s.handoff > cfg.handoff_timeout;
       if (s.stuck_out) ++cov.stuck;
       if (s.handoff_out) ++cov.handoff_timeouts;
 
@@ -695,10 +694,10 @@ void test_stuck(Bench& b) {
   b.finish_interval();
   b.step();
   b.expect(!b.stuck(r), "not stuck up to the timeout");
-  b.to_phase(b.interval - 1);
-  b.expect(!b.stuck(r), "not stuck before the third tick");
+  b.to_phase(0);
+  b.expect(!b.stuck(r), "the cause is a flop of the timer");
   b.step();
-  b.expect(b.stuck(r), "stuck in the cycle after the third tick with a timeout of 2");
+  b.expect(b.stuck(r), "stuck after three ticks with a timeout of 2");
   b.expect(b.trip(r), "still tripped");
   b.in.alert[r] = false;
   b.run(3);

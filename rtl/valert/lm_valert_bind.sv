@@ -8,6 +8,7 @@ bind lm_valert lm_valert_chk u_valert_chk (
     .en_vfseq    (regs_units_ctrl_q.en_vfseq),
     .safe_rail   (safe_valert_rail_q),
     .vfseq_stat  (vfseq_valert_stat_q),
+    .lo          (regs_valert_lo_q),
     .level       (regs_valert_cfg_q.level),
     .filtered    (filtered),
     .trip_q      (trip_q),

@@ -10,6 +10,7 @@ module lm_valert_chk
     input logic                                              en_vfseq,
     input logic           [ NUM_RAILS-1:0]                   safe_rail,
     input lm_vfseq_stat_t                                    vfseq_stat,
+    input logic           [ NUM_RAILS-1:0][     RATIO_W-1:0] lo,
     input logic           [THROTTLE_W-1:0]                   level,
     input logic           [ NUM_RAILS-1:0]                   filtered,
     input logic           [ NUM_RAILS-1:0]                   trip_q,
@@ -50,7 +51,8 @@ module lm_valert_chk
       rail_done[r] = 1'b1;
       for (int unsigned i = 0; i < CORES_PER_RAIL; i++) begin
         if (!vfseq_stat.clk_fault[r*CORES_PER_RAIL+i] && (vfseq_stat.clk_busy[r*CORES_PER_RAIL+i]
-            || vfseq_stat.ratio[r*CORES_PER_RAIL+i] > pub_q.ceiling[r])) begin
+            || (vfseq_stat.ratio[r*CORES_PER_RAIL+i] > pub_q.ceiling[r]
+            && vfseq_stat.ratio[r*CORES_PER_RAIL+i] > lo[r]))) begin
           rail_done[r] = 1'b0;
         end
       end

@@ -49,7 +49,7 @@ struct Inputs {
 struct Coverage {
   long trips = 0, retrip_tripped = 0, retrip_hold = 0, trip_at_tick = 0, handoffs = 0;
   long handoff_faulted = 0, blocked_busy = 0, blocked_abnormal = 0, hold_ends = 0;
-  long stuck = 0, handoff_timeouts = 0, disabled_tripped = 0, ceiling_at_lo = 0;
+  long stuck = 0, handoff_timeouts = 0, disabled_tripped = 0, ceiling_at_lo = 0, done_at_lo = 0;
 };
 
 struct Rail {
@@ -103,8 +103,10 @@ class Model {
     return std::max(stepped, s.lo);
   }
 
+  // A core at or below the lowest point of the table in use is done as well.
   bool core_done(const Inputs& in, int c) const {
-    return in.fault[c] || (!in.busy[c] && in.ratio[c] <= pub.ceiling[c / kPerRail]);
+    const unsigned bound = std::max(pub.ceiling[c / kPerRail], in.lo[c / kPerRail]);
+    return in.fault[c] || (!in.busy[c] && in.ratio[c] <= bound);
   }
 
   void edge(const Inputs& in) {
@@ -125,10 +127,14 @@ class Model {
       const bool normal = in.boot_done && cfg.en_vfseq && !in.safe[r];
       bool done = true;
       bool faulted = false;
+      bool at_lo = false;
       for (int i = 0; i < kPerRail; ++i) {
-        done = done && core_done(in, r * kPerRail + i);
-        faulted = faulted || in.fault[r * kPerRail + i];
+        const int c = r * kPerRail + i;
+        done = done && core_done(in, c);
+        faulted = faulted || in.fault[c];
+        at_lo = at_lo || (!in.fault[c] && in.ratio[c] > pub.ceiling[r] && in.ratio[c] <= in.lo[r]);
       }
+      if (s.trip && done && at_lo) ++cov.done_at_lo;
       const bool clear =
           s.trip && !filtered && s.ticks >= kTargetTicks && normal && s.done_before;
 
@@ -797,6 +803,40 @@ void test_reset(Bench& b) {
   b.expect(!b.trip(r), "handoff after the bring-up");
 }
 
+// A trip before bring-up captures ratios of 0 and the reset table's lowest
+// point, and hands off once the cores sit at the lowest point of the adopted
+// table.
+void test_bringup(Bench& b) {
+  Config c;
+  c.handoff_timeout = 3;
+  b.restart(c);
+  const int r = kRails - 1;
+  b.in.boot_done = false;
+  b.rail_ratio(r, 0);
+  b.in.lo[r] = 8;
+  b.in.alert[r] = true;
+  b.run(3);
+  b.in.alert[r] = false;
+  b.to_phase(0);
+  b.expect(b.ceiling(r) == 8, "ceiling from the reset table");
+  b.intervals(3);
+  // bring-up adopts a table whose lowest point is 40, one core above it
+  b.in.lo[r] = 40;
+  b.rail_ratio(r, 40);
+  b.in.ratio[r * kPerRail] = 41;
+  b.step();
+  b.in.boot_done = true;
+  b.intervals(2);
+  b.expect(b.trip(r), "a core above the lowest point and the ceiling holds the trip");
+  b.in.ratio[r * kPerRail] = 40;
+  b.step();
+  b.expect(b.trip(r), "the done flag is registered");
+  b.step();
+  b.expect(!b.trip(r), "handoff with every core at the lowest point of its table");
+  b.intervals(2);
+  b.expect(!b.handoff(r), "no handoff cause");
+}
+
 // RANDOM TEST
 
 void test_random(Bench& b, long cycles) {
@@ -842,6 +882,10 @@ void test_random(Bench& b, long cycles) {
         if (b.chance(0.002)) in.safe[r] = !in.safe[r];
         // a tripped rail settles towards its ceiling most of the time
         if (b.trip(r) && b.chance(0.05)) settle_rail(b, r);
+        // or towards the lowest point of its table, above a low ceiling
+        if (b.trip(r) && b.chance(0.01) && in.lo[r] > b.ceiling(r)) {
+          for (int i = 0; i < kPerRail; ++i) in.ratio[r * kPerRail + i] = std::min(in.ratio[r * kPerRail + i], in.lo[r]);
+        }
       }
       if (b.chance(0.001)) in.boot_done = !in.boot_done;
       if (!in.boot_done && b.chance(0.01)) in.boot_done = true;
@@ -912,6 +956,7 @@ int main(int argc, char** argv) {
       {"handoff_timer", test_handoff_timer},
       {"disable", test_disable},
       {"reset", test_reset},
+      {"bringup", test_bringup},
       {"random", [cycles](Bench& bench) { test_random(bench, cycles); }},
   };
   for (auto& t : tests) {
@@ -923,14 +968,14 @@ int main(int argc, char** argv) {
   const Coverage& cv = b.model.cov;
   std::printf("trips %ld, re-trips tripped %ld in hold %ld at tick %ld, handoffs %ld with a faulted core %ld, "
               "blocked by a core %ld off normal %ld, hold ends %ld, stuck cycles %ld, handoff timeout "
-              "cycles %ld, disabled while tripped %ld, ceiling at lo %ld\n",
+              "cycles %ld, disabled while tripped %ld, ceiling at lo %ld, done at lo %ld\n",
               cv.trips, cv.retrip_tripped, cv.retrip_hold, cv.trip_at_tick, cv.handoffs, cv.handoff_faulted,
               cv.blocked_busy, cv.blocked_abnormal, cv.hold_ends, cv.stuck, cv.handoff_timeouts,
-              cv.disabled_tripped, cv.ceiling_at_lo);
+              cv.disabled_tripped, cv.ceiling_at_lo, cv.done_at_lo);
   bool reached = cv.trips > 0 && cv.retrip_tripped > 0 && cv.retrip_hold > 0 && cv.trip_at_tick > 0 &&
                  cv.handoffs > 0 && cv.handoff_faulted > 0 && cv.blocked_busy > 0 && cv.blocked_abnormal > 0 &&
                  cv.hold_ends > 0 && cv.stuck > 0 && cv.handoff_timeouts > 0 && cv.disabled_tripped > 0 &&
-                 cv.ceiling_at_lo > 0;
+                 cv.ceiling_at_lo > 0 && cv.done_at_lo > 0;
   if (!reached) std::printf("stimulus did not reach every behaviour\n");
   dut->final();
   delete dut;

@@ -2628,15 +2628,13 @@ still passed, so that check alone is weak against this fault. The
 transient-window mask may already cover those cycles, which was not
 checked further.
 
-The eight rows of ``lm_valert`` (113 to 120) were drawn when its unit tests
-first passed, with ``valert_default`` as the catching test. Row 113 lost its
-line when the two fault causes became flops of the timer values before the
-tick's step, and moved to ``dropped.csv``. Its replacement, row 128, lets the
-filter's run count reach 9 before it saturates at 8, and row 118 takes the
-subtracting branch for a step equal to the rail maximum. Both are proved
-equivalent by eqy at 4 x 1, row 128 with ``run_q`` and ``run_d`` left out of
-the match, because a run of 8 or 9 cycles meets every filter length once the
-filter is clamped to 8. ``make mutants UNITS=valert`` killed the other six.
+The eight rows of ``lm_valert`` were drawn when its unit tests first passed,
+with ``valert_default`` as the catching test. Row 113 moved to ``dropped.csv``
+when its line went with the change of the fault causes to the timer value
+before the tick's step. Row 128, drawn on the merged tree in its place, makes
+the published caps need both the trip and the hold. Row 118 takes the
+subtracting branch for a step equal to the rail maximum, and eqy proves it
+equivalent at 4 x 1. ``make mutants UNITS=valert`` killed the other seven.
 
 Mutant results
 ~~~~~~~~~~~~~~

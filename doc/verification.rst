@@ -579,7 +579,8 @@ Tests
        a busy, a raised and a faulted core, no handoff off normal targets
        (boot, ``en_vfseq``, fail-safe), a re-trip while tripped and in the
        hold, both timers, a disable by apply while tripped, reset with the
-       alert high, random runs
+       alert high, a trip before bring-up handed off at the lowest point of
+       the adopted table, random runs
    * - sequencer
      - ``vfseq_*`` (37 tests)
      - random agent latency, droop during a change, table commit during a

@@ -776,6 +776,31 @@ int test_alert(model_bench& bench, const options& opt) {
     bench.step_to_tick();
     if (!bench.model_ok()) break;
   }
+
+  // Every rail high across a reset and in the first cycles after it, then
+  // enabled with the alert still high and released a few intervals later
+  if (bench.model_ok()) {
+    for (int r = 0; r < kSize.rails; r++) bench.h().set_alert_source(r, lm::AlertSource::kHigh);
+    bench.step(40);
+    bench.reset();
+
+    // The supervisor comes on after the first two publishes, as in the first part
+    bench.step_to_tick();
+    bench.step_to_tick();
+    base_config(bench, rng, false);
+    bench.write(LM_ALERT_RESPONSE, response());
+    bench.write(LM_ALERT_TIMEOUT, stuck | (handoff << 16));
+    bench.write(LM_CTRL, ctrl_bits(droop, true, true, false, true, true, true) | (1u << 10));
+    commit(bench);
+    bench.h().check(wait_boot(bench), "bring-up finished after the reset");
+    for (int i = 0; i < 3; i++) bench.step_to_tick();
+    for (int r = 0; r < kSize.rails; r++) bench.h().set_alert_source(r, lm::AlertSource::kPlant);
+    for (int i = 0; i < 8 && bench.model_ok(); i++) {
+      for (int r = 0; r < kSize.rails; r++) bench.read(LM_ALERT_RAIL(r));
+      read_published(bench, i);
+      bench.step_to_tick();
+    }
+  }
   bench.h().remove_callback(watch);
   std::printf("alert: %llu pulses, %llu next to a tick, %llu trips in the model\n", (unsigned long long)pulses,
               (unsigned long long)tick_pulses, (unsigned long long)trips);

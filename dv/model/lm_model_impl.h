@@ -606,7 +606,7 @@ struct valert_inputs {
   std::vector<uint32_t> lo;              // regs_valert_lo_q
   std::vector<uint32_t> ratio;           // vfseq_valert_stat_q, cores
   std::vector<bool> clk_busy, clk_fault; // cores
-  std::vector<bool> core_known;          // cores whose status is decided
+  std::vector<bool> core_known;          // cores whose fault flag is decided
   bool boot_done = false, boot_known = true;
   std::vector<int> safe_rail;            // safe_valert_rail_q, 2 while undecided
 };

@@ -28,7 +28,8 @@ Filter and trip
 The filter counts consecutive cycles of the synchronized alert. The filtered
 alert is high in the cycle in which the synchronized alert has been high for
 ``filter`` consecutive cycles (1 to 8, reset 1), and in every later cycle in
-which it is still high. A trip is the rise of the filtered alert on an active
+which it is still high. A ``filter`` outside 1 to 8, which an apply
+rejects, acts as the nearest legal value. A trip is the rise of the filtered alert on an active
 rail. It sets the rail's trip flop at the end of that cycle, and the rail's
 throttle level register at the same edge, so every core of the rail shows
 ``level`` at ``lm_core_throttle`` one cycle later.
@@ -146,7 +147,13 @@ The trip clears at the end of a cycle in which all of the following hold:
   set, ``en_vfseq`` is set and ``safe_vfseq_rail_q[r]`` is low;
 - every core of the rail was done in the cycle before, where core c is done
   when ``vfseq_regs_stat_q.clk_fault[c]`` is set, or when ``clk_busy[c]`` is
-  clear and ``ratio[c] <= ceiling[r]`` of the published record.
+  clear and ``ratio[c] <= max(ceiling[r], lo[r])``, with ``ceiling[r]`` of
+  the published record and ``lo[r]`` of the table in use in that cycle.
+
+A core never runs below ``lo[r]``, so a core at the lowest point of its table
+is done. This matters for a trip before bring-up. Its captured ratios are 0
+and ``lo[r]`` comes from the reset table, while the cores come up at the
+lowest point of the table that the rail adopts at bring-up.
 
 The per-core compare and the AND over the rail are registered, because a rail
 can hold 64 cores. The trip therefore clears one cycle after the sequencer
@@ -174,8 +181,9 @@ Both timers count ticks, saturate at 65535 and belong to active rails only.
   is tripped, the timer is above ``handoff_timeout`` and some core of the
   rail was not done in the cycle before.
 
-Both causes are flops of the condition in the cycle before, with the timer
-value that the cycle loads.
+Both causes are flops of the condition in the cycle before, taken with the
+timer value held in that cycle, so a cause rises one cycle after the tick
+that steps its timer past the timeout.
 
 ``lm_safe`` records them as the rail faults ``ALERT_STUCK`` and ``HANDOFF``,
 logs them with codes 11 and 12 and the rail index, and answers both as it

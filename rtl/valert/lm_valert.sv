@@ -66,11 +66,16 @@ module lm_valert
   end
 
   // FILTER
-  logic [NUM_RAILS-1:0][ALERT_FILTER_W-1:0] run_q;
-  logic [NUM_RAILS-1:0][ALERT_FILTER_W-1:0] run_d;
-  logic [NUM_RAILS-1:0]                     filtered;
-  logic [NUM_RAILS-1:0]                     filtered_q;
-  logic [NUM_RAILS-1:0]                     trip_start;
+  logic [     NUM_RAILS-1:0][ALERT_FILTER_W-1:0] run_q;
+  logic [     NUM_RAILS-1:0][ALERT_FILTER_W-1:0] run_d;
+  logic [     NUM_RAILS-1:0]                     filtered;
+  logic [     NUM_RAILS-1:0]                     filtered_q;
+  logic [     NUM_RAILS-1:0]                     trip_start;
+  logic [ALERT_FILTER_W-1:0]                     filter_length;
+
+  // An out-of-range filter acts as the nearest legal one, so the alert is
+  // never ignored, although the apply check keeps such values out.
+  assign filter_length = (regs_valert_cfg_q.filter > RUN_MAX) ? RUN_MAX : regs_valert_cfg_q.filter;
 
   always_comb begin
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
@@ -81,7 +86,7 @@ module lm_valert
       end else begin
         run_d[r] = run_q[r] + 1'b1;
       end
-      filtered[r]   = active[r] && alert_sync[r] && run_d[r] >= regs_valert_cfg_q.filter;
+      filtered[r]   = active[r] && alert_sync[r] && run_d[r] >= filter_length;
       trip_start[r] = filtered[r] && !filtered_q[r];
     end
   end
@@ -167,14 +172,22 @@ module lm_valert
 
   // HANDOFF
   // Each core's compare and the rail's AND are registered, so the trip
-  // clears one cycle after the sequencer status shows every core done.
-  logic [NUM_CORES-1:0] core_done;
-  logic [NUM_RAILS-1:0] rail_done_q;
+  // clears one cycle after the sequencer status shows every core done. A
+  // core never runs below the lowest point of its table, so the bound is at
+  // least that point. This covers a trip before bring-up, whose captured
+  // ratios are 0 and whose table is adopted later.
+  logic [NUM_RAILS-1:0][RATIO_W-1:0] done_bound;
+  logic [NUM_CORES-1:0]              core_done;
+  logic [NUM_RAILS-1:0]              rail_done_q;
 
   always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      done_bound[r] = (regs_valert_lo_q[r] > valert_units_pub_q.ceiling[r]) ? regs_valert_lo_q[r]
+          : valert_units_pub_q.ceiling[r];
+    end
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       core_done[c] = vfseq_valert_stat_q.clk_fault[c] || (!vfseq_valert_stat_q.clk_busy[c]
-          && vfseq_valert_stat_q.ratio[c] <= valert_units_pub_q.ceiling[c/CORES_PER_RAIL]);
+          && vfseq_valert_stat_q.ratio[c] <= done_bound[c/CORES_PER_RAIL]);
     end
   end
 
@@ -308,9 +321,9 @@ module lm_valert
       stuck_q   <= stuck_d;
       handoff_q <= handoff_d;
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        valert_safe_stuck_q[r] <= filtered[r] && stuck_d[r] > regs_valert_cfg_q.stuck_timeout;
-        valert_safe_handoff_q[r] <= trip_q[r] && !rail_done_q[r]
-            && handoff_d[r] > regs_valert_cfg_q.handoff_timeout;
+        valert_safe_stuck_q[r] <= filtered[r] && stuck_q[r] > regs_valert_cfg_q.stuck_timeout;
+        valert_safe_handoff_q[r] <= active[r] && trip_q[r] && !rail_done_q[r]
+            && handoff_q[r] > regs_valert_cfg_q.handoff_timeout;
       end
     end
   end

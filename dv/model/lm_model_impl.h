@@ -654,7 +654,7 @@ class valert_model {
   void reset(const model_size& size);
   void cycle(const config& cfg, const valert_inputs& in);
   bool active(const config& cfg, int rail) const;
-  static bool core_done(int core, const valert_inputs& in, uint32_t ceiling);
+  static bool core_done(int core, const valert_inputs& in, uint32_t bound);
 
  private:
   void outputs();

@@ -42,9 +42,11 @@ bool valert_model::active(const config& cfg, int r) const {
   return cfg.ctrl.en_block && r < int(cfg.valert.enable.size()) && cfg.valert.enable[r];
 }
 
-// A core is done once the sequencer no longer waits for it above the ceiling
-bool valert_model::core_done(int core, const valert_inputs& in, uint32_t ceiling) {
-  return in.clk_fault[core] || (!in.clk_busy[core] && in.ratio[core] <= ceiling);
+// A core is done once the sequencer no longer waits for it above the bound.
+// A core never runs below the lowest point of its table, so the bound is at
+// least that point, which lets a trip taken before bring-up hand off.
+bool valert_model::core_done(int core, const valert_inputs& in, uint32_t bound) {
+  return in.clk_fault[core] || (!in.clk_busy[core] && in.ratio[core] <= bound);
 }
 
 void valert_model::cycle(const config& cfg, const valert_inputs& in) {
@@ -86,7 +88,7 @@ void valert_model::cycle(const config& cfg, const valert_inputs& in) {
       bool open = !in.boot_known || in.safe_rail[r] == 2;
       bool all_done = true, cores_open = false, cores_blocked = false;
       for (int c = first; c < last; c++) {
-        const bool done = core_done(c, in, pub.ceiling[r]);
+        const bool done = core_done(c, in, std::max(pub.ceiling[r], in.lo[r]));
         all_done = all_done && done;
         if (!in.core_known[c] || !pub_known[r]) cores_open = true;
         else if (!done) cores_blocked = true;
@@ -144,8 +146,8 @@ void valert_model::cycle(const config& cfg, const valert_inputs& in) {
       // Timers and fault causes
       if (!filtered) next.stuck_timer = 0;
       else if (in.tick) next.stuck_timer = std::min(now.stuck_timer + 1, kTimerMax);
-      next.stuck = filtered && next.stuck_timer > cfg.valert.stuck_timeout;
-      const bool overdue = now.trip && next.handoff_timer > cfg.valert.handoff_timeout;
+      next.stuck = filtered && now.stuck_timer > cfg.valert.stuck_timeout;
+      const bool overdue = now.trip && now.handoff_timer > cfg.valert.handoff_timeout;
       next.handoff = overdue && !now.done;
       next.handoff_known = !(overdue && now.done_open);
       next.level = next.trip ? cfg.valert.level : 0;

@@ -1927,6 +1927,22 @@ void test_alert_handoff() {
   boot.step();
   expect("clear once the rail follows normal targets", 0, boot.unit.stat.trip[0]);
 
+  // A trip before bring-up captures 0 and the reset table's lowest point 8.
+  // The cores come up at 12, the lowest point of the table adopted later,
+  // and count as done once that table is in use.
+  alert_bench early;
+  early.in.ratio.assign(4, 0);
+  early.in.port[0] = true;
+  early.to(12);
+  early.in.port[0] = false;
+  early.in.ratio.assign(4, 12);
+  early.to(40);
+  expect("ceiling of a trip before bring-up", 8, early.unit.pub.ceiling[0]);
+  expect("cores above the ceiling on the old table", 1, early.unit.stat.trip[0]);
+  early.in.lo = {12, 12};
+  early.step(2);
+  expect("cores at the lowest point of the table in use are done", 0, early.unit.stat.trip[0]);
+
   // The supervisor's rail force holds the trip as well
   alert_bench forced;
   forced.in.port[0] = true;
@@ -1975,35 +1991,36 @@ void test_alert_undecided() {
 }
 
 void test_alert_timers() {
-  // Stuck: the cause flop takes the timer value loaded at the tick. Filter
-  // 1, port from 0, filtered from 2, ticks 9, 19 and 29 load 1, 2 and 3.
+  // Stuck: the cause flop takes the timer value held in the cycle before.
+  // Filter 1, port from 0, filtered from 2, ticks 9, 19 and 29 step the
+  // timer to 1, 2 and 3, so the cause rises in 31.
   alert_bench b;
   b.cfg.valert.stuck_timeout = 2;
   b.in.port[1] = true;
-  b.to(29);
-  expect("no stuck cause before the third tick", 0, b.unit.safe_stuck[1]);
+  b.to(30);
+  expect("no stuck cause in the cycle after the third tick", 0, b.unit.safe_stuck[1]);
   b.step();
-  expect("stuck cause after the tick that passes the timeout", 1, b.unit.safe_stuck[1]);
-  b.in.port[1] = false;                        // filtered low in 32
-  b.to(32);
+  expect("stuck cause a cycle after the tick that passes the timeout", 1, b.unit.safe_stuck[1]);
+  b.in.port[1] = false;                        // filtered low in 33
+  b.to(33);
   expect("stuck cause held while filtered", 1, b.unit.safe_stuck[1]);
   b.step();
   expect("stuck cause falls with the filtered alert", 0, b.unit.safe_stuck[1]);
 
   // Handoff: alert down from cycle 4 (filtered low from 6), core 0 never
-  // done. The timer counts ticks 9, 19, 29, 39 and loads 4, above 3, at 39.
+  // done. The timer counts ticks 9, 19, 29 and 39 and holds 4, above 3, in 40.
   alert_bench h;
   h.cfg.valert.handoff_timeout = 3;
   h.in.port[0] = true;
   h.to(4);
   h.in.port[0] = false;
   h.in.ratio = {40, 20, 20, 20};
-  h.to(39);
-  expect("no handoff cause before the timeout", 0, h.unit.safe_handoff[0]);
+  h.to(40);
+  expect("no handoff cause in the cycle after the tick", 0, h.unit.safe_handoff[0]);
   h.step();
-  expect("handoff cause after the tick that passes the timeout", 1, h.unit.safe_handoff[0]);
+  expect("handoff cause a cycle after the tick that passes the timeout", 1, h.unit.safe_handoff[0]);
   expect("trip held through the handoff fault", 1, h.unit.stat.trip[0]);
-  h.in.clk_fault[0] = true;                    // done in 40, registered in 41
+  h.in.clk_fault[0] = true;                    // done in 41, registered in 42
   h.step();
   expect("handoff cause held while done is registered", 1, h.unit.safe_handoff[0]);
   expect("trip held while done is registered", 1, h.unit.stat.trip[0]);

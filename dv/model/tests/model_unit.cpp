@@ -1271,6 +1271,9 @@ void test_alert_regs() {
 #ifdef LM_ALERT_ENABLE
   expect("header ALERT_ENABLE address", lm::kAlertEnableAddr, LM_ALERT_ENABLE);
 #endif
+#ifdef LM_ALERT_ENABLE_RESET
+  expect("header ALERT_ENABLE reset", 0xf, LM_ALERT_ENABLE_RESET(4u));
+#endif
 #ifdef LM_ALERT_RESPONSE
   expect("header ALERT_RESPONSE address", lm::kAlertResponseAddr, LM_ALERT_RESPONSE);
 #endif

@@ -31,7 +31,7 @@ model_run = $(BUILD)/model/$(1)/model_tb +verilator+rand+reset+2 +verilator+seed
   --seed $(3) --test $(2)
 
 MODEL_TOP_TESTS := model_pipeline model_randcfg model_fastrand model_regrand model_faults model_fastvnet \
-  model_tables model_fastown model_alertloop
+  model_tables model_fastown model_alertloop model_alertregs
 
 TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_randcfg_min \
   model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min

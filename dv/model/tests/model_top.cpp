@@ -905,6 +905,102 @@ int test_alertloop(model_bench& bench, const options& opt) {
               (unsigned long long)bench.ref().alert_undecided_passes());
   return bench.finish("model_alertloop");
 }
+
+// Regulator alert registers through the ports: reset values, field masks,
+// LOCK, each of checks 30 to 33 rejecting an apply, and the unmapped words
+// beside the new ones. The model compares every read, and the expected
+// values below come from the Interface document.
+int test_alertregs(model_bench& bench, const options& opt) {
+  (void)opt;
+  lm::Harness& h = bench.h();
+  bench.reset();
+  bool error = false;
+  struct Expect {
+    uint32_t addr, value;
+    const char* name;
+  };
+  const uint32_t enable_reset = (1u << kSize.rails) - 1;
+  const Expect resets[] = {
+      {lm::kAlertEnableAddr, enable_reset, "ALERT_ENABLE"},
+      {LM_ACTIVE(lm::kAlertEnableAddr), enable_reset, "ALERT_ENABLE active"},
+      {lm::kAlertResponseAddr, 0x00040401u, "ALERT_RESPONSE"},
+      {LM_ACTIVE(lm::kAlertResponseAddr), 0x00040401u, "ALERT_RESPONSE active"},
+      {lm::kAlertHoldAddr, 0x8u, "ALERT_HOLD"},
+      {LM_ACTIVE(lm::kAlertHoldAddr), 0x8u, "ALERT_HOLD active"},
+      {lm::kAlertTimeoutAddr, 0x001003E8u, "ALERT_TIMEOUT"},
+      {LM_ACTIVE(lm::kAlertTimeoutAddr), 0x001003E8u, "ALERT_TIMEOUT active"},
+      {lm::kAlertRailBase, 0, "ALERT_RAIL(0)"},
+      {lm::kAlertTripsBase + 4u * uint32_t(kSize.rails - 1), 0, "ALERT_TRIPS(last)"},
+  };
+  for (const Expect& expect : resets) {
+    const uint32_t value = bench.read(expect.addr, &error);
+    h.check(!error && value == expect.value, "%s reset 0x%08x err %d, expected 0x%08x", expect.name, value, error,
+            expect.value);
+  }
+
+  // Field masks and PSLVERR on the words around the alert registers
+  bench.write(lm::kAlertEnableAddr, 0xffffffffu);
+  h.check(bench.read(lm::kAlertEnableAddr) == enable_reset, "ALERT_ENABLE keeps one bit per rail");
+  bench.write(lm::kAlertResponseAddr, 0xffffffffu);
+  h.check(bench.read(lm::kAlertResponseAddr) == 0x00ff070fu, "ALERT_RESPONSE keeps its fields");
+  bench.write(lm::kAlertHoldAddr, 0xffffffffu);
+  h.check(bench.read(lm::kAlertHoldAddr) == 0xffu, "ALERT_HOLD keeps its field");
+  const uint32_t errored[] = {0x0C7C, 0x0C90, LM_ACTIVE(0x0C90), 0x8D40,
+                              lm::kAlertRailBase + 4u * uint32_t(kSize.rails),
+                              lm::kAlertTripsBase + 4u * uint32_t(kSize.rails)};
+  for (uint32_t addr : errored) {
+    bench.read(addr, &error);
+    h.check(error, "read of 0x%04x gives PSLVERR", addr);
+  }
+  h.check(!bench.write(lm::kAlertRailBase, 0), "write to ALERT_RAIL gives PSLVERR");
+  h.check(!bench.write(LM_ACTIVE(lm::kAlertHoldAddr), 4), "write to the active ALERT_HOLD gives PSLVERR");
+  h.check(bench.write(lm::kAlertTripsBase, 0), "write to ALERT_TRIPS accepted");
+
+  // Each check rejects the apply whole, the first failing one reported
+  struct Reject {
+    uint32_t response, hold, timeout, check;
+    const char* name;
+  };
+  const Reject rejects[] = {
+      {0x00040400u, 2, 0x001003E8u, lm::kCheckAlertFilter, "filter 0, hold 2"},
+      {0x00040409u, 8, 0x001003E8u, lm::kCheckAlertFilter, "filter 9"},
+      {0x00040401u, 3, 0x001003E8u, lm::kCheckAlertHold, "hold 3"},
+      {0x00040408u, 4, 0x00100000u, lm::kCheckAlertStuck, "stuck timeout 0"},
+      {0x00040401u, 8, 0x000A0001u, lm::kCheckAlertHandoff, "handoff 10 at 533 cycles"},
+      {0x00040401u, 8, 0x00020001u, lm::kCheckAlertHandoff, "handoff 2"},
+  };
+  for (const Reject& reject : rejects) {
+    bench.write(lm::kAlertResponseAddr, reject.response);
+    bench.write(lm::kAlertHoldAddr, reject.hold);
+    bench.write(lm::kAlertTimeoutAddr, reject.timeout);
+    bench.write(LM_COMMIT, 1);
+    bench.step_to_tick();
+    const uint32_t status = bench.read(LM_APPLY_STATUS);
+    h.check((status & 0xffffu) == reject.check, "%s rejected with check %u (APPLY_STATUS 0x%08x)", reject.name,
+            reject.check, status);
+    h.check(bench.read(LM_ACTIVE(lm::kAlertResponseAddr)) == 0x00040401u, "%s leaves the active copy", reject.name);
+  }
+  bench.write(lm::kAlertResponseAddr, 0x00080203u);
+  bench.write(lm::kAlertHoldAddr, 4);
+  bench.write(lm::kAlertTimeoutAddr, 0x000B0001u);
+  bench.write(lm::kAlertEnableAddr, 0x1);
+  bench.write(LM_COMMIT, 1);
+  bench.step_to_tick();
+  h.check((bench.read(LM_APPLY_STATUS) & 0xffu) == 0, "handoff 11 at 533 cycles applied");
+  h.check(bench.read(LM_ACTIVE(lm::kAlertTimeoutAddr)) == 0x000B0001u, "active ALERT_TIMEOUT applied");
+  h.check(bench.read(LM_ACTIVE(lm::kAlertEnableAddr)) == 0x1u, "active ALERT_ENABLE applied");
+
+  // LOCK makes ALERT_ENABLE read only and leaves the others writable
+  bench.write(LM_LOCK, 1);
+  h.check(!bench.write(lm::kAlertEnableAddr, enable_reset), "locked ALERT_ENABLE write gives PSLVERR");
+  h.check(bench.read(lm::kAlertEnableAddr) == 0x1u, "locked ALERT_ENABLE unchanged");
+  h.check(bench.write(lm::kAlertHoldAddr, 9), "ALERT_HOLD writable under LOCK");
+  h.check(bench.write(lm::kAlertTripsBase, 0), "ALERT_TRIPS writable under LOCK");
+  bench.write(LM_IRQ_ENABLE, 0xffffffffu);
+  h.check(bench.read(LM_IRQ_ENABLE) == 0xfffffu, "IRQ_ENABLE holds 20 sources");
+  bench.step(100);
+  return bench.finish("model_alertregs");
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -920,6 +1016,7 @@ int main(int argc, char** argv) {
   if (opt.test == "tables") return test_tables(bench, opt);
   if (opt.test == "fastown") return test_fastown(bench, opt);
   if (opt.test == "alertloop") return test_alertloop(bench, opt);
+  if (opt.test == "alertregs") return test_alertregs(bench, opt);
   std::printf("FAIL unknown test '%s'\n", opt.test.c_str());
   return 1;
 }

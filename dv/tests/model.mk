@@ -33,7 +33,7 @@ model_run = $(BUILD)/model/$(1)/model_tb +verilator+rand+reset+2 +verilator+seed
 MODEL_TOP_TESTS := model_pipeline model_randcfg model_fastrand model_regrand model_faults model_fastvnet \
   model_tables model_fastown model_alertloop model_alertregs
 
-TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_randcfg_min \
+TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_alertloop_seed2 model_randcfg_min \
   model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min
 
 $(BUILD)/results/model_unit.res: $(BUILD)/model/model_unit
@@ -47,6 +47,9 @@ $(BUILD)/results/model_randcfg_seed2.res: $(BUILD)/model/default/model_tb
 
 $(BUILD)/results/model_randcfg_seed3.res: $(BUILD)/model/default/model_tb
 	$(call run_test,model_randcfg_seed3,$(call model_run,default,randcfg,3))
+
+$(BUILD)/results/model_alertloop_seed2.res: $(BUILD)/model/default/model_tb
+	$(call run_test,model_alertloop_seed2,$(call model_run,default,alertloop,2))
 
 # The smallest and largest size points reuse the sweep builds of lm_top
 $(BUILD)/results/model_randcfg_min.res: $(BUILD)/model/min/model_tb

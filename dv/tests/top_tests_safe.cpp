@@ -962,9 +962,9 @@ int safe_regs(const TestArgs& args) {
   read_ok(safe_core(0), 0, "SAFE_CORE(0) after the write");
   read_ok(kSafeLogEntry, 0, "SAFE_LOG_ENTRY after the pop");
 
-  // Interrupt enables are 19 bits wide
+  // Interrupt enables are 20 bits wide
   env.write(LM_IRQ_ENABLE, 0xFFFFFFFFu);
-  read_ok(LM_IRQ_ENABLE, 0x7FFFF, "IRQ_ENABLE");
+  read_ok(LM_IRQ_ENABLE, 0xFFFFF, "IRQ_ENABLE");
   env.write(LM_IRQ_ENABLE, 0);
 
   // LOCK covers SAFE and not the supervision registers

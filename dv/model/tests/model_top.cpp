@@ -835,12 +835,13 @@ int test_alertloop(model_bench& bench, const options& opt) {
     bench.read(LM_IRQ_STATUS);
   };
 
-  const uint32_t intervals = opt.intervals ? opt.intervals : 80;
+  const uint32_t intervals = opt.intervals ? opt.intervals : 120;
   uint32_t enable = (1u << kSize.rails) - 1;
   for (uint32_t i = 0; i < intervals; i++) {
     if (i % 4 == 0) drive_activity(bench, rng, pick(200, 8000));
     if (i % 5 == 0) drive_telemetry(bench, rng);
-    const uint32_t event = i % 8;
+    // Twelve quiet intervals in every 32 let the loops leave the hold and rise
+    const uint32_t event = i % 32 < 20 ? i % 8 : 0;
     const int rail = int(rng() % kSize.rails);
     if (event == 1) {
       // A trip held for part of an interval or several

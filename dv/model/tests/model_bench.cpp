@@ -217,6 +217,10 @@ int model_bench::finish(const std::string& name) {
   std::printf("model droop counters: %llu level-1 events, %llu level-2 events, %llu stretch cycles\n",
               static_cast<unsigned long long>(l1), static_cast<unsigned long long>(l2),
               static_cast<unsigned long long>(stretch));
+  if (model_.alert_undecided_passes() > 0) {
+    std::printf("model: %llu limit and allocator passes took an alert record the model did not decide\n",
+                static_cast<unsigned long long>(model_.alert_undecided_passes()));
+  }
   if (!model_.ok()) {
     std::printf("first mismatch: %s\n", model_.first_mismatch_text().c_str());
     print_mismatches();

@@ -313,6 +313,30 @@ through undecided freezes. The other top-level tests leave few or no cycles
 unchecked, for example none in ``top_threshold_edges`` and
 ``top_vr_noack``.
 
+The model holds the alert registers of the Interface document, checks 30 to
+33 after check 29, the trip counters with their clear rule and interrupt 19.
+Its limit pass reloads a rail's current loop from the alert record published
+at the tick, and while the record's freeze is set it centres the anti-windup
+window on the reloaded ceiling and keeps the lower of the new and the old
+state. Its allocator bounds every core by the lower of its cap and its alert
+cap. In a reload pass the rail's ``m_prev`` takes the pass's measurement, as
+in every enabled pass. With ``m_prev`` left alone instead, ``model_alertloop``
+fails on ``LIM_RAIL_CEIL``, so the block does the same.
+
+A trip captures the sequencer status, which the model does not decide within
+four cycles of a clock handshake edge. A limit or allocator pass on such a
+record cannot be followed, and the model counts these passes, which
+``model_bench`` prints when there are any. ``model_alertloop`` therefore
+raises each alert only once the rail's cores run at their targets with no
+handshake for 8 cycles in the second half of an interval, and it leaves out
+an alert that finds no such spell within two intervals. It trips rails at
+random with the loops in control, with glitches shorter than the filter,
+re-trips, every rail at once, counter clears aimed at a trip, an apply that
+disables a tripped rail, and a step of 255 with a margin of 0. Every
+published value, the alert status and the trip counters are compared.
+``model_alertregs`` checks the alert registers through the ports against
+values of the Interface document as well as the model.
+
 Edge interrupt sources are taken as ``lm_regs`` sees them in the cycle, which
 for ``SNS_BAD`` and ``SNS_BLIND`` means the sensor flags from before the
 model's own update of that cycle. ``lm_irq`` then rises two cycles after the
@@ -749,7 +773,7 @@ Tests
        late under a strict invariant on the table in use, and a reset with
        faults active followed by an access in the first cycle after it
    * - model comparison
-     - ``model_*`` (16 tests)
+     - ``model_*`` (20 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,
        log order, collisions and undecided causes among them, the level-1
        checks, the transient window and the table flags), the k+3
@@ -757,7 +781,8 @@ Tests
        configurations, random fast-path stimulus with level 1 on need and on
        Vnet (sags around the window, rails held by stale telemetry and a late
        regulator), random register traffic, late acknowledges, V-F tables
-       committed while the sequencer runs
+       committed while the sequencer runs, alert trips on random rails with
+       the loops in control, and the alert registers through the ports
    * - target runs
      - ``target_latency``, ``target_capping``, ``target_limits``,
        ``target_windup``, ``target_metering``

@@ -323,19 +323,22 @@ cap. In a reload pass the rail's ``m_prev`` takes the pass's measurement, as
 in every enabled pass. With ``m_prev`` left alone instead, ``model_alertloop``
 fails on ``LIM_RAIL_CEIL``, so the block does the same.
 
-A trip captures the sequencer status, which the model does not decide within
-four cycles of a clock handshake edge. A limit or allocator pass on such a
-record cannot be followed, and the model counts these passes, which
-``model_bench`` prints when there are any. ``model_alertloop`` therefore
-raises each alert only once the rail's cores run at their targets with no
-handshake for 8 cycles in the second half of an interval, and it leaves out
-an alert that finds no such spell within two intervals. It trips rails at
-random with the loops in control, with glitches shorter than the filter,
-re-trips, every rail at once, counter clears aimed at a trip, an apply that
-disables a tripped rail, and a step of 255 with a margin of 0. Every
-published value, the alert status and the trip counters are compared.
-``model_alertregs`` checks the alert registers through the ports against
-values of the Interface document as well as the model.
+A trip captures the clock fields of the sequencer status, which the model
+takes from the ports with the timing of the Sequencer document. Where it
+cannot decide them (a clock fault flag around a timeout), a limit or
+allocator pass on that record cannot be followed. The model counts such
+passes, and ``model_bench`` prints the count when there are any.
+``model_alertloop`` raises alerts at random points of the interval, clock
+handshakes and increases included, with the loops in control, glitches
+shorter than the filter, re-trips, every rail at once, counter clears aimed
+at a trip, an apply that disables a tripped rail, and a step of 255 with a
+margin of 0. Every published value, the alert status and the trip counters
+are compared, and no pass took an undecided record on seeds 1 to 4.
+``model_alertloop`` or ``model_alertloop_seed2`` fails when the model's
+freeze rule, its reload bound, its ``m_prev`` or the alert cap of the
+allocator is taken out. ``model_alertregs`` checks the alert
+registers through the ports against values of the Interface document as
+well as the model.
 
 Edge interrupt sources are taken as ``lm_regs`` sees them in the cycle, which
 for ``SNS_BAD`` and ``SNS_BLIND`` means the sensor flags from before the
@@ -829,7 +832,7 @@ Tests
        causes on the timer after the tick's step, which the document no
        longer gives
    * - model comparison
-     - ``model_*`` (20 tests)
+     - ``model_*`` (22 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,
        log order, collisions and undecided causes among them, the level-1
        checks, the transient window and the table flags), the k+3
@@ -837,8 +840,9 @@ Tests
        configurations, random fast-path stimulus with level 1 on need and on
        Vnet (sags around the window, rails held by stale telemetry and a late
        regulator), random register traffic, late acknowledges, V-F tables
-       committed while the sequencer runs, alert trips on random rails with
-       the loops in control, and the alert registers through the ports
+       committed while the sequencer runs, random alert pulses cycle by
+       cycle, alert trips on random rails with the loops in control, and the
+       alert registers through the ports
    * - target runs
      - ``target_latency``, ``target_capping``, ``target_limits``,
        ``target_windup``, ``target_metering``

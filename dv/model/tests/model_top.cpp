@@ -888,37 +888,13 @@ int test_regrand(model_bench& bench, const options& opt) {
 }
 
 
-// Raise the alert on the rails of a mask once their cores run at their
-// targets and no clock handshake of theirs has been seen for 8 cycles, in the
-// second half of an interval. A trip captures the sequencer's ratios, and the
-// model does not decide a ratio within 4 cycles of a handshake edge, so a
-// trip with no such spell in two intervals is left out. Returns whether the
-// alert was raised.
-bool alert_when_quiet(model_bench& bench, uint32_t rails, uint64_t cycles) {
-  lm::Harness& h = bench.h();
-  const int per_rail = kSize.cores_per_rail();
-  uint32_t quiet = 0;
-  for (int n = 0; n < 1300; n++) {
-    bool busy = false;
-    for (int r = 0; r < kSize.rails; r++) {
-      if (!((rails >> r) & 1)) continue;
-      for (int c = r * per_rail; c < (r + 1) * per_rail; c++) {
-        busy = busy || h.out().lm_clk_req[c] || h.in().clk_lm_ack[c] ||
-               bench.ref().vfseq().ratio[c] != bench.ref().alloc().target[c];
-      }
-    }
-    quiet = busy ? 0 : quiet + 1;
-    const uint32_t interval = bench.ref().active().ctrl.interval_cycles;
-    const uint32_t at = bench.ref().cycle_in_interval();
-    if (quiet >= 8 && at >= interval / 2 && at + 30 < interval) {
-      for (int r = 0; r < kSize.rails; r++) {
-        if ((rails >> r) & 1) h.alert_pulse(unsigned(r), h.cycle() + 1, cycles);
-      }
-      return true;
-    }
-    bench.step();
+// Raise the alert on the rails of a mask after a random wait, so trips land
+// at any point of an interval, clock handshakes and increases included
+void raise_alert(model_bench& bench, std::mt19937& rng, uint32_t rails, uint64_t cycles) {
+  bench.step(rng() % 500);
+  for (int r = 0; r < kSize.rails; r++) {
+    if ((rails >> r) & 1) bench.h().alert_pulse(unsigned(r), bench.h().cycle() + 1, cycles);
   }
-  return false;
 }
 
 // Regulator alert: trips on random rails while the loops are in control.
@@ -956,12 +932,7 @@ int test_alertloop(model_bench& bench, const options& opt) {
 
   const uint32_t intervals = opt.intervals ? opt.intervals : 120;
   uint32_t enable = (1u << kSize.rails) - 1;
-  uint32_t raised = 0, left_out = 0;
-  auto trip = [&](uint32_t rails, uint64_t cycles) {
-    const bool done = alert_when_quiet(bench, rails, cycles);
-    (done ? raised : left_out)++;
-    return done;
-  };
+  auto trip = [&](uint32_t rails, uint64_t cycles) { raise_alert(bench, rng, rails, cycles); };
   for (uint32_t i = 0; i < intervals; i++) {
     if (i % 4 == 0) drive_activity(bench, rng, pick(200, 8000));
     if (i % 5 == 0) drive_telemetry(bench, rng);
@@ -976,16 +947,14 @@ int test_alertloop(model_bench& bench, const options& opt) {
       h.alert_pulse(unsigned(rail), h.cycle() + pick(0, 300), pick(1, filter));
     } else if (event == 5) {
       // A counter clear aimed at the cycle of a trip
-      if (trip(1u << rail, pick(filter + 2, 400))) {
-        bench.step(filter + pick(0, 4));
-        bench.write(lm::kAlertTripsBase + 4u * uint32_t(rail), 0);
-      }
+      trip(1u << rail, pick(filter + 2, 400));
+      bench.step(filter + pick(0, 4));
+      bench.write(lm::kAlertTripsBase + 4u * uint32_t(rail), 0);
     } else if (event == 7 && i % 16 == 7) {
       // Every rail at once, one of them tripping again while still tripped
-      if (trip((1u << kSize.rails) - 1, pick(filter + 2, 900))) {
-        bench.step(pick(filter + 60, 800));
-        trip(1u << rail, pick(filter + 2, 100));
-      }
+      trip((1u << kSize.rails) - 1, pick(filter + 2, 900));
+      bench.step(pick(filter + 60, 800));
+      trip(1u << rail, pick(filter + 2, 100));
     }
     if (i == intervals / 3) {
       // An apply that disables a rail while it is tripped
@@ -1029,8 +998,6 @@ int test_alertloop(model_bench& bench, const options& opt) {
     bench.step_to_tick();
     if (!bench.model_ok()) break;
   }
-  std::printf("alerts raised %u, left out for want of a quiet spell %u\n", raised, left_out);
-  bench.h().check(raised >= 2 * left_out, "most alerts raised (%u of %u)", raised, raised + left_out);
   return bench.finish("model_alertloop");
 }
 

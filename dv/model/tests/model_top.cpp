@@ -930,6 +930,15 @@ int test_alertloop(model_bench& bench, const options& opt) {
     bench.read(LM_IRQ_STATUS);
   };
 
+  // Trips and reloads per rail, so a run that never trips fails
+  std::vector<uint32_t> trips(kSize.rails, 0), reloads(kSize.rails, 0);
+  const int count = h.add_callback(lm::Stage::kChecker, [&](lm::Harness&) {
+    for (int r = 0; r < kSize.rails; r++) {
+      trips[r] += bench.ref().valert_status().trip_pulse[r];
+      if (bench.ref().tick_now()) reloads[r] += bench.ref().valert().reload[r];
+    }
+  });
+
   const uint32_t intervals = opt.intervals ? opt.intervals : 120;
   uint32_t enable = (1u << kSize.rails) - 1;
   auto trip = [&](uint32_t rails, uint64_t cycles) { raise_alert(bench, rng, rails, cycles); };
@@ -997,6 +1006,11 @@ int test_alertloop(model_bench& bench, const options& opt) {
     }
     bench.step_to_tick();
     if (!bench.model_ok()) break;
+  }
+  h.remove_callback(count);
+  for (int r = 0; r < kSize.rails; r++) {
+    std::printf("rail %d: %u trips, %u reload passes\n", r, trips[r], reloads[r]);
+    h.check(trips[r] > 0 && reloads[r] > 0, "rail %d tripped and reloaded its loop", r);
   }
   return bench.finish("model_alertloop");
 }

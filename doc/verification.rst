@@ -321,7 +321,10 @@ window on the reloaded ceiling and keeps the lower of the new and the old
 state. Its allocator bounds every core by the lower of its cap and its alert
 cap. In a reload pass the rail's ``m_prev`` takes the pass's measurement, as
 in every enabled pass. With ``m_prev`` left alone instead, ``model_alertloop``
-fails on ``LIM_RAIL_CEIL``, so the block does the same.
+fails on ``LIM_RAIL_CEIL``, so the block does the same. With the allocator
+disabled a core's target is the lower of its cap and its alert cap, and the
+block does the same, since with the cap alone seeds 1 and 3 of
+``model_alertloop`` fail.
 
 A trip captures the clock fields of the sequencer status, which the model
 takes from the ports with the timing of the Sequencer document. Where it
@@ -332,13 +335,14 @@ passes, and ``model_bench`` prints the count when there are any.
 handshakes and increases included, with the loops in control, glitches
 shorter than the filter, re-trips, every rail at once, counter clears aimed
 at a trip, an apply that disables a tripped rail, and a step of 255 with a
-margin of 0. Every published value, the alert status and the trip counters
-are compared, and no pass took an undecided record on seeds 1 to 4.
+margin of 0, and it disables the allocator through a trip. Every published
+value, the alert status and the trip counters are compared, and no pass
+took an undecided record on seeds 1 to 4.
 ``model_alertloop`` or ``model_alertloop_seed2`` fails when the model's
 freeze rule, its reload bound, its ``m_prev`` or the alert cap of the
-allocator is taken out. ``model_alertregs`` checks the alert
-registers through the ports against values of the Interface document as
-well as the model.
+allocator is taken out. ``model_alertregs`` checks the alert registers
+through the ports against values of the Interface document as well as the
+model.
 
 Edge interrupt sources are taken as ``lm_regs`` sees them in the cycle, which
 for ``SNS_BAD`` and ``SNS_BLIND`` means the sensor flags from before the

@@ -918,7 +918,8 @@ int test_alertloop(model_bench& bench, const options& opt) {
   bench.write(lm::kAlertHoldAddr, pick(4, 12));
   bench.write(lm::kAlertTimeoutAddr, (40u << 16) | 400u);
   bench.write(LM_IRQ_ENABLE, 1u << lm::kIrqAlertTrip);
-  bench.write(LM_CTRL, ctrl_bits(pick(0, 1), true, true, true, true, true, true));
+  const bool droop = pick(0, 1);
+  bench.write(LM_CTRL, ctrl_bits(droop, true, true, true, true, true, true));
   commit(bench);
   bench.h().check(wait_boot(bench), "bring-up finished");
 
@@ -976,6 +977,17 @@ int test_alertloop(model_bench& bench, const options& opt) {
     if (i == intervals / 3 + 6) {
       enable |= 1u;
       bench.write(lm::kAlertEnableAddr, enable);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == intervals / 3 + 9) {
+      // The allocator disabled through a trip passes the lower of both caps
+      bench.write(LM_CTRL, ctrl_bits(droop, true, true, true, true, false, true));
+      bench.write(LM_COMMIT, 1);
+      bench.step_to_tick();
+      trip(1u << rail, 2000);
+    }
+    if (i == intervals / 3 + 13) {
+      bench.write(LM_CTRL, ctrl_bits(droop, true, true, true, true, true, true));
       bench.write(LM_COMMIT, 1);
     }
     if (i == intervals / 2) {

@@ -10,6 +10,7 @@ module lm_valert_chk
     input logic                                              en_vfseq,
     input logic           [ NUM_RAILS-1:0]                   safe_rail,
     input lm_vfseq_stat_t                                    vfseq_stat,
+    input logic           [ NUM_RAILS-1:0][     RATIO_W-1:0] lo,
     input logic           [THROTTLE_W-1:0]                   level,
     input logic           [ NUM_RAILS-1:0]                   filtered,
     input logic           [ NUM_RAILS-1:0]                   trip_q,
@@ -37,6 +38,7 @@ module lm_valert_chk
   logic           [ NUM_RAILS-1:0]      trip_past_q;
   logic           [ NUM_RAILS-1:0]      active_past_q;
   logic           [ NUM_RAILS-1:0]      done_q;
+  logic           [ NUM_RAILS-1:0]      normal_past_q;
   logic           [ NUM_RAILS-1:0]      ready_q;
   logic           [ NUM_RAILS-1:0]      hold_past_q;
   logic           [ NUM_RAILS-1:0][1:0] ticks_q;
@@ -50,11 +52,12 @@ module lm_valert_chk
       rail_done[r] = 1'b1;
       for (int unsigned i = 0; i < CORES_PER_RAIL; i++) begin
         if (!vfseq_stat.clk_fault[r*CORES_PER_RAIL+i] && (vfseq_stat.clk_busy[r*CORES_PER_RAIL+i]
-            || vfseq_stat.ratio[r*CORES_PER_RAIL+i] > pub_q.ceiling[r])) begin
+            || (vfseq_stat.ratio[r*CORES_PER_RAIL+i] > pub_q.ceiling[r]
+            && vfseq_stat.ratio[r*CORES_PER_RAIL+i] > lo[r]))) begin
           rail_done[r] = 1'b0;
         end
       end
-      handoff_ready[r] = !filtered[r] && ticks_q[r] == 2'd3 && normal[r] && done_q[r];
+      handoff_ready[r] = !filtered[r] && ticks_q[r] == 2'd3 && normal_past_q[r] && done_q[r];
     end
   end
 
@@ -67,6 +70,7 @@ module lm_valert_chk
       trip_past_q     <= '0;
       active_past_q   <= '0;
       done_q          <= '0;
+      normal_past_q   <= '0;
       ready_q         <= '0;
       hold_past_q     <= '0;
       ticks_q         <= '0;
@@ -80,6 +84,7 @@ module lm_valert_chk
       trip_past_q     <= trip_q;
       active_past_q   <= active;
       done_q          <= rail_done;
+      normal_past_q   <= normal;
       ready_q         <= handoff_ready;
       level_past_q    <= level;
       pub_past_q      <= pub_q;

@@ -313,6 +313,37 @@ through undecided freezes. The other top-level tests leave few or no cycles
 unchecked, for example none in ``top_threshold_edges`` and
 ``top_vr_noack``.
 
+The model holds the alert registers of the Interface document, checks 30 to
+33 after check 29, the trip counters with their clear rule and interrupt 19.
+Its limit pass reloads a rail's current loop from the alert record published
+at the tick, and while the record's freeze is set it centres the anti-windup
+window on the reloaded ceiling and keeps the lower of the new and the old
+state. Its allocator bounds every core by the lower of its cap and its alert
+cap. In a reload pass the rail's ``m_prev`` takes the pass's measurement, as
+in every enabled pass. With ``m_prev`` left alone instead, ``model_alertloop``
+fails on ``LIM_RAIL_CEIL``, so the block does the same. With the allocator
+disabled a core's target is the lower of its cap and its alert cap, and the
+block does the same, since with the cap alone seeds 1 and 3 of
+``model_alertloop`` fail.
+
+A trip captures the clock fields of the sequencer status, which the model
+takes from the ports with the timing of the Sequencer document. Where it
+cannot decide them (a clock fault flag around a timeout), a limit or
+allocator pass on that record cannot be followed. The model counts such
+passes, and ``model_bench`` prints the count when there are any.
+``model_alertloop`` raises alerts at random points of the interval, clock
+handshakes and increases included, with the loops in control, glitches
+shorter than the filter, re-trips, every rail at once, counter clears aimed
+at a trip, an apply that disables a tripped rail, and a step of 255 with a
+margin of 0, and it disables the allocator through a trip. Every published
+value, the alert status and the trip counters are compared, and no pass
+took an undecided record on seeds 1 to 4.
+``model_alertloop`` or ``model_alertloop_seed2`` fails when the model's
+freeze rule, its reload bound, its ``m_prev`` or the alert cap of the
+allocator is taken out. ``model_alertregs`` checks the alert registers
+through the ports against values of the Interface document as well as the
+model.
+
 Edge interrupt sources are taken as ``lm_regs`` sees them in the cycle, which
 for ``SNS_BAD`` and ``SNS_BLIND`` means the sensor flags from before the
 model's own update of that cycle. ``lm_irq`` then rises two cycles after the
@@ -806,7 +837,7 @@ Tests
        causes on the timer after the tick's step, which the document no
        longer gives
    * - model comparison
-     - ``model_*`` (16 tests)
+     - ``model_*`` (22 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,
        log order, collisions and undecided causes among them, the level-1
        checks, the transient window and the table flags), the k+3
@@ -814,7 +845,9 @@ Tests
        configurations, random fast-path stimulus with level 1 on need and on
        Vnet (sags around the window, rails held by stale telemetry and a late
        regulator), random register traffic, late acknowledges, V-F tables
-       committed while the sequencer runs
+       committed while the sequencer runs, random alert pulses cycle by
+       cycle, alert trips on random rails with the loops in control, and the
+       alert registers through the ports
    * - target runs
      - ``target_latency``, ``target_capping``, ``target_limits``,
        ``target_windup``, ``target_metering``

@@ -31,10 +31,10 @@ model_run = $(BUILD)/model/$(1)/model_tb +verilator+rand+reset+2 +verilator+seed
   --seed $(3) --test $(2)
 
 MODEL_TOP_TESTS := model_pipeline model_randcfg model_fastrand model_regrand model_faults model_fastvnet \
-  model_tables model_fastown model_alertloop model_alert
+  model_tables model_fastown model_alertloop model_alertregs model_alert
 
-TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_randcfg_min \
-  model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min model_alert_seed2
+TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_alertloop_seed2 model_randcfg_min \
+  model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min model_alertloop_min model_alert_seed2
 
 $(BUILD)/results/model_unit.res: $(BUILD)/model/model_unit
 	$(call run_test,model_unit,$(BUILD)/model/model_unit)
@@ -51,6 +51,9 @@ $(BUILD)/results/model_alert_seed2.res: $(BUILD)/model/default/model_tb
 $(BUILD)/results/model_randcfg_seed3.res: $(BUILD)/model/default/model_tb
 	$(call run_test,model_randcfg_seed3,$(call model_run,default,randcfg,3))
 
+$(BUILD)/results/model_alertloop_seed2.res: $(BUILD)/model/default/model_tb
+	$(call run_test,model_alertloop_seed2,$(call model_run,default,alertloop,2))
+
 # The smallest and largest size points reuse the sweep builds of lm_top
 $(BUILD)/results/model_randcfg_min.res: $(BUILD)/model/min/model_tb
 	$(call run_test,model_randcfg_min,$(call model_run,min,randcfg,1))
@@ -66,3 +69,6 @@ $(BUILD)/results/model_fastrand_max.res: $(BUILD)/model/max/model_tb
 
 $(BUILD)/results/model_fastown_min.res: $(BUILD)/model/min/model_tb
 	$(call run_test,model_fastown_min,$(call model_run,min,fastown,1))
+
+$(BUILD)/results/model_alertloop_min.res: $(BUILD)/model/min/model_tb
+	$(call run_test,model_alertloop_min,$(call model_run,min,alertloop,1))

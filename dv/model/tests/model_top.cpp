@@ -913,6 +913,15 @@ int test_regrand(model_bench& bench, const options& opt) {
 }
 
 
+// Raise the alert on the rails of a mask after a random wait, so trips land
+// at any point of an interval, clock handshakes and increases included
+void raise_alert(model_bench& bench, std::mt19937& rng, uint32_t rails, uint64_t cycles) {
+  bench.step(rng() % 500);
+  for (int r = 0; r < kSize.rails; r++) {
+    if ((rails >> r) & 1) bench.h().alert_pulse(unsigned(r), bench.h().cycle() + 1, cycles);
+  }
+}
+
 // Regulator alert: trips on random rails while the loops are in control.
 // Every published value, the alert status, the trip counters and the
 // throttle outputs are compared, through glitches, re-trips, counter clears
@@ -934,7 +943,8 @@ int test_alertloop(model_bench& bench, const options& opt) {
   bench.write(lm::kAlertHoldAddr, pick(4, 12));
   bench.write(lm::kAlertTimeoutAddr, (40u << 16) | 400u);
   bench.write(LM_IRQ_ENABLE, 1u << lm::kIrqAlertTrip);
-  bench.write(LM_CTRL, ctrl_bits(pick(0, 1), true, true, true, true, true, true));
+  const bool droop = pick(0, 1);
+  bench.write(LM_CTRL, ctrl_bits(droop, true, true, true, true, true, true));
   commit(bench);
   bench.h().check(wait_boot(bench), "bring-up finished");
 
@@ -946,33 +956,44 @@ int test_alertloop(model_bench& bench, const options& opt) {
     bench.read(LM_IRQ_STATUS);
   };
 
-  const uint32_t intervals = opt.intervals ? opt.intervals : 80;
+  // Trips and reloads per rail, so a run that never trips fails
+  std::vector<uint32_t> trips(kSize.rails, 0), reloads(kSize.rails, 0);
+  const int count = h.add_callback(lm::Stage::kChecker, [&](lm::Harness&) {
+    for (int r = 0; r < kSize.rails; r++) {
+      trips[r] += bench.ref().valert_status().trip_pulse[r];
+      if (bench.ref().tick_now()) reloads[r] += bench.ref().valert().reload[r];
+    }
+  });
+
+  const uint32_t intervals = opt.intervals ? opt.intervals : 120;
   uint32_t enable = (1u << kSize.rails) - 1;
+  auto trip = [&](uint32_t rails, uint64_t cycles) { raise_alert(bench, rng, rails, cycles); };
   for (uint32_t i = 0; i < intervals; i++) {
     if (i % 4 == 0) drive_activity(bench, rng, pick(200, 8000));
     if (i % 5 == 0) drive_telemetry(bench, rng);
-    const uint32_t event = i % 8;
+    // Twelve quiet intervals in every 32 let the loops leave the hold and rise
+    const uint32_t event = i % 32 < 20 ? i % 8 : 0;
     const int rail = int(rng() % kSize.rails);
     if (event == 1) {
       // A trip held for part of an interval or several
-      h.alert_pulse(unsigned(rail), h.cycle() + pick(0, 300), pick(filter + 2, 1600));
+      trip(1u << rail, pick(filter + 2, 1600));
     } else if (event == 3) {
       // A glitch shorter than the filter, which a delayed edge may shorten further
       h.alert_pulse(unsigned(rail), h.cycle() + pick(0, 300), pick(1, filter));
     } else if (event == 5) {
       // A counter clear aimed at the cycle of a trip
-      const uint64_t start = h.cycle() + 20;
-      h.alert_pulse(unsigned(rail), start, pick(filter + 2, 400));
-      bench.step(20 + filter + pick(0, 4));
+      trip(1u << rail, pick(filter + 2, 400));
+      bench.step(filter + pick(0, 4));
       bench.write(lm::kAlertTripsBase + 4u * uint32_t(rail), 0);
     } else if (event == 7 && i % 16 == 7) {
       // Every rail at once, one of them tripping again while still tripped
-      for (int r = 0; r < kSize.rails; r++) h.alert_pulse(unsigned(r), h.cycle() + 10, pick(filter + 2, 900));
-      h.alert_pulse(unsigned(rail), h.cycle() + 1000, pick(filter + 2, 100));
+      trip((1u << kSize.rails) - 1, pick(filter + 2, 900));
+      bench.step(pick(filter + 60, 800));
+      trip(1u << rail, pick(filter + 2, 100));
     }
     if (i == intervals / 3) {
       // An apply that disables a rail while it is tripped
-      h.alert_pulse(0, h.cycle() + 10, 3000);
+      trip(1, 3000);
       bench.step(200);
       enable &= ~1u;
       bench.write(lm::kAlertEnableAddr, enable);
@@ -981,6 +1002,17 @@ int test_alertloop(model_bench& bench, const options& opt) {
     if (i == intervals / 3 + 6) {
       enable |= 1u;
       bench.write(lm::kAlertEnableAddr, enable);
+      bench.write(LM_COMMIT, 1);
+    }
+    if (i == intervals / 3 + 9) {
+      // The allocator disabled through a trip passes the lower of both caps
+      bench.write(LM_CTRL, ctrl_bits(droop, true, true, true, true, false, true));
+      bench.write(LM_COMMIT, 1);
+      bench.step_to_tick();
+      trip(1u << rail, 2000);
+    }
+    if (i == intervals / 3 + 13) {
+      bench.write(LM_CTRL, ctrl_bits(droop, true, true, true, true, true, true));
       bench.write(LM_COMMIT, 1);
     }
     if (i == intervals / 2) {
@@ -1012,9 +1044,108 @@ int test_alertloop(model_bench& bench, const options& opt) {
     bench.step_to_tick();
     if (!bench.model_ok()) break;
   }
-  std::printf("passes on an undecided alert record: %llu\n",
-              (unsigned long long)bench.ref().alert_undecided_passes());
+  h.remove_callback(count);
+  for (int r = 0; r < kSize.rails; r++) {
+    std::printf("rail %d: %u trips, %u reload passes\n", r, trips[r], reloads[r]);
+    h.check(trips[r] > 0 && reloads[r] > 0, "rail %d tripped and reloaded its loop", r);
+  }
   return bench.finish("model_alertloop");
+}
+
+// Regulator alert registers through the ports: reset values, field masks,
+// LOCK, each of checks 30 to 33 rejecting an apply, and the unmapped words
+// beside the new ones. The model compares every read, and the expected
+// values below come from the Interface document.
+int test_alertregs(model_bench& bench, const options& opt) {
+  (void)opt;
+  lm::Harness& h = bench.h();
+  bench.reset();
+  bool error = false;
+  struct Expect {
+    uint32_t addr, value;
+    const char* name;
+  };
+  const uint32_t enable_reset = (1u << kSize.rails) - 1;
+  const Expect resets[] = {
+      {lm::kAlertEnableAddr, enable_reset, "ALERT_ENABLE"},
+      {LM_ACTIVE(lm::kAlertEnableAddr), enable_reset, "ALERT_ENABLE active"},
+      {lm::kAlertResponseAddr, 0x00040401u, "ALERT_RESPONSE"},
+      {LM_ACTIVE(lm::kAlertResponseAddr), 0x00040401u, "ALERT_RESPONSE active"},
+      {lm::kAlertHoldAddr, 0x8u, "ALERT_HOLD"},
+      {LM_ACTIVE(lm::kAlertHoldAddr), 0x8u, "ALERT_HOLD active"},
+      {lm::kAlertTimeoutAddr, 0x001003E8u, "ALERT_TIMEOUT"},
+      {LM_ACTIVE(lm::kAlertTimeoutAddr), 0x001003E8u, "ALERT_TIMEOUT active"},
+      {lm::kAlertRailBase, 0, "ALERT_RAIL(0)"},
+      {lm::kAlertTripsBase + 4u * uint32_t(kSize.rails - 1), 0, "ALERT_TRIPS(last)"},
+  };
+  for (const Expect& expect : resets) {
+    const uint32_t value = bench.read(expect.addr, &error);
+    h.check(!error && value == expect.value, "%s reset 0x%08x err %d, expected 0x%08x", expect.name, value, error,
+            expect.value);
+  }
+
+  // Field masks and PSLVERR on the words around the alert registers
+  bench.write(lm::kAlertEnableAddr, 0xffffffffu);
+  h.check(bench.read(lm::kAlertEnableAddr) == enable_reset, "ALERT_ENABLE keeps one bit per rail");
+  bench.write(lm::kAlertResponseAddr, 0xffffffffu);
+  h.check(bench.read(lm::kAlertResponseAddr) == 0x00ff070fu, "ALERT_RESPONSE keeps its fields");
+  bench.write(lm::kAlertHoldAddr, 0xffffffffu);
+  h.check(bench.read(lm::kAlertHoldAddr) == 0xffu, "ALERT_HOLD keeps its field");
+  const uint32_t errored[] = {0x0C7C, 0x0C90, LM_ACTIVE(0x0C90), 0x8D40,
+                              lm::kAlertRailBase + 4u * uint32_t(kSize.rails),
+                              lm::kAlertTripsBase + 4u * uint32_t(kSize.rails)};
+  for (uint32_t addr : errored) {
+    bench.read(addr, &error);
+    h.check(error, "read of 0x%04x gives PSLVERR", addr);
+  }
+  h.check(!bench.write(lm::kAlertRailBase, 0), "write to ALERT_RAIL gives PSLVERR");
+  h.check(!bench.write(LM_ACTIVE(lm::kAlertHoldAddr), 4), "write to the active ALERT_HOLD gives PSLVERR");
+  h.check(bench.write(lm::kAlertTripsBase, 0), "write to ALERT_TRIPS accepted");
+
+  // Each check rejects the apply whole, the first failing one reported
+  struct Reject {
+    uint32_t response, hold, timeout, check;
+    const char* name;
+  };
+  const Reject rejects[] = {
+      {0x00040400u, 2, 0x001003E8u, lm::kCheckAlertFilter, "filter 0, hold 2"},
+      {0x00040409u, 8, 0x001003E8u, lm::kCheckAlertFilter, "filter 9"},
+      {0x00040401u, 3, 0x001003E8u, lm::kCheckAlertHold, "hold 3"},
+      {0x00040408u, 4, 0x00100000u, lm::kCheckAlertStuck, "stuck timeout 0"},
+      {0x00040401u, 8, 0x000A0001u, lm::kCheckAlertHandoff, "handoff 10 at 533 cycles"},
+      {0x00040401u, 8, 0x00020001u, lm::kCheckAlertHandoff, "handoff 2"},
+  };
+  for (const Reject& reject : rejects) {
+    bench.write(lm::kAlertResponseAddr, reject.response);
+    bench.write(lm::kAlertHoldAddr, reject.hold);
+    bench.write(lm::kAlertTimeoutAddr, reject.timeout);
+    bench.write(LM_COMMIT, 1);
+    bench.step_to_tick();
+    const uint32_t status = bench.read(LM_APPLY_STATUS);
+    h.check((status & 0xffffu) == reject.check, "%s rejected with check %u (APPLY_STATUS 0x%08x)", reject.name,
+            reject.check, status);
+    h.check(bench.read(LM_ACTIVE(lm::kAlertResponseAddr)) == 0x00040401u, "%s leaves the active copy", reject.name);
+  }
+  bench.write(lm::kAlertResponseAddr, 0x00080203u);
+  bench.write(lm::kAlertHoldAddr, 4);
+  bench.write(lm::kAlertTimeoutAddr, 0x000B0001u);
+  bench.write(lm::kAlertEnableAddr, 0x1);
+  bench.write(LM_COMMIT, 1);
+  bench.step_to_tick();
+  h.check((bench.read(LM_APPLY_STATUS) & 0xffu) == 0, "handoff 11 at 533 cycles applied");
+  h.check(bench.read(LM_ACTIVE(lm::kAlertTimeoutAddr)) == 0x000B0001u, "active ALERT_TIMEOUT applied");
+  h.check(bench.read(LM_ACTIVE(lm::kAlertEnableAddr)) == 0x1u, "active ALERT_ENABLE applied");
+
+  // LOCK makes ALERT_ENABLE read only and leaves the others writable
+  bench.write(LM_LOCK, 1);
+  h.check(!bench.write(lm::kAlertEnableAddr, enable_reset), "locked ALERT_ENABLE write gives PSLVERR");
+  h.check(bench.read(lm::kAlertEnableAddr) == 0x1u, "locked ALERT_ENABLE unchanged");
+  h.check(bench.write(lm::kAlertHoldAddr, 9), "ALERT_HOLD writable under LOCK");
+  h.check(bench.write(lm::kAlertTripsBase, 0), "ALERT_TRIPS writable under LOCK");
+  bench.write(LM_IRQ_ENABLE, 0xffffffffu);
+  h.check(bench.read(LM_IRQ_ENABLE) == 0xfffffu, "IRQ_ENABLE holds 20 sources");
+  bench.step(100);
+  return bench.finish("model_alertregs");
 }
 }  // namespace
 
@@ -1031,6 +1162,7 @@ int main(int argc, char** argv) {
   if (opt.test == "tables") return test_tables(bench, opt);
   if (opt.test == "fastown") return test_fastown(bench, opt);
   if (opt.test == "alertloop") return test_alertloop(bench, opt);
+  if (opt.test == "alertregs") return test_alertregs(bench, opt);
   if (opt.test == "alert") return test_alert(bench, opt);
   std::printf("FAIL unknown test '%s'\n", opt.test.c_str());
   return 1;

@@ -400,13 +400,18 @@ regulator per rail and a clock generator per core. Workloads are in
   switches to the larger of the old and new ratios at the request, the worst
   the interface allows.
 - Each rail's regulator raises its alert while its output current is above
-  its alert threshold. The comparator takes the highest inductor current of
-  each cycle, releases once it is below the threshold less a hysteresis,
-  and reaches ``vr_lm_alert`` after a delay of whole cycles
-  (``alert_amps``, ``alert_hysteresis_amps`` and ``alert_delay_cycles`` of
-  the rail's parameters). The threshold is at the largest value by default,
-  which turns the alert off, so every test written before the alert sees the
-  port low.
+  its alert threshold, releases it once the current is below the threshold
+  less a hysteresis, and drives ``vr_lm_alert`` after a delay of whole
+  cycles (``alert_amps``, ``alert_hysteresis_amps`` and
+  ``alert_delay_cycles`` of the rail's parameters). The regulator senses its
+  own phase current, which the ringing of the package network near 100 MHz
+  does not reach, so the comparator takes the rail current through a
+  first-order low-pass of 200 ns (``alert_sense_ns``). On the highest current
+  of each cycle instead, the ripple of a loaded rail (5 to 10 A) made the
+  comparator chatter through a hysteresis of 2 A, and each chatter was a
+  new trip at a filter of 1. The threshold is at the largest value by
+  default, which turns the alert off, so every test written before the
+  alert sees the port low.
 - The resonant-droop workloads (``resonant_droop_50``, ``_100`` and ``_150``)
   run scalar code on every core and, once every 2,132 cycles (four
   intervals), swing every core between vector issue and scalar code at the
@@ -919,17 +924,21 @@ with the reference model in every cycle. It writes the figures to
   N + 4 for a delayed one, or when ``ALERT_TRIPS`` differs from the trips
   seen. The report gives the worst latency and the distribution per filter
   setting.
-- The closed-loop run (``alert_closed_loop``) puts rail 0 on the vector
-  workload at ratio 164 with the package limits lifted. It measures the
-  rail's mean and peak current, sets the current limit 8 A above the mean
-  and the alert threshold 12 A above the peak (hysteresis 2 A, comparator
-  delay 32 cycles), and then steps a load of 16 A onto the rail outside the
-  cores. The alert step is 8 ratio codes, which takes about 7 A off the
-  rail, so the current after the handoff lies below the threshold. The run
-  passes when ``ALERT_TRIPS`` reads exactly one over the 200 intervals of
-  the step, the trip has cleared, and neither ``ALERT_STUCK`` nor
-  ``HANDOFF`` is set. The load then drops, and the current loop must
-  release within 200 us.
+- The closed-loop run (``alert_closed_loop``) puts rail 0 on the compute
+  workload at ratio 164 with the package limits lifted, an operating point
+  at which the droop response throttles about 2% of the rail's core cycles.
+  It measures the rail's mean current and the highest current the
+  comparator sees over 50 intervals, sets the current limit 3% above the
+  mean and the alert threshold 20% above the limit (hysteresis 8 A,
+  comparator delay 32 cycles), and then steps a load onto the rail outside
+  the cores that takes the sensed current 10 A over the threshold. The alert
+  step is 16 ratio codes and the filter 1. The run passes when
+  ``ALERT_TRIPS`` reads exactly one over the 200 intervals of the step, the
+  trip has cleared, and neither ``ALERT_STUCK`` nor ``HANDOFF`` is set. The
+  load then drops, and the current loop must release within 200 us. The
+  shape can be changed with ``+alert_workload``, ``+alert_request``,
+  ``+alert_guardband``, ``+alert_overshoot``, ``+alert_hysteresis``,
+  ``+alert_delay``, ``+alert_filter`` and ``+alert_step``.
 
 The current loop has released once it no longer limits the rail, that is
 when the rail ceiling (``LIM_RAIL_CEIL``) is at or above the cores' request

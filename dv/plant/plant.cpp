@@ -474,7 +474,9 @@ void Plant::run_physics(const TopOutputs& out) {
       rail.v_die += (rail.i_l - rail_amps[r] - extra) / p.c_f * dt_s;
       rail.v_min_cycle = std::min(rail.v_min_cycle, rail.v_die);
       rail.i_peak = std::max(rail.i_peak, rail.i_l);
+      if (p.alert_sense_ns > 0) rail.i_sense += (rail.i_l - rail.i_sense) * std::min(1.0, dt_ns / p.alert_sense_ns);
     }
+    if (p.alert_sense_ns <= 0) rail.i_sense = rail.i_peak;
     if (rail.busy && rail.v_reg == target) rail.arrived = true;
     rail.tel_v_sum += rail.v_die;
     rail.tel_i_sum += rail.i_l;
@@ -662,15 +664,14 @@ void Plant::run_telemetry() {
 }
 
 // REGULATOR ALERT
-// The comparator sees the peak inductor current of the cycle, as a fast
-// analog comparator would, and runs whether or not the block is in reset.
+// The comparator runs whether or not the block is in reset.
 void Plant::run_alert() {
   for (unsigned r = 0; r < kNumRails; ++r) {
     RailState& rail = rails_[r];
     const RailParams& p = params_.rails[r];
-    if (!rail.alert_compare && rail.i_peak > p.alert_amps) {
+    if (!rail.alert_compare && rail.i_sense > p.alert_amps) {
       rail.alert_compare = true;
-    } else if (rail.alert_compare && rail.i_peak < p.alert_amps - p.alert_hysteresis_amps) {
+    } else if (rail.alert_compare && rail.i_sense < p.alert_amps - p.alert_hysteresis_amps) {
       rail.alert_compare = false;
     }
 

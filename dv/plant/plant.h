@@ -39,13 +39,17 @@ struct RailParams {
   double l_h = 1.0e-12;
   double c_f = 2.5e-6;  // resonance near 100 MHz
 
-  // Fast over-current alert of the regulator, on the inductor current. It
+  // Fast over-current alert of the regulator. The regulator senses its own
+  // phase current, which the package network's ringing near 100 MHz does
+  // not reach, so the comparator takes the inductor current through a
+  // first-order low-pass (0 takes the highest current of each cycle). It
   // rises above the threshold, falls below the threshold less the
   // hysteresis, and reaches vr_lm_alert after the comparator delay. The
   // threshold at the maximum turns it off.
   double alert_amps = std::numeric_limits<double>::max();
   double alert_hysteresis_amps = 2.0;
   unsigned alert_delay_cycles = 4;
+  double alert_sense_ns = 200.0;
 
   double resonance_mhz() const { return 1e-6 / (2.0 * M_PI * std::sqrt(l_h * c_f)); }
   // Moves the resonance and keeps the characteristic impedance and the
@@ -230,9 +234,11 @@ class Plant {
   uint32_t vr_acked_code(unsigned rail) const { return rails_[rail].code_acked; }
   uint32_t vr_target_code(unsigned rail) const { return rails_[rail].code_target; }
   bool vr_busy(unsigned rail) const { return rails_[rail].busy; }
-  // Regulator output current at the end of the last cycle and its peak in it
+  // Regulator output current at the end of the last cycle, its peak in it,
+  // and the current the alert comparator sees
   double rail_amps(unsigned rail) const { return rails_[rail].i_l; }
   double rail_peak_amps(unsigned rail) const { return rails_[rail].i_peak; }
+  double alert_sense_amps(unsigned rail) const { return rails_[rail].i_sense; }
   // Comparator state and the alert after the comparator delay
   bool alert_compare(unsigned rail) const { return rails_[rail].alert_compare; }
   bool alert(unsigned rail) const { return rails_[rail].alert; }
@@ -334,6 +340,7 @@ class Plant {
     double i_l = 0.0;
     double v_min_cycle = 0.9;
     double i_peak = 0.0;
+    double i_sense = 0.0;
     bool alert_compare = false;
     bool alert = false;
     std::deque<bool> alert_line;  // comparator delay

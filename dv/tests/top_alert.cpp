@@ -96,7 +96,7 @@ int alert_drive(const TestArgs& args) {
 // PLANT COMPARATOR
 // Each rail in turn takes a load ramp over its threshold, a fall into the
 // hysteresis band and a fall below it, with the block held in reset. The
-// comparator is recomputed from the recorded peak currents and compared
+// comparator is recomputed from the recorded sensed currents and compared
 // cycle by cycle with the plant's alert and with the port.
 int alert_plant(const TestArgs& args) {
   Harness h(args.argc, args.argv);
@@ -118,11 +118,11 @@ int alert_plant(const TestArgs& args) {
   }
   h.step(3000);
 
-  std::vector<double> peak;
+  std::vector<double> sensed;
   std::vector<bool> alert, port, level;
   unsigned rail = 0;
   h.add_callback(Stage::kChecker, [&](Harness&) {
-    peak.push_back(plant.rail_peak_amps(rail));
+    sensed.push_back(plant.alert_sense_amps(rail));
     alert.push_back(plant.alert(rail));
   });
   h.add_pre_edge_callback([&](Harness& harness) {
@@ -136,7 +136,7 @@ int alert_plant(const TestArgs& args) {
     const double base = plant.rail_amps(rail);
     const double threshold = base + 20.0;
     plant.set_alert(rail, threshold, hysteresis, delay);
-    peak.clear();
+    sensed.clear();
     alert.clear();
     port.clear();
     level.clear();
@@ -151,16 +151,16 @@ int alert_plant(const TestArgs& args) {
     plant.set_alert_off(rail);
     h.step(delay + 2);
 
-    // Reference comparator on the recorded peaks
+    // Reference comparator on the recorded currents
     bool compare = false;
-    std::vector<bool> expected(peak.size(), false);
+    std::vector<bool> expected(sensed.size(), false);
     unsigned mismatches = 0, rises = 0;
-    for (size_t n = 0; n + 2 + delay < peak.size(); ++n) {
-      if (!compare && peak[n] > threshold) compare = true;
-      if (compare && peak[n] < threshold - hysteresis) compare = false;
+    for (size_t n = 0; n + 2 + delay < sensed.size(); ++n) {
+      if (!compare && sensed[n] > threshold) compare = true;
+      if (compare && sensed[n] < threshold - hysteresis) compare = false;
       if (n + delay < expected.size()) expected[n + delay] = compare;
     }
-    for (size_t n = 0; n + 2 < peak.size(); ++n) {
+    for (size_t n = 0; n + 2 < sensed.size(); ++n) {
       mismatches += expected[n] != alert[n];
       rises += n > 0 && alert[n] && !alert[n - 1];
     }
@@ -178,7 +178,7 @@ int alert_plant(const TestArgs& args) {
     h.check(port_mismatches == 0, "rail %u: %u cycles where the port differs from the plant", rail,
             port_mismatches);
     std::printf("rail %u: threshold %.1f A, delay %u, %zu cycles, %u rise\n", rail, threshold, delay,
-                peak.size(), rises);
+                sensed.size(), rises);
   }
   return h.finish("alert_plant");
 }
@@ -376,24 +376,48 @@ int alert_latency(const TestArgs& args) {
 }
 
 // CLOSED LOOP
-// Rail 0 runs the vector workload at ratio 164 with its current limit a
-// little above its demand. A load step on the rail, outside the cores,
-// takes the regulator's peak current over its alert threshold. The block
-// must trip once, hand off to the current loop, and not trip again while
-// the loop holds the limit. The load then drops, and the current loop has
-// released once the rail ceiling is back at or above the cores' request
+// Rail 0 runs the compute workload at ratio 164, where its droop response
+// is quiet, with the current limit a little above its demand and the alert
+// threshold 20% above the limit. A load step on the rail, outside the
+// cores, takes the regulator's sensed current 10 A over the threshold. The
+// block must trip once, hand off to the current loop, and not trip again
+// while the loop holds the limit. The load then drops, and the current loop
+// has released once the rail ceiling is back at or above the cores' request
 // and every core of the rail has its request as its allocation target, at
 // every interval from then to the end of the run.
-constexpr uint32_t kRequest = 164;
 constexpr double kTelPerAmp = 32.0;
 
 struct ClosedLoopShape {
-  double limit_over_demand = 8.0;  // A, current limit above the demand
-  double threshold_over_peak = 12.0;  // A, alert threshold above the peak current
-  double load_step = 16.0;  // A
-  double hysteresis = 2.0;  // A
+  uint32_t request = 164;
+  double limit_over_demand = 0.03;  // current limit, fraction above the demand
+  double threshold_over_limit = 0.20;  // alert threshold, fraction above the limit
+  double overshoot = 10.0;  // A, over the threshold right after the load step
+  double hysteresis = 8.0;  // A
   unsigned comparator_delay = 32;  // cycles, about 60 ns
-  uint32_t step = 8;  // alert step, ratio codes
+  uint32_t filter = 1;
+  uint32_t step = 16;  // alert step, ratio codes
+  uint32_t guardband = kHeavyLoadGuardband;
+  std::string workload = "compute";
+
+  // +alert_NAME=VALUE replaces a field, for exploring the shape.
+  void read(const TestArgs& args) {
+    auto number = [&](const char* name, double& value) {
+      if (const char* text = plusarg(args, name)) value = std::strtod(text, nullptr);
+    };
+    auto whole = [&](const char* name, uint32_t& value) {
+      if (const char* text = plusarg(args, name)) value = static_cast<uint32_t>(std::strtoul(text, nullptr, 0));
+    };
+    whole("alert_request", request);
+    number("alert_limit_over", limit_over_demand);
+    number("alert_threshold_over", threshold_over_limit);
+    number("alert_overshoot", overshoot);
+    number("alert_hysteresis", hysteresis);
+    whole("alert_delay", comparator_delay);
+    whole("alert_filter", filter);
+    whole("alert_step", step);
+    whole("alert_guardband", guardband);
+    if (const char* text = plusarg(args, "alert_workload")) workload = text;
+  }
 };
 
 int alert_closed_loop(const TestArgs& args) {
@@ -401,53 +425,62 @@ int alert_closed_loop(const TestArgs& args) {
   Harness& h = env.h;
   h.set_alert_seed(args.seed);
   if (env.reference) env.reference->set_mismatch_limit(1 << 12);
+  ClosedLoopShape shape;
+  shape.read(args);
   TopConfig& cfg = env.cfg;
   cfg.sust_limit = 0xFFFFFF;
   cfg.burst_limit = 0xFFFFFF;
   cfg.trim_range = 5000;
-  cfg.request.assign(kNumCores, kRequest);
+  cfg.request.assign(kNumCores, shape.request);
   cfg.temp_limit.assign(kNumCores, 1023);
-  cfg.guardband.assign(kNumRails, kHeavyLoadGuardband);
+  cfg.guardband.assign(kNumRails, shape.guardband);
   if (!env.bring_up(kLoopEnables)) return env.finish();
-  Workload heavy;
-  if (!env.load_workload("vector", heavy)) return env.finish();
+  Workload workload;
+  if (!env.load_workload(shape.workload, workload)) return env.finish();
   // Spread the workload over the cores, as the limit runs do.
   for (unsigned c = 0; c < kNumCores; ++c) {
-    env.plant->set_core_workload(c, &heavy);
+    env.plant->set_core_workload(c, &workload);
     h.step(32);
   }
-  const ClosedLoopShape shape;
   const unsigned rail = 0;
-  env.write(kAlertResponse, alert_response(1, 4, shape.step));
+  env.write(kAlertResponse, alert_response(shape.filter, 4, shape.step));
   env.commit();
 
-  // Peak regulator current per interval, and the throttled core cycles
+  // Highest current seen by the alert comparator, and the throttled core cycles
   double peak = 0;
   uint64_t throttled = 0;
   h.add_callback(Stage::kChecker, [&](Harness& harness) {
-    peak = std::max(peak, env.plant->rail_peak_amps(rail));
-    for (unsigned k = 0; k < kCoresPerRail; ++k) throttled += harness.out().lm_core_throttle[rail * kCoresPerRail + k] != 0;
+    peak = std::max(peak, env.plant->alert_sense_amps(rail));
+    for (unsigned k = 0; k < kCoresPerRail; ++k) {
+      throttled += harness.out().lm_core_throttle[rail * kCoresPerRail + k] != 0;
+    }
   });
   IntervalProbe probe(h, *env.plant);
 
   // Demand and peak current with every limit lifted
   for (unsigned n = 0; n < 100; ++n) next_interval(h);
   double demand = 0, demand_peak = 0;
+  throttled = 0;
   for (unsigned n = 0; n < 50; ++n) {
     peak = 0;
     next_interval(h);
     demand += probe.rail_amps(rail) / 50;
     demand_peak = std::max(demand_peak, peak);
   }
-  const double limit = std::round((demand + shape.limit_over_demand) * kTelPerAmp) / kTelPerAmp;
-  const double threshold = demand_peak + shape.threshold_over_peak;
-  char line[220];
-  env.report("Regulator alert closed loop, rail 0 on the vector workload at ratio 164");
+  const double limit = std::round(demand * (1.0 + shape.limit_over_demand) * kTelPerAmp) / kTelPerAmp;
+  const double threshold = limit * (1.0 + shape.threshold_over_limit);
+  const double load = threshold + shape.overshoot - demand_peak;
+  const double throttled_before = throttled / (50.0 * env.cfg.interval_cycles * kCoresPerRail);
+  char line[320];
+  std::snprintf(line, sizeof(line), "Regulator alert closed loop, rail 0 on the %s workload at ratio %u",
+                shape.workload.c_str(), shape.request);
+  env.report(line);
   std::snprintf(line, sizeof(line),
-                "demand %.1f A, peak %.1f A, current limit %.2f A, alert threshold %.1f A, hysteresis %.1f A, "
-                "comparator delay %u cycles, load step %.1f A, alert step %u",
-                demand, demand_peak, limit, threshold, shape.hysteresis, shape.comparator_delay, shape.load_step,
-                shape.step);
+                "demand %.1f A, sensed peak %.1f A, %.0f%% of core cycles throttled, current limit %.2f A, "
+                "alert threshold %.1f A, hysteresis %.1f A, comparator delay %u cycles, load step %.1f A, "
+                "filter %u, alert step %u",
+                demand, demand_peak, 100.0 * throttled_before, limit, threshold, shape.hysteresis,
+                shape.comparator_delay, load, shape.filter, shape.step);
   env.report(line);
   env.write(LM_LIM_CURR_LIMIT(rail), static_cast<uint32_t>(std::lround(limit * kTelPerAmp)));
   env.commit();
@@ -457,18 +490,21 @@ int alert_closed_loop(const TestArgs& args) {
 
   // Load step and the steady workload after it
   const unsigned steady = args.full ? 400 : 200;
-  env.plant->set_rail_extra_current(rail, shape.load_step, 100.0);
+  h.check(load > 0, "the load step raises the sensed current over the threshold");
+  env.plant->set_rail_extra_current(rail, load, 100.0);
   int trip_interval = -1, clear_interval = -1;
   unsigned trips = 0;
   std::vector<double> amps;
   throttled = 0;
   for (unsigned n = 0; n < steady; ++n) {
     next_interval(h);
-    amps.push_back(probe.rail_amps(rail) + shape.load_step);
+    amps.push_back(probe.rail_amps(rail) + load);
     const uint32_t status = env.read(alert_rail_addr(rail));
     trips = env.read(alert_trips_addr(rail)) & 0xFFFF;
     if (trip_interval < 0 && trips > 0) trip_interval = static_cast<int>(n);
-    if (trip_interval >= 0 && clear_interval < 0 && (status & kAlertRailTrip) == 0) clear_interval = static_cast<int>(n);
+    if (trip_interval >= 0 && clear_interval < 0 && (status & kAlertRailTrip) == 0) {
+      clear_interval = static_cast<int>(n);
+    }
   }
   const Settling held = settle(amps, limit, 0.02 * limit, 0.02 * limit);
   const uint32_t faults = env.read(LM_SAFE_RAIL(rail));
@@ -494,10 +530,10 @@ int alert_closed_loop(const TestArgs& args) {
   for (unsigned n = 0; n < release_run; ++n) {
     next_interval(h);
     ends.push_back(h.cycle());
-    bool at_request = (env.read(LM_LIM_RAIL_CEIL(rail)) & LM_LIM_RAIL_CEIL_CEIL_MASK) >= kRequest;
+    bool at_request = (env.read(LM_LIM_RAIL_CEIL(rail)) & LM_LIM_RAIL_CEIL_CEIL_MASK) >= shape.request;
     for (unsigned k = 0; k < kCoresPerRail; ++k) {
       const uint32_t ratio = env.read(LM_CORE_RATIO(rail * kCoresPerRail + k));
-      at_request &= ((ratio & LM_CORE_RATIO_ALLOC_TARGET_MASK) >> LM_CORE_RATIO_ALLOC_TARGET_SHIFT) == kRequest;
+      at_request &= ((ratio & LM_CORE_RATIO_ALLOC_TARGET_MASK) >> LM_CORE_RATIO_ALLOC_TARGET_SHIFT) == shape.request;
     }
     released.push_back(at_request);
   }

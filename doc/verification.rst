@@ -947,6 +947,55 @@ release time runs from the load drop to the end of the first interval from
 which this holds in every interval up to the end of the 256 intervals of
 the run.
 
+``make alert`` passed on ``6f6258a``, the integrated block with the plant
+and tests of this section, with the model in every cycle and no mismatch. Every latency was exactly the document's count,
+N + 3 for an edge taken in its own cycle and N + 4 for a delayed one, so the
+worst latency equals the bound at every filter setting. Times are wall clock
+on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Figures
+     - Time
+   * - ``alert_latency``, 32 x 4
+     - pass
+     - 96 trips per filter setting, worst N + 4 at every setting, trips at
+       N + 3 and N + 4: 51/45, 42/54, 54/42, 54/42, 44/52, 47/49, 50/46,
+       50/46 for filter 1 to 8, 52.6 million model checks
+     - 37 s
+   * - ``alert_latency``, 64 x 1
+     - pass
+     - 12 trips per filter setting, worst N + 4 at every setting, trips at
+       N + 3 and N + 4: 6/6, 9/3, 6/6, 6/6, 8/4, 7/5, 6/6, 4/8
+     - 211 s
+   * - ``alert_closed_loop``, 32 x 4
+     - pass
+     - demand 93.8 A, limit 96.59 A, threshold 115.9 A, load step 31.4 A,
+       one trip (interval 1 of the step, cleared at interval 4), none over
+       the rest of the 200 intervals or the 256 after the drop, current
+       within 2% of the limit from 89 us, released 19 us after the drop,
+       47.2 million model checks
+     - 31 s
+
+The closed loop trips once only while the alert step takes off more
+current than the load step put over the threshold. Runs without the model
+on two seeds gave one trip at an overshoot of 8 and 10 A, two trips at
+15 and 25 A, and at 12 A two trips on one seed and one on the other. At
+5 A the droop response held the current under the threshold, so nothing
+tripped. On the vector workload at the same ratio (``+alert_workload=vector``),
+where the droop response throttles every core cycle of the rail before the
+step, the run fails with the model agreeing in every cycle. The stepped
+ratio takes the rail out of droop, its level-1 throttle ends, and the
+current at the lower ratio crosses the threshold again as the alert
+throttle ramps out. That run counted three trips during the step and a
+fourth about 80 intervals after the load dropped, while the ceiling raised
+the voltage and the frequency waited for the rail to leave droop. The
+handoff waits for the stepped targets only, so the current loop has not
+acted by the time the throttle leaves.
+
 The size sweep raises the alert on every rail during the wait in which the
 allocator bisects, one rail every 61 cycles, with the reset configuration.
 Every rail must show the alert level on each of its cores within 5 cycles,

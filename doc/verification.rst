@@ -2123,7 +2123,7 @@ concurrent SVA in the bound checker, which every simulation runs.
      - unbounded, k-induction at depth 4
      - 10 s
    * - ``safe_log``
-     - 4 x 1, 26 pending flags, 16 entries
+     - 4 x 1, 28 pending flags, 16 entries
      - smtbmc, bitwuzla
      - unbounded, k-induction at depth 2
      - 21 s
@@ -2165,6 +2165,12 @@ on 8 cores, and passed with the depths above: ``didt_order`` in 48 s,
 The credit lemmas are removed in each of those tasks. ``vfseq_bmc`` on the
 new lemma file passed to depth 24 in 40 s of CPU (93 s of wall time) on its
 own.
+
+With the two regulator alert faults in the supervisor (28 pending flags at
+4 x 1, the alert codes after the core codes) ``safe_log`` passed again in
+7 s of wall time, and ``vfseq_bmc`` with the alert hold as one more free
+input passed to depth 24 in 17 s, both run with ``make formal`` and
+``FORMAL_PROOFS`` set to the one or two proofs.
 
 Di/dt scheduler
 ~~~~~~~~~~~~~~~

@@ -257,14 +257,19 @@ module lm_safe_log_formal
     for (int unsigned u = 0; u < SAFE_UNITS; u++) begin
       pending[u] = u_pick.pkg_pending_q[u];
     end
-    for (int unsigned k = 0; k < SAFE_RAIL_KINDS; k++) begin
+    for (int unsigned k = 0; k < RAIL_FAULT_ALERT_STUCK; k++) begin
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
         pending[SAFE_UNITS+k*NUM_RAILS+r] = u_pick.rail_pending_q[r][k];
       end
     end
     for (int unsigned k = 0; k < SAFE_CORE_KINDS; k++) begin
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        pending[SAFE_UNITS+RAIL_FLAGS+k*NUM_CORES+c] = u_pick.core_pending_q[c][k];
+        pending[CORE_BASE+k*NUM_CORES+c] = u_pick.core_pending_q[c][k];
+      end
+    end
+    for (int unsigned k = RAIL_FAULT_ALERT_STUCK; k < SAFE_RAIL_KINDS; k++) begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        pending[ALERT_BASE+(k-RAIL_FAULT_ALERT_STUCK)*NUM_RAILS+r] = u_pick.rail_pending_q[r][k];
       end
     end
   end

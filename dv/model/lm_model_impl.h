@@ -53,17 +53,34 @@ inline int32_t sext(uint32_t value, int bits) {
 
 // SUPERVISION CONSTANTS
 constexpr int kSafeCoreKinds = 4;
-constexpr int kSafeRailKinds = 5;
+constexpr int kSafeRailKinds = 7;
 constexpr int kSafeUnits = 5;
 constexpr int kCoreClkTimeout = 0, kCoreTherm = 1, kCoreCrit = 2, kCoreClkAck = 3;
 constexpr int kRailVrTimeout = 0, kRailTelStale = 1, kRailBlind = 2, kRailWakeBound = 3, kRailVrAck = 4;
+constexpr int kRailAlertStuck = 5, kRailHandoff = 6;
 constexpr uint32_t kIrqFault = 15, kIrqLogNotEmpty = 16, kIrqLogOverflow = 17, kIrqFailsafe = 18;
 constexpr uint32_t kIrqSafeMask = 0xfu << kIrqFault;
-constexpr uint32_t kIrqAllMask = 0x7ffff;
+constexpr uint32_t kIrqAllMask = 0xfffff;
 constexpr int kSafePickStages = 1;     // pick register between the picker and the log write
 constexpr uint32_t kSafeCoreBase = 0x8A00, kSafeRailBase = 0x8B00, kSafePkgAddr = 0x8B20;
 constexpr uint32_t kSafeLogStampAddr = 0x8B24, kSafeLogEntryAddr = 0x8B28, kSafeLogPopAddr = 0x8B2C;
 constexpr uint32_t kSafeLogOverflowAddr = 0x8B30;
+
+// REGULATOR ALERT REGISTERS
+// Taken from the Regulator alert document rather than the register header,
+// so the header is checked against it by the unit tests.
+constexpr uint32_t kAlertEnableAddr = 0x0C80, kAlertResponseAddr = 0x0C84;
+constexpr uint32_t kAlertHoldAddr = 0x0C88, kAlertTimeoutAddr = 0x0C8C;
+constexpr uint32_t kAlertResponseMask = 0x00ff070f, kAlertResponseReset = 0x00040401;
+constexpr uint32_t kAlertHoldMask = 0xff, kAlertHoldReset = 0x8;
+constexpr uint32_t kAlertTimeoutMask = 0xffffffff, kAlertTimeoutReset = 0x001003E8;
+constexpr uint32_t kAlertRailBase = 0x8D00, kAlertTripsBase = 0x8D20;
+constexpr uint32_t kAlertTripsMax = 0xffff;
+constexpr uint32_t kIrqAlertTrip = 19;
+constexpr uint32_t kCheckAlertFilter = 30, kCheckAlertHold = 31, kCheckAlertStuck = 32, kCheckAlertHandoff = 33;
+constexpr uint32_t kAlertFilterMax = 8;
+constexpr uint32_t kAlertTelLag = 4;       // intervals of throttled telemetry in the current loop
+constexpr uint32_t kAlertTargetTicks = 3;  // the stepped targets are taken at tick k + 2
 
 // REPORTING
 class checker {
@@ -188,7 +205,7 @@ class limit_model {
 
   void reset(const model_size& size, const config& cfg);
   void start_pass(const config& cfg, bool applied, const pmeter_pub& power, const therm_pub& therm,
-                  const alloc_pub& alloc);
+                  const alloc_pub& alloc, const valert_pub& alert);
   void publish(const config& cfg);
 
  private:
@@ -216,7 +233,7 @@ class alloc_model {
   alloc_pub pub;
 
   void reset(const model_size& size);
-  void start_pass(const config& cfg, const limit_pub& limit);
+  void start_pass(const config& cfg, const limit_pub& limit, const valert_pub& alert);
   void publish();
   static alloc_pub fill(const model_size& size, const std::vector<uint32_t>& weight,
                         const std::vector<uint32_t>& lo, const std::vector<uint32_t>& hi,
@@ -257,6 +274,7 @@ class fast_model {
   std::vector<bool> baseline_known;   // the sensor's baseline is a single value
   std::vector<bool> state_known;      // the sensor's state is a single one
   std::vector<bool> blind_known;      // rails whose blind flag is decided
+  std::vector<uint32_t> alert_level;  // valert_droop_level_q, rails, this cycle
   bool blind_unsure = false;          // a blind flag was undecided at some time
 
   void reset(const model_size& size);
@@ -346,10 +364,12 @@ class fast_model {
 
   model_size size_;
   bool intake_en_ = false;
+  bool droop_en_prev_ = false;        // droop_en of the last cycle
   std::vector<sensor_state> sensor_;
   std::vector<uint32_t> code_q_, code_prev_;
   std::vector<flag2> set_s1_, hold_s1_, rail_set_s1_, rail_hold_s1_;
-  core_state step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold, bool droop_en) const;
+  core_state step_core(const config& cfg, const core_state& now, uint8_t set, uint8_t hold, bool droop_en,
+                       uint32_t alert) const;
 
   std::vector<core_state> core_;
   std::vector<std::vector<core_cand>> cands_;
@@ -396,6 +416,7 @@ class vfseq_model {
   bool evt_vr_timeout = false, evt_clk_timeout = false, evt_unexpected = false;
   std::vector<bool> evt_vr_ack, evt_clk_ack;   // unexpected acknowledges, per rail and core
   std::vector<int> safe_rail;                  // safe_vfseq_rail_q: 0, 1, or 2 while undecided
+  std::vector<int> alert_hold;                 // valert_vfseq_hold_q: 0, 1, or 2 while undecided
 
   std::vector<bool> adopted;                   // rails whose new table was taken this cycle
   std::vector<bool> regs_pending_q;            // lm_regs pending flags of the last cycle
@@ -498,6 +519,7 @@ class vfseq_model {
   std::vector<uint32_t> vmean_count_, vmodel_tick_;
   std::vector<std::vector<uint32_t>> need_hist_lo_, need_hist_hi_;
   std::vector<bool> droop_prev_, droop_known_prev_;
+  std::vector<int> alert_prev_;
   std::vector<uint64_t> quiet_, work_;
   std::vector<uint32_t> step_bound_;
   std::vector<uint64_t> idle_;          // cycles without an open handshake on the rail
@@ -573,6 +595,69 @@ class agb_model {
   };
   model_size size_;
   std::vector<rail_state> rail_;
+};
+
+// Regulator alert, cycle by cycle. The inputs are the values lm_valert
+// sees in the cycle: the port, the sequencer status one cycle late and the
+// supervisor's rail force.
+struct valert_inputs {
+  bool tick = false;
+  std::vector<bool> port;                // vr_lm_alert
+  std::vector<uint32_t> lo;              // regs_valert_lo_q
+  std::vector<uint32_t> ratio;           // vfseq_valert_stat_q, cores
+  std::vector<bool> clk_busy, clk_fault; // cores
+  std::vector<bool> core_known;          // cores whose status is decided
+  bool boot_done = false, boot_known = true;
+  std::vector<int> safe_rail;            // safe_valert_rail_q, 2 while undecided
+};
+
+class valert_model {
+ public:
+  struct rail_state {
+    bool sync1 = false, sync2 = false;   // synchronizer flops
+    uint32_t count = 0;                  // cycles of the synchronized alert, saturating at 8
+    bool filtered = false;               // filtered alert of the last cycle
+    bool trip = false;
+    bool trip_pulse = false;
+    uint32_t level = 0;                  // valert_droop_level_q
+    uint32_t lo = 0;                     // lo of the last capture
+    uint32_t ceiling = 0;                // R of the last capture
+    bool reload = false;                 // a trip waits for the next record
+    uint32_t ticks = 0;                  // ticks since the last trip, saturating
+    uint32_t hold = 0;                   // hold counter, intervals
+    uint32_t stuck_timer = 0, handoff_timer = 0;
+    bool stuck = false, handoff = false; // valert_safe_stuck_q, valert_safe_handoff_q
+    bool capture_known = true;           // every captured ratio was decided
+    bool handoff_known = true;           // the handoff cause is decided
+    bool unsure = false;                 // the clear of this trip was undecided in some cycle
+    bool known = true;                   // trip and level decided
+    bool hold_known = true;              // hold counter decided
+    uint64_t clear_at = 0;               // cycle of a clear the model could not place
+    uint32_t settle = 0;                 // cycles since that clear
+    uint32_t hold_ticks = 0;             // ticks since an undecided hold ran out
+  };
+
+  valert_pub pub;                        // valert_units_pub_q
+  valert_stat stat;                      // valert_regs_stat_q
+  std::vector<rail_state> rail;
+  std::vector<uint32_t> captured;        // A[c]
+  std::vector<uint32_t> droop_level;     // valert_droop_level_q
+  std::vector<bool> vfseq_hold;          // valert_vfseq_hold_q
+  std::vector<bool> safe_stuck, safe_handoff;
+  std::vector<bool> known;               // rails whose trip, hold and level are decided
+  std::vector<bool> pub_known;           // rails whose ceiling and caps in pub are decided
+  std::vector<bool> handoff_known;       // rails whose handoff cause is decided
+  std::vector<bool> hold_known;          // rails whose hold and freeze are decided
+
+  void reset(const model_size& size);
+  void cycle(const config& cfg, const valert_inputs& in);
+  bool active(const config& cfg, int rail) const;
+  static bool core_done(int core, const valert_inputs& in, uint32_t ceiling);
+
+ private:
+  void outputs();
+  model_size size_;
+  uint64_t cycles_ = 0, last_tick_ = 0;
 };
 
 // Supervision. Some fault causes reach lm_safe at a cycle the documents bound
@@ -663,6 +748,7 @@ struct write_effect {
   uint32_t overrun_clear = 0;
   uint32_t done_clear = 0;
   int resid_clear = 0;               // core + 1, 0 for none
+  int trips_clear = 0;               // rail + 1, 0 for none
 };
 
 class regs_model {
@@ -680,6 +766,7 @@ class regs_model {
   std::vector<uint64_t> energy_rail, energy_rail_snap;
   std::vector<uint32_t> resid;
   std::vector<bool> resid_known;
+  std::vector<uint32_t> alert_trips;                  // ALERT_TRIPS(r)
 
   std::vector<bool> snsif_bad_clr, therm_fault_clr;  // command pulses of this cycle
   std::vector<bool> bad_clr_next, fault_clr_next;
@@ -701,6 +788,7 @@ class regs_model {
   bool is_config(uint32_t addr) const;
   int table_rail(uint32_t addr) const;  // rail of a VF_TABLE shadow word, else -1
   void adopt(int rail);
+  bool count_trips(const std::vector<bool>& pulse, int clear);
   bool apply();
   config decode(bool use_shadow) const;
   uint32_t check_config(const config& cfg, uint32_t& index) const;
@@ -733,6 +821,11 @@ class model_impl {
   didt_model didt;
   agb_model agb;
   safe_model safe;
+  valert_model valert;
+  valert_stat alert_stat_q;                 // valert_regs_stat_q as lm_regs sees it in this cycle
+  valert_pub alert_pub_q;                   // valert_units_pub_q, likewise
+  std::vector<bool> alert_known_q, alert_hold_known_q, alert_pub_known_q;
+  uint64_t alert_undecided_passes = 0;      // passes that took an undecided alert record
 
   bool in_reset = true;
   int sync_count = 0;

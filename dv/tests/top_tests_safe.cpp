@@ -964,7 +964,7 @@ int safe_regs(const TestArgs& args) {
 
   // Interrupt enables are 19 bits wide
   env.write(LM_IRQ_ENABLE, 0xFFFFFFFFu);
-  read_ok(LM_IRQ_ENABLE, 0x7FFFF, "IRQ_ENABLE");
+  read_ok(LM_IRQ_ENABLE, LM_IRQ_ALL_MASK, "IRQ_ENABLE");
   env.write(LM_IRQ_ENABLE, 0);
 
   // LOCK covers SAFE and not the supervision registers

@@ -96,10 +96,17 @@ def prove(root, row, work, defs, depth, nomatch=()):
     mutated.write_text("\n".join(lines) + "\n")
     gate = [mutated if path == original else path for path in gold]
 
-    # The plain proof cuts at every matched net and is the faster one.
-    names = ([target_of(row)] if target_of(row) else []) + list(nomatch)
+    # The plain proof cuts at every matched net and is the faster one. The
+    # cut proof leaves the assigned net out and still cuts at every other
+    # matched net, which closes a changed compare whose result reaches the
+    # next matched net unchanged without the whole module in one partition.
+    target = [target_of(row)] if target_of(row) else []
+    names = target + list(nomatch)
     match = "".join(NOMATCH.format(name=name) for name in names)
-    attempts = [("plain", ""), ("whole", (f"[match *]\n{match}\n" if match else "") + WHOLE)]
+    attempts = [("plain", "")]
+    if target:
+        attempts.append(("cut", "[match *]\n" + NOMATCH.format(name=target[0]) + "\n"))
+    attempts.append(("whole", (f"[match *]\n{match}\n" if match else "") + WHOLE))
     log = ""
     for name, match in attempts:
         config = work / f"{name}.eqy"

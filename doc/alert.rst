@@ -28,7 +28,8 @@ Filter and trip
 The filter counts consecutive cycles of the synchronized alert. The filtered
 alert is high in the cycle in which the synchronized alert has been high for
 ``filter`` consecutive cycles (1 to 8, reset 1), and in every later cycle in
-which it is still high. A trip is the rise of the filtered alert on an active
+which it is still high. A ``filter`` outside 1 to 8, which an apply
+rejects, acts as the nearest legal value. A trip is the rise of the filtered alert on an active
 rail. It sets the rail's trip flop at the end of that cycle, and the rail's
 throttle level register at the same edge, so every core of the rail shows
 ``level`` at ``lm_core_throttle`` one cycle later.
@@ -54,8 +55,10 @@ otherwise. ``lm_droop`` puts it into each core's output maximum beside the
 thermal-emergency and fail-safe levels, and also into the target of the
 staged release ramp. When the trip clears, the ramp starts from the alert
 level and steps down by one every ``ramp_dwell`` cycles, as after a droop.
-This holds with ``en_droop`` low as well: the droop levels are then off, and
-the ramp follows the alert level alone. The alert is not a droop event. It
+The ramp also runs with ``en_droop`` low. The droop levels are then off, the
+first cycle with ``en_droop`` clear loads the ramp with the alert level, and
+from then on the ramp follows the alert level alone (Fast path, Throttle
+ramp). The alert is not a droop event. It
 does not reach ``rail_droop``, the droop event counters, the stretch or
 ``lm_agb``.
 
@@ -142,9 +145,14 @@ The trip clears at the end of a cycle in which all of the following hold:
   trip of interval k, when ``lm_vfseq`` has taken the stepped targets;
 - the rail follows normal targets: ``boot_done`` of the sequencer status is
   set, ``en_vfseq`` is set and ``safe_vfseq_rail_q[r]`` is low;
-- every core of the rail is done, where core c is done when
-  ``vfseq_regs_stat_q.clk_fault[c]`` is set, or when ``clk_busy[c]`` is clear
-  and ``ratio[c] <= ceiling[r]`` of the published record.
+- every core of the rail was done in the cycle before, where core c is done
+  when ``vfseq_regs_stat_q.clk_fault[c]`` is set, or when ``clk_busy[c]`` is
+  clear and ``ratio[c] <= ceiling[r]`` of the published record.
+
+The per-core compare and the AND over the rail are registered, because a rail
+can hold 64 cores. The trip therefore clears one cycle after the sequencer
+status first shows every core done, and the handoff cause below uses the same
+registered term.
 
 A core already timed out as a core fault is not waited for. It stays bounded
 by its voltage floor and the fail-safe rule. When the trip clears the hold
@@ -165,7 +173,11 @@ Both timers count ticks, saturate at 65535 and belong to active rails only.
   alert is low and it follows normal targets. It is cleared at a trip and
   when the trip clears. ``valert_safe_handoff_q[r]`` is high while the rail
   is tripped, the timer is above ``handoff_timeout`` and some core of the
-  rail is not done.
+  rail was not done in the cycle before.
+
+Both causes are flops of the condition in the cycle before, taken with the
+timer value held in that cycle, so a cause rises one cycle after the tick
+that steps its timer past the timeout.
 
 ``lm_safe`` records them as the rail faults ``ALERT_STUCK`` and ``HANDOFF``,
 logs them with codes 11 and 12 and the rail index, and answers both as it
@@ -186,86 +198,19 @@ never acknowledges is timed out as a core fault before the handoff times out.
 Enable and apply
 ~~~~~~~~~~~~~~~~
 
-The configuration is shadowed and applied at a tick like every other. An
-apply that clears the enable of a tripped rail clears the trip, the hold, the
-caps and both timers at the tick, and the throttle leaves through the ramp.
-The rail's current loop continues from where it stands.
+The configuration is shadowed and applied at a tick like every other, and
+``lm_valert`` sees the new values from the cycle after the tick. An apply that
+clears the enable of a tripped rail clears the trip, the hold, the filter, the
+captures and both timers at the end of that cycle, and the throttle leaves
+through the ramp. The published record still shows the rail's freeze and caps
+until the next tick. The rail's current loop continues from where it stands.
 
 Registers
 ~~~~~~~~~
 
-.. list-table:: Configuration registers
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x0C80
-     - ``ALERT_ENABLE``
-     - RWL
-     - one bit per rail set
-     - ``enable`` [7:0], bit r for rail r
-   * - 0x0C84
-     - ``ALERT_RESPONSE``
-     - RW
-     - 0x00040401
-     - ``filter`` [3:0], ``level`` [10:8], ``step`` [23:16]
-   * - 0x0C88
-     - ``ALERT_HOLD``
-     - RW
-     - 0x00000008
-     - ``hold`` [7:0], intervals
-   * - 0x0C8C
-     - ``ALERT_TIMEOUT``
-     - RW
-     - 0x001003E8
-     - ``stuck_timeout`` [15:0], ``handoff_timeout`` [31:16], intervals
-
-.. list-table:: Status registers
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Fields and source
-   * - 0x8D00 + 4r
-     - ``ALERT_RAIL(r)``
-     - RO
-     - ``alert`` [0] (synchronized), ``filtered`` [1], ``trip`` [2],
-       ``hold`` [3], published ``ceiling[r]`` [15:8]
-   * - 0x8D20 + 4r
-     - ``ALERT_TRIPS(r)``
-     - RWC
-     - trips of rail r [15:0], saturating at 0xFFFF
-
-``ALERT_TRIPS(r)`` counts the cycles in which ``trip_pulse[r]`` is high. A
-write completing in such a cycle leaves the counter at 1, and otherwise at 0.
-Interrupt source 19, ``ALERT_TRIP``, is set when ``trip_pulse`` is high on
-any rail. ``SAFE_RAIL(r)`` gains ``ALERT_STUCK`` [5] and ``HANDOFF`` [6], both
-W1C.
-
-.. list-table:: Apply checks
-   :header-rows: 1
-
-   * - Check
-     - Name
-     - The apply is rejected unless
-   * - 30
-     - ``ALERT_FILTER``
-     - 1 <= ``filter`` <= 8
-   * - 31
-     - ``ALERT_HOLD``
-     - ``hold`` >= 4, the intervals of throttled telemetry that the current
-       loop still sees after the throttle ends
-   * - 32
-     - ``ALERT_STUCK``
-     - ``stuck_timeout`` >= 1
-   * - 33
-     - ``ALERT_HANDOFF``
-     - ``handoff_timeout`` >= 3 and (``handoff_timeout`` - 3) x
-       ``interval_cycles`` >= ``clk_timeout``
+The alert's registers, with fault bits 5 and 6 of ``SAFE_RAIL(r)``, are
+listed in the Interface document under Register map, and its apply checks 30
+to 33 and interrupt source 19 under Apply and COMMIT and Interrupts.
 
 Unit ports
 ~~~~~~~~~~

@@ -836,7 +836,7 @@ Tests
        causes on the timer after the tick's step, which the document no
        longer gives
    * - model comparison
-     - ``model_*`` (22 tests)
+     - ``model_*`` (23 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,
        log order, collisions and undecided causes among them, the level-1
        checks, the transient window and the table flags), the k+3

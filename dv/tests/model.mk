@@ -34,7 +34,7 @@ MODEL_TOP_TESTS := model_pipeline model_randcfg model_fastrand model_regrand mod
   model_tables model_fastown model_alertloop model_alertregs model_alert
 
 TESTS += model_unit $(MODEL_TOP_TESTS) model_randcfg_seed2 model_randcfg_seed3 model_alertloop_seed2 model_randcfg_min \
-  model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min model_alertloop_min model_alert_seed2
+  model_randcfg_max model_fastrand_min model_fastrand_max model_fastown_min model_alertloop_min model_alertloop_max model_alert_seed2
 
 $(BUILD)/results/model_unit.res: $(BUILD)/model/model_unit
 	$(call run_test,model_unit,$(BUILD)/model/model_unit)
@@ -72,3 +72,6 @@ $(BUILD)/results/model_fastown_min.res: $(BUILD)/model/min/model_tb
 
 $(BUILD)/results/model_alertloop_min.res: $(BUILD)/model/min/model_tb
 	$(call run_test,model_alertloop_min,$(call model_run,min,alertloop,1))
+
+$(BUILD)/results/model_alertloop_max.res: $(BUILD)/model/max/model_tb
+	$(call run_test,model_alertloop_max,$(call model_run,max,alertloop,1) --intervals 40)

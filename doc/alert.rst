@@ -104,7 +104,9 @@ by loading the rail's current-loop state so that its output, the rail
 ceiling, is ``ceiling[r]`` (integer part ``ceiling[r]``, fraction 0, the
 chase and approach flags cleared), or leaves the state as it is when its
 output is already at or below ``ceiling[r]``, so a trip never raises the
-ceiling. No PI update is made for that rail in that pass. The rail ceiling
+ceiling. No PI update is made for that rail in that pass, but the loop's
+stored measurements (the previous and the two raw samples) are taken from the
+pass as in any other, so the next update sees no stale step. The rail ceiling
 published at tick k + 1 is then the lower of ``R[r]`` and the ceiling before
 the trip.
 
@@ -112,7 +114,9 @@ In a pass with ``freeze[r]`` set and ``reload[r]`` clear, the rail's PI update
 runs with two changes. The anti-windup window is centred on ``ceiling[r]``
 (from ``ceiling[r] - aw_margin`` to ``ceiling[r] + aw_margin``) in place of
 the highest target on the rail, and the new state is the lower of the
-computed state and the old state, so the ceiling can fall but not rise.
+computed state and the old state, so the ceiling can fall but not rise. The
+window also bounds the fall, so one frozen pass never takes the state below
+``ceiling[r] - aw_margin``.
 
 A rail whose telemetry is stale takes the fail-safe ceiling as before, which
 overrides both rules. Once ``freeze[r]`` is clear the loop runs as before,
@@ -125,7 +129,8 @@ Allocation
 ``cap[c]`` and ``valert_alloc_cap_q[c]``. As with the current and thermal
 ceilings, this bound wins over the core's floor, because the lower bound of a
 core is ``min(floor, upper bound)``. So water-filling cannot give budget freed
-on one core of a tripped rail to another core of that rail.
+on one core of a tripped rail to another core of that rail. With the
+allocator disabled, a core's target is this same upper bound.
 
 Sequencer
 ~~~~~~~~~

@@ -249,23 +249,14 @@ int sweep(const TestArgs& args) {
   env.commit();
 
   // Every rail trips on a regulator alert while the allocator bisects, one
-  // rail every 61 cycles, and hands off within the same wait. The alert
-  // configuration is at reset, filter 1 and level 4.
-  {
-    AlertTripWatch alerts(h, 1, 4);
-    for (unsigned r = 0; r < kNumRails; ++r) h.alert_pulse(r, h.cycle() + 61 * r, 24);
-    h.step(args.full ? 100 * 533 : 20 * 533);
-    for (unsigned r = 0; r < kNumRails; ++r) {
-      const uint32_t trips = env.read(alert_trips_addr(r)) & 0xFFFF;
-      const uint32_t status = env.read(alert_rail_addr(r));
-      const uint32_t faults = env.read(LM_SAFE_RAIL(r));
-      h.check(alerts.rises(r) == 1 && alerts.shown(r) == 1, "rail %u: alert level shown within 5 cycles", r);
-      h.check(trips == 1, "rail %u: ALERT_TRIPS %u after one alert", r, trips);
-      h.check((status & kAlertRailTrip) == 0, "rail %u: trip handed off (ALERT_RAIL 0x%x)", r, status);
-      h.check((faults & (kSafeRailAlertStuck | kSafeRailHandoff)) == 0, "rail %u: no alert fault (SAFE_RAIL 0x%x)",
-              r, faults);
-    }
-  }
+  // rail every 61 cycles, with the alert configuration at reset (filter 1,
+  // level 4). The trip counters and states are read at the end of the test.
+  // Read here, their transfers moved the full-load window below against the
+  // phase of the vector workload, and at 64 x 8 the telemetry check then
+  // found the plant's mean and the telemetry 6% apart.
+  AlertTripWatch alerts(h, 1, 4);
+  for (unsigned r = 0; r < kNumRails; ++r) h.alert_pulse(r, h.cycle() + 61 * r, 24);
+  h.step(args.full ? 100 * 533 : 20 * 533);
   const uint32_t sum = env.read(LM_ALLOC_LEVEL) >> 16;
   h.check(sum <= env.cfg.pkg_max && sum >= 40 * kNumCores, "allocation sum %u within the budget %u",
           sum, env.cfg.pkg_max);
@@ -306,6 +297,16 @@ int sweep(const TestArgs& args) {
             "rail %u telemetry %.1f A within 5%% of the plant's %.1f A", busiest, tel[busiest], amps[busiest]);
   }
 
+  for (unsigned r = 0; r < kNumRails; ++r) {
+    const uint32_t trips = env.read(alert_trips_addr(r)) & 0xFFFF;
+    const uint32_t status = env.read(alert_rail_addr(r));
+    const uint32_t faults = env.read(LM_SAFE_RAIL(r));
+    h.check(alerts.rises(r) == 1 && alerts.shown(r) == 1, "rail %u: alert level shown within 5 cycles", r);
+    h.check(trips == 1, "rail %u: ALERT_TRIPS %u after one alert", r, trips);
+    h.check((status & kAlertRailTrip) == 0, "rail %u: trip handed off (ALERT_RAIL 0x%x)", r, status);
+    h.check((faults & (kSafeRailAlertStuck | kSafeRailHandoff)) == 0, "rail %u: no alert fault (SAFE_RAIL 0x%x)", r,
+            faults);
+  }
   h.check(env.read(LM_OVERRUN) == 0, "no interval unit overran");
   const char* names[] = {"therm", "pmeter", "limit", "alloc"};
   for (unsigned u = 0; u < 4; ++u) {

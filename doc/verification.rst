@@ -1007,7 +1007,8 @@ the transfers moved the full-load window against the phase of the vector
 workload, and at 64 x 8 the telemetry check then found the plant's mean
 (110.5 A) and the telemetry (103.5 A) 6% apart, with every ratio and
 voltage code of the block the same as in a run without the alert. The check
-is sensitive to that phase, as noted above for its earlier form.
+is sensitive to that phase, as Figures of the shipped tree notes for its
+earlier form.
 
 Figures of the shipped tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -53,6 +53,10 @@ Units
    * - ``lm_safe``
      - cycle
      - fault records, fail-safe forcing, fault log
+   * - ``lm_valert``
+     - cycle
+     - regulator alert synchronizers and filters, trip, handoff, timers and
+       the alert caps (Regulator alert)
 
 Sizes and formats
 -----------------
@@ -370,6 +374,22 @@ of the adoption. Records are the packed structs of ``lm_pkg``.
    * - ``didt_safe_violation_q``
      - rails
      - one-cycle pulse when a rail's wait-bound violation flag sets
+   * - ``valert_droop_level_q``
+     - rails x 3
+     - alert throttle level of a tripped rail, 0 otherwise
+   * - ``valert_vfseq_hold_q``
+     - rails
+     - no frequency increase while tripped or in the hold
+   * - ``valert_units_pub_q``
+     - ``lm_valert_pub_t``
+     - reload, freeze, reloaded ceiling and per-core alert caps, loaded at
+       the tick
+   * - ``valert_safe_stuck_q``, ``valert_safe_handoff_q``
+     - rails
+     - stuck-alert and handoff-timeout fault causes
+   * - ``valert_regs_stat_q``
+     - ``lm_valert_stat_t``
+     - synchronized and filtered alert, trip, hold and trip pulse per rail
    * - ``<unit>_regs_busy_q``, ``<unit>_safe_busy_q``
      - 1
      - interval-rate unit is working

@@ -628,6 +628,8 @@ class valert_model {
     uint32_t stuck_timer = 0, handoff_timer = 0;
     bool done = false;                   // every core done in the last cycle, registered
     bool done_open = false;              // that term rests on a status the model has not decided
+    bool normal = false;                 // normal targets in the last cycle, registered
+    bool normal_open = false;            // that term rests on a status the model has not decided
     bool stuck = false, handoff = false; // valert_safe_stuck_q, valert_safe_handoff_q
     bool capture_known = true;           // every captured ratio was decided
     bool handoff_known = true;           // the handoff cause is decided

@@ -83,9 +83,15 @@ void valert_model::cycle(const config& cfg, const valert_inputs& in) {
       // are registered, so the clear and the handoff cause see done of the
       // cycle before. A condition the model cannot decide leaves the clear
       // undecided unless a decided one already holds it off.
+      // The normal-targets term is registered with the done term, so the
+      // clear sees both of the cycle before.
       const bool normal = in.boot_done && cfg.ctrl.en_vfseq && in.safe_rail[r] == 0;
-      bool blocked = !cfg.ctrl.en_vfseq || in.safe_rail[r] == 1 || (in.boot_known && !in.boot_done);
-      bool open = !in.boot_known || in.safe_rail[r] == 2;
+      const bool normal_blocked =
+          !cfg.ctrl.en_vfseq || in.safe_rail[r] == 1 || (in.boot_known && !in.boot_done);
+      next.normal = normal;
+      next.normal_open = !normal_blocked && (!in.boot_known || in.safe_rail[r] == 2);
+      bool blocked = !now.normal && !now.normal_open;
+      bool open = now.normal_open;
       bool all_done = true, cores_open = false, cores_blocked = false;
       for (int c = first; c < last; c++) {
         const bool done = core_done(c, in, std::max(pub.ceiling[r], in.lo[r]));
@@ -98,7 +104,7 @@ void valert_model::cycle(const config& cfg, const valert_inputs& in) {
       blocked = blocked || (!now.done && !now.done_open);
       open = open || now.done_open;
       const bool waiting = now.trip && !filtered && now.ticks >= kTargetTicks;
-      const bool clear = waiting && normal && now.done;
+      const bool clear = waiting && now.normal && now.done;
       if (waiting && open && !blocked) next.unsure = true;
 
       // Capture at the trip

@@ -1928,6 +1928,8 @@ void test_alert_handoff() {
   expect("no handoff fault before boot_done", 0, boot.unit.safe_handoff[0]);
   boot.in.boot_done = true;
   boot.step();
+  expect("the normal-targets term is registered", 1, boot.unit.stat.trip[0]);
+  boot.step();
   expect("clear once the rail follows normal targets", 0, boot.unit.stat.trip[0]);
 
   // A trip before bring-up captures 0 and the reset table's lowest point 8.

@@ -524,19 +524,19 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - Area (um2)
      - Budget (cells)
    * - ``lm_regs``
-     - 54,327
-     - 14,566
-     - 9,145
+     - 56,935
+     - 14,843
+     - 9,498
      - 60,000
    * - ``lm_vfseq``
-     - 59,956
+     - 59,411
      - 4,514
-     - 7,190
+     - 7,124
      - 30,000
    * - ``lm_limit``
-     - 29,223
+     - 29,861
      - 3,800
-     - 3,928
+     - 3,985
      -
    * - ``lm_pmeter``
      - 28,170
@@ -559,19 +559,24 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 1,514
      -
    * - ``lm_alloc``
-     - 9,956
+     - 10,886
      - 1,186
-     - 1,356
+     - 1,439
      -
    * - ``lm_droop``
-     - 11,372
-     - 1,509
-     - 1,532
+     - 12,391
+     - 1,510
+     - 1,629
+     -
+   * - ``lm_valert``
+     - 6,666
+     - 892
+     - 909
      -
    * - ``lm_safe``
-     - 5,775
-     - 1,145
-     - 883
+     - 5,797
+     - 1,161
+     - 894
      -
    * - ``lm_agb``
      - 6,353
@@ -579,22 +584,28 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 797
      -
    * - total
-     - 255,731
-     - 41,144
-     - 36,403
+     - 267,069
+     - 42,330
+     - 37,847
      - 200,000
 
 Every row comes from one ``make synth`` run of the shipped RTL, with a
-slow-corner WNS of +99.9 ps, hold before clock-tree synthesis +66.9 ps and
+slow-corner WNS of +88.4 ps, hold before clock-tree synthesis +66.9 ps and
 no failing endpoint. The worst paths end in the voltage request of the
-sequencer's plan, from the guardband offset of ``lm_agb``. ``lm_vfseq``
+sequencer's plan, from the guardband offset of ``lm_agb``. The regulator
+alert added ``lm_valert`` (6,666 cells, 892 flops, most of them the captured
+ratios and the timers), 1,019 cells to ``lm_droop`` for the alert level in
+every core's output maximum and ramp, 930 to ``lm_alloc`` for the second cap
+compare of each lane, 638 to ``lm_limit`` for the reload and freeze at the
+write-back, and 2,608 to ``lm_regs`` for the registers, counters and the
+check of the handoff timeout. ``lm_vfseq``
 gained 589 flops with the register stage of its published status, and
 ``lm_snsif`` 288 with that of its warm flags and own drop. The own drop
 (its per-core estimates and the two products of its pass) added 7,112
 cells and 447 flops to ``lm_snsif`` before that. The six cells and two
-flops of the reset synchronizer in ``lm_top`` are in the total only. The
-block has 782 fewer flops than before the guardband, meter and area
-changes. ``lm_snsif`` gained 312 flops with the level-1 window, and
+flops of the reset synchronizer in ``lm_top`` are in the total only. With the alert
+the block has 404 more flops than before the guardband, meter and area
+changes, which had taken 782 off. ``lm_snsif`` gained 312 flops with the level-1 window, and
 ``lm_limit`` still carries the third telemetry sample and the chase and
 approach flags of the current loop.
 

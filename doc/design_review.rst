@@ -489,10 +489,11 @@ fixed in the plan and built as the Regulator alert document describes.
        handoff complete on the other cores after the clock timeout, a
        ``CLK_TIMEOUT`` core fault and nothing else, at the lowest legal
        handoff timeout). ``top_alert_across_reset`` (alert high through a
-       reset and the wait after it, no ``HANDOFF`` fault), which fails on
-       the block as built. Its trip in the wait after reset reloads to the
-       lowest ratio of the reset table, 8, below every ratio of the adopted
-       table, so the handoff never completes (Verification, Tests).
+       reset and the wait after it, no ``HANDOFF`` fault). Its trip in the
+       wait after reset reloads to the lowest ratio of the reset table, 8,
+       below every ratio of the adopted table, so the handoff also counts a
+       core at the lowest point of its table in use as done (Regulator
+       alert, Handoff). ``valert_*`` (the lowest-point case).
        ``top_alert_apply_checks`` (check 33 at its boundary)
    * - RV-19
      - The latency of 4 cycles left out an alert edge that lands in the

@@ -831,16 +831,9 @@ Tests
        rail (trip cleared at the tick, release through the ramp, a new trip
        when enabled again), the release with ``en_droop`` low, and checks 30
        to 33 each alone with their legal boundaries, rejected whole. Every
-       test is compared with the model every cycle. On the integrated
-       block 15 of the 16 pass. ``top_alert_across_reset`` fails: the trip
-       in the wait after reset captures no acknowledged ratio and the lowest
-       ratio of the reset table (8), so the published ceiling is 8, the cores
-       run at 40 after the bring-up and ``HANDOFF`` is raised, as the
-       Regulator alert document's capture rule gives and against row RV-18.
-       ``top_alert_stuck`` passes against the model of the integrated tree
-       and fails one cycle of the comparison against the model with its
-       causes on the timer after the tick's step, which the document no
-       longer gives
+       test is compared with the model every cycle, and all 16 pass on
+       the shipped tree. ``top_alert_across_reset`` is the test that led
+       to the lowest-point bound of the handoff (Regulator alert, Handoff)
    * - model comparison
      - ``model_*`` (23 tests)
      - the model alone on worked cases (the supervisor's records, fail-safe,
@@ -1048,8 +1041,9 @@ release time runs from the load drop to the end of the first interval from
 which this holds in every interval up to the end of the 256 intervals of
 the run.
 
-``make alert`` passed on ``6f6258a``, the integrated block with the plant
-and tests of this section, with the model in every cycle and no mismatch. Every latency was exactly the document's count,
+``make alert`` passed on the shipped tree, with the model in every cycle
+and no mismatch, and with the same figures as on ``6f6258a``, the first
+integrated block. Every latency was exactly the document's count,
 N + 3 for an edge taken in its own cycle and N + 4 for a delayed one, so the
 worst latency equals the bound at every filter setting. Times are wall clock
 on the shared machine.

@@ -3962,6 +3962,65 @@ Results). ``lm_regs`` is not routed and stays RTL (synthesized under
 ``make resetx``), so these runs are still a partial check of the routed
 netlists.
 
+Units changed by the regulator alert
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We laid out ``lm_valert`` and four of the six units that the alert changed
+again at 8 x 2 with ``make pnr PNR_UNIT=<unit>``, one or two flow runs at a
+time beside the test runs. The RTL of each is that of this tree. Every one
+routed with no DRC violation and no negative slack at WC or BC, and every
+clock-gate enable reached from a unit input keeps its lead (slacks in ps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Cells
+     - Flow time
+   * - ``lm_valert``
+     - 147.6
+     - 67.3
+     - 268.3
+     - 31.1
+     - 3,242
+     - 335 s
+   * - ``lm_limit``
+     - 64.7
+     - 8.4
+     - 298.2
+     - 22.0
+     - 23,000
+     - 2,613 s
+   * - ``lm_alloc``
+     - 228.0
+     - 14.8
+     - 307.8
+     - 13.7
+     - 10,437
+     - 1,075 s
+   * - ``lm_droop``
+     - 183.8
+     - 51.8
+     - 286.4
+     - 32.1
+     - 4,753
+     - 693 s
+   * - ``lm_safe``
+     - 158.5
+     - 51.0
+     - 275.1
+     - 32.2
+     - 5,137
+     - 637 s
+
+``lm_vfseq`` and ``lm_regs``, which the alert also changed, were not laid
+out again, and ``make gatesim`` and ``make resetx`` were not run with the new
+netlists in place.
+
 Test plan for work not yet done
 -------------------------------
 

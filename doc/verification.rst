@@ -3011,21 +3011,24 @@ counted. ``model_unit`` has no RTL and writes none.
 Results
 ~~~~~~~
 
-The figures below are from one ``make coverage`` run with ``COV_JOBS=2`` on
-this tree, on a shared machine at a load average of 13 to 21 on 8 cores.
-It started from an empty build folder, and its builds and runs took 6,324 s
-of wall time. CPU time was not measured. Of the 209 tests of ``make test``,
-208 passed and ``top_guardband_short`` failed as listed, with its data
-counted. The run reported 98.7% of lines (2,221 of 2,250) and 99.3% of
-branches (1,301 of 1,310) with no exclusion, and passed. All 56 cover points
-of the checkers were hit.
+The figures below are from one ``make coverage`` run with ``COV_JOBS=6`` on
+this tree, with the regulator alert, on a shared machine. It started from an
+empty build folder, and its builds and runs took 617 s of wall time. CPU time
+was not measured. Of the 254 tests of ``make test``, 253 passed and
+``top_guardband_short`` failed as listed, with its data counted. With the one
+exclusion below the run reported 99.1% of lines and 99.5% of branches, and
+passed. All 84 cover points of the checkers were hit, the ten of
+``lm_valert`` (trip, re-trip, trip in the hold, trip at a tick, handoff,
+handoff past a faulted core, hold end, disable while tripped, stuck alert and
+handoff timeout) and the new ones of ``lm_droop``, ``lm_vfseq``, ``lm_safe``,
+``lm_limit``, ``lm_alloc`` and ``lm_regs`` among them. Every line and branch
+arm of ``lm_valert`` was hit.
 
-The one gap that is new since the previous run is the reciprocal table of
-``lm_snsif_own`` (the function ``recip_table``, 7 lines and 2 branch arms).
-It is a constant function that only sets the localparam ``RECIP``, so it is
-evaluated at elaboration and no simulation runs its lines. We excluded its
-lines, and ``make coverage-report`` on the data of the same run then gives
-the figures below, 99.0% of lines and 99.5% of branches, and passes.
+The exclusion is the reciprocal table of ``lm_snsif_own`` (the function
+``reciprocal_table``, 7 lines and 2 branch arms). It is a constant function
+that only sets the localparam ``RECIPROCAL``, so it is evaluated at
+elaboration and no simulation runs its lines. The run before the alert gave
+98.7% of lines and 99.3% of branches without it.
 
 .. list-table::
    :header-rows: 1
@@ -3043,7 +3046,7 @@ the figures below, 99.0% of lines and 99.5% of branches, and passes.
      - 100.0%
      - 0
    * - ``alloc``
-     - 125 of 125
+     - 136 of 136
      - 100.0%
      - 56 of 56
      - 100.0%
@@ -3055,22 +3058,22 @@ the figures below, 99.0% of lines and 99.5% of branches, and passes.
      - 100.0%
      - 0
    * - ``droop``
-     - 48 of 48
+     - 49 of 49
      - 100.0%
-     - 38 of 38
+     - 44 of 44
      - 100.0%
      - 0
    * - ``lib``
-     - 3 of 3
+     - 4 of 4
      - 100.0%
-     - 8 of 8
+     - 10 of 10
      - 100.0%
      - 0
    * - ``limit``
-     - 329 of 333
+     - 337 of 341
      - 98.8%
-     - 96 of 98
-     - 98.0%
+     - 102 of 104
+     - 98.1%
      - 0
    * - ``pmeter``
      - 177 of 179
@@ -3079,21 +3082,21 @@ the figures below, 99.0% of lines and 99.5% of branches, and passes.
      - 99.3%
      - 0
    * - ``regs``
-     - 508 of 508
+     - 531 of 531
      - 100.0%
-     - 260 of 260
+     - 278 of 278
      - 100.0%
      - 0
    * - ``safe``
-     - 105 of 105
+     - 108 of 108
      - 100.0%
-     - 58 of 58
+     - 60 of 60
      - 100.0%
      - 0
    * - ``snsif``
-     - 316 of 319
+     - 317 of 320
      - 99.1%
-     - 117 of 120
+     - 119 of 122
      - 97.5%
      - 9
    * - ``therm``
@@ -3102,21 +3105,28 @@ the figures below, 99.0% of lines and 99.5% of branches, and passes.
      - 36 of 36
      - 100.0%
      - 0
+   * - ``valert``
+     - 125 of 125
+     - 100.0%
+     - 40 of 40
+     - 100.0%
+     - 0
    * - ``vfseq``
-     - 406 of 417
+     - 407 of 418
      - 97.4%
-     - 264 of 264
+     - 266 of 266
      - 100.0%
      - 0
    * - total
-     - 2,221 of 2,243
-     - 99.0%
-     - 1,301 of 1,308
+     - 2,395 of 2,417
+     - 99.1%
+     - 1,379 of 1,386
      - 99.5%
      - 9
 
-The lines and branch arms not hit, by unit, and what would hit them. Each
-was also missed in the previous run, at other line numbers.
+The lines and branch arms not hit, by unit, and what would hit them, with
+the line numbers of the run before the alert. The counts are the same in
+both runs.
 
 - ``limit``: the clamps of the error and of the term in ``lm_limit_pi``
   (lines 224 to 226 and 233 to 235), an error or a product past its clamp,

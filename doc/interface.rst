@@ -5,7 +5,7 @@ Interface
 ``vr_lm_alert`` is synchronous to it. The agents outside the block are assumed
 to be synchronized to ``clk`` before they reach these ports. ``vr_lm_alert``
 is asynchronous, and each rail's bit passes a two-flop synchronizer inside
-the block (Regulator alert document). Vectors indexed by core run from core 0
+the block (Regulator alert, Design). Vectors indexed by core run from core 0
 in the least significant element, and likewise for rails.
 
 Ports

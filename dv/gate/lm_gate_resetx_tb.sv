@@ -50,6 +50,7 @@ module lm_gate_resetx_tb
   logic           [NUM_RAILS-1:0]                 vr_lm_tel_valid;
   logic           [NUM_RAILS-1:0][     TEL_W-1:0] vr_lm_tel_volt;
   logic           [NUM_RAILS-1:0][     TEL_W-1:0] vr_lm_tel_curr;
+  logic           [NUM_RAILS-1:0]                 vr_lm_alert;
   logic           [NUM_RAILS-1:0][  OFFSET_W-1:0] fuse_lm_vf_offset;
   logic           [NUM_RAILS-1:0][  OFFSET_W-1:0] fuse_lm_agb_min;
   logic           [NUM_RAILS-1:0][  OFFSET_W-1:0] fuse_lm_agb_max;
@@ -88,6 +89,7 @@ module lm_gate_resetx_tb
       .vr_lm_tel_valid  (vr_lm_tel_valid),
       .vr_lm_tel_volt   (vr_lm_tel_volt),
       .vr_lm_tel_curr   (vr_lm_tel_curr),
+      .vr_lm_alert      (vr_lm_alert),
       .fuse_lm_vf_offset(fuse_lm_vf_offset),
       .fuse_lm_agb_min  (fuse_lm_agb_min),
       .fuse_lm_agb_max  (fuse_lm_agb_max)
@@ -198,6 +200,7 @@ module lm_gate_resetx_tb
     vr_lm_tel_valid = '0;
     vr_lm_tel_volt = '0;
     vr_lm_tel_curr = '0;
+    vr_lm_alert = '0;
     fuse_lm_vf_offset = '0;
     fuse_lm_agb_min = '0;
     fuse_lm_agb_max = '0;

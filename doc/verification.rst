@@ -4032,8 +4032,15 @@ clock-gate enable reached from a unit input keeps its lead (slacks in ps):
      - 637 s
 
 ``lm_vfseq`` and ``lm_regs``, which the alert also changed, were not laid
-out again, and ``make gatesim`` and ``make resetx`` were not run with the new
-netlists in place.
+out again. With these five routed netlists in place and every other unit as
+RTL (the netlists of the earlier layouts were not kept), ``make gatesim``
+passed (``gate_smoke``, 214,881 checks and 3.67 million model checks with no
+mismatch) and so did ``make resetx`` (585 reads, none with X). That is the
+first gate-level run of ``lm_valert``, but ``gate_smoke`` keeps the alert
+port low, so no trip runs at gate level. ``make resetx`` first failed on
+the two ``ALERT_RAIL`` reads, which returned X in the synchronized alert
+bit, because its bench left ``vr_lm_alert`` unconnected. The bench now
+drives it low.
 
 Test plan for work not yet done
 -------------------------------

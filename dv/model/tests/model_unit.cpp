@@ -176,41 +176,58 @@ void test_limit() {
 // CURRENT LOOP
 // kp 0 and ki 4096 move the ceiling by e / 16 codes per pass, and a margin of
 // 255 around targets of 128 leaves the tracking clamp open.
-void test_current_loop() {
+struct current_loop_setup {
   lm::model_size size;
-  size.cores = 4;
-  size.rails = 1;
-  lm::config cfg = reset_config(size);
-  cfg.ctrl.en_block = cfg.ctrl.en_limit = true;
-  cfg.limit.aw_margin = 255;
-  cfg.limit.pkg_max = 0xffff;
-  cfg.limit.sust_limit = 100000;
-  cfg.limit.burst_limit = 100000;
-  cfg.limit.curr_limit.assign(1, 6400);
-  cfg.limit.curr_kp = 0;
-  cfg.limit.curr_ki = 4096;
-  for (int c = 0; c < 4; c++) {
-    cfg.limit.temp_limit[c] = 1023;
-    cfg.limit.core_max[c] = 255;
-    cfg.limit.request[c] = 255;
-  }
+  lm::config cfg;
   lm::limit_model limit;
-  limit.reset(size, cfg);
   lm::pmeter_pub power;
-  power.core_power.assign(4, 0);
-  power.rail_power.assign(1, 0);
-  power.pkg_power = 5000;
-  power.tel_stale.assign(1, false);
-  power.gain.assign(1, 0x4000);
   lm::therm_pub therm;
-  therm.temp.assign(4, 4096);
-  therm.warn.assign(4, false);
-  therm.high.assign(4, false);
-  therm.crit.assign(4, false);
-  therm.fault.assign(4, false);
   lm::alloc_pub alloc;
-  alloc.target.assign(4, 128);
-  alloc.sum = 512;
+
+  current_loop_setup() {
+    size.cores = 4;
+    size.rails = 1;
+    cfg = reset_config(size);
+    cfg.ctrl.en_block = cfg.ctrl.en_limit = true;
+    cfg.limit.aw_margin = 255;
+    cfg.limit.pkg_max = 0xffff;
+    cfg.limit.sust_limit = 100000;
+    cfg.limit.burst_limit = 100000;
+    cfg.limit.curr_limit.assign(1, 6400);
+    cfg.limit.curr_kp = 0;
+    cfg.limit.curr_ki = 4096;
+    for (int c = 0; c < 4; c++) {
+      cfg.limit.temp_limit[c] = 1023;
+      cfg.limit.core_max[c] = 255;
+      cfg.limit.request[c] = 255;
+    }
+    power.core_power.assign(4, 0);
+    power.rail_power.assign(1, 0);
+    power.pkg_power = 5000;
+    power.tel_stale.assign(1, false);
+    power.gain.assign(1, 0x4000);
+    therm.temp.assign(4, 4096);
+    therm.warn.assign(4, false);
+    therm.high.assign(4, false);
+    therm.crit.assign(4, false);
+    therm.fault.assign(4, false);
+    alloc.target.assign(4, 128);
+    alloc.sum = 512;
+  }
+
+  // Resets the loop model with the configuration as the test left it
+  void start() { limit.reset(size, cfg); }
+};
+
+void test_current_loop() {
+  current_loop_setup setup;
+  setup.start();
+  lm::model_size& size = setup.size;
+  lm::config& cfg = setup.cfg;
+  lm::limit_model& limit = setup.limit;
+  lm::pmeter_pub& power = setup.power;
+  lm::therm_pub& therm = setup.therm;
+  lm::alloc_pub& alloc = setup.alloc;
 
   // Dead band 100 below the limit and 50 above, settle margin 25, rise bound 800
   struct Pass {
@@ -1349,41 +1366,15 @@ void test_alert_status() {
 // codes per pass, targets at 128, limit 6400, dead band 100 below and 50
 // above, settle margin 25, approach threshold 1600, rise bound 800.
 void test_alert_loop() {
-  lm::model_size size;
-  size.cores = 4;
-  size.rails = 1;
-  lm::config cfg = reset_config(size);
-  cfg.ctrl.en_block = cfg.ctrl.en_limit = true;
-  cfg.limit.aw_margin = 255;
-  cfg.limit.pkg_max = 0xffff;
-  cfg.limit.sust_limit = 100000;
-  cfg.limit.burst_limit = 100000;
-  cfg.limit.curr_limit.assign(1, 6400);
-  cfg.limit.curr_kp = 0;
-  cfg.limit.curr_ki = 4096;
-  cfg.safe.failsafe_ratio = 40;
-  for (int c = 0; c < 4; c++) {
-    cfg.limit.temp_limit[c] = 1023;
-    cfg.limit.core_max[c] = 255;
-    cfg.limit.request[c] = 255;
-  }
-  lm::limit_model limit;
-  limit.reset(size, cfg);
-  lm::pmeter_pub power;
-  power.core_power.assign(4, 0);
-  power.rail_power.assign(1, 0);
-  power.pkg_power = 5000;
-  power.tel_stale.assign(1, false);
-  power.gain.assign(1, 0x4000);
-  lm::therm_pub therm;
-  therm.temp.assign(4, 4096);
-  therm.warn.assign(4, false);
-  therm.high.assign(4, false);
-  therm.crit.assign(4, false);
-  therm.fault.assign(4, false);
-  lm::alloc_pub alloc;
-  alloc.target.assign(4, 128);
-  alloc.sum = 512;
+  current_loop_setup setup;
+  setup.cfg.safe.failsafe_ratio = 40;
+  setup.start();
+  lm::model_size& size = setup.size;
+  lm::config& cfg = setup.cfg;
+  lm::limit_model& limit = setup.limit;
+  lm::pmeter_pub& power = setup.power;
+  lm::therm_pub& therm = setup.therm;
+  lm::alloc_pub& alloc = setup.alloc;
 
   enum kind { none, reload, freeze, stale_reload };
   struct Pass {

@@ -858,8 +858,8 @@ CPU time of make test
 A clean-clone CI run on 8 cores used 5,430 s of CPU for lint, elaboration,
 ``make test``, the mutants and ``make formal``. The clean-clone run of the
 tree with the regulator alert, on 5 of 8 cores with an empty home folder
-and so an empty compiler cache, used 3,691 s of CPU (GNU ``time`` over
-``.ci/run``) and 1,146 s of wall time for 253 tests, 106 mutants and 7
+and so an empty compiler cache, used 3,722 s of CPU (GNU ``time`` over
+``.ci/run``) and 1,169 s of wall time for 253 tests, 106 mutants and 7
 proofs. We timed its largest parts one
 at a time with GNU ``time``, each lm_top build from an empty build folder
 and compiler cache, on a shared machine at a load average of about 20 on 8

@@ -1202,14 +1202,14 @@ bool test_random(Bench& b) {
   return b.errors_ == 0;
 }
 
-// A droop arrives while a frequency change is in flight.
-bool test_droop(Bench& b) {
+// Brings the block up with slow clock generators, raises every target and
+// steps until rail 0 has an increase in flight.
+void start_increase(Bench& b, const char* name) {
   for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 3;
   bring_up(b);
   for (int c = 0; c < kCores; c++) b.clk_[c].lat_min = 40, b.clk_[c].lat_max = 80;
   set_targets_random(b, 100, 130);
   to_tick(b);
-  // Wait for the first increase on rail 0, then droop every rail.
   long guard = 0;
   while (guard++ < 4000) {
     b.step();
@@ -1217,7 +1217,13 @@ bool test_droop(Bench& b) {
     for (int c = 0; c < kPerRail; c++) any = any || (b.clk_[c].busy && b.clk_[c].next > b.clk_[c].cur);
     if (any) break;
   }
-  if (guard >= 4000) b.error("droop: no increase seen");
+  if (guard >= 4000) b.error("%s: no increase seen", name);
+}
+
+// A droop arrives while a frequency change is in flight.
+bool test_droop(Bench& b) {
+  // Wait for the first increase on rail 0, then droop every rail.
+  start_increase(b, "droop");
   for (int r = 0; r < kRails; r++) b.droop_[r] = true;
   // An increase decided in the last cycle without droop may still rise once.
   b.step();
@@ -1257,19 +1263,7 @@ bool test_alert_random(Bench& b) {
 // The alert hold arrives while a frequency change is in flight. It holds
 // every increase, and serves frequency and voltage decreases.
 bool test_alert_hold(Bench& b) {
-  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 3;
-  bring_up(b);
-  for (int c = 0; c < kCores; c++) b.clk_[c].lat_min = 40, b.clk_[c].lat_max = 80;
-  set_targets_random(b, 100, 130);
-  to_tick(b);
-  long guard = 0;
-  while (guard++ < 4000) {
-    b.step();
-    bool any = false;
-    for (int c = 0; c < kPerRail; c++) any = any || (b.clk_[c].busy && b.clk_[c].next > b.clk_[c].cur);
-    if (any) break;
-  }
-  if (guard >= 4000) b.error("alert_hold: no increase seen");
+  start_increase(b, "alert_hold");
   for (int r = 0; r < kRails; r++) b.alert_hold_[r] = true;
   // An increase decided in the last cycle without the hold may still rise once.
   b.step();

@@ -831,6 +831,40 @@ static void test_counters(Tb& tb) {
 
 // Di/dt, guardband and stagger registers: reset values, access, apply, checks,
 // status words, DIDT_CLR and LOCK
+// One apply of a set of configuration writes: CHECK and INDEX name the
+// failing check, a rejected apply leaves every active copy as it was, and
+// the reset values are restored and applied afterwards.
+template <typename Writes>
+static void check_apply(Tb& tb, const Writes& writes, unsigned check, unsigned index) {
+  uint32_t probe = tb.read(LM_ACTIVE(LM_SNS_TIME));
+  std::vector<uint32_t> before;
+  for (auto& w : writes) before.push_back(tb.read(LM_ACTIVE(w.addr)));
+  tb.write(LM_SNS_TIME, probe ^ 0x00010001u);
+  for (auto& w : writes) tb.write(w.addr, w.value);
+  tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
+  tb.commit();
+  uint32_t status = tb.read(LM_APPLY_STATUS);
+  uint32_t irq = tb.read(LM_IRQ_STATUS);
+  tb.check((status & LM_APPLY_STATUS_CHECK_MASK) == check, "CHECK names the failing check");
+  tb.check(((status & LM_APPLY_STATUS_INDEX_MASK) >> LM_APPLY_STATUS_INDEX_SHIFT) == index,
+           "INDEX names the element");
+  if (check == LM_CHECK_NONE) {
+    tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == (probe ^ 0x00010001u), "legal set applied");
+    for (auto& w : writes)
+      tb.check(tb.read(LM_ACTIVE(w.addr)) == tb.model.shadow(w.addr), "legal value active");
+    tb.check(irq & (1u << LM_IRQ_APPLY_DONE_SHIFT), "apply done interrupt");
+  } else {
+    tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == probe, "whole apply rejected");
+    for (unsigned k = 0; k < writes.size(); k++)
+      tb.check(tb.read(LM_ACTIVE(writes[k].addr)) == before[k], "active copy unchanged");
+    tb.check(irq & (1u << LM_IRQ_APPLY_REJECT_SHIFT), "reject interrupt");
+  }
+  for (auto& w : writes) tb.write(w.addr, tb.model.cfg_map().at(w.addr).reset);
+  tb.write(LM_SNS_TIME, probe);
+  tb.commit();
+  tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == 0, "legal after restore");
+}
+
 static void test_didt_agb(Tb& tb) {
   const uint32_t n = NWAKE;
   const uint32_t latency = LM_DIDT_LATENCY;
@@ -937,35 +971,7 @@ static void test_didt_agb(Tb& tb) {
                      LM_CHECK_NONE,
                      0});
   }
-  for (auto& c : cases) {
-    uint32_t probe = tb.read(LM_ACTIVE(LM_SNS_TIME));
-    std::vector<uint32_t> before;
-    for (auto& w : c.writes) before.push_back(tb.read(LM_ACTIVE(w.addr)));
-    tb.write(LM_SNS_TIME, probe ^ 0x00010001u);
-    for (auto& w : c.writes) tb.write(w.addr, w.value);
-    tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
-    tb.commit();
-    uint32_t status = tb.read(LM_APPLY_STATUS);
-    uint32_t irq = tb.read(LM_IRQ_STATUS);
-    tb.check((status & LM_APPLY_STATUS_CHECK_MASK) == c.check, "CHECK names the failing check");
-    tb.check(((status & LM_APPLY_STATUS_INDEX_MASK) >> LM_APPLY_STATUS_INDEX_SHIFT) == c.index,
-             "INDEX names the element");
-    if (c.check == LM_CHECK_NONE) {
-      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == (probe ^ 0x00010001u), "legal set applied");
-      for (auto& w : c.writes)
-        tb.check(tb.read(LM_ACTIVE(w.addr)) == tb.model.shadow(w.addr), "legal value active");
-      tb.check(irq & (1u << LM_IRQ_APPLY_DONE_SHIFT), "apply done interrupt");
-    } else {
-      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == probe, "whole apply rejected");
-      for (unsigned k = 0; k < c.writes.size(); k++)
-        tb.check(tb.read(LM_ACTIVE(c.writes[k].addr)) == before[k], "active copy unchanged");
-      tb.check(irq & (1u << LM_IRQ_APPLY_REJECT_SHIFT), "reject interrupt");
-    }
-    for (auto& w : c.writes) tb.write(w.addr, tb.model.cfg_map().at(w.addr).reset);
-    tb.write(LM_SNS_TIME, probe);
-    tb.commit();
-    tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == 0, "legal after restore");
-  }
+  for (auto& c : cases) check_apply(tb, c.writes, c.check, c.index);
 
   // Status words with random inputs, and slots past the last rail
   for (unsigned round = 0; round < 8; round++) {
@@ -1651,34 +1657,7 @@ static void test_alert(Tb& tb) {
       {{{LM_ALERT_RESPONSE, response(0)}, {LM_SNS_L1, 0x01000001u}}, LM_CHECK_SNS_L1_WINDOW},
       {{{LM_ALERT_TIMEOUT, handoff(0)}, {LM_INTERVAL, 383}}, LM_CHECK_INTERVAL},
   };
-  for (auto& c : cases) {
-    uint32_t probe = tb.read(LM_ACTIVE(LM_SNS_TIME));
-    std::vector<uint32_t> before;
-    for (auto& w : c.writes) before.push_back(tb.read(LM_ACTIVE(w.addr)));
-    tb.write(LM_SNS_TIME, probe ^ 0x00010001u);
-    for (auto& w : c.writes) tb.write(w.addr, w.value);
-    tb.write(LM_IRQ_STATUS, LM_IRQ_ALL_MASK);
-    tb.commit();
-    uint32_t status = tb.read(LM_APPLY_STATUS);
-    uint32_t irq = tb.read(LM_IRQ_STATUS);
-    tb.check((status & LM_APPLY_STATUS_CHECK_MASK) == c.check, "CHECK names the failing check");
-    tb.check((status & LM_APPLY_STATUS_INDEX_MASK) == 0, "INDEX is 0");
-    if (c.check == LM_CHECK_NONE) {
-      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == (probe ^ 0x00010001u), "legal set applied");
-      for (auto& w : c.writes)
-        tb.check(tb.read(LM_ACTIVE(w.addr)) == tb.model.shadow(w.addr), "legal value active");
-      tb.check(irq & (1u << LM_IRQ_APPLY_DONE_SHIFT), "apply done interrupt");
-    } else {
-      tb.check(tb.read(LM_ACTIVE(LM_SNS_TIME)) == probe, "whole apply rejected");
-      for (unsigned k = 0; k < c.writes.size(); k++)
-        tb.check(tb.read(LM_ACTIVE(c.writes[k].addr)) == before[k], "active copy unchanged");
-      tb.check(irq & (1u << LM_IRQ_APPLY_REJECT_SHIFT), "reject interrupt");
-    }
-    for (auto& w : c.writes) tb.write(w.addr, tb.model.cfg_map().at(w.addr).reset);
-    tb.write(LM_SNS_TIME, probe);
-    tb.commit();
-    tb.check((tb.read(LM_APPLY_STATUS) & LM_APPLY_STATUS_CHECK_MASK) == 0, "legal after restore");
-  }
+  for (auto& c : cases) check_apply(tb, c.writes, c.check, 0);
 
   // Status words, field positions one at a time, then random records
   const char* flags[] = {"alert", "filtered", "trip", "hold"};

@@ -222,7 +222,8 @@ An errored read returns zero. A read of a write-only command register returns
 zero and is not an error. Bits of a register that are not part of a field read
 as zero and ignore writes. Fields whose width follows a size parameter (the
 sensor range and the alert enables) are that wide, and the bits above read
-as zero.
+as zero. The bits of ``SNS_OFF``, ``SNS_BAD_CLR`` and ``THERM_FAULT_CLR`` for
+a sensor or core at or above ``NUM_CORES`` read as zero and ignore writes.
 
 Register map
 ~~~~~~~~~~~~
@@ -1152,8 +1153,7 @@ Commands
 A write of 1 to bit i of ``SNS_BAD_CLR(w)`` drives
 ``regs_snsif_cmd_q.bad_clr[32w + i]`` high for one cycle, the cycle after the
 write completes. ``THERM_FAULT_CLR(w)`` drives
-``regs_therm_cmd_q.fault_clr`` in the same way. Bits at or above
-``NUM_CORES`` are ignored.
+``regs_therm_cmd_q.fault_clr`` in the same way.
 
 A write of 1 to bit k of ``SAFE_CORE(c)``, ``SAFE_RAIL(r)`` or ``SAFE_PKG``
 drives bit k of ``regs_safe_cmd_q.core_clr[c]``, ``rail_clr[r]`` or

@@ -635,13 +635,16 @@ in the cycle before the request rose.
 
 Acknowledges are registered at the input. An acknowledge is taken when it is
 high in a cycle in which the request is high and the acknowledge of the
-transfer has not been taken yet. If the acknowledge is high in cycle ``t``, the
-request is still high in ``t+1`` and low from ``t+2``. The next request on the
-same port rises in ``t+3`` at the earliest. Any other high acknowledge is
-unexpected. It is ignored and pulses ``clk_unexpected_ack[c]`` or
-``vr_unexpected_ack[r]`` in ``vfseq_units_evt_q`` in cycle ``t+2``, except
-during the wait after reset, where it is dropped without report. The timeout
-events are registered the same way and pulse in the cycle after the timeout.
+transfer has not been taken yet. An acknowledge high at the port in cycle
+``t`` is taken in cycle ``t+1``. The modelled voltage and the valid bit follow
+a regulator acknowledge from ``t+2``, and the status shows the acknowledged
+code or ratio from ``t+3``. The request is still high in ``t+1`` and low from
+``t+2``. The next request on the same port rises in ``t+3`` at the earliest.
+Any other high acknowledge is unexpected. It is ignored and pulses
+``clk_unexpected_ack[c]`` or ``vr_unexpected_ack[r]`` in
+``vfseq_units_evt_q`` in cycle ``t+2``, except during the wait after reset,
+where it is dropped without report. The timeout events are registered the
+same way and pulse in the cycle after the timeout.
 
 A transfer whose request rises in cycle ``s`` times out in the first cycle
 ``s + k`` for which the acknowledge was low in cycles ``s`` to ``s + k - 1`` and

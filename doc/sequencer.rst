@@ -684,8 +684,9 @@ enabled). A core whose own clock handshake has timed out is not waited for,
 as described below, and its exposure stays in ``need_run``. The base floor
 ``Vb`` keeps the whole guardband at the lowest ratio, so a rail recovering
 from a fault is not left at the bare need. ``vr_fault[r]`` clears when
-that request is acknowledged, or at
-once when the code equals the acknowledged one, and normal sequencing resumes.
+that request is acknowledged. When the code equals the acknowledged one it
+clears without a request, in the cycle in which that request would otherwise
+go out. Normal sequencing then resumes.
 If the fail-safe request times out in turn the fault stays and the same rule
 repeats.
 

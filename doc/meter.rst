@@ -146,7 +146,9 @@ flop in cycle ``t+1``. The critical flag then updates at the edge that ends
 ``therm_droop_level_q`` for a core is ``emerg_throttle`` while its critical
 flag is set and zero otherwise. It changes in the same cycle as the flag, so
 the latency from the code port to ``therm_droop_level_q`` is exactly two
-cycles, for both raise and release. The published ``crit`` bit is the critical
+cycles, for both raise and release. While the flag stays set, an
+``emerg_throttle`` applied at tick ``T`` is on ``therm_droop_level_q`` from
+``T+2``. The published ``crit`` bit is the critical
 flag as it stands in the tick cycle.
 
 Faults

@@ -181,7 +181,9 @@ updated at the end of every cycle ``t``, with ``quiet(t)`` true when both
   ``armed`` is set;
 - ``armed`` is cleared by a burst start and set at the end of any cycle in
   which ``quiet(t)`` holds and the quiet run (below) plus one is at least
-  ``quiet_gap``, or in every cycle when ``quiet_gap`` is 0;
+  ``quiet_gap``, or in every cycle when ``quiet_gap`` is 0. With
+  ``quiet_gap`` 0 a burst start leaves ``armed`` set, so every mitigation
+  pulse is a start;
 - the quiet run counts the consecutive ``quiet`` cycles before ``t``,
   saturating at 255, and is cleared by a cycle that is not quiet;
 - ``balance``, signed and wide enough never to wrap, adds ``256 - residency``

@@ -51,7 +51,11 @@ Throttle and release
 ~~~~~~~~~~~~~~~~~~~~
 
 ``valert_droop_level_q[r]`` is ``level`` while the rail is tripped and 0
-otherwise. ``lm_droop`` puts it into each core's output maximum beside the
+otherwise. While the rail stays tripped it follows ``level`` of the active
+configuration, so a value applied at tick ``T`` is on
+``valert_droop_level_q[r]`` from ``T + 2``. A raised value reaches the
+throttle outputs in ``T + 3``, and a lowered one leaves through the release
+ramp. ``lm_droop`` puts it into each core's output maximum beside the
 thermal-emergency and fail-safe levels, and also into the target of the
 staged release ramp. When the trip clears, the ramp starts from the alert
 level and steps down by one every ``ramp_dwell`` cycles, as after a droop.

@@ -664,7 +664,8 @@ tick.
    * - 0x801C
      - ``PKG_FLAGS``
      - RO
-     - ``alloc infeasible`` [0], ``vfseq boot_done`` [1] (one cycle late)
+     - ``alloc infeasible`` [0], ``vfseq boot_done`` [1] (one cycle late, its
+       first cycle in V-F sequencer, Reset and bring-up)
    * - 0x8020, 0x8024
      - ``ENERGY_PKG_LO``, ``ENERGY_PKG_HI``
      - RO

@@ -314,6 +314,13 @@ rail is requested before it is acknowledged. When the input falls, ``Vreq``
 returns to ``Vreq_n`` and the decrease waits for the frequency decreases and
 for a cycle without droop as usual.
 
+The configuration changes at the edge that ends tick ``T`` and reaches the
+request code through two registers. A regulator request that rises by
+``T + 3`` may carry a code of the configuration before the apply (``vmin``,
+``vmax``, the guardband), and every request from ``T + 4`` uses the new one.
+On a rail in supervisor fail-safe the base floor passes one more register,
+so there the bounds are ``T + 4`` and ``T + 5``.
+
 ``Vreq`` follows a change of ``safe_vfseq_rail_q[r]`` two cycles later (the
 input in cycle ``t`` is in ``Vreq`` from ``t+2``), and the step starts
 within the usual bound. The input does not hold frequency increases by
@@ -759,7 +766,11 @@ reads every point of the table in use and ``off[r]`` as zero, so
 ``vfseq_droop_ready_q`` rises once every rail has finished step 1, and stays
 high until reset. ``boot_done`` in the status rises once every rail has
 finished step 2. A regulator timeout in step 2 is handled as in normal
-operation, and the rail is done once the fail-safe code is acknowledged.
+operation, and the rail is done once its regulator fault clears, with or
+without a fail-safe request. ``PKG_FLAGS.boot_done`` reads 1 from cycle
+``a + 5`` when the last rail finishes with a boot acknowledge high at the port
+in cycle ``a``, and from two cycles after its ``vfseq_units_vr_fault_q`` falls
+when it finishes after a timeout.
 
 Enables
 -------

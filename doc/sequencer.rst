@@ -314,6 +314,13 @@ rail is requested before it is acknowledged. When the input falls, ``Vreq``
 returns to ``Vreq_n`` and the decrease waits for the frequency decreases and
 for a cycle without droop as usual.
 
+The configuration changes at the edge that ends tick ``T`` and reaches the
+request code through two registers. A regulator request that rises by
+``T + 3`` may carry a code of the configuration before the apply (``vmin``,
+``vmax``, the guardband), and every request from ``T + 4`` uses the new one.
+On a rail in supervisor fail-safe the base floor passes one more register,
+so there the bounds are ``T + 4`` and ``T + 5``.
+
 ``Vreq`` follows a change of ``safe_vfseq_rail_q[r]`` two cycles later (the
 input in cycle ``t`` is in ``Vreq`` from ``t+2``), and the step starts
 within the usual bound. The input does not hold frequency increases by
@@ -635,13 +642,16 @@ in the cycle before the request rose.
 
 Acknowledges are registered at the input. An acknowledge is taken when it is
 high in a cycle in which the request is high and the acknowledge of the
-transfer has not been taken yet. If the acknowledge is high in cycle ``t``, the
-request is still high in ``t+1`` and low from ``t+2``. The next request on the
-same port rises in ``t+3`` at the earliest. Any other high acknowledge is
-unexpected. It is ignored and pulses ``clk_unexpected_ack[c]`` or
-``vr_unexpected_ack[r]`` in ``vfseq_units_evt_q`` in cycle ``t+2``, except
-during the wait after reset, where it is dropped without report. The timeout
-events are registered the same way and pulse in the cycle after the timeout.
+transfer has not been taken yet. An acknowledge high at the port in cycle
+``t`` is taken in cycle ``t+1``. The modelled voltage and the valid bit follow
+a regulator acknowledge from ``t+2``, and the status shows the acknowledged
+code or ratio from ``t+3``. The request is still high in ``t+1`` and low from
+``t+2``. The next request on the same port rises in ``t+3`` at the earliest.
+Any other high acknowledge is unexpected. It is ignored and pulses
+``clk_unexpected_ack[c]`` or ``vr_unexpected_ack[r]`` in
+``vfseq_units_evt_q`` in cycle ``t+2``, except during the wait after reset,
+where it is dropped without report. The timeout events are registered the
+same way and pulse in the cycle after the timeout.
 
 A transfer whose request rises in cycle ``s`` times out in the first cycle
 ``s + k`` for which the acknowledge was low in cycles ``s`` to ``s + k - 1`` and
@@ -681,8 +691,9 @@ enabled). A core whose own clock handshake has timed out is not waited for,
 as described below, and its exposure stays in ``need_run``. The base floor
 ``Vb`` keeps the whole guardband at the lowest ratio, so a rail recovering
 from a fault is not left at the bare need. ``vr_fault[r]`` clears when
-that request is acknowledged, or at
-once when the code equals the acknowledged one, and normal sequencing resumes.
+that request is acknowledged. When the code equals the acknowledged one it
+clears without a request, in the cycle in which that request would otherwise
+go out. Normal sequencing then resumes.
 If the fail-safe request times out in turn the fault stays and the same rule
 repeats.
 
@@ -755,7 +766,11 @@ reads every point of the table in use and ``off[r]`` as zero, so
 ``vfseq_droop_ready_q`` rises once every rail has finished step 1, and stays
 high until reset. ``boot_done`` in the status rises once every rail has
 finished step 2. A regulator timeout in step 2 is handled as in normal
-operation, and the rail is done once the fail-safe code is acknowledged.
+operation, and the rail is done once its regulator fault clears, with or
+without a fail-safe request. ``PKG_FLAGS.boot_done`` reads 1 from cycle
+``a + 5`` when the last rail finishes with a boot acknowledge high at the port
+in cycle ``a``, and from two cycles after its ``vfseq_units_vr_fault_q`` falls
+when it finishes after a timeout.
 
 Enables
 -------

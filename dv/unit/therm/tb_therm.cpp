@@ -99,6 +99,36 @@ const Point kCritWalk[] = {
 constexpr int kCritWalkStart = 20;
 constexpr int kCritWalkCount = sizeof(kCritWalk) / sizeof(kCritWalk[0]);
 
+// Filter rule by explicit floor division, apart from the model's shift
+long filter_rule(long f, long x, unsigned shift) {
+  long d = x - f;
+  long r = shift > 0 ? (1L << (shift - 1)) : 0;
+  long n = d + r;
+  long p = 1L << shift;
+  long q = n >= 0 ? n / p : -((-n + p - 1) / p);
+  return f + q;
+}
+
+// Full-scale steps from a just-initialized core to code 1023
+struct FullScaleStep {
+  unsigned shift;
+  unsigned start_code;
+  unsigned expected;  // u10.4
+};
+
+// 48 + floor((16320 + 64) / 128), 16 + floor((16352 + 32) / 64), 0 + floor((16368 + 16) / 32)
+const FullScaleStep kFullScaleSteps[] = {
+    {7, 3, 176},
+    {6, 1, 272},
+    {5, 0, 512},
+};
+constexpr int kFullScaleCount = sizeof(kFullScaleSteps) / sizeof(kFullScaleSteps[0]);
+
+// Near-extreme codes, the last one exactly at the extreme
+constexpr unsigned kNearSpan = 12;
+constexpr int kStepCasesPerShift = 4;
+constexpr int kStepsPerCase = 3;
+
 class Model {
  public:
   // New filtered temperature of one core
@@ -479,6 +509,109 @@ int main(int argc, char** argv) {
       top->eval();
     }
   }
+
+  // FILTER STEPS NEAR FULL SCALE
+  // Every case disables the unit for one interval, initializes each core
+  // from a code near one extreme and then steps it between the extremes.
+  // The record of each step is checked against the rule and against the
+  // bounds of the old value and the sample.
+  cfg = Config();
+  cfg.range_lo = 0;
+  cfg.range_hi = 1023;
+  std::mt19937 step_rng(4321);
+  auto near_code = [&](bool high) {
+    unsigned offset = step_rng() % 4 == 0 ? 0 : step_rng() % kNearSpan;
+    return high ? 1023 - offset : offset;
+  };
+
+  // One interval with the codes and configuration given, ending in a tick
+  auto run_interval = [&]() {
+    for (int t = 0; t < kInterval; ++t, ++cycle) {
+      std::fill(clr.begin(), clr.end(), false);
+      top->tick = t == kInterval - 1;
+      drive();
+      top->clk = 0;
+      top->eval();
+      top->clk = 1;
+      top->eval();
+      top->clk = 0;
+      top->eval();
+    }
+  };
+  auto pub_temp = [&](int c) {
+    return static_cast<long>(get_bits(top->pub_temp, c * kTempW, kTempW));
+  };
+
+  // Disable, initialize from the start codes, then step through each code
+  // set at one shift
+  long step_checks = 0;
+  std::array<long, 8> wide_steps{};  // steps with d + r at or above 2^14
+  auto run_case = [&](unsigned shift, const std::vector<unsigned>& start,
+                      const std::vector<std::vector<unsigned>>& steps) {
+    cfg.filt_shift = shift;
+    cfg.en_therm = false;
+    code = start;
+    run_interval();
+    cfg.en_therm = true;
+    std::vector<long> f(kCores);
+    code = steps[0];
+    run_interval();
+    for (int c = 0; c < kCores; ++c) {
+      f[c] = pub_temp(c);
+      check(f[c] == static_cast<long>(start[c]) * 16, "step init", cycle, c, f[c],
+            static_cast<long>(start[c]) * 16);
+    }
+    for (size_t i = 0; i < steps.size(); ++i) {
+      if (i + 1 < steps.size()) code = steps[i + 1];
+      run_interval();
+      for (int c = 0; c < kCores; ++c) {
+        long x = static_cast<long>(steps[i][c]) * 16;
+        long seen = pub_temp(c);
+        long exp = filter_rule(f[c], x, shift);
+        check(seen == exp, "step temp", cycle, c, seen, exp);
+        check(seen >= std::min(f[c], x) && seen <= std::max(f[c], x), "step bounds", cycle, c,
+              seen, exp);
+        long r = shift > 0 ? (1L << (shift - 1)) : 0;
+        if (x - f[c] + r >= (1L << kTempW)) ++wide_steps[shift];
+        f[c] = exp;
+        ++step_checks;
+      }
+    }
+  };
+
+  // directed full-scale steps
+  for (int i = 0; i < kFullScaleCount; ++i) {
+    const FullScaleStep& fs = kFullScaleSteps[i];
+    run_case(fs.shift, std::vector<unsigned>(kCores, fs.start_code),
+             {std::vector<unsigned>(kCores, 1023)});
+    for (int c = 0; c < kCores; ++c) {
+      long seen = pub_temp(c);
+      check(seen == fs.expected, "full-scale step", cycle, c, seen, fs.expected);
+    }
+  }
+
+  // random extreme steps at every shift, half of the cores up and half down
+  wide_steps.fill(0);
+  for (unsigned shift = 0; shift < 8; ++shift) {
+    for (int n = 0; n < kStepCasesPerShift; ++n) {
+      std::vector<unsigned> start(kCores);
+      std::vector<std::vector<unsigned>> steps(kStepsPerCase, std::vector<unsigned>(kCores));
+      for (int c = 0; c < kCores; ++c) {
+        bool high = (c + n) % 2 == 1;
+        start[c] = near_code(high);
+        for (int i = 0; i < kStepsPerCase; ++i) steps[i][c] = near_code(i % 2 == 0 ? !high : high);
+      }
+      run_case(shift, start, steps);
+    }
+  }
+  // Only shifts 5 to 7 can reach d + r = 2^14, and each must have done so.
+  for (unsigned shift = 5; shift < 8; ++shift) {
+    check(wide_steps[shift] > 0, "wide steps", cycle, shift, wide_steps[shift], 1);
+  }
+  std::printf("filter steps near full scale %ld, with d + r at or above 2^14 at shifts 5 to 7: "
+              "%ld %ld %ld\n",
+              step_checks, wide_steps[5], wide_steps[6], wide_steps[7]);
+
   std::printf("critical excursions %ld\n", crit_events);
   std::printf("published warn %ld high %ld crit %ld fault %ld, fault clears %ld\n", seen_warn,
               seen_high, seen_crit, seen_fault, seen_clear);

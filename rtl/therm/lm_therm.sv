@@ -17,7 +17,8 @@ module lm_therm
     output logic                                          therm_regs_busy_q
 );
 
-  localparam int unsigned DIFF_W = TEMP_W + 1;  // signed filter step
+  localparam int unsigned DIFF_W = TEMP_W + 1;  // signed filter operands
+  localparam int unsigned STEP_W = TEMP_W + 2;  // signed d + r, up to 2^TEMP_W + 48
   localparam int unsigned ISSUE_W = CORE_IDX_W + 1;
 
   typedef logic [CORE_IDX_W-1:0] core_idx_t;
@@ -44,7 +45,7 @@ module lm_therm
     logic [THERM_W-1:0]       code;
     logic [TEMP_W-1:0]        temp;
     logic                     init;
-    logic signed [DIFF_W-1:0] step;
+    logic signed [STEP_W-1:0] step;
     logic [CYCLE_W-1:0]       stuck;
     logic                     range_bad;
     logic                     warn;
@@ -248,7 +249,7 @@ module lm_therm
   step_stage_t               step_q;
   logic        [ TEMP_W-1:0] sample_temp;
   logic signed [ DIFF_W-1:0] round_bias;
-  logic signed [ DIFF_W-1:0] step_d;
+  logic signed [ STEP_W-1:0] step_d;
   logic        [CYCLE_W-1:0] stuck_d;
 
   assign sample_temp = {read_q.code, TEMP_FRAC'(0)};
@@ -258,6 +259,8 @@ module lm_therm
     if (regs_therm_cfg_q.filt_shift != '0) begin
       round_bias = DIFF_W'(1) <<< (regs_therm_cfg_q.filt_shift - 3'd1);
     end
+
+    // The sum is formed at the width of step_d, one bit above its operands.
     step_d = $signed({1'b0, sample_temp}) - $signed({1'b0, read_q.temp}) + round_bias;
 
     if (!read_q.init || read_q.code != read_q.prev) begin
@@ -292,7 +295,7 @@ module lm_therm
 
   // STAGE 3 FILTER
   logic        [TEMP_W-1:0] filter_temp;
-  logic signed [DIFF_W-1:0] step_shifted;
+  logic signed [STEP_W-1:0] step_shifted;
   logic                     stuck_bad;
 
   assign step_shifted = step_q.step >>> regs_therm_cfg_q.filt_shift;
@@ -301,7 +304,7 @@ module lm_therm
 
   always_comb begin
     if (step_q.init) begin
-      filter_temp = TEMP_W'($unsigned($signed({1'b0, step_q.temp}) + step_shifted));
+      filter_temp = TEMP_W'($unsigned($signed({2'b00, step_q.temp}) + step_shifted));
     end else begin
       filter_temp = {step_q.code, TEMP_FRAC'(0)};
     end

@@ -580,9 +580,10 @@ Tests
    * - thermal and meter
      - ``therm_default``, ``therm_max``, ``pmeter_min``, ``pmeter_default``,
        ``pmeter_max``, ``pmeter_odd``
-     - filter, trip points on and next to their thresholds, critical latency,
-       faults, MACs, V² and leakage corner points, calibration, stale
-       telemetry, early ticks (overrun)
+     - filter, filter steps between the code extremes at every shift, trip
+       points on and next to their thresholds, critical latency, faults,
+       MACs, V² and leakage corner points, calibration, stale telemetry,
+       early ticks (overrun)
    * - limit loops and allocator
      - ``limit_{random,capping,floor,bumpless,stale,thermal,early}_*``,
        ``alloc_{directed,random,early}_*``

@@ -224,7 +224,9 @@ synth: $(SYNTH_NETLIST)
 # LAYOUT
 # The stock flow lays out one reduced size point through routing, then
 # OpenSTA times the routed netlist with its extracted parasitics at each
-# corner and syn/pnr_report.py sums up. The size is a make variable, and the
+# corner and syn/pnr_report.py sums up. The report fails on negative slack
+# at any corner, on a DRC violation and on a net that the extracted
+# parasitics show unrouted or open. The size is a make variable, and the
 # RTL, constraints and flow settings are those of make synth. PNR_UNIT names
 # one unit of lm_top to lay out on its own, and without it the whole block
 # is laid out.
@@ -290,13 +292,15 @@ pnr: $(PNR_FINAL)
 
 # UNIT BY UNIT
 # Two units at a time, the largest first. A unit that fails leaves its log
-# in the size folder and the others go on; the summary then fails on it.
+# in the size folder and the others go on. The summary then lists every
+# missed target, and the target fails if a unit or the summary failed.
 PNR_UNIT_JOBS ?= 2
 
 pnr-units:
 	@mkdir -p $(PNR_SIZE_DIR)
 	@$(MAKE) --no-print-directory -k -j$(PNR_UNIT_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)); \
-	$(MAKE) --no-print-directory pnr-summary
+	units=$$?; \
+	$(MAKE) --no-print-directory pnr-summary && test $$units -eq 0
 
 pnr-unit-%:
 	@echo "pnr: $* started $$(date -u +%H:%M:%S)"
@@ -317,8 +321,8 @@ PNR_ROUTED_DIR ?= $(PNR_SIZE_DIR)
 # PORT HOLD
 # The paths from one input port of a routed unit, timed at every corner with
 # the extracted parasitics. By default this is apb_psel of lm_regs, whose
-# hold buffers cost the setup budget before the input delays carried the
-# clock-latency allowance of the constraints.
+# hold buffers cost the setup budget unless the minimum input delays carry
+# the clock-latency allowance of the constraints.
 PNR_HOLD_UNIT ?= lm_regs
 PNR_HOLD_PORT ?= apb_psel
 PNR_HOLD_RESULTS = $(PNR_ROUTED_DIR)/$(PNR_HOLD_UNIT)/flow/results/asap7/$(PNR_HOLD_UNIT)/base

@@ -3377,6 +3377,22 @@ at a time and the largest first, and ``make pnr-summary`` prints one line
 per unit and corner. Without ``PNR_UNIT``, ``make pnr`` lays out the whole
 block, which is kept for a size that fits.
 
+``make pnr`` fails on any of the following, and so do ``make pnr-stage``
+(timing only), ``make pnr-units`` and ``make pnr-summary``:
+
+- negative setup, hold, recovery or removal slack at either corner, or a
+  clock-gate enable late by its lead (Constraints, below)
+- a DRC violation of the detailed router. The route metrics, the router's
+  DRC report and the violation count of its last pass in its log must
+  agree.
+- a net with loads and no extracted network (unrouted), or whose network
+  does not reach every load (open), as OpenSTA's parasitic annotation
+  report finds them on the extracted SPEF. Drivers of nets without loads
+  (unused inputs, the dummy loads of the clock tree) are left out.
+- a report or section that is missing or does not parse, a corner with no
+  timed setup or hold path, or failing endpoints that do not match the
+  worst slacks
+
 The whole block at 8 x 2 does not fit the layout machine. Synthesis gives
 138,866 cells before placement, and an earlier run of the whole block
 reached 171,676 cells with tie cells and hold buffers, took 2 hours to

@@ -9,6 +9,7 @@ import sys
 
 WORST_PATHS = 10
 LEAD_CORNER = "WC"
+NO_PATH = 1e9
 SUMMARY_KEYS = ("setup_wns", "setup_tns", "hold_wns", "hold_tns", "recovery_wns", "removal_wns",
                 "gate_setup_wns", "gate_hold_wns", "register_pins", "async_pins", "gate_cells",
                 "sync_cells")
@@ -77,6 +78,9 @@ def read_summary(path, top, gated):
             fail(f"{path}: {key} '{summary[key]}' is not a number")
     if figures["register_pins"] == 0 or figures["async_pins"] == 0:
         fail(f"{path}: no register or no asynchronous pins were found")
+    for key in ("setup_wns", "hold_wns"):
+        if figures[key] is None or abs(figures[key]) >= NO_PATH:
+            fail(f"{path}: {key} has no timed path")
     if top == "lm_top" and figures["sync_cells"] == 0:
         fail(f"{path}: no reset synchronizer cells were found")
 
@@ -143,6 +147,53 @@ def read_gate_leads(path):
     return rows
 
 
+def read_routing(sta_dir):
+    """Drivers of nets with loads but no extracted network, and of networks that miss a load."""
+    text = read_text(sta_dir / "annotation.rpt")
+    counts = {}
+    for kind, pattern in (("none", r"^Found (\d+) unannotated drivers\.$"),
+                          ("partial", r"^Found (\d+) partially unannotated drivers\.$")):
+        match = re.search(pattern, text, re.MULTILINE)
+        if not match:
+            fail(f"{sta_dir}/annotation.rpt: no count of {kind} annotated drivers")
+        counts[kind] = int(match.group(1))
+    path = sta_dir / "drivers.tsv"
+    lines = read_text(path).splitlines()
+    if lines[0].split("\t") != ["driver", "annotation", "loads"]:
+        fail(f"{path}: header is not driver annotation loads")
+    listed = collections.Counter()
+    unrouted, opens = [], []
+    for number, line in enumerate(lines[1:], start=2):
+        fields = line.split("\t")
+        if len(fields) != 3 or fields[1] not in counts:
+            fail(f"{path}:{number}: cannot parse '{line}'")
+        try:
+            loads = int(fields[2])
+        except ValueError:
+            fail(f"{path}:{number}: the load count is not a number")
+        if loads < 0:
+            fail(f"{path}:{number}: {fields[0]} is not in the netlist")
+        listed[fields[1]] += 1
+        if fields[1] == "partial":
+            opens.append(fields[0])
+        elif loads > 0:
+            unrouted.append(fields[0])
+    for kind, count in counts.items():
+        if listed[kind] != count:
+            fail(f"{path}: {listed[kind]} {kind} annotated drivers listed, the report counts "
+                 f"{count}")
+    return {"unrouted": unrouted, "open": opens}
+
+
+def read_route_log(path):
+    """Violations the detailed router counted after its last iteration."""
+    counts = re.findall(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$", read_text(path),
+                        re.MULTILINE)
+    if not counts:
+        fail(f"{path}: no violation count of the detailed router")
+    return int(counts[-1])
+
+
 def read_drc(path):
     """Violations listed in the detailed router's DRC report, which is empty when clean."""
     if not path.is_file():
@@ -167,8 +218,10 @@ def unit_figures(pnr_dir, top, stage, corners, gated, unit):
             "finish__design__instance__utilization", "finish__design__core__area"])
         drc_errors = int(route["detailedroute__route__drc_errors"])
         drc_listed = read_drc(reports / "5_route_drc.rpt")
-        if drc_listed != drc_errors:
-            fail(f"{top}: the DRC report lists {drc_listed} violations, the route metrics {drc_errors}")
+        drc_logged = read_route_log(logs / "5_2_route.log")
+        if not drc_listed == drc_logged == drc_errors:
+            fail(f"{top}: the DRC report lists {drc_listed} violations, the router's log "
+                 f"{drc_logged} and the route metrics {drc_errors}")
         figures.update(drc=drc_errors, cells=int(final["finish__design__instance__count"]),
                        cell_area=final["finish__design__instance__area"],
                        core_area=final["finish__design__core__area"],
@@ -184,9 +237,13 @@ def unit_figures(pnr_dir, top, stage, corners, gated, unit):
         summary = read_summary(sta / "summary.rpt", top, gated)
         summary["power"] = read_power(sta / "power.rpt")
         summary["failing"] = read_endpoints(sta / "endpoints.tsv")
-        negative = min(summary["setup_wns"], summary["hold_wns"]) < 0
-        if negative and not summary["failing"]:
-            fail(f"{top} {corner}: negative slack but no failing endpoint listed")
+        for check, key in (("setup", "setup_wns"), ("hold", "hold_wns")):
+            listed = any(row[0] == check for row in summary["failing"])
+            if (summary[key] < 0) != listed:
+                fail(f"{top} {corner}: {check} WNS {summary[key]} does not match the failing "
+                     f"endpoints listed")
+        if stage == "final":
+            summary.update(read_routing(sta))
         figures["corners"][corner] = summary
 
     # GATE LEADS
@@ -225,6 +282,29 @@ def late_gates(figures):
     return [row for row in figures.get("leads", []) if row["slack"] < 0]
 
 
+SLACK_CHECKS = (("setup_wns", "setup"), ("hold_wns", "hold"), ("recovery_wns", "recovery"),
+                ("removal_wns", "removal"), ("gate_setup_wns", "ICG setup"),
+                ("gate_hold_wns", "ICG hold"))
+
+
+def missed_targets(figures):
+    """Every target of one layout that it misses: slack, DRC, routing and gate leads."""
+    missed = []
+    for corner, summary in figures["corners"].items():
+        for key, name in SLACK_CHECKS:
+            if summary[key] is not None and summary[key] < 0:
+                missed.append(f"{corner} {name} {summary[key]:.1f} ps")
+        if summary.get("unrouted"):
+            missed.append(f"{corner} {len(summary['unrouted'])} unrouted nets")
+        if summary.get("open"):
+            missed.append(f"{corner} {len(summary['open'])} open nets")
+    if figures.get("drc"):
+        missed.append(f"{figures['drc']} DRC violations")
+    if late_gates(figures):
+        missed.append(f"clock-gate enable late at {LEAD_CORNER}")
+    return missed
+
+
 def print_unit(figures, unit):
     top = figures["top"]
     if figures["stage"] == "final":
@@ -247,6 +327,17 @@ def print_unit(figures, unit):
     if "leads" in figures:
         print()
         print_leads(figures)
+
+    # ROUTING
+    if figures["stage"] == "final":
+        print()
+        for corner, summary in figures["corners"].items():
+            print(f"{top} {corner}: extracted networks, {len(summary['unrouted'])} nets with "
+                  f"loads and no network (unrouted), {len(summary['open'])} networks that miss "
+                  "a load (open)")
+            for kind in ("unrouted", "open"):
+                for driver in summary[kind][:WORST_PATHS]:
+                    print(f"  {kind:<9}{driver}")
 
     # FAILING ENDPOINTS
     for corner, summary in figures["corners"].items():
@@ -279,7 +370,8 @@ def summary(size_dir, units, gated_units, corners):
     print(f"{'unit':<10} {'corner':<6}" + "".join(f"{name:>11}" for name in TIMING_NAMES)
           + f"{'power W':>11}{'DRC':>6}{'cells':>8}{'core um2':>10}{'util %':>8}")
     missing = []
-    totals = {"cells": 0, "core_area": 0.0, "drc": 0}
+    missed_units = []
+    totals = {"cells": 0, "core_area": 0.0, "drc": 0, "unrouted": 0, "open": 0}
     worst = {key: None for key in TIMING_KEYS}
     power = collections.Counter()
     leads = {}
@@ -290,10 +382,13 @@ def summary(size_dir, units, gated_units, corners):
             print(f"{unit:<10} not routed")
             continue
         figures = unit_figures(unit_dir, unit, "final", corners, unit in gated_units, True)
+        missed_units += [f"{unit} {target}" for target in missed_targets(figures)]
         leads[unit] = figures.get("leads")
         totals["cells"] += figures["cells"]
         totals["core_area"] += figures["core_area"]
         totals["drc"] += figures["drc"]
+        for kind in ("unrouted", "open"):
+            totals[kind] += max(len(corner[kind]) for corner in figures["corners"].values())
         for corner, corner_figures in figures["corners"].items():
             print(f"{unit:<10} {corner:<6}" +
                   "".join(slack_text(corner_figures[key]) for key in TIMING_KEYS) +
@@ -311,7 +406,6 @@ def summary(size_dir, units, gated_units, corners):
     print()
     print(f"{LEAD_CORNER} clock gates reached from unit-to-unit inputs (ps)")
     print(f"{'unit':<10} {'gates':>6} {'lead':>8} {'allowed':>8} {'slack':>8}")
-    late = []
     for unit, rows in leads.items():
         if not rows:
             print(f"{unit:<10} {0:6d}")
@@ -320,29 +414,23 @@ def summary(size_dir, units, gated_units, corners):
         least = min(row["slack"] for row in rows)
         print(f"{unit:<10} {len(rows):6d} {largest['lead']:8.1f} {largest['allowance']:8.0f} "
               f"{least:8.1f}")
-        if least < 0:
-            late.append(unit)
     print()
     routed = len(units) - len(missing)
     print(f"units routed: {routed} of {len(units)}, cells {totals['cells']}, "
-          f"core area {totals['core_area']:.1f} um2, DRC violations {totals['drc']}")
+          f"core area {totals['core_area']:.1f} um2, DRC violations {totals['drc']}, "
+          f"unrouted nets {totals['unrouted']}, open nets {totals['open']}")
     print("worst over the units and corners (TNS summed): " +
           ", ".join(f"{name} {slack_text(worst[key]).strip()}"
                     for name, key in zip(TIMING_NAMES, TIMING_KEYS)))
     print("power summed over the units: " +
           ", ".join(f"{corner} {power[corner]:.3e} W" for corner in corners))
-    negative = [name for name, key in zip(TIMING_NAMES, TIMING_KEYS)
-                if worst[key] is not None and worst[key] < 0]
     # Every missed target is listed before the summary fails, missing units
     # included, so one run tells all that is left.
-    missed = ([f"no routed result for {' '.join(missing)}"] if missing else []) + \
-        ([f"{totals['drc']} DRC violations"] if totals["drc"] else []) + \
-        [f"negative {name}" for name in negative] + \
-        [f"clock-gate enable late in {unit}" for unit in late]
+    missed = ([f"no routed result for {' '.join(missing)}"] if missing else []) + missed_units
     if missed:
         fail("targets missed: " + ", ".join(missed))
-    print("pnr summary: every unit routed with no DRC violation, no negative slack and "
-          "no clock-gate enable late")
+    print("pnr summary: every unit routed with no unrouted or open net, no DRC violation, "
+          "no negative slack and no clock-gate enable late")
 
 
 def main():
@@ -367,9 +455,13 @@ def main():
     figures = unit_figures(pathlib.Path(args.pnr_dir), args.top, stage, corners, args.gated,
                            args.unit)
     print_unit(figures, args.unit)
-    if late_gates(figures):
-        fail(f"{args.top}: a clock-gate enable reached from a unit-to-unit input misses setup "
-             f"at {LEAD_CORNER} once the gate's lead over the unit's flops is taken off")
+    print()
+    missed = missed_targets(figures)
+    if missed:
+        fail(f"{args.top} {stage}: targets missed: " + ", ".join(missed))
+    checks = "no unrouted or open net, no DRC violation, " if stage == "final" else ""
+    print(f"pnr report: {args.top} {stage} has {checks}no negative setup, hold, recovery or "
+          f"removal slack at {' or '.join(corners)} and no clock-gate enable late")
 
 
 if __name__ == "__main__":

@@ -66,6 +66,46 @@ puts $fh "sync_cells [llength $sync_cells]"
 puts $fh "time_unit ps"
 close $fh
 
+# ROUTING
+# A driver whose net has loads but no extracted network is unrouted, and one
+# whose network does not reach every load is open. Unannotated drivers of
+# nets without loads (unused inputs, clock-tree dummy loads) need no wire.
+# The report names a pin with its escapes, and a port by its bus bit.
+proc load_count {name} {
+  set pin [get_pins -quiet $name]
+  if {[llength $pin] > 0} {
+    set net [get_nets -quiet -of_objects $pin]
+  } elseif {[llength [get_ports -quiet $name]] > 0} {
+    set net [get_nets -quiet $name]
+  } else {
+    return -1
+  }
+  if {[llength $net] == 0 || $net eq "NULL"} {
+    return 0
+  }
+  set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+  set outputs [get_ports -quiet -of_objects $net -filter "direction == output"]
+  return [expr {[llength $loads] + [llength $outputs]}]
+}
+
+report_parasitic_annotation -report_unannotated > $out/annotation.rpt
+set fh [open $out/annotation.rpt]
+set lines [split [read $fh] "\n"]
+close $fh
+set fh [open $out/drivers.tsv w]
+puts $fh "driver\tannotation\tloads"
+set kind ""
+foreach line $lines {
+  if {[regexp {^Found [0-9]+ unannotated drivers\.$} $line]} {
+    set kind none
+  } elseif {[regexp {^Found [0-9]+ partially unannotated drivers\.$} $line]} {
+    set kind partial
+  } elseif {[regexp {^ (\S+)$} $line -> name] && $kind ne ""} {
+    puts $fh "$name\t$kind\t[load_count $name]"
+  }
+}
+close $fh
+
 # POWER
 # Default switching activity on every net, the same at each corner
 report_power -digits 6 > $out/power.rpt
@@ -84,14 +124,30 @@ if {[llength $async_pins] > 0} {
 
 # FAILING ENDPOINTS
 # One line for each endpoint with negative slack, with the start of its
-# worst path, for the setup and the hold checks.
+# worst path, for the setup and the hold checks. OpenSTA prunes a search
+# with -slack_max on slacks that keep the capture clock latency, which
+# set_max_delay -ignore_clock_latency leaves out, so a path that misses
+# such a bound is found only with a bound as large as the latest clock
+# arrival. The search takes that bound and the slacks are filtered here.
+set latest_clock 0.0
+foreach pin [all_registers -clock_pins] {
+  foreach property {arrival_max_rise arrival_max_fall} {
+    set arrival [get_property $pin $property]
+    if {$arrival ne "" && $arrival > $latest_clock} {
+      set latest_clock $arrival
+    }
+  }
+}
 set fh [open $out/endpoints.tsv w]
 puts $fh "check\tslack\tstart\tend"
 foreach {check delay} {setup max hold min} {
   set path_ends [find_timing_paths -path_delay $delay -group_path_count 1000000 \
-    -endpoint_path_count 1 -slack_max 0]
+    -endpoint_path_count 1 -slack_max [expr {$latest_clock + 1.0}]]
   foreach path_end $path_ends {
     set slack [get_property $path_end slack]
+    if {$slack >= 0} {
+      continue
+    }
     set start [get_full_name [get_property $path_end startpoint]]
     set end [get_full_name [get_property $path_end endpoint]]
     puts $fh "$check\t$slack\t$start\t$end"

@@ -2295,14 +2295,14 @@ Synthesis and layout
 Synthesis uses the settings in ``syn/config.mk`` and the constraints in
 ``syn/constraints.sdc``. The clock is 1,876 ps. Every port is given 30% of
 the period outside the block for both input and output, with minimum delays
-of 5% on inputs and 0 on outputs. ``rst_n`` and ``test_mode`` are false
-paths, because the first only enters the reset synchronizer and the second
-is held low in mission mode. The fuse ports are false paths as well, because
-their values are loaded before reset is released and stay until the next
-power-up. Before placement the reset tree is not
-buffered, so ``syn/sta.tcl`` also drops the recovery and removal checks and
-the paths through the synchronized reset, and times data pins only. The
-figures carry no wire load and no clock skew.
+taken from the fast corner (Layout, Constraints). ``rst_n`` and
+``test_mode`` are false paths, because the first only enters the reset
+synchronizer and the second is held low in mission mode. The fuse ports are
+false paths as well, because their values are loaded before reset is
+released and stay until the next power-up. Before placement the reset
+tree is not buffered, so ``syn/sta.tcl`` also drops the recovery and
+removal checks and the paths through the synchronized reset, and times data
+pins only. The figures carry no wire load and no clock skew.
 
 ``make pnr`` takes the same RTL, constraints and flow settings through
 floorplan, placement, clock-tree synthesis, routing and the final report.
@@ -3465,9 +3465,9 @@ A unit takes the flow settings of ``syn/config.mk`` and the constraints of
 state where they apply:
 
 - A port of a unit that is also a port of ``lm_top`` keeps the budgets of
-  ``lm_top``: 30% of the period outside on either side, 5% plus the 100 ps
-  allowance below as the minimum input delay and 0 as the minimum output
-  delay.
+  ``lm_top``: 30% of the period outside on either side, with the 100 ps
+  slow-corner allowance below on the maximum input delay.
+- Every port, whichever unit it faces, takes the minimum delays below.
 - A port that faces another unit is budgeted by what drives and receives
   it, and the two sides of every unit-to-unit net add up to the period.
   The budget is set on the data path and does not depend on either unit's
@@ -3536,31 +3536,57 @@ WC timing of the routed ``lm_therm`` with the written file gives the same
 summary as with ``syn/constraints.sdc``. ``syn/pnr_sta.tcl`` reads
 ``syn/constraints.sdc`` itself on the routed netlist.
 
-The minimum input delay of every port, and the maximum input delay of a
-port of ``lm_top``, carry an allowance of 100 ps for the clock-tree latency
-of the outside launch flop. The earlier run of the whole block missed WC setup
-by 17.6 ps on ``apb_psel`` into ``u_apb.strb_full_q`` of ``lm_regs``,
-through 27 hold buffers that the flow had put on the port. The minimum input
-delay was taken from the ideal clock edge while the capture flop's clock
-came through the tree, so the BC hold check on every input demanded the
-whole insertion delay in buffers. The neighbouring flop sits on the same
-chip clock tree, so its edge reaches our port about one insertion delay
-late. Our own trees reach
-their flops in about 73 ps at BC and 120 ps at WC in ``lm_vfseq``, and in
-167 to 195 ps at BC and 314 to 363 ps at WC in ``lm_regs`` (after clock-tree
-synthesis, with parasitics estimated from the placement). In ``lm_vfseq`` the
-allowance is thus 27 ps more than the unit's own BC insertion delay, which
-holds only while the chip tree to the neighbouring flop is at least as long
-as the unit's own. The 1876 ps clock is unchanged.
+The outside launch flop sits on the same chip clock tree as ours, so its
+edge reaches our port about one insertion delay late, and the input delays
+carry that lateness as an allowance. Without it the input delays are taken
+from the ideal edge while our capture flops see the propagated one, and the
+flow pads every input with hold buffers that then cost the setup budget. A
+run of the whole block put 27 hold buffers on ``apb_psel`` of ``lm_regs``
+and missed WC setup by 17.6 ps on that path. The maximum input delay of a
+port of ``lm_top`` takes a slow-corner allowance of 100 ps, below our WC
+insertion delay of about 120 ps to the earliest flop of ``lm_valert`` and
+of ``lm_vfseq``.
 
-In ``lm_regs`` after clock-tree synthesis the path from ``apb_psel`` carries
-10 hold buffers instead of 27, and the unit's worst WC setup slack is
-+264.2 ps, so that path no longer misses. The remaining buffers make up
-the difference between the allowance and the unit's BC insertion delay.
-The hold side is thus stricter than the balanced-tree assumption of the
-setup budgets wherever a unit's BC insertion delay exceeds 100 ps, and the
-setup budget of the receiving unit pays for the extra buffers (see the
-``lm_regs`` input below).
+The outside flop's clock comes earliest and its clock-to-output is shortest
+at the fast corner, so the minimum delays take BC figures, from the BC
+Liberty files of the platform and from our routed trees:
+
+.. list-table:: Minimum delays of every port, in ps
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Source
+   * - hold allowance
+     - 60
+     - the shortest capturing tree at BC, 63.5 ps to the earliest flop of
+       the routed ``lm_valert`` (73 ps in ``lm_vfseq``, 91 ps in
+       ``lm_agb``), rounded down
+   * - outside clock-to-output
+     - 32
+     - the fastest flop of the library at BC, 32.2 ps (``DFFHQNx1``, CLK to
+       QN at 5 ps clock slew and 0.72 fF), rounded down
+   * - outside hold time
+     - 20
+     - the largest hold time of the rising-edge flops at BC with clock and
+       data slews up to 40 ps, 18.3 ps (``DFFASRHQNx1``), rounded up
+   * - minimum input delay
+     - 92
+     - clock-to-output plus the allowance
+   * - minimum output delay
+     - -80
+     - hold time plus the allowance, negated, because the outside capture
+       flop's edge comes the allowance late as well
+
+The allowance holds while the chip tree to the neighbouring flop is at
+least as long as the shortest of ours at BC. The minimum delays are the
+same at both corners, and our trees are longer at WC (120.0 to 136.7 ps in
+``lm_valert``), so the flow also pads inputs for WC hold, where the later
+edge and slower clock-to-output of the outside flop are not credited. On
+an output the check takes the outside capture flop as clocked the
+allowance after the edge, while a balanced tree clocks it with our launch
+flop, which is later. The path then keeps at least the clock-to-output of
+our flop, which exceeds the outside hold time.
 
 ``make pnr-port-hold`` checks the allowance on a routed unit. It times the
 paths from one input port (``PNR_HOLD_PORT``, by default ``apb_psel`` of
@@ -3568,8 +3594,9 @@ paths from one input port (``PNR_HOLD_PORT``, by default ``apb_psel`` of
 extracted parasitics, takes the allowance from the constraints, and counts
 the hold buffers the flow inserted in the port's fan-out (OpenROAD names
 them ``hold<n>``). The check fails unless every path from the port meets
-hold and setup at both corners and the earliest capture flop at WC is
-clocked no sooner than the allowance, as the constraints state. A
+hold and setup at both corners and the earliest capture flop at BC is
+clocked no sooner than the allowance, as the constraints state. It also
+prints the earliest clock arrival at any flop of the unit. A
 clock-gate enable is captured near the root of the tree, so it is left out
 of that comparison. The target also reports the worst hold slack with the
 outside flop clocked at the same time as each capture flop, which is what
@@ -3579,7 +3606,8 @@ our own.
 No routed ``lm_regs`` was available when the check was written, so the
 ``apb_psel`` allowance is not confirmed after routing. We ran the check on
 the routed ``lm_agb`` of a layout run of the current tree, from its input
-``regs_units_tick_q``, which carries the same minimum input delay:
+``regs_units_tick_q``. That run took a minimum input delay of 193.8 ps
+with an allowance of 100 ps and compared the allowance at WC:
 
 .. list-table:: ``make pnr-port-hold PNR_HOLD_UNIT=lm_agb PNR_HOLD_PORT=regs_units_tick_q``, slacks and clock arrivals in ps
    :header-rows: 1
@@ -3611,7 +3639,7 @@ the routed ``lm_agb`` of a layout run of the current tree, from its input
 
 The check passed. The flow inserted one hold buffer in the whole of
 ``lm_agb``, outside this fan-out. At BC the unit's own insertion delay to
-these flops (91.1 to 116.7 ps) is partly below the allowance, as it was in
+these flops (91.1 to 116.7 ps) is partly below that allowance, as in
 ``lm_vfseq``, and the paths from this port still meet hold at zero skew.
 
 The earlier form of these budgets set the port delays from the ideal edge

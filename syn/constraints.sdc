@@ -5,24 +5,44 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # I/O BUDGETS
 # Every port is launched or captured by a flop on clk in the neighbouring
 # block. We give that block 30% of the period on either side, which leaves
-# 70% for the first or last stage inside lm_top. The minimum delays stand
-# for the clock-to-output of the outside flop, 5% of the period, and an
-# outside capture flop with no hold requirement.
+# 70% for the first or last stage inside lm_top.
 set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.30 * $clk_period}]
-set output_min 0
 
 # The outside launch flop hangs on the same chip clock tree as ours, so its
 # edge reaches the port late by about our own insertion delay. Without that
 # allowance the input delays are taken from the ideal edge while our capture
 # flops see the propagated one, and the flow pads every input with hold
-# buffers that then cost the setup budget. The allowance is added to both
-# input delays and is smaller than the insertion delay of our tree at the
-# slow corner.
-set io_clock_latency 100
-set input_max [expr {$input_max + $io_clock_latency}]
-set input_min [expr {$input_min + $io_clock_latency}]
+# buffers that then cost the setup budget. The maximum input delay takes
+# the slow-corner allowance, which is smaller than our insertion delay at
+# WC (about 120 ps to the earliest flop of lm_valert and of lm_vfseq).
+set io_clock_latency_max 100
+set input_max [expr {$input_max + $io_clock_latency_max}]
+
+# MINIMUM DELAYS
+# The outside flop's clock comes earliest and its clock-to-output is
+# shortest at the fast corner, so the minimum delays take BC figures. They
+# apply at WC as well, where our longer trees make the inputs' hold checks
+# bind. The hold allowance is the shortest capturing tree at BC, 63.5 ps
+# to the earliest flop of the routed lm_valert (73 ps in lm_vfseq, 91 ps in
+# lm_agb), rounded down. make pnr-port-hold fails where a capture flop of
+# the port is clocked sooner at BC.
+set io_clock_latency_min 60
+
+# The outside launch flop's clock-to-output is that of the fastest flop of
+# the library at BC, 32.2 ps (DFFHQNx1, CLK to QN, 5 ps clock slew, 0.72 fF
+# load), rounded down.
+set clock_to_output_min 32
+
+# An outside capture flop needs the largest hold time of the rising-edge
+# flops at BC with clock and data slews up to 40 ps, 18.3 ps (DFFASRHQNx1),
+# rounded up. Its clock edge comes the same allowance late as that of an
+# outside launch flop, which makes hold harder, so the minimum output delay
+# is the negated sum.
+set capture_hold 20
+
+set input_min [expr {$clock_to_output_min + $io_clock_latency_min}]
+set output_min [expr {-($capture_hold + $io_clock_latency_min)}]
 
 set design_name [current_design]
 

@@ -94,7 +94,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
     parser.add_argument("--port", required=True)
-    parser.add_argument("--slow-corner", default="WC")
+    parser.add_argument("--fast-corner", default="BC")
     parser.add_argument("out_dir", help="folder with one sta_<corner> folder per corner")
     parser.add_argument("corners", nargs="+")
     args = parser.parse_args()
@@ -108,30 +108,37 @@ def main():
                         .splitlines() if line.strip())
         if settings.get("port") != args.port:
             fail(f"{sta_dir} holds the paths of {settings.get('port')}, not {args.port}")
-        allowances.add(float(settings["allowance"]))
-        figures[corner] = corner_figures(sta_dir, float(settings["allowance"]))
+        try:
+            allowance = float(settings["allowance"])
+            unit_arrival = (None if settings["unit_arrival"] == "none"
+                            else float(settings["unit_arrival"]))
+        except (KeyError, ValueError):
+            fail(f"{sta_dir}/allowance.txt: no allowance or unit clock arrival as a number")
+        allowances.add(allowance)
+        figures[corner] = corner_figures(sta_dir, allowance)
+        figures[corner]["unit_arrival"] = unit_arrival
     if len(allowances) != 1:
         fail("the corners were timed with different allowances")
     allowance = allowances.pop()
-    if args.slow_corner not in figures:
-        fail(f"the slow corner {args.slow_corner} was not timed")
+    if args.fast_corner not in figures:
+        fail(f"the fast corner {args.fast_corner} was not timed")
 
     # REPORT
     print(f"{args.top}: paths from {args.port}, routed netlist with extracted parasitics, "
           f"clock-latency allowance {allowance:.1f} ps")
-    names = ("corner", "ends", "hold WNS", "setup WNS", "flop min", "flop max", "ICG", "zero skew",
-             "hold buffers")
+    names = ("corner", "ends", "hold WNS", "setup WNS", "flop min", "flop max", "unit min", "ICG",
+             "zero skew", "hold buffers")
     print(f"{names[0]:<7}" + "".join(f"{name:>11}" for name in names[1:-1]) + f"{names[-1]:>14}")
     for corner, values in figures.items():
         print(f"{corner:<7}{values['hold_ends']:11d}{values['hold_wns']:11.1f}"
               f"{values['setup_wns']:11.1f}{number(values['arrival_min']):>11}"
-              f"{number(values['arrival_max']):>11}{number(values['gate_arrival']):>11}"
-              f"{number(values['zero_skew_wns']):>11}"
+              f"{number(values['arrival_max']):>11}{number(values['unit_arrival']):>11}"
+              f"{number(values['gate_arrival']):>11}{number(values['zero_skew_wns']):>11}"
               f"{values['fanout_hold_buffers']:14d}")
-    print("(slacks in ps, flop min and max the capture clock arrivals at the flops and ICG the "
-          "earliest at a clock-gate enable in ps, zero skew the worst hold slack with the outside "
-          "flop clocked with the capture flop instead of the allowance late, hold buffers those "
-          "in the port's fan-out)")
+    print("(slacks in ps, flop min and max the capture clock arrivals at the port's flops, unit "
+          "min the earliest at any flop of the unit and ICG the earliest at a clock-gate enable "
+          "in ps, zero skew the worst hold slack with the outside flop clocked with the capture "
+          "flop instead of the allowance late, hold buffers those in the port's fan-out)")
     for corner, values in figures.items():
         print(f"{corner}: worst hold endpoint {values['worst_hold_end']}, at most "
               f"{values['path_hold_buffers']} hold buffers on one worst path, "
@@ -140,28 +147,28 @@ def main():
 
     # CHECKS
     # The allowance holds when every path from the port meets hold and setup
-    # at every corner, and when it is no larger than the unit's insertion
-    # delay at the slow corner, as the constraints state. A clock gate sits
-    # near the root of the tree, so its enable is left out of the insertion
-    # delay and is covered by the zero-skew figure instead.
+    # at every corner, and when it is no larger than the insertion delay of
+    # the port's capture flops at the fast corner, where hold binds, as the
+    # constraints state. A clock gate sits near the root of the tree, so its
+    # enable is left out of the insertion delay and is covered by the
+    # zero-skew figure instead.
     missed = []
     for corner, values in figures.items():
         if values["hold_wns"] < 0:
             missed.append(f"hold at {corner} ({values['hold_wns']:.1f} ps)")
         if values["setup_wns"] < 0:
             missed.append(f"setup at {corner} ({values['setup_wns']:.1f} ps)")
-    slow_arrival = figures[args.slow_corner]["arrival_min"]
-    if slow_arrival is None:
+    fast_arrival = figures[args.fast_corner]["arrival_min"]
+    if fast_arrival is None:
         missed.append(f"no flop captures {args.port}, so there is no insertion delay to compare")
-    elif slow_arrival < allowance:
-        missed.append(f"insertion delay {slow_arrival:.1f} ps at {args.slow_corner} below the "
+    elif fast_arrival < allowance:
+        missed.append(f"insertion delay {fast_arrival:.1f} ps at {args.fast_corner} below the "
                       f"allowance")
     if missed:
         fail(f"allowance on {args.port} not confirmed: " + ", ".join(missed))
     print(f"port hold: allowance on {args.port} confirmed, every path meets hold and setup at "
-          f"{' and '.join(figures)}, and the earliest capture flop at {args.slow_corner} "
-          f"is clocked {slow_arrival:.1f} ps after the edge")
-
+          f"{' and '.join(figures)}, and the earliest capture flop at {args.fast_corner} "
+          f"is clocked {fast_arrival:.1f} ps after the edge")
 
 if __name__ == "__main__":
     main()

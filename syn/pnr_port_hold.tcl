@@ -17,10 +17,11 @@ read_spef $::env(STA_SPEF)
 set_propagated_clock [all_clocks]
 set_cmd_units -time ps
 
-# The allowance is the variable of the constraints that both input delays
-# carry, read back once they are applied so that the check follows them.
-if {![info exists ::io_clock_latency]} {
-  puts "port hold: the constraints define no io_clock_latency"
+# The allowance is the variable of the constraints that the minimum input
+# delays carry, read back once they are applied so that the check follows
+# them.
+if {![info exists ::io_clock_latency_min]} {
+  puts "port hold: the constraints define no io_clock_latency_min"
   exit 1
 }
 set ports [get_ports -quiet $::env(STA_PORT)]
@@ -61,9 +62,27 @@ foreach cell [get_cells *] {
 }
 close $fh
 
+# UNIT TREE
+# The earliest clock arrival at any flop of the unit, clock gates left out
+set gate_cells {}
+foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"] {
+  dict set gate_cells [get_full_name $cell] 1
+}
+set unit_arrival ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[dict exists $gate_cells [get_full_name [get_cells -of_objects $pin]]]} {
+    continue
+  }
+  set arrival [get_property $pin arrival_min_rise]
+  if {$arrival ne "" && ($unit_arrival eq "" || $arrival < $unit_arrival)} {
+    set unit_arrival $arrival
+  }
+}
+
 set fh [open $out/allowance.txt w]
 puts $fh "port $::env(STA_PORT)"
-puts $fh "allowance $::io_clock_latency"
+puts $fh "allowance $::io_clock_latency_min"
+puts $fh "unit_arrival [expr {$unit_arrival eq "" ? "none" : $unit_arrival}]"
 puts $fh "time_unit ps"
 close $fh
 

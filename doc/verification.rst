@@ -2299,10 +2299,13 @@ taken from the fast corner (Layout, Constraints). ``rst_n`` and
 ``test_mode`` are false paths, because the first only enters the reset
 synchronizer and the second is held low in mission mode. The fuse ports are
 false paths as well, because their values are loaded before reset is
-released and stay until the next power-up. Before placement the reset
-tree is not buffered, so ``syn/sta.tcl`` also drops the recovery and
-removal checks and the paths through the synchronized reset, and times data
-pins only. The figures carry no wire load and no clock skew.
+released and stay until the next power-up. ``vr_lm_alert`` is asynchronous,
+and its path to the first synchronizer flop is bound to a quarter of the
+period on the data path alone, with no hold check (Layout, Constraints).
+Before placement the reset tree is not buffered, so ``syn/sta.tcl`` also
+drops the recovery and removal checks and the paths through the
+synchronized reset, and times data pins only. The figures carry no wire
+load and no clock skew.
 
 ``make pnr`` takes the same RTL, constraints and flow settings through
 floorplan, placement, clock-tree synthesis, routing and the final report.
@@ -3587,6 +3590,16 @@ an output the check takes the outside capture flop as clocked the
 allowance after the edge, while a balanced tree clocks it with our launch
 flop, which is later. The path then keeps at least the clock-to-output of
 our flop, which exceeds the outside hold time.
+
+``vr_lm_alert`` is asynchronous to ``clk`` and enters only the first flop
+of its rail's synchronizer in ``lm_valert``. The throttle bound of N + 4
+cycles (Regulator alert, Filter and trip) counts from the edge at the port
+and holds while the edge reaches that flop within a period. The port has
+no input delay, and ``set_max_delay -ignore_clock_latency`` bounds its
+path to the flop, setup included, to a quarter of the period (469 ps). The
+path is left out of the hold check, since an asynchronous input has no
+hold relation to the clock. ``make pnr`` writes the path at each corner to
+``alert_paths.rpt`` of its timing folder.
 
 ``make pnr-port-hold`` checks the allowance on a routed unit. It times the
 paths from one input port (``PNR_HOLD_PORT``, by default ``apb_psel`` of

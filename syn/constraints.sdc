@@ -141,13 +141,22 @@ if {[llength $test_ports] > 0} {
 }
 
 # REGULATOR ALERT
-# vr_lm_alert is asynchronous to clk. Each bit is sampled only by the first
-# flop of its two-flop synchronizer in lm_valert, so no timed path starts at
-# the port. The ports of lm_valert that face other units are all registered
-# at their source and take the flop share above.
+# vr_lm_alert is asynchronous to clk, and each bit is sampled only by the
+# first flop of its two-flop synchronizer in lm_valert. The throttle bound
+# of N + 4 cycles (Regulator alert, Filter and trip) counts from the edge
+# at the port and holds while the edge reaches that flop within a period.
+# The path is bound to a quarter of the period, well inside that, on the
+# data path alone with no input delay and no clock latency. It is left out
+# of the hold check, since an asynchronous input has no hold relation to
+# clk. The ports of lm_valert that face other units are all registered at
+# their source and take the flop share above.
+set alert_max [expr {0.25 * $clk_period}]
 set alert_ports [get_ports -quiet vr_lm_alert*]
 if {[llength $alert_ports] > 0} {
-  set_false_path -from $alert_ports
+  set_input_delay -clock clk -max 0 $alert_ports
+  set_input_delay -clock clk -min 0 $alert_ports
+  set_max_delay -ignore_clock_latency -from $alert_ports $alert_max
+  set_false_path -hold -from $alert_ports
 }
 
 # FUSES

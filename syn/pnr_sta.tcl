@@ -121,6 +121,10 @@ if {[llength $gate_pins] > 0} {
 if {[llength $async_pins] > 0} {
   report_checks -to $async_pins -path_delay min_max -digits 1 > $out/reset_paths.rpt
 }
+set alert_ports [get_ports -quiet vr_lm_alert*]
+if {[llength $alert_ports] > 0} {
+  report_checks -from $alert_ports -path_delay min_max -digits 1 > $out/alert_paths.rpt
+}
 
 # FAILING ENDPOINTS
 # One line for each endpoint with negative slack, with the start of its

@@ -15,8 +15,9 @@ COV_JOBS ?= 8
 COV_TARGET ?= 90
 COV_WAIVERS := dv/coverage_waivers.txt
 
-# Tests whose binary holds no Verilated model and so writes no data
-COV_NO_RTL := model_unit
+# Tests that run no Verilated model and so write no data. The target result
+# of the short guardband run reads the log of top_guardband_short.
+COV_NO_RTL := model_unit top_guardband_short_target
 
 COV_VERILATOR = $(VERILATOR) --coverage-line --coverage-user \
   $(abspath dv/coverage/lm_cov_dump.sv) $(abspath dv/coverage/lm_cov_bind.sv) \

@@ -466,6 +466,8 @@ void Harness::note(const char* format, ...) {
   std::printf("\n");
 }
 
+int Harness::assertion_failures() const { return context_->errorCount(); }
+
 int Harness::finish(const std::string& name) {
   const int assert_failures = context_->errorCount();
   if (assert_failures > 0) {

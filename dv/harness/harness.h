@@ -235,6 +235,8 @@ class Harness {
   void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
   uint64_t checks() const { return checks_; }
   uint64_t failures() const { return failures_; }
+  // RTL assertion failures so far, which finish() adds to the failures
+  int assertion_failures() const;
   // Prints "PASS name: N checks" or "FAIL name: ..." and returns the exit code.
   int finish(const std::string& name);
   // Stop printing failures after this many, counting continues.

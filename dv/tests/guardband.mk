@@ -1,16 +1,24 @@
 .PHONY: guardband
 
-TESTS += top_guardband_short top_guardband_ir_low
+TESTS += top_guardband_short top_guardband_short_target top_guardband_ir_low
 
+# The short target run has two results. top_guardband_short is its exit
+# code, which carries the timing-failure, invariant, harness and model
+# checks, and top_guardband_short_target is the verdict of its saving and
+# quiet share, read from the same log.
 $(BUILD)/results/top_guardband_short.res: $(BUILD)/top/default/lm_top_tb
-	$(call run_test,top_guardband_short,$(call top_run,default,guardband_short,))
+	$(call run_test,top_guardband_short,$(call top_run,default,guardband_short,--model))
+
+$(BUILD)/results/top_guardband_short_target.res: $(BUILD)/results/top_guardband_short.res
+	$(call run_test,top_guardband_short_target,grep "^target \|_target:" $(BUILD)/logs/top_guardband_short.log; \
+	  grep -q "^PASS guardband_short_target:" $(BUILD)/logs/top_guardband_short.log)
 
 $(BUILD)/results/top_guardband_ir_low.res: $(BUILD)/top/default/lm_top_tb
-	$(call run_test,top_guardband_ir_low,$(call top_run,default,guardband_ir_low,))
+	$(call run_test,top_guardband_ir_low,$(call top_run,default,guardband_ir_low,--model))
 
 # Each resonance is its own run with its three bounds, so make -j2 runs two
 # of them side by side. The report joins them, and the target fails when any
-# run missed.
+# run failed a check or missed the target.
 GUARDBAND_MHZ := 50 100 150
 
 # Bench options of the resonance runs, empty for the judged run.
@@ -26,20 +34,23 @@ GUARDBAND_ARGS ?=
 
 $(BUILD)/reports/guardband_%.txt: $(BUILD)/top/default/lm_top_tb
 	@mkdir -p $(BUILD)/reports
-	$(call top_run,default,guardband_$*,--full --report $@.part $(GUARDBAND_ARGS)) > $(BUILD)/reports/guardband_$*.log 2>&1; \
-	  status=$$?; mv $@.part $@; echo "guardband $* MHz: exit $$status" >> $@; exit 0
+	$(call top_run,default,guardband_$*,--full --model --report $@.part $(GUARDBAND_ARGS)) \
+	  > $(BUILD)/reports/guardband_$*.log 2>&1; \
+	  status=$$?; mv $@.part $@; echo "guardband $* MHz: exit $$status" >> $@; \
+	  if grep -q "^PASS guardband_$*_target:" $(BUILD)/reports/guardband_$*.log; then \
+	    echo "guardband $* MHz target: met" >> $@; else echo "guardband $* MHz target: missed" >> $@; fi; exit 0
 
 # The cost of the droop response on the vector and compute workloads runs
 # beside them.
 $(BUILD)/reports/guardband_cost.txt: $(BUILD)/top/default/lm_top_tb
 	@mkdir -p $(BUILD)/reports
-	$(call top_run,default,guardband_cost,--full --report $@.part) > $(BUILD)/reports/guardband_cost.log 2>&1; \
+	$(call top_run,default,guardband_cost,--full --model --report $@.part) > $(BUILD)/reports/guardband_cost.log 2>&1; \
 	  status=$$?; mv $@.part $@; echo "guardband cost: exit $$status" >> $@; exit 0
 
 guardband: $(addprefix $(BUILD)/reports/guardband_,$(addsuffix .txt,$(GUARDBAND_MHZ) cost))
 	@cat $^ > $(BUILD)/reports/guardband.txt
 	@cat $(BUILD)/reports/guardband.txt
-	@! grep -q "exit [1-9]" $(BUILD)/reports/guardband.txt
+	@! grep -q "exit [1-9]\|target: missed" $(BUILD)/reports/guardband.txt
 
 # PLACEMENT SWEEP
 # Level 2 at each assert/release pair and the throttle ramp at each step, on

@@ -409,6 +409,16 @@ bool TopEnv::model_agrees(Harness& where, const char* what) {
   return where.check(reference->ok(), "%s agrees: %s", label.c_str(), reference->first_mismatch_text().c_str());
 }
 
+bool TopEnv::run_held(Harness& where, const char* what) {
+  bool held = where.check(h.failures() == 0, "%s: %llu failed checks", what,
+                          static_cast<unsigned long long>(h.failures()));
+  held &= where.check(h.assertion_failures() == 0, "%s: %d RTL assertion failures", what, h.assertion_failures());
+  held &= where.check(plant->protocol_errors() == 0, "%s: agents saw no protocol error (%llu)", what,
+                      static_cast<unsigned long long>(plant->protocol_errors()));
+  held &= model_agrees(where, what);
+  return held;
+}
+
 int TopEnv::finish() {
   h.check(checker->handshake_violations() == 0, "handshake rules held (%llu violations)",
           static_cast<unsigned long long>(checker->handshake_violations()));

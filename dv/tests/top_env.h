@@ -248,6 +248,10 @@ class TopEnv {
   // With --model, print the model's figures and check on `where` that it
   // agreed. A run inside a larger test names itself in `what`.
   bool model_agrees(Harness& where, const char* what);
+  // Verdict of a run inside a larger test, checked on `where` and named in
+  // `what`: its failed checks, RTL assertion failures, the agents' protocol
+  // errors and, with --model, the model's agreement.
+  bool run_held(Harness& where, const char* what);
 
   // Sensor code the block would see at the given die voltage on a core.
   uint32_t code_at_mv(unsigned core, double mv) const;

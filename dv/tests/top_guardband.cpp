@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -615,11 +616,11 @@ Adaptive adaptive_run(const TestArgs& args, double mhz, uint32_t ctrl, const Run
   if (start(env, mhz, ctrl, workload)) {
     result = adaptive_guardband(env, length, bench, workload.period(), trace, options.log);
   }
-  const char* what = bench == Response::kProduct ? "adaptive" : response_name(bench);
-  pass &= report_h.check(env.h.failures() == 0, "%.0f MHz %s run: %llu failed checks", mhz, what,
-                         static_cast<unsigned long long>(env.h.failures()));
-  pass &= report_h.check(result.window.valid, "%.0f MHz %s run measured", mhz, what);
-  pass &= env.model_agrees(report_h, what);
+  char what[64];
+  std::snprintf(what, sizeof(what), "%.0f MHz %s run", mhz,
+                bench == Response::kProduct ? "adaptive" : response_name(bench));
+  pass &= env.run_held(report_h, what);
+  pass &= report_h.check(result.window.valid, "%s measured", what);
   return result;
 }
 
@@ -693,13 +694,46 @@ Window static_run(const TestArgs& args, double mhz, uint32_t ctrl, bool droop, c
     result = !droop && fixed_codes(args, guard) ? fixed_at(env, length, guard)
                                                 : fixed_guardband(env, length, guard, droop);
   }
-  pass &= report_h.check(env.h.failures() == 0, "%.0f MHz %s run: %llu failed checks", mhz,
-                         droop ? "static bound" : "fixed", static_cast<unsigned long long>(env.h.failures()));
-  pass &= report_h.check(result.valid, "%.0f MHz %s run found a guardband without failures", mhz,
-                         droop ? "static bound" : "fixed");
-  pass &= env.model_agrees(report_h, droop ? "static bound run" : "fixed run");
+  char what[64];
+  std::snprintf(what, sizeof(what), "%.0f MHz %s run", mhz, droop ? "static bound" : "fixed");
+  pass &= env.run_held(report_h, what);
+  pass &= report_h.check(result.valid, "%s found a guardband without failures", what);
   return result;
 }
+
+// TARGET VERDICT
+// The saving and the quiet share have a verdict of their own, printed as
+// "PASS NAME_target" or "FAIL NAME_target" beside the run's. The exit code
+// carries the run's checks alone (timing failures, the invariant, the
+// harness and the model), so a listed miss of a figure does not hide them.
+class TargetVerdict {
+ public:
+  explicit TargetVerdict(const std::string& name) : name_(name + "_target") {}
+  bool check(bool condition, const char* format, ...) __attribute__((format(printf, 3, 4))) {
+    char text[320];
+    va_list list;
+    va_start(list, format);
+    std::vsnprintf(text, sizeof(text), format, list);
+    va_end(list);
+    ++checks_;
+    failures_ += !condition;
+    std::printf("target %s: %s\n", condition ? "met" : "missed", text);
+    return condition;
+  }
+  bool met() const { return checks_ != 0 && failures_ == 0; }
+  void finish() const {
+    if (met()) {
+      std::printf("PASS %s: %u checks\n", name_.c_str(), checks_);
+    } else {
+      std::printf("FAIL %s: %u of %u checks failed\n", name_.c_str(), failures_, checks_);
+    }
+  }
+
+ private:
+  std::string name_;
+  unsigned checks_ = 0;
+  unsigned failures_ = 0;
+};
 
 // TARGET
 // The full run first characterizes each rail's fused minimum on its own
@@ -737,6 +771,7 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances, c
   if (fixed_codes(args, given)) report_env.report("The fixed run measures the guardbands given on the command line");
 
   bool pass = true;
+  TargetVerdict target(args.test);
   const uint32_t base_ctrl = kEnBlock | kEnTherm | kEnVfseq | kEnAlloc;
   std::vector<Minimum> minimums;
   if (characterize) {
@@ -797,16 +832,17 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances, c
                     fixed.lowest_mv[r], adaptive.window.lowest_mv[r], 100.0 * adaptive.window.throttled[r],
                     100.0 * adaptive.window.stretched[r], 100.0 * quiet, 100.0 * quiet_stretch);
       report_env.report(line);
-      pass &= h.check(saved >= kTargetMv, "%.0f MHz rail %u: adaptive %.1f mV below the fixed guardband",
-                      mhz, r, saved);
+      target.check(fixed.valid && adaptive.window.valid && saved >= kTargetMv,
+                   "%.0f MHz rail %u: adaptive %.1f mV below the fixed guardband (at least %.0f mV)", mhz, r,
+                   saved, kTargetMv);
       // A share, not zero events: the sensor noise and the rate target of
       // lm_agb, which accepts mitigations by design, keep some between bursts.
-      pass &= h.check(adaptive.window.quiet_cycles[r] != 0 && quiet <= kQuietShare,
-                      "%.0f MHz rail %u: a core stretched or throttled in %llu of %llu rail cycles between "
-                      "bursts (%.1f%%, at most %.0f%%)", mhz, r,
-                      static_cast<unsigned long long>(adaptive.window.quiet_active[r]),
-                      static_cast<unsigned long long>(adaptive.window.quiet_cycles[r]), 100.0 * quiet,
-                      100.0 * kQuietShare);
+      target.check(adaptive.window.quiet_cycles[r] != 0 && quiet <= kQuietShare,
+                   "%.0f MHz rail %u: a core stretched or throttled in %llu of %llu rail cycles between "
+                   "bursts (%.1f%%, at most %.0f%%)", mhz, r,
+                   static_cast<unsigned long long>(adaptive.window.quiet_active[r]),
+                   static_cast<unsigned long long>(adaptive.window.quiet_cycles[r]), 100.0 * quiet,
+                   100.0 * kQuietShare);
     }
     pass &= h.check(adaptive.failures == 0, "%.0f MHz: no timing failure with the adaptive guardband (%llu)",
                     mhz, static_cast<unsigned long long>(adaptive.failures));
@@ -901,8 +937,9 @@ int guardband_run(const TestArgs& args, const std::vector<double>& resonances, c
       report_env.report(line);
     }
   }
-  report_env.report(pass ? "guardband target met" : "guardband target missed");
-  h.check(pass, "guardband target");
+  report_env.report(target.met() ? "guardband target met" : "guardband target missed");
+  target.finish();
+  h.check(pass, "guardband runs");
   return report_env.finish();
 }
 
@@ -936,9 +973,10 @@ int guardband_cost(const TestArgs& args) {
     if (!ok) continue;
     env.plant->set_workload(&workload);
     const Adaptive result = adaptive_guardband(env, length, Response::kProduct);
-    h.check(env.h.failures() == 0, "%s run: %llu failed checks", name,
-            static_cast<unsigned long long>(env.h.failures()));
-    h.check(result.window.valid, "%s run measured", name);
+    char what[64];
+    std::snprintf(what, sizeof(what), "%s run", name);
+    env.run_held(h, what);
+    h.check(result.window.valid, "%s measured", what);
     for (unsigned r = 0; r < kNumRails; ++r) {
       char line[160];
       std::snprintf(line, sizeof(line), "%8s  %4u  %7.1f  %6d  %8llu  %8.1f%%  %8.1f%%", name, r,

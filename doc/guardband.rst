@@ -649,7 +649,8 @@ The target of 30 mV on every rail is missed at 50 MHz and on rails 1 and 2
 at 100 MHz. Every rail ends at offset -5, where the quiet die reaches the
 level-2 release, and a core is stretched or throttled in 16.6% to 27.1% of
 the quiet rail cycles against the 5% bound. ``top_guardband_short``, the
-100 MHz case with shorter runs, saves 28.7 to 28.8 mV and is listed in
-``dv/known_failing.txt``. With level 1 on need at the level-2 margins the
+100 MHz case with shorter runs, saves 28.7 to 28.8 mV with no timing
+failure, and its target result (``top_guardband_short_target``) is listed
+in ``dv/known_failing.txt``. With level 1 on need at the level-2 margins the
 same runs save within 0.4 mV of these figures, because level 1 on Vnet
 follows the rail and a quiet trimmed rail is in neither level.

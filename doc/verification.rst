@@ -134,9 +134,10 @@ at a level on need only and re-arms the rate count from droop at either
 level.
 
 The guardband target runs several environments in one test, its fixed,
-adaptive and bound runs. Started with ``--model``, each run has its own
-model, prints its figures and first mismatches, and a mismatch in any run
-fails the test.
+adaptive and bound runs. Started with ``--model``, as ``make test`` and
+``make guardband`` start every guardband run, each run has its own model,
+prints its figures and first mismatches, and a mismatch in any run fails
+the test.
 
 The interrupt edges of the sensor ``bad`` and ``blind`` flags, like that of
 the di/dt violation flag, are taken from the flags as ``lm_regs`` sees them
@@ -756,8 +757,10 @@ Tests
        no timing failure, a climb from 40 to 140 and then to 164 under the
        vector workload with ``lm_agb`` on, every core within the bound of
        Increases under held droop in the V-F sequencer document, and the
-       guardband target at 100 MHz (``top_guardband_short``, on the
-       known-failing list against the quiet-rail bound)
+       guardband target at 100 MHz (``top_guardband_short`` for its timing
+       failures, invariant, harness and model checks, and
+       ``top_guardband_short_target`` for its saving and quiet share, on the
+       known-failing list against the 30 mV target and the quiet-rail bound)
    * - supervisor
      - ``top_safe_regs``, ``top_safe_vr_timeout``, ``top_safe_clk_timeout``,
        ``top_safe_tel_stale``, ``top_safe_therm``, ``top_safe_blind``,
@@ -901,7 +904,7 @@ cores. CPU is user plus system time.
    * - ``top_sweep_max``
      - 40 s
      - 59 s
-   * - ``top_guardband_short`` (fails as listed)
+   * - ``top_guardband_short`` (without the model)
      - 32 s
      - 44 s
    * - ``top_droop_freq_change``
@@ -1678,7 +1681,7 @@ quiet code with a window of 32 cycles, and the reset configuration of
 ``lm_agb`` (window 16, step 1, hold 4, targets 16 and 32, quiet gap 16,
 residency 224). After 600 intervals it measures 200 more.
 
-The target passes when every rail's mean die voltage is at least 30 mV below
+The target is met when every rail's mean die voltage is at least 30 mV below
 the fixed run's with no timing failure in the adaptive run. The same run
 also bounds the cost on a trimmed rail between bursts. Each loop of the
 workload starts with its burst of 128 cycles, and a rail counts as between
@@ -1690,6 +1693,32 @@ the rate target of ``lm_agb`` accepts some mitigations by design. The report
 ``build/reports/guardband.txt`` gives the die and regulator means, the
 lowest die voltage, the shares of core cycles throttled and stretched and
 the share of quiet rail cycles in a level per rail and resonance.
+
+``make test`` and ``make guardband`` compare every run of the test with the
+reference model in every cycle. Each test gives two verdicts:
+
+- The exit code carries the checks of the runs. These are no timing failure
+  in the adaptive run, the port checker's invariant and handshake checks in
+  every run and its timing-failure check in every run that does not measure
+  timing failures, the RTL assertions and the agents' protocol errors of
+  every run, each run completing its measurement, and the model's
+  agreement.
+- The saving and the quiet share of each rail form the target verdict,
+  printed as ``PASS guardband_100_target`` or ``FAIL guardband_100_target``.
+
+``make guardband`` fails on either. In ``make test`` the short run gives
+two results, ``top_guardband_short`` from its exit code and
+``top_guardband_short_target`` from its target verdict, so the listed miss
+of the target cannot hide a failed check of the runs.
+
+``top_guardband_short`` passes. Its fixed run made 43.7 million model
+checks and its adaptive run 27.7 million, with no mismatch, and the
+adaptive run recorded no timing failure. ``top_guardband_short_target``
+fails as listed (28.7 to 28.8 mV saved, 6.7% to 12.4% of the quiet rail
+cycles in a level). With the model the short run took 113 s of CPU against
+80 s without it, and ``top_guardband_ir_low``, which passes with 29.7
+million model checks and no mismatch, took 49 s against 29 s, on a shared
+machine.
 
 Before the judged runs, each resonance characterizes the fused minimum of
 every rail. This is the adaptive run with the fused minimum open (-40, so
@@ -1777,8 +1806,8 @@ event counts, which rings a higher resonance more because its band is
 wider.
 
 The figures below are from ``make guardband`` on ``ff625c7`` (Figures of
-the shipped tree) and are the same, to the last digit, as in the round
-before the register stage. The resonance figures were first measured on
+the shipped tree), run without the model, and are the same, to the last
+digit, as in the round before the register stage. The resonance figures were first measured on
 the block with the placement sweep's setting as the reset value, before the
 clock-gate bank of the register file, before the tests programmed the own
 drop and before the plant prescaled its activity counts, and none of those
@@ -3006,7 +3035,8 @@ fails when either total is below it, when a test fails that is not listed in
 ``dv/known_failing.txt``, when a test leaves no data, when a waiver no longer
 points at its code or matches nothing, and when a cover point is missed
 without a waiver. The known failing tests run to the end, so their data is
-counted. ``model_unit`` has no RTL and writes none.
+counted. ``model_unit`` has no RTL and ``top_guardband_short_target`` reads
+the log of ``top_guardband_short``, so neither writes any.
 
 Results
 ~~~~~~~
@@ -4058,7 +4088,7 @@ Most of the new top-level tests above run at the default size only (32
 cores on 4 rails). Four of the own-drop tests, ``top_threshold_edges`` and
 ``top_increase_droop`` also run at 4 x 1, and ``top_increase_droop`` at
 64 x 1 in ``make sweep``. The results below are from the runs named with
-them, not from one run of the whole list. ``top_guardband_short`` is
+them, not from one run of the whole list. ``top_guardband_short_target`` is
 listed in ``dv/known_failing.txt`` with its reason, and the known issues of
 the README give the figures. ``target_windup``
 passes, with the current loop released for 256 intervals.

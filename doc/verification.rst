@@ -941,7 +941,16 @@ second clean-clone run of the shipped tree, with the machine nearly quiet
 user, 344 s system), 598 s of it for lint, elaboration and the tests, so
 most of the rise since the quiet run of 3,841 s is the new tests and
 mutants rather than contention. On 2 cores that is at least 55 minutes.
-CI has not been timed on a 2-core machine.
+
+A clean-clone ``.ci/run`` of ``ef75225`` pinned to 2 of the 8 cores with
+``taskset``, so that ``nproc`` gives 2 and make runs 2 jobs, with an empty
+home folder and so an empty compiler cache, took 4,211 s. Lint,
+elaboration and 254 tests took 3,110 s of it, and 106 mutants and 7 proofs
+the other 1,101 s. Other work ran on the other cores, at a load average
+of about 9 to 11 when sampled, and it was not kept off the two cores of the
+run. The model
+comparison of ``top_guardband_short`` and ``top_guardband_ir_low`` adds
+about 53 s of CPU to the tests of that commit.
 
 Targets
 -------

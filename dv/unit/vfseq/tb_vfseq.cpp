@@ -2355,6 +2355,52 @@ bool test_adopt_refuse(Bench& b) {
   return b.errors_ == 0;
 }
 
+// A table whose top ratio is below the running cores, committed to a rail
+// that runs at code 255. No point of it reaches the cores' ratio, so the
+// cores come down to the capped target before the rail adopts it.
+bool test_adopt_top(Bench& b) {
+  for (int r = 0; r < kRails; r++) b.snsif_hold_[r] = -1, b.snsif_lag_[r] = 2;
+  b.cfg_.vmin = 100;
+  b.cfg_.vmax = 255;
+  b.cfg_.boot = 160;
+  for (int i = 0; i < kPoints; i++) {
+    b.cfg_.table[0].ratio[i] = 8 + 7 * i;
+    b.cfg_.table[0].vcode[i] = 120 + 3 * i;
+  }
+  b.cfg_.table[0].offset = 0;
+  b.cfg_.guardband[0] = 42;
+  b.in_use_[0] = b.cfg_.table[0];
+  b.load_registers();
+  bring_up(b);
+  for (int c = 0; c < kCores; c++) b.target_[c] = (c < kPerRail) ? 225 : 20;
+  to_tick(b);
+  if (!b.settle(30000)) b.error("adopt_top: no settle at the top ratio");
+  b.check_settled("adopt_top settled at the top ratio");
+  b.check(b.vr_[0].vack == 255, "rail at code 255", 0, b.vr_[0].vack, 255);
+
+  // New table: top ratio 170 at code 213.
+  Table t = b.cfg_.table[0];
+  for (int i = 0; i < kPoints; i++) {
+    t.ratio[i] = 15 + 5 * i;
+    t.vcode[i] = 120 + 3 * i;
+  }
+  const int cap = std::min(b.top_ratio(0), fmax_of(t, b.cfg_.vmax));
+  const long adoptions = b.adoptions_;
+  b.commit_table(0, t);
+  to_tick(b);
+  long guard = 0;
+  while (b.pending_[0] && guard++ < 30000 && b.errors_ < 20) b.step();
+  b.check(!b.pending_[0], "adopt_top: table adopted", 0, b.pending_[0], 0);
+  for (int k = 0; k < kPerRail; k++) {
+    b.check(b.clk_[k].exposure() <= cap, "cores at the capped target before adoption", k,
+            b.clk_[k].exposure(), cap);
+  }
+  if (!b.settle(30000)) b.error("adopt_top: no settle on the new table");
+  b.check(b.adoptions_ == adoptions + 1, "one adoption", 0, b.adoptions_ - adoptions, 1);
+  b.check_settled("adopt_top settled on the new table");
+  return b.errors_ == 0;
+}
+
 // Stray shadow words on every rail while only the fused offsets change. The
 // offsets are adopted with the tables in use, and the stray words, written
 // back before the next commit, are adopted unchanged as a table of their own.
@@ -2557,6 +2603,7 @@ int main(int argc, char** argv) {
   else if (test == "late_agents") ok = test_late_agents(b);
   else if (test == "adopt_refuse") ok = test_adopt_refuse(b);
   else if (test == "adopt_stray") ok = test_adopt_stray(b);
+  else if (test == "adopt_top") ok = test_adopt_top(b);
   else if (test == "vr_down_timeout") ok = test_vr_down_timeout(b);
   else if (test == "enable_bringup") ok = test_enable_bringup(b);
   else if (test == "failsafe_droop") ok = test_failsafe_droop(b);

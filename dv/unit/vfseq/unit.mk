@@ -2,7 +2,7 @@
 
 VFSEQ_SCENARIOS := random droop table vr_never vr_late clk_dead reset reset_wait need enable saturate tick_target raise wait_targets \
   stagger_spacing stagger_step stagger_droop stagger_target stagger_bringup floors agb_raise agb_raise_held agb_lower safe_rail \
-  lookup_table lookup_offset lookup_target late_agents adopt_refuse adopt_stray
+  lookup_table lookup_offset lookup_target late_agents adopt_refuse adopt_stray adopt_top
 # Regulator faults in a decrease, under droop and at bring-up, and the enable dropped in bring-up
 VFSEQ_SCENARIOS += vr_down_timeout enable_bringup failsafe_droop vr_boot_timeout
 # Regulator alert hold: increases held, decreases served, a held climb resumes

@@ -184,13 +184,28 @@ fused offset differs. It is always taken with the current fused offset.
 The need code of point ``i`` is ``pneed[r][i] = sat8(vf_vcode[r][i] +
 off[r])``. For a ratio ``x``:
 
-- ``need(x)`` is ``pneed`` of the lowest point with ``vf_ratio >= x``, or 255
-  when no point reaches ``x``.
-- ``fmax(V)`` is ``vf_ratio`` of the highest point with ``pneed <= V``, or 0
-  when no point qualifies.
+- ``need(x)`` is ``pneed`` of the lowest point with ``vf_ratio >= x``. It has
+  no point when ``x`` is above the table's top ratio.
+- ``fmax(V)`` is ``vf_ratio`` of the highest point with ``pneed <= V``. It has
+  no point when even point 0 needs more than ``V``.
 
 ``lo[r] = vf_ratio[r][0]`` and ``hi[r] = vf_ratio[r][31]`` of the table in
 use.
+
+A lookup that finds no point gives no code and no ratio. Each result carries
+a found flag, and the sequencer never compares a result without a point
+with a code or a ratio. Each case is handled as follows.
+
+- ``fmax(Vs)`` without a point allows no frequency increase.
+- ``need(M)`` and ``need(max T[c])`` on the table in use always find a point,
+  because the targets are capped at ``hi[r]``, an unknown ratio counts at
+  ``hi[r]`` and a table is adopted only when a point of it reaches ``M[r]``.
+  ``need_run``, the floors, the boot and fail-safe codes and
+  ``vfseq_snsif_need_q`` therefore always come from a point of the table.
+- ``need_new(M)`` without a point neither raises ``Vt`` nor allows an
+  adoption (Table changes).
+- ``fmax_new(vmax)`` without a point caps the targets at ``lo[r]`` (Core
+  targets).
 
 Lookups
 -------
@@ -256,7 +271,7 @@ every cycle, is
 
 ``cap[r]`` is ``hi[r]``, except while a new table is pending on the rail. It
 is then ``min(hi[r], fmax_new(vmax))`` under the pending table, or ``lo[r]``
-when that is 0. A force therefore only lowers a core. It takes effect at the
+when no point of the pending table needs at most ``vmax``. A force therefore only lowers a core. It takes effect at the
 next step boundary like any other change of target.
 
 Rail voltage target
@@ -272,8 +287,9 @@ The rail target is
 
 - ``Vt = min(max(need(max T[c]) + max(guardband[r] + agb_vfseq_offset_q[r], 0),
   vmin), vmax)``, computed without overflow in signed arithmetic,
-- ``Vt = max(Vt, min(need_new(M[r]), vmax))`` while a new table is pending,
-  where ``need_new`` uses the pending table and the current fuse value,
+- ``Vt = max(Vt, min(need_new(M[r]), vmax))`` while a new table is pending
+  and a point of it reaches ``M[r]``, where ``need_new`` uses the pending
+  table and the current fuse value,
 - ``Vf = max(need_run[r], min(need_run[r] + guardband[r] +
   agb_vfseq_offset_q[r], vmax))``, the floor,
 - ``Vreq = max(Vt, Vf)``.
@@ -340,7 +356,8 @@ invariant. The sequencer keeps it as follows.
 - A frequency increase is requested only up to ``fmax(Vs)``.
 - A voltage decrease is requested only to a code at least ``Vf``, which is at
   least ``need_run``.
-- A new table is adopted only when ``need_new(M) <= Vs``.
+- A new table is adopted only when a point of it reaches ``M`` and
+  ``need_new(M) <= Vs``.
 
 Normal sequencing
 -----------------
@@ -581,10 +598,17 @@ A table is pending on a rail while the register file holds the rail pending
 or ``fuse_lm_vf_offset`` of the rail differs from ``off[r]``. While it is
 pending the rail caps its targets as given above and raises its voltage
 target to the new need of its current ratios. It adopts the new table and
-offset at a boundary, in one cycle, when ``need_new(M[r]) <= Vs[r]`` with
-``need_new(M[r])`` valid, and not in the first 16 cycles after a tick, by
-which time the lookups on the new table have been redone. Adoption is
-therefore only delayed by the voltage raise or by the cores coming down.
+offset at a boundary, in one cycle, when a point of the new table reaches
+``M[r]`` and ``need_new(M[r]) <= Vs[r]``, with ``need_new(M[r])`` valid, and
+not in the first 16 cycles after a tick, by which time the lookups on the
+new table have been redone. Adoption is therefore only delayed by the
+voltage raise or by the cores coming down.
+
+A new table whose top ratio is below ``M[r]`` has no need there, so the rail
+neither raises ``Vt`` for it nor adopts it, whatever ``Vs[r]`` is. The cap
+takes the cores down to at most ``fmax_new(vmax)``, which a point of the new
+table reaches, and the rail adopts once they are there and the voltage
+covers them.
 If even the lowest point of the new table needs more than ``vmax``, the table
 stays pending and the old one stays in use. Firmware cannot write the shadow
 words of a pending rail, so such a table stays pending until an apply raises
@@ -595,7 +619,8 @@ state. An apply at tick ``T`` that makes a rail pending sets
 Adoption is allowed in a cycle in which the unit is enabled, the table is
 pending, the rail is between steps with no request of its own open, no
 regulator fault and no wait under way, the cycle is ``T + 17`` or later for
-the last tick ``T``, and ``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
+the last tick ``T``, and a point of the new table reaches ``M[r]`` with
+``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
 ``M[r]``, ``Vs[r]`` and the core targets unchanged, from cycle ``t`` on, the
 rail adopts in cycle ``t + 32`` at the latest. The new table and offset are in
 use, the active read-back returns the new table and ``table_pending`` is low
@@ -840,8 +865,9 @@ Checker
   ``incr_spacing`` cycles after the previous one,
 - while ``incr_step`` of the previous cycle is nonzero, no increase request
   is above the core's known ratio plus ``incr_step``,
-- every lookup result that the rail holds valid equals the lookup over the
-  whole table for the input of that cycle,
+- every lookup result that the rail holds valid, with its found flag, equals
+  the lookup over the whole table for the input of that cycle,
+- every valid need lookup on the table in use has found a point,
 - the new table of a rail does not change while the register file holds the
   rail pending,
 - after bring-up, ``vfseq_regs_adopt[r]`` rises only while ``table_pending[r]``
@@ -994,6 +1020,10 @@ and then.
      - stray shadow words on every rail while only the fused offsets change,
        which must be adopted with the tables in use, then a commit that makes
        the rails with written-back words pending with their tables unchanged
+   * - ``vfseq_adopt_top``
+     - a table whose top ratio (170) is below the running cores (225)
+       committed to a rail at code 255, where the cores must come down to
+       the cap before the rail adopts it
    * - ``vfseq_late_agents``
      - a regulator and a clock generator that answer every request after its
        timeout while targets move, where both must keep timing out, then

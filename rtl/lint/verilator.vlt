@@ -67,6 +67,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg_write_*.sv" -match "Bit
 // at its own adoption, so the active table has a driving block per rail.
 lint_off -rule MULTIDRIVEN -file "*rtl/regs/lm_regs_cfg.sv" -match "*'*.active_table_q'*"
 
+// The reach and the targets of a rail never lie above the top ratio of the
+// table in use, so the found flags of that table's lookups go to the checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vfseq/lm_vfseq_plan.sv" -match "Bits of signal are not used: 'use_found_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vfseq/lm_vfseq_plan.sv" -match "*'need_found_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vfseq/lm_vfseq_plan.sv" -match "*'need_target_found_q'*"
+
 // Table writes and the refusal of a pending table act on a whole rail, so the
 // point field of the table index is not read there.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/lm_regs_cfg.sv" -match "Bits of signal are not used: '*table*index'*"

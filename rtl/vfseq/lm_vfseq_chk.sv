@@ -43,6 +43,10 @@ module lm_vfseq_chk
     input logic [       VCODE_W-1:0]              need_target_q,
     input logic [       RATIO_W-1:0]              fmax_new_vmax_q,
     input logic [       VCODE_W-1:0]              need_new_q,
+    input logic                                   need_found_q,
+    input logic                                   need_target_found_q,
+    input logic                                   fmax_new_found_q,
+    input logic                                   need_new_found_q,
     input logic                                   fmax_safe_valid,
     input logic                                   need_valid,
     input logic                                   need_target_valid,
@@ -82,6 +86,23 @@ module lm_vfseq_chk
       if (ratio[i] >= point_ratio) return table_point_need(vcode, offset, i);
     end
     return '1;
+  endfunction
+
+  function automatic logic table_fmax_found(input logic [VF_POINTS-1:0][VCODE_W-1:0] vcode,
+                                            input logic [OFFSET_W-1:0] offset,
+                                            input logic [VCODE_W-1:0] code);
+    for (int unsigned i = 0; i < VF_POINTS; i++) begin
+      if (table_point_need(vcode, offset, i) <= code) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic table_need_found(input logic [VF_POINTS-1:0][RATIO_W-1:0] ratio,
+                                            input logic [RATIO_W-1:0] point_ratio);
+    for (int unsigned i = 0; i < VF_POINTS; i++) begin
+      if (ratio[i] >= point_ratio) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic logic [RATIO_W-1:0] fmax_of(input logic [VCODE_W-1:0] code);
@@ -297,12 +318,24 @@ module lm_vfseq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     fmax_new_valid |-> fmax_new_vmax_q == table_fmax(
       new_ratio, new_vcode, fuse_vf_offset, vmax
+  ) && fmax_new_found_q == table_fmax_found(
+      new_vcode, fuse_vf_offset, vmax
   ));
 
   a_lookup_need_new :
   assert property (@(posedge clk) disable iff (!rst_n) need_new_valid |-> need_new_q == table_need(
       new_ratio, new_vcode, fuse_vf_offset, reach_max_q
+  ) && need_new_found_q == table_need_found(
+      new_ratio, reach_max_q
   ));
+
+  // The reach and the targets never lie above the top ratio of the table in
+  // use, so its need lookups always find a point.
+  a_lookup_need_found :
+  assert property (@(posedge clk) disable iff (!rst_n) need_valid |-> need_found_q);
+
+  a_lookup_need_target_found :
+  assert property (@(posedge clk) disable iff (!rst_n) need_target_valid |-> need_target_found_q);
 
   // COVER POINTS
   c_droop_in_vr_request :

@@ -17,7 +17,9 @@ module lm_vfseq_lookup
     input  logic [ NUM_JOBS-1:0]              load,        // take a result computed elsewhere
     input  logic [  RATIO_W-1:0]              load_key,
     input  logic [  RATIO_W-1:0]              load_value,
+    input  logic                              load_found,
     output logic [ NUM_JOBS-1:0][RATIO_W-1:0] result_q,
+    output logic [ NUM_JOBS-1:0]              found_q,     // some point passed
     output logic [ NUM_JOBS-1:0]              valid
 );
 
@@ -104,6 +106,8 @@ module lm_vfseq_lookup
   assign point_vcode = vf_vcode[point];
   assign point_sum   = $signed({2'b00, point_vcode}) + SUM_W'($signed(vf_offset));
 
+  // With no passing point the final probe fails, so found_q is low and the
+  // result is 0 for an fmax and 255 for a need.
   always_comb begin
     if (point_sum < 0) begin
       point_need = '0;
@@ -154,6 +158,7 @@ module lm_vfseq_lookup
       done_q    <= '0;
       job_key_q <= '0;
       result_q  <= '0;
+      found_q   <= '0;
     end else begin
       if (flush) begin
         done_q <= '0;
@@ -165,6 +170,7 @@ module lm_vfseq_lookup
         if (busy && final_step) begin
           done_q[job_q]   <= 1'b1;
           result_q[job_q] <= lookup_result;
+          found_q[job_q]  <= point_ok;
         end
       end
       for (int unsigned j = 0; j < NUM_JOBS; j++) begin
@@ -172,6 +178,7 @@ module lm_vfseq_lookup
           done_q[j]    <= 1'b1;
           job_key_q[j] <= load_key;
           result_q[j]  <= load_value;
+          found_q[j]   <= load_found;
         end
       end
     end

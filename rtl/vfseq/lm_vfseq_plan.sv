@@ -8,9 +8,9 @@ module lm_vfseq_plan
     input  logic                                   pipe_en,
     input  logic                                   tick,
     input  logic                                   table_load,
-    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,     // table in use
+    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,      // table in use
     input  logic [     VF_POINTS-1:0][VCODE_W-1:0] cfg_vf_vcode,
-    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] shadow_vf_ratio,  // new table while pending
+    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] shadow_vf_ratio,   // new table while pending
     input  logic [     VF_POINTS-1:0][VCODE_W-1:0] shadow_vf_vcode,
     input  logic                                   shadow_pending,
     input  logic [      OFFSET_W-1:0]              fuse_vf_offset,
@@ -20,7 +20,7 @@ module lm_vfseq_plan
     input  logic [       VCODE_W-1:0]              vmin,
     input  logic [       VCODE_W-1:0]              vmax,
     input  logic [       VCODE_W-1:0]              failsafe_vcode,
-    input  logic                                   safe_rail,        // supervisor fail-safe
+    input  logic                                   safe_rail,         // supervisor fail-safe
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] run_target,
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_reach,
     input  logic [       VCODE_W-1:0]              vcode_safe,
@@ -28,16 +28,18 @@ module lm_vfseq_plan
     output logic [       RATIO_W-1:0]              top_ratio,
     output logic                                   table_pending_q,
     output logic                                   tick_guard_done,
-    output logic [       VCODE_W-1:0]              need_q,           // need of the reach
-    output logic [       VCODE_W-1:0]              need_new_q,       // same, pending table
+    output logic [       VCODE_W-1:0]              need_q,            // need of the reach
+    output logic [       VCODE_W-1:0]              need_new_q,        // same, pending table
     output logic [       VCODE_W-1:0]              vcode_target_q,
     output logic [       VCODE_W-1:0]              vreq_q,
-    output logic [       VCODE_W-1:0]              base_floor_q,     // boot and fail-safe floor
+    output logic [       VCODE_W-1:0]              base_floor_q,      // boot and fail-safe floor
     output logic [       RATIO_W-1:0]              fmax_safe_q,
     output logic [       RATIO_W-1:0]              fmax_new_vmax_q,
-    output logic                                   need_valid,       // need_q is up to date
-    output logic                                   need_new_valid,   // need_new_q is up to date
-    output logic                                   lookup_ready      // every lookup in use settled
+    output logic                                   fmax_new_found_q,
+    output logic                                   need_new_found_q,
+    output logic                                   need_valid,        // need_q is up to date
+    output logic                                   need_new_valid,    // need_new_q is up to date
+    output logic                                   lookup_ready       // every lookup in use settled
 );
   localparam int unsigned TICK_GUARD = 16;
   localparam int unsigned TICK_GUARD_W = 5;
@@ -90,15 +92,19 @@ module lm_vfseq_plan
   logic                                        new_flush;
   logic        [    USE_JOBS-1:0][RATIO_W-1:0] use_key;
   logic        [    USE_JOBS-1:0][RATIO_W-1:0] use_result_q;
+  logic        [    USE_JOBS-1:0]              use_found_q;
   logic        [    USE_JOBS-1:0]              use_valid;
   logic        [    USE_JOBS-1:0]              use_load;
   logic        [    NEW_JOBS-1:0][RATIO_W-1:0] new_key;
   logic        [    NEW_JOBS-1:0][RATIO_W-1:0] new_result_q;
+  logic        [    NEW_JOBS-1:0]              new_found_q;
   logic        [    NEW_JOBS-1:0]              new_valid;
   logic                                        all_valid;
   logic                                        fmax_safe_valid;
   logic                                        need_target_valid;
   logic                                        fmax_new_valid;
+  logic                                        need_found_q;
+  logic                                        need_target_found_q;
   logic        [     READY_W-1:0]              ready_count_q;
 
   // TABLE IN USE
@@ -203,8 +209,13 @@ module lm_vfseq_plan
     end else begin
       vt_clamped = vt_sum[VCODE_W-1:0];
     end
+    // No raise while no point of the new table reaches the reach, since the
+    // cores come down to the cap first.
     vt_raise = (need_new_q < vmax) ? need_new_q : vmax;
-    vt_d     = (table_pending_q && (vt_raise > vt_clamped)) ? vt_raise : vt_clamped;
+    vt_d     = vt_clamped;
+    if (table_pending_q && need_new_found_q && (vt_raise > vt_clamped)) begin
+      vt_d = vt_raise;
+    end
   end
 
   // RAIL FLOOR
@@ -355,7 +366,9 @@ module lm_vfseq_plan
       .load      (use_load),
       .load_key  (new_key[NEW_NEED_REACH]),
       .load_value(new_result_q[NEW_NEED_REACH]),
+      .load_found(new_found_q[NEW_NEED_REACH]),
       .result_q  (use_result_q),
+      .found_q   (use_found_q),
       .valid     (use_valid)
   );
 
@@ -379,7 +392,9 @@ module lm_vfseq_plan
       .load      ('0),
       .load_key  ('0),
       .load_value('0),
+      .load_found(1'b0),
       .result_q  (new_result_q),
+      .found_q   (new_found_q),
       .valid     (new_valid)
   );
 
@@ -388,6 +403,10 @@ module lm_vfseq_plan
   assign need_target_q = use_result_q[USE_NEED_TARGET];
   assign fmax_new_vmax_q = new_result_q[NEW_FMAX_VMAX];
   assign need_new_q = new_result_q[NEW_NEED_REACH];
+  assign need_found_q = use_found_q[USE_NEED_REACH];
+  assign need_target_found_q = use_found_q[USE_NEED_TARGET];
+  assign fmax_new_found_q = new_found_q[NEW_FMAX_VMAX];
+  assign need_new_found_q = new_found_q[NEW_NEED_REACH];
   assign fmax_safe_valid = use_valid[USE_FMAX_SAFE];
   assign need_valid = use_valid[USE_NEED_REACH];
   assign need_target_valid = use_valid[USE_NEED_TARGET];

@@ -117,6 +117,8 @@ module lm_vfseq_rail
   logic [       VCODE_W-1:0]              need_new_q;
   logic [       RATIO_W-1:0]              fmax_safe_q;
   logic [       RATIO_W-1:0]              fmax_new_vmax_q;
+  logic                                   fmax_new_found_q;
+  logic                                   need_new_found_q;
   logic [       VCODE_W-1:0]              vreq_q;
   logic [       VCODE_W-1:0]              base_floor_q;
   logic                                   need_valid;
@@ -136,41 +138,43 @@ module lm_vfseq_rail
   assign effective_failsafe_ratio = (failsafe_ratio > lowest_ratio) ? failsafe_ratio : lowest_ratio;
 
   lm_vfseq_plan u_plan (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pipe_en        (pipe_en),
-      .tick           (tick),
-      .table_load     (table_load),
-      .cfg_vf_ratio   (cfg_vf_ratio),
-      .cfg_vf_vcode   (cfg_vf_vcode),
-      .shadow_vf_ratio(shadow_vf_ratio),
-      .shadow_vf_vcode(shadow_vf_vcode),
-      .shadow_pending (shadow_pending),
-      .fuse_vf_offset (fuse_vf_offset),
-      .guardband      (guardband),
-      .agb_offset     (agb_offset),
-      .fuse_agb_max   (fuse_agb_max),
-      .vmin           (vmin),
-      .vmax           (vmax),
-      .failsafe_vcode (failsafe_vcode),
-      .safe_rail      (safe_rail),
-      .run_target     (run_target_q),
-      .core_reach     (core_reach),
-      .vcode_safe     (vcode_safe),
-      .lowest_ratio   (lowest_ratio),
-      .top_ratio      (top_ratio),
-      .table_pending_q(table_pending_q),
-      .tick_guard_done(tick_guard_done),
-      .need_q         (need_q),
-      .need_new_q     (need_new_q),
-      .vcode_target_q (vcode_target_q),
-      .vreq_q         (vreq_q),
-      .base_floor_q   (base_floor_q),
-      .fmax_safe_q    (fmax_safe_q),
-      .fmax_new_vmax_q(fmax_new_vmax_q),
-      .need_valid     (need_valid),
-      .need_new_valid (need_new_valid),
-      .lookup_ready   (lookup_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .tick            (tick),
+      .table_load      (table_load),
+      .cfg_vf_ratio    (cfg_vf_ratio),
+      .cfg_vf_vcode    (cfg_vf_vcode),
+      .shadow_vf_ratio (shadow_vf_ratio),
+      .shadow_vf_vcode (shadow_vf_vcode),
+      .shadow_pending  (shadow_pending),
+      .fuse_vf_offset  (fuse_vf_offset),
+      .guardband       (guardband),
+      .agb_offset      (agb_offset),
+      .fuse_agb_max    (fuse_agb_max),
+      .vmin            (vmin),
+      .vmax            (vmax),
+      .failsafe_vcode  (failsafe_vcode),
+      .safe_rail       (safe_rail),
+      .run_target      (run_target_q),
+      .core_reach      (core_reach),
+      .vcode_safe      (vcode_safe),
+      .lowest_ratio    (lowest_ratio),
+      .top_ratio       (top_ratio),
+      .table_pending_q (table_pending_q),
+      .tick_guard_done (tick_guard_done),
+      .need_q          (need_q),
+      .need_new_q      (need_new_q),
+      .vcode_target_q  (vcode_target_q),
+      .vreq_q          (vreq_q),
+      .base_floor_q    (base_floor_q),
+      .fmax_safe_q     (fmax_safe_q),
+      .fmax_new_vmax_q (fmax_new_vmax_q),
+      .fmax_new_found_q(fmax_new_found_q),
+      .need_new_found_q(need_new_found_q),
+      .need_valid      (need_valid),
+      .need_new_valid  (need_new_valid),
+      .lookup_ready    (lookup_ready)
   );
 
   // CORE TARGETS
@@ -185,7 +189,7 @@ module lm_vfseq_rail
   always_comb begin
     if (!table_pending_q) begin
       target_cap = top_ratio;
-    end else if (fmax_new_vmax_q == '0) begin
+    end else if (!fmax_new_found_q) begin
       target_cap = lowest_ratio;
     end else if (fmax_new_vmax_q < top_ratio) begin
       target_cap = fmax_new_vmax_q;
@@ -394,6 +398,7 @@ module lm_vfseq_rail
       .lookup_ready            (lookup_ready),
       .need_new_valid          (need_new_valid),
       .need_new_q              (need_new_q),
+      .need_new_found_q        (need_new_found_q),
       .need_q                  (need_q),
       .vreq_q                  (vreq_q),
       .base_floor_q            (base_floor_q),

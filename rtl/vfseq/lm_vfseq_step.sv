@@ -13,6 +13,7 @@ module lm_vfseq_step
     input  logic                                   lookup_ready,
     input  logic                                   need_new_valid,
     input  logic [       VCODE_W-1:0]              need_new_q,
+    input  logic                                   need_new_found_q,
     input  logic [       VCODE_W-1:0]              need_q,
     input  logic [       VCODE_W-1:0]              vreq_q,
     input  logic [       VCODE_W-1:0]              base_floor_q,
@@ -237,8 +238,8 @@ module lm_vfseq_step
       RAIL_IDLE: begin
         settle_clear = target_diff || target_diff_q;
         if (settled && enable) begin
-          if (table_pending_q && tick_guard_done && need_new_valid && (need_new_q <= vcode_safe)
-              && !vr_busy) begin
+          if (table_pending_q && tick_guard_done && need_new_valid && need_new_found_q
+              && (need_new_q <= vcode_safe) && !vr_busy) begin
             adopt        = 1'b1;
             settle_clear = 1'b1;
           end else if (lookup_ready && ((|decrease_set) || (|increase_set) || (vreq_q != vcode_ack_q))) begin

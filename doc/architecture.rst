@@ -259,9 +259,8 @@ testbench's own model.
 Unit boundaries
 ---------------
 
-Every signal in this table is registered in its source unit, except
-``vfseq_regs_adopt``, which the rail decides from its own flops in the cycle
-of the adoption. Records are the packed structs of ``lm_pkg``.
+Every signal in this table is registered in its source unit. Records are
+the packed structs of ``lm_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -332,9 +331,9 @@ of the adoption. Records are the packed structs of ``lm_pkg``.
    * - ``alloc_units_pub_q``
      - ``lm_alloc_pub_t``
      - per-core targets, level, sum, infeasible flag
-   * - ``vfseq_regs_adopt``
+   * - ``vfseq_regs_adopt_q``
      - rails
-     - the rail adopts its pending table, one cycle
+     - the rail adopted its pending table in the cycle before, one cycle
    * - ``vfseq_snsif_vmodel_q``
      - rails x 12
      - modelled voltage, every cycle

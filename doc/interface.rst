@@ -1117,16 +1117,16 @@ it. Each rail has two flags for this, which firmware cannot read directly.
   not a shadow write and does not defer an apply. The decision is taken in
   the first access cycle, and a rail that becomes pending at the end of that
   cycle counts as pending.
-- When the sequencer adopts, it raises ``vfseq_regs_adopt[r]`` for one
-  cycle. If the rail is pending in that cycle, its 32 shadow words are copied
-  into the active copy at the end of the cycle and the pending flag falls. An
-  adopt of a rail that is not pending copies nothing, which is the case at an
-  adoption of a new fused offset alone and at a bring-up with no table
-  pending.
+- When the sequencer adopts in cycle ``a``, it raises ``vfseq_regs_adopt_q[r]``
+  in ``a+1`` for one cycle. If the rail is pending in ``a+1``, its 32 shadow
+  words are copied into the active copy at the end of that cycle and the
+  pending flag falls. An adopt of a rail that is not pending copies nothing,
+  which is the case at an adoption of a new fused offset alone and at a
+  bring-up with no table pending.
 
-From the cycle after the adoption the active read-back returns the new
-table. ``table_pending`` in ``RAIL_FLAGS(r)``, which the sequencer drives, is
-low from the second cycle after the adoption. ``table_pending`` in the status
+From ``a+2`` the active read-back returns the new table and the rail's
+shadow words can be written again. ``table_pending`` in ``RAIL_FLAGS(r)``,
+which the sequencer drives, is low from ``a+2`` too. ``table_pending`` in the status
 is also high while a fused offset waits for adoption, and it rises in the
 third cycle after the tick that makes a rail pending. A rail whose sequencer is disabled or cannot
 adopt (the lowest point of the new table needs more than ``vmax``) stays
@@ -1366,7 +1366,8 @@ which firmware and hardware meet on one register in one cycle.
    * - ``LOCK`` set while an apply is pending
      - the apply goes ahead with the shadow values
    * - write to a shadow ``VF_TABLE`` word of rail r whose first access
-       cycle or completion cycle is the cycle of an adoption of rail r
+       cycle or completion cycle is a cycle with ``vfseq_regs_adopt_q[r]``
+       high
      - the rail is pending in the first access cycle, so the write completes
        with ``apb_pslverr`` and changes nothing, and the adoption copies the
        words as committed

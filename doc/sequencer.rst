@@ -150,10 +150,10 @@ Ports
      - out
      - ``lm_vfseq_evt_t``
      - one-cycle event pulses
-   * - ``vfseq_regs_adopt``
+   * - ``vfseq_regs_adopt_q``
      - out
      - rails
-     - the rail adopts its new table in this cycle, not registered
+     - the rail adopted its new table in the cycle before
 
 V-F table, need and fmax
 ------------------------
@@ -169,10 +169,16 @@ leaves the active copy as it is and makes the rail pending instead (Interface
 document, V-F table adoption). From then on the rail's shadow words are the
 new table, and firmware cannot write them until the rail has adopted them.
 
-The rail adopts under the rule of the section on table changes. In the cycle
-of the adoption it raises ``vfseq_regs_adopt[r]``, and the register file
-copies the rail's 32 shadow words into the active copy at the end of that
-cycle, so the new table is in use from the next cycle. The fused offset is the
+The rail adopts under the rule of the section on table changes. It decides
+an adoption in cycle ``t`` and raises ``vfseq_regs_adopt_q[r]`` in ``t+1``.
+If the register file holds the rail pending in ``t+1``, it copies the rail's
+32 shadow words into the active copy at the end of that cycle. The sequencer
+uses the new table of cycle ``t+1`` from ``t+1`` on, and the active copy,
+which then holds the same words, from ``t+2``. An adoption after bring-up is
+never in a tick cycle, so the register file's pending flag in ``t+1`` is the
+one of ``t``. The load of bring-up can be in a tick cycle, and if the apply
+of that tick makes the rail pending, the rail starts on the table that apply
+committed. The fused offset is the
 one part of the table state that the sequencer keeps. It captures
 ``fuse_lm_vf_offset[r]`` as ``off[r]`` (8 bits a rail) at each adoption, and
 a fused offset that differs from ``off[r]`` is adopted under the same rule.
@@ -595,7 +601,8 @@ Table changes
 -------------
 
 A table is pending on a rail while the register file holds the rail pending
-or ``fuse_lm_vf_offset`` of the rail differs from ``off[r]``. While it is
+or ``fuse_lm_vf_offset`` of the rail differs from ``off[r]``, except in the
+cycle after an adoption. While it is
 pending the rail caps its targets as given above and raises its voltage
 target to the new need of its current ratios. It adopts the new table and
 offset at a boundary, in one cycle, when a point of the new table reaches
@@ -622,11 +629,22 @@ regulator fault and no wait under way, the cycle is ``T + 17`` or later for
 the last tick ``T``, and a point of the new table reaches ``M[r]`` with
 ``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
 ``M[r]``, ``Vs[r]`` and the core targets unchanged, from cycle ``t`` on, the
-rail adopts in cycle ``t + 32`` at the latest. The new table and offset are in
-use, the active read-back returns the new table and ``table_pending`` is low
-from the cycle after the adoption. ``vfseq_regs_adopt[r]`` is high in the
-cycle of the adoption and in no other cycle except the table load of
-bring-up.
+rail adopts in cycle ``t + 32`` at the latest. A tick cycle is never one in
+which adoption is allowed.
+
+For an adoption in cycle ``a`` the visible cycles are these.
+
+- The new table and offset are in use from ``a+1``.
+- ``vfseq_regs_adopt_q[r]`` is high in ``a+1``, and in no other cycle except
+  the one after the table load of bring-up.
+- The register file's pending flag is still high in ``a+1`` and low from
+  ``a+2``. The active read-back returns the new table from ``a+2``, and the
+  rail's shadow words can be written from then on.
+- ``table_pending`` of the rail is low from ``a+1`` in the unit and from
+  ``a+2`` in the status.
+
+The register file's pending flag in ``a+1`` starts no second adoption, no
+flush or restart of the lookups and no pending state of the rail.
 
 Adaptive guardband offset
 -------------------------
@@ -765,7 +783,7 @@ the first cycle out of reset as 0) acknowledges are handled as usual. Every
 core ratio and rail voltage is unknown at this point.
 
 When the wait is over and the unit is enabled, each rail adopts its new
-table without conditions (raising ``vfseq_regs_adopt[r]`` for one cycle),
+table without conditions (raising ``vfseq_regs_adopt_q[r]`` for one cycle),
 captures the fused offset and runs its bring-up. Until then the sequencer
 reads every point of the table in use and ``off[r]`` as zero, so
 ``vfseq_snsif_need_q`` is 0.
@@ -870,8 +888,11 @@ Checker
 - every valid need lookup on the table in use has found a point,
 - the new table of a rail does not change while the register file holds the
   rail pending,
-- after bring-up, ``vfseq_regs_adopt[r]`` rises only while ``table_pending[r]``
-  is high.
+- after bring-up, a rail adopts only while ``table_pending[r]`` is high,
+- the active copy after a cycle with ``vfseq_regs_adopt_q[r]`` high is the
+  new table of that cycle, which the rail used in it,
+- in a cycle with ``vfseq_regs_adopt_q[r]`` high the rail does not adopt
+  again, and ``table_pending[r]`` is low in the next cycle.
 
 ``lm_vfseq_stat_chk`` is bound to the top of the unit. It checks that the
 faults, the open request, the requested code and the need in the status
@@ -898,7 +919,8 @@ adoption. It drives the active and shadow tables and the pending flags, makes
 a rail with written words pending at a commit, refuses a commit to a rail that
 is pending, and copies the shadow words into the active copy on an adopt
 pulse of a pending rail. When ``table_pending`` falls, the active copy must
-be the table committed. A rail that the register file holds pending must
+be the table committed and the adopt pulse must have been high in the cycle
+before. A rail that the register file holds pending must
 report ``table_pending`` in the status from the third cycle after the tick, and an adopt
 pulse of a rail that does not report it is allowed once per reset, at
 bring-up. ``vfseq_random``, ``vfseq_lookup_table`` and

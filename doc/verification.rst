@@ -3466,10 +3466,9 @@ state where they apply:
   that spacing. Every other unit keeps the flow's pin spacing and 45%.
 
 A registered unit output (suffix ``_q`` or a stage suffix) leaves the
-driving unit only its clock-to-output and the wire to the pin. The two
-unregistered unit-to-unit nets, the sequencer's table-adoption strobe
-``vfseq_regs_adopt`` and its open regulator request ``vfseq_snsif_busy``,
-are split evenly. ``make synth`` of the whole block at the default size
+driving unit only its clock-to-output and the wire to the pin. The one
+unregistered unit-to-unit net, the sequencer's open regulator request
+``vfseq_snsif_busy``, is split evenly. ``make synth`` of the whole block at the default size
 stays the check of the real paths.
 
 .. list-table:: Setup budgets of unit-to-unit nets (period 1876 ps)

@@ -39,8 +39,8 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # to the period. A registered unit output (suffix _q or a stage suffix) has
 # only its clock-to-output and the wire to the pin, 20% of the period. The
 # receiving unit then has the other 80%. The unregistered unit-to-unit
-# outputs (the sequencer's table-adoption strobe and its open regulator
-# request to lm_snsif) are split evenly. A unit's reset input is the
+# output (the sequencer's open regulator request to lm_snsif) is split
+# evenly. A unit's reset input is the
 # synchronizer flop's output and is budgeted like any registered input.
 #
 # The shares are set on the data path alone. The chip clock tree is

@@ -122,7 +122,7 @@ module lm_vfseq_formal
   logic            [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_req_q;
   lm_vfseq_evt_t                                 vfseq_units_evt_q;
   lm_vfseq_table_t                               vf_tables;
-  logic            [NUM_RAILS-1:0]               vfseq_regs_adopt;
+  logic            [NUM_RAILS-1:0]               vfseq_regs_adopt_q;
 
   // The register file's shadow tables equal the constant active ones and no
   // rail is ever pending, so no adoption changes a table.
@@ -166,7 +166,7 @@ module lm_vfseq_formal
       .vfseq_snsif_busy        (vfseq_snsif_busy),
       .vfseq_snsif_req_q       (vfseq_snsif_req_q),
       .vfseq_units_evt_q       (vfseq_units_evt_q),
-      .vfseq_regs_adopt        (vfseq_regs_adopt)
+      .vfseq_regs_adopt_q      (vfseq_regs_adopt_q)
   );
 
   // REGULATOR AGENTS

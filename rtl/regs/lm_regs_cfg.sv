@@ -12,7 +12,7 @@ module lm_regs_cfg
     input  logic                            apb_regs_write_try,
     input  logic                            apb_regs_write_q,
     input  logic                            time_regs_tick_q,
-    input  logic            [NUM_RAILS-1:0] vfseq_regs_adopt,
+    input  logic            [NUM_RAILS-1:0] vfseq_regs_adopt_q,
     output lm_regs_rsp_t                    cfg_apb_rsp,
     output lm_regs_cfg_t                    cfg_units_active_q,
     output lm_vfseq_table_t                 cfg_vfseq_table_q,
@@ -199,7 +199,7 @@ module lm_regs_cfg
     assign table_write[r] = shadow_write && write_select_q.vf_table
                          && (int'(write_table_index.rail) == r);
     assign table_pending_set[r] = apply_ok && table_dirty_q[r];
-    assign table_adopt[r] = vfseq_regs_adopt[r] && table_pending_q[r];
+    assign table_adopt[r] = vfseq_regs_adopt_q[r] && table_pending_q[r];
     assign table_hold[r] = table_pending_q[r] || table_pending_set[r];
 
     always_ff @(posedge clk or negedge rst_n) begin

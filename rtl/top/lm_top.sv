@@ -130,7 +130,7 @@ module lm_top
   logic            [NUM_RAILS-1:0]                 vfseq_snsif_busy;
   logic            [NUM_RAILS-1:0][   VCODE_W-1:0] vfseq_snsif_req_q;
   lm_vfseq_evt_t                                   vfseq_units_evt_q;
-  logic            [NUM_RAILS-1:0]                 vfseq_regs_adopt;
+  logic            [NUM_RAILS-1:0]                 vfseq_regs_adopt_q;
 
   lm_didt_cfg_t                                    regs_didt_cfg_q;
   lm_didt_cmd_t                                    regs_didt_cmd_q;
@@ -204,7 +204,7 @@ module lm_top
       .alloc_regs_busy_q     (alloc_regs_busy_q),
       .vfseq_regs_stat_q     (vfseq_regs_stat_q),
       .vfseq_regs_evt_q      (vfseq_units_evt_q),
-      .vfseq_regs_adopt      (vfseq_regs_adopt),
+      .vfseq_regs_adopt_q    (vfseq_regs_adopt_q),
       .didt_regs_stat_q      (didt_regs_stat_q),
       .agb_regs_stat_q       (agb_regs_stat_q),
       .agb_regs_busy_q       (agb_regs_busy_q),
@@ -463,7 +463,7 @@ module lm_top
       .vfseq_snsif_busy        (vfseq_snsif_busy),
       .vfseq_snsif_req_q       (vfseq_snsif_req_q),
       .vfseq_units_evt_q       (vfseq_units_evt_q),
-      .vfseq_regs_adopt        (vfseq_regs_adopt)
+      .vfseq_regs_adopt_q      (vfseq_regs_adopt_q)
   );
 
 endmodule

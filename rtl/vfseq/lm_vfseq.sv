@@ -38,7 +38,7 @@ module lm_vfseq
     output logic            [NUM_RAILS-1:0]               vfseq_snsif_busy,
     output logic            [NUM_RAILS-1:0][ VCODE_W-1:0] vfseq_snsif_req_q,
     output lm_vfseq_evt_t                                 vfseq_units_evt_q,
-    output logic            [NUM_RAILS-1:0]               vfseq_regs_adopt
+    output logic            [NUM_RAILS-1:0]               vfseq_regs_adopt_q
 );
 
   logic                                 run_q;
@@ -201,7 +201,7 @@ module lm_vfseq
         .vr_busy               (rail_vr_busy[r]),
         .vr_fault_q            (rail_vr_fault[r]),
         .table_pending_q       (rail_table_pending[r]),
-        .table_load            (vfseq_regs_adopt[r]),
+        .table_load_q          (vfseq_regs_adopt_q[r]),
         .freq_ready_q          (rail_freq_ready[r]),
         .boot_done_q           (rail_boot_done[r]),
         .event_vr_timeout_q    (event_vr_timeout[r]),

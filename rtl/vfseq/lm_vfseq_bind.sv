@@ -30,6 +30,7 @@ bind lm_vfseq_rail lm_vfseq_chk u_vfseq_chk (
     .shadow_pending     (shadow_pending),
     .use_loaded_q       (u_plan.use_loaded_q),
     .table_load         (table_load),
+    .table_load_q       (table_load_q),
     .table_pending_q    (table_pending_q),
     .fuse_vf_offset     (fuse_vf_offset),
     .vmax               (vmax),

@@ -32,6 +32,7 @@ module lm_vfseq_chk
     input logic                                   shadow_pending,
     input logic                                   use_loaded_q,
     input logic                                   table_load,
+    input logic                                   table_load_q,
     input logic                                   table_pending_q,
     input logic [      OFFSET_W-1:0]              fuse_vf_offset,
     input logic [       VCODE_W-1:0]              vmax,
@@ -54,6 +55,11 @@ module lm_vfseq_chk
     input logic                                   need_new_valid
 );
   localparam int unsigned SUM_W = VCODE_W + 2;
+
+  logic [VF_POINTS-1:0][RATIO_W-1:0] new_ratio;
+  logic [VF_POINTS-1:0][VCODE_W-1:0] new_vcode;
+  logic [VF_POINTS-1:0][RATIO_W-1:0] use_table_ratio;
+  logic [VF_POINTS-1:0][VCODE_W-1:0] use_table_vcode;
 
   // REFERENCE LOOKUPS
   function automatic logic [VCODE_W-1:0] table_point_need(
@@ -106,26 +112,40 @@ module lm_vfseq_chk
   endfunction
 
   function automatic logic [RATIO_W-1:0] fmax_of(input logic [VCODE_W-1:0] code);
-    return table_fmax(use_ratio, use_vcode, use_offset_q, code);
+    return table_fmax(use_table_ratio, use_table_vcode, use_offset_q, code);
   endfunction
 
   function automatic logic [VCODE_W-1:0] need_of(input logic [RATIO_W-1:0] ratio);
-    return table_need(use_ratio, use_vcode, use_offset_q, ratio);
+    return table_need(use_table_ratio, use_table_vcode, use_offset_q, ratio);
   endfunction
 
   // TABLES
   // The table in use is the register file's active copy once bring-up has
-  // loaded it, and the new table is the shadow copy of a pending rail.
-  logic [VF_POINTS-1:0][RATIO_W-1:0] new_ratio;
-  logic [VF_POINTS-1:0][VCODE_W-1:0] new_vcode;
-
+  // loaded it, and the new table is the shadow copy of a pending rail. In
+  // the cycle of the adoption strobe the table in use is already the new
+  // table, which the register file copies at the end of that cycle.
   assign new_ratio = shadow_pending ? shadow_vf_ratio : cfg_vf_ratio;
   assign new_vcode = shadow_pending ? shadow_vf_vcode : cfg_vf_vcode;
+  assign use_table_ratio = table_load_q ? new_ratio : use_ratio;
+  assign use_table_vcode = table_load_q ? new_vcode : use_vcode;
 
   a_table_use :
   assert property (@(posedge clk) disable iff (!rst_n)
     (use_ratio == (use_loaded_q ? cfg_vf_ratio : '0))
     && (use_vcode == (use_loaded_q ? cfg_vf_vcode : '0)));
+
+  a_table_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) table_load_q |=> cfg_vf_ratio == $past(
+      new_ratio
+  ) && cfg_vf_vcode == $past(
+      new_vcode
+  ));
+
+  // The register file still holds the rail pending in the strobe cycle,
+  // which neither loads again nor makes the rail pending.
+  a_table_strobe_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_load_q |-> !table_load ##1 !table_pending_q);
 
   // The new table holds still while the rail is pending, so the words
   // adopted are those the lookups ran on.

@@ -27,6 +27,7 @@ module lm_vfseq_plan
     output logic [       RATIO_W-1:0]              lowest_ratio,
     output logic [       RATIO_W-1:0]              top_ratio,
     output logic                                   table_pending_q,
+    output logic                                   table_load_q,
     output logic                                   tick_guard_done,
     output logic [       VCODE_W-1:0]              need_q,            // need of the reach
     output logic [       VCODE_W-1:0]              need_new_q,        // same, pending table
@@ -62,6 +63,7 @@ module lm_vfseq_plan
   logic                                        use_loaded_q;
   logic        [   VF_POINTS-1:0][RATIO_W-1:0] new_ratio;
   logic        [   VF_POINTS-1:0][VCODE_W-1:0] new_vcode;
+  logic        [     VCODE_W-1:0]              lowest_vcode;
   logic                                        table_differs;
   logic        [TICK_GUARD_W-1:0]              since_tick_q;
   logic        [     RATIO_W-1:0]              reach_max_q;
@@ -86,7 +88,6 @@ module lm_vfseq_plan
   logic        [     VCODE_W-1:0]              safe_floor_q;
   logic        [     VCODE_W-1:0]              vreq_normal;
 
-  logic                                        table_load_q;
   logic        [    OFFSET_W-1:0]              fuse_offset_q;
   logic                                        tick_seen_q;
   logic                                        new_flush;
@@ -135,8 +136,20 @@ module lm_vfseq_plan
       use_vcode = cfg_vf_vcode;
     end
   end
-  assign lowest_ratio = use_ratio[0];
-  assign top_ratio = use_ratio[VF_POINTS-1];
+
+  // The register file copies the new table at the end of the cycle after a
+  // load. The lookups are flushed in that cycle and restart on the copy, so
+  // only the ends of the table come from the new table there.
+  always_comb begin
+    lowest_ratio = use_ratio[0];
+    top_ratio    = use_ratio[VF_POINTS-1];
+    lowest_vcode = use_vcode[0];
+    if (table_load_q) begin
+      lowest_ratio = new_ratio[0];
+      top_ratio    = new_ratio[VF_POINTS-1];
+      lowest_vcode = new_vcode[0];
+    end
+  end
 
   // NEW TABLE
   // A fused offset that differs on a rail with no table pending is adopted
@@ -155,12 +168,14 @@ module lm_vfseq_plan
     if (!rst_n) begin
       table_pending_q <= 1'b0;
     end else begin
-      table_pending_q <= use_loaded_q && !table_load && table_differs;
+      table_pending_q <= use_loaded_q && !table_load && !table_load_q && table_differs;
     end
   end
 
   // A table becomes pending at the edge after a tick, and its lookups take a
-  // few passes of the engine, so adoption waits out a guard after it.
+  // few passes of the engine, so adoption waits out a guard after it. No
+  // rail adopts in a tick cycle, because an apply there can make it pending
+  // with words that the adoption strobe of the next cycle would copy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_tick_q <= '0;
@@ -171,7 +186,7 @@ module lm_vfseq_plan
     end
   end
 
-  assign tick_guard_done = (since_tick_q == TICK_GUARD_W'(TICK_GUARD));
+  assign tick_guard_done = !tick && (since_tick_q == TICK_GUARD_W'(TICK_GUARD));
 
   // NEED OF THE REACH
   lm_vfseq_max #(
@@ -253,7 +268,7 @@ module lm_vfseq_plan
   // BASE FLOOR
   // The need of the lowest ratio is that of point 0, because the table is
   // non-decreasing and lo is the ratio of point 0.
-  assign lowest_sum = $signed({3'b000, use_vcode[0]}) + CODE_SUM_W'($signed(use_offset_q));
+  assign lowest_sum = $signed({3'b000, lowest_vcode}) + CODE_SUM_W'($signed(use_offset_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

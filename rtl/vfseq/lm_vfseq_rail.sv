@@ -55,7 +55,7 @@ module lm_vfseq_rail
     output logic                                   vr_busy,
     output logic                                   vr_fault_q,
     output logic                                   table_pending_q,
-    output logic                                   table_load,             // adopt the new table
+    output logic                                   table_load_q,           // strobe of the adoption
     output logic                                   freq_ready_q,
     output logic                                   boot_done_q,
     output logic                                   event_vr_timeout_q,
@@ -65,6 +65,7 @@ module lm_vfseq_rail
 );
 
   // TABLE IN USE
+  logic                                   table_load;
   logic                                   tick_guard_done;
   logic [       RATIO_W-1:0]              lowest_ratio;
   logic [       RATIO_W-1:0]              top_ratio;
@@ -162,6 +163,7 @@ module lm_vfseq_rail
       .lowest_ratio    (lowest_ratio),
       .top_ratio       (top_ratio),
       .table_pending_q (table_pending_q),
+      .table_load_q    (table_load_q),
       .tick_guard_done (tick_guard_done),
       .need_q          (need_q),
       .need_new_q      (need_new_q),

@@ -100,7 +100,7 @@ struct Inputs {
   std::vector<unsigned> throttle = std::vector<unsigned>(NC, 0);
   bool busy[LM_NUM_UNITS_TIMED] = {false, false, false, false};
   bool agb_busy = false;  // not counted by the register file
-  uint32_t adopt = 0;     // vfseq_regs_adopt, one bit per rail
+  uint32_t adopt = 0;     // vfseq_regs_adopt_q, one bit per rail
 };
 
 // ONE ACCESS AS THE MODEL SEES IT IN THE FIRST ACCESS CYCLE

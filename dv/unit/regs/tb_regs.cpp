@@ -95,7 +95,7 @@ class Tb {
     top->limit_regs_busy_q = in.busy[LM_UNIT_LIMIT];
     top->alloc_regs_busy_q = in.busy[LM_UNIT_ALLOC];
     top->apb_pprot = rng() & 7u;
-    top->vfseq_regs_adopt = in.adopt;
+    top->vfseq_regs_adopt_q = in.adopt;
   }
 
   // regs_vfseq_table_q is {active, shadow, pending}, pending in the low

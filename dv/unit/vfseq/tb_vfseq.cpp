@@ -344,6 +344,7 @@ class Bench {
   Table commit_table_[kRails];
   long commit_cycle_[kRails] = {};
   long adopt_cycle_[kRails] = {};  // first cycle with the pending flag low
+  long strobe_cycle_[kRails] = {};  // last cycle with the adopt strobe high
 
   void commit_table(int r, const Table& t) {
     commit_pending_ = true;
@@ -441,6 +442,7 @@ class Bench {
     // Adoption copies the shadow words of a pending rail at the same edge.
     for (int r = 0; r < kRails && rst_n_; r++) {
       if (!((adopt_bits >> r) & 1u)) continue;
+      strobe_cycle_[r] = cycle_;
       if (!((unit_pending_bits >> r) & 1u)) {
         unpending_adopts_[r]++;
         check(unpending_adopts_[r] <= 1, "adopt without a pending table after bring-up", r,
@@ -850,6 +852,10 @@ class Bench {
         pending_[r] = false;
         adopt_cycle_[r] = cycle_;
         adoptions_++;
+        // The decision in cycle t lowers the unit's flag from t+1, which the
+        // status shows from t+2, and the strobe is the flop high in t+1.
+        check(strobe_cycle_[r] == cycle_ - 1, "adopt strobe in the cycle before the status falls",
+              r, strobe_cycle_[r], cycle_ - 1);
         check(same_words(reg_active_[r], cfg_.table[r]), "active copy is the committed table", r,
               reg_active_[r].vcode[kPoints - 1], cfg_.table[r].vcode[kPoints - 1]);
         check(!reg_pending_[r], "register file pending flag low after adoption", r, 1, 0);

@@ -148,7 +148,7 @@ module tb_vfseq_top
     .vfseq_snsif_busy        (unit_vr_busy),
     .vfseq_snsif_req_q       (unit_vr_code),
     .vfseq_units_evt_q       (evt),
-    .vfseq_regs_adopt        (adopt)
+    .vfseq_regs_adopt_q      (adopt)
   );
 
   assign stat_ratio         = stat.ratio;

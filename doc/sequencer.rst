@@ -277,8 +277,9 @@ every cycle, is
 
 ``cap[r]`` is ``hi[r]``, except while a new table is pending on the rail. It
 is then ``min(hi[r], fmax_new(vmax))`` under the pending table, or ``lo[r]``
-when no point of the pending table needs at most ``vmax``. A force therefore only lowers a core. It takes effect at the
-next step boundary like any other change of target.
+when no point of the pending table needs at most ``vmax``. A force
+therefore only lowers a core. It takes effect at the next step boundary like
+any other change of target.
 
 Rail voltage target
 -------------------
@@ -890,7 +891,7 @@ Checker
   rail pending,
 - after bring-up, a rail adopts only while ``table_pending[r]`` is high,
 - the active copy after a cycle with ``vfseq_regs_adopt_q[r]`` high is the
-  new table of that cycle, which the rail used in it,
+  new table of that cycle, which the rail took in it,
 - in a cycle with ``vfseq_regs_adopt_q[r]`` high the rail does not adopt
   again, and ``table_pending[r]`` is low in the next cycle.
 

@@ -1126,11 +1126,12 @@ it. Each rail has two flags for this, which firmware cannot read directly.
 
 From ``a+2`` the active read-back returns the new table and the rail's
 shadow words can be written again. ``table_pending`` in ``RAIL_FLAGS(r)``,
-which the sequencer drives, is low from ``a+2`` too. ``table_pending`` in the status
-is also high while a fused offset waits for adoption, and it rises in the
-third cycle after the tick that makes a rail pending. A rail whose sequencer is disabled or cannot
-adopt (the lowest point of the new table needs more than ``vmax``) stays
-pending, and its table words cannot be written until it adopts.
+which the sequencer drives, is low from ``a+2`` too. ``table_pending`` in
+the status is also high while a fused offset waits for adoption, and it
+rises in the third cycle after the tick that makes a rail pending. A rail
+whose sequencer is disabled or cannot adopt (the lowest point of the new
+table needs more than ``vmax``) stays pending, and its table words cannot be
+written until it adopts.
 
 LOCK
 ~~~~

@@ -150,10 +150,10 @@ Ports
      - out
      - ``lm_vfseq_evt_t``
      - one-cycle event pulses
-   * - ``vfseq_regs_adopt``
+   * - ``vfseq_regs_adopt_q``
      - out
      - rails
-     - the rail adopts its new table in this cycle, not registered
+     - the rail adopted its new table in the cycle before
 
 V-F table, need and fmax
 ------------------------
@@ -169,10 +169,16 @@ leaves the active copy as it is and makes the rail pending instead (Interface
 document, V-F table adoption). From then on the rail's shadow words are the
 new table, and firmware cannot write them until the rail has adopted them.
 
-The rail adopts under the rule of the section on table changes. In the cycle
-of the adoption it raises ``vfseq_regs_adopt[r]``, and the register file
-copies the rail's 32 shadow words into the active copy at the end of that
-cycle, so the new table is in use from the next cycle. The fused offset is the
+The rail adopts under the rule of the section on table changes. It decides
+an adoption in cycle ``t`` and raises ``vfseq_regs_adopt_q[r]`` in ``t+1``.
+If the register file holds the rail pending in ``t+1``, it copies the rail's
+32 shadow words into the active copy at the end of that cycle. The sequencer
+uses the new table of cycle ``t+1`` from ``t+1`` on, and the active copy,
+which then holds the same words, from ``t+2``. An adoption after bring-up is
+never in a tick cycle, so the register file's pending flag in ``t+1`` is the
+one of ``t``. The load of bring-up can be in a tick cycle, and if the apply
+of that tick makes the rail pending, the rail starts on the table that apply
+committed. The fused offset is the
 one part of the table state that the sequencer keeps. It captures
 ``fuse_lm_vf_offset[r]`` as ``off[r]`` (8 bits a rail) at each adoption, and
 a fused offset that differs from ``off[r]`` is adopted under the same rule.
@@ -184,13 +190,28 @@ fused offset differs. It is always taken with the current fused offset.
 The need code of point ``i`` is ``pneed[r][i] = sat8(vf_vcode[r][i] +
 off[r])``. For a ratio ``x``:
 
-- ``need(x)`` is ``pneed`` of the lowest point with ``vf_ratio >= x``, or 255
-  when no point reaches ``x``.
-- ``fmax(V)`` is ``vf_ratio`` of the highest point with ``pneed <= V``, or 0
-  when no point qualifies.
+- ``need(x)`` is ``pneed`` of the lowest point with ``vf_ratio >= x``. It has
+  no point when ``x`` is above the table's top ratio.
+- ``fmax(V)`` is ``vf_ratio`` of the highest point with ``pneed <= V``. It has
+  no point when even point 0 needs more than ``V``.
 
 ``lo[r] = vf_ratio[r][0]`` and ``hi[r] = vf_ratio[r][31]`` of the table in
 use.
+
+A lookup that finds no point gives no code and no ratio. Each result carries
+a found flag, and the sequencer never compares a result without a point
+with a code or a ratio. Each case is handled as follows.
+
+- ``fmax(Vs)`` without a point allows no frequency increase.
+- ``need(M)`` and ``need(max T[c])`` on the table in use always find a point,
+  because the targets are capped at ``hi[r]``, an unknown ratio counts at
+  ``hi[r]`` and a table is adopted only when a point of it reaches ``M[r]``.
+  ``need_run``, the floors, the boot and fail-safe codes and
+  ``vfseq_snsif_need_q`` therefore always come from a point of the table.
+- ``need_new(M)`` without a point neither raises ``Vt`` nor allows an
+  adoption (Table changes).
+- ``fmax_new(vmax)`` without a point caps the targets at ``lo[r]`` (Core
+  targets).
 
 Lookups
 -------
@@ -256,8 +277,9 @@ every cycle, is
 
 ``cap[r]`` is ``hi[r]``, except while a new table is pending on the rail. It
 is then ``min(hi[r], fmax_new(vmax))`` under the pending table, or ``lo[r]``
-when that is 0. A force therefore only lowers a core. It takes effect at the
-next step boundary like any other change of target.
+when no point of the pending table needs at most ``vmax``. A force
+therefore only lowers a core. It takes effect at the next step boundary like
+any other change of target.
 
 Rail voltage target
 -------------------
@@ -272,8 +294,9 @@ The rail target is
 
 - ``Vt = min(max(need(max T[c]) + max(guardband[r] + agb_vfseq_offset_q[r], 0),
   vmin), vmax)``, computed without overflow in signed arithmetic,
-- ``Vt = max(Vt, min(need_new(M[r]), vmax))`` while a new table is pending,
-  where ``need_new`` uses the pending table and the current fuse value,
+- ``Vt = max(Vt, min(need_new(M[r]), vmax))`` while a new table is pending
+  and a point of it reaches ``M[r]``, where ``need_new`` uses the pending
+  table and the current fuse value,
 - ``Vf = max(need_run[r], min(need_run[r] + guardband[r] +
   agb_vfseq_offset_q[r], vmax))``, the floor,
 - ``Vreq = max(Vt, Vf)``.
@@ -347,7 +370,8 @@ invariant. The sequencer keeps it as follows.
 - A frequency increase is requested only up to ``fmax(Vs)``.
 - A voltage decrease is requested only to a code at least ``Vf``, which is at
   least ``need_run``.
-- A new table is adopted only when ``need_new(M) <= Vs``.
+- A new table is adopted only when a point of it reaches ``M`` and
+  ``need_new(M) <= Vs``.
 
 Normal sequencing
 -----------------
@@ -585,13 +609,21 @@ Table changes
 -------------
 
 A table is pending on a rail while the register file holds the rail pending
-or ``fuse_lm_vf_offset`` of the rail differs from ``off[r]``. While it is
+or ``fuse_lm_vf_offset`` of the rail differs from ``off[r]``, except in the
+cycle after an adoption. While it is
 pending the rail caps its targets as given above and raises its voltage
 target to the new need of its current ratios. It adopts the new table and
-offset at a boundary, in one cycle, when ``need_new(M[r]) <= Vs[r]`` with
-``need_new(M[r])`` valid, and not in the first 16 cycles after a tick, by
-which time the lookups on the new table have been redone. Adoption is
-therefore only delayed by the voltage raise or by the cores coming down.
+offset at a boundary, in one cycle, when a point of the new table reaches
+``M[r]`` and ``need_new(M[r]) <= Vs[r]``, with ``need_new(M[r])`` valid, and
+not in the first 16 cycles after a tick, by which time the lookups on the
+new table have been redone. Adoption is therefore only delayed by the
+voltage raise or by the cores coming down.
+
+A new table whose top ratio is below ``M[r]`` has no need there, so the rail
+neither raises ``Vt`` for it nor adopts it, whatever ``Vs[r]`` is. The cap
+takes the cores down to at most ``fmax_new(vmax)``, which a point of the new
+table reaches, and the rail adopts once they are there and the voltage
+covers them.
 If even the lowest point of the new table needs more than ``vmax``, the table
 stays pending and the old one stays in use. Firmware cannot write the shadow
 words of a pending rail, so such a table stays pending until an apply raises
@@ -602,13 +634,25 @@ state. An apply at tick ``T`` that makes a rail pending sets
 Adoption is allowed in a cycle in which the unit is enabled, the table is
 pending, the rail is between steps with no request of its own open, no
 regulator fault and no wait under way, the cycle is ``T + 17`` or later for
-the last tick ``T``, and ``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
+the last tick ``T``, and a point of the new table reaches ``M[r]`` with
+``need_new(M[r]) <= Vs[r]``. If adoption stays allowed, with
 ``M[r]``, ``Vs[r]`` and the core targets unchanged, from cycle ``t`` on, the
-rail adopts in cycle ``t + 32`` at the latest. The new table and offset are in
-use, the active read-back returns the new table and ``table_pending`` is low
-from the cycle after the adoption. ``vfseq_regs_adopt[r]`` is high in the
-cycle of the adoption and in no other cycle except the table load of
-bring-up.
+rail adopts in cycle ``t + 32`` at the latest. A tick cycle is never one in
+which adoption is allowed.
+
+For an adoption in cycle ``a`` the visible cycles are these.
+
+- The new table and offset are in use from ``a+1``.
+- ``vfseq_regs_adopt_q[r]`` is high in ``a+1``, and in no other cycle except
+  the one after the table load of bring-up.
+- The register file's pending flag is still high in ``a+1`` and low from
+  ``a+2``. The active read-back returns the new table from ``a+2``, and the
+  rail's shadow words can be written from then on.
+- ``table_pending`` of the rail is low from ``a+1`` in the unit and from
+  ``a+2`` in the status.
+
+The register file's pending flag in ``a+1`` starts no second adoption, no
+flush or restart of the lookups and no pending state of the rail.
 
 Adaptive guardband offset
 -------------------------
@@ -751,7 +795,7 @@ the first cycle out of reset as 0) acknowledges are handled as usual. Every
 core ratio and rail voltage is unknown at this point.
 
 When the wait is over and the unit is enabled, each rail adopts its new
-table without conditions (raising ``vfseq_regs_adopt[r]`` for one cycle),
+table without conditions (raising ``vfseq_regs_adopt_q[r]`` for one cycle),
 captures the fused offset and runs its bring-up. Until then the sequencer
 reads every point of the table in use and ``off[r]`` as zero, so
 ``vfseq_snsif_need_q`` is 0.
@@ -855,12 +899,16 @@ Checker
   ``incr_spacing`` cycles after the previous one,
 - while ``incr_step`` of the previous cycle is nonzero, no increase request
   is above the core's known ratio plus ``incr_step``,
-- every lookup result that the rail holds valid equals the lookup over the
-  whole table for the input of that cycle,
+- every lookup result that the rail holds valid, with its found flag, equals
+  the lookup over the whole table for the input of that cycle,
+- every valid need lookup on the table in use has found a point,
 - the new table of a rail does not change while the register file holds the
   rail pending,
-- after bring-up, ``vfseq_regs_adopt[r]`` rises only while ``table_pending[r]``
-  is high.
+- after bring-up, a rail adopts only while ``table_pending[r]`` is high,
+- the active copy after a cycle with ``vfseq_regs_adopt_q[r]`` high is the
+  new table of that cycle, which the rail took in it,
+- in a cycle with ``vfseq_regs_adopt_q[r]`` high the rail does not adopt
+  again, and ``table_pending[r]`` is low in the next cycle.
 
 ``lm_vfseq_stat_chk`` is bound to the top of the unit. It checks that the
 faults, the open request, the requested code and the need in the status
@@ -887,7 +935,8 @@ adoption. It drives the active and shadow tables and the pending flags, makes
 a rail with written words pending at a commit, refuses a commit to a rail that
 is pending, and copies the shadow words into the active copy on an adopt
 pulse of a pending rail. When ``table_pending`` falls, the active copy must
-be the table committed. A rail that the register file holds pending must
+be the table committed and the adopt pulse must have been high in the cycle
+before. A rail that the register file holds pending must
 report ``table_pending`` in the status from the third cycle after the tick, and an adopt
 pulse of a rail that does not report it is allowed once per reset, at
 bring-up. ``vfseq_random``, ``vfseq_lookup_table`` and
@@ -1009,6 +1058,10 @@ and then.
      - stray shadow words on every rail while only the fused offsets change,
        which must be adopted with the tables in use, then a commit that makes
        the rails with written-back words pending with their tables unchanged
+   * - ``vfseq_adopt_top``
+     - a table whose top ratio (170) is below the running cores (225)
+       committed to a rail at code 255, where the cores must come down to
+       the cap before the rail adopts it
    * - ``vfseq_late_agents``
      - a regulator and a clock generator that answer every request after its
        timeout while targets move, where both must keep timing out, then

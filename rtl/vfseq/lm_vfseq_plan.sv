@@ -8,9 +8,9 @@ module lm_vfseq_plan
     input  logic                                   pipe_en,
     input  logic                                   tick,
     input  logic                                   table_load,
-    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,     // table in use
+    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] cfg_vf_ratio,      // table in use
     input  logic [     VF_POINTS-1:0][VCODE_W-1:0] cfg_vf_vcode,
-    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] shadow_vf_ratio,  // new table while pending
+    input  logic [     VF_POINTS-1:0][RATIO_W-1:0] shadow_vf_ratio,   // new table while pending
     input  logic [     VF_POINTS-1:0][VCODE_W-1:0] shadow_vf_vcode,
     input  logic                                   shadow_pending,
     input  logic [      OFFSET_W-1:0]              fuse_vf_offset,
@@ -20,24 +20,27 @@ module lm_vfseq_plan
     input  logic [       VCODE_W-1:0]              vmin,
     input  logic [       VCODE_W-1:0]              vmax,
     input  logic [       VCODE_W-1:0]              failsafe_vcode,
-    input  logic                                   safe_rail,        // supervisor fail-safe
+    input  logic                                   safe_rail,         // supervisor fail-safe
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] run_target,
     input  logic [CORES_PER_RAIL-1:0][RATIO_W-1:0] core_reach,
     input  logic [       VCODE_W-1:0]              vcode_safe,
     output logic [       RATIO_W-1:0]              lowest_ratio,
     output logic [       RATIO_W-1:0]              top_ratio,
     output logic                                   table_pending_q,
+    output logic                                   table_load_q,
     output logic                                   tick_guard_done,
-    output logic [       VCODE_W-1:0]              need_q,           // need of the reach
-    output logic [       VCODE_W-1:0]              need_new_q,       // same, pending table
+    output logic [       VCODE_W-1:0]              need_q,            // need of the reach
+    output logic [       VCODE_W-1:0]              need_new_q,        // same, pending table
     output logic [       VCODE_W-1:0]              vcode_target_q,
     output logic [       VCODE_W-1:0]              vreq_q,
-    output logic [       VCODE_W-1:0]              base_floor_q,     // boot and fail-safe floor
+    output logic [       VCODE_W-1:0]              base_floor_q,      // boot and fail-safe floor
     output logic [       RATIO_W-1:0]              fmax_safe_q,
     output logic [       RATIO_W-1:0]              fmax_new_vmax_q,
-    output logic                                   need_valid,       // need_q is up to date
-    output logic                                   need_new_valid,   // need_new_q is up to date
-    output logic                                   lookup_ready      // every lookup in use settled
+    output logic                                   fmax_new_found_q,
+    output logic                                   need_new_found_q,
+    output logic                                   need_valid,        // need_q is up to date
+    output logic                                   need_new_valid,    // need_new_q is up to date
+    output logic                                   lookup_ready       // every lookup in use settled
 );
   localparam int unsigned TICK_GUARD = 16;
   localparam int unsigned TICK_GUARD_W = 5;
@@ -60,6 +63,7 @@ module lm_vfseq_plan
   logic                                        use_loaded_q;
   logic        [   VF_POINTS-1:0][RATIO_W-1:0] new_ratio;
   logic        [   VF_POINTS-1:0][VCODE_W-1:0] new_vcode;
+  logic        [     VCODE_W-1:0]              lowest_vcode;
   logic                                        table_differs;
   logic        [TICK_GUARD_W-1:0]              since_tick_q;
   logic        [     RATIO_W-1:0]              reach_max_q;
@@ -84,21 +88,24 @@ module lm_vfseq_plan
   logic        [     VCODE_W-1:0]              safe_floor_q;
   logic        [     VCODE_W-1:0]              vreq_normal;
 
-  logic                                        table_load_q;
   logic        [    OFFSET_W-1:0]              fuse_offset_q;
   logic                                        tick_seen_q;
   logic                                        new_flush;
   logic        [    USE_JOBS-1:0][RATIO_W-1:0] use_key;
   logic        [    USE_JOBS-1:0][RATIO_W-1:0] use_result_q;
+  logic        [    USE_JOBS-1:0]              use_found_q;
   logic        [    USE_JOBS-1:0]              use_valid;
   logic        [    USE_JOBS-1:0]              use_load;
   logic        [    NEW_JOBS-1:0][RATIO_W-1:0] new_key;
   logic        [    NEW_JOBS-1:0][RATIO_W-1:0] new_result_q;
+  logic        [    NEW_JOBS-1:0]              new_found_q;
   logic        [    NEW_JOBS-1:0]              new_valid;
   logic                                        all_valid;
   logic                                        fmax_safe_valid;
   logic                                        need_target_valid;
   logic                                        fmax_new_valid;
+  logic                                        need_found_q;
+  logic                                        need_target_found_q;
   logic        [     READY_W-1:0]              ready_count_q;
 
   // TABLE IN USE
@@ -129,8 +136,20 @@ module lm_vfseq_plan
       use_vcode = cfg_vf_vcode;
     end
   end
-  assign lowest_ratio = use_ratio[0];
-  assign top_ratio = use_ratio[VF_POINTS-1];
+
+  // The register file copies the new table at the end of the cycle after a
+  // load. The lookups are flushed in that cycle and restart on the copy, so
+  // only the ends of the table come from the new table there.
+  always_comb begin
+    lowest_ratio = use_ratio[0];
+    top_ratio    = use_ratio[VF_POINTS-1];
+    lowest_vcode = use_vcode[0];
+    if (table_load_q) begin
+      lowest_ratio = new_ratio[0];
+      top_ratio    = new_ratio[VF_POINTS-1];
+      lowest_vcode = new_vcode[0];
+    end
+  end
 
   // NEW TABLE
   // A fused offset that differs on a rail with no table pending is adopted
@@ -149,12 +168,14 @@ module lm_vfseq_plan
     if (!rst_n) begin
       table_pending_q <= 1'b0;
     end else begin
-      table_pending_q <= use_loaded_q && !table_load && table_differs;
+      table_pending_q <= use_loaded_q && !table_load && !table_load_q && table_differs;
     end
   end
 
   // A table becomes pending at the edge after a tick, and its lookups take a
-  // few passes of the engine, so adoption waits out a guard after it.
+  // few passes of the engine, so adoption waits out a guard after it. No
+  // rail adopts in a tick cycle, because an apply there can make it pending
+  // with words that the adoption strobe of the next cycle would copy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_tick_q <= '0;
@@ -165,7 +186,7 @@ module lm_vfseq_plan
     end
   end
 
-  assign tick_guard_done = (since_tick_q == TICK_GUARD_W'(TICK_GUARD));
+  assign tick_guard_done = !tick && (since_tick_q == TICK_GUARD_W'(TICK_GUARD));
 
   // NEED OF THE REACH
   lm_vfseq_max #(
@@ -203,8 +224,13 @@ module lm_vfseq_plan
     end else begin
       vt_clamped = vt_sum[VCODE_W-1:0];
     end
+    // No raise while no point of the new table reaches the reach, since the
+    // cores come down to the cap first.
     vt_raise = (need_new_q < vmax) ? need_new_q : vmax;
-    vt_d     = (table_pending_q && (vt_raise > vt_clamped)) ? vt_raise : vt_clamped;
+    vt_d     = vt_clamped;
+    if (table_pending_q && need_new_found_q && (vt_raise > vt_clamped)) begin
+      vt_d = vt_raise;
+    end
   end
 
   // RAIL FLOOR
@@ -242,7 +268,7 @@ module lm_vfseq_plan
   // BASE FLOOR
   // The need of the lowest ratio is that of point 0, because the table is
   // non-decreasing and lo is the ratio of point 0.
-  assign lowest_sum = $signed({3'b000, use_vcode[0]}) + CODE_SUM_W'($signed(use_offset_q));
+  assign lowest_sum = $signed({3'b000, lowest_vcode}) + CODE_SUM_W'($signed(use_offset_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,7 +381,9 @@ module lm_vfseq_plan
       .load      (use_load),
       .load_key  (new_key[NEW_NEED_REACH]),
       .load_value(new_result_q[NEW_NEED_REACH]),
+      .load_found(new_found_q[NEW_NEED_REACH]),
       .result_q  (use_result_q),
+      .found_q   (use_found_q),
       .valid     (use_valid)
   );
 
@@ -379,7 +407,9 @@ module lm_vfseq_plan
       .load      ('0),
       .load_key  ('0),
       .load_value('0),
+      .load_found(1'b0),
       .result_q  (new_result_q),
+      .found_q   (new_found_q),
       .valid     (new_valid)
   );
 
@@ -388,6 +418,10 @@ module lm_vfseq_plan
   assign need_target_q = use_result_q[USE_NEED_TARGET];
   assign fmax_new_vmax_q = new_result_q[NEW_FMAX_VMAX];
   assign need_new_q = new_result_q[NEW_NEED_REACH];
+  assign need_found_q = use_found_q[USE_NEED_REACH];
+  assign need_target_found_q = use_found_q[USE_NEED_TARGET];
+  assign fmax_new_found_q = new_found_q[NEW_FMAX_VMAX];
+  assign need_new_found_q = new_found_q[NEW_NEED_REACH];
   assign fmax_safe_valid = use_valid[USE_FMAX_SAFE];
   assign need_valid = use_valid[USE_NEED_REACH];
   assign need_target_valid = use_valid[USE_NEED_TARGET];

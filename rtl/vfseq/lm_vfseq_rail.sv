@@ -55,7 +55,7 @@ module lm_vfseq_rail
     output logic                                   vr_busy,
     output logic                                   vr_fault_q,
     output logic                                   table_pending_q,
-    output logic                                   table_load,             // adopt the new table
+    output logic                                   table_load_q,           // strobe of the adoption
     output logic                                   freq_ready_q,
     output logic                                   boot_done_q,
     output logic                                   event_vr_timeout_q,
@@ -65,6 +65,7 @@ module lm_vfseq_rail
 );
 
   // TABLE IN USE
+  logic                                   table_load;
   logic                                   tick_guard_done;
   logic [       RATIO_W-1:0]              lowest_ratio;
   logic [       RATIO_W-1:0]              top_ratio;
@@ -117,6 +118,8 @@ module lm_vfseq_rail
   logic [       VCODE_W-1:0]              need_new_q;
   logic [       RATIO_W-1:0]              fmax_safe_q;
   logic [       RATIO_W-1:0]              fmax_new_vmax_q;
+  logic                                   fmax_new_found_q;
+  logic                                   need_new_found_q;
   logic [       VCODE_W-1:0]              vreq_q;
   logic [       VCODE_W-1:0]              base_floor_q;
   logic                                   need_valid;
@@ -136,41 +139,44 @@ module lm_vfseq_rail
   assign effective_failsafe_ratio = (failsafe_ratio > lowest_ratio) ? failsafe_ratio : lowest_ratio;
 
   lm_vfseq_plan u_plan (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pipe_en        (pipe_en),
-      .tick           (tick),
-      .table_load     (table_load),
-      .cfg_vf_ratio   (cfg_vf_ratio),
-      .cfg_vf_vcode   (cfg_vf_vcode),
-      .shadow_vf_ratio(shadow_vf_ratio),
-      .shadow_vf_vcode(shadow_vf_vcode),
-      .shadow_pending (shadow_pending),
-      .fuse_vf_offset (fuse_vf_offset),
-      .guardband      (guardband),
-      .agb_offset     (agb_offset),
-      .fuse_agb_max   (fuse_agb_max),
-      .vmin           (vmin),
-      .vmax           (vmax),
-      .failsafe_vcode (failsafe_vcode),
-      .safe_rail      (safe_rail),
-      .run_target     (run_target_q),
-      .core_reach     (core_reach),
-      .vcode_safe     (vcode_safe),
-      .lowest_ratio   (lowest_ratio),
-      .top_ratio      (top_ratio),
-      .table_pending_q(table_pending_q),
-      .tick_guard_done(tick_guard_done),
-      .need_q         (need_q),
-      .need_new_q     (need_new_q),
-      .vcode_target_q (vcode_target_q),
-      .vreq_q         (vreq_q),
-      .base_floor_q   (base_floor_q),
-      .fmax_safe_q    (fmax_safe_q),
-      .fmax_new_vmax_q(fmax_new_vmax_q),
-      .need_valid     (need_valid),
-      .need_new_valid (need_new_valid),
-      .lookup_ready   (lookup_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pipe_en         (pipe_en),
+      .tick            (tick),
+      .table_load      (table_load),
+      .cfg_vf_ratio    (cfg_vf_ratio),
+      .cfg_vf_vcode    (cfg_vf_vcode),
+      .shadow_vf_ratio (shadow_vf_ratio),
+      .shadow_vf_vcode (shadow_vf_vcode),
+      .shadow_pending  (shadow_pending),
+      .fuse_vf_offset  (fuse_vf_offset),
+      .guardband       (guardband),
+      .agb_offset      (agb_offset),
+      .fuse_agb_max    (fuse_agb_max),
+      .vmin            (vmin),
+      .vmax            (vmax),
+      .failsafe_vcode  (failsafe_vcode),
+      .safe_rail       (safe_rail),
+      .run_target      (run_target_q),
+      .core_reach      (core_reach),
+      .vcode_safe      (vcode_safe),
+      .lowest_ratio    (lowest_ratio),
+      .top_ratio       (top_ratio),
+      .table_pending_q (table_pending_q),
+      .table_load_q    (table_load_q),
+      .tick_guard_done (tick_guard_done),
+      .need_q          (need_q),
+      .need_new_q      (need_new_q),
+      .vcode_target_q  (vcode_target_q),
+      .vreq_q          (vreq_q),
+      .base_floor_q    (base_floor_q),
+      .fmax_safe_q     (fmax_safe_q),
+      .fmax_new_vmax_q (fmax_new_vmax_q),
+      .fmax_new_found_q(fmax_new_found_q),
+      .need_new_found_q(need_new_found_q),
+      .need_valid      (need_valid),
+      .need_new_valid  (need_new_valid),
+      .lookup_ready    (lookup_ready)
   );
 
   // CORE TARGETS
@@ -185,7 +191,7 @@ module lm_vfseq_rail
   always_comb begin
     if (!table_pending_q) begin
       target_cap = top_ratio;
-    end else if (fmax_new_vmax_q == '0) begin
+    end else if (!fmax_new_found_q) begin
       target_cap = lowest_ratio;
     end else if (fmax_new_vmax_q < top_ratio) begin
       target_cap = fmax_new_vmax_q;
@@ -394,6 +400,7 @@ module lm_vfseq_rail
       .lookup_ready            (lookup_ready),
       .need_new_valid          (need_new_valid),
       .need_new_q              (need_new_q),
+      .need_new_found_q        (need_new_found_q),
       .need_q                  (need_q),
       .vreq_q                  (vreq_q),
       .base_floor_q            (base_floor_q),

@@ -84,6 +84,9 @@ struct Config {
   bool meter_on() const { return en_block && en_pmeter; }
 };
 
+// Warm-up count loaded at admission, at least 2^(base_shift + 2) updates
+unsigned warm_count(const Config& c) { return std::max(c.warmup, 1u << (c.base_shift + 2)); }
+
 struct Inputs {
   std::vector<unsigned> code = std::vector<unsigned>(kCores, 0);
   Config cfg;
@@ -470,8 +473,8 @@ class Model {
     if (upd) {
       if (st == kAcquire) {
         v.base = res;
-        v.warm = c.warmup;
-        v.state = c.warmup == 0 ? kActive : kWarmup;
+        v.warm = warm_count(c);
+        v.state = kWarmup;
       } else if (st == kWarmup) {
         v.base = ewma(b);
         v.warm = w ? w - 1 : 0;
@@ -788,9 +791,9 @@ class Bench {
 
   // Runs until every enabled sensor is warm, within a bound from the spec.
   void wait_warm() {
-    int64_t bound = (int64_t(in.cfg.warmup) + 2) * sweep() + 20;
+    int64_t bound = (int64_t(warm_count(in.cfg)) + 2) * sweep() + 20;
     for (int64_t i = 0; i < bound && !dut->ready; ++i) step();
-    expect(dut->ready, "sensors warm within (warmup + 2) sweeps");
+    expect(dut->ready, "sensors warm within (max(warmup, 2^(base_shift + 2)) + 2) sweeps");
   }
 };
 
@@ -1638,6 +1641,120 @@ void scenario_own(Bench& b) {
   b.stop_ticks();
 }
 
+// A droop present at admission. Every sensor takes its baseline in a droop
+// of 0.35 of the code range, which ends before its next visit. The warm-up of
+// max(warmup, 2^(base_shift + 2)) updates keeps the flags off and leaves at
+// most e^-4 of the droop in the baseline, plus 2^(base_shift - 1) for the
+// rounding of the EWMA, since (1 - 2^-n)^(2^(n + 2)) <= e^-4.
+void scenario_admission_droop(Bench& b) {
+  auto any_flag = [&](int s) {
+    bool up = false;
+    for (int l = 0; l < kLevels; ++l) up = up || flag(b, s, l, false) || flag(b, s, l, true);
+    return up;
+  };
+  // Warm-up bounds in cycles from the enable, by the visit order
+  auto rise_ok = [&](int64_t rise, int64_t start, unsigned count) {
+    return rise >= start + int64_t(count) * b.sweep() &&
+           rise <= start + int64_t(count + 1) * b.sweep() + 20;
+  };
+
+  // Largest shift up to 9 whose warm-up fits in about 50,000 cycles
+  unsigned shift = 9;
+  while (shift > 0 && (int64_t(4) << shift) * b.sweep() > 50000) shift--;
+  b.restart(2);
+  Config& c = b.in.cfg;
+  c.en_droop = false;
+  c.base_shift = shift;
+  c.warmup = 1u << (shift - 1);
+  const unsigned count = 4u << shift;
+  for (auto& sn : b.sensor) sn.noise = 0.0;
+  const double depth = 0.35 * double(kCodeMax + 1);
+  for (int r = 0; r < kRails; ++r) b.rail_dip[r] = depth / code_gain();
+  b.run(2);
+  const std::vector<unsigned> droop_code = b.in.code;
+
+  // The last sensor takes its code in its visit's fifth cycle, before the
+  // end of the sweep, and the first one takes its next code after it.
+  c.en_droop = true;
+  const int64_t t0 = b.cycle;
+  b.run(int(b.sweep()) + 1);
+  for (int r = 0; r < kRails; ++r) b.rail_dip[r] = 0.0;
+  b.step();
+  const std::vector<unsigned> quiet_code = b.in.code;
+
+  // Warm-up, with a deep dip on sensor 0 halfway, away from its code sample
+  std::vector<int64_t> rise(kCores, -1), left(kCores, 0);
+  bool early_flag = false, early_ready = false;
+  const int64_t dip_at = t0 + int64_t(count / 2) * b.sweep() + 10;
+  const int64_t warm_from = t0 + int64_t(count) * b.sweep();
+  const int64_t end = warm_from + b.sweep() + 20;
+  while (b.cycle <= end) {
+    b.sensor[0].dip = (b.cycle >= dip_at && b.cycle < dip_at + 3) ? depth / code_gain() : 0.0;
+    b.step();
+    bool all = true;
+    for (int s = 0; s < kCores; ++s) {
+      if (rise[s] < 0 && b.warm(s)) {
+        int r = s / kPerRail;
+        int64_t kv = (int64_t(c.k_gain[r]) * b.in.vmodel[r] + 8) >> 4;
+        rise[s] = b.cycle;
+        left[s] = int64_t(quiet_code[s]) * 256 - kv - b.baseline(s);
+      }
+      if ((rise[s] < 0 || b.cycle < warm_from) && any_flag(s)) early_flag = true;
+      all = all && rise[s] >= 0;
+    }
+    if ((!all || b.cycle < warm_from) && b.dut->ready) early_ready = true;
+  }
+  b.expect(!early_flag, "no flag while a sensor warms up");
+  b.expect(!early_ready, "ready stays low through the warm-up");
+  bool timed = true, small = true;
+  for (int s = 0; s < kCores; ++s) {
+    timed = timed && rise_ok(rise[s], t0, count);
+    int64_t droop = int64_t(quiet_code[s] - droop_code[s]) * 256;
+    int64_t round = int64_t(1) << (shift - 1);
+    bool ok = left[s] >= -round && double(left[s]) <= std::exp(-4.0) * double(droop) + double(round);
+    if (!ok && small) {
+      std::printf("sensor %d: %lld of a %lld droop left after the warm-up\n", s, (long long)left[s],
+                  (long long)droop);
+    }
+    small = small && ok;
+  }
+  b.expect(timed, "the warm-up lasts 2^(base_shift + 2) updates when warmup is shorter");
+  b.expect(small, "at most e^-4 of a droop at admission is left after the warm-up");
+
+  // The flags count once the sensor is warm
+  bool counted = false;
+  const int64_t again = b.cycle + b.sweep() - (b.cycle - t0) % b.sweep() + 10;
+  while (b.cycle < again + 8) {
+    b.sensor[0].dip = (b.cycle >= again && b.cycle < again + 3) ? depth / code_gain() : 0.0;
+    b.step();
+    counted = counted || flag(b, 0, 1, false);
+  }
+  b.expect(counted, "the same dip sets level 2 after the warm-up");
+
+  // A warmup longer than 2^(base_shift + 2) counts in full, and warmup 0
+  // still waits 2^(base_shift + 2) updates.
+  const unsigned cases[2][2] = {{1, 20}, {0, 0}};
+  for (const auto& k : cases) {
+    c.en_droop = false;
+    b.run(2);
+    c.base_shift = k[0];
+    c.warmup = k[1];
+    const unsigned expected = std::max(k[1], 4u << k[0]);
+    c.en_droop = true;
+    const int64_t start = b.cycle;
+    std::fill(rise.begin(), rise.end(), -1);
+    while (b.cycle <= start + int64_t(expected + 1) * b.sweep() + 20) {
+      b.step();
+      for (int s = 0; s < kCores; ++s) {
+        if (rise[s] < 0 && b.warm(s)) rise[s] = b.cycle;
+      }
+    }
+    timed = true;
+    for (int s = 0; s < kCores; ++s) timed = timed && rise_ok(rise[s], start, expected);
+    b.expect(timed, k[1] ? "a longer warmup counts in full" : "warmup 0 waits 2^(base_shift + 2) updates");
+  }
+}
+
 void scenario_random(Bench& b, int cycles) {
   b.restart(3);
   for (int r = 0; r < kRails; ++r) b.in.valid[r] = false;
@@ -1763,7 +1880,7 @@ int main(int argc, char** argv) {
       {"window", scenario_window},           {"vnet_freeze", scenario_vnet_freeze},
       {"hold", scenario_hold},               {"dead_ramp", scenario_dead_ramp},
       {"normal_ramp", scenario_normal_ramp}, {"request_freeze", scenario_request_freeze},
-      {"own", scenario_own},
+      {"own", scenario_own},                 {"admission_droop", scenario_admission_droop},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;

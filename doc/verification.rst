@@ -3136,8 +3136,8 @@ both runs.
   missed-telemetry count at all ones (``lm_pmeter_tel`` line 53), telemetry
   withheld for 255 intervals.
 - ``snsif``: the saturation of the range count (``lm_snsif`` line 119) and
-  of the residual (``lm_snsif_track`` lines 370 and 371), a warm-up count
-  already at 0 (line 414), the empty ``default`` of the phase case, whose
+  of the residual (``lm_snsif_track`` lines 379 and 380), a warm-up count
+  already at 0 (line 423), the empty ``default`` of the phase case, whose
   other items cover every phase the counter reaches (line 314, unreachable),
   and the padding arm of the vote's adder tree (``lm_snsif`` line 56), taken
   only when the cores of a rail are not a power of two. ``make test`` builds

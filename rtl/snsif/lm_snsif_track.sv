@@ -50,7 +50,7 @@ module lm_snsif_track
   localparam int unsigned STEP_W = BASE_W + 2;
   localparam int unsigned THR_OFFSET_W = 20;  // signed, 8 fraction bits
   localparam int unsigned SUM_W = 22;  // baseline + offset, signed
-  localparam int unsigned WARM_W = CYCLE_W;
+  localparam int unsigned WARM_W = CYCLE_W + 2;  // holds 2^17 at base_shift 15
   localparam int unsigned FREEZE_W = CYCLE_W;
   localparam int unsigned VNET_COUNT_W = 8;
   localparam int unsigned POS_W = (CORES_PER_RAIL > 1) ? $clog2(CORES_PER_RAIL) : 1;
@@ -99,7 +99,7 @@ module lm_snsif_track
     logic [WARM_W-1:0]   warm_left;
     logic                update;
     logic [3:0]          shift;
-    logic [WARM_W-1:0]   warmup;
+    logic [WARM_W-1:0]   warm_load;
     logic [VCODE_W-1:0]  need;
     logic                l1_ref;
   } sensor_ops_t;
@@ -316,6 +316,15 @@ module lm_snsif_track
     end
   end
 
+  // WARM-UP COUNT
+  // A baseline taken in a droop keeps (1 - 2^-n)^W of it after W updates, so
+  // the count is at least 2^(n + 2), which leaves at most e^-4.
+  logic [WARM_W-1:0] warm_floor;
+  logic [WARM_W-1:0] warm_load;
+
+  assign warm_floor = WARM_W'(1'b1) << (5'(base_shift) + 5'd2);
+  assign warm_load  = (WARM_W'(warmup) > warm_floor) ? WARM_W'(warmup) : warm_floor;
+
   // SENSOR OPERANDS
   sensor_ops_t sensor_ops_q;
   logic        visit_valid_q;
@@ -342,7 +351,7 @@ module lm_snsif_track
       sensor_ops_q.warm_left <= warm_left_q[sensor_q];
       sensor_ops_q.update    <= code_in_range && !frozen[rail_q];
       sensor_ops_q.shift     <= base_shift;
-      sensor_ops_q.warmup    <= warmup;
+      sensor_ops_q.warm_load <= warm_load;
       sensor_ops_q.need      <= rail_ops_q.need;
       sensor_ops_q.l1_ref    <= rail_ops_q.l1_ref;
     end
@@ -419,8 +428,8 @@ module lm_snsif_track
         end
         default: begin
           update_d.baseline  = $unsigned(residual_q);
-          update_d.warm_left = sensor_ops_q.warmup;
-          update_d.state     = (sensor_ops_q.warmup == '0) ? ST_ACTIVE : ST_WARMUP;
+          update_d.warm_left = sensor_ops_q.warm_load;
+          update_d.state     = ST_WARMUP;
         end
       endcase
     end

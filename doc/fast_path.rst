@@ -109,7 +109,7 @@ Formats
      - ``SENSOR_W + 1``
      - unsigned integer, 0 to ``2^SENSOR_W``
    * - warm-up count
-     - 16
+     - 18
      - baseline updates still to go
    * - out-of-range count
      - 8
@@ -252,6 +252,15 @@ edge, and this takes precedence over a visit's write. So every admission
 cleared) starts from ``ACQUIRE``, takes the first in-range residual as its
 baseline and warms up again. Otherwise the state changes only
 when a visit writes it.
+
+The warm-up lasts ``max(warmup, 2^(base_shift + 2))`` baseline updates
+(Shared datapath). A droop present when the baseline is taken leaves the
+baseline only through the EWMA, which keeps ``(1 - 2^-n)`` of it per update
+at ``n = base_shift``, and ``(1 - 2^-n)^(2^(n+2))`` is below ``e^-4`` for
+every ``n``. So at most ``e^-4`` (1.8%) of the droop, plus ``2^(n-1)`` of
+rounding in the units of ``B``, is left when the sensor's flags start to
+count, whatever ``warmup`` is programmed. With the reset ``base_shift`` of 6
+the floor equals the reset ``warmup`` of 256.
 
 Range and stuck checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -425,8 +434,8 @@ frozen (``upd``). The update depends on the state seen at ``T+5``:
      - With ``upd``
      - Without ``upd``
    * - ``ACQUIRE``
-     - ``B' = res``, ``W' = warmup``, state ``ACTIVE`` if ``warmup`` is 0,
-       else ``WARMUP``
+     - ``B' = res``, ``W' = max(warmup, 2^(base_shift + 2))``, state
+       ``WARMUP``
      - unchanged
    * - ``WARMUP``
      - ``B' = ewma(B, res)``, ``W' = max(W - 1, 0)``, state ``ACTIVE`` if
@@ -436,8 +445,12 @@ frozen (``upd``). The update depends on the state seen at ``T+5``:
      - ``B' = ewma(B, res)``
      - unchanged
 
-So ``warmup`` counts the baseline updates that follow the one that took the
-baseline.
+So ``W'`` counts the baseline updates that follow the one that took the
+baseline, and the sensor turns ``ACTIVE`` with the last of them. The floor of
+``2^(base_shift + 2)`` bounds the share of a droop at admission that the
+baseline keeps (Sensor states). The maximum is formed once for all sensors,
+from the ``base_shift`` and ``warmup`` of cycle ``T+5``, and reaches ``2^17``
+at ``base_shift`` 15.
 
 With ``n = base_shift`` the EWMA rounds half up:
 

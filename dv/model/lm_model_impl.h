@@ -156,6 +156,8 @@ class therm_model {
   void cycle(const config& cfg, const std::vector<uint32_t>& code, const std::vector<bool>& fault_clr);
   void start_pass(const config& cfg, const std::vector<uint32_t>& code);
   void publish();
+  // New filtered temperature from f and x = code * 16, both u10.4
+  static int64_t filter_step(int64_t filt, int64_t x, uint32_t shift);
 
  private:
   struct core_state {

@@ -73,9 +73,7 @@ void therm_model::start_pass(const config& cfg, const std::vector<uint32_t>& cod
       core.primed = true;
       core.same_count = 0;
     } else {
-      const int64_t d = x - core.filt;
-      const int64_t round = shift > 0 ? (int64_t(1) << (shift - 1)) : 0;
-      core.filt += (d + round) >> shift;
+      core.filt = filter_step(core.filt, x, shift);
       core.same_count = sample == core.last_code ? std::min<uint32_t>(core.same_count + 1, 65535) : 0;
     }
     core.last_code = sample;
@@ -94,6 +92,13 @@ void therm_model::start_pass(const config& cfg, const std::vector<uint32_t>& cod
     pass_warn_[c] = core.warn;
     pass_high_[c] = core.high;
   }
+}
+
+// The step is taken in 64 bits, so d + r never wraps
+int64_t therm_model::filter_step(int64_t filt, int64_t x, uint32_t shift) {
+  const int64_t d = x - filt;
+  const int64_t round = shift > 0 ? (int64_t(1) << (shift - 1)) : 0;
+  return filt + ((d + round) >> shift);
 }
 
 void therm_model::publish() {

@@ -1,4 +1,5 @@
 // Unit tests of the reference model functions against hand-worked cases.
+#include <algorithm>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -294,6 +295,56 @@ void test_therm() {
   // 11200 + floor((9600 - 11200 + 2) / 4) = 10800 = 675 x 16, inside the hysteresis
   expect("filter toward a lower code", 10800, therm.pub.temp[2]);
   expect("warn held in the hysteresis band", 1, therm.pub.warn[2]);
+}
+
+// A step from near zero to near full scale, and the whole range of f, x and
+// filt_shift against floor((d + r) / 2^s) taken by integer division
+void test_therm_filter() {
+  expect("step 48 to 16368 at shift 7", 176, lm::therm_model::filter_step(48, 16368, 7));
+  expect("step 16 to 16368 at shift 6", 272, lm::therm_model::filter_step(16, 16368, 6));
+  expect("step 0 to 16368 at shift 5", 512, lm::therm_model::filter_step(0, 16368, 5));
+  expect("step 16368 to 0 at shift 7", 16240, lm::therm_model::filter_step(16368, 0, 7));
+  expect("step 48 to 16368 at shift 0", 16368, lm::therm_model::filter_step(48, 16368, 0));
+  expect("step 16367 to 16368 at shift 1", 16368, lm::therm_model::filter_step(16367, 16368, 1));
+
+  for (uint32_t shift = 0; shift <= 7; shift++) {
+    const int64_t den = int64_t(1) << shift;
+    const int64_t round = shift > 0 ? den / 2 : 0;
+    long long wrong = 0, outside = 0;
+    for (int64_t filt = 0; filt <= 1023 * 16; filt++) {
+      for (int64_t code = 0; code <= 1023; code++) {
+        const int64_t x = code * 16;
+        const int64_t num = x - filt + round;
+        int64_t quot = num / den;
+        if (num % den != 0 && num < 0) quot--;
+        const int64_t seen = lm::therm_model::filter_step(filt, x, shift);
+        if (seen != filt + quot) wrong++;
+        if (seen < std::min(filt, x) || seen > std::max(filt, x)) outside++;
+      }
+    }
+    expect("filter steps off the rule at shift " + std::to_string(shift), 0, wrong);
+    expect("filter steps outside [f, x] at shift " + std::to_string(shift), 0, outside);
+  }
+
+  // The sequence of a core enabled at code 3, then given 1023
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_therm = true;
+  cfg.therm.filt_shift = 7;
+  cfg.therm.range_lo = 0;
+  cfg.therm.range_hi = 1023;
+  lm::therm_model therm;
+  therm.reset(size);
+  therm.start_pass(cfg, {3, 1, 0, 1023});
+  therm.publish();
+  expect("code 3 initializes f to 48", 48, therm.pub.temp[0]);
+  therm.start_pass(cfg, {1023, 1023, 1023, 0});
+  therm.publish();
+  expect("pass from 48 to code 1023 at shift 7", 176, therm.pub.temp[0]);
+  expect("pass from 16 to code 1023 at shift 7", 144, therm.pub.temp[1]);
+  expect("pass from 16368 to code 0 at shift 7", 16240, therm.pub.temp[3]);
 }
 
 // FAST PATH
@@ -2162,6 +2213,7 @@ int main() {
   test_limit();
   test_current_loop();
   test_therm();
+  test_therm_filter();
   test_fast();
   test_fast_vnet();
   test_own_drop();

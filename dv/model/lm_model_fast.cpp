@@ -666,7 +666,8 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
           if (!update) {
             merge(st, v.base, v.base_hi, v.warm_count, v.warm_hi);
           } else if (st == kAcquire) {
-            merge(v.warmup == 0 ? kActive : kWarmup, res, res, v.warmup, v.warmup);
+            const uint32_t warm = std::max<uint32_t>(v.warmup, 1u << (v.base_shift + 2));
+            merge(kWarmup, res, res, warm, warm);
           } else if (st == kWarmup) {
             const int64_t lo = ewma(v.base), hi = ewma(v.base_hi);
             if (v.warm_count <= 1) merge(kActive, lo, hi, 0, 0);

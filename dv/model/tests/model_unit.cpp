@@ -390,7 +390,8 @@ void test_fast() {
     fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, free);
     cycle++;
   };
-  for (int i = 0; i < 40; i++) step();
+  // The warm-up is max(warmup, 2^(base_shift + 2)) = 64 updates of 24 cycles
+  for (int i = 0; i < 40 + 64 * 24; i++) step();
   expect("baseline of sensor 3", 90 * 256, fast.snsif.baseline[3]);
   expect("sensor 3 warm", 1, fast.snsif.warm[3]);
   expect("reset protection ended", 0, fast.prot);
@@ -440,6 +441,58 @@ void test_fast() {
   expect("stretch cycles counted", 3, fast.droop.stretch_cycles[0]);
 }
 
+// SENSOR WARM-UP
+// Cycles from the visit of sensor 0 that takes its baseline to the one that
+// ends its warm-up, at one visit every 24 cycles on a rail of four sensors.
+// The warm-up counts max(warmup, 2^(base_shift + 2)) updates.
+void test_fast_warmup() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  size.sensor_w = 8;
+  struct Case {
+    uint32_t warmup, base_shift;
+    long long cycles;
+    const char* name;
+  };
+  const Case cases[] = {
+      {0, 4, 64 * 24, "warmup 0 at base_shift 4 counts 64 updates"},
+      {4, 5, 128 * 24, "warmup 4 at base_shift 5 counts 128 updates"},
+      {100, 4, 100 * 24, "warmup 100 at base_shift 4 counts 100 updates"},
+      {0, 0, 4 * 24, "warmup 0 at base_shift 0 counts 4 updates"},
+      {65, 4, 65 * 24, "warmup 65 at base_shift 4 counts 65 updates"},
+  };
+  for (const Case& test : cases) {
+    lm::config cfg = reset_config(size);
+    cfg.ctrl.en_block = cfg.ctrl.en_droop = true;
+    cfg.snsif.vote = 2;
+    cfg.snsif.base_shift = test.base_shift;
+    cfg.snsif.warmup = test.warmup;
+    cfg.snsif.range_lo = 0;
+    cfg.snsif.range_hi = 255;
+    cfg.snsif.range_limit = 16;
+    cfg.snsif.stuck_window = 0;
+    cfg.snsif.k_gain.assign(1, 0x100);
+    cfg.snsif.ir_gain.assign(1, 0);
+    lm::fast_model fast;
+    fast.reset(size);
+    lm::port_in in(size);
+    in.sns_code.assign(4, 210);
+    const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
+    const std::vector<bool> clear(4, false);
+    const std::vector<int> valid(1, 1);
+    const std::vector<lm::rail_hold> free(1);
+    long long baseline_at = -1, warm_at = -1;
+    for (long long cycle = 0; cycle < 4000 && warm_at < 0; cycle++) {
+      fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, free);
+      if (baseline_at < 0 && fast.snsif.baseline[0] != 0) baseline_at = cycle;
+      if (fast.snsif.warm[0]) warm_at = cycle;
+    }
+    expect(std::string(test.name) + ", baseline taken", 1, baseline_at >= 0);
+    expect(test.name, test.cycles, warm_at - baseline_at);
+  }
+}
+
 // LEVEL 1 ON VNET
 // The rail of test_fast with level 1 on Vnet, assert 3 codes and release 1
 // code below the quiet code, and W = 5. Baselines 90, KV = 120 x 256, so
@@ -487,7 +540,8 @@ void test_fast_vnet() {
   auto run = [&](int cycles) {
     for (int i = 0; i < cycles; i++) step();
   };
-  run(40);
+  // The warm-up of 2^(base_shift + 2) = 64 updates of 24 cycles
+  run(40 + 64 * 24);
   expect("Vnet: baseline of sensor 0", 90 * 256, fast.snsif.baseline[0]);
   expect("Vnet: quiet code raises nothing", 0, fast.throttle_q[0]);
 
@@ -2215,6 +2269,7 @@ int main() {
   test_therm();
   test_therm_filter();
   test_fast();
+  test_fast_warmup();
   test_fast_vnet();
   test_own_drop();
   test_didt();

@@ -22,7 +22,8 @@ top_run = $(BUILD)/top/$(1)/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$(
 # CI TESTS AT THE DEFAULT SIZE
 TOP_TESTS := top_plant_check top_regs_smoke top_reset_traffic top_reset_protect top_latency_short \
   top_vote top_sensor_faults top_commanded_step top_droop_freq_change top_shadow_tick \
-  top_vr_noack top_clk_noack top_reset_low_rails top_irq_edges top_threshold_edges
+  top_vr_noack top_clk_noack top_reset_low_rails top_irq_edges top_threshold_edges \
+  top_therm_filter_step top_table_top_ratio
 
 # The sweep at 64 x 8 and the droop after an increase at 64 x 1 run in make
 # sweep, which builds those sizes anyway, so make test does not build lm_top

@@ -253,9 +253,6 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   vfseq.set_snsif_need(fast.snsif_need_hi);
   vfseq.set_tables(regs.shadow.vfseq, regs.active.vfseq, regs.table_pending);
   vfseq.cycle(cfg, in, out, rail_droop, droop_known, therm_force, agb_offset, count, check);
-  for (int r = 0; r < size.rails; r++) {
-    if (vfseq.adopted[r]) regs.adopt(r);
-  }
   const std::vector<bool> vr_fault = vfseq.stat.vr_fault;
   std::vector<bool> agb_hold = vr_fault;
   for (int r = 0; r < size.rails; r++) {
@@ -279,6 +276,11 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
 
   const uint32_t irq_enable_before = regs.irq_enable;
   const write_effect effect = check_apb(in, out);
+
+  // lm_regs copies an adopted table at the end of the cycle after the adoption
+  for (int r = 0; r < size.rails; r++) {
+    if (vfseq.adopted_q[r]) regs.adopt(r);
+  }
 
   // Activity snapshot through the index port
   for (int c = 0; c < size.cores; c++) {
@@ -643,7 +645,7 @@ write_effect model_impl::check_apb(const port_in& in, const port_out& out) {
     table_write_rail = regs.table_rail(addr);
     if (table_write_rail >= 0) {
       table_write_refused = table_pending_before[table_write_rail];
-      table_write_undecided = regs.table_pending[table_write_rail] && vfseq.adoption_undecided(table_write_rail);
+      table_write_undecided = regs.table_pending[table_write_rail] && vfseq.copy_undecided(table_write_rail);
     }
   }
   if (access_cycle < 3) return effect;

@@ -405,5 +405,7 @@ class model {
 // Unit functions, also exercised alone by the model unit tests
 uint32_t vf_need(const vfseq_cfg& cfg, int rail, int32_t fuse_offset, uint32_t ratio);
 uint32_t vf_fmax(const vfseq_cfg& cfg, int rail, int32_t fuse_offset, uint32_t vcode);
+// A point of the table reaches the ratio and its need is at most the code
+bool vf_covers(const vfseq_cfg& cfg, int rail, int32_t fuse_offset, uint32_t ratio, uint32_t vcode);
 
 }  // namespace lm

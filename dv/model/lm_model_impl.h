@@ -421,12 +421,15 @@ class vfseq_model {
   std::vector<int> alert_hold;                 // valert_vfseq_hold_q: 0, 1, or 2 while undecided
 
   std::vector<bool> adopted;                   // rails whose new table was taken this cycle
+  std::vector<bool> adopted_q;                 // registered adoption strobe to lm_regs
   std::vector<bool> regs_pending_q;            // lm_regs pending flags of the last cycle
 
   void reset(const model_size& size);
   void start(const config& cfg);
   void set_tables(const vfseq_cfg& shadow, const vfseq_cfg& active, const std::vector<bool>& pending);
-  bool adoption_undecided(int rail) const { return adopt_from_[rail] >= 0; }
+  // The model takes a table for certain at the latest cycle the rail may
+  // adopt it, so lm_regs may hold either copy then and in the next cycle.
+  bool copy_undecided(int rail) const { return adopt_from_[rail] >= 0 || adopted[rail] || adopted_q[rail]; }
   void adopt(int rail, const port_in& in);
   void cycle(const config& cfg, const port_in& in, const port_out& out,
              const std::vector<bool>& rail_droop, const std::vector<bool>& droop_known,
@@ -495,6 +498,8 @@ class vfseq_model {
   uint32_t rail_floor(const config& cfg, int rail, uint32_t exposure_max) const;
   uint32_t rail_vt(const config& cfg, int rail, const std::vector<uint32_t>& target,
                    const std::vector<bool>& force) const;
+  uint32_t pending_vt(const config& cfg, int rail, const port_in& in, const std::vector<uint32_t>& target,
+                      const std::vector<bool>& force) const;
   uint32_t boot_floor(const config& cfg, int rail, const port_in& in) const;
   uint32_t failsafe_floor(const config& cfg, int rail, const port_in& in) const;
   void adopt_tables(const config& cfg, const port_in& in);
@@ -512,6 +517,8 @@ class vfseq_model {
   std::vector<int64_t> adopt_from_;    // first cycle a pending table could be adopted
   std::vector<int64_t> adopt_unsure_;  // cycles adoption has stayed allowed
   std::vector<uint32_t> adopt_m_, adopt_vs_;
+  std::vector<bool> pending_prev_;     // a table was pending in the last cycle
+  std::vector<uint64_t> pending_edge_; // cycle the pending state last changed
   std::vector<uint32_t> safe_held_;    // cycles the supervisor has held the rail
   std::vector<int32_t> offset_;
   std::vector<core_port> core_;

@@ -40,7 +40,7 @@ bool model_impl::read_register(uint32_t addr, uint32_t& data, uint32_t& known, b
   if (regs.config_read(addr, data)) {
     // The active table of a rail reads either copy until the model places its adoption
     const int rail = regs.table_rail(addr - LM_ACTIVE_OFFSET);
-    if (rail >= 0 && regs.table_pending[rail] && vfseq.adoption_undecided(rail)) known = 0;
+    if (rail >= 0 && regs.table_pending[rail] && vfseq.copy_undecided(rail)) known = 0;
     return true;
   }
 

@@ -34,6 +34,11 @@ uint32_t vf_fmax(const vfseq_cfg& cfg, int rail, int32_t fuse_offset, uint32_t v
   return best;
 }
 
+// A lookup that finds no point gives no code to compare
+bool vf_covers(const vfseq_cfg& cfg, int rail, int32_t fuse_offset, uint32_t ratio, uint32_t vcode) {
+  return cfg.vf_ratio[rail][31] >= ratio && vf_need(cfg, rail, fuse_offset, ratio) <= vcode;
+}
+
 // STATE
 void vfseq_model::reset(const model_size& size) {
   size_ = size;
@@ -47,6 +52,7 @@ void vfseq_model::reset(const model_size& size) {
   stat.vcode_target.assign(size.rails, 0);
   stat.need.assign(size.rails, 0);
   adopted.assign(size.rails, false);
+  adopted_q.assign(size.rails, false);
   regs_pending_q.assign(size.rails, false);
   stat.vmodel.assign(size.rails, 0);
   stat.vmean.assign(size.rails, 0);
@@ -74,6 +80,8 @@ void vfseq_model::reset(const model_size& size) {
   adopt_unsure_.assign(size.rails, 0);
   adopt_m_.assign(size.rails, 0);
   adopt_vs_.assign(size.rails, 0);
+  pending_prev_.assign(size.rails, false);
+  pending_edge_.assign(size.rails, 0);
   valid.assign(size.rails, 0);
   slew_prev_ = 0;
   spacing_prev_ = 0;
@@ -148,7 +156,8 @@ bool vfseq_model::clk_fault_known(int core) const {
 }
 
 bool vfseq_model::target_known(int rail) const {
-  return loaded_ && quiet_[rail] > 64 && cycles_ - target_change_ > 64;
+  return loaded_ && quiet_[rail] > 64 && cycles_ - target_change_ > 64 && cycles_ - pending_edge_[rail] > 64 &&
+         adopt_from_[rail] < 0;
 }
 
 // Exposure and the core target as the rail evaluates them
@@ -179,6 +188,28 @@ uint32_t vfseq_model::rail_vt(const config& cfg, int r, const std::vector<uint32
   const int64_t guard = std::max<int64_t>(int64_t(cfg.vfseq.guardband[r]) + agb_offset_[r], 0);
   const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + guard;
   return uint32_t(clamp64(raw, cfg.vfseq.vmin, cfg.vfseq.vmax));
+}
+
+// Vt under a pending table. The targets are capped at fmax_new(vmax), or at
+// lo when no point of the new table needs at most vmax, and Vt is raised to
+// need_new(M) only when a point of the new table reaches M.
+uint32_t vfseq_model::pending_vt(const config& cfg, int r, const port_in& in, const std::vector<uint32_t>& target,
+                                 const std::vector<bool>& force) const {
+  const vfseq_cfg& next = committed(r);
+  const int32_t offset = in.fuse_vf_offset[r];
+  const bool fits = vf_need(next, r, offset, next.vf_ratio[r][0]) <= cfg.vfseq.vmax;
+  const uint32_t cap = fits ? std::min(table_.vf_ratio[r][31], vf_fmax(next, r, offset, cfg.vfseq.vmax))
+                            : table_.vf_ratio[r][0];
+  uint32_t max_t = 0, m = 0;
+  for (int c = r * size_.cores_per_rail(); c < (r + 1) * size_.cores_per_rail(); c++) {
+    max_t = std::max(max_t, std::min(core_target(cfg, c, target, force), cap));
+    m = std::max(m, exposure(c));
+  }
+  const int64_t guard = std::max<int64_t>(int64_t(cfg.vfseq.guardband[r]) + agb_offset_[r], 0);
+  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + guard;
+  uint32_t vt = uint32_t(clamp64(raw, cfg.vfseq.vmin, cfg.vfseq.vmax));
+  if (next.vf_ratio[r][31] >= m) vt = std::max(vt, std::min(vf_need(next, r, offset, m), cfg.vfseq.vmax));
+  return vt;
 }
 
 // Base floor of the boot and fail-safe codes: the whole guardband at the
@@ -214,6 +245,7 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
                         const std::vector<bool>& force, const std::vector<int32_t>& agb_offset,
                         uint32_t count, checker& check) {
   const int per_rail = size_.cores_per_rail();
+  adopted_q = adopted;
   adopted.assign(size_.rails, false);
   vr_timeout_ = cfg.vfseq.vr_timeout;
   clk_timeout_ = cfg.vfseq.clk_timeout;
@@ -637,11 +669,18 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
       need_hi[r] = 0;
     }
     stat.need[r] = need_lo[r];
-    // The register file's flag reaches the status one cycle later
-    stat.table_pending[r] = loaded_ && ((regs_pending_q[r] && (*regs_pending_)[r]) ||
+    // The register file's flag reaches the status one cycle later, and the
+    // rail adopted in the last cycle no longer shows it
+    stat.table_pending[r] = loaded_ && ((regs_pending_q[r] && (*regs_pending_)[r] && !adopted_q[r]) ||
                                         in.fuse_vf_offset[r] != offset_[r]);
     regs_pending_q[r] = (*regs_pending_)[r];
-    if (loaded_) stat.vcode_target[r] = rail_vt(cfg, r, tick_target, force);
+    const bool pending_now = pending(r, in);
+    if (pending_now != pending_prev_[r]) pending_edge_[r] = cycles_;
+    pending_prev_[r] = pending_now;
+    if (loaded_) {
+      stat.vcode_target[r] =
+          pending_now ? pending_vt(cfg, r, in, tick_target, force) : rail_vt(cfg, r, tick_target, force);
+    }
   }
 
   // SETTLED STATE
@@ -753,8 +792,8 @@ void vfseq_model::publish_mean(const config& cfg) {
 }
 
 // TABLE ADOPTION
-// A pending table is adopted at a boundary once the new need of the
-// exposures is covered by the safe voltage. The model cannot see the
+// A pending table is adopted at a boundary once a point of it reaches the
+// exposures and the safe voltage covers its need. The model cannot see the
 // boundary, so from the first cycle in which adoption is allowed with the
 // rail idle it accepts requests under either table, and it takes the new
 // table for certain once the rail has sat idle and adoptable for a while.
@@ -774,12 +813,12 @@ void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
       m = std::max(m, exposure(c));
       if (core_[c].open && !core_[c].timed_out) idle = false;
     }
-    const uint32_t need_new = vf_need(next, r, in.fuse_vf_offset[r], m);
+    const bool covered = vf_covers(next, r, in.fuse_vf_offset[r], m, rail.ack_code);
     const uint32_t need_lo = vf_need(next, r, in.fuse_vf_offset[r], next.vf_ratio[r][0]);
     const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
     // The tick's targets are taken in the cycle after it, so T + 17 is 16
     // cycles after the take
-    const bool allowed = enabled && idle && need_new <= rail.ack_code && need_lo <= cfg.vfseq.vmax &&
+    const bool allowed = enabled && idle && covered && need_lo <= cfg.vfseq.vmax &&
                          cycles_ - last_tick_ >= kAdoptAfterTick;
 
     // The bound holds while adoption stays allowed with M, Vs and the
@@ -816,9 +855,11 @@ const vfseq_cfg& vfseq_model::committed(int rail) const {
   return (*regs_pending_)[rail] ? *shadow_table_ : *active_table_;
 }
 
+// lm_regs copies an adopted table a cycle after the adoption, and the
+// sequencer holds the rail adopted in that cycle.
 bool vfseq_model::pending(int rail, const port_in& in) const {
   if (!loaded_) return false;
-  return (regs_pending_ && (*regs_pending_)[rail]) || in.fuse_vf_offset[rail] != offset_[rail];
+  return (regs_pending_ && (*regs_pending_)[rail] && !adopted_q[rail]) || in.fuse_vf_offset[rail] != offset_[rail];
 }
 
 void vfseq_model::set_tables(const vfseq_cfg& shadow, const vfseq_cfg& active, const std::vector<bool>& pending) {

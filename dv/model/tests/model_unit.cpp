@@ -57,6 +57,22 @@ void test_table() {
   expect("fmax(119) below the table", 0, lm::vf_fmax(cfg.vfseq, 0, 0, 119));
   expect("fmax(124) with offset 5", 0, lm::vf_fmax(cfg.vfseq, 0, 5, 124));
   expect("fmax(255)", 225, lm::vf_fmax(cfg.vfseq, 0, 0, 255));
+
+  // Adoption of a table whose top point is ratio 163 at code 213
+  lm::config next = reset_config(size);
+  for (int p = 0; p < 32; p++) next.vfseq.vf_ratio[0][p] = 8 + 5 * p;
+  expect("new table, fmax(255)", 163, lm::vf_fmax(next.vfseq, 0, 0, 255));
+  expect("no point reaches 225, need 255", 255, lm::vf_need(next.vfseq, 0, 0, 225));
+  expect("no point reaches 225, not covered at 255", 0, lm::vf_covers(next.vfseq, 0, 0, 225, 255));
+  expect("no point reaches 164, not covered at 255", 0, lm::vf_covers(next.vfseq, 0, 0, 164, 255));
+  expect("163 covered at 255", 1, lm::vf_covers(next.vfseq, 0, 0, 163, 255));
+  expect("163 covered at 213", 1, lm::vf_covers(next.vfseq, 0, 0, 163, 213));
+  expect("163 not covered at 212", 0, lm::vf_covers(next.vfseq, 0, 0, 163, 212));
+  expect("158 covered at 210", 1, lm::vf_covers(next.vfseq, 0, 0, 158, 210));
+  expect("159 not covered at 210", 0, lm::vf_covers(next.vfseq, 0, 0, 159, 210));
+  expect("163 with offset 42 covered at 255", 1, lm::vf_covers(next.vfseq, 0, 42, 163, 255));
+  expect("163 with offset 43 saturates and is covered at 255", 1, lm::vf_covers(next.vfseq, 0, 43, 163, 255));
+  expect("163 with offset 42 not covered at 254", 0, lm::vf_covers(next.vfseq, 0, 42, 163, 254));
 }
 
 // ALLOCATOR

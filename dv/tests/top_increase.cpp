@@ -61,11 +61,15 @@ int increase_droop(const TestArgs& args) {
   cfg.ctrl = kEnBlock | kEnDroop | kEnVfseq | kEnAlloc;
   cfg.stretch_hold = 8;
   cfg.ramp_dwell = 4;
+  if (!env.bring_up(cfg.ctrl)) return env.finish();
   // The baselines must hold still between their read and the increase, so
   // the test's thresholds are exact. With a shift of 15 the update rounds to
-  // zero for any residual within 64 codes of the baseline.
+  // zero for any residual within 64 codes of the baseline. The shift is
+  // raised once the sensors are warm, because the warm-up at 15 is 2^17
+  // updates.
   cfg.base_shift = 15;
-  if (!env.bring_up(cfg.ctrl)) return env.finish();
+  env.write(LM_SNS_CTRL, (cfg.vote & 0x7F) | ((cfg.base_shift & 0xF) << 8) | ((cfg.range_limit & 0xFF) << 16));
+  env.commit();
 
   const uint32_t step = env.read(LM_VF_STAGGER) >> 16 & 0xFF;
   uint32_t low = 0, high = 0;

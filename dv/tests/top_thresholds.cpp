@@ -261,10 +261,6 @@ int threshold_edges(const TestArgs& args) {
   env.cfg.ctrl = kEnBlock | kEnDroop | kEnVfseq | kEnAlloc;
   env.cfg.ramp_dwell = 4;
   env.cfg.stretch_hold = 8;
-  // Forced codes far below the baseline would move it at the next visit and
-  // the thresholds with it. At a shift of 15 the update rounds to zero for
-  // any residual within 64 codes of the baseline.
-  env.cfg.base_shift = 15;
   // The unforced sensors must stay above every release threshold through
   // their noise, so the rails run 24 codes above need.
   env.cfg.guardband.assign(kNumRails, 24);
@@ -272,6 +268,12 @@ int threshold_edges(const TestArgs& args) {
   // read as stuck and go bad. The vote edge needs every sensor counted.
   env.cfg.stuck_window = 0;
   if (!env.bring_up(env.cfg.ctrl)) return env.finish();
+  // Forced codes far below the baseline would move it at the next visit and
+  // the thresholds with it. At a shift of 15 the update rounds to zero for
+  // any residual within 64 codes of the baseline. The shift is raised once
+  // the sensors are warm, because the warm-up at 15 is 2^17 updates.
+  env.cfg.base_shift = 15;
+  set_vote(env, env.cfg.vote);
   env.set_requests(std::vector<uint32_t>(kNumCores, 100));
   h.check(env.wait_settled(400000), "settled at ratio 100");
   h.step(20000);

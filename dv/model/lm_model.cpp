@@ -252,6 +252,7 @@ void model_impl::cycle(const port_in& in, const port_out& out) {
   table_pending_before = regs.table_pending;
   vfseq.set_snsif_need(fast.snsif_need_hi);
   vfseq.set_tables(regs.shadow.vfseq, regs.active.vfseq, regs.table_pending);
+  vfseq.tick = is_tick;
   vfseq.cycle(cfg, in, out, rail_droop, droop_known, therm_force, agb_offset, count, check);
   const std::vector<bool> vr_fault = vfseq.stat.vr_fault;
   std::vector<bool> agb_hold = vr_fault;

@@ -423,6 +423,7 @@ class vfseq_model {
   std::vector<bool> adopted;                   // rails whose new table was taken this cycle
   std::vector<bool> adopted_q;                 // registered adoption strobe to lm_regs
   std::vector<bool> regs_pending_q;            // lm_regs pending flags of the last cycle
+  bool tick = false;                           // regs_units_tick_q of this cycle
 
   void reset(const model_size& size);
   void start(const config& cfg);

@@ -279,6 +279,14 @@ void vfseq_model::cycle(const config& cfg, const port_in& in, const port_out& ou
     }
   }
 
+  // A rail uses the new table of the cycle after its adoption, which is the
+  // table an apply in the adoption cycle committed
+  for (int r = 0; r < size_.rails; r++) {
+    if (!adopted_q[r]) continue;
+    table_.vf_ratio[r] = committed(r).vf_ratio[r];
+    table_.vf_vcode[r] = committed(r).vf_vcode[r];
+  }
+
   // Bring-up starts when the wait is over and the unit is enabled, and each
   // rail adopts its new table without conditions
   if (!loaded_ && !waiting && started_ && enabled) {
@@ -817,8 +825,8 @@ void vfseq_model::adopt_tables(const config& cfg, const port_in& in) {
     const uint32_t need_lo = vf_need(next, r, in.fuse_vf_offset[r], next.vf_ratio[r][0]);
     const bool enabled = cfg.ctrl.en_block && cfg.ctrl.en_vfseq;
     // The tick's targets are taken in the cycle after it, so T + 17 is 16
-    // cycles after the take
-    const bool allowed = enabled && idle && covered && need_lo <= cfg.vfseq.vmax &&
+    // cycles after the take. A tick cycle allows no adoption.
+    const bool allowed = enabled && idle && covered && need_lo <= cfg.vfseq.vmax && !tick &&
                          cycles_ - last_tick_ >= kAdoptAfterTick;
 
     // The bound holds while adoption stays allowed with M, Vs and the

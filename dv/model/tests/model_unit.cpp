@@ -1,4 +1,5 @@
 // Unit tests of the reference model functions against hand-worked cases.
+#include <algorithm>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -56,6 +57,22 @@ void test_table() {
   expect("fmax(119) below the table", 0, lm::vf_fmax(cfg.vfseq, 0, 0, 119));
   expect("fmax(124) with offset 5", 0, lm::vf_fmax(cfg.vfseq, 0, 5, 124));
   expect("fmax(255)", 225, lm::vf_fmax(cfg.vfseq, 0, 0, 255));
+
+  // Adoption of a table whose top point is ratio 163 at code 213
+  lm::config next = reset_config(size);
+  for (int p = 0; p < 32; p++) next.vfseq.vf_ratio[0][p] = 8 + 5 * p;
+  expect("new table, fmax(255)", 163, lm::vf_fmax(next.vfseq, 0, 0, 255));
+  expect("no point reaches 225, need 255", 255, lm::vf_need(next.vfseq, 0, 0, 225));
+  expect("no point reaches 225, not covered at 255", 0, lm::vf_covers(next.vfseq, 0, 0, 225, 255));
+  expect("no point reaches 164, not covered at 255", 0, lm::vf_covers(next.vfseq, 0, 0, 164, 255));
+  expect("163 covered at 255", 1, lm::vf_covers(next.vfseq, 0, 0, 163, 255));
+  expect("163 covered at 213", 1, lm::vf_covers(next.vfseq, 0, 0, 163, 213));
+  expect("163 not covered at 212", 0, lm::vf_covers(next.vfseq, 0, 0, 163, 212));
+  expect("158 covered at 210", 1, lm::vf_covers(next.vfseq, 0, 0, 158, 210));
+  expect("159 not covered at 210", 0, lm::vf_covers(next.vfseq, 0, 0, 159, 210));
+  expect("163 with offset 42 covered at 255", 1, lm::vf_covers(next.vfseq, 0, 42, 163, 255));
+  expect("163 with offset 43 saturates and is covered at 255", 1, lm::vf_covers(next.vfseq, 0, 43, 163, 255));
+  expect("163 with offset 42 not covered at 254", 0, lm::vf_covers(next.vfseq, 0, 42, 163, 254));
 }
 
 // ALLOCATOR
@@ -296,6 +313,56 @@ void test_therm() {
   expect("warn held in the hysteresis band", 1, therm.pub.warn[2]);
 }
 
+// A step from near zero to near full scale, and the whole range of f, x and
+// filt_shift against floor((d + r) / 2^s) taken by integer division
+void test_therm_filter() {
+  expect("step 48 to 16368 at shift 7", 176, lm::therm_model::filter_step(48, 16368, 7));
+  expect("step 16 to 16368 at shift 6", 272, lm::therm_model::filter_step(16, 16368, 6));
+  expect("step 0 to 16368 at shift 5", 512, lm::therm_model::filter_step(0, 16368, 5));
+  expect("step 16368 to 0 at shift 7", 16240, lm::therm_model::filter_step(16368, 0, 7));
+  expect("step 48 to 16368 at shift 0", 16368, lm::therm_model::filter_step(48, 16368, 0));
+  expect("step 16367 to 16368 at shift 1", 16368, lm::therm_model::filter_step(16367, 16368, 1));
+
+  for (uint32_t shift = 0; shift <= 7; shift++) {
+    const int64_t den = int64_t(1) << shift;
+    const int64_t round = shift > 0 ? den / 2 : 0;
+    long long wrong = 0, outside = 0;
+    for (int64_t filt = 0; filt <= 1023 * 16; filt++) {
+      for (int64_t code = 0; code <= 1023; code++) {
+        const int64_t x = code * 16;
+        const int64_t num = x - filt + round;
+        int64_t quot = num / den;
+        if (num % den != 0 && num < 0) quot--;
+        const int64_t seen = lm::therm_model::filter_step(filt, x, shift);
+        if (seen != filt + quot) wrong++;
+        if (seen < std::min(filt, x) || seen > std::max(filt, x)) outside++;
+      }
+    }
+    expect("filter steps off the rule at shift " + std::to_string(shift), 0, wrong);
+    expect("filter steps outside [f, x] at shift " + std::to_string(shift), 0, outside);
+  }
+
+  // The sequence of a core enabled at code 3, then given 1023
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_therm = true;
+  cfg.therm.filt_shift = 7;
+  cfg.therm.range_lo = 0;
+  cfg.therm.range_hi = 1023;
+  lm::therm_model therm;
+  therm.reset(size);
+  therm.start_pass(cfg, {3, 1, 0, 1023});
+  therm.publish();
+  expect("code 3 initializes f to 48", 48, therm.pub.temp[0]);
+  therm.start_pass(cfg, {1023, 1023, 1023, 0});
+  therm.publish();
+  expect("pass from 48 to code 1023 at shift 7", 176, therm.pub.temp[0]);
+  expect("pass from 16 to code 1023 at shift 7", 144, therm.pub.temp[1]);
+  expect("pass from 16368 to code 0 at shift 7", 16240, therm.pub.temp[3]);
+}
+
 // FAST PATH
 // One rail of four sensors, sensor 0 is driven through level 1 and level 2.
 void test_fast() {
@@ -339,7 +406,8 @@ void test_fast() {
     fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, free);
     cycle++;
   };
-  for (int i = 0; i < 40; i++) step();
+  // The warm-up is max(warmup, 2^(base_shift + 2)) = 64 updates of 24 cycles
+  for (int i = 0; i < 40 + 64 * 24; i++) step();
   expect("baseline of sensor 3", 90 * 256, fast.snsif.baseline[3]);
   expect("sensor 3 warm", 1, fast.snsif.warm[3]);
   expect("reset protection ended", 0, fast.prot);
@@ -389,6 +457,58 @@ void test_fast() {
   expect("stretch cycles counted", 3, fast.droop.stretch_cycles[0]);
 }
 
+// SENSOR WARM-UP
+// Cycles from the visit of sensor 0 that takes its baseline to the one that
+// ends its warm-up, at one visit every 24 cycles on a rail of four sensors.
+// The warm-up counts max(warmup, 2^(base_shift + 2)) updates.
+void test_fast_warmup() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  size.sensor_w = 8;
+  struct Case {
+    uint32_t warmup, base_shift;
+    long long cycles;
+    const char* name;
+  };
+  const Case cases[] = {
+      {0, 4, 64 * 24, "warmup 0 at base_shift 4 counts 64 updates"},
+      {4, 5, 128 * 24, "warmup 4 at base_shift 5 counts 128 updates"},
+      {100, 4, 100 * 24, "warmup 100 at base_shift 4 counts 100 updates"},
+      {0, 0, 4 * 24, "warmup 0 at base_shift 0 counts 4 updates"},
+      {65, 4, 65 * 24, "warmup 65 at base_shift 4 counts 65 updates"},
+  };
+  for (const Case& test : cases) {
+    lm::config cfg = reset_config(size);
+    cfg.ctrl.en_block = cfg.ctrl.en_droop = true;
+    cfg.snsif.vote = 2;
+    cfg.snsif.base_shift = test.base_shift;
+    cfg.snsif.warmup = test.warmup;
+    cfg.snsif.range_lo = 0;
+    cfg.snsif.range_hi = 255;
+    cfg.snsif.range_limit = 16;
+    cfg.snsif.stuck_window = 0;
+    cfg.snsif.k_gain.assign(1, 0x100);
+    cfg.snsif.ir_gain.assign(1, 0);
+    lm::fast_model fast;
+    fast.reset(size);
+    lm::port_in in(size);
+    in.sns_code.assign(4, 210);
+    const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
+    const std::vector<bool> clear(4, false);
+    const std::vector<int> valid(1, 1);
+    const std::vector<lm::rail_hold> free(1);
+    long long baseline_at = -1, warm_at = -1;
+    for (long long cycle = 0; cycle < 4000 && warm_at < 0; cycle++) {
+      fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, free);
+      if (baseline_at < 0 && fast.snsif.baseline[0] != 0) baseline_at = cycle;
+      if (fast.snsif.warm[0]) warm_at = cycle;
+    }
+    expect(std::string(test.name) + ", baseline taken", 1, baseline_at >= 0);
+    expect(test.name, test.cycles, warm_at - baseline_at);
+  }
+}
+
 // LEVEL 1 ON VNET
 // The rail of test_fast with level 1 on Vnet, assert 3 codes and release 1
 // code below the quiet code, and W = 5. Baselines 90, KV = 120 x 256, so
@@ -436,7 +556,8 @@ void test_fast_vnet() {
   auto run = [&](int cycles) {
     for (int i = 0; i < cycles; i++) step();
   };
-  run(40);
+  // The warm-up of 2^(base_shift + 2) = 64 updates of 24 cycles
+  run(40 + 64 * 24);
   expect("Vnet: baseline of sensor 0", 90 * 256, fast.snsif.baseline[0]);
   expect("Vnet: quiet code raises nothing", 0, fast.throttle_q[0]);
 
@@ -2162,7 +2283,9 @@ int main() {
   test_limit();
   test_current_loop();
   test_therm();
+  test_therm_filter();
   test_fast();
+  test_fast_warmup();
   test_fast_vnet();
   test_own_drop();
   test_didt();

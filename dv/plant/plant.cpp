@@ -148,6 +148,8 @@ void Plant::init(const std::vector<uint32_t>& vcode,
     rail.v_min_cycle = rail.v_die;
     rail.i_l = 0;
     rail.busy = false;
+    rail.droop_v = 0;
+    rail.droop_target_v = 0;
   }
   for (unsigned c = 0; c < kNumCores; ++c) {
     cores_[c].ratio = ratio[c];
@@ -203,6 +205,11 @@ void Plant::set_vr_agent(unsigned rail, VrAgent agent, unsigned late_cycles) {
 
 void Plant::set_clk_agent(unsigned core, ClkAgent agent) { cores_[core].agent = agent; }
 
+void Plant::set_die_droop(unsigned rail, double codes, double codes_per_cycle) {
+  rails_[rail].droop_target_v = codes * kMvPerCode * 1e-3;
+  rails_[rail].droop_step_v = codes_per_cycle * kMvPerCode * 1e-3;
+}
+
 uint32_t Plant::core_ratio(unsigned core) const {
   const CoreState& state = cores_[core];
   return state.clk_busy ? std::max(state.ratio, state.ratio_new) : state.ratio;
@@ -245,6 +252,11 @@ uint32_t Plant::count_events(CoreState& core, unsigned event, uint64_t events) {
 }
 
 double Plant::fmax_ratio(unsigned core, double v, double temp_c) const {
+  if (!params_.timing_tables.empty()) {
+    const double code = std::floor(v * 1e3 / kMvPerCode + 1e-9);
+    return params_.timing_tables[rail_of_core(core)].fmax(
+        static_cast<uint32_t>(std::max(0.0, std::min(255.0, code))), 0);
+  }
   const CoreState& state = cores_[core];
   const double vt = state.fmax_vt + params_.fmax_vt_per_c * (temp_c - 60.0);
   const double k = state.fmax_k * (1.0 + params_.fmax_k_per_c * (temp_c - 60.0));
@@ -469,9 +481,20 @@ void Plant::run_physics(const TopOutputs& out) {
           rail.v_reg += (target > rail.v_reg) ? step : -step;
         }
       }
-      // Semi-implicit Euler, stable at several steps per resonance period.
-      rail.i_l += (rail.v_reg - rail.v_die - p.r_ohm * rail.i_l) / p.l_h * dt_s;
-      rail.v_die += (rail.i_l - rail_amps[r] - extra) / p.c_f * dt_s;
+      if (params_.ideal_rails) {
+        const double droop_step = rail.droop_step_v / params_.substeps;
+        if (std::fabs(rail.droop_target_v - rail.droop_v) <= droop_step || droop_step <= 0) {
+          rail.droop_v = rail.droop_target_v;
+        } else {
+          rail.droop_v += (rail.droop_target_v > rail.droop_v) ? droop_step : -droop_step;
+        }
+        rail.i_l = rail_amps[r] + extra;
+        rail.v_die = rail.v_reg - rail.droop_v;
+      } else {
+        // Semi-implicit Euler, stable at several steps per resonance period.
+        rail.i_l += (rail.v_reg - rail.v_die - p.r_ohm * rail.i_l) / p.l_h * dt_s;
+        rail.v_die += (rail.i_l - rail_amps[r] - extra) / p.c_f * dt_s;
+      }
       rail.v_min_cycle = std::min(rail.v_min_cycle, rail.v_die);
       rail.i_peak = std::max(rail.i_peak, rail.i_l);
       if (p.alert_sense_ns > 0) rail.i_sense += (rail.i_l - rail.i_sense) * std::min(1.0, dt_ns / p.alert_sense_ns);

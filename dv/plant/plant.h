@@ -126,6 +126,14 @@ struct PlantParams {
   // Local network from the rail to each core and its sensor
   double local_r_ohm = 0.5e-3;
 
+  // Ideal rails for tests written in voltage codes. The die sits at the
+  // regulator output less a droop that the test sets, with no network in
+  // between. With timing tables a core meets timing up to its rail's table
+  // fmax at the die voltage rounded down to a whole code, and the silicon
+  // model above is not used.
+  bool ideal_rails = false;
+  std::vector<VfTable> timing_tables;
+
   PlantParams();
   // Sensor gain and offset that keep codes inside the range of SENSOR_W.
   void scale_sensors_to_width(unsigned sensor_w);
@@ -198,6 +206,10 @@ class Plant {
     params_.rails[rail].alert_delay_cycles = delay_cycles;
   }
   void set_alert_off(unsigned rail) { params_.rails[rail].alert_amps = std::numeric_limits<double>::max(); }
+  // Droop of an ideal rail below its regulator output in voltage codes,
+  // reached at the given rate
+  void set_die_droop(unsigned rail, double codes, double codes_per_cycle);
+  void set_sensor_offset(unsigned core, double codes) { sensor_offset_[core] = codes; }
   const PlantParams& params() const { return params_; }
   // Extra load current per rail, in A, on top of the cores, reached by a
   // linear ramp over the given time.
@@ -345,6 +357,9 @@ class Plant {
     bool alert = false;
     std::deque<bool> alert_line;  // comparator delay
     uint64_t alert_rises = 0;
+    double droop_v = 0;  // ideal rail
+    double droop_target_v = 0;
+    double droop_step_v = 0;  // per cycle
     uint32_t code_acked = 180;
     uint32_t code_target = 180;
     uint32_t code_requested = 180;

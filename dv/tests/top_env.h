@@ -162,7 +162,11 @@ class PortChecker {
              const std::vector<uint32_t>& vcode,
              const std::vector<uint32_t>& ratio);
   void set_tables(const std::vector<VfTable>& tables) { tables_ = tables; }
-  void set_timing_check(bool on) { timing_check_ = on; }
+  // Failures while the check was off are not reported when it is turned on.
+  void set_timing_check(bool on) {
+    if (on && !timing_check_) timing_seen_ = plant_.timing_failures();
+    timing_check_ = on;
+  }
   uint64_t invariant_violations() const { return invariant_violations_; }
   uint64_t handshake_violations() const { return handshake_violations_; }
   uint32_t acked_code(unsigned rail) const { return rails_[rail].acked; }

@@ -59,6 +59,16 @@ $(BUILD)/results/top_threshold_edges_min.res: $(BUILD)/top/min/lm_top_tb
 $(BUILD)/results/top_increase_droop_min.res: $(BUILD)/top/min/lm_top_tb
 	$(call run_test,top_increase_droop_min,$(call top_run,min,increase_droop,--model))
 
+# Baselines taken during a droop at 4 x 1, then random droops after the
+# warm-up, on eight seeds of the stimulus
+WARMUP_DROOP_SEEDS := 1 2 3 4 5 6 7 8
+TESTS += top_warmup_droop_min
+
+$(BUILD)/results/top_warmup_droop_min.res: $(BUILD)/top/min/lm_top_tb
+	$(call run_test,top_warmup_droop_min,fail=0; for s in $(WARMUP_DROOP_SEEDS); do \
+	  $(BUILD)/top/min/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$$s --seed $$s \
+	  --cases dv/tests/cases --test warmup_droop --model || fail=1; done; exit $$fail)
+
 $(BUILD)/results/top_increase_droop_wide1.res: $(BUILD)/top/wide1/lm_top_tb
 	$(call run_test,top_increase_droop_wide1,$(call top_run,wide1,increase_droop,--model))
 

@@ -1,0 +1,277 @@
+// Baselines taken during a droop, then random droops after the warm-up.
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+#include "lm_regs.h"
+#include "top_env.h"
+
+namespace lm {
+namespace {
+
+// DIE AND SENSORS
+// Sensor code = b + 0.4 (V - 90) with V the die voltage in codes and b
+// drawn per sensor. The die meets timing up to the table's fmax at V.
+constexpr double kSensorGain = 0.4;
+constexpr double kSensorZero = 90.0;
+constexpr double kOffsetLow = 2.0;
+constexpr double kOffsetHigh = 4.0;
+constexpr double kSensorNoise = 0.3;  // codes rms
+constexpr uint32_t kKGain = 102;  // 0.4 in u2.8
+constexpr double kSlewCodes = 0.1;  // regulator, codes per cycle
+constexpr double kEdgeCodes = 0.5;  // droop fall and rise, codes per cycle
+
+// Level 2 above need by the sensor resolution and three cycles of fall
+constexpr int32_t kMarginSet = 10;
+constexpr int32_t kMarginRel = 11;
+
+// STIMULUS
+constexpr uint32_t kRatioLow = 20;
+constexpr uint32_t kRatioHigh = 60;
+constexpr double kFirstDepthLow = 10.0;
+constexpr double kFirstDepthHigh = 30.0;
+constexpr unsigned kFirstStayLow = 400;
+constexpr unsigned kFirstStayHigh = 800;
+constexpr unsigned kAfterApply = 100;  // cycles of the droop left after the apply, at least
+constexpr double kDepthLow = 2.0;
+constexpr double kDepthHigh = 31.0;
+constexpr unsigned kHoldLow = 0;
+constexpr unsigned kHoldHigh = 400;
+constexpr unsigned kGapLow = 100;
+constexpr unsigned kGapHigh = 1500;
+
+// RUN
+constexpr uint64_t kWarmLimit = 65536;  // above 2,048 updates of 24 cycles
+constexpr unsigned kWarmPoll = 240;
+constexpr uint64_t kDroopCycles = 50000;
+
+// Threshold as Fast path (Shared datapath) forms it, floor by arithmetic shift
+uint32_t threshold_of(int64_t baseline, uint32_t k_gain, uint32_t need, int32_t margin) {
+  const int64_t sum = baseline + static_cast<int64_t>(k_gain) * (static_cast<int64_t>(need) + margin);
+  const int64_t floor = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
+  return static_cast<uint32_t>(std::min<int64_t>(std::max<int64_t>(floor, 0), int64_t(1) << kSensorW));
+}
+
+// Sensor registers at their reset values, the level-2 margins and the gains
+// of this die apart
+void sensor_config(TopConfig& cfg) {
+  const uint32_t ctrl = LM_SNS_CTRL_RESET(kNumCores);
+  cfg.vote = (ctrl & LM_SNS_CTRL_VOTE_MASK) >> LM_SNS_CTRL_VOTE_SHIFT;
+  cfg.base_shift = (ctrl & LM_SNS_CTRL_BASE_SHIFT_MASK) >> LM_SNS_CTRL_BASE_SHIFT_SHIFT;
+  cfg.range_limit = (ctrl & LM_SNS_CTRL_RANGE_LIMIT_MASK) >> LM_SNS_CTRL_RANGE_LIMIT_SHIFT;
+  cfg.freeze_max = (LM_SNS_TIME_RESET & LM_SNS_TIME_FREEZE_MAX_MASK) >> LM_SNS_TIME_FREEZE_MAX_SHIFT;
+  cfg.warmup = (LM_SNS_TIME_RESET & LM_SNS_TIME_WARMUP_MASK) >> LM_SNS_TIME_WARMUP_SHIFT;
+  const uint32_t range = LM_SNS_RANGE_RESET(kSensorW);
+  cfg.range_lo = (range & LM_SNS_RANGE_LO_MASK) >> LM_SNS_RANGE_LO_SHIFT;
+  cfg.range_hi = (range & LM_SNS_RANGE_HI_MASK) >> LM_SNS_RANGE_HI_SHIFT;
+  cfg.stuck_window = (LM_SNS_STUCK_RESET & LM_SNS_STUCK_WINDOW_MASK) >> LM_SNS_STUCK_WINDOW_SHIFT;
+  reset_level1(cfg);
+  cfg.margin_set[1] = kMarginSet;
+  cfg.margin_rel[1] = kMarginRel;
+  std::fill(cfg.sensor_off.begin(), cfg.sensor_off.end(), 0);
+  std::fill(cfg.k_gain.begin(), cfg.k_gain.end(), kKGain);
+  std::fill(cfg.ir_gain.begin(), cfg.ir_gain.end(), 0);
+}
+
+VfTable reset_table() {
+  VfTable table;
+  for (unsigned p = 0; p < 32; ++p) {
+    const uint32_t word = LM_VF_TABLE_RESET(p);
+    table.ratio[p] = (word & LM_VF_TABLE_RATIO_MASK) >> LM_VF_TABLE_RATIO_SHIFT;
+    table.vcode[p] = (word & LM_VF_TABLE_VCODE_MASK) >> LM_VF_TABLE_VCODE_SHIFT;
+  }
+  return table;
+}
+
+// Ideal rails, linear sensors and the reset table as the die's timing
+void use_code_die(TopEnv& env) {
+  PlantParams& p = env.params;
+  p.ideal_rails = true;
+  p.timing_tables.assign(kNumRails, reset_table());
+  p.sensor_k = kSensorGain;
+  p.sensor_offset_spread = 0;
+  p.sensor_drift_per_c = 0;
+  p.sensor_noise = kSensorNoise;
+  p.local_r_ohm = 0;
+  // 0.5 mV per cycle of 1.876 ns at every slew setting
+  std::fill(p.slew_mv_per_us.begin(), p.slew_mv_per_us.end(), kSlewCodes * 5.0 / (kCyclePs * 1e-6));
+  p.vr_ack_delay = 0;
+  env.plant.reset(new Plant(env.h, p, env.args.seed));
+  env.checker.reset(new PortChecker(env.h, *env.plant));
+}
+
+// A core cycle above the table fmax of the die voltage without a stretch
+struct Failure {
+  uint64_t cycle = 0;
+  unsigned core = 0;
+  double vdie = 0;
+  double ratio = 0;
+  uint32_t fmax = 0;
+  uint32_t code = 0;
+};
+
+int warmup_droop(const TestArgs& args) {
+  TopEnv env(args);
+  Harness& h = env.h;
+  TopConfig& cfg = env.cfg;
+  use_code_die(env);
+  env.checker->set_timing_check(false);
+  std::mt19937_64 random(args.seed * 6151 + 11);
+  auto uniform = [&](double low, double high) { return std::uniform_real_distribution<double>(low, high)(random); };
+  auto pick = [&](unsigned low, unsigned high) { return std::uniform_int_distribution<unsigned>(low, high)(random); };
+
+  std::vector<double> offset(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    offset[c] = uniform(kOffsetLow, kOffsetHigh);
+    env.plant->set_sensor_offset(c, offset[c] - kSensorGain * kSensorZero);
+  }
+
+  sensor_config(cfg);
+  cfg.tables.assign(kNumRails, reset_table());
+  cfg.guardband.assign(kNumRails, LM_VF_GUARD_RESET & LM_VF_GUARD_GUARDBAND_MASK);
+  cfg.vmin = (LM_VF_VRANGE_RESET & LM_VF_VRANGE_VMIN_MASK) >> LM_VF_VRANGE_VMIN_SHIFT;
+  cfg.vmax = (LM_VF_VRANGE_RESET & LM_VF_VRANGE_VMAX_MASK) >> LM_VF_VRANGE_VMAX_SHIFT;
+  cfg.boot_vcode = (LM_VF_VRANGE_RESET & LM_VF_VRANGE_BOOT_VCODE_MASK) >> LM_VF_VRANGE_BOOT_VCODE_SHIFT;
+  cfg.slew_step = static_cast<uint32_t>(std::lround(kSlewCodes * 65536.0));
+  const uint32_t ctrl = kEnBlock | kEnVfseq | kEnAlloc;
+
+  // BRING-UP WITHOUT THE DROOP RESPONSE
+  if (!env.bring_up(ctrl)) return env.finish();
+  std::vector<uint32_t> ratios(kNumCores);
+  for (unsigned c = 0; c < kNumCores; ++c) ratios[c] = pick(kRatioLow, kRatioHigh);
+  env.set_requests(ratios);
+  if (!h.check(env.wait_settled(600000), "settled at ratios %u to %u", kRatioLow, kRatioHigh)) {
+    return env.finish();
+  }
+  h.step(2000);
+  const unsigned rail = 0;
+  const uint32_t vquiet = env.checker->acked_code(rail);
+  const uint32_t need = env.read(LM_VF_RAIL_NEED(rail)) & 0xFF;
+  h.note("rail %u at code %u, need %u", rail, vquiet, need);
+
+  // DROOP ACROSS THE APPLY OF EN_DROOP
+  // The apply lands at a tick some cycles after the droop has reached its
+  // bottom, and every sensor takes its baseline within one pass of 24
+  // cycles after it.
+  const double depth = uniform(kFirstDepthLow, kFirstDepthHigh);
+  const unsigned stay = pick(kFirstStayLow, kFirstStayHigh);
+  const unsigned lead = pick(20, stay - kAfterApply);
+  const unsigned fall = static_cast<unsigned>(std::ceil(depth / kEdgeCodes));
+  h.step_to_tick();
+  env.write(LM_CTRL, ctrl | kEnDroop);
+  const uint32_t count_before = env.read(LM_APPLY_STATUS) >> 16;
+  const uint64_t interval = cfg.interval_cycles;
+  uint64_t apply = h.last_tick_cycle() + interval;
+  while (apply < h.cycle() + fall + lead + 16) apply += interval;
+  h.step(apply - lead - fall - h.cycle());
+  const uint64_t first_droop = h.cycle();
+  env.plant->set_die_droop(rail, depth, kEdgeCodes);
+  const uint64_t window = apply - interval + 1;
+  if (h.cycle() < window) h.step(window - h.cycle());
+  env.write(LM_COMMIT, 1);
+  h.check(h.cycle() + 1 < apply, "COMMIT written before the apply tick");
+  h.step(apply + 8 - h.cycle());
+  const uint32_t count_after = env.read(LM_APPLY_STATUS) >> 16;
+  h.check(count_after == ((count_before + 1) & 0xFFFF) && h.last_tick_cycle() == apply,
+          "en_droop applied at the tick of cycle %llu", static_cast<unsigned long long>(apply));
+  h.step(first_droop + fall + stay - h.cycle());
+  env.plant->set_die_droop(rail, 0.0, kEdgeCodes);
+  h.note("droop of %.1f codes from cycle %llu, bottom for %u cycles, en_droop applied %u cycles into it", depth,
+         static_cast<unsigned long long>(first_droop), stay, lead);
+  const uint64_t unprotected = env.plant->timing_failures();
+  h.note("%llu failing core-cycles while the droop response was off or warming up (not checked)",
+         static_cast<unsigned long long>(unprotected));
+
+  // WARM-UP ON A QUIET DIE
+  bool warm = false;
+  while (!warm && h.cycle() < apply + kWarmLimit) {
+    h.step(kWarmPoll);
+    warm = true;
+    for (unsigned c = 0; c < kNumCores; ++c) warm &= (env.read(LM_CORE_FLAGS(c)) & 3) == 2;
+  }
+  if (!h.check(warm, "every sensor warm within %llu cycles of the apply", static_cast<unsigned long long>(kWarmLimit))) {
+    return env.finish();
+  }
+  const uint32_t need_warm = env.read(LM_VF_RAIL_NEED(rail)) & 0xFF;
+  h.note("every sensor warm %llu cycles after the apply, need %u", static_cast<unsigned long long>(h.cycle() - apply),
+         need_warm);
+  for (unsigned c = 0; c < kNumCores; ++c) {
+    const int64_t baseline = static_cast<int32_t>(env.read(LM_SNS_BASELINE(c)));
+    const uint32_t level2 = threshold_of(baseline, kKGain, need_warm, kMarginSet);
+    const double quiet = 256.0 * (offset[c] + kSensorGain * (vquiet - kSensorZero)) - double(kKGain) * vquiet;
+    const double share = (quiet - baseline) / (256.0 * kSensorGain * depth);
+    h.note("sensor %u: level-2 assert below code %u, the code of a die at %.1f, %.0f%% of the droop in the baseline",
+           c, level2, kSensorZero + (level2 - offset[c]) / kSensorGain, 100.0 * share);
+  }
+
+  // RANDOM DROOPS
+  env.plant->clear_timing_failures();
+  env.checker->set_timing_check(true);
+  const uint64_t stretched_before = env.plant->stretch_cycles();
+  uint64_t own_failures = 0;
+  Failure first;
+  bool seen = false;
+  uint64_t last = 0;
+  const int watch = h.add_callback(Stage::kChecker, [&](Harness& hh) {
+    for (unsigned c = 0; c < kNumCores; ++c) {
+      const double vdie = env.plant->core_mv(c) / 5.0;
+      const uint32_t code = static_cast<uint32_t>(std::max(0.0, std::floor(vdie + 1e-9)));
+      const uint32_t fmax = cfg.tables[rail_of_core(c)].fmax(code, 0);
+      if (hh.out().lm_core_stretch[c] || env.plant->core_ratio_running(c) <= fmax) continue;
+      ++own_failures;
+      last = hh.cycle();
+      if (!seen) {
+        seen = true;
+        first = Failure{hh.cycle(), c, vdie, env.plant->core_ratio_running(c), fmax, env.plant->sensor_code(c)};
+      }
+    }
+  });
+  const uint64_t droop_start = h.cycle();
+  unsigned droops = 0;
+  bool shown = false;
+  while (h.cycle() < droop_start + kDroopCycles) {
+    const double d = uniform(kDepthLow, kDepthHigh);
+    const unsigned edge = static_cast<unsigned>(std::ceil(d / kEdgeCodes));
+    env.plant->set_die_droop(rail, d, kEdgeCodes);
+    h.step(edge + pick(kHoldLow, kHoldHigh));
+    env.plant->set_die_droop(rail, 0.0, kEdgeCodes);
+    h.step(edge);
+    ++droops;
+    if (seen && !shown) {
+      shown = true;
+      const int64_t baseline = static_cast<int32_t>(env.read(LM_SNS_BASELINE(first.core)));
+      const uint32_t now_need = env.read(LM_VF_RAIL_NEED(rail_of_core(first.core))) & 0xFF;
+      h.note("first failure: cycle %llu, core %u, die %.2f, ratio %.0f above fmax %u, sensor code %u, level-2 "
+             "assert below code %u (need %u), stretch expected and not seen",
+             static_cast<unsigned long long>(first.cycle), first.core, first.vdie, first.ratio, first.fmax,
+             first.code, threshold_of(baseline, kKGain, now_need, kMarginSet), now_need);
+    }
+    h.step(pick(kGapLow, kGapHigh));
+  }
+  h.remove_callback(watch);
+
+  const uint64_t stretched = env.plant->stretch_cycles() - stretched_before;
+  std::printf("warmup_droop seed %llu: %llu failing core-cycles in %llu cycles after the warm-up, %u droops, "
+              "%llu stretched core-cycles\n",
+              static_cast<unsigned long long>(args.seed), static_cast<unsigned long long>(own_failures),
+              static_cast<unsigned long long>(h.cycle() - droop_start), droops,
+              static_cast<unsigned long long>(stretched));
+  if (seen) {
+    std::printf("warmup_droop seed %llu: failures from %llu to %llu cycles after the warm-up\n",
+                static_cast<unsigned long long>(args.seed), static_cast<unsigned long long>(first.cycle - droop_start),
+                static_cast<unsigned long long>(last - droop_start));
+  }
+  h.check(stretched > 0, "the droops reached level 2");
+  h.check(own_failures == 0, "no core above the table fmax of its die voltage without a stretch (%llu core-cycles)",
+          static_cast<unsigned long long>(own_failures));
+  h.check(env.plant->timing_failures() == own_failures, "plant counted the same failing core-cycles (%llu)",
+          static_cast<unsigned long long>(env.plant->timing_failures()));
+  return env.finish();
+}
+
+RegisterTest register_warmup_droop("warmup_droop", warmup_droop);
+
+}  // namespace
+}  // namespace lm

@@ -191,7 +191,8 @@ int warmup_droop(const TestArgs& args) {
     warm = true;
     for (unsigned c = 0; c < kNumCores; ++c) warm &= (env.read(LM_CORE_FLAGS(c)) & 3) == 2;
   }
-  if (!h.check(warm, "every sensor warm within %llu cycles of the apply", static_cast<unsigned long long>(kWarmLimit))) {
+  if (!h.check(warm, "every sensor warm within %llu cycles of the apply",
+               static_cast<unsigned long long>(kWarmLimit))) {
     return env.finish();
   }
   const uint32_t need_warm = env.read(LM_VF_RAIL_NEED(rail)) & 0xFF;
@@ -202,7 +203,8 @@ int warmup_droop(const TestArgs& args) {
     const uint32_t level2 = threshold_of(baseline, kKGain, need_warm, kMarginSet);
     const double quiet = 256.0 * (offset[c] + kSensorGain * (vquiet - kSensorZero)) - double(kKGain) * vquiet;
     const double share = (quiet - baseline) / (256.0 * kSensorGain * depth);
-    h.note("sensor %u: level-2 assert below code %u, the code of a die at %.1f, %.0f%% of the droop in the baseline",
+    h.note("sensor %u: level-2 assert below code %u, the code of a die at %.1f, about %.0f%% of the droop in "
+           "the baseline",
            c, level2, kSensorZero + (level2 - offset[c]) / kSensorGain, 100.0 * share);
   }
 

@@ -172,6 +172,11 @@ bool own_drop_bring_up(TopEnv& env, Workload& idle, Workload& vector) {
   Harness& h = env.h;
   reset_level1(env.cfg);
   env.cfg.base_shift = reset_shift();
+  // The warm-up at the reset base_shift lasts at least 2^(base_shift + 2)
+  // updates, several stuck windows at 4 cores. At six bits the plant's noise
+  // is a tenth of a code, so a quiet sensor would read as stuck and go bad
+  // before it is warm.
+  if (kSensorW <= 6) env.cfg.stuck_window = 0;
   env.cfg.request.assign(kNumCores, 100);
   env.program_own_drop();
   if (!h.check(env.load_workload("idle", idle) && env.load_workload("vector", vector), "workloads loaded")) {

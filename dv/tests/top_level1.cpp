@@ -636,15 +636,20 @@ int level1_rail_fault(const TestArgs& args, RailFault fault, bool reset_shift) {
     }
     check_thresholds(forced, "at the forced need");
 
-    // Later droops are aimed 6 codes below the expected threshold at the
-    // forced need, from the smallest depth per ampere seen so far.
+    // Later droops are aimed 3 codes below the expected threshold at the
+    // forced need, from the smallest depth per ampere seen so far. A pulse
+    // reaches its depth within a few cycles and ends up to 4 codes deeper
+    // than aimed, while level 2 at the forced need sits about 7 codes above
+    // the plant's timing limit of core 0 at the fail-safe ratio. A deeper aim
+    // fails timing in the cycle of the crossing, before any response can
+    // stretch the core.
     const std::vector<double> quiet = quiet_codes();
     double headroom = 1e9;
     for (unsigned i = 0; i < kCoresPerRail; ++i) {
       headroom = std::min(headroom, quiet[i] - static_cast<double>(expected[rail * kCoresPerRail + i]));
     }
     if (h.check(codes_per_amp > 0.0 && codes_per_amp < 1e9, "droops on rail %u measurable", rail)) {
-      pulse_amps = std::max(pulse_amps, (headroom + 6.0) / codes_per_amp);
+      pulse_amps = std::max(pulse_amps, (headroom + 3.0) / codes_per_amp);
     }
     h.note("rail %u: need %lld from %lld, level 2 of core %u at %lld from %lld, %.1f codes of headroom, "
            "pulses of %.0f A", rail, static_cast<long long>(forced[rail]), static_cast<long long>(need[rail]),

@@ -122,13 +122,22 @@ TEST_ORDER = $(LONG_FIRST) $(filter-out $(LONG_FIRST),$(TOP_FIRST)) \
 # make -j queues a job when its prerequisites are done, behind every job
 # queued before it. The lm_top binaries are therefore built in a first pass,
 # or their links would wait for every unit build. A failure here is reported
-# again by the second pass.
+# again by the second pass. The first pass builds only the binaries that a
+# test of the list runs, which it reads from make's rule database as the
+# first prerequisite of each result, so lm_top_tb at 64 x 8 is not built
+# for the model tests alone.
 TOP_BINARIES := $(foreach s,default max min,$(BUILD)/top/$(s)/lm_top_tb $(BUILD)/model/$(s)/model_tb)
+test_binaries = $(MAKE) --no-print-directory -pq $(firstword $(RESULTS)) 2>/dev/null \
+  | sed -n 's@^$(BUILD)/results/\([^:]*\)\.res: \([^ ]*\).*@\1 \2@p' \
+  | awk -v tests="$(TESTS)" -v binaries="$(TOP_BINARIES)" \
+  'BEGIN { split(tests, t, " "); for (i in t) run[t[i]] = 1; \
+  split(binaries, b, " "); for (i in b) top[b[i]] = 1 } run[$$1] && top[$$2] { print $$2 }' | sort -u
 
 # A pass with no goals would make the default goal, so an empty list skips it.
 test:
 	@rm -rf $(BUILD)/results
-	$(if $(strip $(TOP_BINARIES)),@$(MAKE) --no-print-directory -k -j$(JOBS) $(TOP_BINARIES) || true)
+	@binaries="$$($(test_binaries))"; \
+	if [ -n "$$binaries" ]; then $(MAKE) --no-print-directory -k -j$(JOBS) $$binaries || true; fi
 	$(if $(strip $(TEST_ORDER)),@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER))
 	@python3 dv/summarize.py $(BUILD)/results dv/known_failing.txt $(TESTS)
 

@@ -42,12 +42,14 @@ VL_SIM_FLAGS := -Werror-USERFATAL --assert --x-assign unique --x-initial unique 
 # precompiled headers than they save (droop at 32 x 4: 20 s of CPU against
 # 34 s). lm_top keeps its split files, which finish sooner on two cores.
 # The run-time library is compiled with the same flags in every build, so
-# ccache compiles it once per run.
+# ccache compiles it once per run. It is compiled at -O2, because its
+# assertion switch test runs for every assertion on every cycle. That takes
+# 5 s more of compile per run and saves about 6 % of every long run.
 # VL_OPT_SLOW, when set, replaces C_OPT for the code that runs once at
 # construction. make coverage sets it to -O0, because the coverage point
 # table of lm_top is one function that g++ took over 20 minutes on at -O1.
 # $(call vl_make,MDIR,PREFIX,C_OPT,TB_CFLAGS[,PARALLEL])
-VL_RUNTIME_OPT := -O1
+VL_RUNTIME_OPT := -O2
 vl_make = $(MAKE) --no-print-directory -C $(1) -f $(2).mk -f $(CURDIR)/dv/harness/verilated_user.mk \
   VM_PARALLEL_BUILDS=$(or $(5),0) OPT_FAST="$(3)" OPT_SLOW="$(or $(VL_OPT_SLOW),$(3))" \
   OPT_GLOBAL="$(VL_RUNTIME_OPT)" TB_CFLAGS="$(4)"

@@ -19,14 +19,15 @@ TOP_VL_OPT_wide1 := -O0
 TOP_VL_OPT_odd := -O0
 
 # The harness, plant and reference model are compiled at -O2 for the default
-# and max points, which carry the long runs, and without optimization for the
-# min point, whose three runs take seconds. The wide1 and odd points are used
-# by make sweep alone.
+# and max points, which carry the long runs, and at -O1 for the min point.
+# There -O1 costs 10 s more of compile than -O0 and halves the runs, while
+# -O2 would cost 65 s more. The wide1 and odd points are used by make sweep
+# alone.
 HARNESS_SRCS := dv/harness/harness.cpp
 HARNESS_HDRS := dv/harness/harness.h sw/lm_regs.h
 HARNESS_CXX ?= g++
 HARNESS_OPT_default := -O2
-HARNESS_OPT_min := -O0
+HARNESS_OPT_min := -O1
 HARNESS_OPT_max := -O2
 HARNESS_OPT_wide1 := -O1
 HARNESS_OPT_odd := -O1

@@ -9,11 +9,14 @@ TOP_SIZES := default min max wide1 odd
 
 # C++ OPTIMIZATION
 # The default point carries the long target runs and is compiled at -O1.
-# -O2 is not used, because g++ took over 500 s on one file of the model. The
-# other points are compiled without optimization, because their runs are
-# short or few and their build time dominates.
+# -O2 is not used, because g++ took over 500 s on one file of the model, and
+# with the construction code left at -O1 target_limits ran 25 % slower. The
+# min point is compiled at -O1 as well, which costs 10 s more of compile than
+# -O0 and cuts its runs to a fifth. The other points are compiled without
+# optimization, because their runs are short or few and their build time
+# dominates.
 TOP_VL_OPT_default := -O1
-TOP_VL_OPT_min := -O0
+TOP_VL_OPT_min := -O1
 TOP_VL_OPT_max := -O0
 TOP_VL_OPT_wide1 := -O0
 TOP_VL_OPT_odd := -O0

@@ -68,3 +68,13 @@ endif
 ifneq ($(filter $(LM_UNIT),lm_pmeter lm_vfseq lm_snsif),)
 export CORE_UTILIZATION = 30
 endif
+
+# The minimum input delays take fast-corner figures at both corners, so at
+# WC, where our trees are longest, every input of a unit is padded for hold.
+# lm_therm's hold repair after CTS needs more buffers than the default cap
+# of 20% of its cells (it stopped at -103.7 ps on its sensor-code inputs
+# with 995 buffers), so its repair runs in a hook with a cap of 60%.
+ifneq ($(filter $(LM_UNIT),lm_therm),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_DIR)/cts_repair.tcl
+endif

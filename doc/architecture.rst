@@ -523,14 +523,14 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - Area (um2)
      - Budget (cells)
    * - ``lm_regs``
-     - 56,935
+     - 56,424
      - 14,843
-     - 9,498
+     - 9,470
      - 60,000
    * - ``lm_vfseq``
-     - 59,411
-     - 4,514
-     - 7,124
+     - 60,098
+     - 4,522
+     - 7,200
      - 30,000
    * - ``lm_limit``
      - 29,861
@@ -543,14 +543,14 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 3,931
      -
    * - ``lm_snsif``
-     - 29,399
-     - 5,254
-     - 4,351
+     - 29,578
+     - 5,324
+     - 4,385
      -
    * - ``lm_therm``
-     - 10,354
-     - 2,971
-     - 1,776
+     - 10,538
+     - 2,972
+     - 1,797
      -
    * - ``lm_didt``
      - 10,840
@@ -583,15 +583,18 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 797
      -
    * - total
-     - 267,069
-     - 42,330
-     - 37,847
+     - 267,608
+     - 42,409
+     - 37,950
      - 200,000
 
 Every row comes from one ``make synth`` run of the shipped RTL, with a
-slow-corner WNS of +88.4 ps, hold before clock-tree synthesis +66.9 ps and
-no failing endpoint. The worst paths end in the voltage request of the
-sequencer's plan, from the guardband offset of ``lm_agb``. The regulator
+slow-corner WNS of +99.4 ps, hold before clock-tree synthesis +0.3 ps and
+no failing endpoint. The found flags of the sequencer's lookups and the
+register stage of its adoption strobe added 687 cells and 8 flops to
+``lm_vfseq``, the 18-bit warm-up counts 179 cells and 70 flops to
+``lm_snsif``, and the wider filter step 184 cells and one flop to
+``lm_therm``. The regulator
 alert added ``lm_valert`` (6,666 cells, 892 flops, most of them the captured
 ratios and the timers), 1,019 cells to ``lm_droop`` for the alert level in
 every core's output maximum and ramp, 930 to ``lm_alloc`` for the second cap

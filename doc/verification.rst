@@ -627,7 +627,7 @@ Tests
        lookups under table, offset and target changes
        and step, the boot and fail-safe floors, guardband offset steps
    * - top level
-     - the 19 tests of ``dv/tests/top.mk`` (``top_plant_check`` is
+     - the 22 tests of ``dv/tests/top.mk`` (``top_plant_check`` is
        described under plant)
      - register smoke, reset in traffic, reset protection, reset from random
        flop values on eight seeds (``top_reset_start``), latency, vote,
@@ -641,7 +641,14 @@ Tests
        reset with rails below the boot code, the edge interrupts
        ``SNS_BAD``, ``SNS_BLIND``, ``THERM_WARN``, ``THERM_HIGH``,
        ``THERM_CRIT``, ``THERM_FAULT``, ``ALLOC_INFEASIBLE`` and
-       ``TEL_STALE`` each enabled on its own (``top_irq_edges``), and a
+       ``TEL_STALE`` each enabled on its own (``top_irq_edges``), the
+       thermal filter stepped from codes 3, 1 and 0 to 1023 at shifts 7, 6
+       and 5 (``top_therm_filter_step``), a V-F table whose top ratio is
+       below the running cores committed at code 255, adopted only once the
+       cores are at or below its cap (``top_table_top_ratio``), baselines
+       taken in a droop at 4 x 1 followed by random droops once every sensor
+       is warm, on eight seeds with no unstretched core-cycle above the
+       table fmax of the die voltage (``top_warmup_droop_min``), and a
        short sweep at 4 x 1, all compared with the model every cycle.
        ``make sweep`` runs the sweep in full at 4 x 1, 64 x 8, 64 x 1 and
        40 x 8 and the droop after an increase at 64 x 1, which left ``make
@@ -3843,8 +3850,83 @@ under the present budgets, and their layouts can go on. The small hold
 misses of ``lm_regs`` (-1.1 ps at WC, -1.4 ps at BC) are the same under
 both and are left to the repair after detailed routing.
 
-Results
-~~~~~~~
+Results under the present minimum delays
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four units have been laid out at 8 x 2 under the constraints above, with
+the fast-corner minimum delays and the bound on ``vr_lm_alert``, on a
+machine shared with other work at a load average of 9 to 19 on 8 cores.
+``lm_valert`` was laid out from the RTL before the fixes of this tree,
+which do not touch it. ``lm_therm``, ``lm_vfseq`` and ``lm_snsif`` were laid
+out from the RTL of this tree (the wider thermal filter step, the V-F table
+adoption that needs a covering point and its registered strobe, and the
+warm-up of at least 2^(base_shift + 2) updates).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+   * - ``lm_valert``
+     - routed
+     - +145.3
+     - +7.4
+     - +267.6
+     - +31.1
+     - 0
+   * - ``lm_vfseq``
+     - global route
+     - -8.4
+     - +20.4
+     - +245.3
+     - +21.7
+     - not routed
+   * - ``lm_snsif``
+     - global route
+     - +193.3
+     - +19.4
+     - +291.4
+     - +17.4
+     - not routed
+   * - ``lm_therm``
+     - global route
+     - +195.6
+     - +0.4
+     - +294.5
+     - +22.3
+     - not routed
+
+Slacks are in ps. The routed ``lm_valert`` has no unrouted or open net,
+its least removal slack is +22.5 ps at WC, its alert paths take 19.6 ps
+against the bound of 469 ps, and the flow took 842 s with a peak of
+1.78 GB. The global-route rows are ``make pnr-stage PNR_STAGE=5_1_grt``
+with parasitics estimated from the global route. ``lm_vfseq`` misses WC
+setup there on three bits of a rail's request code, from
+``regs_vfseq_cfg_q``. The table-adoption strobe, which missed by 140.6 ps
+when it was unregistered, now leaves a flop and does not appear among the
+failing paths. ``lm_vfseq`` and ``lm_snsif`` were stopped in the second
+pass of detailed routing, after about an hour of it, with 1,961 and 2,217
+violations in that pass, and ``lm_therm``, routed on one core, was still in
+its second pass (578 violations) after 90 minutes, so none of the three
+has a routed result.
+
+The minimum delays hold at both corners, so the hold repair after
+clock-tree synthesis pads inputs for WC as well. ``lm_therm`` needed
+1,271 hold buffers there (up to 264 ps on its sensor-code inputs), past the
+flow's default cap of 20% of the cells, so its repair runs in a hook with a
+cap of 60% (``syn/cts_repair.tcl``). ``make gatesim`` and ``make resetx``
+have not run with any of these units in place.
+
+Results under the earlier minimum delays
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layouts below took a minimum input delay of 193.8 ps and a minimum
+output delay of 0 on every port.
 
 We laid out every unit again at 8 x 2 with ``make pnr PNR_UNIT=<unit>``, in
 up to six flow runs side by side of one or two cores each, on a machine
@@ -4255,10 +4337,11 @@ out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
 cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 ``top_safe_raise_again`` fails on the throttle of the cleared core.
 
-Layout has been run unit by unit at 8 x 2, and six of eleven units are
-routed (see Layout). Formal proofs cover only the units and sizes under
-Formal proofs. ``make coverage`` ran to the end on the shipped RTL and
-passed (see Coverage). Synthesis and pre-placement timing (``make synth``)
+Layout has been run unit by unit at 8 x 2, and only ``lm_valert`` is
+routed under the present minimum delays (see Layout). Formal proofs cover
+only the units and sizes under Formal proofs. ``make coverage`` ran to the
+end on the RTL before the thermal, sequencer and intake fixes of this tree
+and passed (see Coverage). Synthesis and pre-placement timing (``make synth``)
 ran on the shipped RTL.
 
 Own-drop timing

@@ -498,7 +498,7 @@ class vfseq_model {
                        const std::vector<bool>& force) const;
   uint32_t rail_floor(const config& cfg, int rail, uint32_t exposure_max) const;
   uint32_t rail_vt(const config& cfg, int rail, const std::vector<uint32_t>& target,
-                   const std::vector<bool>& force) const;
+                   const std::vector<bool>& force, uint32_t cap = UINT32_MAX) const;
   uint32_t pending_vt(const config& cfg, int rail, const port_in& in, const std::vector<uint32_t>& target,
                       const std::vector<bool>& force) const;
   uint32_t boot_floor(const config& cfg, int rail, const port_in& in) const;

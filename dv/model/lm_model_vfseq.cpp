@@ -180,10 +180,10 @@ uint32_t vfseq_model::core_target(const config& cfg, int c, const std::vector<ui
 }
 
 uint32_t vfseq_model::rail_vt(const config& cfg, int r, const std::vector<uint32_t>& target,
-                              const std::vector<bool>& force) const {
+                              const std::vector<bool>& force, uint32_t cap) const {
   uint32_t max_t = 0;
   for (int c = r * size_.cores_per_rail(); c < (r + 1) * size_.cores_per_rail(); c++) {
-    max_t = std::max(max_t, core_target(cfg, c, target, force));
+    max_t = std::max(max_t, std::min(core_target(cfg, c, target, force), cap));
   }
   const int64_t guard = std::max<int64_t>(int64_t(cfg.vfseq.guardband[r]) + agb_offset_[r], 0);
   const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + guard;
@@ -200,14 +200,9 @@ uint32_t vfseq_model::pending_vt(const config& cfg, int r, const port_in& in, co
   const bool fits = vf_need(next, r, offset, next.vf_ratio[r][0]) <= cfg.vfseq.vmax;
   const uint32_t cap = fits ? std::min(table_.vf_ratio[r][31], vf_fmax(next, r, offset, cfg.vfseq.vmax))
                             : table_.vf_ratio[r][0];
-  uint32_t max_t = 0, m = 0;
-  for (int c = r * size_.cores_per_rail(); c < (r + 1) * size_.cores_per_rail(); c++) {
-    max_t = std::max(max_t, std::min(core_target(cfg, c, target, force), cap));
-    m = std::max(m, exposure(c));
-  }
-  const int64_t guard = std::max<int64_t>(int64_t(cfg.vfseq.guardband[r]) + agb_offset_[r], 0);
-  const int64_t raw = int64_t(vf_need(table_, r, offset_[r], max_t)) + guard;
-  uint32_t vt = uint32_t(clamp64(raw, cfg.vfseq.vmin, cfg.vfseq.vmax));
+  uint32_t m = 0;
+  for (int c = r * size_.cores_per_rail(); c < (r + 1) * size_.cores_per_rail(); c++) m = std::max(m, exposure(c));
+  uint32_t vt = rail_vt(cfg, r, target, force, cap);
   if (next.vf_ratio[r][31] >= m) vt = std::max(vt, std::min(vf_need(next, r, offset, m), cfg.vfseq.vmax));
   return vt;
 }

@@ -72,9 +72,9 @@ module lm_vfseq_plan
   logic signed [  CODE_SUM_W-1:0]              guard_sum;
   logic signed [  CODE_SUM_W-1:0]              guard_total;
   logic signed [  CODE_SUM_W-1:0]              vt_sum;
-  logic signed [  CODE_SUM_W-1:0]              floor_guarded;
   logic signed [  CODE_SUM_W-1:0]              floor_sum;
-  logic        [     VCODE_W-1:0]              floor_code;
+  logic        [     VCODE_W-1:0]              others_max;
+  logic        [     VCODE_W-1:0]              others_vmax;
   logic        [     VCODE_W-1:0]              vreq_d;
   logic        [     VCODE_W-1:0]              vt_clamped;
   logic        [     VCODE_W-1:0]              vt_raise;
@@ -86,7 +86,6 @@ module lm_vfseq_plan
   logic        [     VCODE_W-1:0]              safe_code;
   logic        [     VCODE_W-1:0]              safe_floor_d;
   logic        [     VCODE_W-1:0]              safe_floor_q;
-  logic        [     VCODE_W-1:0]              vreq_normal;
 
   logic        [    OFFSET_W-1:0]              fuse_offset_q;
   logic                                        tick_seen_q;
@@ -236,23 +235,27 @@ module lm_vfseq_plan
   // RAIL FLOOR
   // The floor carries the guardband too, up to vmax, so a rail held up by a
   // timed-out core keeps its margin to the thresholds. It never goes below
-  // the need of the reach.
-  assign floor_guarded = $signed({3'b000, need_q}) + $signed({3'b000, guardband});
-  assign floor_sum     = floor_guarded + CODE_SUM_W'($signed(agb_offset));
+  // the need of the reach. The request is the largest of the floor, the
+  // target and the supervisor floor. The floor is max(need, min(vmax, sum)),
+  // so the request is max(others, min(vmax, sum)) with others the registered
+  // terms. That takes the sum through two compares side by side and one
+  // select, in parallel with the maximum of the registered terms.
+  assign floor_sum = $signed({3'b000, need_q}) + $signed({3'b000, guardband})
+                   + CODE_SUM_W'($signed(agb_offset));
 
   always_comb begin
+    others_max = (vcode_target_q > need_q) ? vcode_target_q : need_q;
+    if (safe_floor_q > others_max) begin
+      others_max = safe_floor_q;
+    end
+    others_vmax = (vmax > others_max) ? vmax : others_max;
     if (floor_sum > $signed({3'b000, vmax})) begin
-      floor_code = vmax;
-    end else if (floor_sum < $signed({3'b000, need_q})) begin
-      floor_code = need_q;
+      vreq_d = others_vmax;
+    end else if (floor_sum > $signed({3'b000, others_max})) begin
+      vreq_d = floor_sum[VCODE_W-1:0];
     end else begin
-      floor_code = floor_sum[VCODE_W-1:0];
+      vreq_d = others_max;
     end
-    if (need_q > floor_code) begin
-      floor_code = need_q;
-    end
-    vreq_normal = (floor_code > vcode_target_q) ? floor_code : vcode_target_q;
-    vreq_d      = (safe_floor_q > vreq_normal) ? safe_floor_q : vreq_normal;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -308,7 +308,7 @@ def add_inputs(gold, gate):
 
 
 def wrapper(ports, probes=(), checks=(), drivers=(), assumes=()):
-    """Top that starts in reset, holds test_mode low and checks the miter's trigger and lemmas.
+    """Top that starts in reset, holds test_mode low where present and checks the miter's trigger and lemmas.
 
     Each driver (port, reset value, next value) feeds a port from a flop, as
     the parent of a module does, and the next value names other ports with
@@ -327,8 +327,9 @@ def wrapper(ports, probes=(), checks=(), drivers=(), assumes=()):
         lines += [f"  logic [{widths['in_' + port] - 1}:0] {port}_q;",
                   "  always @(posedge clk or negedge rst_n)",
                   f"    if (!rst_n) {port}_q <= {reset}; else {port}_q <= {value};"]
-    lines += ["", "  miter u_miter (",
-              "      .in_clk(clk),", "      .in_rst_n(rst_n),", "      .in_test_mode(1'b0),"]
+    lines += ["", "  miter u_miter (", "      .in_clk(clk),", "      .in_rst_n(rst_n),"]
+    if "in_test_mode" in widths:
+        lines += ["      .in_test_mode(1'b0),"]
     lines += [f"      .in_{port}({port}_q)," for port, _, _ in drivers]
     lines += [f"      .{name}({name[3:]}_i)," for name, _ in inputs]
     lines += [f"      .{name}({name})," for name, _ in probes]

@@ -69,6 +69,14 @@ ifneq ($(filter $(LM_UNIT),lm_pmeter lm_vfseq lm_snsif),)
 export CORE_UTILIZATION = 30
 endif
 
+# lm_vfseq's paths from the V-F table words to the rail targets end within
+# about 10 ps of the period at WC after global routing, and detailed routing
+# can take more than that. Its timing repair aims at 30 ps of setup slack
+# so that the routed unit keeps positive slack.
+ifneq ($(filter $(LM_UNIT),lm_vfseq),)
+export SETUP_SLACK_MARGIN = 30
+endif
+
 # The minimum input delays take fast-corner figures at both corners, so at
 # WC, where our trees are longest, every input of a unit is padded for hold.
 # lm_therm's hold repair after CTS needs more buffers than the default cap

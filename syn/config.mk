@@ -51,7 +51,7 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# A unit on its own has every bus to its neighbours as ports, 6,579 bits for
+# A unit on its own has every bus to its neighbours as ports, 6,850 bits for
 # lm_regs at 8 x 2, more than the die edge at 45% utilization holds at the
 # flow's spacing of two tracks (0.096 um on M4 and M5). lm_regs alone gets a
 # larger die instead, whose perimeter holds about 7,700 pins at that spacing.
@@ -79,10 +79,11 @@ endif
 
 # The minimum input delays take fast-corner figures at both corners, so at
 # WC, where our trees are longest, every input of a unit is padded for hold.
-# lm_therm's hold repair after CTS needs more buffers than the default cap
-# of 20% of its cells (it stopped at -103.7 ps on its sensor-code inputs
-# with 995 buffers), so its repair runs in a hook with a cap of 60%.
-ifneq ($(filter $(LM_UNIT),lm_therm),)
+# The hold repair after CTS of lm_therm and lm_alloc needs more buffers than
+# the default cap of 20% of their cells (it stops at -103.7 ps on the sensor
+# codes of lm_therm with 995 buffers, and at -100.9 ps on the operand flops
+# of lm_alloc with 1,834), so their repair runs in a hook with a cap of 60%.
+ifneq ($(filter $(LM_UNIT),lm_therm lm_alloc),)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_DIR)/cts_repair.tcl
 endif

@@ -15,7 +15,8 @@ set output_max [expr {0.30 * $clk_period}]
 # flops see the propagated one, and the flow pads every input with hold
 # buffers that then cost the setup budget. The maximum input delay takes
 # the slow-corner allowance, which is smaller than our insertion delay at
-# WC (about 120 ps to the earliest flop of lm_valert and of lm_vfseq).
+# WC (120 ps to the earliest flop of lm_valert, 162 ps in lm_snsif and 164
+# ps in lm_vfseq).
 set io_clock_latency_max 100
 set input_max [expr {$input_max + $io_clock_latency_max}]
 
@@ -24,8 +25,8 @@ set input_max [expr {$input_max + $io_clock_latency_max}]
 # shortest at the fast corner, so the minimum delays take BC figures. They
 # apply at WC as well, where our longer trees make the inputs' hold checks
 # bind. The hold allowance is the shortest capturing tree at BC, 63.5 ps
-# to the earliest flop of the routed lm_valert (73 ps in lm_vfseq, 91 ps in
-# lm_agb), rounded down. make pnr-port-hold fails where a capture flop of
+# to the earliest flop of the routed lm_valert (65 to 163 ps in the other
+# routed units), rounded down. make pnr-port-hold fails where a capture flop of
 # the port is clocked sooner at BC.
 set io_clock_latency_min 60
 

@@ -240,8 +240,13 @@ module lm_vfseq_plan
   // so the request is max(others, min(vmax, sum)) with others the registered
   // terms. That takes the sum through two compares side by side and one
   // select, in parallel with the maximum of the registered terms.
-  assign floor_sum = $signed({3'b000, need_q}) + $signed({3'b000, guardband})
-                   + CODE_SUM_W'($signed(agb_offset));
+  assign floor_sum = $signed(
+      {3'b000, need_q}
+  ) + $signed(
+      {3'b000, guardband}
+  ) + CODE_SUM_W'($signed(
+      agb_offset
+  ));
 
   always_comb begin
     others_max = (vcode_target_q > need_q) ? vcode_target_q : need_q;

@@ -26,8 +26,8 @@ set input_max [expr {$input_max + $io_clock_latency_max}]
 # apply at WC as well, where our longer trees make the inputs' hold checks
 # bind. The hold allowance is the shortest capturing tree at BC, 63.5 ps
 # to the earliest flop of the routed lm_valert (65 to 163 ps in the other
-# routed units), rounded down. make pnr-port-hold fails where a capture flop of
-# the port is clocked sooner at BC.
+# routed units), rounded down. make pnr-port-hold fails where a capture
+# flop of the port is clocked sooner at BC.
 set io_clock_latency_min 60
 
 # The outside launch flop's clock-to-output is that of the fastest flop of

@@ -308,7 +308,8 @@ def add_inputs(gold, gate):
 
 
 def wrapper(ports, probes=(), checks=(), drivers=(), assumes=()):
-    """Top that starts in reset, holds test_mode low where present and checks the miter's trigger and lemmas.
+    """Top that starts in reset, holds test_mode low where the module has it and checks the miter's
+    trigger and lemmas.
 
     Each driver (port, reset value, next value) feeds a port from a flop, as
     the parent of a module does, and the next value names other ports with

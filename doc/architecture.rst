@@ -588,7 +588,9 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 37,950
      - 200,000
 
-Every row comes from one ``make synth`` run of the shipped RTL, with a
+Every row comes from one ``make synth`` run of commit ``9eff82c``, whose RTL
+differs from the shipped RTL only in the structure of the request code of
+``lm_vfseq_plan`` (proved equal, Verification, Clock-gate restructures), with a
 slow-corner WNS of +99.4 ps, hold before clock-tree synthesis +0.3 ps and
 no failing endpoint. The found flags of the sequencer's lookups and the
 register stage of its adoption strobe added 687 cells and 8 flops to

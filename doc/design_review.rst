@@ -253,9 +253,8 @@ plan. The rows below are the faults shown, each fixed in the revision.
        fixed cost, an accounting per unit, and layout at the largest sweep
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
-       over budget, as it does at 255,731 cells). ``make pnr`` unit by unit
-       at the laid-out size, where ten of eleven units are routed and nine
-       pass (Verification, Layout)
+       over budget, as it does at 267,608 cells). ``make pnr`` unit by unit
+       at the laid-out size, where eight of twelve units are routed under the present constraints with no DRC violation and no negative slack (Verification, Layout)
 
 Review of the droop-onset revision
 ----------------------------------

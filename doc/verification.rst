@@ -950,7 +950,7 @@ user, 344 s system), 598 s of it for lint, elaboration and the tests, so
 most of the rise since the quiet run of 3,841 s is the new tests and
 mutants rather than contention. On 2 cores that is at least 55 minutes.
 
-A clean-clone ``.ci/run`` of ``ef75225`` pinned to 2 of the 8 cores with
+An earlier clean-clone ``.ci/run``, of ``ef75225``, pinned to 2 of the 8 cores with
 ``taskset``, so that ``nproc`` gives 2 and make runs 2 jobs, with an empty
 home folder and so an empty compiler cache, took 4,211 s. Lint,
 elaboration and 254 tests took 3,110 s of it, and 106 mutants and 7 proofs
@@ -959,6 +959,12 @@ of about 9 to 11 when sampled, and it was not kept off the two cores of the
 run. The model
 comparison of ``top_guardband_short`` and ``top_guardband_ir_low`` adds
 about 53 s of CPU to the tests of that commit.
+
+A clean-clone ``.ci/run`` of ``a3c7871``, whose RTL differs from the
+shipped RTL only by whitespace in ``lm_vfseq_plan``, pinned the same way with an empty home folder, took 4,351 s: 2,796 s
+for lint, elaboration and 259 tests, and 1,555 s for 106 mutants and 7
+proofs. Layout and gate-level runs used the other six cores at a load
+average of 7 to 10 and were not kept off the two cores of the run.
 
 Targets
 -------
@@ -1153,8 +1159,10 @@ that commit, before the model's need bound and rail-level rules that now
 check every core-cycle of the short capping and windup runs (Reference
 model).
 
-``make synth``, the mutants, the layout and gate-level runs and CI ran on
-the shipped RTL. ``make guardband_sweep`` ran on commit ``619ba32``, and
+The mutants, the layout and gate-level runs and CI ran on the shipped RTL or
+on commits whose RTL differs from it only by whitespace (Layout, Results),
+and ``make synth`` on commit ``9eff82c``, which differs from it only in the
+request code of ``lm_vfseq_plan`` (Clock-gate restructures). ``make guardband_sweep`` ran on commit ``619ba32``, and
 ``make coverage`` on the tree its section names, before both status
 stages.
 
@@ -2358,8 +2366,7 @@ floorplan, placement, clock-tree synthesis, routing and the final report.
 Only the size defines change, through ``LM_SIZE_DEFINES`` in
 ``syn/config.mk``. We lay out 8 cores on 2 rails with 8-bit sensors and 16
 events of 16 bits (``PNR_SIZE=8x2``), because the default size synthesized to
-330,695 cells in ``make synth`` of an earlier tree, and to 255,731 in the
-latest run (Architecture, Area accounting), far past what routes in the
+267,608 cells in ``make synth`` (Architecture, Area accounting), far past what routes in the
 24 GB of the machine we lay out on. After placement the reset tree is buffered, so
 ``syn/pnr_sta.tcl`` keeps the recovery and removal checks and the paths
 through the synchronized reset. It reports the setup and hold checks of the
@@ -2840,7 +2847,9 @@ instead (Mutation testing, Clock-gate restructures). A fifth commit moved the
 per-element gates of ``lm_regs_cfg_write`` from hand-written
 ``lm_clk_gate`` instances to ``lm_clk_gate_bank``, with the same enables and
 the same flops behind each gate. It changes that module alone, so the module
-is compared instead of ``lm_regs``.
+is compared instead of ``lm_regs``. A sixth commit gives the request code of
+``lm_vfseq_plan`` a shallower structure for timing and moves no flop, and
+the same script compares that module.
 
 .. list-table::
    :header-rows: 1
@@ -2867,9 +2876,14 @@ is compared instead of ``lm_regs``.
      - ``lm_regs_cfg_write``
      - proved, unbounded from reset with ``abc scorr; pdr``, at 4 x 1
        (20 s), 32 x 4 (108 s) and 64 x 8 (282 s)
+   * - ``2b0ea07``
+     - ``lm_vfseq_plan`` request code
+     - proved, unbounded from reset with ``abc scorr; pdr``, at 8 x 2
+       (8 s), 32 x 4 (12 s) and 64 x 8 (10 s)
 
 The small sizes set ``-DLM_SENSOR_W=6 -DLM_NUM_EVENTS=8 -DLM_ACT_W=8``,
-32 x 4 is the default size, and 64 x 8 sets only the core and rail counts.
+32 x 4 is the default size, 64 x 8 sets only the core and rail counts, and
+8 x 2 is the laid-out size (Layout).
 The times are wall-clock times on a loaded machine.
 
 The ``lm_regs_cfg_write`` proofs start every flop at its reset value
@@ -2951,6 +2965,10 @@ flop pair or invariant that no longer holds:
    * - ``lm_alloc``
      - target zeros at the gate reset left out
      - step 2
+   * - ``lm_vfseq_plan``
+     - request above ``vmax`` taken as ``vmax`` instead of the larger of
+       ``vmax`` and the registered terms
+     - step 7
 
 The post stages and published record of ``lm_pmeter`` are covered by the
 unit, top-level and reference-model tests only.
@@ -3443,15 +3461,15 @@ block, which is kept for a size that fits.
   timed setup or hold path, or failing endpoints that do not match the
   worst slacks
 
-The whole block at 8 x 2 does not fit the layout machine. Synthesis gives
-138,866 cells before placement, and an earlier run of the whole block
-reached 171,676 cells with tie cells and hold buffers, took 2 hours to
-get through clock-tree synthesis on 3 cores and did not finish routing.
-Routing takes about 18 GB for 60,000 cells on ASAP7 and manages about
-30,000 cells an hour, against 24 GB shared by the machine. The largest unit
-at 8 x 2 has 30,011 cells.
+The whole block at 8 x 2 does not fit the layout machine. Synthesis of the
+shipped RTL gives 139,738 cells before placement, and an earlier run of the
+whole block reached 171,676 cells with tie cells and hold buffers, took 2
+hours to get through clock-tree synthesis on 3 cores and did not finish
+routing. Routing takes about 18 GB for 60,000 cells on ASAP7 and manages
+about 30,000 cells an hour, against 24 GB shared by the machine. The largest
+unit at 8 x 2 has 32,841 cells.
 
-.. list-table:: Units at 8 x 2 after synthesis (hierarchical, as in ``make synth``)
+.. list-table:: Units at 8 x 2 after synthesis (hierarchical, the synthesis of ``make resetx``)
    :header-rows: 1
 
    * - Unit
@@ -3459,53 +3477,57 @@ at 8 x 2 has 30,011 cells.
      - Area (um2)
      - Port bits
    * - ``lm_regs``
-     - 30,011
-     - 5,177
-     - 5,534
-   * - ``lm_pmeter``
-     - 25,292
-     - 3,252
-     - 2,038
+     - 32,841
+     - 5,565
+     - 6,850
    * - ``lm_vfseq``
-     - 24,696
-     - 3,155
-     - 1,797
+     - 23,830
+     - 2,803
+     - 2,855
+   * - ``lm_pmeter``
+     - 21,479
+     - 2,886
+     - 2,038
    * - ``lm_limit``
-     - 22,983
-     - 3,084
-     - 1,385
-   * - ``lm_alloc``
-     - 9,098
-     - 1,178
-     - 522
+     - 19,501
+     - 2,641
+     - 1,469
    * - ``lm_snsif``
-     - 7,935
-     - 1,192
-     - 856
-   * - ``lm_therm``
-     - 4,398
-     - 662
-     - 398
-   * - ``lm_didt``
-     - 4,002
-     - 517
-     - 211
+     - 13,623
+     - 1,905
+     - 1,031
+   * - ``lm_alloc``
+     - 8,134
+     - 1,095
+     - 586
    * - ``lm_safe``
-     - 3,852
-     - 619
-     - 488
+     - 3,866
+     - 622
+     - 500
+   * - ``lm_didt``
+     - 3,788
+     - 487
+     - 211
    * - ``lm_droop``
-     - 3,306
-     - 457
-     - 381
+     - 3,590
+     - 486
+     - 387
+   * - ``lm_therm``
+     - 3,466
+     - 574
+     - 398
    * - ``lm_agb``
-     - 3,287
-     - 413
-     - 293
+     - 3,186
+     - 399
+     - 295
+   * - ``lm_valert``
+     - 2,428
+     - 333
+     - 428
    * - ``lm_top`` glue (reset synchronizer)
      - 6
      - 1
-     -
+     - 
 
 Constraints
 ~~~~~~~~~~~
@@ -3526,7 +3548,7 @@ state where they apply:
   timed as a registered input, and its recovery and removal checks cover
   the unit's whole reset tree. In ``lm_top`` the port is a false path and
   the checks start at the synchronizer.
-- ``lm_regs`` has 6,579 port bits at 8 x 2, more than the die edge holds at
+- ``lm_regs`` has 6,850 port bits at 8 x 2, more than the die edge holds at
   45% utilization and the flow's pin spacing of two tracks. It is laid out
   at 16% utilization instead, whose perimeter holds about 7,700 pins at
   that spacing. Every other unit keeps the flow's pin spacing and 45%.
@@ -3568,7 +3590,7 @@ enable earlier than the unit's flops, with which the neighbouring launch
 flop is balanced. The paths from unit inputs to gate enables are given the
 period less a gate lead of 400 ps, about the largest lead we have seen at
 WC (392.8 ps in ``lm_regs`` and 403.6 ps in ``lm_pmeter`` after global
-routing, 302.6 ps in the routed ``lm_therm``). For every gate whose enable
+routing, 305.9 ps in the routed ``lm_therm``). For every gate whose enable
 is reached from a unit input, ``make pnr`` writes the gate's WC clock
 arrival, the latest WC clock arrival at the unit's flops and the worst
 setup slack from the unit inputs. Where the gate leads the flops by more
@@ -3579,10 +3601,10 @@ The flow writes the constraints with ``write_sdc`` after each stage and
 reads them back in the next one. The procedures and variables of
 ``syn/constraints.sdc`` are not kept, but the exceptions are, as three
 ``set_max_delay -ignore_clock_latency`` commands on lists of ports and of
-gate enable pins. We wrote the constraints of the routed ``lm_therm`` out,
-read them back and wrote them again, and the two files are the same. The
-WC timing of the routed ``lm_therm`` with the written file gives the same
-summary as with ``syn/constraints.sdc``. ``syn/pnr_sta.tcl`` reads
+gate enable pins. We applied ``syn/constraints.sdc`` to the routed
+``lm_therm``, ``lm_snsif``, ``lm_vfseq`` and ``lm_valert`` and wrote it out,
+and each file matches the unit's ``6_final.sdc`` but for the
+``set_propagated_clock`` line that the flow adds. ``syn/pnr_sta.tcl`` reads
 ``syn/constraints.sdc`` itself on the routed netlist.
 
 The outside launch flop sits on the same chip clock tree as ours, so its
@@ -3593,8 +3615,8 @@ flow pads every input with hold buffers that then cost the setup budget. A
 run of the whole block put 27 hold buffers on ``apb_psel`` of ``lm_regs``
 and missed WC setup by 17.6 ps on that path. The maximum input delay of a
 port of ``lm_top`` takes a slow-corner allowance of 100 ps, below our WC
-insertion delay of about 120 ps to the earliest flop of ``lm_valert`` and
-of ``lm_vfseq``.
+insertion delay to the earliest flop of every routed unit (120.0 ps in
+``lm_valert``, 161.9 ps in ``lm_snsif``, 164.0 ps in ``lm_vfseq``).
 
 The outside flop's clock comes earliest and its clock-to-output is shortest
 at the fast corner, so the minimum delays take BC figures, from the BC
@@ -3609,8 +3631,8 @@ Liberty files of the platform and from our routed trees:
    * - hold allowance
      - 60
      - the shortest capturing tree at BC, 63.5 ps to the earliest flop of
-       the routed ``lm_valert`` (73 ps in ``lm_vfseq``, 91 ps in
-       ``lm_agb``), rounded down
+       the routed ``lm_valert`` (65.1 to 162.9 ps in the seven other
+       routed units), rounded down
    * - outside clock-to-output
      - 32
      - the fastest flop of the library at BC, 32.2 ps (``DFFHQNx1``, CLK to
@@ -3637,6 +3659,22 @@ allowance after the edge, while a balanced tree clocks it with our launch
 flop, which is later. The path then keeps at least the clock-to-output of
 our flop, which exceeds the outside hold time.
 
+A WC figure would take our shortest tree at WC (120.0 ps to the earliest
+flop of ``lm_valert``) and the WC clock-to-output of ``DFFHQNx1`` (68.9 ps
+at the same slew and load), 188 ps in all. Timed at WC with that minimum
+input delay, the routed ``lm_therm`` and ``lm_valert`` gain up to 96 ps of
+hold slack on every input path (worst hold 48.3 ps and 67.3 ps) and keep
+every setup slack. The constraints cannot give it. OpenSTA 3.1 keeps one
+set of constraints per mode, and the flow times both corners in one mode.
+``set_input_delay`` takes no corner, a second mode declared inside the
+constraints the flow reads crashes both ``sta`` and ``openroad``, and
+``write_sdc``, with which the flow passes the constraints between stages,
+writes one mode only. ``-reference_pin`` on a clock pin makes the minimum
+delay follow that pin's latency at each corner, but it moves the maximum
+delay of the port onto the same pin. Most of the padding of ``lm_therm``
+comes from its tree. Its input capture flops sit behind about 210 ps of clock buffers (about 352 ps from the root at WC), so its
+inputs would need about 160 ps of padding even at 188 ps.
+
 ``vr_lm_alert`` is asynchronous to ``clk`` and enters only the first flop
 of its rail's synchronizer in ``lm_valert``. The throttle bound of N + 4
 cycles (Regulator alert, Filter and trip) counts from the edge at the port
@@ -3662,281 +3700,114 @@ outside flop clocked at the same time as each capture flop, which is what
 the paths keep if the chip tree to the neighbouring flop is no longer than
 our own.
 
-No routed ``lm_regs`` was available when the check was written, so the
+No routed ``lm_regs`` exists under the present constraints, so the
 ``apb_psel`` allowance is not confirmed after routing. We ran the check on
-the routed ``lm_agb`` of a layout run of the current tree, from its input
-``regs_units_tick_q``. That run took a minimum input delay of 193.8 ps
-with an allowance of 100 ps and compared the allowance at WC:
+the unit-to-unit inputs with the most hold buffers and on the chip inputs of
+``lm_therm`` and ``lm_snsif``:
 
-.. list-table:: ``make pnr-port-hold PNR_HOLD_UNIT=lm_agb PNR_HOLD_PORT=regs_units_tick_q``, slacks and clock arrivals in ps
+.. list-table:: ``make pnr-port-hold PNR_HOLD_UNIT=<unit> PNR_HOLD_PORT=<port>``, slacks and clock arrivals in ps, WC / BC
    :header-rows: 1
 
-   * - Corner
+   * - Unit, port
      - Endpoints
      - Hold WNS
      - Setup WNS
-     - Flop clock
-     - ICG clock
+     - Capture flop clock
+     - Earliest flop of the unit
      - Hold WNS at zero skew
      - Hold buffers in fan-out
-   * - WC
+   * - ``lm_therm``, ``therm_lm_code``
+     - 160
+     - 6.5 / 31.3
+     - 998.8 / 1126.0
+     - 337.2 to 355.1 / 175.4 to 187.6
+     - 314.3 / 162.9
+     - 297.5 / 156.1
+     - 952
+   * - ``lm_snsif``, ``regs_snsif_cfg_q``
+     - 482
+     - 31.4 / 37.6
+     - 268.2 / 776.9
+     - 187.1 to 209.7 / 110.6 to 128.2
+     - 161.9 / 92.3
+     - 159.3 / 93.0
+     - 489
+   * - ``lm_snsif``, ``sns_lm_code``
+     - 64
+     - 52.5 / 45.0
+     - 1136.0 / 1201.0
+     - 200.8 to 207.0 / 120.9 to 125.6
+     - 161.9 / 92.3
+     - 194.4 / 107.1
+     - 443
+   * - ``lm_vfseq``, ``regs_vfseq_cfg_q``
+     - 732
+     - 35.2 / 42.5
+     - 62.6 / 775.2
+     - 173.7 to 195.3 / 103.8 to 123.0
+     - 164.0 / 98.1
+     - 151.9 / 89.8
+     - 130
+   * - ``lm_vfseq``, ``alloc_vfseq_pub_q``
+     - 64
+     - 29.3 / 35.2
+     - 1295.0 / 1402.0
+     - 177.1 to 186.3 / 107.6 to 115.7
+     - 164.0 / 98.1
+     - 148.7 / 84.0
+     - 237
+   * - ``lm_safe``, ``regs_units_tick_q``
+     - 46
+     - 47.9 / 61.8
+     - 1011.0 / 1264.0
+     - 148.7 to 152.3 / 78.9 to 82.6
+     - 131.5 / 70.1
+     - 140.0 / 84.3
+     - 5
+   * - ``lm_agb``, ``regs_units_tick_q``
      - 252
-     - 146.4
-     - 588.0
-     - 176.1 to 215.0
-     - 58.7
-     - 173.5
+     - 39.9 / 60.2
+     - 505.9 / 1027.0
+     - 175.1 to 212.4 / 89.4 to 114.5
+     - 160.6 / 83.5
+     - 110.3 / 69.7
+     - 4
+   * - ``lm_didt``, ``regs_units_ctrl_q``
+     - 280
+     - 62.3 / 70.5
+     - 735.6 / 1138.0
+     - 135.8 to 142.5 / 70.1 to 77.0
+     - 124.0 / 65.1
+     - 142.5 / 85.6
      - 0
-   * - BC
-     - 252
-     - 166.3
-     - 1026.0
-     - 91.1 to 116.7
-     - 32.6
-     - 132.2
+   * - ``lm_droop``, ``snsif_droop_set_s1``
+     - 256
+     - 15.3 / 46.2
+     - 790.2 / 1156.0
+     - 148.6 to 163.7 / 77.3 to 87.7
+     - 132.7 / 70.5
+     - 115.8 / 68.6
      - 0
 
-The check passed. The flow inserted one hold buffer in the whole of
-``lm_agb``, outside this fan-out. At BC the unit's own insertion delay to
-these flops (91.1 to 116.7 ps) is partly below that allowance, as in
-``lm_vfseq``, and the paths from this port still meet hold at zero skew.
+Every run passed. The four other inputs of ``lm_therm`` and the open
+request ``vfseq_snsif_busy`` of ``lm_snsif`` pass as well. On
+``vr_lm_alert``, whose hold check the constraints cut, the check fails for
+lack of a hold path. ``alert_paths.rpt`` gives that path 19.6 ps at WC and
+10.3 ps at BC against the bound of 469 ps, through one input buffer to the
+first synchronizer flop. A copy of the constraints without the hold cut
+gives it -136.0 ps of hold slack at WC, so the cut is what removes the
+check.
 
-The earlier form of these budgets set the port delays from the ideal edge
-and added to both sides an allowance for the insertion delay of the
-driving unit (250 ps, 400 ps for ``lm_regs``). The WC insertion delays at
-the flops that launch unit outputs of the routed units are 357.4 ps in
-``lm_therm``, 209.8 ps in ``lm_agb``, 163.6 ps in ``lm_droop`` and 136.1 ps
-in ``lm_didt``. Where the
-real delay was below the allowance the driving unit took more than its
-share, where it was above the share was short, and a larger allowance for
-one driver took the same time from every receiver.
+Results
+~~~~~~~
 
-We timed the four routed units of the current layout run, and six more
-after global routing (netlists and parasitics exported as ``make pnr-stage
-PNR_STAGE=5_1_grt`` does), with the earlier constraints and with these, on
-the same netlists and parasitics. All of them were laid out under the
-earlier constraints. The hold slacks do not change, because the minimum
-delays are the same. ``lm_vfseq`` had no layout result to time.
-
-.. list-table:: Worst slacks under the earlier and the present unit budgets, in ps
-   :header-rows: 1
-
-   * - Unit
-     - Stage
-     - WC setup, earlier
-     - WC setup, present
-     - BC setup, earlier
-     - BC setup, present
-     - WC hold
-     - BC hold
-   * - ``lm_agb``
-     - routed
-     - 84.4
-     - 38.2
-     - 362.8
-     - 217.5
-     - 20.5
-     - 41.6
-   * - ``lm_therm``
-     - routed
-     - 125.4
-     - 214.3
-     - 368.4
-     - 301.8
-     - 2.9
-     - 24.3
-   * - ``lm_didt``
-     - routed
-     - 195.8
-     - 81.9
-     - 415.6
-     - 239.1
-     - 59.2
-     - 38.2
-   * - ``lm_droop``
-     - routed
-     - 269.0
-     - 180.1
-     - 449.7
-     - 284.8
-     - 43.1
-     - 32.2
-   * - ``lm_regs``
-     - global route
-     - -11.5
-     - -39.5
-     - 315.4
-     - 205.4
-     - -1.1
-     - -1.4
-   * - ``lm_pmeter``
-     - global route
-     - -46.3
-     - 154.2
-     - 274.9
-     - 271.4
-     - 3.5
-     - 7.8
-   * - ``lm_limit``
-     - global route
-     - 51.5
-     - 116.8
-     - 328.9
-     - 255.1
-     - 1.8
-     - 23.0
-   * - ``lm_alloc``
-     - global route
-     - 126.9
-     - 221.4
-     - 370.1
-     - 304.9
-     - 0.1
-     - 22.2
-   * - ``lm_snsif``
-     - global route
-     - -259.4
-     - -109.4
-     - -211.8
-     - -61.8
-     - 15.4
-     - 25.3
-   * - ``lm_safe``
-     - global route
-     - 162.5
-     - 73.2
-     - 398.6
-     - 233.3
-     - 39.7
-     - 34.3
-
-The units whose launch trees are shorter than the earlier allowance lose
-setup slack, since their outputs now get exactly their share. In
-``lm_agb`` the worst path is the output ``agb_regs_stat_q[102]``, at
-337.0 ps from the clock pin of its flop against 375.2 ps. ``lm_pmeter``
-and ``lm_therm`` gain, because their published records are launched behind
-clock gates later than the allowance. ``lm_pmeter`` no longer misses on
-``pmeter_units_pub_q``. In ``lm_regs`` the input
-``droop_regs_throttle_s3[15]`` misses ``u_count.g_resid[5].g_used.count_q[31]``
-by 39.5 ps at WC. That path carries 18 hold buffers (512.1 ps at WC), and
-the late tree of ``lm_regs`` itself had covered it before. The -11.5 ps
-path of ``lm_regs`` runs inside ``u_apb`` and is the same under both.
-``lm_snsif`` misses on 64 paths from ``regs_snsif_cfg_q`` to
-``snsif_regs_stat_q``, which were combinational in the RTL of this layout
-run. The current RTL registers them.
-
-To show that the budgets are enforced, we timed the routed ``lm_agb`` at WC
-with deliberately wrong shares. With a driving share of 5 ps, all 131 of
-its unit-to-unit output bits fail, the worst by 332.0 ps. With a receiving
-share of 5 ps, 580 endpoints fail, the worst by 1120.9 ps. With a gate lead
-of 1871 ps, the path from ``regs_units_tick_q`` to the enable of
-``u_clk_gate`` fails by 490.8 ps. The hold slacks stay the same in all
-three cases. The same gate lead on the routed ``lm_therm`` makes the layout
-report fail on its gate enables. With a gate lead of 100 ps, the report
-takes the excess lead of 202.6 ps off the enable slack of ``u_clk_gate``
-and gives 890.8 ps, the slack of that path with the gate clocked at its
-measured lead.
-
-The routed ``lm_agb``, ``lm_therm``, ``lm_didt`` and ``lm_droop`` meet
-setup and hold at both corners under the present budgets, and their gate
-enables pass the lead check, so they need not be laid out again. Their
-repair steps worked to the earlier numbers, and where the present ones are
-tighter the slack is smaller but positive (38.2 ps in ``lm_agb`` at WC).
-``lm_regs`` must be laid out again under the present budgets. Its input
-path met the earlier budgets, so the flow's timing repair left it alone.
-``lm_snsif`` must be laid out again with the current RTL. After global
-routing ``lm_pmeter``, ``lm_limit``, ``lm_alloc`` and ``lm_safe`` meet setup
-under the present budgets, and their layouts can go on. The small hold
-misses of ``lm_regs`` (-1.1 ps at WC, -1.4 ps at BC) are the same under
-both and are left to the repair after detailed routing.
-
-Results under the present minimum delays
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Four units have been laid out at 8 x 2 under the constraints above, with
-the fast-corner minimum delays and the bound on ``vr_lm_alert``, on a
-machine shared with other work at a load average of 9 to 19 on 8 cores.
-``lm_valert`` was laid out from the RTL before the fixes of this tree,
-which do not touch it. ``lm_therm``, ``lm_vfseq`` and ``lm_snsif`` were laid
-out from the RTL of this tree (the wider thermal filter step, the V-F table
-adoption that needs a covering point and its registered strobe, and the
-warm-up of at least 2^(base_shift + 2) updates).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Stage
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - DRC
-   * - ``lm_valert``
-     - routed
-     - +145.3
-     - +7.4
-     - +267.6
-     - +31.1
-     - 0
-   * - ``lm_vfseq``
-     - global route
-     - -8.4
-     - +20.4
-     - +245.3
-     - +21.7
-     - not routed
-   * - ``lm_snsif``
-     - global route
-     - +193.3
-     - +19.4
-     - +291.4
-     - +17.4
-     - not routed
-   * - ``lm_therm``
-     - global route
-     - +195.6
-     - +0.4
-     - +294.5
-     - +22.3
-     - not routed
-
-Slacks are in ps. The routed ``lm_valert`` has no unrouted or open net,
-its least removal slack is +22.5 ps at WC, its alert paths take 19.6 ps
-against the bound of 469 ps, and the flow took 842 s with a peak of
-1.78 GB. The global-route rows are ``make pnr-stage PNR_STAGE=5_1_grt``
-with parasitics estimated from the global route. ``lm_vfseq`` misses WC
-setup there on three bits of a rail's request code, from
-``regs_vfseq_cfg_q``. The table-adoption strobe, which missed by 140.6 ps
-when it was unregistered, now leaves a flop and does not appear among the
-failing paths. ``lm_vfseq`` and ``lm_snsif`` were stopped in the second
-pass of detailed routing, after about an hour of it, with 1,961 and 2,217
-violations in that pass, and ``lm_therm``, routed on one core, was still in
-its second pass (578 violations) after 90 minutes, so none of the three
-has a routed result.
-
-The minimum delays hold at both corners, so the hold repair after
-clock-tree synthesis pads inputs for WC as well. ``lm_therm`` needed
-1,271 hold buffers there (up to 264 ps on its sensor-code inputs), past the
-flow's default cap of 20% of the cells, so its repair runs in a hook with a
-cap of 60% (``syn/cts_repair.tcl``). ``make gatesim`` and ``make resetx``
-have not run with any of these units in place.
-
-Results under the earlier minimum delays
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The layouts below took a minimum input delay of 193.8 ps and a minimum
-output delay of 0 on every port.
-
-We laid out every unit again at 8 x 2 with ``make pnr PNR_UNIT=<unit>``, in
-up to six flow runs side by side of one or two cores each, on a machine
-shared with other work at a load average of 9 to 21 on 8 cores. The flow
-ran under the earlier form of the budgets (an insertion allowance per
-driving unit). The RTL of the eight units below is that of this tree, and
-each routed netlist was timed again with its extracted parasitics under
-the present constraints (``syn/pnr_sta.tcl`` and ``syn/pnr_report.py``, as
-``make pnr`` runs them). Slacks are in ps, ICG is the enable pins of the
-clock gates, and the peak memory is that of the largest flow step:
+We laid out eight units at 8 x 2 under the constraints above with ``make
+pnr PNR_UNIT=<unit>``, two to four flow runs side by side of two to four
+cores each, on a machine shared with other work at a load average of 7 to
+10 on 8 cores, beside other work. Each is laid out from the shipped RTL but ``lm_valert``,
+whose RTL is the same at the commit its layout ran from, and ``lm_vfseq``,
+whose layout ran before a whitespace-only change to one statement of
+``lm_vfseq_plan``. Every row is the report of ``make pnr``:
 
 .. list-table::
    :header-rows: 1
@@ -3946,151 +3817,119 @@ clock gates, and the peak memory is that of the largest flow step:
      - WC hold
      - BC setup
      - BC hold
-     - ICG setup (WC)
-     - DRC
      - Cells
      - Flow time
      - Peak memory
-   * - ``lm_pmeter``
-     - 167.4
-     - 3.0
-     - 278.2
-     - 8.2
-     - 499.5
-     - 0
-     - 29,357
-     - 7,074 s
-     - 8.2 GB
-   * - ``lm_limit``
-     - 125.2
-     - 9.8
-     - 258.9
-     - 23.0
-     - 713.0
-     - 0
-     - 23,141
-     - 6,641 s
-     - 6.2 GB
+   * - ``lm_vfseq``
+     - 62.6
+     - 29.3
+     - 255.0
+     - 31.7
+     - 28,342
+     - 3,723 s from floorplan
+     - 9.0 GB
    * - ``lm_snsif``
-     - 177.4
-     - 25.2
-     - 286.1
-     - 38.5
-     - 400.6
-     - 0
-     - 16,349
-     - 2,462 s
-     - 5.3 GB
-   * - ``lm_alloc``
-     - 226.8
-     - 2.5
-     - 308.1
-     - 22.4
-     - 866.5
-     - 0
-     - 9,591
-     - resumed
-     - 3.3 GB
-   * - ``lm_therm``
-     - 214.3
-     - 2.9
-     - 301.8
+     - 193.3
      - 24.3
-     - 718.5
-     - 0
-     - 5,644
-     - 3,833 s
-     - 2.2 GB
+     - 291.8
+     - 22.6
+     - 17,619
+     - 2,346 s from detailed routing
+     - 6.1 GB
+   * - ``lm_therm``
+     - 191.4
+     - 6.5
+     - 292.8
+     - 21.8
+     - 6,240
+     - 7,620 s
+     - 1.9 GB
    * - ``lm_safe``
-     - 84.8
-     - 50.5
-     - 238.2
-     - 34.9
-     - none
-     - 0
-     - 5,072
-     - 1,338 s
-     - 1.8 GB
+     - 157.9
+     - 13.1
+     - 274.8
+     - 32.0
+     - 5,387
+     - 1,596 s
+     - 2.1 GB
    * - ``lm_droop``
-     - 180.1
-     - 43.1
-     - 284.8
-     - 32.2
-     - none
-     - 0
-     - 4,567
-     - 1,163 s
-     - 1.6 GB
+     - 183.2
+     - 10.5
+     - 286.1
+     - 30.6
+     - 4,768
+     - 1,352 s
+     - 1.9 GB
    * - ``lm_didt``
-     - 81.9
-     - 59.2
-     - 239.1
+     - 143.4
+     - 5.2
+     - 267.5
      - 38.2
-     - none
-     - 0
-     - 4,399
-     - 1,338 s
-     - 3.3 GB
+     - 4,452
+     - 1,550 s
+     - 2.7 GB
    * - ``lm_agb``
-     - 38.2
-     - 20.5
-     - 217.5
-     - 41.6
-     - 980.2
-     - 0
-     - 4,066
-     - 2,467 s
-     - 1.5 GB
+     - 136.7
+     - 7.3
+     - 268.9
+     - 39.3
+     - 4,041
+     - 1,352 s
+     - 1.8 GB
+   * - ``lm_valert``
+     - 145.3
+     - 7.4
+     - 267.6
+     - 31.1
+     - 3,275
+     - 842 s
+     - 1.7 GB
 
-Setup and hold TNS are 0 in every row, and recovery, removal and the gate
-enables have positive slack (least removal 2.5 ps in ``lm_alloc`` at WC).
-``make pnr-summary`` over the routed units (these nine and ``lm_vfseq``
-below) fails on the missing ``lm_regs`` and on the WC setup of
-``lm_vfseq``. The largest gate lead is 396.0 ps in ``lm_pmeter``,
-within the 400 ps of the constraints. ``lm_alloc`` was stopped for memory
-after global routing and resumed from there, so its flow time is not one
-figure.
+Slacks are in ps. Every unit routed with no DRC violation and no unrouted
+or open net. Setup and hold TNS are 0 in every row, recovery and removal
+slacks are positive (least removal 5.2 ps in ``lm_didt`` at WC), and every
+clock-gate enable reached from a unit input keeps its lead (largest lead
+305.9 ps, ``u_clk_gate`` of ``lm_therm``).
 
-``lm_vfseq`` routed with no DRC violation but misses WC setup, and
-``lm_regs`` did not finish:
+``lm_snsif`` was routed in detail from the global route of an earlier flow
+run of the same RTL and constraints, which had been stopped in detailed
+routing, so its flow time covers detailed routing and the final steps.
+The flow time of ``lm_vfseq`` counts from floorplan. Its repair steps aim at
+30 ps of setup slack (``syn/config.mk``), because a run of the same netlist
+without that margin kept only 6.7 ps of WC setup slack after clock-tree
+synthesis (``make pnr-stage PNR_STAGE=4_cts``) and 3.8 ps after global
+routing (the repair's report) on the paths from the V-F table words
+(``regs_vfseq_table_q``) to the rail targets. Detailed routing took 4.2 ps
+off the worst slack of ``lm_therm``.
 
-- ``lm_vfseq`` was laid out from the commit that registered its status,
-  whose RTL the split of ``lm_vfseq_step`` equals by eqy (Splits and
-  renames). It was stopped for memory after global routing and resumed
-  from there, so it has no single flow time, and its peak memory was
-  8.2 GB. Routed, it has 28,776 cells and no DRC violation, and under the
-  present budgets meets BC setup (217.7 ps) and hold at both corners
-  (27.2 and 34.3 ps). WC setup fails by 140.6 ps and 26.7 ps on the two
-  bits of ``vfseq_regs_adopt``, the unregistered table-adoption strobe,
-  whose logic from ``vcode_ack_q`` through the safe-voltage compare needs
-  more than its half of the period on the data path. Every path from
-  ``regs_vfseq_cfg_q``, which missed by up to 152.6 ps after global
-  routing under the earlier budgets, meets the present ones. The strobe
-  must be registered, which moves adoption by a cycle, before the next
-  layout.
-- ``lm_regs`` reached global routing, where it meets WC setup under the
-  earlier budgets and misses it by 39.5 ps under the present ones (the
-  path from ``droop_regs_throttle_s3`` into a residency counter through 18
-  hold buffers), with hold at -1.1 ps (WC) and -1.4 ps (BC). It must be
-  laid out again under the present budgets, and ``make pnr-port-hold`` on
-  ``apb_psel`` is still not run after routing.
+``lm_therm`` takes 1,271 hold buffers after clock-tree synthesis
+(Constraints), up to 12 on one path from its sensor codes, past the flow's default cap of 20% of the cells, so its
+repair runs in a hook with a cap of 60% (``syn/cts_repair.tcl``).
+``lm_snsif`` takes 1,197. With the default cap the repair of ``lm_alloc``
+stops at -100.9 ps on its operand flops with 1,834 buffers and the flow
+fails, so it takes the same hook. No layout of it with the hook has finished.
 
-Detailed routing is the stage that takes the time. Placement, clock-tree
-synthesis and global routing of ``lm_pmeter`` and ``lm_limit`` took about
-35 minutes each under this load, against over two hours in the earlier
-runs at a similar load. The earlier budgets left hundreds of output paths
-failing after global routing (331 endpoints in ``lm_pmeter``) for the
-repair steps to work on, which we take to be the cause, but we did not
-time the repair steps of either run on their own. Detailed routing of
-those two then took about 80 minutes in 6 to 8 GB, and three large units
-in detailed routing at once do not fit the 24 GB of the machine. ``lm_snsif`` was laid out first from the RTL before its status stage,
-and routed with no DRC violation but missed WC setup by 258.5 ps and BC
-setup by 213.0 ps on 64 paths from ``regs_snsif_cfg_q`` to
-``snsif_regs_stat_q``. The own drop in the status was the choice between
-the estimate and the configured worst case, so the output named as a flop
-was formed by logic from an input. It now passes a status flop (Fast path,
-Status), and the row above is the layout of that RTL. ``make gatesim`` and
-``make resetx`` with the routed units in place are under Gate level.
+``lm_pmeter``, ``lm_limit`` and ``lm_alloc`` have no layout under these
+constraints. They were last laid out under the earlier minimum delays (193.8
+ps on every input, 0 on every output), from RTL before the thermal,
+sequencer and intake changes of this tree, and routed there with no DRC
+violation and no negative slack. Their netlists are not kept. ``lm_regs``
+has never finished routing. A layout of it under the earlier minimum delays
+reached global routing, where timing under the present budgets gives -39.5
+ps WC setup on the path from ``droop_regs_throttle_s3`` into a residency
+counter through 18 hold buffers. In their layouts under the earlier minimum
+delays, detailed routing of ``lm_pmeter`` and ``lm_limit`` took about 80
+minutes in 6 to 8 GB, and three large units in detailed routing at once do
+not fit the 24 GB of the machine.
+
+To show that the budgets are enforced, we timed a routed ``lm_agb`` of the
+earlier minimum delays at WC with ``syn/pnr_sta.tcl`` and deliberately wrong
+shares. With a driving share of 5 ps, all 131 of its unit-to-unit output
+bits fail, the worst by 332.0 ps. With a receiving share of 5 ps, 580
+endpoints fail. With a gate lead of 1871 ps, the path from
+``regs_units_tick_q`` to the enable of ``u_clk_gate`` fails by 490.8 ps. The
+same gate lead on a routed ``lm_therm`` makes the layout report fail on its
+gate enables.
 
 Gate level
 ~~~~~~~~~~
@@ -4120,9 +3959,9 @@ which file is missing, and then the number of units taken from layout.
 Every netlist taken is recorded by path and checksum, so a run against
 another folder rebuilds what changed.
 
-We ran both targets on this tree with ``PNR_ROUTED_DIR`` pointing at the
-routed units of the layout run above and ``GATE_UNITS`` naming them, the
-other units staying RTL (synthesized under ``make resetx``):
+We ran both targets on the shipped tree with ``PNR_ROUTED_DIR`` pointing at
+the layout run above. The units without a layout under the present
+constraints stay RTL (synthesized under ``make resetx``):
 
 .. list-table::
    :header-rows: 1
@@ -4132,93 +3971,22 @@ other units staying RTL (synthesized under ``make resetx``):
      - Result
    * - ``gate_smoke_rtl`` (in ``make gatesim``)
      - none, RTL at 8 x 2
-     - PASS, 214,881 checks and 3,670,993 model checks with no mismatch
+     - PASS, 220,211 checks and 3,708,930 model checks with no mismatch
    * - ``gate_smoke`` (in ``make gatesim``)
-     - ``lm_pmeter``, ``lm_limit``, ``lm_alloc``, ``lm_therm``,
-       ``lm_safe``, ``lm_droop``, ``lm_didt``, ``lm_agb``
-     - PASS, with the same counts, 445 s for the target
+     - the eight routed units above
+     - PASS, with the same counts
    * - ``make resetx``
      - the same eight
-     - PASS, no output at X after reset, 573 register reads with no X and
-       no missing ``apb_pready`` (23 answered with ``apb_pslverr``), 511 s
-   * - ``gate_smoke`` (in ``make gatesim``)
-     - the eight above, ``lm_snsif``, ``lm_vfseq``
-     - PASS, with the same counts, 411 s
-   * - ``make resetx``
-     - the same ten
-     - PASS, with the same figures, 90 s (synthesis of the block reused)
+     - PASS, no output at X after reset, 585 register reads with no X and no
+       missing ``apb_pready`` (23 answered with ``apb_pslverr``)
 
-The netlist of ``lm_vfseq`` is that of the commit its layout ran from,
-which eqy proves equal to the shipped RTL, and it misses WC setup (Layout,
-Results). ``lm_regs`` is not routed and stays RTL (synthesized under
-``make resetx``), so these runs are still a partial check of the routed
-netlists.
-
-Units changed by the regulator alert
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We laid out ``lm_valert`` and four of the six units that the alert changed
-again at 8 x 2 with ``make pnr PNR_UNIT=<unit>``, one or two flow runs at a
-time beside the test runs. The RTL of each is that of this tree. Every one
-routed with no DRC violation and no negative slack at WC or BC, and every
-clock-gate enable reached from a unit input keeps its lead (slacks in ps):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - Cells
-     - Flow time
-   * - ``lm_valert``
-     - 147.6
-     - 67.3
-     - 268.3
-     - 31.1
-     - 3,242
-     - 335 s
-   * - ``lm_limit``
-     - 64.7
-     - 8.4
-     - 298.2
-     - 22.0
-     - 23,000
-     - 2,613 s
-   * - ``lm_alloc``
-     - 228.0
-     - 14.8
-     - 307.8
-     - 13.7
-     - 10,437
-     - 1,075 s
-   * - ``lm_droop``
-     - 183.8
-     - 51.8
-     - 286.4
-     - 32.1
-     - 4,753
-     - 693 s
-   * - ``lm_safe``
-     - 158.5
-     - 51.0
-     - 275.1
-     - 32.2
-     - 5,137
-     - 637 s
-
-``lm_vfseq`` and ``lm_regs``, which the alert also changed, were not laid
-out again. With these five routed netlists in place and every other unit as
-RTL (the netlists of the earlier layouts were not kept), ``make gatesim``
-passed (``gate_smoke``, 214,881 checks and 3.67 million model checks with no
-mismatch) and so did ``make resetx`` (585 reads, none with X). That is the
-first gate-level run of ``lm_valert``, but ``gate_smoke`` keeps the alert
-port low, so no trip runs at gate level. ``make resetx`` first failed on
-the two ``ALERT_RAIL`` reads, which returned X in the synchronized alert
-bit, because its bench left ``vr_lm_alert`` unconnected. The bench now
-drives it low.
+``gate_smoke`` keeps ``vr_lm_alert`` low, so no trip runs at gate level.
+``lm_regs``, ``lm_pmeter``, ``lm_limit`` and ``lm_alloc`` stay RTL, so these runs are a partial check of the block's netlists. Run by hand on seed 1, ``gate_smoke`` also passes at 32 x 4
+(239,871 checks, 14,607,444 model checks with no mismatch) and fails two
+checks at 4 x 1, where RTL and model agree. There the stuck check takes the
+quiet 6-bit sensor of core 1 as stuck (the plant's noise is a tenth of a
+code), so that core never sees the droop of the test. No target runs the
+test at either size.
 
 Test plan for work not yet done
 -------------------------------
@@ -4337,12 +4105,13 @@ out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
 cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 ``top_safe_raise_again`` fails on the throttle of the cleared core.
 
-Layout has been run unit by unit at 8 x 2, and only ``lm_valert`` is
-routed under the present minimum delays (see Layout). Formal proofs cover
-only the units and sizes under Formal proofs. ``make coverage`` ran to the
-end on the RTL before the thermal, sequencer and intake fixes of this tree
-and passed (see Coverage). Synthesis and pre-placement timing (``make synth``)
-ran on the shipped RTL.
+Layout has been run unit by unit at 8 x 2, and eight of twelve units are routed under the present minimum delays. ``lm_regs``, ``lm_pmeter``, ``lm_limit`` and ``lm_alloc`` are not (see
+Layout). Formal proofs cover only the units and sizes under Formal proofs.
+``make coverage`` ran to the end on the RTL before the thermal, sequencer
+and intake fixes of this tree and passed (see Coverage). Synthesis and
+pre-placement timing (``make synth``) ran on commit ``9eff82c``, whose RTL
+differs from the shipped RTL only in the request code of ``lm_vfseq_plan``,
+which is proved equal (Clock-gate restructures).
 
 Own-drop timing
 ---------------

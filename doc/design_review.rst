@@ -254,7 +254,7 @@ plan. The rows below are the faults shown, each fixed in the revision.
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
        over budget, as it does at 267,608 cells). ``make pnr`` unit by unit
-       at the laid-out size, where eight of twelve units are routed under the present constraints with no DRC violation and no negative slack (Verification, Layout)
+       at the laid-out size, where nine of twelve units are routed under the present constraints with no DRC violation and no negative slack (Verification, Layout)
 
 Review of the droop-onset revision
 ----------------------------------

@@ -3756,6 +3756,14 @@ the unit-to-unit inputs with the most hold buffers and on the chip inputs of
      - 164.0 / 98.1
      - 148.7 / 84.0
      - 237
+   * - ``lm_alloc``, ``regs_alloc_cfg_q``
+     - 128
+     - 16.2 / 39.1
+     - 678.2 / 1116.0
+     - 331.4 to 341.5 / 172.9 to 183.5
+     - 295.3 / 157.2
+     - 291.4 / 157.4
+     - 1,335
    * - ``lm_safe``, ``regs_units_tick_q``
      - 46
      - 47.9 / 61.8
@@ -3789,8 +3797,9 @@ the unit-to-unit inputs with the most hold buffers and on the chip inputs of
      - 115.8 / 68.6
      - 0
 
-Every run passed. The four other inputs of ``lm_therm`` and the open
-request ``vfseq_snsif_busy`` of ``lm_snsif`` pass as well. On
+Every run passed. The four other inputs of ``lm_therm``, the open request
+``vfseq_snsif_busy`` of ``lm_snsif`` and ``limit_alloc_pub_q`` of
+``lm_alloc`` pass as well. On
 ``vr_lm_alert``, whose hold check the constraints cut, the check fails for
 lack of a hold path. ``alert_paths.rpt`` gives that path 19.6 ps at WC and
 10.3 ps at BC against the bound of 469 ps, through one input buffer to the
@@ -3801,13 +3810,13 @@ check.
 Results
 ~~~~~~~
 
-We laid out eight units at 8 x 2 under the constraints above with ``make
-pnr PNR_UNIT=<unit>``, two to four flow runs side by side of two to four
-cores each, on a machine shared with other work at a load average of 7 to
-10 on 8 cores, beside other work. Each is laid out from the shipped RTL but ``lm_valert``,
-whose RTL is the same at the commit its layout ran from, and ``lm_vfseq``,
-whose layout ran before a whitespace-only change to one statement of
-``lm_vfseq_plan``. Every row is the report of ``make pnr``:
+We laid out nine units at 8 x 2 under the constraints above with ``make pnr
+PNR_UNIT=<unit>``, two to four flow runs side by side of two to four cores
+each, on a machine shared with other work at a load average of 7 to 10 on 8
+cores. Each is laid out from the shipped RTL but ``lm_valert``, whose RTL is
+the same at the commit its layout ran from, and ``lm_vfseq``, whose layout
+ran before a whitespace-only change to one statement of ``lm_vfseq_plan``.
+Every row is the report of ``make pnr``:
 
 .. list-table::
    :header-rows: 1
@@ -3884,14 +3893,24 @@ whose layout ran before a whitespace-only change to one statement of
      - 3,275
      - 842 s
      - 1.7 GB
+   * - ``lm_alloc``
+     - 217.4
+     - 8.7
+     - 304.0
+     - 18.8
+     - 11,531
+     - 1,870 s from clock-tree synthesis
+     - 3.3 GB
 
 Slacks are in ps. Every unit routed with no DRC violation and no unrouted
 or open net. Setup and hold TNS are 0 in every row, recovery and removal
 slacks are positive (least removal 5.2 ps in ``lm_didt`` at WC), and every
 clock-gate enable reached from a unit input keeps its lead (largest lead
-305.9 ps, ``u_clk_gate`` of ``lm_therm``).
+313.6 ps, ``u_clk_gate`` of ``lm_alloc``).
 
-``lm_snsif`` was routed in detail from the global route of an earlier flow
+``lm_alloc`` ran from clock-tree synthesis on, after the synthesis and
+placement of the same run, whose clock-tree synthesis had stopped on the
+buffer cap below. ``lm_snsif`` was routed in detail from the global route of an earlier flow
 run of the same RTL and constraints, which had been stopped in detailed
 routing, so its flow time covers detailed routing and the final steps.
 The flow time of ``lm_vfseq`` counts from floorplan. Its repair steps aim at
@@ -3907,20 +3926,20 @@ off the worst slack of ``lm_therm``.
 repair runs in a hook with a cap of 60% (``syn/cts_repair.tcl``).
 ``lm_snsif`` takes 1,197. With the default cap the repair of ``lm_alloc``
 stops at -100.9 ps on its operand flops with 1,834 buffers and the flow
-fails, so it takes the same hook. No layout of it with the hook has finished.
+fails, so it takes the same hook, with which it takes 2,386.
 
-``lm_pmeter``, ``lm_limit`` and ``lm_alloc`` have no layout under these
-constraints. They were last laid out under the earlier minimum delays (193.8
-ps on every input, 0 on every output), from RTL before the thermal,
-sequencer and intake changes of this tree, and routed there with no DRC
-violation and no negative slack. Their netlists are not kept. ``lm_regs``
-has never finished routing. A layout of it under the earlier minimum delays
-reached global routing, where timing under the present budgets gives -39.5
-ps WC setup on the path from ``droop_regs_throttle_s3`` into a residency
-counter through 18 hold buffers. In their layouts under the earlier minimum
-delays, detailed routing of ``lm_pmeter`` and ``lm_limit`` took about 80
-minutes in 6 to 8 GB, and three large units in detailed routing at once do
-not fit the 24 GB of the machine.
+``lm_pmeter`` and ``lm_limit`` have no layout under these constraints. They
+were last laid out under the earlier minimum delays (193.8 ps on every
+input, 0 on every output), from RTL before the thermal, sequencer and intake
+changes of this tree, and routed there with no DRC violation and no negative
+slack. Their netlists are not kept. ``lm_regs`` has never finished routing.
+A layout of it under the earlier minimum delays reached global routing,
+where timing under the present budgets gives -39.5 ps WC setup on the path
+from ``droop_regs_throttle_s3`` into a residency counter through 18 hold
+buffers. In their layouts under the earlier minimum delays, detailed routing
+of ``lm_pmeter`` and ``lm_limit`` took about 80 minutes in 6 to 8 GB, and
+three large units in detailed routing at once do not fit the 24 GB of the
+machine.
 
 To show that the budgets are enforced, we timed a routed ``lm_agb`` of the
 earlier minimum delays at WC with ``syn/pnr_sta.tcl`` and deliberately wrong
@@ -3973,20 +3992,21 @@ constraints stay RTL (synthesized under ``make resetx``):
      - none, RTL at 8 x 2
      - PASS, 220,211 checks and 3,708,930 model checks with no mismatch
    * - ``gate_smoke`` (in ``make gatesim``)
-     - the eight routed units above
+     - the nine routed units above
      - PASS, with the same counts
    * - ``make resetx``
-     - the same eight
+     - the same nine
      - PASS, no output at X after reset, 585 register reads with no X and no
        missing ``apb_pready`` (23 answered with ``apb_pslverr``)
 
 ``gate_smoke`` keeps ``vr_lm_alert`` low, so no trip runs at gate level.
-``lm_regs``, ``lm_pmeter``, ``lm_limit`` and ``lm_alloc`` stay RTL, so these runs are a partial check of the block's netlists. Run by hand on seed 1, ``gate_smoke`` also passes at 32 x 4
-(239,871 checks, 14,607,444 model checks with no mismatch) and fails two
-checks at 4 x 1, where RTL and model agree. There the stuck check takes the
-quiet 6-bit sensor of core 1 as stuck (the plant's noise is a tenth of a
-code), so that core never sees the droop of the test. No target runs the
-test at either size.
+``lm_regs``, ``lm_pmeter`` and ``lm_limit`` stay RTL, so these runs are a
+partial check of the block's netlists. Run by hand on seed 1, ``gate_smoke``
+also passes at 32 x 4 (239,871 checks, 14,607,444 model checks with no
+mismatch) and fails two checks at 4 x 1, where RTL and model agree. There
+the stuck check takes the quiet 6-bit sensor of core 1 as stuck (the plant's
+noise is a tenth of a code), so that core never sees the droop of the test.
+No target runs the test at either size.
 
 Test plan for work not yet done
 -------------------------------
@@ -4105,7 +4125,7 @@ out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
 cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 ``top_safe_raise_again`` fails on the throttle of the cleared core.
 
-Layout has been run unit by unit at 8 x 2, and eight of twelve units are routed under the present minimum delays. ``lm_regs``, ``lm_pmeter``, ``lm_limit`` and ``lm_alloc`` are not (see
+Layout has been run unit by unit at 8 x 2, and nine of twelve units are routed under the present minimum delays. ``lm_regs``, ``lm_pmeter`` and ``lm_limit`` are not (see
 Layout). Formal proofs cover only the units and sizes under Formal proofs.
 ``make coverage`` ran to the end on the RTL before the thermal, sequencer
 and intake fixes of this tree and passed (see Coverage). Synthesis and

@@ -3928,18 +3928,22 @@ repair runs in a hook with a cap of 60% (``syn/cts_repair.tcl``).
 stops at -100.9 ps on its operand flops with 1,834 buffers and the flow
 fails, so it takes the same hook, with which it takes 2,386.
 
-``lm_pmeter`` and ``lm_limit`` have no layout under these constraints. They
-were last laid out under the earlier minimum delays (193.8 ps on every
-input, 0 on every output), from RTL before the thermal, sequencer and intake
-changes of this tree, and routed there with no DRC violation and no negative
-slack. Their netlists are not kept. ``lm_regs`` has never finished routing.
-A layout of it under the earlier minimum delays reached global routing,
-where timing under the present budgets gives -39.5 ps WC setup on the path
-from ``droop_regs_throttle_s3`` into a residency counter through 18 hold
-buffers. In their layouts under the earlier minimum delays, detailed routing
-of ``lm_pmeter`` and ``lm_limit`` took about 80 minutes in 6 to 8 GB, and
-three large units in detailed routing at once do not fit the 24 GB of the
-machine.
+``lm_pmeter`` and ``lm_limit`` have no routed layout under these
+constraints. Their flow runs were still in detailed routing when we stopped
+them. After global routing (``make pnr-stage PNR_STAGE=5_1_grt``)
+``lm_pmeter`` meets setup and hold at both corners (WC setup +29.0 ps, hold
++3.3 ps), and ``lm_limit`` misses WC hold by up to 0.5 ps on three endpoints
+(WC setup +25.5 ps, BC hold +14.4 ps). Their last routed layouts, under the
+earlier minimum delays (193.8 ps on every input, 0 on every output) and from
+RTL before the thermal, sequencer and intake changes of this tree, had no
+DRC violation and no negative slack, and their netlists are not kept.
+``lm_regs`` has never finished routing. A layout of it under the earlier
+minimum delays reached global routing, where timing under the present
+budgets gives -39.5 ps WC setup on the path from ``droop_regs_throttle_s3``
+into a residency counter through 18 hold buffers. In their layouts under the
+earlier minimum delays, detailed routing of ``lm_pmeter`` and ``lm_limit``
+took about 80 minutes in 6 to 8 GB, and three large units in detailed
+routing at once do not fit the 24 GB of the machine.
 
 To show that the budgets are enforced, we timed a routed ``lm_agb`` of the
 earlier minimum delays at WC with ``syn/pnr_sta.tcl`` and deliberately wrong

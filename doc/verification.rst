@@ -3810,13 +3810,13 @@ check.
 Results
 ~~~~~~~
 
-We laid out nine units at 8 x 2 under the constraints above with ``make pnr
-PNR_UNIT=<unit>``, two to four flow runs side by side of two to four cores
-each, on a machine shared with other work at a load average of 7 to 10 on 8
-cores. Each is laid out from the shipped RTL but ``lm_valert``, whose RTL is
-the same at the commit its layout ran from, and ``lm_vfseq``, whose layout
-ran before a whitespace-only change to one statement of ``lm_vfseq_plan``.
-Every row is the report of ``make pnr``:
+Nine units routed and passed at 8 x 2 under the constraints above with
+``make pnr PNR_UNIT=<unit>``, two to four flow runs side by side of two to
+four cores each, on a machine shared with other work at a load average of 7
+to 10 on 8 cores. Each is laid out from the shipped RTL but ``lm_valert``,
+whose RTL is the same at the commit its layout ran from, and ``lm_vfseq``,
+whose layout ran before a whitespace-only change to one statement of
+``lm_vfseq_plan``. Every row is the report of ``make pnr``:
 
 .. list-table::
    :header-rows: 1
@@ -3928,22 +3928,26 @@ repair runs in a hook with a cap of 60% (``syn/cts_repair.tcl``).
 stops at -100.9 ps on its operand flops with 1,834 buffers and the flow
 fails, so it takes the same hook, with which it takes 2,386.
 
-``lm_pmeter`` and ``lm_limit`` have no routed layout under these
-constraints. Their flow runs were still in detailed routing when we stopped
-them. After global routing (``make pnr-stage PNR_STAGE=5_1_grt``)
-``lm_pmeter`` meets setup and hold at both corners (WC setup +29.0 ps, hold
-+3.3 ps), and ``lm_limit`` misses WC hold by up to 0.5 ps on three endpoints
-(WC setup +25.5 ps, BC hold +14.4 ps). Their last routed layouts, under the
-earlier minimum delays (193.8 ps on every input, 0 on every output) and from
-RTL before the thermal, sequencer and intake changes of this tree, had no
-DRC violation and no negative slack, and their netlists are not kept.
-``lm_regs`` has never finished routing. A layout of it under the earlier
-minimum delays reached global routing, where timing under the present
-budgets gives -39.5 ps WC setup on the path from ``droop_regs_throttle_s3``
-into a residency counter through 18 hold buffers. In their layouts under the
-earlier minimum delays, detailed routing of ``lm_pmeter`` and ``lm_limit``
-took about 80 minutes in 6 to 8 GB, and three large units in detailed
-routing at once do not fit the 24 GB of the machine.
+``lm_limit`` routed with no DRC violation and no unrouted or open net
+(25,422 cells, 5,565 s, 6.6 GB), with WC setup +46.1 ps and BC setup +298.7
+ps and hold +22.6 ps, but misses WC hold by 0.9 ps on one endpoint, from
+``therm_limit_pub_q[91]`` to ``gen_therm[4].prev_q[3]``, so ``make pnr``
+fails on it. After global routing the same run missed WC hold by up to 0.5
+ps on three endpoints (``make pnr-stage PNR_STAGE=5_1_grt``), none of them
+that one. ``lm_pmeter`` has no routed layout under these constraints. Its
+flow run was still in detailed routing when we stopped it, and after global
+routing it meets setup and hold at both corners (WC setup +29.0 ps, hold
++3.3 ps). The last routed layouts of both, under the earlier minimum delays
+(193.8 ps on every input, 0 on every output) and from RTL before the
+thermal, sequencer and intake changes of this tree, had no DRC violation and
+no negative slack, and their netlists are not kept. ``lm_regs`` has never
+finished routing. A layout of it under the earlier minimum delays reached
+global routing, where timing under the present budgets gives -39.5 ps WC
+setup on the path from ``droop_regs_throttle_s3`` into a residency counter
+through 18 hold buffers. In their layouts under the earlier minimum delays,
+detailed routing of ``lm_pmeter`` and ``lm_limit`` took about 80 minutes in
+6 to 8 GB, and three large units in detailed routing at once do not fit the
+24 GB of the machine.
 
 To show that the budgets are enforced, we timed a routed ``lm_agb`` of the
 earlier minimum delays at WC with ``syn/pnr_sta.tcl`` and deliberately wrong
@@ -4129,13 +4133,15 @@ out, ``top_safe_unexpected_ack`` and ``top_safe_log_overflow`` fail on the
 cycle of ``lm_irq``. With the fail-safe derived from the records alone,
 ``top_safe_raise_again`` fails on the throttle of the cleared core.
 
-Layout has been run unit by unit at 8 x 2, and nine of twelve units are routed under the present minimum delays. ``lm_regs``, ``lm_pmeter`` and ``lm_limit`` are not (see
-Layout). Formal proofs cover only the units and sizes under Formal proofs.
-``make coverage`` ran to the end on the RTL before the thermal, sequencer
-and intake fixes of this tree and passed (see Coverage). Synthesis and
-pre-placement timing (``make synth``) ran on commit ``9eff82c``, whose RTL
-differs from the shipped RTL only in the request code of ``lm_vfseq_plan``,
-which is proved equal (Clock-gate restructures).
+Layout has been run unit by unit at 8 x 2, and nine of twelve units are
+routed and pass under the present minimum delays. ``lm_limit`` is routed but
+misses WC hold by 0.9 ps, and ``lm_regs`` and ``lm_pmeter`` are not routed
+(see Layout). Formal proofs cover only the units and sizes under Formal
+proofs. ``make coverage`` ran to the end on the RTL before the thermal,
+sequencer and intake fixes of this tree and passed (see Coverage). Synthesis
+and pre-placement timing (``make synth``) ran on commit ``9eff82c``, whose
+RTL differs from the shipped RTL only in the request code of
+``lm_vfseq_plan``, which is proved equal (Clock-gate restructures).
 
 Own-drop timing
 ---------------

@@ -115,7 +115,8 @@ endef
 # one long run with the other core idle. The other top-level tests follow,
 # and the unit builds and their short runs fill the gaps.
 LONG_TESTS := target_metering target_windup target_capping top_sweep_max model_randcfg_max \
-  target_limits top_guardband_short top_climb_vector model_fastrand_max top_droop_freq_change
+  target_limits top_guardband_short top_climb_vector model_fastrand_max top_droop_freq_change \
+  top_warmup_shift_raise
 LONG_FIRST = $(addprefix $(BUILD)/results/,$(addsuffix .res,$(filter $(TESTS),$(LONG_TESTS))))
 TOP_FIRST = $(filter $(BUILD)/results/top_% $(BUILD)/results/model_% $(BUILD)/results/target_%,$(RESULTS))
 TEST_ORDER = $(LONG_FIRST) $(filter-out $(LONG_FIRST),$(TOP_FIRST)) \

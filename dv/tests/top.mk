@@ -60,14 +60,21 @@ $(BUILD)/results/top_increase_droop_min.res: $(BUILD)/top/min/lm_top_tb
 	$(call run_test,top_increase_droop_min,$(call top_run,min,increase_droop,--model))
 
 # Baselines taken during a droop at 4 x 1, then random droops after the
-# warm-up, on eight seeds of the stimulus
+# warm-up, on eight seeds of the stimulus. At 32 x 4 firmware also raises
+# base_shift from 6 to 8 in the apply after the one that enables the intake.
 WARMUP_DROOP_SEEDS := 1 2 3 4 5 6 7 8
-TESTS += top_warmup_droop_min
+TESTS += top_warmup_droop_min top_warmup_shift_raise
+
+# $(call warmup_seeds,SIZE,TEST)
+warmup_seeds = fail=0; for s in $(WARMUP_DROOP_SEEDS); do \
+  $(BUILD)/top/$(1)/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$$s --seed $$s \
+  --cases dv/tests/cases --test $(2) --model || fail=1; done; exit $$fail
 
 $(BUILD)/results/top_warmup_droop_min.res: $(BUILD)/top/min/lm_top_tb
-	$(call run_test,top_warmup_droop_min,fail=0; for s in $(WARMUP_DROOP_SEEDS); do \
-	  $(BUILD)/top/min/lm_top_tb +verilator+rand+reset+2 +verilator+seed+$$s --seed $$s \
-	  --cases dv/tests/cases --test warmup_droop --model || fail=1; done; exit $$fail)
+	$(call run_test,top_warmup_droop_min,$(call warmup_seeds,min,warmup_droop))
+
+$(BUILD)/results/top_warmup_shift_raise.res: $(BUILD)/top/default/lm_top_tb
+	$(call run_test,top_warmup_shift_raise,$(call warmup_seeds,default,warmup_shift_raise))
 
 $(BUILD)/results/top_increase_droop_wide1.res: $(BUILD)/top/wide1/lm_top_tb
 	$(call run_test,top_increase_droop_wide1,$(call top_run,wide1,increase_droop,--model))

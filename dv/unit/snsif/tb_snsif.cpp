@@ -38,6 +38,9 @@ constexpr unsigned kPowerMax = (1u << 24) - 1;
 
 enum State { kAcquire = 0, kWarmup = 1, kActive = 3 };
 
+// Shift change met by a warm-up visit
+enum Resize { kResizeNone, kResizeRaised, kResizeKept, kResizeHeld };
+
 int64_t floor_shift(int64_t x, unsigned n) {
   // floor(x / 2^n) for either sign
   if (x >= 0) return x >> n;
@@ -84,8 +87,11 @@ struct Config {
   bool meter_on() const { return en_block && en_pmeter; }
 };
 
-// Warm-up count loaded at admission, at least 2^(base_shift + 2) updates
-unsigned warm_count(const Config& c) { return std::max(c.warmup, 1u << (c.base_shift + 2)); }
+// Least warm-up count at a shift, 2^(shift + 2) updates
+unsigned warm_floor(unsigned shift) { return 4u << shift; }
+
+// Warm-up count loaded at admission
+unsigned warm_count(const Config& c) { return std::max(c.warmup, warm_floor(c.base_shift)); }
 
 struct Inputs {
   std::vector<unsigned> code = std::vector<unsigned>(kCores, 0);
@@ -130,6 +136,8 @@ struct Visit {
   bool valid = false;
   int64_t base = 0;
   unsigned warm = 0;
+  unsigned shift = 0;  // N, the shift of the warm-up count
+  int resize = kResizeNone;
   int state = kAcquire;
   unsigned tset[kLevels] = {}, trel[kLevels] = {};
 };
@@ -143,7 +151,7 @@ class Model {
   std::vector<int> state;
   std::vector<bool> active_prev;
   std::vector<int64_t> base;
-  std::vector<unsigned> warm, used_need, range_count;
+  std::vector<unsigned> warm, shift, used_need, range_count;
   std::vector<std::vector<unsigned>> tset, trel;
   unsigned window = 0;
   std::vector<unsigned> freeze, vnet_count, run;
@@ -167,6 +175,8 @@ class Model {
   bool sched_on = false;
   int64_t sched_start = 0;
   int64_t cycle = 0;
+  // Written warm-up visits that met a change of shift, over every reset
+  int64_t n_resize_raised = 0, n_resize_kept = 0, n_resize_held = 0;
 
   Model() { reset(); }
 
@@ -177,6 +187,7 @@ class Model {
     active_prev.assign(kCores, false);
     base.assign(kCores, 0);
     warm.assign(kCores, 0);
+    shift.assign(kCores, 0);
     used_need.assign(kCores, 0);
     range_count.assign(kCores, 0);
     tset.assign(kCores, std::vector<unsigned>(kLevels, 0));
@@ -412,6 +423,10 @@ class Model {
       int s = write_sensor;
       base[s] = written.base;
       warm[s] = written.warm;
+      shift[s] = written.shift;
+      n_resize_raised += written.resize == kResizeRaised;
+      n_resize_kept += written.resize == kResizeKept;
+      n_resize_held += written.resize == kResizeHeld;
       used_need[s] = written.need;
       for (int l = 0; l < kLevels; ++l) {
         tset[s][l] = written.tset[l];
@@ -461,6 +476,7 @@ class Model {
     bool upd = in_range && !frozen;
     int64_t b = base[s];
     unsigned w = warm[s];
+    unsigned n = shift[s];
     int st = state[s];
     auto ewma = [&](int64_t old) {
       int64_t d = res - old;
@@ -469,16 +485,24 @@ class Model {
     };
     v.base = b;
     v.warm = w;
+    v.shift = n;
     v.state = st;
+    const bool changed_shift = st == kWarmup && c.base_shift != n;
+    if (changed_shift && !upd) v.resize = kResizeHeld;
     if (upd) {
       if (st == kAcquire) {
         v.base = res;
         v.warm = warm_count(c);
+        v.shift = c.base_shift;
         v.state = kWarmup;
       } else if (st == kWarmup) {
+        // A change of shift first raises the count to the floor of the new one
+        unsigned count = changed_shift ? std::max(w, warm_floor(c.base_shift)) : w;
+        if (changed_shift) v.resize = count > w ? kResizeRaised : kResizeKept;
         v.base = ewma(b);
-        v.warm = w ? w - 1 : 0;
-        v.state = w <= 1 ? kActive : kWarmup;
+        v.warm = count ? count - 1 : 0;
+        v.shift = c.base_shift;
+        v.state = count <= 1 ? kActive : kWarmup;
       } else {
         v.base = ewma(b);
       }
@@ -1755,6 +1779,316 @@ void scenario_admission_droop(Bench& b) {
   }
 }
 
+// WARM-UP UNDER SHIFT CHANGES
+
+// A change of base_shift, in cycles from the enable
+struct ShiftChange {
+  int64_t at;
+  unsigned shift;
+};
+
+unsigned shift_at(unsigned first, const std::vector<ShiftChange>& plan, int64_t rel) {
+  unsigned n = first;
+  for (const auto& p : plan) {
+    if (p.at <= rel) n = p.shift;
+  }
+  return n;
+}
+
+// Code sample of visit j of sensor s, in cycles from the enable
+int64_t sample_at(const Bench& b, int s, int64_t j) { return j * b.sweep() + kVisitCycles * s + 5; }
+
+bool every_visit(int, int64_t) { return true; }
+void no_hook(int64_t) {}
+
+// Cycle from the enable in which the warm flag of sensor s first reads 1,
+// walked visit by visit by the rule of Sensor states. updates(s, t) tells
+// whether the visit that samples in cycle t updates the baseline. That visit
+// writes at the end of t + 6, and the status port shows the state a cycle
+// after it is seen.
+template <class Updates>
+int64_t walk_rise(const Bench& b, int s, unsigned first, unsigned warmup,
+                  const std::vector<ShiftChange>& plan, Updates updates) {
+  bool acquired = false;
+  unsigned count = 0, set_for = 0;
+  for (int64_t j = 0; j < 4096; ++j) {
+    const int64_t t = sample_at(b, s, j);
+    if (!updates(s, t)) continue;
+    const unsigned n = shift_at(first, plan, t);
+    if (!acquired) {
+      acquired = true;
+      count = std::max(warmup, warm_floor(n));
+    } else {
+      const unsigned c = n != set_for ? std::max(count, warm_floor(n)) : count;
+      if (c <= 1) return t + 8;
+      count = c - 1;
+    }
+    set_for = n;
+  }
+  return -1;
+}
+
+// Rise of every warm flag in cycles from the enable, walked, by the
+// reference and on the port, and the baseline in the cycle of the rise
+struct WarmRun {
+  std::vector<int64_t> expect = std::vector<int64_t>(kCores, -1);
+  std::vector<int64_t> reference = std::vector<int64_t>(kCores, -1);
+  std::vector<int64_t> rise = std::vector<int64_t>(kCores, -1);
+  std::vector<int64_t> base = std::vector<int64_t>(kCores, 0);
+  bool early_flag = false;
+  bool early_ready = false;
+};
+
+// Intake off, no noise, the shift and warmup of the admission
+void start_shift_bench(Bench& b, unsigned shift, unsigned warmup) {
+  b.restart(2);
+  Config& c = b.in.cfg;
+  c.en_droop = false;
+  c.base_shift = shift;
+  c.warmup = warmup;
+  for (auto& sn : b.sensor) sn.noise = 0.0;
+}
+
+// Enables the intake and runs the warm-up a sweep past the last walked rise.
+// hook(rel) drives the plant in each cycle before it is stepped.
+template <class Hook, class Updates>
+WarmRun run_warmup(Bench& b, unsigned first, const std::vector<ShiftChange>& plan, Hook hook,
+                   Updates updates) {
+  WarmRun w;
+  Config& c = b.in.cfg;
+  int64_t last = 0;
+  bool walked = true;
+  for (int s = 0; s < kCores; ++s) {
+    w.expect[s] = walk_rise(b, s, first, c.warmup, plan, updates);
+    walked = walked && w.expect[s] >= 0;
+    last = std::max(last, w.expect[s]);
+  }
+  b.expect(walked, "every sensor's warm-up ends in the plan");
+  b.run(2);
+  c.en_droop = true;
+  const int64_t t0 = b.cycle;
+  while (b.cycle - t0 <= last + b.sweep()) {
+    const int64_t rel = b.cycle - t0;
+    c.base_shift = shift_at(first, plan, rel);
+    hook(rel);
+    b.step();
+    bool all = true;
+    for (int s = 0; s < kCores; ++s) {
+      if (w.reference[s] < 0 && b.status_warm[s]) w.reference[s] = b.cycle - t0;
+      if (w.rise[s] < 0 && b.warm(s)) {
+        w.rise[s] = b.cycle - t0;
+        w.base[s] = b.baseline(s);
+      }
+      bool up = false;
+      for (int l = 0; l < kLevels; ++l) up = up || flag(b, s, l, false) || flag(b, s, l, true);
+      if (w.rise[s] < 0 && up) w.early_flag = true;
+      all = all && w.rise[s] >= 0;
+    }
+    if (!all && b.dut->ready) w.early_ready = true;
+  }
+  return w;
+}
+
+void check_rises(Bench& b, const WarmRun& w, const char* what) {
+  bool timed = true, modelled = true;
+  for (int s = 0; s < kCores; ++s) {
+    const bool ok = w.expect[s] >= 0 && w.rise[s] == w.expect[s];
+    if (!ok && timed) {
+      std::printf("sensor %d warm from cycle %lld after the enable, expected %lld\n", s,
+                  (long long)w.rise[s], (long long)w.expect[s]);
+    }
+    timed = timed && ok;
+    modelled = modelled && w.reference[s] == w.expect[s];
+  }
+  b.expect(modelled, "the reference warms every sensor in the walked cycle");
+  b.expect(timed, what);
+  b.expect(!w.early_flag, "no flag while a sensor warms up");
+  b.expect(!w.early_ready, "ready stays low until every sensor is warm");
+  b.expect(b.dut->ready, "ready once every sensor is warm");
+}
+
+// base_shift raised from 2 to 4 four visits into a warm-up that took its
+// baselines in a droop. The change lands in the code sample of sensor mid,
+// so the sensors below it meet it a visit later. The count restarts at 64,
+// and the baseline keeps at most e^-4 of the droop, plus 2^3 of rounding.
+void scenario_shift_raise(Bench& b) {
+  const int mid = kCores / 2;
+  start_shift_bench(b, 2, 1);
+  const std::vector<ShiftChange> plan = {{sample_at(b, mid, 4), 4}};
+  const double depth = 0.35 * double(kCodeMax + 1);
+  for (int r = 0; r < kRails; ++r) b.rail_dip[r] = depth / code_gain();
+  std::vector<unsigned> droop_code, quiet_code;
+  auto hook = [&](int64_t rel) {
+    if (rel == 0) droop_code = b.in.code;
+    if (rel == b.sweep() + 2) quiet_code = b.in.code;
+    for (int r = 0; r < kRails; ++r) b.rail_dip[r] = rel <= b.sweep() ? depth / code_gain() : 0.0;
+  };
+  const WarmRun w = run_warmup(b, 2, plan, hook, every_visit);
+  check_rises(b, w, "a raise of base_shift restarts the count at 2^(base_shift + 2)");
+
+  const Config& c = b.in.cfg;
+  const int64_t round = int64_t(1) << 3;
+  bool small = true;
+  for (int s = 0; s < kCores; ++s) {
+    const int r = s / kPerRail;
+    const int64_t kv = (int64_t(c.k_gain[r]) * b.in.vmodel[r] + 8) >> 4;
+    const int64_t left = int64_t(quiet_code[s]) * 256 - kv - w.base[s];
+    const int64_t droop = (int64_t(quiet_code[s]) - int64_t(droop_code[s])) * 256;
+    const bool ok = left >= -round && double(left) <= std::exp(-4.0) * double(droop) + double(round);
+    if (!ok && small) {
+      std::printf("sensor %d: %lld of a %lld droop left after the warm-up\n", s, (long long)left,
+                  (long long)droop);
+    }
+    small = small && ok;
+  }
+  b.expect(small, "at most e^-4 of a droop at admission is left after a raise of base_shift");
+}
+
+// base_shift lowered during the warm-up. First 1 is raised to 3, and the
+// lowering back to 1 meets a count of about 27, above the floor of 8, which
+// it keeps. Then 3 is lowered to 1 once the count has fallen to 7 or 6, which
+// the floor of 8 raises. That change lands a cycle after the code sample of
+// sensor mid, so mid meets it a visit later.
+void scenario_shift_lower(Bench& b) {
+  const int mid = kCores / 2;
+  start_shift_bench(b, 1, 1);
+  std::vector<ShiftChange> plan = {{sample_at(b, mid, 3), 3}, {sample_at(b, mid, 8), 1}};
+  WarmRun w = run_warmup(b, 1, plan, no_hook, every_visit);
+  check_rises(b, w, "a lower base_shift keeps a larger count");
+
+  start_shift_bench(b, 3, 1);
+  plan = {{sample_at(b, mid, 26) + 1, 1}};
+  w = run_warmup(b, 3, plan, no_hook, every_visit);
+  check_rises(b, w, "a lower base_shift raises a smaller count to its own floor");
+}
+
+// base_shift raised from 1 to 3 while the visits do not update, first with
+// every rail frozen by a request and then with the codes of the even sensors
+// out of range. Those visits leave N alone, so the first update after them
+// raises the count.
+void scenario_shift_frozen(Bench& b) {
+  const int mid = kCores / 2;
+  const int64_t sweep = b.sweep();
+  start_shift_bench(b, 1, 1);
+  // The third and fourth visits of every sensor fall in the request. It
+  // freezes the rail from the cycle after it rises to the cycle it falls.
+  auto held = [&](int64_t rel) { return rel >= 3 * sweep && rel < 5 * sweep; };
+  auto hold_hook = [&](int64_t rel) {
+    for (int r = 0; r < kRails; ++r) b.in.vr_busy[r] = held(rel);
+  };
+  auto unfrozen = [&](int, int64_t t) { return !held(t - 1); };
+  std::vector<ShiftChange> plan = {{3 * sweep + sweep / 2, 3}};
+  WarmRun w = run_warmup(b, 1, plan, hold_hook, unfrozen);
+  check_rises(b, w, "a change of base_shift on a frozen rail takes effect at the next update");
+
+  // The code reaches the input flop a cycle after it is driven, so it is
+  // driven out of range in the four cycles before each sample.
+  start_shift_bench(b, 1, 1);
+  b.in.cfg.range_limit = 10;
+  auto skipped = [&](int s, int64_t t) {
+    return s % 2 == 0 && (t == sample_at(b, s, 3) || t == sample_at(b, s, 4));
+  };
+  auto range_hook = [&](int64_t rel) {
+    for (int s = 0; s < kCores; ++s) {
+      bool out = false;
+      for (int64_t k = 1; k <= 4; ++k) out = out || skipped(s, rel + k);
+      b.sensor[s].fault = out ? 2 : 0;
+    }
+  };
+  auto in_range = [&](int s, int64_t t) { return !skipped(s, t); };
+  plan = {{sample_at(b, mid, 3), 3}};
+  w = run_warmup(b, 1, plan, range_hook, in_range);
+  check_rises(b, w, "a change of base_shift met out of range takes effect at the next update");
+  bool none_bad = true;
+  for (int s = 0; s < kCores; ++s) none_bad = none_bad && !b.bad(s);
+  b.expect(none_bad, "four codes out of range below range_limit mark no sensor bad");
+}
+
+// A change of base_shift that meets a count at or above the new floor. With
+// warmup 40 at shift 1, a change to 3 five visits in leaves the count of 36
+// or 37 alone, and so does a later raise of warmup to 60. Then the change
+// lands as the count reaches 32, which it keeps in the sensors from mid on,
+// and raises back from 31 in the sensors below.
+void scenario_shift_large(Bench& b) {
+  const int mid = kCores / 2;
+  start_shift_bench(b, 1, 40);
+  const int64_t at = sample_at(b, mid, 4);
+  std::vector<ShiftChange> plan = {{at, 3}};
+  auto warmup_hook = [&](int64_t rel) { b.in.cfg.warmup = rel >= at ? 60 : 40; };
+  WarmRun w = run_warmup(b, 1, plan, warmup_hook, every_visit);
+  check_rises(b, w, "a change of base_shift leaves a count above its floor alone");
+
+  start_shift_bench(b, 1, 40);
+  plan = {{sample_at(b, mid, 9), 3}};
+  w = run_warmup(b, 1, plan, no_hook, every_visit);
+  check_rises(b, w, "a change of base_shift raises a count just below its floor");
+}
+
+// Changes of base_shift and warmup at random times through the warm-up,
+// with rails frozen, codes out of range and sensors readmitted, compared
+// with the reference. The seeds are fixed and apart from the bench's own.
+void scenario_shift_random(Bench& b) {
+  const int64_t raised = b.model.n_resize_raised;
+  const int64_t kept = b.model.n_resize_kept;
+  const int64_t held = b.model.n_resize_held;
+  const int64_t sweep = b.sweep();
+  for (unsigned seed : {101u, 202u, 303u}) {
+    std::mt19937 rng(seed);
+    auto irand = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+    auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
+    b.restart(2);
+    Config& c = b.in.cfg;
+    c.en_droop = false;
+    c.base_shift = unsigned(irand(0, 3));
+    c.warmup = unsigned(irand(0, 24));
+    c.range_limit = 20;
+    b.run(2);
+
+    // No count exceeds 32 at these shifts and warmups, and the last request
+    // ends a sweep after the changes.
+    const int64_t changes = 24 * sweep;
+    const int64_t end = changes + 40 * sweep;
+    std::vector<int> busy_left(kRails, 0), fault_left(kCores, 0), fault_kind(kCores, 0);
+    c.en_droop = true;
+    const int64_t t0 = b.cycle;
+    while (b.cycle - t0 < end) {
+      const int64_t rel = b.cycle - t0;
+      if (rel < changes) {
+        if (chance(12.0 / double(changes))) c.base_shift = unsigned(irand(0, 3));
+        if (chance(4.0 / double(changes))) c.warmup = unsigned(irand(0, 24));
+        for (int r = 0; r < kRails; ++r) {
+          if (busy_left[r] == 0 && chance(1.0 / double(2 * sweep))) busy_left[r] = irand(1, int(sweep));
+        }
+        for (int s = 0; s < kCores; ++s) {
+          if (fault_left[s] == 0 && chance(1.0 / double(4 * sweep))) {
+            fault_left[s] = irand(1, 6);
+            fault_kind[s] = irand(2, 3);
+          }
+        }
+        if (chance(3.0 / double(changes))) {
+          const int s = irand(0, kCores - 1);
+          c.sensor_off[s] = !c.sensor_off[s];
+        }
+      } else if (rel == changes) {
+        std::fill(c.sensor_off.begin(), c.sensor_off.end(), false);
+      }
+      for (int r = 0; r < kRails; ++r) {
+        b.in.vr_busy[r] = busy_left[r] > 0;
+        if (busy_left[r] > 0) busy_left[r]--;
+      }
+      for (int s = 0; s < kCores; ++s) {
+        b.sensor[s].fault = fault_left[s] > 0 ? fault_kind[s] : 0;
+        if (fault_left[s] > 0) fault_left[s]--;
+      }
+      b.step();
+    }
+    b.expect(b.dut->ready, "every sensor warm after random changes of base_shift");
+  }
+  b.expect(b.model.n_resize_raised > raised, "a change of base_shift raised a warm-up count");
+  b.expect(b.model.n_resize_kept > kept, "a change of base_shift met a count at its floor or above");
+  b.expect(b.model.n_resize_held > held, "a change of base_shift met a visit without an update");
+}
+
 void scenario_random(Bench& b, int cycles) {
   b.restart(3);
   for (int r = 0; r < kRails; ++r) b.in.valid[r] = false;
@@ -1881,6 +2215,9 @@ int main(int argc, char** argv) {
       {"hold", scenario_hold},               {"dead_ramp", scenario_dead_ramp},
       {"normal_ramp", scenario_normal_ramp}, {"request_freeze", scenario_request_freeze},
       {"own", scenario_own},                 {"admission_droop", scenario_admission_droop},
+      {"shift_raise", scenario_shift_raise}, {"shift_lower", scenario_shift_lower},
+      {"shift_frozen", scenario_shift_frozen}, {"shift_large", scenario_shift_large},
+      {"shift_random", scenario_shift_random},
   };
   for (auto& d : directed) {
     int64_t errors = b.errors;

@@ -225,9 +225,10 @@ Sensor states
 ~~~~~~~~~~~~~
 
 Each sensor has a state, a sticky ``bad`` flag, a baseline ``B``, a warm-up
-count ``W``, four thresholds ``Tset[l]`` and ``Trel[l]``, and the need
-``U`` its thresholds were last computed with. After reset the state is
-``ACQUIRE``, ``bad`` is 0, and ``B``, ``W``, the thresholds and ``U`` are 0.
+count ``W`` and the shift ``N`` it was set for, four thresholds ``Tset[l]``
+and ``Trel[l]``, and the need ``U`` its thresholds were last computed with.
+After reset the state is ``ACQUIRE``, ``bad`` is 0, and ``B``, ``W``, ``N``,
+the thresholds and ``U`` are 0.
 
 .. list-table::
    :header-rows: 1
@@ -253,14 +254,21 @@ cleared) starts from ``ACQUIRE``, takes the first in-range residual as its
 baseline and warms up again. Otherwise the state changes only
 when a visit writes it.
 
-The warm-up lasts ``max(warmup, 2^(base_shift + 2))`` baseline updates
-(Shared datapath). A droop present when the baseline is taken leaves the
+At a constant ``base_shift`` the warm-up lasts
+``max(warmup, 2^(base_shift + 2))`` baseline updates (Shared datapath). A droop present when the baseline is taken leaves the
 baseline only through the EWMA, which keeps ``(1 - 2^-n)`` of it per update
 at ``n = base_shift``, and ``(1 - 2^-n)^(2^(n+2))`` is below ``e^-4`` for
 every ``n``. So at most ``e^-4`` (1.8%) of the droop, plus ``2^(n-1)`` of
 rounding in the units of ``B``, is left when the sensor's flags start to
 count, whatever ``warmup`` is programmed. With the reset ``base_shift`` of 6
 the floor equals the reset ``warmup`` of 256.
+
+Firmware may change ``base_shift`` while sensors warm up. A warm-up update at
+a shift other than ``N`` first raises ``W`` to at least ``2^(base_shift + 2)``
+and then counts, so a sensor turns ``ACTIVE`` only after at least
+``2^(n+2)`` updates at the shift ``n`` it last changed to. The bound above
+therefore holds for the shift the sensor tracks with, under any sequence of
+shifts.
 
 Range and stuck checks
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -403,8 +411,8 @@ values:
   ``I = rail_curr[r]``, ``need = vfseq_snsif_need_q[r]``, ``K = k_gain[r]``,
   ``G = ir_gain[r]``, the own drop ``D = own[s]``, ``margin_set``,
   ``margin_rel`` and ``l1_ref``;
-- from cycle ``T+5``: ``code`` of sensor ``s``, the sensor's state, ``B`` and
-  ``W``, ``range_lo``, ``range_hi``, ``base_shift``, ``warmup``, and the freeze
+- from cycle ``T+5``: ``code`` of sensor ``s``, the sensor's state, ``B``,
+  ``W`` and ``N``, ``range_lo``, ``range_hi``, ``base_shift``, ``warmup``, and the freeze
   flag of rail ``r``.
 
 The visit writes at the end of cycle ``T+11``, so its results are seen from
@@ -434,23 +442,27 @@ frozen (``upd``). The update depends on the state seen at ``T+5``:
      - With ``upd``
      - Without ``upd``
    * - ``ACQUIRE``
-     - ``B' = res``, ``W' = max(warmup, 2^(base_shift + 2))``, state
-       ``WARMUP``
+     - ``B' = res``, ``W' = max(warmup, 2^(base_shift + 2))``,
+       ``N' = base_shift``, state ``WARMUP``
      - unchanged
    * - ``WARMUP``
-     - ``B' = ewma(B, res)``, ``W' = max(W - 1, 0)``, state ``ACTIVE`` if
-       ``W <= 1``
+     - ``B' = ewma(B, res)``, ``W' = max(C - 1, 0)``, ``N' = base_shift``,
+       state ``ACTIVE`` if ``C <= 1``
      - unchanged
    * - ``ACTIVE``
      - ``B' = ewma(B, res)``
      - unchanged
 
-So ``W'`` counts the baseline updates that follow the one that took the
-baseline, and the sensor turns ``ACTIVE`` with the last of them. The floor of
-``2^(base_shift + 2)`` bounds the share of a droop at admission that the
-baseline keeps (Sensor states). The maximum is formed once for all sensors,
-from the ``base_shift`` and ``warmup`` of cycle ``T+5``, and reaches ``2^17``
-at ``base_shift`` 15.
+Here ``C = max(W, 2^(base_shift + 2))`` when ``base_shift`` differs from
+``N``, and ``C = W`` otherwise. So ``W'`` counts the baseline updates still
+to go, and the sensor turns ``ACTIVE`` with the last of them. At a constant
+shift these are the updates that follow the one that took the baseline. The floor of ``2^(base_shift + 2)`` bounds the share of a
+droop at admission that the baseline keeps (Sensor states), and raising
+``W`` to it at a change of shift keeps that bound for the new shift. The
+floor and the maximum with ``warmup`` are formed once for all sensors, from
+the ``base_shift`` and ``warmup`` of cycle ``T+5``, and reach ``2^17`` at
+``base_shift`` 15. A later change of ``warmup`` does not alter a count
+already loaded.
 
 With ``n = base_shift`` the EWMA rounds half up:
 
@@ -487,7 +499,7 @@ sensor's quiet code with 8 fraction bits, and a level on Vnet sits ``K * m``
 from it. ``U`` is recorded whatever the reference, and it covers level 2 in
 every case.
 
-Each sensor's baseline, warm-up count, thresholds and ``U`` are written only by
+Each sensor's baseline, warm-up count and shift, thresholds and ``U`` are written only by
 its visits. They sit behind a clock gate of their own, open in the cycle of the
 sensor's write, and take the write data without a multiplexer. As in the
 interval-rate units, every gate is also held open through reset and the first

@@ -354,8 +354,10 @@ and ``regs_units_safe_cfg_q``, which include ``regs_didt_cfg_q``,
      - 0x01000400
      - ``freeze_max`` [15:0], the limit of the freeze by a droop at a level
        on need, which a regulator request does not count toward (Fast path,
-       Freeze), ``warmup`` [31:16], the least warm-up count, which the
-       intake raises to ``2^(base_shift + 2)`` (Fast path, Sensor states)
+       Freeze), ``warmup`` [31:16], the least warm-up count at admission,
+       which the intake raises to ``2^(base_shift + 2)``. A warm-up update
+       at a changed ``base_shift`` raises the count left to that floor
+       (Fast path, Sensor states)
    * - 0x0118
      - ``SNS_RANGE``
      - RW

@@ -613,6 +613,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       v.base = sensor_[s].base;
       v.base_hi = sensor_[s].base_hi;
       v.warm_count = sensor_[s].warm_count;
+      v.shifts = sensor_[s].shifts;
       v.in_range = in_range(v.code);
       v.frozen = frozen[r];
       v.frozen_unknown = frozen_unknown[r];
@@ -639,15 +640,21 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       // Every state the sensor may be in, with and without the update while
       // the freeze is undecided. The update is monotonic in the baseline and
       // the warm-up count, so ranges map to ranges, and the outcomes are
-      // merged into one set of states and one range of each.
+      // merged into one set of states, one range of each and one set of
+      // shifts. A warm-up update whose N is undecided takes both the outcome
+      // with an unchanged shift and the one with a change.
       const bool upd = v.in_range && !v.frozen;
       const bool upd_maybe = v.in_range && v.frozen_unknown;
+      const uint16_t shift_now = uint16_t(1u << v.base_shift);
+      const uint32_t warm_floor = 1u << (v.base_shift + 2);
       uint8_t states = 0;
+      uint16_t shifts = 0;
       int64_t base = 0, base_hi = 0;
       uint32_t warm_count = 0, warm_hi = 0;
       bool any = false, any_warm = false;
-      auto merge = [&](int st, int64_t lo, int64_t hi, uint32_t wlo, uint32_t whi) {
+      auto merge = [&](int st, int64_t lo, int64_t hi, uint32_t wlo, uint32_t whi, uint16_t shift) {
         states |= uint8_t(1 << st);
+        shifts |= shift;
         base = any ? std::min(base, lo) : lo;
         base_hi = any ? std::max(base_hi, hi) : hi;
         any = true;
@@ -664,16 +671,22 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
           if (u == 0 && !update) continue;
           if (u == 1 && upd && !upd_maybe) continue;
           if (!update) {
-            merge(st, v.base, v.base_hi, v.warm_count, v.warm_hi);
+            merge(st, v.base, v.base_hi, v.warm_count, v.warm_hi, v.shifts);
           } else if (st == kAcquire) {
-            const uint32_t warm = std::max<uint32_t>(v.warmup, 1u << (v.base_shift + 2));
-            merge(kWarmup, res, res, warm, warm);
+            const uint32_t warm = std::max<uint32_t>(v.warmup, warm_floor);
+            merge(kWarmup, res, res, warm, warm, shift_now);
           } else if (st == kWarmup) {
             const int64_t lo = ewma(v.base), hi = ewma(v.base_hi);
-            if (v.warm_count <= 1) merge(kActive, lo, hi, 0, 0);
-            if (v.warm_hi >= 2) merge(kWarmup, lo, hi, std::max<uint32_t>(v.warm_count, 2) - 1, v.warm_hi - 1);
+            for (int change = 0; change < 2; change++) {
+              const bool may = change ? (v.shifts & ~shift_now) != 0 : (v.shifts & shift_now) != 0;
+              if (!may) continue;
+              const uint32_t count = change ? std::max(v.warm_count, warm_floor) : v.warm_count;
+              const uint32_t count_hi = change ? std::max(v.warm_hi, warm_floor) : v.warm_hi;
+              if (count <= 1) merge(kActive, lo, hi, 0, 0, shift_now);
+              if (count_hi >= 2) merge(kWarmup, lo, hi, std::max<uint32_t>(count, 2) - 1, count_hi - 1, shift_now);
+            }
           } else {
-            merge(kActive, ewma(v.base), ewma(v.base_hi), 0, 0);
+            merge(kActive, ewma(v.base), ewma(v.base_hi), 0, 0, v.shifts);
           }
         }
       }
@@ -685,6 +698,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       out.base_hi = base_hi;
       out.warm_count = warm_count;
       out.warm_hi = warm_hi;
+      out.shifts = shifts;
       out.state = state;
       out.states = states;
       // Level 1 on Vnet takes the visit's own KV for K x Vcore
@@ -723,6 +737,7 @@ void fast_model::cycle(const config& cfg, const port_in& in, const std::vector<u
       sensor.state = w.state;
       sensor.states = w.states;
       sensor.warm_hi = w.warm_hi;
+      sensor.shifts = w.shifts;
       for (int l = 0; l < 2; l++) {
         sensor.tset_lo[l] = w.tset_lo[l];
         sensor.tset_hi[l] = w.tset_hi[l];

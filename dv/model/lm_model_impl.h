@@ -314,6 +314,7 @@ class fast_model {
     int64_t base = 0, base_hi = 0;      // range of the baseline
     uint8_t states = 1 << kAcquire;     // every state it may be in
     uint32_t warm_count = 0, warm_hi = 0;
+    uint16_t shifts = 1;                // every shift N the count may be set for
     uint32_t tset_lo[2] = {0, 0}, tset_hi[2] = {0, 0}, trel_lo[2] = {0, 0}, trel_hi[2] = {0, 0};
     uint32_t u_lo = 0, u_hi = 0;
     uint32_t oor = 0;
@@ -355,6 +356,7 @@ class fast_model {
     int64_t base = 0, base_hi = 0;
     uint8_t states = 1 << kAcquire;
     uint32_t warm_count = 0, warm_hi = 0;
+    uint16_t shifts = 1;
     bool in_range = false, frozen = false, frozen_unknown = false;
     uint32_t base_shift = 0, warmup = 0;
   };

@@ -97,8 +97,10 @@ module lm_snsif_track
     logic [1:0]          state;
     logic [BASE_W-1:0]   baseline;
     logic [WARM_W-1:0]   warm_left;
+    logic [3:0]          warm_shift;
     logic                update;
     logic [3:0]          shift;
+    logic [WARM_W-1:0]   warm_floor;
     logic [WARM_W-1:0]   warm_load;
     logic [VCODE_W-1:0]  need;
     logic                l1_ref;
@@ -108,10 +110,12 @@ module lm_snsif_track
   typedef struct packed {
     logic [BASE_W-1:0] baseline;
     logic [WARM_W-1:0] warm_left;
+    logic [3:0]        warm_shift;
     logic [1:0]        state;
   } update_t;
 
   logic        [NUM_CORES-1:0][WARM_W-1:0] warm_left_q;
+  logic        [NUM_CORES-1:0][       3:0] warm_shift_q;
 
   // SCHEDULE
   phase_e                                  phase_q;
@@ -318,7 +322,10 @@ module lm_snsif_track
 
   // WARM-UP COUNT
   // A baseline taken in a droop keeps (1 - 2^-n)^W of it after W updates, so
-  // the count is at least 2^(n + 2), which leaves at most e^-4.
+  // the count is at least 2^(n + 2), which leaves at most e^-4. Each sensor
+  // keeps the shift its count was set for, and an update at another shift
+  // raises the count to that shift's floor, because the updates left at the
+  // old shift would leave far more than e^-4 after a raise.
   logic [WARM_W-1:0] warm_floor;
   logic [WARM_W-1:0] warm_load;
 
@@ -344,16 +351,18 @@ module lm_snsif_track
 
   always_ff @(posedge clk) begin
     if (intake_en && slot_end) begin
-      sensor_ops_q.sensor    <= sensor_q;
-      sensor_ops_q.code      <= code_s0[sensor_q];
-      sensor_ops_q.state     <= sensor_state[sensor_q];
-      sensor_ops_q.baseline  <= baseline_q[sensor_q];
-      sensor_ops_q.warm_left <= warm_left_q[sensor_q];
-      sensor_ops_q.update    <= code_in_range && !frozen[rail_q];
-      sensor_ops_q.shift     <= base_shift;
-      sensor_ops_q.warm_load <= warm_load;
-      sensor_ops_q.need      <= rail_ops_q.need;
-      sensor_ops_q.l1_ref    <= rail_ops_q.l1_ref;
+      sensor_ops_q.sensor     <= sensor_q;
+      sensor_ops_q.code       <= code_s0[sensor_q];
+      sensor_ops_q.state      <= sensor_state[sensor_q];
+      sensor_ops_q.baseline   <= baseline_q[sensor_q];
+      sensor_ops_q.warm_left  <= warm_left_q[sensor_q];
+      sensor_ops_q.warm_shift <= warm_shift_q[sensor_q];
+      sensor_ops_q.update     <= code_in_range && !frozen[rail_q];
+      sensor_ops_q.shift      <= base_shift;
+      sensor_ops_q.warm_floor <= warm_floor;
+      sensor_ops_q.warm_load  <= warm_load;
+      sensor_ops_q.need       <= rail_ops_q.need;
+      sensor_ops_q.l1_ref     <= rail_ops_q.l1_ref;
     end
   end
 
@@ -409,27 +418,36 @@ module lm_snsif_track
   end
 
   // NEW BASELINE AND STATE
-  update_t update_d;
-  update_t update_q;
+  update_t              update_d;
+  update_t              update_q;
+  logic                 shift_changed;
+  logic    [WARM_W-1:0] warm_count;
+
+  assign shift_changed = (sensor_ops_q.shift != sensor_ops_q.warm_shift);
+  assign warm_count = (shift_changed && sensor_ops_q.warm_left < sensor_ops_q.warm_floor) ?
+      sensor_ops_q.warm_floor : sensor_ops_q.warm_left;
 
   always_comb begin
-    update_d.baseline  = sensor_ops_q.baseline;
-    update_d.warm_left = sensor_ops_q.warm_left;
-    update_d.state     = sensor_ops_q.state;
+    update_d.baseline   = sensor_ops_q.baseline;
+    update_d.warm_left  = sensor_ops_q.warm_left;
+    update_d.warm_shift = sensor_ops_q.warm_shift;
+    update_d.state      = sensor_ops_q.state;
     if (sensor_ops_q.update) begin
       case (sensor_ops_q.state)
         ST_WARMUP: begin
           update_d.baseline = $unsigned(BASE_W'(STEP_W'($signed(sensor_ops_q.baseline)) + step_q));
-          update_d.warm_left = (sensor_ops_q.warm_left != '0) ? sensor_ops_q.warm_left - 1'b1 : '0;
-          update_d.state = (sensor_ops_q.warm_left <= WARM_W'(1'b1)) ? ST_ACTIVE : ST_WARMUP;
+          update_d.warm_left = (warm_count != '0) ? warm_count - 1'b1 : '0;
+          update_d.warm_shift = sensor_ops_q.shift;
+          update_d.state = (warm_count <= WARM_W'(1'b1)) ? ST_ACTIVE : ST_WARMUP;
         end
         ST_ACTIVE: begin
           update_d.baseline = $unsigned(BASE_W'(STEP_W'($signed(sensor_ops_q.baseline)) + step_q));
         end
         default: begin
-          update_d.baseline  = $unsigned(residual_q);
-          update_d.warm_left = sensor_ops_q.warm_load;
-          update_d.state     = ST_WARMUP;
+          update_d.baseline   = $unsigned(residual_q);
+          update_d.warm_left  = sensor_ops_q.warm_load;
+          update_d.warm_shift = sensor_ops_q.shift;
+          update_d.state      = ST_WARMUP;
         end
       endcase
     end
@@ -479,6 +497,7 @@ module lm_snsif_track
   logic [  NUM_CORES-1:0]            store_clk;
   logic [     BASE_W-1:0]            write_baseline;
   logic [     WARM_W-1:0]            write_warm_left;
+  logic [            3:0]            write_warm_shift;
   logic [NUM_OFFSETS-1:0][THR_W-1:0] write_thr;
   logic [    VCODE_W-1:0]            write_need;
 
@@ -508,15 +527,17 @@ module lm_snsif_track
 
   always_comb begin
     if (gate_reset_q) begin
-      write_baseline  = '0;
-      write_warm_left = '0;
-      write_thr       = '0;
-      write_need      = '0;
+      write_baseline   = '0;
+      write_warm_left  = '0;
+      write_warm_shift = '0;
+      write_thr        = '0;
+      write_need       = '0;
     end else begin
-      write_baseline  = update_q.baseline;
-      write_warm_left = update_q.warm_left;
-      write_thr       = thr_new;
-      write_need      = sensor_ops_q.need;
+      write_baseline   = update_q.baseline;
+      write_warm_left  = update_q.warm_left;
+      write_warm_shift = update_q.warm_shift;
+      write_thr        = thr_new;
+      write_need       = sensor_ops_q.need;
     end
   end
 
@@ -524,25 +545,29 @@ module lm_snsif_track
   for (genvar s = 0; s < NUM_CORES; s++) begin : g_store
     logic [     BASE_W-1:0]            baseline_store_q;
     logic [     WARM_W-1:0]            warm_left_store_q;
+    logic [            3:0]            warm_shift_store_q;
     logic [NUM_OFFSETS-1:0][THR_W-1:0] thr_store_q;
     logic [    VCODE_W-1:0]            need_store_q;
 
     always_ff @(posedge store_clk[s] or negedge rst_n) begin
       if (!rst_n) begin
-        baseline_store_q  <= '0;
-        warm_left_store_q <= '0;
-        thr_store_q       <= '0;
-        need_store_q      <= '0;
+        baseline_store_q   <= '0;
+        warm_left_store_q  <= '0;
+        warm_shift_store_q <= '0;
+        thr_store_q        <= '0;
+        need_store_q       <= '0;
       end else begin
-        baseline_store_q  <= write_baseline;
-        warm_left_store_q <= write_warm_left;
-        thr_store_q       <= write_thr;
-        need_store_q      <= write_need;
+        baseline_store_q   <= write_baseline;
+        warm_left_store_q  <= write_warm_left;
+        warm_shift_store_q <= write_warm_shift;
+        thr_store_q        <= write_thr;
+        need_store_q       <= write_need;
       end
     end
 
     assign baseline_q[s]   = baseline_store_q;
     assign warm_left_q[s]  = warm_left_store_q;
+    assign warm_shift_q[s] = warm_shift_store_q;
     assign thr_set_q[s][0] = thr_store_q[0];
     assign thr_set_q[s][1] = thr_store_q[1];
     assign thr_rel_q[s][0] = thr_store_q[2];

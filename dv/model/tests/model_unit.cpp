@@ -460,7 +460,7 @@ void test_fast() {
 // SENSOR WARM-UP
 // Cycles from the visit of sensor 0 that takes its baseline to the one that
 // ends its warm-up, at one visit every 24 cycles on a rail of four sensors.
-// The warm-up counts max(warmup, 2^(base_shift + 2)) updates.
+// At a constant shift the warm-up counts max(warmup, 2^(base_shift + 2)) updates.
 void test_fast_warmup() {
   lm::model_size size;
   size.cores = 4;
@@ -506,6 +506,99 @@ void test_fast_warmup() {
     }
     expect(std::string(test.name) + ", baseline taken", 1, baseline_at >= 0);
     expect(test.name, test.cycles, warm_at - baseline_at);
+  }
+}
+
+// SHIFT CHANGES IN THE WARM-UP
+// The rail of test_fast_warmup with base_shift, warmup and the hold of the
+// rail set per visit of sensor 0. Visit 0 takes the baseline and loads
+// W = max(warmup, 2^(n+2)), and a later update at a shift other than N takes
+// C = max(W, 2^(n+2)) before it counts. Each case gives the visit whose
+// write turns the sensor ACTIVE, worked by hand from that rule.
+void test_fast_warmup_shift() {
+  lm::model_size size;
+  size.cores = 4;
+  size.rails = 1;
+  size.sensor_w = 8;
+  struct Step {
+    int visit;                  // from this visit on
+    uint32_t base_shift, warmup;
+    int track_held;             // 1 frozen, 2 undecided
+  };
+  struct Case {
+    std::vector<Step> steps;
+    long long visits;
+    bool undecided;             // the state is undecided at some visit
+    const char* name;
+  };
+  const Case cases[] = {
+      // W = 247 at update 10, C = 1024
+      {{{0, 6, 0, 0}, {10, 8, 0, 0}}, 9 + 1024, false, "raise 6 to 8 at update 10 counts 1024 at shift 8"},
+      // W = 1991 at update 10 is above 1024
+      {{{0, 6, 2000, 0}, {10, 8, 2000, 0}}, 2000, false, "raise 6 to 8 under warmup 2000 keeps the count"},
+      // W = 1015 at update 10 is above 256
+      {{{0, 8, 0, 0}, {10, 6, 0, 0}}, 1024, false, "lower 8 to 6 at update 10 keeps the count"},
+      // W = 125 at update 900, C = 256
+      {{{0, 8, 0, 0}, {900, 6, 0, 0}}, 899 + 256, false, "lower 8 to 6 at update 900 counts 256 at shift 6"},
+      // W = 134 at update 900 after the raise, C = 512
+      {{{0, 6, 0, 0}, {10, 8, 0, 0}, {900, 7, 0, 0}}, 899 + 512, false,
+       "raise 6 to 8 then lower to 7 at update 900 counts 512 at shift 7"},
+      // The count loaded at admission is not raised to a later warmup
+      {{{0, 6, 0, 0}, {10, 6, 2000, 0}}, 256, false, "warmup raised at update 10 leaves the count"},
+      {{{0, 6, 0, 0}, {10, 8, 2000, 0}}, 9 + 1024, false, "warmup raised with the shift takes only the floor"},
+      // Visits 10 to 14 frozen, update 10 is visit 15
+      {{{0, 6, 0, 0}, {10, 6, 0, 1}, {12, 8, 0, 1}, {15, 8, 0, 0}}, 15 + 1023, false,
+       "raise while frozen applies at the next update"},
+      {{{0, 6, 0, 0}, {10, 8, 0, 1}, {15, 6, 0, 0}}, 5 + 256, false, "raise and lower while frozen leaves N"},
+      // Updated at visit 10 the sensor turns ACTIVE at visit 1033, if not at
+      // visit 1034, so the model is sure only from 1034
+      {{{0, 6, 0, 0}, {10, 8, 0, 2}, {11, 8, 0, 0}}, 11 + 1023, true, "raise in an undecided freeze"},
+  };
+  for (const Case& test : cases) {
+    lm::config cfg = reset_config(size);
+    cfg.ctrl.en_block = cfg.ctrl.en_droop = true;
+    cfg.snsif.vote = 2;
+    cfg.snsif.base_shift = test.steps[0].base_shift;
+    cfg.snsif.warmup = test.steps[0].warmup;
+    cfg.snsif.range_lo = 0;
+    cfg.snsif.range_hi = 255;
+    cfg.snsif.range_limit = 16;
+    cfg.snsif.stuck_window = 0;
+    cfg.snsif.k_gain.assign(1, 0x100);
+    cfg.snsif.ir_gain.assign(1, 0);
+    lm::fast_model fast;
+    fast.reset(size);
+    lm::port_in in(size);
+    in.sns_code.assign(4, 210);
+    const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
+    const std::vector<bool> clear(4, false);
+    const std::vector<int> valid(1, 1);
+    std::vector<lm::rail_hold> hold(1);
+
+    // Visit k samples 24k - 6 cycles after the write of visit 0, and its
+    // step is applied 6 cycles ahead of that so the hold has registered.
+    long long baseline_at = -1, warm_at = -1;
+    bool undecided = false;
+    const long long limit = 24 * (test.visits + 50);
+    for (long long cycle = 0; cycle < limit && warm_at < 0; cycle++) {
+      const long long since = cycle - baseline_at + 12;
+      if (baseline_at >= 0 && since > 12 && since % 24 == 0) {
+        const long long visit = since / 24;
+        for (const Step& step : test.steps) {
+          if (step.visit != visit) continue;
+          cfg.snsif.base_shift = step.base_shift;
+          cfg.snsif.warmup = step.warmup;
+          hold[0] = lm::rail_hold{step.track_held, 0};
+        }
+      }
+      fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, hold);
+      if (baseline_at < 0 && fast.snsif.baseline[0] != 0) baseline_at = cycle;
+      if (baseline_at >= 0 && !fast.state_known[0]) undecided = true;
+      if (fast.snsif.warm[0]) warm_at = cycle;
+    }
+    expect(std::string(test.name) + ", baseline taken", 1, baseline_at >= 0);
+    expect(test.name, test.visits * 24, warm_at - baseline_at);
+    expect(std::string(test.name) + ", state undecided", test.undecided, undecided);
   }
 }
 
@@ -2286,6 +2379,7 @@ int main() {
   test_therm_filter();
   test_fast();
   test_fast_warmup();
+  test_fast_warmup_shift();
   test_fast_vnet();
   test_own_drop();
   test_didt();

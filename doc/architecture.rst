@@ -528,9 +528,9 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 9,470
      - 60,000
    * - ``lm_vfseq``
-     - 60,098
+     - 59,454
      - 4,522
-     - 7,200
+     - 7,135
      - 30,000
    * - ``lm_limit``
      - 29,861
@@ -543,9 +543,9 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 3,931
      -
    * - ``lm_snsif``
-     - 29,578
-     - 5,324
-     - 4,385
+     - 30,279
+     - 5,478
+     - 4,494
      -
    * - ``lm_therm``
      - 10,538
@@ -583,16 +583,15 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
      - 797
      -
    * - total
-     - 267,608
-     - 42,409
-     - 37,950
+     - 267,665
+     - 42,563
+     - 37,995
      - 200,000
 
-Every row comes from one ``make synth`` run of commit ``9eff82c``, whose RTL
-differs from the shipped RTL only in the structure of the request code of
-``lm_vfseq_plan`` (proved equal, Verification, Clock-gate restructures), with a
-slow-corner WNS of +99.4 ps, hold before clock-tree synthesis +0.3 ps and
-no failing endpoint. The found flags of the sequencer's lookups and the
+Every row comes from one ``make synth`` run of the shipped RTL, with a
+slow-corner WNS of +227.0 ps, hold before clock-tree synthesis +0.3 ps and
+no failing endpoint. The shift that each sensor's warm-up count was set
+for added 701 cells and 154 flops to ``lm_snsif``. The found flags of the sequencer's lookups and the
 register stage of its adoption strobe added 687 cells and 8 flops to
 ``lm_vfseq``, the 18-bit warm-up counts 179 cells and 70 flops to
 ``lm_snsif``, and the wider filter step 184 cells and one flop to

@@ -229,7 +229,8 @@ plan. The rows below are the faults shown, each fixed in the revision.
        hold in ``lm_agb``, which steps up at the next tick, before tracking
        resumes.
      - ``top_guardband_ir_low`` (resonant run with the IR gain 20% low, then
-       a vector phase, the offset rises and no timing failure). ``agb_*``
+       a vector phase, where the offset must rise with no timing failure; it
+       fails, see Verification). ``agb_*``
        (a timeout in droop steps up). ``snsif_*`` (the timeout pulse)
    * - RV-4
      - Counting level-1 and level-2 edges counts a deep droop twice and makes
@@ -253,7 +254,7 @@ plan. The rows below are the faults shown, each fixed in the revision.
        fixed cost, an accounting per unit, and layout at the largest sweep
        point that routes on the machine.
      - ``make synth`` (prints the budget and the per-unit table and fails
-       over budget, as it does at 267,608 cells). ``make pnr`` unit by unit
+       over budget, as it does at 267,665 cells). ``make pnr`` unit by unit
        at the laid-out size, where nine of twelve units are routed under the present constraints with no DRC violation and no negative slack (Verification, Layout)
 
 Review of the droop-onset revision

@@ -602,10 +602,11 @@ The top-level tests run the unit inside ``lm_top`` against the reference
 model and the plant. ``top_agb_quiet_down``, ``top_agb_stretch_up``,
 ``top_agb_hold``, ``top_agb_commanded`` and ``top_agb_stretch_rate`` pass with
 the burst and residency rules, each run on its own with
-``make build/results/NAME.res``. ``top_guardband_ir_low`` passes. With the IR
-gain 20% low every rail's offset rose from -2 or -1 to the fused maximum of
-0 within three windows of the vector phase, in one or two steps, with no
-timing failure. ``top_climb_vector`` passes (Verification, Guardband and
+``make build/results/NAME.res``. ``top_guardband_ir_low`` fails on its
+timing checks alone. With the IR gain 20% low the resonant run leaves every
+rail at offset -5, and the one-cycle step into the vector phase fails timing
+on 13 core-cycles in its first 3 cycles, before the stretch, after which
+every rail's offset rises to -3 in two steps. ``top_climb_vector`` passes (Verification, Guardband and
 current steps).
 
 Guardband target

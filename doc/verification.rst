@@ -573,7 +573,9 @@ Tests
        re-admission, vote clamping, blind rails (in warm-up, with every
        sensor off or bad, with the intake off), IR compensation, admission
        after a known voltage, the one-cycle need of a rail with no enabled
-       sensor
+       sensor, the warm-up count under changes of ``base_shift`` (raised,
+       lowered, met while frozen or out of range, below a large
+       ``warmup``, and at random on three seeds)
    * - fast response
      - ``droop_default``, ``droop_min``, ``droop_max``
      - latency, hysteresis, hold, ramp, counters, reset in a droop, reset
@@ -648,7 +650,10 @@ Tests
        cores are at or below its cap (``top_table_top_ratio``), baselines
        taken in a droop at 4 x 1 followed by random droops once every sensor
        is warm, on eight seeds with no unstretched core-cycle above the
-       table fmax of the die voltage (``top_warmup_droop_min``), and a
+       table fmax of the die voltage (``top_warmup_droop_min``), the same
+       at 32 x 4 with ``base_shift`` raised from 6 to 8 in the apply after
+       the intake enable, where no sensor may turn warm before 1,023 updates
+       at the new shift (``top_warmup_shift_raise``), and a
        short sweep at 4 x 1, all compared with the model every cycle.
        ``make sweep`` runs the sweep in full at 4 x 1, 64 x 8, 64 x 1 and
        40 x 8 and the droop after an increase at 64 x 1, which left ``make
@@ -672,8 +677,8 @@ Tests
        a commanded 50 mV decrease and increase with no droop event, the
        stretch rate rising as the offset steps down, and a resonant run at
        100 MHz with the IR gain 20% low followed by three windows of the
-       vector workload, in which every rail's offset rises with no timing
-       failure
+       vector workload, in which every rail's offset must rise with no
+       timing failure
    * - level 1 on Vnet
      - ``top_level1_sag``, ``top_level1_workload_step``,
        ``top_level1_apply_checks``, ``top_level1_dead_regulator``,
@@ -996,7 +1001,12 @@ rail 3 lay one code above the block's. The model now takes a visit whose
 freeze is undecided both ways. It keeps each baseline as a range, forms the
 lowest and highest thresholds from its ends, and predicts ``SNS_BASELINE``
 only while the range is a single value. A sensor still warming up keeps
-every state it may be in with a range of warm-up counts. While it may or may
+every state it may be in with a range of warm-up counts and the set of
+shifts its count may have been set for. The range and the set are kept
+apart, so a change of ``base_shift`` met by an undecided freeze leaves the
+sensor undecided between warm-up and active for most of the new warm-up
+(from about the 257th update in the model's unit test, where the block
+turns active at the 1,033rd or the 1,034th). This is safe but loose. While it may or may
 not be active, its flags, the rail's vote threshold, ``ready``, ``blind``
 and its ``warm`` status are taken as undecided. The windup run now reads one
 rail's baselines in every interval, and the model compares those whose
@@ -1159,10 +1169,9 @@ that commit, before the model's need bound and rail-level rules that now
 check every core-cycle of the short capping and windup runs (Reference
 model).
 
-The mutants, the layout and gate-level runs and CI ran on the shipped RTL or
-on commits whose RTL differs from it only by whitespace (Layout, Results),
-and ``make synth`` on commit ``9eff82c``, which differs from it only in the
-request code of ``lm_vfseq_plan`` (Clock-gate restructures). ``make guardband_sweep`` ran on commit ``619ba32``, and
+The mutants, ``make synth``, the layout and gate-level runs and CI ran on
+the shipped RTL or on commits whose RTL differs from it only by whitespace
+(Layout, Results). ``make guardband_sweep`` ran on commit ``619ba32``, and
 ``make coverage`` on the tree its section names, before both status
 stages.
 
@@ -1741,9 +1750,15 @@ checks and its adaptive run 27.7 million, with no mismatch, and the
 adaptive run recorded no timing failure. ``top_guardband_short_target``
 fails as listed (28.7 to 28.8 mV saved, 6.7% to 12.4% of the quiet rail
 cycles in a level). With the model the short run took 113 s of CPU against
-80 s without it, and ``top_guardband_ir_low``, which passes with 29.7
-million model checks and no mismatch, took 49 s against 29 s, on a shared
-machine.
+80 s without it, on a shared machine.
+
+``top_guardband_ir_low`` fails as listed, on its timing-failure checks
+alone (``make build/results/top_guardband_ir_low.res``). The resonant run
+records no timing failure and leaves every rail at offset -5. At the switch
+to the vector workload 13 core-cycles fail in the first 3 cycles of the
+vector phase, and over its three windows every rail's offset rises to -3 in
+two steps. The model made 31.1 million checks with no mismatch. The run took
+21 s of CPU with the model against 14 s without it, on a shared machine.
 
 Before the judged runs, each resonance characterizes the fused minimum of
 every rail. This is the adaptive run with the fused minimum open (-40, so
@@ -2366,7 +2381,7 @@ floorplan, placement, clock-tree synthesis, routing and the final report.
 Only the size defines change, through ``LM_SIZE_DEFINES`` in
 ``syn/config.mk``. We lay out 8 cores on 2 rails with 8-bit sensors and 16
 events of 16 bits (``PNR_SIZE=8x2``), because the default size synthesized to
-267,608 cells in ``make synth`` (Architecture, Area accounting), far past what routes in the
+267,665 cells in ``make synth`` (Architecture, Area accounting), far past what routes in the
 24 GB of the machine we lay out on. After placement the reset tree is buffered, so
 ``syn/pnr_sta.tcl`` keeps the recovery and removal checks and the paths
 through the synchronized reset. It reports the setup and hold checks of the
@@ -3462,12 +3477,12 @@ block, which is kept for a size that fits.
   worst slacks
 
 The whole block at 8 x 2 does not fit the layout machine. Synthesis of the
-shipped RTL gives 139,738 cells before placement, and an earlier run of the
+shipped RTL gives 139,909 cells before placement, and an earlier run of the
 whole block reached 171,676 cells with tie cells and hold buffers, took 2
 hours to get through clock-tree synthesis on 3 cores and did not finish
 routing. Routing takes about 18 GB for 60,000 cells on ASAP7 and manages
 about 30,000 cells an hour, against 24 GB shared by the machine. The largest
-unit at 8 x 2 has 32,841 cells.
+unit at 8 x 2 has 32,708 cells.
 
 .. list-table:: Units at 8 x 2 after synthesis (hierarchical, the synthesis of ``make resetx``)
    :header-rows: 1
@@ -3477,12 +3492,12 @@ unit at 8 x 2 has 32,841 cells.
      - Area (um2)
      - Port bits
    * - ``lm_regs``
-     - 32,841
-     - 5,565
+     - 32,708
+     - 5,567
      - 6,850
    * - ``lm_vfseq``
-     - 23,830
-     - 2,803
+     - 23,586
+     - 2,784
      - 2,855
    * - ``lm_pmeter``
      - 21,479
@@ -3493,8 +3508,8 @@ unit at 8 x 2 has 32,841 cells.
      - 2,641
      - 1,469
    * - ``lm_snsif``
-     - 13,623
-     - 1,905
+     - 14,171
+     - 1,975
      - 1,031
    * - ``lm_alloc``
      - 8,134
@@ -3616,7 +3631,7 @@ run of the whole block put 27 hold buffers on ``apb_psel`` of ``lm_regs``
 and missed WC setup by 17.6 ps on that path. The maximum input delay of a
 port of ``lm_top`` takes a slow-corner allowance of 100 ps, below our WC
 insertion delay to the earliest flop of every routed unit (120.0 ps in
-``lm_valert``, 161.9 ps in ``lm_snsif``, 164.0 ps in ``lm_vfseq``).
+``lm_valert``, 164.0 ps in ``lm_vfseq``, 164.6 ps in ``lm_snsif``).
 
 The outside flop's clock comes earliest and its clock-to-output is shortest
 at the fast corner, so the minimum delays take BC figures, from the BC
@@ -3631,7 +3646,7 @@ Liberty files of the platform and from our routed trees:
    * - hold allowance
      - 60
      - the shortest capturing tree at BC, 63.5 ps to the earliest flop of
-       the routed ``lm_valert`` (65.1 to 162.9 ps in the seven other
+       the routed ``lm_valert`` (65.1 to 162.9 ps in the eight other
        routed units), rounded down
    * - outside clock-to-output
      - 32
@@ -3725,21 +3740,21 @@ the unit-to-unit inputs with the most hold buffers and on the chip inputs of
      - 297.5 / 156.1
      - 952
    * - ``lm_snsif``, ``regs_snsif_cfg_q``
-     - 482
-     - 31.4 / 37.6
-     - 268.2 / 776.9
-     - 187.1 to 209.7 / 110.6 to 128.2
-     - 161.9 / 92.3
-     - 159.3 / 93.0
-     - 489
+     - 498
+     - 30.7 / 38.5
+     - 342.0 / 765.4
+     - 195.0 to 207.5 / 116.1 to 127.6
+     - 164.6 / 95.3
+     - 171.8 / 98.2
+     - 601
    * - ``lm_snsif``, ``sns_lm_code``
      - 64
-     - 52.5 / 45.0
-     - 1136.0 / 1201.0
-     - 200.8 to 207.0 / 120.9 to 125.6
-     - 161.9 / 92.3
-     - 194.4 / 107.1
-     - 443
+     - 50.3 / 43.3
+     - 1156.0 / 1213.0
+     - 202.4 to 207.5 / 122.3 to 127.3
+     - 164.6 / 95.3
+     - 194.0 / 106.5
+     - 444
    * - ``lm_vfseq``, ``regs_vfseq_cfg_q``
      - 732
      - 35.2 / 42.5
@@ -3838,13 +3853,13 @@ whose layout ran before a whitespace-only change to one statement of
      - 3,723 s from floorplan
      - 9.0 GB
    * - ``lm_snsif``
-     - 193.3
-     - 24.3
-     - 291.8
-     - 22.6
-     - 17,619
-     - 2,346 s from detailed routing
-     - 6.1 GB
+     - 180.4
+     - 30.7
+     - 286.4
+     - 18.2
+     - 18,170
+     - 1,181 s from floorplan
+     - 6.8 GB
    * - ``lm_therm``
      - 191.4
      - 6.5
@@ -3910,10 +3925,7 @@ clock-gate enable reached from a unit input keeps its lead (largest lead
 
 ``lm_alloc`` ran from clock-tree synthesis on, after the synthesis and
 placement of the same run, whose clock-tree synthesis had stopped on the
-buffer cap below. ``lm_snsif`` was routed in detail from the global route of an earlier flow
-run of the same RTL and constraints, which had been stopped in detailed
-routing, so its flow time covers detailed routing and the final steps.
-The flow time of ``lm_vfseq`` counts from floorplan. Its repair steps aim at
+buffer cap below. The flow time of ``lm_vfseq`` counts from floorplan. Its repair steps aim at
 30 ps of setup slack (``syn/config.mk``), because a run of the same netlist
 without that margin kept only 6.7 ps of WC setup slack after clock-tree
 synthesis (``make pnr-stage PNR_STAGE=4_cts``) and 3.8 ps after global
@@ -3924,7 +3936,7 @@ off the worst slack of ``lm_therm``.
 ``lm_therm`` takes 1,271 hold buffers after clock-tree synthesis
 (Constraints), up to 12 on one path from its sensor codes, past the flow's default cap of 20% of the cells, so its
 repair runs in a hook with a cap of 60% (``syn/cts_repair.tcl``).
-``lm_snsif`` takes 1,197. With the default cap the repair of ``lm_alloc``
+``lm_snsif`` takes 1,488. With the default cap the repair of ``lm_alloc``
 stops at -100.9 ps on its operand flops with 1,834 buffers and the flow
 fails, so it takes the same hook, with which it takes 2,386.
 
@@ -4113,10 +4125,12 @@ Against the same block and model, on seed 1, ``top_latency_short``,
 ``target_latency``, ``top_threshold_edges``, ``top_threshold_edges_min``,
 ``top_droop_freq_change``, ``top_increase_droop_min``,
 ``top_increase_droop_wide1``, ``target_capping``, ``top_stagger``,
-``top_stagger_switch``, ``top_climb_vector`` and ``top_guardband_ir_low``
-pass. Their firmware keeps level 1 on need at 8 and 10 codes, which it now
-writes to ``SNS_L1`` as well, since the reset level 1 on Vnet rejects those
-margins. ``make guardband`` ran three times on the block with level 1 on Vnet
+``top_stagger_switch`` and ``top_climb_vector`` pass. Their firmware keeps
+level 1 on need at 8 and 10 codes, which it now writes to ``SNS_L1`` as
+well, since the reset level 1 on Vnet rejects those margins.
+``top_guardband_ir_low`` fails with timing failures at the switch to the
+vector workload (Guardband and current steps).
+``make guardband`` ran three times on the block with level 1 on Vnet
 as it changed, with the same figures each time. With clock generators that switch at the request,
 ``top_stagger_switch`` records no timing failure at the stagger reset values,
 but it records none without the stagger either.
@@ -4138,10 +4152,7 @@ routed and pass under the present minimum delays. ``lm_limit`` is routed but
 misses WC hold by 0.9 ps, and ``lm_regs`` and ``lm_pmeter`` are not routed
 (see Layout). Formal proofs cover only the units and sizes under Formal
 proofs. ``make coverage`` ran to the end on the RTL before the thermal,
-sequencer and intake fixes of this tree and passed (see Coverage). Synthesis
-and pre-placement timing (``make synth``) ran on commit ``9eff82c``, whose
-RTL differs from the shipped RTL only in the request code of
-``lm_vfseq_plan``, which is proved equal (Clock-gate restructures).
+sequencer and intake fixes of this tree and passed (see Coverage).
 
 Own-drop timing
 ---------------

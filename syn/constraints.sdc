@@ -15,8 +15,8 @@ set output_max [expr {0.30 * $clk_period}]
 # flops see the propagated one, and the flow pads every input with hold
 # buffers that then cost the setup budget. The maximum input delay takes
 # the slow-corner allowance, which is smaller than our insertion delay at
-# WC (120 ps to the earliest flop of lm_valert, 162 ps in lm_snsif and 164
-# ps in lm_vfseq).
+# WC (120 ps to the earliest flop of lm_valert, 164 ps in lm_vfseq and 165
+# ps in lm_snsif).
 set io_clock_latency_max 100
 set input_max [expr {$input_max + $io_clock_latency_max}]
 

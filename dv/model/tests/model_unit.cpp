@@ -458,6 +458,22 @@ void test_fast() {
 }
 
 // SENSOR WARM-UP
+// One rail of four sensors with every code in range and no stuck check
+lm::config warmup_config(const lm::model_size& size, uint32_t base_shift, uint32_t warmup) {
+  lm::config cfg = reset_config(size);
+  cfg.ctrl.en_block = cfg.ctrl.en_droop = true;
+  cfg.snsif.vote = 2;
+  cfg.snsif.base_shift = base_shift;
+  cfg.snsif.warmup = warmup;
+  cfg.snsif.range_lo = 0;
+  cfg.snsif.range_hi = 255;
+  cfg.snsif.range_limit = 16;
+  cfg.snsif.stuck_window = 0;
+  cfg.snsif.k_gain.assign(1, 0x100);
+  cfg.snsif.ir_gain.assign(1, 0);
+  return cfg;
+}
+
 // Cycles from the visit of sensor 0 that takes its baseline to the one that
 // ends its warm-up, at one visit every 24 cycles on a rail of four sensors.
 // At a constant shift the warm-up counts max(warmup, 2^(base_shift + 2)) updates.
@@ -479,17 +495,7 @@ void test_fast_warmup() {
       {65, 4, 65 * 24, "warmup 65 at base_shift 4 counts 65 updates"},
   };
   for (const Case& test : cases) {
-    lm::config cfg = reset_config(size);
-    cfg.ctrl.en_block = cfg.ctrl.en_droop = true;
-    cfg.snsif.vote = 2;
-    cfg.snsif.base_shift = test.base_shift;
-    cfg.snsif.warmup = test.warmup;
-    cfg.snsif.range_lo = 0;
-    cfg.snsif.range_hi = 255;
-    cfg.snsif.range_limit = 16;
-    cfg.snsif.stuck_window = 0;
-    cfg.snsif.k_gain.assign(1, 0x100);
-    cfg.snsif.ir_gain.assign(1, 0);
+    lm::config cfg = warmup_config(size, test.base_shift, test.warmup);
     lm::fast_model fast;
     fast.reset(size);
     lm::port_in in(size);
@@ -555,17 +561,7 @@ void test_fast_warmup_shift() {
       {{{0, 6, 0, 0}, {10, 8, 0, 2}, {11, 8, 0, 0}}, 11 + 1023, true, "raise in an undecided freeze"},
   };
   for (const Case& test : cases) {
-    lm::config cfg = reset_config(size);
-    cfg.ctrl.en_block = cfg.ctrl.en_droop = true;
-    cfg.snsif.vote = 2;
-    cfg.snsif.base_shift = test.steps[0].base_shift;
-    cfg.snsif.warmup = test.steps[0].warmup;
-    cfg.snsif.range_lo = 0;
-    cfg.snsif.range_hi = 255;
-    cfg.snsif.range_limit = 16;
-    cfg.snsif.stuck_window = 0;
-    cfg.snsif.k_gain.assign(1, 0x100);
-    cfg.snsif.ir_gain.assign(1, 0);
+    lm::config cfg = warmup_config(size, test.steps[0].base_shift, test.steps[0].warmup);
     lm::fast_model fast;
     fast.reset(size);
     lm::port_in in(size);

@@ -3828,10 +3828,12 @@ Results
 Nine units routed and passed at 8 x 2 under the constraints above with
 ``make pnr PNR_UNIT=<unit>``, two to four flow runs side by side of two to
 four cores each, on a machine shared with other work at a load average of 7
-to 10 on 8 cores. Each is laid out from the shipped RTL but ``lm_valert``,
-whose RTL is the same at the commit its layout ran from, and ``lm_vfseq``,
-whose layout ran before a whitespace-only change to one statement of
-``lm_vfseq_plan``. Every row is the report of ``make pnr``:
+to 10 on 8 cores. Every row is the report of ``make pnr`` on the shipped
+RTL. The eight units other than ``lm_snsif`` were laid out twice, first on
+earlier commits whose RTL of those units is the same or differs by
+whitespace, and again on the shipped RTL for the gate-level runs below,
+with the same cells and slacks both times. Their flow times and peak
+memory are those of the first runs.
 
 .. list-table::
    :header-rows: 1

@@ -255,10 +255,10 @@ baseline and warms up again. Otherwise the state changes only
 when a visit writes it.
 
 At a constant ``base_shift`` the warm-up lasts
-``max(warmup, 2^(base_shift + 2))`` baseline updates (Shared datapath). A droop present when the baseline is taken leaves the
-baseline only through the EWMA, which keeps ``(1 - 2^-n)`` of it per update
-at ``n = base_shift``, and ``(1 - 2^-n)^(2^(n+2))`` is below ``e^-4`` for
-every ``n``. So at most ``e^-4`` (1.8%) of the droop, plus ``2^(n-1)`` of
+``max(warmup, 2^(base_shift + 2))`` baseline updates (Shared datapath). A
+droop present when the baseline is taken leaves the baseline only through
+the EWMA, which keeps ``(1 - 2^-n)`` of it per update at ``n = base_shift``,
+and ``(1 - 2^-n)^(2^(n+2))`` is below ``e^-4`` for every ``n``. So at most ``e^-4`` (1.8%) of the droop, plus ``2^(n-1)`` of
 rounding in the units of ``B``, is left when the sensor's flags start to
 count, whatever ``warmup`` is programmed. With the reset ``base_shift`` of 6
 the floor equals the reset ``warmup`` of 256.
@@ -412,8 +412,8 @@ values:
   ``G = ir_gain[r]``, the own drop ``D = own[s]``, ``margin_set``,
   ``margin_rel`` and ``l1_ref``;
 - from cycle ``T+5``: ``code`` of sensor ``s``, the sensor's state, ``B``,
-  ``W`` and ``N``, ``range_lo``, ``range_hi``, ``base_shift``, ``warmup``, and the freeze
-  flag of rail ``r``.
+  ``W`` and ``N``, ``range_lo``, ``range_hi``, ``base_shift``, ``warmup``,
+  and the freeze flag of rail ``r``.
 
 The visit writes at the end of cycle ``T+11``, so its results are seen from
 cycle ``T+12``. It writes only if the sensor is enabled in every cycle from
@@ -456,8 +456,9 @@ frozen (``upd``). The update depends on the state seen at ``T+5``:
 Here ``C = max(W, 2^(base_shift + 2))`` when ``base_shift`` differs from
 ``N``, and ``C = W`` otherwise. So ``W'`` counts the baseline updates still
 to go, and the sensor turns ``ACTIVE`` with the last of them. At a constant
-shift these are the updates that follow the one that took the baseline. The floor of ``2^(base_shift + 2)`` bounds the share of a
-droop at admission that the baseline keeps (Sensor states), and raising
+shift these are the updates that follow the one that took the baseline. The
+floor of ``2^(base_shift + 2)`` bounds the share of a droop at admission
+that the baseline keeps (Sensor states), and raising
 ``W`` to it at a change of shift keeps that bound for the new shift. The
 floor and the maximum with ``warmup`` are formed once for all sensors, from
 the ``base_shift`` and ``warmup`` of cycle ``T+5``, and reach ``2^17`` at
@@ -499,8 +500,8 @@ sensor's quiet code with 8 fraction bits, and a level on Vnet sits ``K * m``
 from it. ``U`` is recorded whatever the reference, and it covers level 2 in
 every case.
 
-Each sensor's baseline, warm-up count and shift, thresholds and ``U`` are written only by
-its visits. They sit behind a clock gate of their own, open in the cycle of the
+Each sensor's baseline, warm-up count and its shift, thresholds and ``U``
+are written only by its visits. They sit behind a clock gate of their own, open in the cycle of the
 sensor's write, and take the write data without a multiplexer. As in the
 interval-rate units, every gate is also held open through reset and the first
 cycle after it, when the write data is zero, so the stores take their reset

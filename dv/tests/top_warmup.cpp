@@ -56,16 +56,17 @@ struct WarmupRun {
 // cycles of fall
 constexpr WarmupRun kDroopRun = {"warmup_droop", 0.4, 102, 10, 11, 100, -1, 50000};
 
-// Firmware raises base_shift from 6 to 8 in the apply after the intake
-// enable, while every sensor warms up from a baseline taken in the droop. The
+// The 32 x 4 die, whose sensors move 1.77 codes per voltage code, with
+// level 2 at 11 and 12 codes above need. Firmware raises base_shift from 6 to
+// 8 in the apply after the intake enable, while every sensor warms up from a baseline taken in the droop. The
 // first droop outlasts the apply by a pass of 192 cycles and the visit
 // latency, so that sensor 31 takes its baseline in it too.
 constexpr WarmupRun kShiftRaiseRun = {"warmup_shift_raise", 1.77, 453, 11, 12, 240, 8, 50000};
 
-// Warm-up count that Fast path (Shared datapath) loads at a shift
-uint64_t warm_count(uint32_t shift, uint32_t warmup) {
-  return std::max<uint64_t>(warmup, uint64_t(1) << (shift + 2));
-}
+// Least warm-up count at a shift, and the count loaded at admission
+// (Fast path, Shared datapath)
+uint64_t warm_floor(uint32_t shift) { return uint64_t(1) << (shift + 2); }
+uint64_t warm_count(uint32_t shift, uint32_t warmup) { return std::max<uint64_t>(warmup, warm_floor(shift)); }
 
 // Threshold as Fast path (Shared datapath) forms it, floor by arithmetic shift
 uint32_t threshold_of(int64_t baseline, uint32_t k_gain, uint32_t need, int32_t margin) {
@@ -263,7 +264,7 @@ int warmup_run(const WarmupRun& run, const TestArgs& args) {
   // turns warm within two passes of the earliest cycle.
   uint64_t earliest = apply + warm_count(first_shift, cfg.warmup) * kPass;
   if (run.later_shift >= 0) {
-    earliest = std::max(earliest, shift_apply + (warm_count(cfg.base_shift, cfg.warmup) - 1) * kPass);
+    earliest = std::max(earliest, shift_apply + (warm_floor(cfg.base_shift) - 1) * kPass);
   }
   const uint64_t latest = earliest + 2 * kPass + kWarmPoll;
   bool warm = false;

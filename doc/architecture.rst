@@ -591,8 +591,8 @@ held open by the unit's gate reset, is one ``lm_clk_gate_bank``.
 Every row comes from one ``make synth`` run of the shipped RTL, with a
 slow-corner WNS of +227.0 ps, hold before clock-tree synthesis +0.3 ps and
 no failing endpoint. The shift that each sensor's warm-up count was set
-for added 701 cells and 154 flops to ``lm_snsif``. The found flags of the sequencer's lookups and the
-register stage of its adoption strobe added 687 cells and 8 flops to
+for added 701 cells and 154 flops to ``lm_snsif``. The found flags of the
+sequencer's lookups and the register stage of its adoption strobe added 687 cells and 8 flops to
 ``lm_vfseq``, the 18-bit warm-up counts 179 cells and 70 flops to
 ``lm_snsif``, and the wider filter step 184 cells and one flop to
 ``lm_therm``. The regulator

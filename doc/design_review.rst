@@ -229,8 +229,8 @@ plan. The rows below are the faults shown, each fixed in the revision.
        hold in ``lm_agb``, which steps up at the next tick, before tracking
        resumes.
      - ``top_guardband_ir_low`` (resonant run with the IR gain 20% low, then
-       a vector phase, where the offset must rise with no timing failure; it
-       fails, see Verification). ``agb_*``
+       a vector phase, where the offset must rise with no timing failure),
+       which fails as Verification, Guardband and current steps gives. ``agb_*``
        (a timeout in droop steps up). ``snsif_*`` (the timeout pulse)
    * - RV-4
      - Counting level-1 and level-2 edges counts a deep droop twice and makes

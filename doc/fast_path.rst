@@ -258,10 +258,11 @@ At a constant ``base_shift`` the warm-up lasts
 ``max(warmup, 2^(base_shift + 2))`` baseline updates (Shared datapath). A
 droop present when the baseline is taken leaves the baseline only through
 the EWMA, which keeps ``(1 - 2^-n)`` of it per update at ``n = base_shift``,
-and ``(1 - 2^-n)^(2^(n+2))`` is below ``e^-4`` for every ``n``. So at most ``e^-4`` (1.8%) of the droop, plus ``2^(n-1)`` of
-rounding in the units of ``B``, is left when the sensor's flags start to
-count, whatever ``warmup`` is programmed. With the reset ``base_shift`` of 6
-the floor equals the reset ``warmup`` of 256.
+and ``(1 - 2^-n)^(2^(n+2))`` is below ``e^-4`` for every ``n``. So at most
+``e^-4`` (1.8%) of the droop, plus ``2^(n-1)`` of rounding in the units of
+``B``, is left when the sensor's flags start to count, whatever ``warmup``
+is programmed. With the reset ``base_shift`` of 6 at 32 cores the floor
+equals the reset ``warmup`` of 256.
 
 Firmware may change ``base_shift`` while sensors warm up. A warm-up update at
 a shift other than ``N`` first raises ``W`` to at least ``2^(base_shift + 2)``

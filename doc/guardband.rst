@@ -606,8 +606,8 @@ the burst and residency rules, each run on its own with
 timing checks alone. With the IR gain 20% low the resonant run leaves every
 rail at offset -5, and the one-cycle step into the vector phase fails timing
 on 13 core-cycles in its first 3 cycles, before the stretch, after which
-every rail's offset rises to -3 in two steps. ``top_climb_vector`` passes (Verification, Guardband and
-current steps).
+every rail's offset rises to -3 in two steps. ``top_climb_vector`` passes
+(Verification, Guardband and current steps).
 
 Guardband target
 ~~~~~~~~~~~~~~~~

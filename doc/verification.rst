@@ -652,8 +652,8 @@ Tests
        is warm, on eight seeds with no unstretched core-cycle above the
        table fmax of the die voltage (``top_warmup_droop_min``), the same
        at 32 x 4 with ``base_shift`` raised from 6 to 8 in the apply after
-       the intake enable, where no sensor may turn warm before 1,023 updates
-       at the new shift (``top_warmup_shift_raise``), and a
+       the intake enable, where no sensor may turn warm within 1,023 passes
+       of that apply (``top_warmup_shift_raise``), and a
        short sweep at 4 x 1, all compared with the model every cycle.
        ``make sweep`` runs the sweep in full at 4 x 1, 64 x 8, 64 x 1 and
        40 x 8 and the droop after an increase at 64 x 1, which left ``make
@@ -1005,8 +1005,8 @@ every state it may be in with a range of warm-up counts and the set of
 shifts its count may have been set for. The range and the set are kept
 apart, so a change of ``base_shift`` met by an undecided freeze leaves the
 sensor undecided between warm-up and active for most of the new warm-up
-(from about the 257th update in the model's unit test, where the block
-turns active at the 1,033rd or the 1,034th). This is safe but loose. While it may or may
+(from about visit 257 after the baseline in the model's unit test, where
+the block turns active at visit 1,033 or 1,034). This is safe but loose. While it may or may
 not be active, its flags, the rail's vote threshold, ``ready``, ``blind``
 and its ``warm`` status are taken as undecided. The windup run now reads one
 rail's baselines in every interval, and the model compares those whose

@@ -965,11 +965,13 @@ run. The model
 comparison of ``top_guardband_short`` and ``top_guardband_ir_low`` adds
 about 53 s of CPU to the tests of that commit.
 
-A clean-clone ``.ci/run`` of ``a3c7871``, whose RTL differs from the
-shipped RTL only by whitespace in ``lm_vfseq_plan``, pinned the same way with an empty home folder, took 4,351 s: 2,796 s
-for lint, elaboration and 259 tests, and 1,555 s for 106 mutants and 7
-proofs. Layout and gate-level runs used the other six cores at a load
-average of 7 to 10 and were not kept off the two cores of the run.
+A clean-clone ``.ci/run`` of ``0eb8030``, whose RTL is the shipped RTL,
+pinned the same way with an empty home folder, took 2,131 s: 1,340 s for
+lint, elaboration and 260 tests (the two known failing among them), and
+791 s for 106 mutants (94 killed, 10 equivalent, 2 waived) and 7 proofs.
+The other six cores were nearly idle (load average 2 to 3 when sampled),
+with one test build and run and a lint beside it. Later commits change one
+test bound, the line numbers of four mutant rows and documents.
 
 Targets
 -------

@@ -474,6 +474,21 @@ lm::config warmup_config(const lm::model_size& size, uint32_t base_shift, uint32
   return cfg;
 }
 
+// Inputs of that rail: every code at 210, Vmodel 120, need 100
+struct WarmupRail {
+  lm::port_in in;
+  const std::vector<uint32_t> vmodel = std::vector<uint32_t>(1, 120 * 16);
+  const std::vector<uint32_t> need = std::vector<uint32_t>(1, 100);
+  const std::vector<uint32_t> curr = std::vector<uint32_t>(1, 0);
+  const std::vector<uint32_t> level = std::vector<uint32_t>(4, 0);
+  const std::vector<bool> clear = std::vector<bool>(4, false);
+  const std::vector<int> valid = std::vector<int>(1, 1);
+  explicit WarmupRail(const lm::model_size& size) : in(size) { in.sns_code.assign(4, 210); }
+  void cycle(lm::fast_model& fast, const lm::config& cfg, const std::vector<lm::rail_hold>& hold) {
+    fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, hold);
+  }
+};
+
 // Cycles from the visit of sensor 0 that takes its baseline to the one that
 // ends its warm-up, at one visit every 24 cycles on a rail of four sensors.
 // At a constant shift the warm-up counts max(warmup, 2^(base_shift + 2)) updates.
@@ -498,15 +513,11 @@ void test_fast_warmup() {
     lm::config cfg = warmup_config(size, test.base_shift, test.warmup);
     lm::fast_model fast;
     fast.reset(size);
-    lm::port_in in(size);
-    in.sns_code.assign(4, 210);
-    const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
-    const std::vector<bool> clear(4, false);
-    const std::vector<int> valid(1, 1);
+    WarmupRail rail(size);
     const std::vector<lm::rail_hold> free(1);
     long long baseline_at = -1, warm_at = -1;
     for (long long cycle = 0; cycle < 4000 && warm_at < 0; cycle++) {
-      fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, free);
+      rail.cycle(fast, cfg, free);
       if (baseline_at < 0 && fast.snsif.baseline[0] != 0) baseline_at = cycle;
       if (fast.snsif.warm[0]) warm_at = cycle;
     }
@@ -564,11 +575,7 @@ void test_fast_warmup_shift() {
     lm::config cfg = warmup_config(size, test.steps[0].base_shift, test.steps[0].warmup);
     lm::fast_model fast;
     fast.reset(size);
-    lm::port_in in(size);
-    in.sns_code.assign(4, 210);
-    const std::vector<uint32_t> vmodel(1, 120 * 16), need(1, 100), curr(1, 0), level(4, 0);
-    const std::vector<bool> clear(4, false);
-    const std::vector<int> valid(1, 1);
+    WarmupRail rail(size);
     std::vector<lm::rail_hold> hold(1);
 
     // Visit k samples 24k - 6 cycles after the write of visit 0, and its
@@ -587,7 +594,7 @@ void test_fast_warmup_shift() {
           hold[0] = lm::rail_hold{step.track_held, 0};
         }
       }
-      fast.cycle(cfg, in, vmodel, need, need, curr, level, 1, valid, clear, hold);
+      rail.cycle(fast, cfg, hold);
       if (baseline_at < 0 && fast.snsif.baseline[0] != 0) baseline_at = cycle;
       if (baseline_at >= 0 && !fast.state_known[0]) undecided = true;
       if (fast.snsif.warm[0]) warm_at = cycle;

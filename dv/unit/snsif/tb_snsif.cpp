@@ -1665,17 +1665,43 @@ void scenario_own(Bench& b) {
   b.stop_ticks();
 }
 
+// Any level flag of sensor s, set or hold
+bool any_flag(Bench& b, int s) {
+  bool up = false;
+  for (int l = 0; l < kLevels; ++l) up = up || flag(b, s, l, false) || flag(b, s, l, true);
+  return up;
+}
+
+// Quiet code of sensor s less its baseline, in the units of B
+int64_t droop_left(Bench& b, int s, unsigned quiet_code, int64_t baseline) {
+  const int r = s / kPerRail;
+  const int64_t kv = (int64_t(b.in.cfg.k_gain[r]) * b.in.vmodel[r] + 8) >> 4;
+  return int64_t(quiet_code) * 256 - kv - baseline;
+}
+
+// Every sensor keeps at most e^-4 of the droop between its two codes, plus
+// the EWMA's rounding
+bool droop_left_small(const std::vector<unsigned>& quiet_code, const std::vector<unsigned>& droop_code,
+                      const std::vector<int64_t>& left, int64_t round) {
+  bool small = true;
+  for (int s = 0; s < kCores; ++s) {
+    const int64_t droop = (int64_t(quiet_code[s]) - int64_t(droop_code[s])) * 256;
+    const bool ok = left[s] >= -round && double(left[s]) <= std::exp(-4.0) * double(droop) + double(round);
+    if (!ok && small) {
+      std::printf("sensor %d: %lld of a %lld droop left after the warm-up\n", s, (long long)left[s],
+                  (long long)droop);
+    }
+    small = small && ok;
+  }
+  return small;
+}
+
 // A droop present at admission. Every sensor takes its baseline in a droop
 // of 0.35 of the code range, which ends before its next visit. The warm-up of
 // max(warmup, 2^(base_shift + 2)) updates keeps the flags off and leaves at
 // most e^-4 of the droop in the baseline, plus 2^(base_shift - 1) for the
 // rounding of the EWMA, since (1 - 2^-n)^(2^(n + 2)) <= e^-4.
 void scenario_admission_droop(Bench& b) {
-  auto any_flag = [&](int s) {
-    bool up = false;
-    for (int l = 0; l < kLevels; ++l) up = up || flag(b, s, l, false) || flag(b, s, l, true);
-    return up;
-  };
   // Warm-up bounds in cycles from the enable, by the visit order
   auto rise_ok = [&](int64_t rise, int64_t start, unsigned count) {
     return rise >= start + int64_t(count) * b.sweep() &&
@@ -1718,32 +1744,21 @@ void scenario_admission_droop(Bench& b) {
     bool all = true;
     for (int s = 0; s < kCores; ++s) {
       if (rise[s] < 0 && b.warm(s)) {
-        int r = s / kPerRail;
-        int64_t kv = (int64_t(c.k_gain[r]) * b.in.vmodel[r] + 8) >> 4;
         rise[s] = b.cycle;
-        left[s] = int64_t(quiet_code[s]) * 256 - kv - b.baseline(s);
+        left[s] = droop_left(b, s, quiet_code[s], b.baseline(s));
       }
-      if ((rise[s] < 0 || b.cycle < warm_from) && any_flag(s)) early_flag = true;
+      if ((rise[s] < 0 || b.cycle < warm_from) && any_flag(b, s)) early_flag = true;
       all = all && rise[s] >= 0;
     }
     if ((!all || b.cycle < warm_from) && b.dut->ready) early_ready = true;
   }
   b.expect(!early_flag, "no flag while a sensor warms up");
   b.expect(!early_ready, "ready stays low through the warm-up");
-  bool timed = true, small = true;
-  for (int s = 0; s < kCores; ++s) {
-    timed = timed && rise_ok(rise[s], t0, count);
-    int64_t droop = int64_t(quiet_code[s] - droop_code[s]) * 256;
-    int64_t round = int64_t(1) << (shift - 1);
-    bool ok = left[s] >= -round && double(left[s]) <= std::exp(-4.0) * double(droop) + double(round);
-    if (!ok && small) {
-      std::printf("sensor %d: %lld of a %lld droop left after the warm-up\n", s, (long long)left[s],
-                  (long long)droop);
-    }
-    small = small && ok;
-  }
+  bool timed = true;
+  for (int s = 0; s < kCores; ++s) timed = timed && rise_ok(rise[s], t0, count);
   b.expect(timed, "the warm-up lasts 2^(base_shift + 2) updates when warmup is shorter");
-  b.expect(small, "at most e^-4 of a droop at admission is left after the warm-up");
+  b.expect(droop_left_small(quiet_code, droop_code, left, int64_t(1) << (shift - 1)),
+           "at most e^-4 of a droop at admission is left after the warm-up");
 
   // The flags count once the sensor is warm
   bool counted = false;
@@ -1879,9 +1894,7 @@ WarmRun run_warmup(Bench& b, unsigned first, const std::vector<ShiftChange>& pla
         w.rise[s] = b.cycle - t0;
         w.base[s] = b.baseline(s);
       }
-      bool up = false;
-      for (int l = 0; l < kLevels; ++l) up = up || flag(b, s, l, false) || flag(b, s, l, true);
-      if (w.rise[s] < 0 && up) w.early_flag = true;
+      if (w.rise[s] < 0 && any_flag(b, s)) w.early_flag = true;
       all = all && w.rise[s] >= 0;
     }
     if (!all && b.dut->ready) w.early_ready = true;
@@ -1926,22 +1939,10 @@ void scenario_shift_raise(Bench& b) {
   const WarmRun w = run_warmup(b, 2, plan, hook, every_visit);
   check_rises(b, w, "a raise of base_shift restarts the count at 2^(base_shift + 2)");
 
-  const Config& c = b.in.cfg;
-  const int64_t round = int64_t(1) << 3;
-  bool small = true;
-  for (int s = 0; s < kCores; ++s) {
-    const int r = s / kPerRail;
-    const int64_t kv = (int64_t(c.k_gain[r]) * b.in.vmodel[r] + 8) >> 4;
-    const int64_t left = int64_t(quiet_code[s]) * 256 - kv - w.base[s];
-    const int64_t droop = (int64_t(quiet_code[s]) - int64_t(droop_code[s])) * 256;
-    const bool ok = left >= -round && double(left) <= std::exp(-4.0) * double(droop) + double(round);
-    if (!ok && small) {
-      std::printf("sensor %d: %lld of a %lld droop left after the warm-up\n", s, (long long)left,
-                  (long long)droop);
-    }
-    small = small && ok;
-  }
-  b.expect(small, "at most e^-4 of a droop at admission is left after a raise of base_shift");
+  std::vector<int64_t> left(kCores);
+  for (int s = 0; s < kCores; ++s) left[s] = droop_left(b, s, quiet_code[s], w.base[s]);
+  b.expect(droop_left_small(quiet_code, droop_code, left, int64_t(1) << 3),
+           "at most e^-4 of a droop at admission is left after a raise of base_shift");
 }
 
 // base_shift lowered during the warm-up. First 1 is raised to 3, and the
